@@ -1,0 +1,73 @@
+# Lint, elaboration and tests of the Ribbonfish-AMO RTL.
+
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+BUILD     ?= build
+JOBS      ?= 2
+
+TOP       := rfa_top
+LEAVES    := rfa_ram_sp rfa_ram_1r1w rfa_secded_enc rfa_secded_dec rfa_parity_gen \
+             rfa_parity_chk rfa_credit_cnt rfa_fifo
+MIN_PARAMS := -GENABLE_FP=0 -GENABLE_CAS128=0 -GENABLE_SYNC=0
+VLT       := rtl/lint/verilator.vlt
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --assert $(VLT)
+SLANG_LINT     := $(SLANG) -q -Wextra -Werror
+
+export TMPDIR := /tmp
+
+.PHONY: all ci lint lint-verilator lint-slang elab test clean
+
+all: ci
+
+ci: lint elab test
+
+lint: lint-verilator lint-slang
+
+# The leaves are also linted as tops, since the top does not instantiate them yet.
+lint-verilator:
+	$(VERILATOR_LINT) --top-module $(TOP) -f rtl/rfa.f
+	$(VERILATOR_LINT) --top-module $(TOP) -f rtl/rfa.f -f rtl/rfa_sva.f
+	$(VERILATOR_LINT) --top-module $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f
+	$(VERILATOR_LINT) --top-module $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f -f rtl/rfa_sva.f
+	set -e; for leaf in $(LEAVES); do \
+	  echo "verilator lint $$leaf"; \
+	  $(VERILATOR_LINT) --top-module $$leaf -f rtl/rfa.f -f rtl/rfa_sva.f; \
+	done
+
+lint-slang:
+	$(SLANG_LINT) --top $(TOP) -f rtl/rfa.f
+	$(SLANG_LINT) --top $(TOP) -f rtl/rfa.f -f rtl/rfa_sva.f
+	$(SLANG_LINT) --top $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f
+	$(SLANG_LINT) --top $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f -f rtl/rfa_sva.f
+	set -e; for leaf in $(LEAVES); do \
+	  echo "slang lint $$leaf"; \
+	  $(SLANG_LINT) --top $$leaf -f rtl/rfa.f -f rtl/rfa_sva.f; \
+	done
+
+# ELABORATION
+# Each run reads one build under SYNTHESIS, flattens it and fails on a latch, a logic
+# loop, or an undriven or multiply driven net.
+ELAB_CHECKS := hierarchy -check; proc; flatten; \
+               select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr t:\$$_DLATCH_* t:\$$_SR_*; \
+               check -assert
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/default.log \
+	  -p "read_slang -D SYNTHESIS --top $(TOP) -f rtl/rfa.f; $(ELAB_CHECKS)"
+	$(YOSYS) -q -l $(BUILD)/elab/minimal.log \
+	  -p "read_slang -D SYNTHESIS --top $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f; $(ELAB_CHECKS)"
+	set -e; for leaf in $(LEAVES); do \
+	  echo "yosys elab $$leaf"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$leaf.log \
+	    -p "read_slang -D SYNTHESIS --top $$leaf -f rtl/rfa.f; $(ELAB_CHECKS)"; \
+	done
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. Every fault below was shown with a
+failing case, and the plan was fixed before RTL started. A second review, of
+the link and home-node protocol, added the SR rows. The last column names the
+test that will show the fix works. None of these tests exists yet, so each is
+marked planned.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Two requests for one line arrive in consecutive cycles. The second
+       looks up the line before the first is allocated, so both link behind
+       the old tail (or both start a chain and miss). An original and its
+       retransmission back to back are both classified NEW the same way.
+     - data corruption, hang
+     - allocation-stage bypass into the classification stage for the line and
+       for (rid, seq)
+     - planned: test_dr1_back_to_back_same_line
+   * - DR2
+     - A request hits an idle line while a snoop or a victim pick takes the
+       same way in the same cycle. The request then writes a line the unit no
+       longer holds.
+     - data corruption, Unique lost
+     - every tag decision in one stage, a hit pins the way in that cycle,
+       fixed priority within a set
+     - planned: test_dr2_snoop_same_cycle_hit
+   * - DR3
+     - 32-bit ADDs to line+0 and line+4 issue back to back. They share one
+       73-bit row, so the second reads a stale row and its write erases the
+       first. CAS128 beside a 64-bit op fails the same way.
+     - data corruption
+     - hazards, read skip and forwarding per granule, with the whole row
+       forwarded and merged
+     - planned: test_dr3_packed_words_one_granule
+   * - DR4
+     - An op issued one cycle after an FADD on the same granule gets no
+       forwarded value and writes before the FADD, which then overwrites it.
+       Op classes writing at different stages can also meet on one bank.
+     - data corruption
+     - ops behind an FADD wait until its result can be forwarded, and bank
+       reservation checks writes against writes
+     - planned: test_dr4_fadd_then_op_every_gap
+   * - DR5
+     - Four hot lines pin every way of a set and their chains never empty,
+       so a fifth line in the set waits forever. With three ways quarantined
+       one hot line does it alone.
+     - hang
+     - set-pressure yield under the snoop hold rule, way to the oldest
+       waiter
+     - planned: test_dr5_five_hot_lines_one_set
+   * - DR6
+     - Sixteen misses to a fully pinned set take every miss buffer before a
+       victim, and the pinned chains then cannot re-acquire after snoops.
+     - hang
+     - victim and miss buffer taken together in age order, a waiting chain
+       holds neither
+     - planned: test_dr6_misses_to_pinned_set
+   * - DR7
+     - After a miss timeout frees its entries the way is unpinned. Another
+       line takes it and the late grant writes the old line into it. Keeping
+       the entries instead would run their resends twice.
+     - data corruption, duplicated update
+     - fill pin held until the fill, entries answered RETRY, resends chain
+       behind the same fill
+     - planned: test_dr7_timeout_late_grant
+   * - DR8
+     - Scrub reads a flipped granule while an ADD to it is in flight and
+       writes the corrected old value after the ADD.
+     - data corruption
+     - scrub only on lines with an empty chain and nothing in flight, and the
+       line stays pinned while scrub runs
+     - planned: test_dr8_scrub_under_traffic
+   * - DR9
+     - Reset does not clear the barrier SRAM, so after a reset in mid-traffic
+       a barrier keeps a stale generation or count and releases early or
+       never.
+     - hang
+     - clearing walk after reset with barrier ops answered RETRY, staged
+       count applied at once while the arrival count is zero
+     - planned: test_dr9_reset_mid_barrier
+   * - DR10
+     - With 64 requesters and windows of 8, bases get RETRY while later
+       sequences complete and hold pool entries no ack can free. After about
+       37 such requesters the pool is full and every request gets RETRY.
+     - hang, target missed
+     - a sequence other than the base is admitted only while more than 64
+       pool entries are free
+     - planned: test_dr10_full_windows_no_livelock
+   * - DR11
+     - A one-word ADD stream writes its bank every cycle. Issue always picks
+       the stream, so fills, read-outs and snoops on that bank never get in.
+     - hang
+     - fills, then read-outs, then the oldest atomic, with a blocked
+       higher-priority access reserving its bank slot
+     - planned: test_dr11_hot_bank_fills_progress
+   * - DR12
+     - One queued op per ownership after a fill lets a request behind 63
+       others wait 64 ownerships, four times the stated bound.
+     - requirement missed
+     - a held snoop is answered after min(4, queued) ops, so 16 ownerships
+     - planned: test_dr12_snoop_every_fill_bound
+
+Protocol review
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - A dropped flit on ``s_req``, ``m_rsp`` or ``m_evt`` loses its credit
+       for good. At 1% drops every channel runs dry within a test.
+     - hang
+     - SYNC flits carry the sender's running count and the receiver returns
+       the difference
+     - planned: test_sr1_credit_sync_under_drops
+   * - SR2
+     - A fill is written into a way whose dirty victim has not yet been read
+       out, so the victim's data is lost.
+     - data corruption
+     - for a valid victim a miss buffer is taken only when its writeback
+       slot is free, and the fill of the way waits until the read-out has
+       read every bank
+     - planned: test_sr2_fast_grant_dirty_victim
+   * - SR3
+     - A WRITEBACK arrives at the home node after a snoop answer moved the
+       line on, and its stale data overwrites newer data.
+     - data corruption
+     - the home node discards WRITEBACK data when the unit is no longer the
+       recorded owner, and still returns WB_ACK
+     - planned: test_sr3_late_writeback_discarded
+   * - SR4
+     - A double-bit error in the response pool turns the replay of an
+       executed atomic into POISONED, so a retransmission gets a different
+       answer and the requester cannot tell whether it ran.
+     - wrong response
+     - two pool copies in separate RAMs, replay from the other copy, POISONED
+       only when both are uncorrectable
+     - planned: test_sr4_pool_double_error_replay
+   * - SR5
+     - WB_ACK overtakes a snoop for the same line. The unit acquires the line
+       again and holds the snoop on the new acquire, while the home node
+       waits for the snoop answer before granting.
+     - hang
+     - the home node withholds WB_ACK until every snoop it sent for the line
+       before the WRITEBACK arrived has been answered
+     - planned: test_sr5_snoop_behind_writeback
+   * - SR6
+     - A miss timeout answers the waiting entries RETRY while a snoop is held
+       for operations among them, so the snoop waits for operations that no
+       longer exist.
+     - hang
+     - the removed entries are subtracted from the held count, and the snoop
+       is answered right after the fill once the count is zero
+     - planned: test_sr6_timeout_under_snoop_hold
+
+Not a fault but close to a limit: the distinct-miss target has about 2%
+margin (126 to 131 cycles of miss-buffer occupancy against 133 allowed), and
+forwarding a CAS result into a following ADD takes about 2.0 ns of the 2.35 ns
+cycle.
+
+Model-checking findings
+-----------------------
+
+The retransmission, deduplication and Unique-handoff protocol is to be
+model-checked with rumur. No models have been run and no findings have been
+added yet.

@@ -1,0 +1,12 @@
+Ribbonfish-AMO
+==============
+
+Ribbonfish-AMO is a far-atomics and synchronization unit that sits beside one
+home-node slice. The documents are:
+
+* `Interface specification <interface.rst>`_: ports, flits, link protocol,
+  requests, home-node protocol, errors, reset and registers
+* `Design review <design_review.rst>`_: faults found in the plan, their fixes
+  and the tests that cover them
+* `Microarchitecture <microarchitecture.rst>`_: signals and state passed
+  between the units of the top level

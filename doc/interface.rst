@@ -1,0 +1,1400 @@
+Ribbonfish-AMO interface specification
+======================================
+
+Ribbonfish-AMO executes atomics beside one home-node slice. Requesters send
+atomics, barrier operations and monitor arms on ``s_req``. The unit acquires
+the target line Unique from the home node, executes the operation in its own
+line cache and answers on ``m_rsp``. Wake and barrier-release messages leave on
+``m_evt``. The home node reaches the unit through ``s_hgnt`` and ``s_snp`` and
+is reached through ``m_hreq`` and ``m_snprsp``. Configuration and status are on
+APB4.
+
+This document is what the reference model and the tests are written from. Where
+the RTL and this document disagree, this document decides which one is fixed.
+
+Clock, reset and parameters
+---------------------------
+
+There is one clock, ``clk`` (425 MHz target), and one synchronous active-low
+reset, ``rst_n``. APB4 runs on ``clk`` and ``rst_n`` is its PRESETn, so the
+unit has exactly one clock domain and one reset.
+
+.. list-table:: Parameters of rfa_top
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``ENABLE_FP``
+     - 1
+     - FADD on 32 and 64 bits is built
+   * - ``ENABLE_CAS128``
+     - 1
+     - CAS128 is built
+   * - ``ENABLE_SYNC``
+     - 1
+     - Barriers and monitors (MON_ARM, BAR_ARRIVE, BAR_QUERY, WAKE and
+       release events) are built
+   * - ``RSP_CREDITS``
+     - 8
+     - Initial credit count for ``m_rsp`` (buffers in the response receiver)
+   * - ``EVT_CREDITS``
+     - 4
+     - Initial credit count for ``m_evt``
+   * - ``HREQ_CREDITS``
+     - 4
+     - Initial credit count for ``m_hreq``
+   * - ``SNPRSP_CREDITS``
+     - 4
+     - Initial credit count for ``m_snprsp``
+
+With an option left out, its opcodes are answered PROTOCOL_ERROR, its
+registers read zero and writes to them are ignored. Without ``ENABLE_SYNC`` no
+event is ever sent, so ``m_evt_valid`` stays low (credit SYNC flits included,
+because the event credit counter never leaves its initial value). Note that
+``ENABLE_SYNC`` has nothing to do with the credit SYNC flits of the link
+protocol, which are always built.
+
+Ports
+-----
+
+.. list-table:: Ports of rfa_top
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_req_valid``
+     - in
+     - 1
+     - Request flit valid
+   * - ``s_req_flit``
+     - in
+     - 338
+     - Request flit
+   * - ``s_req_par``
+     - in
+     - 11
+     - Request parity
+   * - ``s_req_credit``
+     - out
+     - 1
+     - Request credit return, one credit per cycle high
+   * - ``m_rsp_valid``
+     - out
+     - 1
+     - Response flit valid
+   * - ``m_rsp_flit``
+     - out
+     - 146
+     - Response flit
+   * - ``m_rsp_par``
+     - out
+     - 5
+     - Response parity
+   * - ``m_rsp_credit``
+     - in
+     - 1
+     - Response credit return
+   * - ``m_evt_valid``
+     - out
+     - 1
+     - Event flit valid
+   * - ``m_evt_flit``
+     - out
+     - 25
+     - Event flit
+   * - ``m_evt_par``
+     - out
+     - 1
+     - Event parity
+   * - ``m_evt_credit``
+     - in
+     - 1
+     - Event credit return
+   * - ``m_hreq_valid``
+     - out
+     - 1
+     - Home request flit valid
+   * - ``m_hreq_flit``
+     - out
+     - 315
+     - Home request flit (ACQUIRE_UNIQUE or WRITEBACK beat)
+   * - ``m_hreq_par``
+     - out
+     - 10
+     - Home request parity
+   * - ``m_hreq_credit``
+     - in
+     - 1
+     - Home request credit return
+   * - ``s_hgnt_valid``
+     - in
+     - 1
+     - Grant flit valid
+   * - ``s_hgnt_flit``
+     - in
+     - 267
+     - Grant flit (GRANT beat, RETRY, CREDIT_GRANT, WB_ACK)
+   * - ``s_hgnt_par``
+     - in
+     - 9
+     - Grant parity
+   * - ``s_hgnt_credit``
+     - out
+     - 1
+     - Grant credit return
+   * - ``s_snp_valid``
+     - in
+     - 1
+     - Snoop flit valid
+   * - ``s_snp_flit``
+     - in
+     - 55
+     - Snoop flit
+   * - ``s_snp_par``
+     - in
+     - 2
+     - Snoop parity
+   * - ``s_snp_credit``
+     - out
+     - 1
+     - Snoop credit return
+   * - ``m_snprsp_valid``
+     - out
+     - 1
+     - Snoop response flit valid
+   * - ``m_snprsp_flit``
+     - out
+     - 271
+     - Snoop response flit
+   * - ``m_snprsp_par``
+     - out
+     - 9
+     - Snoop response parity
+   * - ``m_snprsp_credit``
+     - in
+     - 1
+     - Snoop response credit return
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4 PSEL
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4 PENABLE
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 PWRITE
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB4 PADDR, byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB4 PWDATA
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB4 PSTRB, ignored
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB4 PPROT, ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB4 PRDATA
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB4 PREADY
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4 PSLVERR
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled cause is pending
+
+Link layer
+----------
+
+Credits
+~~~~~~~
+
+Every fabric channel is a valid bit, a flit and a parity vector from the
+sender, and a credit wire from the receiver. A flit is transferred in every
+cycle its valid bit is high. The sender keeps a counter of free buffers at the
+receiver. It sends a credited flit only while the counter is above zero and
+decrements it for each one. Each cycle that the credit wire is high returns one
+credit. A credit returned and a flit sent in the same cycle leave the counter
+unchanged. Every flit of a two-flit message takes its own credit.
+
+.. list-table:: Initial credit counts
+   :header-rows: 1
+   :widths: 15 20 20 45
+
+   * - Channel
+     - Sender
+     - Initial count
+     - Credit returned by the receiver
+   * - ``s_req``
+     - mesh
+     - 8
+     - when the flit leaves the input buffer, or at once for a dropped flit
+   * - ``m_rsp``
+     - unit
+     - ``RSP_CREDITS``
+     - by the mesh
+   * - ``m_evt``
+     - unit
+     - ``EVT_CREDITS``
+     - by the mesh
+   * - ``m_hreq``
+     - unit
+     - ``HREQ_CREDITS``
+     - by the home node
+   * - ``s_hgnt``
+     - home node
+     - 4
+     - when the flit has been consumed, or at once for a dropped flit
+   * - ``s_snp``
+     - home node
+     - 4
+     - when the snoop slot frees, after the last flit of its response has
+       been sent, or at once for a dropped snoop
+   * - ``m_snprsp``
+     - unit
+     - ``SNPRSP_CREDITS``
+     - by the home node
+
+The beats of a two-flit message (WRITEBACK, a GRANT, a snoop response with
+data) are sent beat 0 then beat 1, and no other flit of that channel is placed
+between them. Cycles without a flit may separate them. The home node must
+follow the same rule for GRANT on ``s_hgnt``.
+
+Parity
+~~~~~~
+
+Each flit carries even parity per 32-bit slice: ``par[i]`` is the XOR of flit
+bits ``32i+31`` down to ``32i``, and the last slice is zero-extended. A flit
+with every parity bit matching is good. Unused fields are zero when the unit
+sends them and are ignored (but still covered by parity) when it receives
+them. The unit always sends correct parity.
+
+.. list-table:: Parity slices
+   :header-rows: 1
+
+   * - Channel
+     - Flit bits
+     - Parity bits
+     - Bits in the last slice
+   * - ``s_req``
+     - 338
+     - 11
+     - 18
+   * - ``m_rsp``
+     - 146
+     - 5
+     - 18
+   * - ``m_evt``
+     - 25
+     - 1
+     - 25
+   * - ``m_hreq``
+     - 315
+     - 10
+     - 27
+   * - ``s_hgnt``
+     - 267
+     - 9
+     - 11
+   * - ``s_snp``
+     - 55
+     - 2
+     - 23
+   * - ``m_snprsp``
+     - 271
+     - 9
+     - 15
+
+Credit recovery
+~~~~~~~~~~~~~~~
+
+Flits on ``s_req``, ``m_rsp`` and ``m_evt`` may be dropped or corrupted by the
+fabric, and each lost flit would otherwise lose its credit for good. On these
+three channels the sender also sends SYNC flits:
+
+* ``s_req``: opcode SYNC, the count in the seq field
+* ``m_rsp``: status SYNC, the count in the seq field
+* ``m_evt``: kind SYNC, the count in the generation field
+
+Every other field of a SYNC is zero. A SYNC takes no credit and no buffer, and
+it is never counted itself. Its count is the number, modulo 256, of credited
+flits the sender has sent on that channel since reset.
+
+The receiver keeps ``R``, the number modulo 256 of good credited flits it
+has received on the channel. A flit with a parity error is discarded whole: it
+is not counted, no credit is returned for it, and its type field is not
+trusted. On a good SYNC with count ``C`` the receiver returns
+``d = (C - R) mod 256`` credits, one per cycle merged with the normal returns,
+and sets ``R = C``. Because the channel keeps its order and ``R`` never counts
+a flit that was not sent, ``d`` is never more than the channel's initial
+credit count.
+
+We discard corrupted flits rather than return their credits because a
+corrupted flit cannot be told apart from a corrupted SYNC, and a credit
+returned for a SYNC misread as a request would overfill the receiver.
+
+The unit accepts an ``s_req`` SYNC in any cycle, even with its input buffer
+full, and drops one with a parity error (no count, no credit). The mesh must
+accept a SYNC on ``m_rsp`` and ``m_evt`` in any cycle.
+
+The unit sends a SYNC on ``m_rsp`` or ``m_evt`` when the channel's credit
+counter is below its initial value and nothing (credited flit or SYNC) has
+been sent on the channel for ``SYNC_IDLE`` cycles. While that holds it sends
+another every ``SYNC_IDLE`` cycles. A SYNC loses to any credited flit for the
+channel. ``SYNC_IDLE = 0`` stops SYNC flits on both channels. The testbench
+fabric may drop or corrupt SYNC flits like any other flit.
+
+The home-node channels have no SYNC. They are assumed reliable.
+
+Flit layouts
+------------
+
+Bit positions are those of the shared definitions header. Field widths follow
+from the positions.
+
+.. list-table:: s_req flit (338 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - rid
+     - 6:0
+     - 7
+     - Requester ID
+   * - seq
+     - 14:7
+     - 8
+     - Sequence number (SYNC: running count)
+   * - ack
+     - 22:15
+     - 8
+     - Cumulative acknowledgment
+   * - opcode
+     - 27:23
+     - 5
+     - Opcode
+   * - size
+     - 29:28
+     - 2
+     - 0 = 32 bits, 1 = 64 bits, 2 = 128 bits, 3 reserved
+   * - addr
+     - 81:30
+     - 52
+     - Byte address
+   * - operand
+     - 337:82
+     - 256
+     - Operands
+
+.. list-table:: m_rsp flit (146 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - rid
+     - 6:0
+     - 7
+     - Requester ID of the request
+   * - seq
+     - 14:7
+     - 8
+     - Sequence of the request (SYNC: running count)
+   * - status
+     - 17:15
+     - 3
+     - Status
+   * - value
+     - 145:18
+     - 128
+     - Old value, zero-extended, or a barrier word
+
+.. list-table:: m_evt flit (25 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - kind
+     - 1:0
+     - 2
+     - 0 = WAKE, 1 = RELEASE, 2 = SYNC, 3 reserved
+   * - rid
+     - 8:2
+     - 7
+     - WAKE: the monitor's requester. Zero otherwise.
+   * - barrier
+     - 16:9
+     - 8
+     - RELEASE: barrier ID. Zero otherwise.
+   * - generation
+     - 24:17
+     - 8
+     - RELEASE: the generation that completed. SYNC: running count.
+
+.. list-table:: m_hreq flit (315 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - type
+     - 1:0
+     - 2
+     - 0 = ACQUIRE_UNIQUE, 1 = WRITEBACK, 2 and 3 unused
+   * - tag
+     - 5:2
+     - 4
+     - Miss buffer (ACQUIRE_UNIQUE) or writeback slot (WRITEBACK)
+   * - line
+     - 51:6
+     - 46
+     - Line address, ``addr[51:6]``
+   * - credit
+     - 52
+     - 1
+     - ACQUIRE_UNIQUE resent after CREDIT_GRANT
+   * - dirty
+     - 53
+     - 1
+     - WRITEBACK: the line was written while held
+   * - beat
+     - 54
+     - 1
+     - WRITEBACK beat number
+   * - data
+     - 310:55
+     - 256
+     - WRITEBACK: 32 bytes of the line
+   * - poison
+     - 314:311
+     - 4
+     - WRITEBACK: one bit per 64 data bits
+
+.. list-table:: s_hgnt flit (267 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - type
+     - 1:0
+     - 2
+     - 0 = GRANT, 1 = RETRY, 2 = CREDIT_GRANT, 3 = WB_ACK
+   * - tag
+     - 5:2
+     - 4
+     - Tag of the ACQUIRE_UNIQUE or WRITEBACK answered
+   * - beat
+     - 6
+     - 1
+     - GRANT beat number
+   * - data
+     - 262:7
+     - 256
+     - GRANT: 32 bytes of the line
+   * - poison
+     - 266:263
+     - 4
+     - GRANT: one bit per 64 data bits
+
+.. list-table:: s_snp flit (55 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - type
+     - 0
+     - 1
+     - 0 = CLEAN_INV, 1 = INV_RET_DIRTY
+   * - id
+     - 8:1
+     - 8
+     - Snoop ID, echoed in the response
+   * - line
+     - 54:9
+     - 46
+     - Line address
+
+.. list-table:: m_snprsp flit (271 bits)
+   :header-rows: 1
+   :widths: 20 15 10 55
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - id
+     - 7:0
+     - 8
+     - Snoop ID
+   * - data flag
+     - 8
+     - 1
+     - 0 = INV without data (one flit), 1 = INV with data (two flits)
+   * - beat
+     - 9
+     - 1
+     - Beat number
+   * - dirty
+     - 10
+     - 1
+     - With data: the line was written while held
+   * - data
+     - 266:11
+     - 256
+     - 32 bytes of the line
+   * - poison
+     - 270:267
+     - 4
+     - One bit per 64 data bits
+
+Data is little-endian. Beat ``b`` carries line bytes ``32b`` to ``32b+31``,
+and byte ``k`` of the beat is data bits ``8k+7:8k``. Poison bit ``j`` of beat
+``b`` covers data bits ``64j+63:64j``, which is granule ``4b+j`` of the line
+(line bytes ``8(4b+j)`` to ``8(4b+j)+7``).
+
+Requests
+--------
+
+Opcodes
+~~~~~~~
+
+.. list-table:: Opcodes
+   :header-rows: 1
+   :widths: 14 6 10 12 58
+
+   * - Opcode
+     - Code
+     - Sizes
+     - Option
+     - New memory value and status
+   * - ADD
+     - 0
+     - 0, 1
+     -
+     - ``old + A`` modulo 2^n, OK
+   * - AND
+     - 1
+     - 0, 1
+     -
+     - ``old & A``, OK
+   * - OR
+     - 2
+     - 0, 1
+     -
+     - ``old | A``, OK
+   * - XOR
+     - 3
+     - 0, 1
+     -
+     - ``old ^ A``, OK
+   * - SMIN
+     - 4
+     - 0, 1
+     -
+     - signed minimum of ``old`` and ``A``, OK
+   * - SMAX
+     - 5
+     - 0, 1
+     -
+     - signed maximum, OK
+   * - UMIN
+     - 6
+     - 0, 1
+     -
+     - unsigned minimum, OK
+   * - UMAX
+     - 7
+     - 0, 1
+     -
+     - unsigned maximum, OK
+   * - SWAP
+     - 8
+     - 0, 1
+     -
+     - ``A``, OK
+   * - CAS
+     - 9
+     - 0, 1
+     -
+     - ``B`` and OK if ``old == A``, else no write and CMP_FAIL
+   * - LOAD
+     - 10
+     - 0, 1
+     -
+     - no write, OK
+   * - FADD
+     - 11
+     - 0, 1
+     - ``ENABLE_FP``
+     - ``old + A`` in IEEE 754, OK
+   * - CAS128
+     - 12
+     - 2
+     - ``ENABLE_CAS128``
+     - ``B128`` and OK if ``old128 == A128``, else no write and CMP_FAIL
+   * - MON_ARM
+     - 13
+     - 0, 1
+     - ``ENABLE_SYNC``
+     - no write, OK, the requester's monitor is armed on the line
+   * - BAR_ARRIVE
+     - 14
+     - 0
+     - ``ENABLE_SYNC``
+     - arrival at a barrier
+   * - BAR_QUERY
+     - 15
+     - 0
+     - ``ENABLE_SYNC``
+     - barrier state, OK
+   * - ACK
+     - 16
+     - any
+     -
+     - only the ack field is used, no slot, no response
+   * - SYNC
+     - 17
+     - any
+     -
+     - credit recovery, see Credit recovery
+
+Codes 18 to 31 are undefined.
+
+Operands, alignment and values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``n`` is 32 for size 0 and 64 for size 1. Operand ``A`` is ``operand[31:0]``
+(32 bits) or ``operand[63:0]`` (64 bits). It is the ADD, logic, minimum and
+maximum operand, the SWAP value, the CAS compare value and the FADD addend.
+Operand ``B`` is ``operand[95:64]`` (32 bits) or ``operand[127:64]`` (64 bits)
+and is the CAS swap value. CAS128 compares with ``A128 = operand[127:0]`` and
+swaps in ``B128 = operand[255:128]``. Operand bits an opcode does not use are
+ignored.
+
+The word addressed is ``n/8`` bytes at ``addr``, little-endian. Addresses must
+be naturally aligned: 4 bytes for 32 bits, 8 bytes for 64 bits and 16 bytes for
+CAS128. ``old128`` is the 16 bytes at ``addr``, so ``old128[63:0]`` is the
+64-bit word at ``addr``.
+
+The response value is the old value zero-extended to 128 bits for OK and
+CMP_FAIL. It is the barrier word for barrier operations, and zero for
+POISONED, RETRY and PROTOCOL_ERROR. Only status OK writes memory. Every
+atomic with status OK writes the word as in the table, except LOAD and
+MON_ARM, even when the new value equals the old one.
+
+FADD is IEEE 754 binary32 or binary64 addition with round to nearest even.
+Subnormal inputs and results are kept (no flush to zero). Every NaN result,
+including a propagated input NaN, is written and returned as the canonical
+quiet NaN, ``0x7FC00000`` or ``0x7FF8000000000000``. No exception flags are
+reported. The old value returned is the memory word before the add, unchanged.
+
+A request is answered PROTOCOL_ERROR, not executed, when any of these holds:
+
+* the opcode is undefined, or belongs to an option not built
+* the size is 3, or not one listed for the opcode
+* the address is not aligned for the size
+* a barrier operation has a nonzero address or size
+
+Barrier operations
+~~~~~~~~~~~~~~~~~~
+
+Barrier operations use ``operand[7:0]`` as the barrier ID and
+``operand[15:8]`` as the generation, and ignore the rest. Each of the 256
+barriers holds a member count ``M``, an arrival count ``N``, an 8-bit
+generation ``G`` and a staged member count. All barrier responses carry this
+barrier word:
+
+.. list-table:: Barrier word in the response value
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 7:0
+     - arrival count ``N`` before the operation
+   * - 15:8
+     - generation ``G`` before the operation
+   * - 23:16
+     - member count ``M`` before the operation
+   * - 24
+     - 1 if this arrival released the barrier
+   * - 127:25
+     - zero
+
+The outcomes:
+
+* BAR_QUERY returns OK with the barrier word and changes nothing.
+* BAR_ARRIVE with generation equal to ``G`` and ``M > 0`` returns OK. ``N`` in
+  the word is this arrival's index, counted from 0. If ``N + 1 == M`` the
+  arrival releases the barrier: ``G`` becomes ``G + 1`` modulo 256, ``N``
+  becomes 0, a staged member count (if any) becomes ``M``, bit 24 is set and
+  one RELEASE event with the barrier ID and the old ``G`` is sent. Otherwise
+  ``N`` becomes ``N + 1``.
+* BAR_ARRIVE with a generation other than ``G``, or with ``M == 0``, returns
+  CMP_FAIL with the barrier word and changes nothing. A late arrival for a
+  generation that has wrapped back to the same value as ``G`` cannot be told
+  apart and is counted, so requesters must not fall 256 generations behind.
+
+A staging write (register BAR_STAGE) sets the staged member count of a
+barrier. It is applied at once if ``N`` is zero and otherwise when the barrier
+next releases. A second staging write before that replaces the staged value.
+
+After reset the barrier table is cleared (``M``, ``N``, ``G`` zero, nothing
+staged) by a walk of 256 cycles that starts when ``rst_n`` rises. Until
+BAR_STATUS.WALK_DONE is set, BAR_ARRIVE and BAR_QUERY are answered RETRY and
+staging writes get PSLVERR.
+
+Barrier operations take a pool entry and are captured and replayed like any
+executed operation. They take no tracker entry.
+
+Monitors
+~~~~~~~~
+
+Each requester has one monitor. MON_ARM reads the addressed word like LOAD,
+returns it and arms the requester's monitor on the word's 64-byte line, so no
+update can fall between the read and the arm. Arming replaces any earlier
+monitor of that requester. The monitor is armed whatever the status, except
+RETRY and PROTOCOL_ERROR.
+
+An armed monitor wakes when the unit writes the line for any atomic with
+status OK (from any requester, including its own), or when the line leaves the
+unit (snoop answer or eviction). A wake disarms the monitor and queues one
+WAKE event for its requester. A requester has at most one WAKE queued, and a
+re-arm does not cancel a queued WAKE. Because events can be dropped,
+requesters must also poll with LOAD after a timeout of their own.
+
+Sequence window and duplicates
+------------------------------
+
+Each requester has sequences ``base`` to ``base+7`` open, all arithmetic
+modulo 256. For each open sequence the unit keeps a slot (``seq mod 8``) in
+state FREE, IN_FLIGHT or DONE, and keeps the response of every DONE slot in a
+256-entry response pool. After reset every ``base`` is 0 and every slot is
+FREE, so a requester starts at sequence 0.
+
+Each good ``s_req`` flit other than SYNC is handled in this order.
+
+1. The ack is applied. Starting at ``base``, DONE slots are released (their
+   pool entries are freed and ``base`` advances) until ``base`` equals the
+   ack or the next slot is not DONE. An ack that stops short of its value
+   (at a FREE or IN_FLIGHT slot, or past the 8 open slots) is a protocol
+   error. It is counted in PROT_ERR_COUNT and sets IRQ cause PROT_ERR, and no
+   response is sent for it. An ack with ``(ack - base) mod 256`` equal to 0 or
+   at least 128 is stale and is ignored without error. The ack is applied for
+   every opcode and whatever the outcome of step 2.
+2. For ACK, nothing more is done. Otherwise the sequence is classified with
+   ``d = (seq - base) mod 256``:
+
+   * ``d >= 8``: outside the window, answered PROTOCOL_ERROR.
+   * FREE slot: NEW.
+   * IN_FLIGHT slot: MERGE. The flit is dropped, and the original's single
+     response answers both.
+   * DONE slot: REPLAY. The stored response is sent again bit for bit.
+
+3. A NEW request that fails a decode check of the previous section is answered
+   PROTOCOL_ERROR. Otherwise it needs a pool entry and, for every opcode but
+   BAR_ARRIVE and BAR_QUERY, a tracker entry. It is answered RETRY when the
+   tracker is full, when the pool is full, or when its sequence is not
+   ``base`` and 64 or fewer pool entries are free (the pool reserve).
+   Otherwise it is admitted and its slot becomes IN_FLIGHT.
+
+RETRY and PROTOCOL_ERROR are never captured and leave the slot FREE, so a
+resend after RETRY is NEW. Every executed outcome (OK, CMP_FAIL, POISONED) is
+captured in the pool before its response leaves, and the slot becomes DONE.
+The unit does not compare a duplicate's opcode or operands with the original.
+
+For the requester this means:
+
+* OK, CMP_FAIL and POISONED are final. RETRY and PROTOCOL_ERROR are not, and
+  the requester must not ack past such a sequence until it has a final
+  response for it (after PROTOCOL_ERROR it reuses the sequence for a
+  well-formed request).
+* The ack it sends is the first sequence for which it has no final response.
+* A PROTOCOL_ERROR for a sequence that already has a final response (a late
+  copy arriving behind ``base``) is to be ignored.
+* An idle requester releases its DONE slots with an ACK.
+
+Execution
+---------
+
+An atomic executes only while the unit holds its line Unique, exactly once per
+admitted request. Poisoned or uncorrectable data is never returned as a value
+and never written back without its poison bit. An atomic that reads a poisoned
+or uncorrectable granule (either granule for CAS128) does not write and is
+answered POISONED. Poison on a granule is cleared only by the home node, with
+a new grant of the line.
+
+Ordering
+~~~~~~~~
+
+* Atomics, LOAD and MON_ARM on one 64-byte line take effect in allocation
+  order, which is the order in which their NEW requests arrive on ``s_req``.
+  This holds across requesters and across word sizes.
+* Operations on different lines are not ordered, even from one requester. A
+  requester that needs order waits for the response.
+* Barrier operations on one barrier take effect in the order their NEW
+  requests arrive on ``s_req``. Different barriers are not ordered against
+  each other or against atomics.
+* The order of responses on ``m_rsp`` is free.
+* A WAKE is sent after the write or loss that caused it, so a LOAD sent after
+  the WAKE arrives sees the write. A RELEASE is sent after the last arrival
+  has taken effect. The order between ``m_evt`` and ``m_rsp`` is free, and
+  WAKEs for different requesters and RELEASEs of different barriers leave in
+  any order.
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+Cycle 0 is the cycle the request flit is valid on ``s_req``.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Target
+   * - Uncontended cache hit, response credit available
+     - ``m_rsp`` flit valid by cycle 14
+   * - 64-bit ADD to one word from 64 requesters with full windows
+     - at least 0.9 OK completions per cycle, sustained after warm-up
+   * - Atomics to distinct missing lines, home latency 120 cycles
+     - at least 0.12 completions per cycle
+   * - 1% of ``s_req``, ``m_rsp`` and ``m_evt`` flits dropped, 1 in 1000
+       with a single-bit flip, SRAM flips injected
+     - no lost or duplicated update, every single-bit error corrected,
+       every double-bit error reported and contained
+
+Throughput is measured in cycles, with the mesh returning each credit in the
+cycle after the flit and the home node returning ``m_hreq`` and ``m_snprsp``
+credits in the cycle after the flit.
+
+Home-node protocol
+------------------
+
+Messages
+~~~~~~~~
+
+.. list-table:: Home-node messages
+   :header-rows: 1
+   :widths: 18 12 10 60
+
+   * - Message
+     - Channel
+     - Flits
+     - Use
+   * - ACQUIRE_UNIQUE
+     - ``m_hreq``
+     - 1
+     - Ask for the line Unique. Tag is the miss buffer. Credit flag set when
+       resent after CREDIT_GRANT.
+   * - WRITEBACK
+     - ``m_hreq``
+     - 2
+     - Return a valid victim, clean or dirty, with its dirty flag and poison.
+       Tag is the writeback slot, which has the index of the miss buffer
+       that evicted it.
+   * - GRANT
+     - ``s_hgnt``
+     - 2
+     - The line, beat 0 then beat 1, with the acquire's tag.
+   * - RETRY
+     - ``s_hgnt``
+     - 1
+     - The acquire is refused for now. A CREDIT_GRANT with the same tag
+       follows.
+   * - CREDIT_GRANT
+     - ``s_hgnt``
+     - 1
+     - The unit resends the ACQUIRE_UNIQUE with the credit flag.
+   * - WB_ACK
+     - ``s_hgnt``
+     - 1
+     - The WRITEBACK with this tag is done and its slot is free.
+   * - CLEAN_INV
+     - ``s_snp``
+     - 1
+     - Invalidate. Data is returned only if the line is dirty.
+   * - INV_RET_DIRTY
+     - ``s_snp``
+     - 1
+     - Invalidate and return the line, with its dirty flag.
+   * - INV without data
+     - ``m_snprsp``
+     - 1
+     - Snoop answer, data flag 0.
+   * - INV with data
+     - ``m_snprsp``
+     - 2
+     - Snoop answer with the line, beat 0 then beat 1, dirty flag and poison.
+
+A line is dirty when an atomic has written it since its last grant. A GRANT
+brings a clean line. The unit sends at most one ACQUIRE_UNIQUE per line at a
+time and never acquires a line again before the WB_ACK of its last WRITEBACK.
+For a valid victim a miss buffer is taken only when its writeback slot is
+free, and the fill waits until the victim has been read out.
+
+The home node must:
+
+* keep a precise directory and record the unit as owner when it sends GRANT
+* answer every ACQUIRE_UNIQUE with one GRANT, or one RETRY and later one
+  CREDIT_GRANT; an ACQUIRE_UNIQUE with the credit flag is never retried
+* never retry a WRITEBACK, and answer each with one WB_ACK
+* handle its request channel (``m_hreq``) in order
+* discard the data of a WRITEBACK when the unit is no longer the recorded
+  owner of the line, and still return WB_ACK
+* withhold WB_ACK for a line until every snoop it sent for that line before
+  the WRITEBACK arrived has been answered
+* snoop only lines it has recorded the unit as owning, with at most one snoop
+  outstanding per line, and at most one snoop per line per GRANT
+* return ``m_hreq`` and ``m_snprsp`` credits within its latency bound ``L``
+
+Snoops
+~~~~~~
+
+A snoop is answered according to what it matches when it arrives:
+
+.. list-table:: Snoop outcomes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Snoop meets
+     - Outcome
+   * - nothing (miss)
+     - INV without data at once, for both snoop types
+   * - an outstanding acquire (miss buffer waiting or parked)
+     - held until the fill completes, then handled as a hit on the line
+   * - an outstanding writeback
+     - answered from the writeback slot once the victim has been read out,
+       with the victim's dirty flag. The WRITEBACK is still sent, and the
+       home node discards its data.
+   * - a resident line with an empty chain and nothing in flight
+     - answered at once from the line
+   * - a resident line with queued work
+     - the snoop hold, below
+
+CLEAN_INV returns data only for a dirty line. INV_RET_DIRTY always returns
+data when the line or its writeback slot is present. The snoop credit is
+returned when the last flit of the answer has been sent. The line leaves the
+unit with the answer, and armed monitors on it wake.
+
+Snoop hold
+~~~~~~~~~~
+
+Let ``q`` be the number of operations linked in the line's chain but not yet
+issued when the snoop matches. Operations already issued finish. Then exactly
+``min(4, q)`` of the queued operations, the oldest first, complete. The line
+is then read out and the snoop is answered with the line's data after all of
+them. The way stays reserved for the line, and if the chain still holds
+operations the line is acquired again. A snoop held on an outstanding acquire
+counts ``q`` when the fill completes, so operations that linked while the
+acquire was outstanding are counted too. The snoop data therefore always equals
+the line's value after a prefix of its allocation order.
+
+If a miss timeout answers waiting entries of the chain RETRY, their number is
+subtracted from the held snoop's remaining count (not below zero). Once the
+count is zero the snoop is answered right after the fill.
+
+When a chain waits because every usable way of its set is pinned, the oldest
+pinned chain of the set is put under the same hold rule. After its
+``min(4, q)`` operations its line is written back (WRITEBACK), its way goes to
+the oldest waiting chain, and it then waits for a way like any other chain.
+
+Crossing cases
+~~~~~~~~~~~~~~
+
+* Snoop against an outstanding acquire: held until the fill, because the
+  precise directory means the grant is already on its way.
+* Snoop against an outstanding writeback: answered from the writeback slot.
+* Snoop against a resident idle line: answered at once.
+* Snoop against a line with queued work: the hold.
+* Snoop that misses: INV without data.
+* WB_ACK against a new acquire of the line: the acquire waits for the WB_ACK.
+* Late WRITEBACK after a snoop answered the line: the home node discards its
+  data (unit no longer owner) and returns WB_ACK.
+* Snoop in flight when the WRITEBACK arrives at the home node: the home node
+  withholds WB_ACK until the snoop is answered, so the unit cannot acquire the
+  line again while the snoop is still unanswered.
+
+Response bound
+~~~~~~~~~~~~~~
+
+Every admitted request gets a final response or RETRY. The bound assumes:
+
+* ``L``: every ACQUIRE_UNIQUE is followed by its second GRANT beat within
+  ``L`` cycles, and every WRITEBACK by its WB_ACK within ``L`` cycles, with
+  no RETRY
+* ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
+* the home node follows the snoop-rate rule above
+* no miss timeout and no home-channel error
+
+One ownership takes at most ``T = 2L + 64`` cycles: up to ``L`` for a miss
+buffer, writeback slot or way to free, ``L`` for the acquire, and 64 cycles for
+read-out, fill writes, the four held operations, pipeline and the snoop answer.
+The worst case is a request behind 63 others on one line with the line taken
+after every four, 16 ownerships. The bound from the request flit on ``s_req``
+to its response on ``m_rsp`` is::
+
+    B = 16 * (2L + 64) + 64 * (Cr + 1) + 14
+
+With ``L = 120`` and ``Cr = 1`` that is 5,006 cycles.
+
+Miss timeout
+~~~~~~~~~~~~
+
+When a miss buffer waits for its grant longer than ``MISS_TIMEOUT`` cycles
+(from the ACQUIRE_UNIQUE, or from the resend after CREDIT_GRANT), the event is
+logged, IRQ cause MISS_TIMEOUT is set, and every waiting entry of the line's
+chain is answered RETRY (its slot becomes FREE and its pool entry is freed).
+The miss buffer and its way stay reserved until the late grant arrives. A
+resend joins a new chain behind the same fill. A late fill with an empty chain
+leaves the line resident. ``MISS_TIMEOUT = 0`` disables the timeout.
+
+Home-channel errors
+~~~~~~~~~~~~~~~~~~~
+
+Every error below is logged in HOME_ERR_LOG (first one kept), sets IRQ cause
+HOME_ERR, and returns the flit's credit. Home-channel errors are fatal to the
+lines involved, and a reset is the way to recover.
+
+.. list-table:: Home-channel errors
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - parity error in slice 0 (type, tag, beat) of any ``s_hgnt`` flit
+     - flit dropped
+   * - parity error only in the data slices of a GRANT beat
+     - beat stored with all four granules poisoned
+   * - parity error in RETRY, CREDIT_GRANT or WB_ACK
+     - flit dropped
+   * - GRANT beat for a miss buffer not waiting for a grant, beat 1 not
+       after beat 0, or beat 0 twice
+     - flit dropped (unexpected)
+   * - RETRY for a miss buffer not waiting for a grant
+     - flit dropped (unexpected)
+   * - CREDIT_GRANT for a miss buffer not parked after RETRY
+     - flit dropped (unexpected)
+   * - WB_ACK for a writeback slot with no WRITEBACK sent
+     - flit dropped (unexpected)
+   * - parity error on ``s_snp``
+     - snoop dropped, not answered
+
+Errors and containment
+----------------------
+
+SRAM words carry SECDED. Every corrected error is counted in CORR_COUNT and
+every uncorrectable one in UNCORR_COUNT, and both are logged in ERR_LOG.
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Event
+     - Logged, counted, IRQ cause
+     - Outcome
+   * - single-bit error in any SRAM
+     - ERR_LOG, CORR_COUNT, CORR
+     - corrected and written back where the pipeline rewrites the word,
+       normal response
+   * - double-bit error in a cache granule
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - granule poisoned, POISONED for operations on it, line quarantined when
+       its chain drains unless it holds the last usable way of its set
+   * - double-bit error in the tracker operand RAM
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - operation not executed, POISONED
+   * - double-bit error in one response pool copy on replay
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - replay answered from the other copy
+   * - double-bit error in both pool copies on replay
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - replay answered POISONED
+   * - double-bit error in a writeback slot beat
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - all four granules of that beat sent poisoned
+   * - double-bit error in a barrier row
+     - ERR_LOG, UNCORR_COUNT, UNCORR
+     - the barrier operation is answered POISONED. A BAR_STAGE write to that
+       barrier rewrites the row with the staged count, ``N`` and ``G`` zero.
+   * - poisoned GRANT beat (poison bits set)
+     - none
+     - poison stored per granule, POISONED for operations on it
+   * - atomic on a poisoned granule
+     - none
+     - no write, POISONED
+   * - writeback or snoop data of a poisoned or uncorrectable granule
+     - as above
+     - poison bit set for that granule
+   * - ``s_req`` parity error
+     - REQ_PAR_DROPS, REQ_PARITY
+     - flit dropped, no credit returned (the next SYNC recovers it), no response
+   * - bad opcode, size, alignment or window
+     - PROT_ERR_COUNT, PROT_ERR
+     - PROTOCOL_ERROR
+   * - ack past a FREE or IN_FLIGHT slot
+     - PROT_ERR_COUNT, PROT_ERR
+     - ack applied below that slot, no response
+   * - home-channel parity error or unexpected message
+     - HOME_ERR_LOG, HOME_ERR
+     - see Home-channel errors
+   * - miss timeout
+     - MISS_TIMEOUT
+     - waiting entries RETRY
+
+A failed CAS or CAS128 and every error case leave memory unchanged. A
+quarantined way is never used again until reset, and its line is written back
+with its poison bits. The response pool is kept in two copies in separate
+RAMs, written together.
+
+Reset
+-----
+
+While ``rst_n`` is low every valid output and every credit output is low,
+PREADY is low, ``irq`` is low, and no input is accepted. The link partners
+(mesh and home node) are reset with the unit, so no flit is in flight across
+a reset. A reset discards every line held, dirty lines included, every open
+window and every pooled response.
+
+After reset every credit counter holds its initial value, every window is at
+sequence 0 with all slots FREE, every register holds its reset value, and
+every monitor is disarmed. A request in the first cycle after reset is
+accepted and handled normally, except that barrier operations get RETRY until
+the clearing walk ends (256 cycles). An APB transfer may start in the first
+cycle after reset.
+
+Registers
+---------
+
+The registers are 32 bits at word offsets on APB4 with a 12-bit PADDR.
+``PADDR[1:0]`` is ignored. Every transfer has one wait state: PREADY is low in
+the first cycle of the access phase and high in the second. PSTRB is ignored,
+so every write updates the whole register, and PPROT is ignored. An unmapped
+address gets PSLVERR (reads return zero, writes have no effect). Writes to
+read-only fields are ignored without error. Registers of an option not built
+read zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 18 22 10 12 30
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - [31:0] ID
+     - RO
+     - 0x52464101
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - [0] FP, [1] CAS128, [2] SYNC
+     - RO
+     - from parameters
+     - Options built
+   * - 0x008
+     - CTRL
+     - [0] SCRUB_EN
+     - RW
+     - 0
+     - Background scrub enable
+   * - 0x00C
+     - SCRUB_INTERVAL
+     - [15:0] CYCLES
+     - RW
+     - 0x0400
+     - Cycles between scrub line reads, 0 stops scrub
+   * - 0x010
+     - IRQ_STATUS
+     - [5:0] causes
+     - W1C
+     - 0
+     - Pending causes, set whatever IRQ_ENABLE holds
+   * - 0x014
+     - IRQ_ENABLE
+     - [5:0] causes
+     - RW
+     - 0x0E
+     - ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE bits
+   * - 0x018
+     - MISS_TIMEOUT
+     - [23:0] CYCLES
+     - RW
+     - 0x004000
+     - Miss timeout, 0 disables
+   * - 0x01C
+     - SYNC_IDLE
+     - [15:0] CYCLES
+     - RW
+     - 0x0040
+     - Idle cycles before a credit SYNC, 0 disables
+   * - 0x020
+     - CORR_COUNT
+     - [31:0]
+     - RO, write clears
+     - 0
+     - Corrected SRAM errors
+   * - 0x024
+     - UNCORR_COUNT
+     - [31:0]
+     - RO, write clears
+     - 0
+     - Uncorrectable SRAM errors
+   * - 0x028
+     - REQ_PAR_DROPS
+     - [31:0]
+     - RO, write clears
+     - 0
+     - ``s_req`` flits dropped for parity, SYNC included
+   * - 0x02C
+     - PROT_ERR_COUNT
+     - [31:0]
+     - RO, write clears
+     - 0
+     - PROTOCOL_ERROR responses and bad acks
+   * - 0x030
+     - RETRY_COUNT
+     - [31:0]
+     - RO, write clears
+     - 0
+     - RETRY responses sent
+   * - 0x034
+     - COMPLETION_COUNT
+     - [31:0]
+     - RO, write clears
+     - 0
+     - Executed outcomes captured (OK, CMP_FAIL, POISONED), replays not
+       counted
+   * - 0x040
+     - ERR_LOG
+     - [0] VALID, [1] UNCORR, [6:4] RAM, [25:16] SYNDROME
+     - VALID W1C, rest RO
+     - 0
+     - First SRAM error since VALID was cleared
+   * - 0x044
+     - ERR_LOG_ROW
+     - [11:0] ROW
+     - RO
+     - 0
+     - Row of the logged error
+   * - 0x048
+     - HOME_ERR_LOG
+     - [0] VALID, [1] CHANNEL, [2] KIND, [5:4] TYPE, [6] BEAT, [15:8] ID
+     - VALID W1C, rest RO
+     - 0
+     - First home-channel error since VALID was cleared
+   * - 0x04C
+     - QUARANTINE_COUNT
+     - [8:0] WAYS
+     - RO
+     - 0
+     - Ways quarantined
+   * - 0x050
+     - BAR_STAGE
+     - [7:0] BARRIER, [15:8] MEMBERS
+     - WO, reads 0
+     - 0
+     - Stage a member count (sync option)
+   * - 0x054
+     - BAR_STATUS
+     - [0] WALK_DONE, [1] STAGE_BUSY
+     - RO
+     - 0
+     - Barrier table state (sync option)
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value clears a
+counter. An event in the cycle of the clearing write is lost. A request that
+carries both a bad ack and a PROTOCOL_ERROR counts twice.
+
+IRQ causes, one bit each in IRQ_STATUS and IRQ_ENABLE:
+
+.. list-table:: IRQ causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set by
+   * - 0
+     - CORR
+     - a corrected SRAM error
+   * - 1
+     - UNCORR
+     - an uncorrectable SRAM error
+   * - 2
+     - HOME_ERR
+     - a home-channel parity error or unexpected message
+   * - 3
+     - MISS_TIMEOUT
+     - a miss timeout
+   * - 4
+     - PROT_ERR
+     - a PROTOCOL_ERROR response or a bad ack
+   * - 5
+     - REQ_PARITY
+     - an ``s_req`` parity drop
+
+ERR_LOG holds the first SRAM error after VALID was cleared, except that an
+uncorrectable error replaces a logged correctable one. The RAM field is 0 for
+cache data, 1 for tracker operands, 2 for pool copy 0, 3 for pool copy 1, 4
+for writeback slots and 5 for the barrier table. ROW is the row within that
+RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits) and
+for writeback slots ``{slot[3:0], beat}``. SYNDROME is the check-bit
+syndrome, zero-extended.
+
+HOME_ERR_LOG holds the first home-channel error after VALID was cleared.
+CHANNEL is 0 for ``s_hgnt`` and 1 for ``s_snp``. KIND is 0 for a parity error
+and 1 for an unexpected message. TYPE, BEAT and ID are copied from the flit as
+received (ID is the 4-bit tag zero-extended for ``s_hgnt``, the snoop ID for
+``s_snp``).
+
+BAR_STAGE takes effect in rfa_sync after a few cycles, during which
+STAGE_BUSY is set. A BAR_STAGE write while STAGE_BUSY is set, including during
+the clearing walk, gets PSLVERR and is dropped.

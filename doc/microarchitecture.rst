@@ -1,0 +1,430 @@
+Microarchitecture
+=================
+
+This note fixes what passes between the ten units of ``rfa_top``: the
+signals, the cycle in which each is valid, and who owns which state. Unit
+internals are left to each unit. The port-level behaviour is specified in the
+interface specification, and this note never overrides it.
+
+Every signal below is named from the point of view of the unit that drives
+it, with a prefix naming the path (``lk_`` for the line lookup, ``al_`` for
+allocation, ``is_`` for issue, and so on). A signal marked *comb* is valid in
+the same cycle it is computed and may be used combinationally by the
+receiver. Every other signal is a register output.
+
+Instance names in ``rfa_top`` are ``u_ingress``, ``u_dedupe``, ``u_tracker``,
+``u_cache``, ``u_alu``, ``u_coh``, ``u_sync``, ``u_resp``, ``u_err`` and
+``u_regs``.
+
+Stage numbering
+---------------
+
+Cycle 0 is the cycle in which ``s_req`` presents a flit. The stages of an
+uncontended hit are:
+
+=====  =========  ===============================================================
+stage  unit       work
+=====  =========  ===============================================================
+I0     ingress    flit captured in the input register (FIFO bypassed when empty)
+I1     ingress    parity, decode, legality, dedupe classification, line CAM,
+                  tag lookup and pin, allocation decision, window state update
+I2     tracker    entry written, operands written, entry ready
+S3     tracker    pick (oldest eligible ready head)
+S4     cache      issue register, bank reservation, operand RAM read starts
+S5     cache      data SRAM read presented (skipped when forwarding)
+S6     cache      SRAM read in flight, operand read data
+S7     cache      SECDED correct, write-history forwarding, operands arrive
+S8     alu        integer stage one (low half), FP stage one
+S9     alu        integer stage two (high half)
+S10    cache      integer write, completion to rfa_resp
+S11    resp       pool capture, m_rsp flit registered out
+=====  =========  ===============================================================
+
+FADD runs four ALU stages (S8 to S11), writes in S12 and completes in S12.
+CAS128 is an integer-class operation on two granules (banks ``b`` and
+``b+1``, ``b`` even).
+
+The dedupe window state is updated at the end of I1, so the request behind
+needs no bypass for (rid, seq). The line CAM does need one, because the entry
+is written in I2: the request in I1 compares its line with the I2 allocation
+as well as with the stored entries (design-review finding DR1).
+
+Ownership of state
+------------------
+
+=====================================  ==========
+state                                  owner
+=====================================  ==========
+input FIFO, s_req credits, SYNC count  rfa_ingress
+window base and slot states, pool      rfa_dedupe
+owners, both pool RAM copies
+entries, line CAM, chains, age         rfa_tracker
+matrix, operand RAM, hold budgets
+tags, way state, pins, data banks,     rfa_cache
+reservation shift register, write
+history, scrub pointer
+miss buffers, writeback slots, snoop   rfa_coh
+slots, m_hreq credits, timeouts
+completion queue, m_rsp credits,       rfa_resp
+m_rsp SYNC
+barrier table, monitors, wake          rfa_sync
+vector, m_evt credits, m_evt SYNC
+counters, logs, quarantine map, irq    rfa_err
+configuration registers                rfa_regs
+=====================================  ==========
+
+Tag states
+----------
+
+Each way holds a 40-bit tag, a state, a dirty bit and three pin bits (chain,
+fill, scrub). The snoop pin is the state ``SNOOPED``.
+
+=========  ===================================================================
+state      meaning
+=========  ===================================================================
+INV        empty, usable as a victim unless pinned or quarantined
+PEND       tag written for an acquire, fill due, fill pin set
+VALID      line held Unique, atomics may run
+HELD       VALID under a snoop or yield hold, the chain runs out its budget
+SNOOPED    line being read out for a snoop or yield, no new atomic may start
+REACQ      line lost with its chain still queued, way kept with its tag
+=========  ===================================================================
+
+A way is pinned while its chain pin, fill pin or scrub pin is set, or while
+it is SNOOPED. A victim is an unpinned, unquarantined way, INV first, then the
+least recently used. The chain pin is set by an allocating lookup that hits
+the way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave
+it set.
+
+Same-set decisions in one cycle are taken in this order, and each later one
+sees the result of the earlier: fill completion, snoop match, victim pick,
+request lookup.
+
+Request lookup (I1)
+-------------------
+
+rfa_ingress drives the lookup to rfa_tracker and rfa_cache. The tracker's CAM
+result and the cache's tag result both go to the tracker, which registers
+them into I2 with the allocation.
+
+==================  ======  ==========  ===============================================
+signal              width   from, kind  meaning
+==================  ======  ==========  ===============================================
+lk_valid            1       ingress     a decoded request that needs a line (comb)
+lk_line             46      ingress     line address (comb)
+lk_alloc            1       ingress     the request is allocated in I2 (comb)
+tr_lk_chain_hit     1       tracker     a chain exists for the line, including the I2
+                                        allocation (comb)
+ca_lk_hit           1       cache       a way holds the tag (comb)
+ca_lk_set           6       cache       set (comb)
+ca_lk_way           2       cache       way when hit (comb)
+ca_lk_state         3       cache       tag state of that way after same-cycle
+                                        decisions (comb)
+==================  ======  ==========  ===============================================
+
+rfa_cache sets the chain pin when ``lk_valid & lk_alloc & ca_lk_hit``. The
+tracker gives the new entry its (set, way) and readiness from the lookup when
+it starts a chain: VALID makes the head ready, PEND waits for
+``ca_ev_kind == FILL_DONE``, HELD starts the entry as queued behind a hold,
+SNOOPED waits for ``LOST``, REACQ and a miss ask for a line.
+
+Allocation (I2)
+---------------
+
+rfa_ingress decides in I1 from ``tr_alloc_ok`` (at least one entry is free
+after the I2 allocation), the dedupe answer and legality, and drives the
+allocation from its I2 register.
+
+============  ======  ==========  ==============================================
+signal        width   from        meaning
+============  ======  ==========  ==============================================
+tr_alloc_ok   1       tracker     an entry can be allocated in the next I2
+al_valid      1       ingress     allocate an entry
+al_rid        7       ingress
+al_seq        8       ingress
+al_opc        5       ingress
+al_size       2       ingress
+al_addr       52      ingress
+al_opnd       256     ingress     operands, written to the operand RAM
+al_pool       8       ingress     pool entry reserved in I1
+============  ======  ==========  ==============================================
+
+Barrier operations take no entry. They go from the ingress I2 register to
+rfa_sync on ``bo_valid``, ``bo_rid``, ``bo_seq``, ``bo_opc``, ``bo_opnd``
+(16 bits) and ``bo_pool``. ``sy_bar_ready`` (rfa_sync) is low while the
+clearing walk runs, and rfa_ingress answers RETRY then.
+
+Deduplication (I1)
+------------------
+
+=================  ======  ==========  ===============================================
+signal             width   from        meaning
+=================  ======  ==========  ===============================================
+dq_valid           1       ingress     classify (comb)
+dq_rid             7       ingress     (comb)
+dq_seq             8       ingress     (comb)
+dq_ack             8       ingress     cumulative ack, applied first (comb)
+dq_ack_only        1       ingress     ACK opcode, no classification (comb)
+dd_class           2       dedupe      NEW, MERGE, REPLAY or OUTSIDE (comb)
+dd_pool_ok         1       dedupe      a pool entry may be reserved, reserve rule
+                                       included (comb)
+dd_pool_idx        8       dedupe      the entry that would be reserved (comb)
+dd_ack_err         1       dedupe      the ack covered an IN_FLIGHT or FREE slot (comb)
+dq_commit_new      1       ingress     mark IN_FLIGHT and reserve dd_pool_idx (comb)
+dq_commit_replay   1       ingress     start a replay of the DONE slot (comb)
+=================  ======  ==========  ===============================================
+
+``dq_commit_new`` is asserted only with ``dd_class == NEW``, ``dd_pool_ok``
+and (for non-barrier operations) ``tr_alloc_ok``. Every update lands at the
+end of I1.
+
+Capture and release, from rfa_resp:
+
+=================  ======  ===============================================
+signal             width   meaning
+=================  ======  ===============================================
+rs_cap_valid       1       write a pool entry and mark the slot DONE
+rs_cap_rid         7
+rs_cap_seq         8
+rs_cap_pool        8
+rs_cap_status      3
+rs_cap_value       128
+dd_cap_ready       1       dedupe: the pool port is free this cycle (comb)
+rs_cancel_valid    1       RETRY after a miss timeout: slot FREE, entry freed
+rs_cancel_rid      7
+rs_cancel_seq      8
+rs_cancel_pool     8
+=================  ======  ===============================================
+
+Replays, from rfa_dedupe to rfa_resp, valid and ready: ``dd_rpl_valid``,
+``dd_rpl_rid``, ``dd_rpl_seq``, ``dd_rpl_status``, ``dd_rpl_value``,
+``rs_rpl_ready``. Replay reads take the pool port ahead of captures. Both
+pool copies are written by every capture. A replay uses copy 0 unless it has
+an uncorrectable error, then copy 1, and answers POISONED only if both fail.
+
+Issue (S3 to S7)
+----------------
+
+rfa_cache exports its issue limits every cycle for the pick of that cycle.
+They already account for fills, read-outs and scrub accesses that issue in
+the next cycle and for slots that blocked higher-priority accesses have
+reserved (DR11).
+
+================  ======  ====================================================
+signal            width   meaning (cache to tracker)
+================  ======  ====================================================
+ca_rd_ok          8       bank ``b`` may be read in S5 by an op picked now
+ca_wr_ok_int      8       bank ``b`` may be written in S10 by an op picked now
+ca_wr_ok_fp       8       bank ``b`` may be written in S12 by an op picked now
+ca_cmp_ok_int     1       the S10 completion slot and the completion queue
+                          have room
+ca_cmp_ok_fp      1       the same for S12
+================  ======  ====================================================
+
+An entry is eligible when it is a ready chain head, its hold budget is not
+spent, and the limits allow it: the write slot of its class on its bank (both
+banks for CAS128), the read slot unless it skips the read, and the completion
+slot of its class. The tracker owns the same-granule rules, because
+same-granule operations are always on one chain:
+
+- An op picked at most five cycles after a same-granule op of its chain sets
+  ``is_skip_read`` and takes its row by forwarding. From six cycles on it
+  reads the SRAM.
+- An op on the granule of an FADD is picked no earlier than four cycles
+  after the FADD.
+- An op on the granule of an SMIN, SMAX, UMIN or UMAX is picked no earlier
+  than two cycles after it.
+- The successor of an issued head is eligible in the next cycle.
+
+Issue register, tracker to cache, valid in S4:
+
+==============  ======  ==============================================
+signal          width   meaning
+==============  ======  ==============================================
+is_valid        1
+is_entry        6
+is_set          6
+is_way          2
+is_bank         3       addr[5:3] (the lower bank for CAS128)
+is_skip_read    2       per granule, [1] only for CAS128
+is_opc          5
+is_size         2
+is_offset       6       addr[5:0]
+is_rid          7
+is_seq          8
+is_pool         8
+==============  ======  ==============================================
+
+The tracker reads the operand RAM in S4 and delivers ``op_valid``,
+``op_opnd`` (256) and ``op_dbe`` (uncorrectable) in S7, aligned with the
+operation it belongs to.
+
+ALU (S8 to S12)
+---------------
+
+rfa_cache drives the ALU from its S7 register. ``al_`` signals are not
+reused here: the ALU inputs use the prefix ``ax_``.
+
+==============  ======  ========================================================
+signal          width   meaning (cache to alu, valid in S8)
+==============  ======  ========================================================
+ax_valid        1
+ax_opc          5
+ax_size         2
+ax_offset       4       addr[3:0]
+ax_gran         22      two granule ids {set, way, bank} of 11 bits, [21:11]
+                        only for CAS128
+ax_old_data     128     the rows as SRAM or the write history gave them
+ax_old_poison   2       poison per row, set also for an uncorrectable read
+ax_opnd         256
+ax_opnd_dbe     1
+ax_tag          40      carried to the result untouched: {mon_arm, pool, seq,
+                        rid, entry, spare}
+==============  ======  ========================================================
+
+rfa_alu forwards from its own stages and its result register (operations
+one and two cycles older, and an FADD four cycles older). rfa_cache forwards
+from its write history into ``ax_old_data`` (operations three to five cycles
+older). The most recent older write of a granule wins.
+
+==============  ======  =====================================================
+signal          width   meaning (alu to cache, S10 for integer, S12 for FADD)
+==============  ======  =====================================================
+xr_valid        1
+xr_gran         22
+xr_wr_en        2       write the row of each granule
+xr_row          128     new rows, the old rows where unchanged
+xr_row_poison   2
+xr_status       3       OK, CMP_FAIL or POISONED
+xr_value        128     old value, zero-extended
+xr_tag          40
+==============  ======  =====================================================
+
+rfa_cache also writes a corrected row back when the S7 check corrected a
+single-bit error, and writes the poison bit into a row whose read had an
+uncorrectable error.
+
+Completion (S10, S12)
+---------------------
+
+================  ======  ==================================================
+signal            width   meaning (cache to resp)
+================  ======  ==================================================
+cp_valid          1
+cp_entry          6
+cp_rid            7
+cp_seq            8
+cp_pool           8
+cp_status         3
+cp_value          128
+rs_cq_free        7       resp to cache: free completion-queue entries
+================  ======  ==================================================
+
+rfa_cache counts the atomics it has issued and not completed and issues one
+more only while ``rs_cq_free`` exceeds that count. Barrier operations complete
+from rfa_sync on ``sy_cp_*`` with their own valid and ready. rfa_resp frees a
+tracker entry after its capture with ``rs_free_valid`` and ``rs_free_entry``.
+
+Misses
+------
+
+================  ======  ======================================================
+signal            width   meaning
+================  ======  ======================================================
+tr_miss_valid     1       tracker: oldest head that needs a line, on a set with a
+                          usable way or with its own REACQ way
+tr_miss_entry     6
+tr_miss_line      46
+ca_set_usable     64      cache: the set has a victim candidate
+co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
+                          and no writeback of tr_miss_line is outstanding (comb)
+ca_miss_ack       1       cache: victim picked and MB taken (comb)
+ca_miss_set       6
+ca_miss_way       2
+ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
+                          ca_vic_dirty, ca_vic_line, and the new line
+================  ======  ======================================================
+
+On ``ca_miss_ack`` the way becomes PEND with the new tag and its fill pin,
+rfa_coh takes its lowest free miss buffer, sends ACQUIRE_UNIQUE and, for a
+valid victim, asks for the victim's read-out into that buffer's writeback
+slot. The fill of a way waits until the read-out of its victim has read
+every bank (second review, SR2).
+
+Fills and read-outs
+-------------------
+
+rfa_coh drives fills (``co_fill_valid``, ``co_fill_set``, ``co_fill_way``,
+``co_fill_beat``, ``co_fill_data`` 256, ``co_fill_poison`` 4, with
+``ca_fill_ready``) and read-out requests (``co_rdo_valid``, ``co_rdo_set``,
+``co_rdo_way``, ``co_rdo_dest`` with a writeback-or-snoop flag and a slot
+id, with ``ca_rdo_ready``). A read-out waits until the way is filled and no
+atomic on the line is in flight. It returns the whole line in one cycle on
+``ca_rdo_data_valid``, ``ca_rdo_dest``, ``ca_rdo_data`` (512),
+``ca_rdo_poison`` (8) and ``ca_rdo_dirty``. A read-out for a snoop or yield
+then makes the way REACQ when its chain pin is set, INV otherwise.
+
+Cache events
+------------
+
+``ca_ev_valid``, ``ca_ev_kind`` (FILL_DONE, LOST, WRITE), ``ca_ev_set`` and
+``ca_ev_way`` go to rfa_tracker, rfa_coh and rfa_sync, one event per cycle
+per kind (three parallel channels). FILL_DONE follows the second fill beat's
+write. LOST follows a snoop or yield read-out and an eviction read-out. WRITE
+marks a completed write by an atomic and carries the rid of a MON_ARM
+completion on a separate ``ca_mon_*`` group.
+
+Snoops and holds
+----------------
+
+rfa_coh presents a snoop to the tag stage on ``co_snp_valid`` and
+``co_snp_line`` and gets, in the same cycle, ``ca_snp_kind`` (MISS, IDLE,
+CHAIN, PEND, GONE), ``ca_snp_set``, ``ca_snp_way`` and ``ca_snp_dirty``. The
+tag stage moves IDLE to SNOOPED and CHAIN to HELD in that cycle. GONE (REACQ
+or SNOOPED) is answered as a miss.
+
+For CHAIN and PEND, rfa_coh sends ``co_hold_valid`` with (set, way) to the
+tracker, which sets the chain's budget to min(4, entries queued and not yet
+issued), counted when the hold arrives, or when FILL_DONE arrives for a chain
+still waiting for its fill. When the budget is spent or the chain is empty the tracker answers
+``tr_hold_done`` with (set, way), and rfa_coh asks for the read-out. Entries
+removed by a miss timeout come off the budget (SR6). A set-pressure yield
+(DR5) uses the same hold, raised by rfa_cache through rfa_coh.
+
+Timeouts go from rfa_coh to the tracker on ``co_tmo_valid`` with (set, way).
+The tracker answers every waiting entry of that chain RETRY through rfa_resp
+(``tr_tret_valid``, entry, rid, seq, pool, with ``rs_tret_ready``).
+
+Immediate responses
+-------------------
+
+RETRY and PROTOCOL_ERROR from rfa_ingress go to rfa_resp on ``ig_imm_valid``,
+``ig_imm_rid``, ``ig_imm_seq`` and ``ig_imm_status`` with ``rs_imm_ready``.
+m_rsp priority is completions, then replays, then immediate responses, then a
+SYNC flit.
+
+Errors and configuration
+------------------------
+
+Every unit reports to rfa_err on pulses: ``*_ce`` and ``*_ue`` with a RAM id,
+syndrome and row, ``ig_par_err``, ``ig_prot_err``, ``co_home_err`` with a
+code, ``co_tmo``. rfa_err keeps the quarantine map and drives
+``er_quarantine`` (256, one bit per way, index {set, way}) to rfa_cache.
+rfa_regs drives ``cfg_*`` registers to every unit and reads counters from
+rfa_err and status from the others.
+
+RAM instances
+-------------
+
+The testbench flips stored bits through each behavioral model's injection
+registers. Row numbering is given for each RAM.
+
+==========================================  ======================  ======================
+instance                                    words x bits            row
+==========================================  ======================  ======================
+u_cache.gen_bank[b].u_ram (b = 0 to 7)      256 x 73                {set, way}, bank = granule
+u_tracker.u_opnd_ram                        64 x 266                entry
+u_dedupe.u_pool_ram0, u_dedupe.u_pool_ram1  256 x 140               pool entry
+u_coh.u_wb_ram                              32 x 270                {slot, beat}
+u_sync.u_bar_ram                            256 x 40                barrier id
+==========================================  ======================  ======================

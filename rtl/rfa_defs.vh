@@ -1,0 +1,186 @@
+// Shared localparams for every rfa_ module, included inside the module body.
+
+// SIZES
+localparam integer RFA_RID_W = 7;
+localparam integer RFA_NUM_RID = 128;
+localparam integer RFA_SEQ_W = 8;
+localparam integer RFA_OPC_W = 5;
+localparam integer RFA_SIZE_W = 2;
+localparam integer RFA_ADDR_W = 52;
+localparam integer RFA_LINE_W = 46;            // addr[51:6]
+localparam integer RFA_OPND_W = 256;
+localparam integer RFA_VALUE_W = 128;
+localparam integer RFA_STATUS_W = 3;
+localparam integer RFA_LINE_BYTES = 64;
+localparam integer RFA_BEAT_W = 256;
+localparam integer RFA_GRAN_W = 64;            // one data bank row
+localparam integer RFA_NUM_BANK = 8;
+localparam integer RFA_BANK_W = 3;
+localparam integer RFA_NUM_SET = 64;
+localparam integer RFA_SET_W = 6;
+localparam integer RFA_NUM_WAY = 4;
+localparam integer RFA_WAY_W = 2;
+localparam integer RFA_TAG_W = 40;             // addr[51:12]
+localparam integer RFA_ROW_W = 73;             // 64 data, 1 poison, 8 check
+localparam integer RFA_NUM_TRK = 64;
+localparam integer RFA_TRK_W = 6;
+localparam integer RFA_NUM_POOL = 256;
+localparam integer RFA_POOL_W = 8;
+localparam integer RFA_POOL_RESERVE = 64;
+localparam integer RFA_WINDOW = 8;
+localparam integer RFA_SLOT_W = 3;
+localparam integer RFA_NUM_MB = 16;
+localparam integer RFA_MB_W = 4;
+localparam integer RFA_NUM_SNP_SLOT = 4;
+localparam integer RFA_SNP_ID_W = 8;
+localparam integer RFA_HOLD_OPS = 4;
+localparam integer RFA_NUM_BAR = 256;
+localparam integer RFA_BAR_W = 8;
+localparam integer RFA_GEN_W = 8;
+localparam integer RFA_CNT_W = 8;              // credit sync running count
+
+// OPCODES
+localparam [4:0] RFA_OP_ADD = 5'd0;
+localparam [4:0] RFA_OP_AND = 5'd1;
+localparam [4:0] RFA_OP_OR = 5'd2;
+localparam [4:0] RFA_OP_XOR = 5'd3;
+localparam [4:0] RFA_OP_SMIN = 5'd4;
+localparam [4:0] RFA_OP_SMAX = 5'd5;
+localparam [4:0] RFA_OP_UMIN = 5'd6;
+localparam [4:0] RFA_OP_UMAX = 5'd7;
+localparam [4:0] RFA_OP_SWAP = 5'd8;
+localparam [4:0] RFA_OP_CAS = 5'd9;
+localparam [4:0] RFA_OP_LOAD = 5'd10;
+localparam [4:0] RFA_OP_FADD = 5'd11;
+localparam [4:0] RFA_OP_CAS128 = 5'd12;
+localparam [4:0] RFA_OP_MON_ARM = 5'd13;
+localparam [4:0] RFA_OP_BAR_ARRIVE = 5'd14;
+localparam [4:0] RFA_OP_BAR_QUERY = 5'd15;
+localparam [4:0] RFA_OP_ACK = 5'd16;
+localparam [4:0] RFA_OP_SYNC = 5'd17;          // credit sync, takes no credit
+
+// OPERAND SIZES
+localparam [1:0] RFA_SIZE_32 = 2'd0;
+localparam [1:0] RFA_SIZE_64 = 2'd1;
+localparam [1:0] RFA_SIZE_128 = 2'd2;
+
+// RESPONSE STATUS
+localparam [2:0] RFA_ST_OK = 3'd0;
+localparam [2:0] RFA_ST_CMP_FAIL = 3'd1;
+localparam [2:0] RFA_ST_POISONED = 3'd2;
+localparam [2:0] RFA_ST_RETRY = 3'd3;
+localparam [2:0] RFA_ST_PROT_ERR = 3'd4;
+localparam [2:0] RFA_ST_SYNC = 3'd7;           // credit sync, takes no credit
+
+// S_REQ FLIT
+localparam integer RFA_REQ_RID_LSB = 0;
+localparam integer RFA_REQ_SEQ_LSB = 7;
+localparam integer RFA_REQ_ACK_LSB = 15;
+localparam integer RFA_REQ_OPC_LSB = 23;
+localparam integer RFA_REQ_SIZE_LSB = 28;
+localparam integer RFA_REQ_ADDR_LSB = 30;
+localparam integer RFA_REQ_OPND_LSB = 82;
+localparam integer RFA_REQ_W = 338;
+localparam integer RFA_REQ_PAR_W = 11;
+
+// M_RSP FLIT
+localparam integer RFA_RSP_RID_LSB = 0;
+localparam integer RFA_RSP_SEQ_LSB = 7;
+localparam integer RFA_RSP_STATUS_LSB = 15;
+localparam integer RFA_RSP_VALUE_LSB = 18;
+localparam integer RFA_RSP_W = 146;
+localparam integer RFA_RSP_PAR_W = 5;
+
+// M_EVT FLIT
+localparam integer RFA_EVT_KIND_LSB = 0;
+localparam integer RFA_EVT_RID_LSB = 2;
+localparam integer RFA_EVT_BAR_LSB = 9;
+localparam integer RFA_EVT_GEN_LSB = 17;
+localparam integer RFA_EVT_W = 25;
+localparam integer RFA_EVT_PAR_W = 1;
+localparam [1:0] RFA_EVT_WAKE = 2'd0;
+localparam [1:0] RFA_EVT_RELEASE = 2'd1;
+localparam [1:0] RFA_EVT_SYNC = 2'd2;          // count in the generation field
+
+// M_HREQ FLIT
+localparam integer RFA_HREQ_TYPE_LSB = 0;
+localparam integer RFA_HREQ_TAG_LSB = 2;
+localparam integer RFA_HREQ_LINE_LSB = 6;
+localparam integer RFA_HREQ_CREDIT_LSB = 52;
+localparam integer RFA_HREQ_DIRTY_LSB = 53;
+localparam integer RFA_HREQ_BEAT_LSB = 54;
+localparam integer RFA_HREQ_DATA_LSB = 55;
+localparam integer RFA_HREQ_POISON_LSB = 311;
+localparam integer RFA_HREQ_W = 315;
+localparam integer RFA_HREQ_PAR_W = 10;
+localparam [1:0] RFA_HREQ_ACQUIRE = 2'd0;
+localparam [1:0] RFA_HREQ_WRITEBACK = 2'd1;
+
+// S_HGNT FLIT
+localparam integer RFA_HGNT_TYPE_LSB = 0;
+localparam integer RFA_HGNT_TAG_LSB = 2;
+localparam integer RFA_HGNT_BEAT_LSB = 6;
+localparam integer RFA_HGNT_DATA_LSB = 7;
+localparam integer RFA_HGNT_POISON_LSB = 263;
+localparam integer RFA_HGNT_W = 267;
+localparam integer RFA_HGNT_PAR_W = 9;
+localparam [1:0] RFA_HGNT_GRANT = 2'd0;
+localparam [1:0] RFA_HGNT_RETRY = 2'd1;
+localparam [1:0] RFA_HGNT_CREDIT = 2'd2;
+localparam [1:0] RFA_HGNT_WB_ACK = 2'd3;
+
+// S_SNP FLIT
+localparam integer RFA_SNP_TYPE_LSB = 0;
+localparam integer RFA_SNP_ID_LSB = 1;
+localparam integer RFA_SNP_LINE_LSB = 9;
+localparam integer RFA_SNP_W = 55;
+localparam integer RFA_SNP_PAR_W = 2;
+localparam RFA_SNP_CLEAN_INV = 1'b0;
+localparam RFA_SNP_INV_RET_DIRTY = 1'b1;
+
+// M_SNPRSP FLIT
+localparam integer RFA_SNPRSP_ID_LSB = 0;
+localparam integer RFA_SNPRSP_DATA_FLAG_LSB = 8;
+localparam integer RFA_SNPRSP_BEAT_LSB = 9;
+localparam integer RFA_SNPRSP_DIRTY_LSB = 10;
+localparam integer RFA_SNPRSP_DATA_LSB = 11;
+localparam integer RFA_SNPRSP_POISON_LSB = 267;
+localparam integer RFA_SNPRSP_W = 271;
+localparam integer RFA_SNPRSP_PAR_W = 9;
+
+// LINK CREDITS AT RESET
+localparam integer RFA_REQ_CREDITS = 8;
+localparam integer RFA_HGNT_CREDITS = 4;
+localparam integer RFA_SNP_CREDITS = 4;
+
+// SECDED WORDS
+localparam integer RFA_ROW_DATA_W = 65;        // 64 data and the poison bit
+localparam integer RFA_ROW_CHECK_W = 8;
+localparam integer RFA_OPND_CHECK_W = 10;
+localparam integer RFA_POOL_DATA_W = 131;      // status and 128-bit value
+localparam integer RFA_POOL_CHECK_W = 9;
+localparam integer RFA_WB_DATA_W = 260;        // one beat and its poison bits
+localparam integer RFA_WB_CHECK_W = 10;
+localparam integer RFA_BAR_DATA_W = 33;
+localparam integer RFA_BAR_CHECK_W = 7;
+
+// WAY STATES
+localparam [2:0] RFA_WS_INV = 3'd0;
+localparam [2:0] RFA_WS_PEND = 3'd1;
+localparam [2:0] RFA_WS_VALID = 3'd2;
+localparam [2:0] RFA_WS_HELD = 3'd3;
+localparam [2:0] RFA_WS_SNOOPED = 3'd4;
+localparam [2:0] RFA_WS_REACQ = 3'd5;
+
+// SNOOP MATCH KINDS
+localparam [2:0] RFA_SK_MISS = 3'd0;
+localparam [2:0] RFA_SK_IDLE = 3'd1;
+localparam [2:0] RFA_SK_CHAIN = 3'd2;
+localparam [2:0] RFA_SK_PEND = 3'd3;
+localparam [2:0] RFA_SK_GONE = 3'd4;
+
+// DEDUPE CLASSES
+localparam [1:0] RFA_DQ_NEW = 2'd0;
+localparam [1:0] RFA_DQ_MERGE = 2'd1;
+localparam [1:0] RFA_DQ_REPLAY = 2'd2;
+localparam [1:0] RFA_DQ_OUTSIDE = 2'd3;

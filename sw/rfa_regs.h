@@ -1,0 +1,148 @@
+#ifndef RFA_REGS_H
+#define RFA_REGS_H
+
+/* REGISTER OFFSETS */
+#define RFA_ID_OFFSET                0x000u
+#define RFA_BUILD_OFFSET             0x004u
+#define RFA_CTRL_OFFSET              0x008u
+#define RFA_SCRUB_INTERVAL_OFFSET    0x00Cu
+#define RFA_IRQ_STATUS_OFFSET        0x010u
+#define RFA_IRQ_ENABLE_OFFSET        0x014u
+#define RFA_MISS_TIMEOUT_OFFSET      0x018u
+#define RFA_SYNC_IDLE_OFFSET         0x01Cu
+#define RFA_CORR_COUNT_OFFSET        0x020u
+#define RFA_UNCORR_COUNT_OFFSET      0x024u
+#define RFA_REQ_PAR_DROPS_OFFSET     0x028u
+#define RFA_PROT_ERR_COUNT_OFFSET    0x02Cu
+#define RFA_RETRY_COUNT_OFFSET       0x030u
+#define RFA_COMPLETION_COUNT_OFFSET  0x034u
+#define RFA_ERR_LOG_OFFSET           0x040u
+#define RFA_ERR_LOG_ROW_OFFSET       0x044u
+#define RFA_HOME_ERR_LOG_OFFSET      0x048u
+#define RFA_QUARANTINE_COUNT_OFFSET  0x04Cu
+#define RFA_BAR_STAGE_OFFSET         0x050u
+#define RFA_BAR_STATUS_OFFSET        0x054u
+
+/* ID */
+#define RFA_ID_VALUE                 0x52464101u
+
+/* BUILD */
+#define RFA_BUILD_FP_SHIFT           0u
+#define RFA_BUILD_FP_MASK            0x00000001u
+#define RFA_BUILD_CAS128_SHIFT       1u
+#define RFA_BUILD_CAS128_MASK        0x00000002u
+#define RFA_BUILD_SYNC_SHIFT         2u
+#define RFA_BUILD_SYNC_MASK          0x00000004u
+
+/* CTRL */
+#define RFA_CTRL_SCRUB_EN_SHIFT      0u
+#define RFA_CTRL_SCRUB_EN_MASK       0x00000001u
+#define RFA_CTRL_RESET               0x00000000u
+
+/* SCRUB_INTERVAL */
+#define RFA_SCRUB_INTERVAL_CYCLES_SHIFT  0u
+#define RFA_SCRUB_INTERVAL_CYCLES_MASK   0x0000FFFFu
+#define RFA_SCRUB_INTERVAL_RESET         0x00000400u
+
+/* IRQ_STATUS AND IRQ_ENABLE */
+#define RFA_IRQ_CORR_SHIFT           0u
+#define RFA_IRQ_CORR_MASK            0x00000001u
+#define RFA_IRQ_UNCORR_SHIFT         1u
+#define RFA_IRQ_UNCORR_MASK          0x00000002u
+#define RFA_IRQ_HOME_ERR_SHIFT       2u
+#define RFA_IRQ_HOME_ERR_MASK        0x00000004u
+#define RFA_IRQ_MISS_TIMEOUT_SHIFT   3u
+#define RFA_IRQ_MISS_TIMEOUT_MASK    0x00000008u
+#define RFA_IRQ_PROT_ERR_SHIFT       4u
+#define RFA_IRQ_PROT_ERR_MASK        0x00000010u
+#define RFA_IRQ_REQ_PARITY_SHIFT     5u
+#define RFA_IRQ_REQ_PARITY_MASK      0x00000020u
+#define RFA_IRQ_ALL_MASK             0x0000003Fu
+#define RFA_IRQ_ENABLE_RESET         0x0000000Eu
+
+/* MISS_TIMEOUT */
+#define RFA_MISS_TIMEOUT_CYCLES_SHIFT    0u
+#define RFA_MISS_TIMEOUT_CYCLES_MASK     0x00FFFFFFu
+#define RFA_MISS_TIMEOUT_RESET           0x00004000u
+
+/* SYNC_IDLE */
+#define RFA_SYNC_IDLE_CYCLES_SHIFT   0u
+#define RFA_SYNC_IDLE_CYCLES_MASK    0x0000FFFFu
+#define RFA_SYNC_IDLE_RESET          0x00000040u
+
+/* COUNTERS */
+#define RFA_COUNT_MASK               0xFFFFFFFFu
+#define RFA_COUNT_SATURATED          0xFFFFFFFFu
+
+/* ERR_LOG */
+#define RFA_ERR_LOG_VALID_SHIFT      0u
+#define RFA_ERR_LOG_VALID_MASK       0x00000001u
+#define RFA_ERR_LOG_UNCORR_SHIFT     1u
+#define RFA_ERR_LOG_UNCORR_MASK      0x00000002u
+#define RFA_ERR_LOG_RAM_SHIFT        4u
+#define RFA_ERR_LOG_RAM_MASK         0x00000070u
+#define RFA_ERR_LOG_SYNDROME_SHIFT   16u
+#define RFA_ERR_LOG_SYNDROME_MASK    0x03FF0000u
+
+/* ERR_LOG RAM IDS */
+#define RFA_RAM_CACHE_DATA           0u
+#define RFA_RAM_OPERAND              1u
+#define RFA_RAM_POOL0                2u
+#define RFA_RAM_POOL1                3u
+#define RFA_RAM_WRITEBACK            4u
+#define RFA_RAM_BARRIER              5u
+
+/* ERR_LOG_ROW */
+#define RFA_ERR_LOG_ROW_SHIFT        0u
+#define RFA_ERR_LOG_ROW_MASK         0x00000FFFu
+
+/* Cache data rows are {bank, set, way}. */
+#define RFA_ERR_ROW_WAY_SHIFT        0u
+#define RFA_ERR_ROW_WAY_MASK         0x00000003u
+#define RFA_ERR_ROW_SET_SHIFT        2u
+#define RFA_ERR_ROW_SET_MASK         0x000000FCu
+#define RFA_ERR_ROW_BANK_SHIFT       8u
+#define RFA_ERR_ROW_BANK_MASK        0x00000700u
+
+/* HOME_ERR_LOG */
+#define RFA_HOME_ERR_VALID_SHIFT     0u
+#define RFA_HOME_ERR_VALID_MASK      0x00000001u
+#define RFA_HOME_ERR_CHANNEL_SHIFT   1u
+#define RFA_HOME_ERR_CHANNEL_MASK    0x00000002u
+#define RFA_HOME_ERR_KIND_SHIFT      2u
+#define RFA_HOME_ERR_KIND_MASK       0x00000004u
+#define RFA_HOME_ERR_TYPE_SHIFT      4u
+#define RFA_HOME_ERR_TYPE_MASK       0x00000030u
+#define RFA_HOME_ERR_BEAT_SHIFT      6u
+#define RFA_HOME_ERR_BEAT_MASK       0x00000040u
+#define RFA_HOME_ERR_ID_SHIFT        8u
+#define RFA_HOME_ERR_ID_MASK         0x0000FF00u
+
+#define RFA_HOME_ERR_CHANNEL_HGNT    0u
+#define RFA_HOME_ERR_CHANNEL_SNP     1u
+#define RFA_HOME_ERR_KIND_PARITY     0u
+#define RFA_HOME_ERR_KIND_UNEXPECTED 1u
+
+/* QUARANTINE_COUNT */
+#define RFA_QUARANTINE_WAYS_SHIFT    0u
+#define RFA_QUARANTINE_WAYS_MASK     0x000001FFu
+
+/* BAR_STAGE */
+#define RFA_BAR_STAGE_BARRIER_SHIFT  0u
+#define RFA_BAR_STAGE_BARRIER_MASK   0x000000FFu
+#define RFA_BAR_STAGE_MEMBERS_SHIFT  8u
+#define RFA_BAR_STAGE_MEMBERS_MASK   0x0000FF00u
+
+/* BAR_STATUS */
+#define RFA_BAR_STATUS_WALK_DONE_SHIFT   0u
+#define RFA_BAR_STATUS_WALK_DONE_MASK    0x00000001u
+#define RFA_BAR_STATUS_STAGE_BUSY_SHIFT  1u
+#define RFA_BAR_STATUS_STAGE_BUSY_MASK   0x00000002u
+
+/* FIELD ACCESS */
+#define RFA_FIELD_GET(reg, field) \
+  (((reg) & RFA_##field##_MASK) >> RFA_##field##_SHIFT)
+#define RFA_FIELD_SET(field, value) \
+  (((unsigned)(value) << RFA_##field##_SHIFT) & RFA_##field##_MASK)
+
+#endif /* RFA_REGS_H */
