@@ -1,0 +1,389 @@
+// Completion queue, pool capture and the response link.
+module rfa_resp #(
+    parameter integer RSP_CREDITS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // COMPLETIONS FROM THE CACHE
+    input  wire         cp_valid,
+    input  wire [  5:0] cp_entry,
+    input  wire [  6:0] cp_rid,
+    input  wire [  7:0] cp_seq,
+    input  wire [  7:0] cp_pool,
+    input  wire [  2:0] cp_status,
+    input  wire [127:0] cp_value,
+    output reg  [  6:0] rs_cq_free,
+
+    // BARRIER COMPLETIONS
+    input  wire         sy_cp_valid,
+    input  wire [  6:0] sy_cp_rid,
+    input  wire [  7:0] sy_cp_seq,
+    input  wire [  7:0] sy_cp_pool,
+    input  wire [  2:0] sy_cp_status,
+    input  wire [127:0] sy_cp_value,
+    output wire         rs_sy_cp_ready,
+
+    // TIMEOUT RETRIES FROM THE TRACKER
+    input  wire       tr_tret_valid,
+    input  wire [5:0] tr_tret_entry,
+    input  wire [6:0] tr_tret_rid,
+    input  wire [7:0] tr_tret_seq,
+    input  wire [7:0] tr_tret_pool,
+    output wire       rs_tret_ready,
+
+    // REPLAYS
+    input  wire         dd_rpl_valid,
+    input  wire [  6:0] dd_rpl_rid,
+    input  wire [  7:0] dd_rpl_seq,
+    input  wire [  2:0] dd_rpl_status,
+    input  wire [127:0] dd_rpl_value,
+    output wire         rs_rpl_ready,
+
+    // IMMEDIATE RESPONSES
+    input  wire       ig_imm_valid,
+    input  wire [6:0] ig_imm_rid,
+    input  wire [7:0] ig_imm_seq,
+    input  wire [2:0] ig_imm_status,
+    output wire       rs_imm_ready,
+
+    // POOL CAPTURE AND CANCEL
+    output wire         rs_cap_valid,
+    output wire [  6:0] rs_cap_rid,
+    output wire [  7:0] rs_cap_seq,
+    output wire [  7:0] rs_cap_pool,
+    output wire [  2:0] rs_cap_status,
+    output wire [127:0] rs_cap_value,
+    input  wire         dd_cap_ready,
+    output reg          rs_cancel_valid,
+    output reg  [  6:0] rs_cancel_rid,
+    output reg  [  7:0] rs_cancel_seq,
+    output reg  [  7:0] rs_cancel_pool,
+
+    // TRACKER ENTRY RELEASE
+    output reg       rs_free_valid,
+    output reg [5:0] rs_free_entry,
+
+    // CONFIGURATION AND COUNTS
+    input  wire [15:0] cfg_sync_idle,
+    output reg         rs_retry_sent,  // RETRY flit sent
+    output reg         rs_cap_count,   // executed outcome captured
+
+    // RESPONSE LINK
+    output reg          m_rsp_valid,
+    output reg  [145:0] m_rsp_flit,
+    output reg  [  4:0] m_rsp_par,
+    input  wire         m_rsp_credit
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer BAR_SLOTS = 4;
+  localparam integer CQ_DEPTH = RFA_NUM_TRK + BAR_SLOTS;
+  localparam integer CQ_PTR_W = 7;
+  localparam integer CQ_CNT_W = 7;
+  localparam integer CQ_W = 1 + RFA_TRK_W + RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + RFA_STATUS_W
+                          + RFA_VALUE_W;
+  localparam integer TRET_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W;
+  localparam integer IMM_W = RFA_RID_W + RFA_SEQ_W + RFA_STATUS_W;
+  localparam integer CREDIT_W = $clog2(RSP_CREDITS + 1);
+  localparam [CQ_PTR_W-1:0] CQ_LAST = CQ_DEPTH[CQ_PTR_W-1:0] - 1'b1;
+  localparam [CQ_CNT_W-1:0] CQ_ONE = {{(CQ_CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [CQ_CNT_W-1:0] TRK_ALL = RFA_NUM_TRK[CQ_CNT_W-1:0];
+  localparam [2:0] BAR_LIMIT = BAR_SLOTS[2:0];
+  localparam [CREDIT_W-1:0] CREDIT_INIT = RSP_CREDITS[CREDIT_W-1:0];
+
+  // CQ entry fields, from the top: barrier flag, entry, rid, seq, pool, status, value.
+  localparam integer F_VALUE = 0;
+  localparam integer F_STATUS = F_VALUE + RFA_VALUE_W;
+  localparam integer F_POOL = F_STATUS + RFA_STATUS_W;
+  localparam integer F_SEQ = F_POOL + RFA_POOL_W;
+  localparam integer F_RID = F_SEQ + RFA_SEQ_W;
+  localparam integer F_ENTRY = F_RID + RFA_RID_W;
+  localparam integer F_BAR = F_ENTRY + RFA_TRK_W;
+
+  function [CQ_PTR_W-1:0] ptr_step;
+    input [CQ_PTR_W-1:0] ptr;
+    begin
+      ptr_step = (ptr == CQ_LAST) ? {CQ_PTR_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  // BARRIER COMPLETION HOLD
+  reg sy_hold_valid_reg;
+  reg [CQ_W-1:0] sy_hold_reg;
+  reg [2:0] bar_count_reg;
+  wire sy_insert = sy_hold_valid_reg && !cp_valid && (bar_count_reg < BAR_LIMIT);
+
+  assign rs_sy_cp_ready = !sy_hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sy_hold_valid_reg <= 1'b0;
+    end else begin
+      sy_hold_valid_reg <= (sy_hold_valid_reg && !sy_insert) || sy_cp_valid && rs_sy_cp_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sy_cp_valid && rs_sy_cp_ready) begin
+      sy_hold_reg <= {
+        1'b1, {RFA_TRK_W{1'b0}}, sy_cp_rid, sy_cp_seq, sy_cp_pool, sy_cp_status, sy_cp_value
+      };
+    end
+  end
+
+  // COMPLETION QUEUE
+  // One circular buffer with three pointers: write, capture and send. Entries between the
+  // capture and write pointers wait for capture, those between send and capture for m_rsp.
+  reg [CQ_W-1:0] cq_mem[0:CQ_DEPTH-1];
+  reg [CQ_PTR_W-1:0] wr_ptr_reg;
+  reg [CQ_PTR_W-1:0] cap_ptr_reg;
+  reg [CQ_PTR_W-1:0] snd_ptr_reg;
+  reg [CQ_CNT_W-1:0] uncap_count_reg;
+  reg [CQ_CNT_W-1:0] capd_count_reg;
+  reg [CQ_CNT_W-1:0] atom_count_reg;
+
+  wire cq_write = cp_valid || sy_insert;
+  wire [CQ_W-1:0] cq_wdata = cp_valid ? {1'b0, cp_entry, cp_rid, cp_seq, cp_pool, cp_status,
+                                         cp_value}
+                                      : sy_hold_reg;
+
+  always @(posedge clk) begin
+    if (cq_write) begin
+      cq_mem[wr_ptr_reg] <= cq_wdata;
+    end
+  end
+
+  // CAPTURE
+  wire [CQ_W-1:0] cap_entry = cq_mem[cap_ptr_reg];
+  wire cap_fire = rs_cap_valid && dd_cap_ready;
+
+  assign rs_cap_valid  = (uncap_count_reg != {CQ_CNT_W{1'b0}});
+  assign rs_cap_rid    = cap_entry[F_RID+:RFA_RID_W];
+  assign rs_cap_seq    = cap_entry[F_SEQ+:RFA_SEQ_W];
+  assign rs_cap_pool   = cap_entry[F_POOL+:RFA_POOL_W];
+  assign rs_cap_status = cap_entry[F_STATUS+:RFA_STATUS_W];
+  assign rs_cap_value  = cap_entry[F_VALUE+:RFA_VALUE_W];
+
+  // SEND CANDIDATE
+  // The entry at the send pointer may leave in the cycle it is captured, because the pool
+  // write lands at the same edge that registers the flit.
+  wire [CQ_W-1:0] snd_entry = cq_mem[snd_ptr_reg];
+  wire cq_ready = (capd_count_reg != {CQ_CNT_W{1'b0}}) || cap_fire;
+
+  // TIMEOUT RETRY QUEUE
+  // Each entry is cancelled in dedupe first and answered RETRY afterwards, so a resend never
+  // meets the old IN_FLIGHT slot.
+  wire [TRET_W-1:0] tret_head;
+  wire tret_full;
+  wire tret_empty;
+  wire [1:0] tret_count;
+  reg tret_cancelled_reg;
+  wire tret_grant;
+
+  rfa_fifo #(
+      .DEPTH(2),
+      .WIDTH(TRET_W)
+  ) u_tret_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (tr_tret_valid && rs_tret_ready),
+      .push_data({tr_tret_rid, tr_tret_seq, tr_tret_pool}),
+      .pop      (tret_grant),
+      .head     (tret_head),
+      .full     (tret_full),
+      .empty    (tret_empty),
+      .count    (tret_count)
+  );
+
+  assign rs_tret_ready = !tret_full;
+
+  wire [RFA_RID_W-1:0] tret_rid = tret_head[RFA_POOL_W+RFA_SEQ_W+:RFA_RID_W];
+  wire [RFA_SEQ_W-1:0] tret_seq = tret_head[RFA_POOL_W+:RFA_SEQ_W];
+  wire [RFA_POOL_W-1:0] tret_pool = tret_head[RFA_POOL_W-1:0];
+
+  // The tracker frees a timed-out entry itself when it hands it over, so only captures
+  // use the free port.
+  wire cap_frees = cap_fire && !cap_entry[F_BAR];
+  wire tret_cancel = !tret_empty && !tret_cancelled_reg;
+  wire tret_ready = !tret_empty && tret_cancelled_reg;
+
+  // IMMEDIATE RESPONSE QUEUE
+  wire [IMM_W-1:0] imm_head;
+  wire imm_full;
+  wire imm_empty;
+  wire [1:0] imm_count;
+  wire imm_grant;
+
+  rfa_fifo #(
+      .DEPTH(2),
+      .WIDTH(IMM_W)
+  ) u_imm_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ig_imm_valid && rs_imm_ready),
+      .push_data({ig_imm_rid, ig_imm_seq, ig_imm_status}),
+      .pop      (imm_grant),
+      .head     (imm_head),
+      .full     (imm_full),
+      .empty    (imm_empty),
+      .count    (imm_count)
+  );
+
+  assign rs_imm_ready = !imm_full;
+
+  // CREDITS
+  wire has_credit;
+  wire [CREDIT_W-1:0] credit_count;
+  wire credited_send;
+
+  rfa_credit_cnt #(
+      .INIT(RSP_CREDITS),
+      .MAX (RSP_CREDITS)
+  ) u_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .credit    (m_rsp_credit),
+      .send      (credited_send),
+      .has_credit(has_credit),
+      .count     (credit_count)
+  );
+
+  // SYNC TIMER
+  reg [15:0] idle_reg;
+  reg [RFA_SEQ_W-1:0] sent_count_reg;
+  wire [15:0] idle_through = m_rsp_valid ? 16'd0 : ((idle_reg == 16'hFFFF) ? idle_reg : idle_reg + 16'd1);
+  wire sync_due = (cfg_sync_idle != 16'd0) && (credit_count < CREDIT_INIT)
+               && (idle_through >= cfg_sync_idle);
+
+  // ARBITRATION
+  // Completions, then timeout retries, then replays, then immediate responses, then SYNC.
+  wire cq_grant = has_credit && cq_ready;
+  assign tret_grant   = has_credit && !cq_ready && tret_ready;
+  assign rs_rpl_ready = has_credit && !cq_ready && !tret_ready;
+  wire rpl_grant = rs_rpl_ready && dd_rpl_valid;
+  assign imm_grant = has_credit && !cq_ready && !tret_ready && !dd_rpl_valid && !imm_empty;
+  assign credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
+  wire sync_send = !credited_send && sync_due;
+
+  reg [RFA_RSP_W-1:0] flit_next;
+  always @(*) begin
+    if (cq_grant) begin
+      flit_next = {
+        snd_entry[F_VALUE+:RFA_VALUE_W],
+        snd_entry[F_STATUS+:RFA_STATUS_W],
+        snd_entry[F_SEQ+:RFA_SEQ_W],
+        snd_entry[F_RID+:RFA_RID_W]
+      };
+    end else if (tret_grant) begin
+      flit_next = {{RFA_VALUE_W{1'b0}}, RFA_ST_RETRY, tret_seq, tret_rid};
+    end else if (rpl_grant) begin
+      flit_next = {dd_rpl_value, dd_rpl_status, dd_rpl_seq, dd_rpl_rid};
+    end else if (imm_grant) begin
+      flit_next = {
+        {RFA_VALUE_W{1'b0}},
+        imm_head[RFA_STATUS_W-1:0],
+        imm_head[RFA_STATUS_W+:RFA_SEQ_W],
+        imm_head[IMM_W-1-:RFA_RID_W]
+      };
+    end else begin
+      flit_next = {{RFA_VALUE_W{1'b0}}, RFA_ST_SYNC, sent_count_reg, {RFA_RID_W{1'b0}}};
+    end
+  end
+
+  wire [RFA_RSP_PAR_W-1:0] par_next;
+
+  rfa_parity_gen #(
+      .W(RFA_RSP_W)
+  ) u_rsp_par (
+      .data(flit_next),
+      .par (par_next)
+  );
+
+  // RESPONSE REGISTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rsp_valid    <= 1'b0;
+      idle_reg       <= 16'd0;
+      sent_count_reg <= {RFA_SEQ_W{1'b0}};
+    end else begin
+      m_rsp_valid    <= credited_send || sync_send;
+      idle_reg       <= idle_through;
+      sent_count_reg <= sent_count_reg + {7'd0, credited_send};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (credited_send || sync_send) begin
+      m_rsp_flit <= flit_next;
+      m_rsp_par  <= par_next;
+    end
+  end
+
+  // QUEUE POINTERS AND COUNTS
+  wire snd_is_bar = snd_entry[F_BAR];
+  wire [CQ_CNT_W-1:0] atom_count_next = atom_count_reg + (cp_valid ? CQ_ONE : {CQ_CNT_W{1'b0}})
+                                      - ((cq_grant && !snd_is_bar) ? CQ_ONE : {CQ_CNT_W{1'b0}});
+
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg      <= {CQ_PTR_W{1'b0}};
+      cap_ptr_reg     <= {CQ_PTR_W{1'b0}};
+      snd_ptr_reg     <= {CQ_PTR_W{1'b0}};
+      uncap_count_reg <= {CQ_CNT_W{1'b0}};
+      capd_count_reg  <= {CQ_CNT_W{1'b0}};
+      atom_count_reg  <= {CQ_CNT_W{1'b0}};
+      bar_count_reg   <= 3'd0;
+      rs_cq_free      <= TRK_ALL;
+    end else begin
+      if (cq_write) begin
+        wr_ptr_reg <= ptr_step(wr_ptr_reg);
+      end
+      if (cap_fire) begin
+        cap_ptr_reg <= ptr_step(cap_ptr_reg);
+      end
+      if (cq_grant) begin
+        snd_ptr_reg <= ptr_step(snd_ptr_reg);
+      end
+      uncap_count_reg <= uncap_count_reg + (cq_write ? CQ_ONE : {CQ_CNT_W{1'b0}})
+                                         - (cap_fire ? CQ_ONE : {CQ_CNT_W{1'b0}});
+      capd_count_reg <= capd_count_reg + (cap_fire ? CQ_ONE : {CQ_CNT_W{1'b0}})
+                                       - (cq_grant ? CQ_ONE : {CQ_CNT_W{1'b0}});
+      atom_count_reg <= atom_count_next;
+      bar_count_reg <= bar_count_reg + {2'd0, sy_insert} - {2'd0, cq_grant && snd_is_bar};
+      rs_cq_free <= TRK_ALL - atom_count_next;
+    end
+  end
+
+  // CANCEL AND RELEASE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tret_cancelled_reg <= 1'b0;
+      rs_cancel_valid    <= 1'b0;
+      rs_free_valid      <= 1'b0;
+      rs_retry_sent      <= 1'b0;
+      rs_cap_count       <= 1'b0;
+    end else begin
+      tret_cancelled_reg <= (tret_cancelled_reg && !tret_grant) || tret_cancel;
+      rs_cancel_valid <= tret_cancel;
+      rs_free_valid <= cap_frees;
+      rs_retry_sent <= tret_grant || (imm_grant && (imm_head[RFA_STATUS_W-1:0] == RFA_ST_RETRY));
+      rs_cap_count <= cap_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tret_cancel) begin
+      rs_cancel_rid  <= tret_rid;
+      rs_cancel_seq  <= tret_seq;
+      rs_cancel_pool <= tret_pool;
+    end
+    rs_free_entry <= cap_entry[F_ENTRY+:RFA_TRK_W];
+  end
+
+  // Queue fill levels are checked by the bound assertions only.
+  wire unused_ok = &{1'b0, tret_count, imm_count, tr_tret_entry};
+
+endmodule
