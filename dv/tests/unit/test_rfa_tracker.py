@@ -1,0 +1,707 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from tb.defs import D
+
+BENCH = dict(
+    toplevel="rfa_tracker",
+    sources=["rtl/rfa.f", "rtl/rfa_tracker_age.v", "rtl/rfa_tracker_opnd.v", "rtl/rfa_tracker.v",
+             "rtl/sva/rfa_tracker_sva.sv", "rtl/sva/rfa_tracker_age_sva.sv"],
+    parameters={},
+    sva=True,
+    timeout_s=900,
+)
+
+# Tag states and event channels as rfa_tracker reads them
+TAG_INV, TAG_PEND, TAG_VALID, TAG_HELD, TAG_SNOOPED, TAG_REACQ = range(6)
+EV_FILL, EV_LOST = 0, 1
+
+TRACE = bool(os.environ.get("TRACKER_TRACE"))
+HOLD_OPS = D.HOLD_OPS
+NUM_ENTRIES = D.NUM_TRK
+MINMAX = {D.OP_SMIN, D.OP_SMAX, D.OP_UMIN, D.OP_UMAX}
+
+# line index -> (set, way); three lines share set 5 and two share set 9
+LINE_PLACES = [(5, 0), (5, 1), (5, 2), (9, 0), (9, 3), (33, 1)]
+
+
+def line_address(index):
+    place_set, _ = LINE_PLACES[index]
+    return ((0x1234500 + index) << 6) | place_set
+
+
+ADDRESS_LINE = {line_address(i): i for i in range(len(LINE_PLACES))}
+PLACE_LINE = {place: i for i, place in enumerate(LINE_PLACES)}
+
+
+class Request:
+    def __init__(self, tag, line, opc, size, offset, operand):
+        self.tag = tag
+        self.line = line
+        self.opc = opc
+        self.size = size
+        self.offset = offset
+        self.operand = operand
+        self.rid = tag & 0x7F
+        self.seq = (tag >> 7) & 0xFF
+        self.pool = (tag * 37) & 0xFF
+        self.alloc_cycle = None
+        self.entry = None
+
+    @property
+    def wide(self):
+        return self.size == D.SIZE_128
+
+    @property
+    def bank(self):
+        return self.offset >> 3
+
+    def banks(self):
+        return {self.bank, self.bank + 1} if self.wide else {self.bank}
+
+
+class TrackerModel:
+    """Chains, holds and picks of the tracker, from the interface and unit contract."""
+
+    def __init__(self):
+        lines = range(len(LINE_PLACES))
+        self.queued = {l: [] for l in lines}
+        self.live = {l: set() for l in lines}
+        self.state = {l: TAG_VALID if l % 2 == 0 else TAG_INV for l in lines}
+        self.hold = {l: None for l in lines}
+        self.budget = {l: 0 for l in lines}
+        self.hold_issues = {l: 0 for l in lines}
+        self.history = [None] * 5
+        self.order = []
+        self.pending_done = {l: 0 for l in lines}
+        self.expected_tret = set()
+        self.last_free = {l: -100 for l in lines}
+        self.issued_count = {l: 0 for l in lines}
+        self.acked = {l: False for l in lines}
+        self.done_sent = {l: False for l in lines}
+        self.yielded = {l: False for l in lines}
+        self.no_way = {l: False for l in lines}
+
+    def note_done(self, line):
+        """A done goes back once the budget is spent and rfa_coh has sent its hold."""
+        if self.hold[line] == "done" and self.acked[line] and not self.done_sent[line]:
+            self.pending_done[line] += 1
+            self.done_sent[line] = True
+
+    def press_waiter(self, usable, state):
+        """Oldest head of a chain without a way on a set with no usable way."""
+        best = None
+        for line, queue in self.queued.items():
+            if not queue or state[line] != TAG_INV:
+                continue
+            if (usable >> LINE_PLACES[line][0]) & 1:
+                continue
+            if best is None or queue[0].alloc_cycle < best.alloc_cycle:
+                best = queue[0]
+        return best
+
+    def press_victim(self, set_index, state):
+        """Oldest head of a chain running on set_index with no hold."""
+        best = None
+        for line, queue in self.queued.items():
+            if not queue or LINE_PLACES[line][0] != set_index:
+                continue
+            if state[line] != TAG_VALID or self.hold[line] is not None:
+                continue
+            if best is None or queue[0].alloc_cycle < best.alloc_cycle:
+                best = queue[0]
+        return best
+
+    def head_ok(self, request, limits):
+        rd_ok, wr_int, wr_fp, cmp_int, cmp_fp = limits
+        line = request.line
+        if self.state[line] not in (TAG_VALID, TAG_HELD) or self.hold[line] not in (None, "run"):
+            return False, (0, 0)
+        skip = [False, False]
+        granules = [request.bank] + ([request.bank + 1] if request.wide else [])
+        for age, old in enumerate(self.history, start=1):
+            if old is None or old.line != line:
+                continue
+            common = request.banks() & old.banks()
+            for position, bank in enumerate(granules):
+                if bank in old.banks():
+                    skip[position] = True
+            if common and old.opc == D.OP_FADD and age < 4:
+                return False, (0, 0)
+            if common and old.opc in MINMAX and age == 1:
+                return False, (0, 0)
+        for position, bank in enumerate(granules):
+            if not skip[position] and not (rd_ok >> bank) & 1:
+                return False, (0, 0)
+        write_ok = wr_fp if request.opc == D.OP_FADD else wr_int
+        if any(not (write_ok >> bank) & 1 for bank in request.banks()):
+            return False, (0, 0)
+        if not (cmp_fp if request.opc == D.OP_FADD else cmp_int):
+            return False, (0, 0)
+        return True, (int(skip[0]), int(skip[1]))
+
+    def expected_pick(self, limits):
+        best = None
+        for line, queue in self.queued.items():
+            if not queue:
+                continue
+            ok, skip = self.head_ok(queue[0], limits)
+            if ok and (best is None or queue[0].alloc_cycle < best[0].alloc_cycle):
+                best = (queue[0], skip)
+        return best
+
+    def miss_candidate(self, usable, acked_line, state):
+        best = None
+        for line, queue in self.queued.items():
+            if not queue or line == acked_line:
+                continue
+            if state[line] not in (TAG_INV, TAG_REACQ):
+                continue
+            set_index = LINE_PLACES[line][0]
+            if not ((usable >> set_index) & 1 or state[line] == TAG_REACQ):
+                continue
+            if best is None or queue[0].alloc_cycle < best.alloc_cycle:
+                best = queue[0]
+        return best
+
+    def start_budget(self, line, queued):
+        self.budget[line] = min(HOLD_OPS, queued)
+        self.hold_issues[line] = 0
+        if self.budget[line] == 0:
+            self.hold[line] = "done"
+            self.note_done(line)
+        else:
+            self.hold[line] = "run"
+
+
+async def reset(dut, start_clock=True):
+    for name in ("lk_valid", "lk_alloc", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way",
+                 "ca_lk_state", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
+                 "al_opnd", "al_pool", "ca_rd_ok", "ca_wr_ok_int", "ca_wr_ok_fp", "ca_cmp_ok_int",
+                 "ca_cmp_ok_fp", "rs_free_valid", "rs_free_entry", "ca_set_usable", "ca_miss_ack",
+                 "ca_miss_set", "ca_miss_way", "ca_ev_valid", "ca_ev_set", "ca_ev_way",
+                 "co_hold_valid", "co_hold_set", "co_hold_way", "co_tmo_valid", "co_tmo_set",
+                 "co_tmo_way", "rs_tret_ready", "ca_ev_lost_yield", "ca_hold_valid", "ca_hold_set",
+                 "ca_hold_way"):
+        getattr(dut, name).value = 0
+    if start_clock:
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def random_request(tag, line, rng, ops):
+    opc = rng.choice(ops)
+    if opc == D.OP_CAS128:
+        size = D.SIZE_128
+        offset = rng.choice(range(0, 64, 16))
+    else:
+        size = rng.choice([D.SIZE_32, D.SIZE_64])
+        step = 4 if size == D.SIZE_32 else 8
+        offset = rng.choice(range(0, 64, step)[: max(1, rng.choice([1, 2, 16]))])
+    return Request(tag, line, opc, size, offset, rng.getrandbits(256))
+
+
+async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tmo=0.004,
+                     full_limits=False, free_delay=(7, 20), p_arm=0.0, p_unusable=0.0):
+    rng = random.Random(seed)
+    model = TrackerModel()
+    await reset(dut)
+
+    tag = 1
+    i2_request = None
+    i2_was_hit = None
+    expected_issue = None
+    expected_miss = None
+    issued = []  # (free_cycle, request)
+    fills = {}  # line -> cycle of FILL_DONE
+    losts = {}  # line -> cycle of LOST
+    operands = []  # (cycle due, request)
+    by_tag = {}
+    stats = dict(issues=0, holds=0, timeouts=0, misses=0, bypass=0, rets=0, dones=0, arms=0,
+                 yields=0, presses=0)
+    acks = {}  # line -> cycle of the co_hold that follows an arm
+    press_wait = [None]  # set named by the waiter stage, one per cycle
+    press_expected = [None]  # (set, way) expected on tr_press, one per cycle
+    line_issue_order = {l: [] for l in lines}
+    line_alloc_order = {l: [] for l in lines}
+
+    for cycle in range(cycles):
+        draining = cycle > cycles - 400
+        # REGISTERED OUTPUTS
+        if expected_issue is None:
+            assert not dut.is_valid.value, f"cycle {cycle}: unexpected issue"
+        else:
+            request, skip = expected_issue
+            assert dut.is_valid.value, f"cycle {cycle}: expected issue of tag {request.tag}"
+            got = (int(dut.is_rid.value), int(dut.is_seq.value))
+            assert got == (request.rid, request.seq), \
+                f"cycle {cycle}: issued {got}, expected tag {request.tag} {(request.rid, request.seq)}"
+            place = LINE_PLACES[request.line]
+            assert (int(dut.is_set.value), int(dut.is_way.value)) == place
+            assert int(dut.is_offset.value) == request.offset
+            assert int(dut.is_bank.value) == request.bank
+            assert int(dut.is_opc.value) == request.opc
+            assert int(dut.is_size.value) == request.size
+            assert int(dut.is_pool.value) == request.pool
+            got_skip = int(dut.is_skip_read.value)
+            assert got_skip == skip[0] | (skip[1] << 1), \
+                f"cycle {cycle}: skip {got_skip:02b}, expected {skip}"
+            request.entry = int(dut.is_entry.value)
+            delay = rng.randint(*free_delay) + (2 if request.opc == D.OP_FADD else 0)
+            issued.append((cycle + delay, request))
+            operands.append((cycle + 3, request))
+            line_issue_order[request.line].append(request.tag)
+            stats["issues"] += 1
+
+        for due, request in list(operands):
+            if due == cycle:
+                assert dut.op_valid.value, f"cycle {cycle}: operands missing"
+                assert int(dut.op_opnd.value) == request.operand
+                assert not dut.op_dbe.value
+                operands.remove((due, request))
+
+        if expected_miss is None:
+            assert not dut.tr_miss_valid.value, f"cycle {cycle}: unexpected miss request"
+        else:
+            assert dut.tr_miss_valid.value, f"cycle {cycle}: miss request for {expected_miss.tag} missing"
+            got_line = ADDRESS_LINE[int(dut.tr_miss_line.value)]
+            assert got_line == expected_miss.line
+
+        expected_press = press_expected.pop(0)
+        if expected_press is None:
+            assert not dut.tr_press_valid.value, f"cycle {cycle}: unexpected set pressure"
+        else:
+            assert dut.tr_press_valid.value, f"cycle {cycle}: set pressure {expected_press} missing"
+            got = (int(dut.tr_press_set.value), int(dut.tr_press_way.value))
+            assert got == expected_press, f"cycle {cycle}: pressure on {got}, expected {expected_press}"
+            stats["presses"] += 1
+
+        if dut.tr_chain_end_valid.value:
+            place = (int(dut.tr_chain_end_set.value), int(dut.tr_chain_end_way.value))
+            line = PLACE_LINE[place]
+            assert not model.live[line], f"cycle {cycle}: chain end of line {line} with live entries"
+            assert not model.no_way[line], f"cycle {cycle}: chain end of line {line} after its yield"
+            if model.state[line] == TAG_REACQ:
+                model.state[line] = TAG_INV
+
+        if dut.tr_hold_done_valid.value:
+            place = (int(dut.tr_hold_done_set.value), int(dut.tr_hold_done_way.value))
+            line = PLACE_LINE[place]
+            assert model.pending_done[line] > 0, f"cycle {cycle}: unexpected hold done on {line}"
+            model.pending_done[line] -= 1
+            stats["dones"] += 1
+            if model.state[line] == TAG_HELD and line not in losts:
+                losts[line] = cycle + rng.randint(1, 6)
+                stats["yields"] += int(model.yielded[line])
+
+        tret_valid = bool(dut.tr_tret_valid.value)
+        tret_ready = rng.random() < 0.6
+        tret_done = None
+        if tret_valid:
+            key = (int(dut.tr_tret_rid.value), int(dut.tr_tret_seq.value))
+            match = [r for r in model.expected_tret if (r.rid, r.seq) == key]
+            assert match, f"cycle {cycle}: unexpected RETRY of {key}"
+            assert int(dut.tr_tret_pool.value) == match[0].pool
+            if tret_ready:
+                tret_done = match[0]
+
+        # STIMULUS
+        limits = (
+            0xFF if full_limits else rng.choice([0xFF, 0xFF, 0xFF, rng.getrandbits(8)]),
+            0xFF if full_limits else rng.choice([0xFF, 0xFF, 0xFF, rng.getrandbits(8)]),
+            0xFF if full_limits else rng.choice([0xFF, 0xFF, rng.getrandbits(8)]),
+            full_limits or rng.random() < 0.9,
+            full_limits or rng.random() < 0.85,
+        )
+        usable = rng.choice([(1 << 64) - 1] * 3 + [rng.getrandbits(64)])
+        if p_unusable and rng.random() < p_unusable:
+            usable &= ~((1 << 5) | (1 << 9))
+        dut.ca_rd_ok.value = limits[0]
+        dut.ca_wr_ok_int.value = limits[1]
+        dut.ca_wr_ok_fp.value = limits[2]
+        dut.ca_cmp_ok_int.value = int(limits[3])
+        dut.ca_cmp_ok_fp.value = int(limits[4])
+        dut.ca_set_usable.value = usable
+        # the pick of this cycle sees the line states from before its events
+        state_before = dict(model.state)
+        next_issue = model.expected_pick(limits)
+
+        # cache events
+        ev_valid = 0
+        ev_set = 0
+        ev_way = 0
+        fill_line = None
+        lost_line = None
+        for line, due in list(fills.items()):
+            if due <= cycle and fill_line is None:
+                fill_line = line
+                del fills[line]
+        for line, due in list(losts.items()):
+            if due <= cycle and lost_line is None:
+                lost_line = line
+                del losts[line]
+        if fill_line is not None:
+            ev_valid |= 1 << EV_FILL
+            ev_set |= LINE_PLACES[fill_line][0] << (6 * EV_FILL)
+            ev_way |= LINE_PLACES[fill_line][1] << (2 * EV_FILL)
+        if lost_line is not None:
+            ev_valid |= 1 << EV_LOST
+            ev_set |= LINE_PLACES[lost_line][0] << (6 * EV_LOST)
+            ev_way |= LINE_PLACES[lost_line][1] << (2 * EV_LOST)
+        dut.ca_ev_valid.value = ev_valid
+        dut.ca_ev_set.value = ev_set
+        dut.ca_ev_way.value = ev_way
+        lost_yield = lost_line is not None and model.yielded[lost_line]
+        dut.ca_ev_lost_yield.value = int(lost_yield)
+        if fill_line is not None:
+            model.state[fill_line] = TAG_HELD if model.hold[fill_line] == "pend" else TAG_VALID
+        if lost_line is not None:
+            if lost_yield:
+                # the way left the chain with the read-out, so the chain needs a new one
+                model.state[lost_line] = TAG_INV
+                model.no_way[lost_line] = True
+            else:
+                model.state[lost_line] = TAG_REACQ if model.live[lost_line] else TAG_INV
+            model.yielded[lost_line] = False
+
+        # miss acknowledgment
+        acked_line = None
+        if dut.tr_miss_valid.value and rng.random() < 0.5:
+            acked_line = ADDRESS_LINE[int(dut.tr_miss_line.value)]
+            assert model.state[acked_line] in (TAG_INV, TAG_REACQ)
+            dut.ca_miss_ack.value = 1
+            dut.ca_miss_set.value = LINE_PLACES[acked_line][0]
+            dut.ca_miss_way.value = LINE_PLACES[acked_line][1]
+            model.state[acked_line] = TAG_PEND
+            model.no_way[acked_line] = False
+            fills[acked_line] = cycle + rng.randint(3, 40)
+            stats["misses"] += 1
+        else:
+            dut.ca_miss_ack.value = 0
+
+        # hold, either armed by the tag stage and sent by rfa_coh later, or sent alone
+        hold_line = None
+        arm_line = None
+        ack_line = None
+        for line, due in list(acks.items()):
+            if due <= cycle and ack_line is None:
+                ack_line = line
+                del acks[line]
+        if rng.random() < p_hold and not draining:
+            candidates = [l for l in lines if model.hold[l] is None and l not in losts and (
+                model.state[l] == TAG_VALID or (model.state[l] == TAG_PEND and model.queued[l]
+                                               and l not in (fill_line,)))]
+            candidates = [l for l in candidates
+                          if l != fill_line and l != lost_line and l not in acks and l != ack_line]
+            if candidates:
+                line = rng.choice(candidates)
+                # the tag stage arms one cycle after a match, so never on a line acked now
+                if p_arm and rng.random() < p_arm:
+                    if line != acked_line:
+                        arm_line = line
+                elif ack_line is None:
+                    hold_line = line
+        arm_yield = arm_line is not None and model.state[arm_line] == TAG_VALID and rng.random() < 0.5
+        arm_bit = 1 if arm_yield else 0
+        dut.ca_hold_valid.value = (1 << arm_bit) if arm_line is not None else 0
+        if arm_line is not None:
+            dut.ca_hold_set.value = LINE_PLACES[arm_line][0] << (6 * arm_bit)
+            dut.ca_hold_way.value = LINE_PLACES[arm_line][1] << (2 * arm_bit)
+            acks[arm_line] = cycle + rng.randint(1, 4)
+            stats["arms"] += 1
+        sent_line = hold_line if hold_line is not None else ack_line
+        dut.co_hold_valid.value = int(sent_line is not None)
+        if sent_line is not None:
+            dut.co_hold_set.value = LINE_PLACES[sent_line][0]
+            dut.co_hold_way.value = LINE_PLACES[sent_line][1]
+            stats["holds"] += 1
+
+        # timeout
+        tmo_line = None
+        if rng.random() < p_tmo:
+            candidates = [l for l in lines if model.state[l] == TAG_PEND and l != fill_line
+                          and model.hold[l] is None and l != hold_line]
+            if candidates:
+                tmo_line = rng.choice(candidates)
+        dut.co_tmo_valid.value = int(tmo_line is not None)
+        if tmo_line is not None:
+            dut.co_tmo_set.value = LINE_PLACES[tmo_line][0]
+            dut.co_tmo_way.value = LINE_PLACES[tmo_line][1]
+            stats["timeouts"] += 1
+
+        # free
+        free_request = None
+        ready = [item for item in issued if item[0] <= cycle]
+        if ready and rng.random() < 0.8:
+            item = rng.choice(ready)
+            issued.remove(item)
+            free_request = item[1]
+        dut.rs_free_valid.value = int(free_request is not None)
+        dut.rs_free_entry.value = free_request.entry if free_request else 0
+        dut.rs_tret_ready.value = int(tret_ready)
+
+        # allocation in I2
+        dut.al_valid.value = int(i2_request is not None)
+        if i2_request is not None:
+            r = i2_request
+            dut.al_rid.value = r.rid
+            dut.al_seq.value = r.seq
+            dut.al_opc.value = r.opc
+            dut.al_size.value = r.size
+            dut.al_addr.value = (line_address(r.line) << 6) | r.offset
+            dut.al_opnd.value = r.operand
+            dut.al_pool.value = r.pool
+
+        # lookup in I1
+        new_request = None
+        if rng.random() < p_req and not draining:
+            line = rng.choice(lines)
+            new_request = random_request(tag, line, rng, ops)
+            tag += 1
+        dut.lk_valid.value = int(new_request is not None)
+        take = new_request is not None and bool(dut.tr_alloc_ok.value) and rng.random() < 0.95
+        dut.lk_alloc.value = int(take)
+        if new_request is not None:
+            line = new_request.line
+            dut.lk_line.value = line_address(line)
+            state = model.state[line]
+            dut.ca_lk_hit.value = int(state != TAG_INV)
+            dut.ca_lk_set.value = LINE_PLACES[line][0]
+            dut.ca_lk_way.value = LINE_PLACES[line][1]
+            dut.ca_lk_state.value = state
+        if not dut.tr_alloc_ok.value:
+            live = sum(len(s) for s in model.live.values()) + (i2_request is not None)
+            assert live >= NUM_ENTRIES - 2, f"cycle {cycle}: alloc_ok low with {live} live"
+
+        await ReadOnly()
+
+        # COMBINATIONAL OUTPUT
+        if new_request is not None:
+            line = new_request.line
+            model_hit = bool(model.live[line]) or (i2_request is not None and i2_request.line == line)
+            got_hit = bool(dut.tr_lk_chain_hit.value)
+            if model_hit:
+                assert got_hit, f"cycle {cycle}: chain hit missing for line {line}"
+            elif got_hit:
+                assert cycle - model.last_free[line] <= 4, f"cycle {cycle}: stale chain hit"
+            if i2_request is not None and i2_request.line == line and not model.live[line]:
+                stats["bypass"] += 1
+
+        if TRACE:
+            dut._log.info(
+                "c%d i1=%s take=%d i2=%s fill=%s lost=%s ack=%s hold=%s arm=%s hack=%s tmo=%s free=%s "
+                "exp=%s states=%s q=%s", cycle,
+                (new_request.tag, new_request.line) if new_request else None, take,
+                (i2_request.tag, i2_request.line) if i2_request else None, fill_line, lost_line,
+                acked_line, hold_line, arm_line, ack_line, tmo_line, free_request.tag if free_request else None,
+                expected_issue[0].tag if expected_issue else None, model.state,
+                {l: [r.tag for r in q] for l, q in model.queued.items() if q})
+
+        # MODEL STEP
+        # set pressure: the waiter stage reads this cycle's state, the yield stage the next
+        waiter = model.press_waiter(usable, state_before)
+        stage_set = press_wait.pop(0)
+        victim = None
+        if stage_set is not None and not (usable >> stage_set) & 1:
+            victim = model.press_victim(stage_set, state_before)
+        press_expected.append(LINE_PLACES[victim.line] if victim is not None else None)
+        press_wait.append(LINE_PLACES[waiter.line][0] if waiter is not None else None)
+
+        expected_issue = next_issue
+        expected_miss = model.miss_candidate(usable, acked_line, state_before)
+
+        if fill_line is not None and model.hold[fill_line] == "pend":
+            model.start_budget(fill_line, len(model.queued[fill_line]))
+        if lost_line is not None:
+            model.hold[lost_line] = None
+            model.acked[lost_line] = False
+            model.done_sent[lost_line] = False
+        # an armed hold counts the entries queued before this cycle's pick, which it charges
+        if arm_line is not None:
+            model.yielded[arm_line] = arm_yield
+            if model.state[arm_line] == TAG_PEND:
+                model.hold[arm_line] = "pend"
+            else:
+                model.state[arm_line] = TAG_HELD
+                if model.live[arm_line]:
+                    model.start_budget(arm_line, len(model.queued[arm_line]))
+                else:
+                    model.hold[arm_line] = "done"
+        if expected_issue is not None:
+            request = expected_issue[0]
+            line = request.line
+            model.queued[line].pop(0)
+            model.history = [request] + model.history[:4]
+            if model.hold[line] == "run":
+                model.budget[line] -= 1
+                model.hold_issues[line] += 1
+                if model.budget[line] == 0:
+                    model.hold[line] = "done"
+                    model.note_done(line)
+        else:
+            model.history = [None] + model.history[:4]
+        if hold_line is not None:
+            model.acked[hold_line] = True
+            if model.state[hold_line] == TAG_PEND:
+                model.hold[hold_line] = "pend"
+            else:
+                model.state[hold_line] = TAG_HELD
+                if model.live[hold_line] or (i2_request is not None and i2_request.line == hold_line):
+                    model.start_budget(hold_line, len(model.queued[hold_line]))
+                else:
+                    model.hold[hold_line] = "done"
+                    model.note_done(hold_line)
+        if ack_line is not None:
+            model.acked[ack_line] = True
+            model.note_done(ack_line)
+        if i2_request is not None:
+            r = i2_request
+            r.alloc_cycle = cycle
+            model.queued[r.line].append(r)
+            model.live[r.line].add(r)
+            line_alloc_order[r.line].append(r.tag)
+            by_tag[r.tag] = r
+        if tmo_line is not None:
+            for r in model.queued[tmo_line]:
+                model.expected_tret.add(r)
+            model.queued[tmo_line] = []
+        if free_request is not None:
+            model.live[free_request.line].discard(free_request)
+            model.last_free[free_request.line] = cycle
+        if tret_done is not None:
+            model.expected_tret.discard(tret_done)
+            model.live[tret_done.line].discard(tret_done)
+            model.last_free[tret_done.line] = cycle
+            line_alloc_order[tret_done.line].remove(tret_done.tag)
+            stats["rets"] += 1
+
+        i2_request = new_request if take else None
+
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    # END STATE
+    for line in lines:
+        assert line_issue_order[line] == line_alloc_order[line][: len(line_issue_order[line])], \
+            f"line {line}: issue order differs from allocation order"
+        assert model.pending_done[line] == 0, f"line {line}: hold done never came"
+    dut._log.info("stats %s", stats)
+    return stats
+
+
+ALL_OPS = [D.OP_ADD, D.OP_AND, D.OP_SWAP, D.OP_CAS, D.OP_LOAD, D.OP_SMIN, D.OP_UMAX, D.OP_FADD,
+           D.OP_CAS128, D.OP_MON_ARM]
+
+
+@cocotb.test()
+async def hits_one_line_back_to_back(dut):
+    stats = await run_random(dut, 11, 1500, [0], [D.OP_ADD], p_req=1.0, p_hold=0, p_tmo=0,
+                             full_limits=True)
+    assert stats["issues"] > 800
+
+
+@cocotb.test()
+async def few_lines_all_ops(dut):
+    stats = await run_random(dut, 23, 6000, list(range(6)), ALL_OPS, p_req=0.7, p_hold=0.004,
+                             p_tmo=0.001)
+    assert stats["issues"] > 2000 and stats["misses"] > 0
+
+
+@cocotb.test()
+async def holds_and_timeouts(dut):
+    stats = await run_random(dut, 37, 8000, list(range(6)), ALL_OPS, p_req=0.8, p_hold=0.03,
+                             p_tmo=0.01, free_delay=(7, 60))
+    assert stats["holds"] > 20 and stats["timeouts"] > 3 and stats["rets"] > 0
+
+
+@cocotb.test()
+async def full_tracker(dut):
+    stats = await run_random(dut, 41, 5000, [1, 3, 5], ALL_OPS, p_req=1.0, p_hold=0.01,
+                             p_tmo=0.002, free_delay=(30, 200))
+    assert stats["issues"] > 500
+
+
+@cocotb.test()
+async def armed_holds_and_set_pressure(dut):
+    """Holds armed by the tag stage one cycle after the match and sent by rfa_coh one to four
+    cycles later, half of them yields, with sets 5 and 9 often out of usable ways."""
+    stats = await run_random(dut, 53, 8000, list(range(6)), ALL_OPS, p_req=0.8, p_hold=0.04,
+                             p_tmo=0.004, free_delay=(7, 60), p_arm=0.8, p_unusable=0.3)
+    assert stats["arms"] > 50 and stats["yields"] > 10 and stats["presses"] > 10
+
+
+@cocotb.test()
+async def armed_hold_on_one_hot_line(dut):
+    """Back-to-back ADDs on one line with armed holds, so that ops are picked in every cycle
+    between the arm and the hold from rfa_coh and each must be charged to the budget."""
+    stats = await run_random(dut, 59, 3000, [0], [D.OP_ADD], p_req=1.0, p_hold=0.02, p_tmo=0,
+                             full_limits=True, p_arm=1.0)
+    assert stats["arms"] > 20
+
+
+async def one_request(dut, request, flip_mask):
+    """Allocate one hit on a VALID line, flip operand RAM bits before the read, and return
+    the S7 outputs."""
+    dut.ca_rd_ok.value = 0xFF
+    dut.ca_wr_ok_int.value = 0xFF
+    dut.ca_wr_ok_fp.value = 0xFF
+    dut.ca_cmp_ok_int.value = 1
+    dut.ca_cmp_ok_fp.value = 1
+    dut.lk_valid.value = 1
+    dut.lk_alloc.value = 1
+    dut.lk_line.value = line_address(request.line)
+    dut.ca_lk_hit.value = 1
+    dut.ca_lk_set.value = LINE_PLACES[request.line][0]
+    dut.ca_lk_way.value = LINE_PLACES[request.line][1]
+    dut.ca_lk_state.value = TAG_VALID
+    await FallingEdge(dut.clk)
+    dut.lk_valid.value = 0
+    dut.lk_alloc.value = 0
+    dut.al_valid.value = 1
+    dut.al_rid.value = request.rid
+    dut.al_seq.value = request.seq
+    dut.al_opc.value = request.opc
+    dut.al_size.value = request.size
+    dut.al_addr.value = (line_address(request.line) << 6) | request.offset
+    dut.al_opnd.value = request.operand
+    dut.al_pool.value = request.pool
+    await FallingEdge(dut.clk)
+    dut.al_valid.value = 0
+    ram = dut.u_opnd.u_opnd_ram
+    ram.inj_addr.value = 0
+    ram.inj_mask.value = flip_mask
+    ram.inj_req.value = 1
+    await FallingEdge(dut.clk)
+    ram.inj_req.value = 0
+    assert dut.is_valid.value and int(dut.is_entry.value) == 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert dut.op_valid.value
+    return (int(dut.op_opnd.value), int(dut.op_dbe.value), int(dut.tr_ce.value),
+            int(dut.tr_ue.value), int(dut.tr_err_row.value))
+
+
+@cocotb.test()
+async def operand_ram_errors(dut):
+    await reset(dut)
+    operand = random.Random(5).getrandbits(256)
+    clean = Request(1, 0, D.OP_ADD, D.SIZE_64, 8, operand)
+    assert await one_request(dut, clean, 0) == (operand, 0, 0, 0, 0)
+
+    await reset(dut, start_clock=False)
+    single = Request(2, 0, D.OP_ADD, D.SIZE_64, 8, operand)
+    got = await one_request(dut, single, 1 << 77)
+    assert got == (operand, 0, 1, 0, 0), f"single flip: {got}"
+
+    await reset(dut, start_clock=False)
+    double = Request(3, 0, D.OP_ADD, D.SIZE_64, 8, operand)
+    got = await one_request(dut, double, (1 << 3) | (1 << 200))
+    assert got[1:] == (1, 0, 1, 0), f"double flip: {got}"

@@ -1,0 +1,974 @@
+// Tracker entries, per-line chains and age-ordered issue to the cache pipeline.
+module rfa_tracker (
+    input wire clk,
+    input wire rst_n,
+
+    // LINE LOOKUP (I1)
+    input  wire        lk_valid,
+    input  wire [45:0] lk_line,
+    input  wire        lk_alloc,
+    output wire        tr_lk_chain_hit,
+    input  wire        ca_lk_hit,
+    input  wire [ 5:0] ca_lk_set,
+    input  wire [ 1:0] ca_lk_way,
+    input  wire [ 2:0] ca_lk_state,
+
+    // ALLOCATION (I2)
+    output wire         tr_alloc_ok,
+    input  wire         al_valid,
+    input  wire [  6:0] al_rid,
+    input  wire [  7:0] al_seq,
+    input  wire [  4:0] al_opc,
+    input  wire [  1:0] al_size,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 51:0] al_addr,      // only the offset is kept, the line comes from the lookup
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [255:0] al_opnd,
+    input  wire [  7:0] al_pool,
+
+    // ISSUE LIMITS FROM THE CACHE (S3)
+    input wire [7:0] ca_rd_ok,
+    input wire [7:0] ca_wr_ok_int,
+    input wire [7:0] ca_wr_ok_fp,
+    input wire       ca_cmp_ok_int,
+    input wire       ca_cmp_ok_fp,
+
+    // ISSUE REGISTER (S4)
+    output wire       is_valid,
+    output wire [5:0] is_entry,
+    output wire [5:0] is_set,
+    output wire [1:0] is_way,
+    output wire [2:0] is_bank,
+    output wire [1:0] is_skip_read,
+    output wire [4:0] is_opc,
+    output wire [1:0] is_size,
+    output wire [5:0] is_offset,
+    output wire [6:0] is_rid,
+    output wire [7:0] is_seq,
+    output wire [7:0] is_pool,
+
+    // OPERANDS (S7)
+    output wire         op_valid,
+    output wire [255:0] op_opnd,
+    output wire         op_dbe,
+
+    // ENTRY FREE
+    input wire       rs_free_valid,
+    input wire [5:0] rs_free_entry,
+
+    // MISS REQUEST
+    output wire        tr_miss_valid,
+    output wire [ 5:0] tr_miss_entry,
+    output wire [45:0] tr_miss_line,
+    input  wire [63:0] ca_set_usable,
+    input  wire        ca_miss_ack,
+    input  wire [ 5:0] ca_miss_set,
+    input  wire [ 1:0] ca_miss_way,
+
+    // SET PRESSURE
+    output wire       tr_press_valid,
+    output wire [5:0] tr_press_set,
+    output wire [1:0] tr_press_way,
+
+    // CACHE EVENTS, ONE CHANNEL PER KIND
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 2:0] ca_ev_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [17:0] ca_ev_set,        // the WRITE channel is for rfa_sync
+    input wire [ 5:0] ca_ev_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        ca_ev_lost_yield, // the LOST read-out was a yield, the way is gone
+
+    // CHAIN END
+    output wire       tr_chain_end_valid,
+    output wire [5:0] tr_chain_end_set,
+    output wire [1:0] tr_chain_end_way,
+
+    // SNOOP AND YIELD HOLD
+    input  wire [ 1:0] ca_hold_valid,       // [0] snoop match, [1] yield taken
+    input  wire [11:0] ca_hold_set,
+    input  wire [ 3:0] ca_hold_way,
+    input  wire        co_hold_valid,
+    input  wire [ 5:0] co_hold_set,
+    input  wire [ 1:0] co_hold_way,
+    output wire        tr_hold_done_valid,
+    output wire [ 5:0] tr_hold_done_set,
+    output wire [ 1:0] tr_hold_done_way,
+
+    // MISS TIMEOUT
+    input  wire       co_tmo_valid,
+    input  wire [5:0] co_tmo_set,
+    input  wire [1:0] co_tmo_way,
+    output wire       tr_tret_valid,
+    output wire [5:0] tr_tret_entry,
+    output wire [6:0] tr_tret_rid,
+    output wire [7:0] tr_tret_seq,
+    output wire [7:0] tr_tret_pool,
+    input  wire       rs_tret_ready,
+
+    // OPERAND RAM ERRORS
+    output wire       tr_ce,
+    output wire       tr_ue,
+    output wire [9:0] tr_err_syndrome,
+    output wire [5:0] tr_err_row
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer N = RFA_NUM_TRK;
+  localparam integer IW = RFA_TRK_W;
+  localparam integer LW = RFA_LINE_W;
+  localparam integer SW = RFA_SET_W;
+  localparam integer WW = RFA_WAY_W;
+  localparam integer CNT_W = IW + 1;
+  localparam integer HIST = 5;  // issue history depth for the same-granule rules
+
+  // Tag states as the cache reports them
+  localparam [2:0] TAG_INV = 3'd0;
+  localparam [2:0] TAG_PEND = 3'd1;
+  localparam [2:0] TAG_VALID = 3'd2;
+  localparam [2:0] TAG_HELD = 3'd3;
+  localparam [2:0] TAG_SNOOPED = 3'd4;
+  localparam [2:0] TAG_REACQ = 3'd5;
+
+  // Cache event channels
+  localparam integer EV_FILL = 0;
+  localparam integer EV_LOST = 1;
+
+  // Chain line states
+  localparam [1:0] LS_READY = 2'd0;  // line held, atomics may run
+  localparam [1:0] LS_FILL = 2'd1;  // waiting for FILL_DONE
+  localparam [1:0] LS_LOST = 2'd2;  // waiting for LOST
+  localparam [1:0] LS_NEED = 2'd3;  // asks for a line
+
+  // Chain hold states
+  localparam [1:0] HOLD_NONE = 2'd0;
+  localparam [1:0] HOLD_PEND = 2'd1;  // budget counted at the fill
+  localparam [1:0] HOLD_RUN = 2'd2;
+  localparam [1:0] HOLD_DONE = 2'd3;
+
+  localparam [2:0] BUDGET_MAX = RFA_HOLD_OPS[2:0];
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
+
+  function [IW-1:0] lowest;
+    input [N-1:0] vector;
+    integer bit_index;
+    begin
+      lowest = {IW{1'b0}};
+      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vector[bit_index]) begin
+          lowest = bit_index[IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ENTRY STATE
+  reg [      N-1:0] en_valid_reg;
+  reg [      N-1:0] en_head_reg;
+  reg [      N-1:0] en_queued_reg;
+  reg [      N-1:0] en_tret_reg;
+  reg [   N*IW-1:0] en_chain_reg;
+  reg [   N*IW-1:0] en_next_reg;
+  reg [    N*7-1:0] en_rid_reg;
+  reg [    N*8-1:0] en_seq_reg;
+  reg [    N*8-1:0] en_pool_reg;
+  reg [    N*5-1:0] en_opc_reg;
+  reg [    N*2-1:0] en_size_reg;
+  reg [    N*6-1:0] en_offset_reg;
+
+  reg [      N-1:0] en_valid_next;
+  reg [      N-1:0] en_head_next;
+  reg [      N-1:0] en_queued_next;
+  reg [      N-1:0] en_tret_next;
+  reg [   N*IW-1:0] en_chain_next;
+  reg [   N*IW-1:0] en_next_next;
+
+  // CHAIN STATE
+  reg [      N-1:0] ch_valid_reg;
+  reg [   N*LW-1:0] ch_line_reg;
+  reg [   N*SW-1:0] ch_set_reg;
+  reg [   N*WW-1:0] ch_way_reg;
+  reg [      N-1:0] ch_has_way_reg;
+  reg [    N*2-1:0] ch_state_reg;
+  reg [    N*2-1:0] ch_hold_reg;
+  reg [    N*3-1:0] ch_budget_reg;
+  reg [      N-1:0] ch_head_valid_reg;
+  reg [   N*IW-1:0] ch_tail_reg;
+  reg [N*CNT_W-1:0] ch_live_reg;
+  reg [N*CNT_W-1:0] ch_queued_reg;
+  reg [      N-1:0] ch_done_req_reg;
+  reg [      N-1:0] ch_hold_ack_reg;  // rfa_coh has sent the hold, a done may go back
+
+  reg [      N-1:0] ch_valid_next;
+  reg [   N*LW-1:0] ch_line_next;
+  reg [   N*SW-1:0] ch_set_next;
+  reg [   N*WW-1:0] ch_way_next;
+  reg [      N-1:0] ch_has_way_next;
+  reg [    N*2-1:0] ch_state_next;
+  reg [    N*2-1:0] ch_hold_next;
+  reg [    N*3-1:0] ch_budget_next;
+  reg [      N-1:0] ch_head_valid_next;
+  reg [   N*IW-1:0] ch_tail_next;
+  reg [N*CNT_W-1:0] ch_live_next;
+  reg [N*CNT_W-1:0] ch_queued_next;
+  reg [      N-1:0] ch_done_req_next;
+  reg [      N-1:0] ch_hold_ack_next;
+
+  // I2 STAGE
+  reg               i2_start_reg;  // it starts a chain
+  reg [     IW-1:0] i2_chain_reg;
+  reg [     IW-1:0] i2_entry_reg;
+  reg [     LW-1:0] i2_line_reg;
+  reg [     SW-1:0] i2_set_reg;
+  reg [     WW-1:0] i2_way_reg;
+  reg               i2_has_way_reg;
+  reg [        1:0] i2_state_reg;
+  reg [        1:0] i2_hold_reg;
+
+  reg [     IW-1:0] entry_pick_reg;  // entry for the next I1 request
+  reg [     IW-1:0] chain_pick_reg;  // chain slot for the next I1 request
+  reg               alloc_ok_reg;
+
+  // ISSUE REGISTER AND HISTORY
+  reg               is_valid_reg;
+  reg [     IW-1:0] is_entry_reg;
+  reg [     SW-1:0] is_set_reg;
+  reg [     WW-1:0] is_way_reg;
+  reg [        1:0] is_skip_read_reg;
+  reg [        4:0] is_opc_reg;
+  reg [        1:0] is_size_reg;
+  reg [        5:0] is_offset_reg;
+  reg [        6:0] is_rid_reg;
+  reg [        7:0] is_seq_reg;
+  reg [        7:0] is_pool_reg;
+
+  reg [   HIST-1:0] hist_valid_reg;
+  reg [HIST*IW-1:0] hist_chain_reg;
+  reg [ HIST*8-1:0] hist_mask_reg;
+  reg [   HIST-1:0] hist_fp_reg;
+  reg [   HIST-1:0] hist_minmax_reg;
+
+  // OUTPUT REGISTERS
+  reg               miss_valid_reg;
+  reg [     IW-1:0] miss_entry_reg;
+  reg [     IW-1:0] miss_chain_reg;
+  reg [     LW-1:0] miss_line_reg;
+
+  reg               end_valid_reg;
+  reg [     SW-1:0] end_set_reg;
+  reg [     WW-1:0] end_way_reg;
+
+  reg               done_valid_reg;
+  reg [     SW-1:0] done_set_reg;
+  reg [     WW-1:0] done_way_reg;
+
+  reg               press_wait_valid_reg;
+  reg [     SW-1:0] press_wait_set_reg;
+  reg               press_valid_reg;
+  reg [     SW-1:0] press_set_reg;
+  reg [     WW-1:0] press_way_reg;
+
+  reg               tret_valid_reg;
+  reg [     IW-1:0] tret_entry_reg;
+  reg [        6:0] tret_rid_reg;
+  reg [        7:0] tret_seq_reg;
+  reg [        7:0] tret_pool_reg;
+
+
+  // LINE CAM WITH THE I2 BYPASS
+  reg [      N-1:0] cam_hit;
+
+  always @(*) begin : cam_compare
+    integer c;
+    for (c = 0; c < N; c = c + 1) begin
+      cam_hit[c] = ch_valid_reg[c] && (ch_line_reg[c*LW+:LW] == lk_line);
+    end
+  end
+
+  wire          alloc = al_valid;
+  wire          bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
+  wire          lk_hit = (|cam_hit) || bypass_hit;
+  wire [IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
+  wire          i1_take = lk_valid && lk_alloc;
+  wire [ N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
+
+  assign tr_lk_chain_hit = lk_valid && lk_hit;
+
+  // LOOKUP STATE FOR A NEW CHAIN
+  // Events of the I1 cycle are applied here, and those of the I2 cycle in the chain update.
+  reg [1:0] lk_state;
+  reg [1:0] lk_hold;
+  reg       lk_has_way;
+
+  always @(*) begin
+    lk_has_way = ca_lk_hit && (ca_lk_state != TAG_INV);
+    lk_hold = HOLD_NONE;
+    lk_state = LS_NEED;
+    if (ca_lk_hit) begin
+      case (ca_lk_state)
+        TAG_VALID: lk_state = LS_READY;
+        TAG_PEND:  lk_state = LS_FILL;
+        TAG_HELD, TAG_SNOOPED: begin
+          lk_state = LS_LOST;
+          lk_hold  = HOLD_DONE;
+        end
+        TAG_REACQ: lk_state = LS_NEED;
+        default:   lk_state = LS_NEED;
+      endcase
+    end
+    if (lk_has_way && ca_ev_valid[EV_FILL] && (ca_ev_set[EV_FILL*SW+:SW] == ca_lk_set)
+        && (ca_ev_way[EV_FILL*WW+:WW] == ca_lk_way) && (lk_state == LS_FILL)) begin
+      lk_state = LS_READY;
+    end
+    if (lk_has_way && ca_ev_valid[EV_LOST] && (ca_ev_set[EV_LOST*SW+:SW] == ca_lk_set)
+        && (ca_ev_way[EV_LOST*WW+:WW] == ca_lk_way)
+        && ((lk_state == LS_READY) || (lk_state == LS_LOST))) begin
+      lk_state = LS_NEED;
+      lk_hold  = HOLD_NONE;
+      if (ca_ev_lost_yield) begin
+        lk_has_way = 1'b0;
+      end
+    end
+  end
+
+  // PER-ENTRY OPERATION SHAPE
+  reg [N*8-1:0] en_mask;
+  reg [N*8-1:0] en_lo_mask;
+  reg [N*8-1:0] en_hi_mask;
+  reg [  N-1:0] en_wide;
+  reg [  N-1:0] en_fp;
+  reg [  N-1:0] en_minmax;
+
+  always @(*) begin : operation_shape
+    integer e;
+    for (e = 0; e < N; e = e + 1) begin
+      en_wide[e] = (en_size_reg[e*2+:2] == RFA_SIZE_128);
+      en_fp[e] = (en_opc_reg[e*5+:5] == RFA_OP_FADD);
+      en_minmax[e] = (en_opc_reg[e*5+:5] == RFA_OP_SMIN) || (en_opc_reg[e*5+:5] == RFA_OP_SMAX)
+          || (en_opc_reg[e*5+:5] == RFA_OP_UMIN) || (en_opc_reg[e*5+:5] == RFA_OP_UMAX);
+      en_lo_mask[e*8+:8] = 8'd1 << en_offset_reg[e*6+3+:3];
+      en_hi_mask[e*8+:8] = en_wide[e] ? (8'd1 << {en_offset_reg[e*6+4+:2], 1'b1}) : 8'd0;
+      en_mask[e*8+:8] = en_lo_mask[e*8+:8] | en_hi_mask[e*8+:8];
+    end
+  end
+
+  // ISSUE ELIGIBILITY
+  reg  [N-1:0] chain_issue_ok;
+  reg  [N-1:0] chain_need_ok;
+  reg  [N-1:0] issue_request;
+  reg  [N-1:0] miss_request;
+  reg  [N-1:0] chain_wait;
+  reg  [N-1:0] chain_yield_ok;
+  reg  [N-1:0] wait_request;
+  reg  [N-1:0] yield_request;
+  reg  [N-1:0] skip_lo;
+  reg  [N-1:0] skip_hi;
+  reg  [N-1:0] gap_block;
+  reg          match_lo;
+  reg          match_hi;
+  reg          read_ok;
+  reg          write_ok;
+  reg          done_ok;
+
+  wire         miss_ack = ca_miss_ack && miss_valid_reg;
+
+  always @(*) begin : issue_eligibility
+    integer c;
+    integer e;
+    integer k;
+    for (c = 0; c < N; c = c + 1) begin
+      chain_issue_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_READY)
+          && ((ch_hold_reg[c*2+:2] == HOLD_NONE) || (ch_hold_reg[c*2+:2] == HOLD_RUN));
+      chain_need_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_NEED)
+          && ch_head_valid_reg[c] && (ca_set_usable[ch_set_reg[c*SW+:SW]] || ch_has_way_reg[c])
+          && !(miss_ack && (miss_chain_reg == c[IW-1:0]));
+      chain_wait[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_NEED) && ch_head_valid_reg[c]
+          && !ch_has_way_reg[c] && !ca_set_usable[ch_set_reg[c*SW+:SW]];
+      chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
+          && ch_head_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_READY)
+          && (ch_hold_reg[c*2+:2] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
+    end
+
+    for (e = 0; e < N; e = e + 1) begin
+      skip_lo[e]   = 1'b0;
+      skip_hi[e]   = 1'b0;
+      gap_block[e] = 1'b0;
+      for (k = 0; k < HIST; k = k + 1) begin
+        match_lo = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
+            && |(hist_mask_reg[k*8+:8] & en_lo_mask[e*8+:8]);
+        match_hi = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
+            && |(hist_mask_reg[k*8+:8] & en_hi_mask[e*8+:8]);
+        skip_lo[e] = skip_lo[e] || match_lo;
+        skip_hi[e] = skip_hi[e] || match_hi;
+        // FADD results forward only from four cycles on, min and max from two
+        if ((match_lo || match_hi) && (k < 3) && hist_fp_reg[k]) begin
+          gap_block[e] = 1'b1;
+        end
+        if ((match_lo || match_hi) && (k == 0) && hist_minmax_reg[k]) begin
+          gap_block[e] = 1'b1;
+        end
+      end
+
+      read_ok = (skip_lo[e] || |(ca_rd_ok & en_lo_mask[e*8+:8]))
+          && (!en_wide[e] || skip_hi[e] || |(ca_rd_ok & en_hi_mask[e*8+:8]));
+      write_ok = en_fp[e] ? &(ca_wr_ok_fp | ~en_mask[e*8+:8]) : &(ca_wr_ok_int | ~en_mask[e*8+:8]);
+      done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
+
+      issue_request[e] = en_valid_reg[e] && en_head_reg[e]
+          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && read_ok && write_ok
+          && done_ok;
+      miss_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_need_ok[en_chain_reg[e*IW+:IW]];
+      wait_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_wait[en_chain_reg[e*IW+:IW]];
+      yield_request[e] = en_valid_reg[e] && en_head_reg[e]
+          && chain_yield_ok[en_chain_reg[e*IW+:IW]];
+    end
+  end
+
+  // AGE MATRIX
+  wire [N-1:0] issue_grant;
+  wire [N-1:0] miss_grant;
+  wire [N-1:0] wait_grant;
+  wire [N-1:0] yield_grant;
+
+  rfa_tracker_age u_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc),
+      .alloc_entry  (i2_entry_reg),
+      .entry_valid  (en_valid_reg),
+      .issue_request(issue_request),
+      .miss_request (miss_request),
+      .wait_request (wait_request),
+      .yield_request(yield_request),
+      .issue_grant  (issue_grant),
+      .miss_grant   (miss_grant),
+      .wait_grant   (wait_grant),
+      .yield_grant  (yield_grant)
+  );
+
+  // PICK
+  wire             pick_valid = |issue_grant;
+  wire [   IW-1:0] pick_entry = lowest(issue_grant);
+  wire [   IW-1:0] pick_chain = en_chain_reg[pick_entry*IW+:IW];
+  wire             pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
+  wire [   IW-1:0] pick_successor = en_next_reg[pick_entry*IW+:IW];
+
+  wire             miss_pick_valid = |miss_grant;
+  wire [   IW-1:0] miss_pick_entry = lowest(miss_grant);
+  wire [   IW-1:0] miss_pick_chain = en_chain_reg[miss_pick_entry*IW+:IW];
+
+  // SET PRESSURE
+  // The oldest head that waits for a way names its set in one cycle, and the oldest head
+  // of a chain running on that set is named for the yield in the next.
+  wire             wait_pick_valid = |wait_grant;
+  wire [   IW-1:0] wait_pick_chain = en_chain_reg[lowest(wait_grant)*IW+:IW];
+  wire             yield_pick_valid = (|yield_grant) && !ca_set_usable[press_wait_set_reg];
+  wire [   IW-1:0] yield_pick_chain = en_chain_reg[lowest(yield_grant)*IW+:IW];
+
+  // RELEASE HANDSHAKES
+  wire             tret_handshake = tret_valid_reg && rs_tret_ready;
+  wire             tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
+  wire [   IW-1:0] tret_pick = lowest(en_tret_reg);
+  wire [   IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
+  wire [   IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
+
+  // CHAIN UPDATE
+  reg              cur_valid;
+  reg  [   SW-1:0] cur_set;
+  reg  [   WW-1:0] cur_way;
+  reg              cur_has_way;
+  reg  [      1:0] cur_state;
+  reg  [      1:0] cur_hold;
+  reg  [      2:0] cur_budget;
+  reg              cur_head_valid;
+  reg  [CNT_W-1:0] cur_live;
+  reg  [CNT_W-1:0] cur_queued;
+  reg  [CNT_W-1:0] queued_left;
+  reg              start_here;
+  reg              link_here;
+  reg              issue_here;
+  reg              fill_match;
+  reg              lost_match;
+  reg              hold_match;
+  reg              arm_match;
+  reg              cur_ack;
+  reg              done_before;
+  reg              tmo_match;
+  reg              count_budget;
+  reg              done_set;
+  reg              head_after;
+
+  reg  [    N-1:0] hold_hit;
+  reg  [    N-1:0] arm_hit;
+  reg  [    N-1:0] tmo_hit;
+  reg  [    N-1:0] end_candidate;
+  reg              new_is_head;
+
+  wire             end_pick_valid = |end_candidate;
+  wire [   IW-1:0] end_pick = lowest(end_candidate);
+  wire             orphan_done = co_hold_valid && !(|hold_hit);
+  wire             done_load = !orphan_done && (|ch_done_req_reg);
+  wire [   IW-1:0] done_pick = lowest(ch_done_req_reg);
+  wire             tmo_any = |tmo_hit;
+  wire [   IW-1:0] tmo_chain = lowest(tmo_hit);
+
+  // CHAIN MATCHES
+  // Kept apart from the chain update because the release and done picks depend on them.
+  reg              match_start;
+  reg              match_valid;
+  reg  [   SW-1:0] match_set;
+  reg  [   WW-1:0] match_way;
+  reg              match_has_way;
+
+  always @(*) begin : chain_match
+    integer c;
+    hold_hit = {N{1'b0}};
+    arm_hit = {N{1'b0}};
+    tmo_hit = {N{1'b0}};
+    end_candidate = {N{1'b0}};
+    for (c = 0; c < N; c = c + 1) begin
+      match_start = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
+      match_valid = ch_valid_reg[c] || match_start;
+      match_set = match_start ? i2_set_reg : ch_set_reg[c*SW+:SW];
+      match_way = match_start ? i2_way_reg : ch_way_reg[c*WW+:WW];
+      match_has_way = match_start ? i2_has_way_reg : ch_has_way_reg[c];
+      hold_hit[c] = match_valid && match_has_way && co_hold_valid && (co_hold_set == match_set)
+          && (co_hold_way == match_way);
+      arm_hit[c] = match_valid && match_has_way && ((ca_hold_valid[0] && (ca_hold_set[5:0] == match_set)
+          && (ca_hold_way[1:0] == match_way)) || (ca_hold_valid[1] && (ca_hold_set[11:6] == match_set)
+          && (ca_hold_way[3:2] == match_way)));
+      tmo_hit[c] = match_valid && match_has_way && co_tmo_valid && (co_tmo_set == match_set)
+          && (co_tmo_way == match_way);
+
+      // a chain with no entries left is released unless a request joins it now
+      // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
+      // resends link behind the hold and the snoop is answered after the fill.
+      end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*CNT_W+:CNT_W] == {CNT_W{1'b0}})
+          && !ch_done_req_reg[c] && !(alloc && (i2_chain_reg == c[IW-1:0])) && !i1_hold_chain[c]
+          && !hold_hit[c] && (ch_hold_reg[c*2+:2] != HOLD_PEND);
+    end
+  end
+
+  always @(*) begin : chain_update
+    integer c;
+    ch_valid_next = ch_valid_reg;
+    ch_line_next = ch_line_reg;
+    ch_set_next = ch_set_reg;
+    ch_way_next = ch_way_reg;
+    ch_has_way_next = ch_has_way_reg;
+    ch_state_next = ch_state_reg;
+    ch_hold_next = ch_hold_reg;
+    ch_budget_next = ch_budget_reg;
+    ch_head_valid_next = ch_head_valid_reg;
+    ch_tail_next = ch_tail_reg;
+    ch_live_next = ch_live_reg;
+    ch_queued_next = ch_queued_reg;
+    ch_done_req_next = ch_done_req_reg;
+    ch_hold_ack_next = ch_hold_ack_reg;
+    new_is_head = 1'b0;
+
+    for (c = 0; c < N; c = c + 1) begin
+      start_here = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
+      link_here = alloc && (i2_chain_reg == c[IW-1:0]);
+      issue_here = pick_valid && (pick_chain == c[IW-1:0]);
+
+      // current values, a chain started in I2 taking its lookup result
+      cur_valid = ch_valid_reg[c] || start_here;
+      cur_set = start_here ? i2_set_reg : ch_set_reg[c*SW+:SW];
+      cur_way = start_here ? i2_way_reg : ch_way_reg[c*WW+:WW];
+      cur_has_way = start_here ? i2_has_way_reg : ch_has_way_reg[c];
+      cur_state = start_here ? i2_state_reg : ch_state_reg[c*2+:2];
+      cur_hold = start_here ? i2_hold_reg : ch_hold_reg[c*2+:2];
+      cur_budget = start_here ? 3'd0 : ch_budget_reg[c*3+:3];
+      cur_head_valid = start_here ? 1'b0 : ch_head_valid_reg[c];
+      cur_live = start_here ? {CNT_W{1'b0}} : ch_live_reg[c*CNT_W+:CNT_W];
+      cur_queued = start_here ? {CNT_W{1'b0}} : ch_queued_reg[c*CNT_W+:CNT_W];
+      cur_ack = start_here ? 1'b0 : ch_hold_ack_reg[c];
+      done_before = !start_here && (ch_hold_reg[c*2+:2] == HOLD_DONE) && ch_hold_ack_reg[c];
+      done_set = 1'b0;
+      count_budget = 1'b0;
+
+      fill_match = cur_valid && cur_has_way && ca_ev_valid[EV_FILL]
+          && (ca_ev_set[EV_FILL*SW+:SW] == cur_set) && (ca_ev_way[EV_FILL*WW+:WW] == cur_way);
+      lost_match = cur_valid && cur_has_way && ca_ev_valid[EV_LOST]
+          && (ca_ev_set[EV_LOST*SW+:SW] == cur_set) && (ca_ev_way[EV_LOST*WW+:WW] == cur_way);
+      hold_match = hold_hit[c];
+      arm_match = arm_hit[c];
+      tmo_match = tmo_hit[c];
+
+      if (start_here) begin
+        ch_valid_next[c] = 1'b1;
+        ch_line_next[c*LW+:LW] = i2_line_reg;
+      end
+
+      // cache events
+      if (fill_match && (cur_state == LS_FILL)) begin
+        cur_state = LS_READY;
+        if (cur_hold == HOLD_PEND) begin
+          count_budget = 1'b1;
+        end
+      end
+      if (lost_match && ((cur_state == LS_READY) || (cur_state == LS_LOST))) begin
+        cur_state  = LS_NEED;
+        cur_hold   = HOLD_NONE;
+        cur_budget = 3'd0;
+        cur_ack    = 1'b0;
+        if (ca_ev_lost_yield) begin
+          cur_has_way = 1'b0;
+        end
+      end
+
+      // hold armed by the tag stage one cycle after the match
+      // The budget counts the entries queued when the way turned HELD, so the op picked in
+      // this cycle is charged to it below.
+      if (arm_match && (cur_hold == HOLD_NONE)) begin
+        if (cur_state == LS_FILL) begin
+          cur_hold = HOLD_PEND;
+        end else if (cur_state == LS_READY) begin
+          count_budget = 1'b1;
+        end else begin
+          cur_hold = HOLD_DONE;
+        end
+      end
+      if (count_budget) begin
+        cur_budget = (cur_queued > CNT_HOLD) ? BUDGET_MAX : cur_queued[2:0];
+        cur_hold   = (cur_queued == {CNT_W{1'b0}}) ? HOLD_DONE : HOLD_RUN;
+      end
+
+      // miss acknowledged
+      if (miss_ack && (miss_chain_reg == c[IW-1:0])) begin
+        cur_state = LS_FILL;
+        cur_set = ca_miss_set;
+        cur_way = ca_miss_way;
+        cur_has_way = 1'b1;
+      end
+
+      // issue of the head
+      queued_left = cur_queued - (issue_here ? CNT_ONE : {CNT_W{1'b0}});
+      head_after  = issue_here ? !pick_is_tail : cur_head_valid;
+      if (issue_here && (cur_hold == HOLD_RUN)) begin
+        cur_budget = cur_budget - 3'd1;
+        if (cur_budget == 3'd0) begin
+          cur_hold = HOLD_DONE;
+        end
+      end
+
+      // hold request from rfa_coh
+      // A hold that was never armed (the way was HELD before the chain took it) is counted
+      // here as before.
+      if (hold_match) begin
+        if (cur_hold == HOLD_NONE) begin
+          if (cur_state == LS_FILL) begin
+            cur_hold = HOLD_PEND;
+          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
+            cur_hold   = HOLD_RUN;
+            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[2:0];
+          end else begin
+            cur_hold = HOLD_DONE;
+          end
+        end
+        cur_ack = 1'b1;
+      end
+
+      // link of the I2 allocation
+      if (link_here) begin
+        if (!head_after) begin
+          new_is_head = 1'b1;
+        end
+        head_after = 1'b1;
+        queued_left = queued_left + CNT_ONE;
+        ch_tail_next[c*IW+:IW] = i2_entry_reg;
+      end
+
+      // timeout answers every waiting entry RETRY
+      if (tmo_match) begin
+        head_after  = 1'b0;
+        queued_left = {CNT_W{1'b0}};
+        if (cur_hold == HOLD_RUN) begin
+          cur_hold   = HOLD_DONE;
+          cur_budget = 3'd0;
+        end
+      end
+
+      // done goes back once the budget is spent and rfa_coh has sent its hold
+      done_set = (cur_hold == HOLD_DONE) && cur_ack && !done_before;
+
+      ch_set_next[c*SW+:SW] = cur_set;
+      ch_way_next[c*WW+:WW] = cur_way;
+      ch_has_way_next[c] = cur_has_way;
+      ch_state_next[c*2+:2] = cur_state;
+      ch_hold_next[c*2+:2] = cur_hold;
+      ch_hold_ack_next[c] = cur_ack;
+      ch_budget_next[c*3+:3] = cur_budget;
+      ch_head_valid_next[c] = head_after;
+      ch_queued_next[c*CNT_W+:CNT_W] = queued_left;
+      ch_live_next[c*CNT_W+:CNT_W] = cur_live + (link_here ? CNT_ONE : {CNT_W{1'b0}})
+          - ((rs_free_valid && (free_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}})
+          - ((tret_handshake && (tret_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}});
+      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && (done_pick == c[IW-1:0])))
+          || done_set;
+    end
+
+    if (end_pick_valid) begin
+      ch_valid_next[end_pick] = 1'b0;
+    end
+  end
+
+  // ENTRY UPDATE
+  reg alloc_here;
+  reg removed;
+
+  always @(*) begin : entry_update
+    integer e;
+    en_valid_next  = en_valid_reg;
+    en_head_next   = en_head_reg;
+    en_queued_next = en_queued_reg;
+    en_tret_next   = en_tret_reg;
+    en_chain_next  = en_chain_reg;
+    en_next_next   = en_next_reg;
+
+    for (e = 0; e < N; e = e + 1) begin
+      alloc_here = alloc && (i2_entry_reg == e[IW-1:0]);
+      if (alloc_here) begin
+        en_valid_next[e] = 1'b1;
+        en_chain_next[e*IW+:IW] = i2_chain_reg;
+        en_queued_next[e] = 1'b1;
+        en_head_next[e] = new_is_head;
+      end
+      if (pick_valid && (pick_entry == e[IW-1:0])) begin
+        en_queued_next[e] = 1'b0;
+        en_head_next[e]   = 1'b0;
+      end
+      if (pick_valid && !pick_is_tail && (pick_successor == e[IW-1:0])) begin
+        en_head_next[e] = 1'b1;
+      end
+      removed = tmo_any && en_queued_next[e] && (en_chain_next[e*IW+:IW] == tmo_chain);
+      if (removed) begin
+        en_queued_next[e] = 1'b0;
+        en_head_next[e]   = 1'b0;
+        en_tret_next[e]   = 1'b1;
+      end
+      if (tret_load && (tret_pick == e[IW-1:0])) begin
+        en_tret_next[e] = 1'b0;
+      end
+      if ((rs_free_valid && (rs_free_entry == e[IW-1:0]))
+          || (tret_handshake && (tret_entry_reg == e[IW-1:0]))) begin
+        en_valid_next[e] = 1'b0;
+      end
+    end
+
+    // The tail is written only while it is still queued, because an issued tail may already
+    // be freed and reused by another chain.
+    if (alloc && !i2_start_reg && !new_is_head) begin
+      en_next_next[ch_tail_reg[i2_chain_reg*IW+:IW]*IW+:IW] = i2_entry_reg;
+    end
+  end
+
+  // FREE ENTRY AND CHAIN SLOT FOR THE NEXT REQUEST
+  wire [N-1:0] entry_avail = ~en_valid_next & ~(i1_take ? (64'd1 << entry_pick_reg) : {N{1'b0}});
+  wire [N-1:0] chain_avail = ~ch_valid_next
+      & ~((i1_take && !lk_hit) ? (64'd1 << chain_pick_reg) : {N{1'b0}});
+
+  // SEQUENTIAL STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      en_valid_reg <= {N{1'b0}};
+      en_head_reg <= {N{1'b0}};
+      en_queued_reg <= {N{1'b0}};
+      en_tret_reg <= {N{1'b0}};
+      en_chain_reg <= {N * IW{1'b0}};
+      en_next_reg <= {N * IW{1'b0}};
+      ch_valid_reg <= {N{1'b0}};
+      ch_has_way_reg <= {N{1'b0}};
+      ch_state_reg <= {N * 2{1'b0}};
+      ch_hold_reg <= {N * 2{1'b0}};
+      ch_budget_reg <= {N * 3{1'b0}};
+      ch_head_valid_reg <= {N{1'b0}};
+      ch_tail_reg <= {N * IW{1'b0}};
+      ch_live_reg <= {N * CNT_W{1'b0}};
+      ch_queued_reg <= {N * CNT_W{1'b0}};
+      ch_done_req_reg <= {N{1'b0}};
+      ch_hold_ack_reg <= {N{1'b0}};
+      ch_set_reg <= {N * SW{1'b0}};
+      ch_way_reg <= {N * WW{1'b0}};
+      i2_start_reg <= 1'b0;
+      i2_chain_reg <= {IW{1'b0}};
+      i2_entry_reg <= {IW{1'b0}};
+      i2_has_way_reg <= 1'b0;
+      i2_state_reg <= LS_NEED;
+      i2_hold_reg <= HOLD_NONE;
+      entry_pick_reg <= {IW{1'b0}};
+      chain_pick_reg <= {IW{1'b0}};
+      alloc_ok_reg <= 1'b1;  // every entry and chain slot is free after reset
+      is_valid_reg <= 1'b0;
+      hist_valid_reg <= {HIST{1'b0}};
+      miss_valid_reg <= 1'b0;
+      end_valid_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      tret_valid_reg <= 1'b0;
+      press_wait_valid_reg <= 1'b0;
+      press_valid_reg <= 1'b0;
+    end else begin
+      en_valid_reg <= en_valid_next;
+      en_head_reg <= en_head_next;
+      en_queued_reg <= en_queued_next;
+      en_tret_reg <= en_tret_next;
+      en_chain_reg <= en_chain_next;
+      en_next_reg <= en_next_next;
+      ch_valid_reg <= ch_valid_next;
+      ch_has_way_reg <= ch_has_way_next;
+      ch_state_reg <= ch_state_next;
+      ch_hold_reg <= ch_hold_next;
+      ch_budget_reg <= ch_budget_next;
+      ch_head_valid_reg <= ch_head_valid_next;
+      ch_tail_reg <= ch_tail_next;
+      ch_live_reg <= ch_live_next;
+      ch_queued_reg <= ch_queued_next;
+      ch_done_req_reg <= ch_done_req_next;
+      ch_hold_ack_reg <= ch_hold_ack_next;
+      ch_set_reg <= ch_set_next;
+      ch_way_reg <= ch_way_next;
+      i2_start_reg <= !lk_hit;
+      i2_chain_reg <= lk_hit ? lk_chain : chain_pick_reg;
+      i2_entry_reg <= entry_pick_reg;
+      i2_has_way_reg <= lk_has_way;
+      i2_state_reg <= lk_state;
+      i2_hold_reg <= lk_hold;
+      entry_pick_reg <= lowest(entry_avail);
+      chain_pick_reg <= lowest(chain_avail);
+      alloc_ok_reg <= (|entry_avail) && (|chain_avail);
+      is_valid_reg <= pick_valid;
+      hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
+      miss_valid_reg <= miss_pick_valid;
+      // no chain end for a way that a yield read-out took from the chain this cycle
+      end_valid_reg <= end_pick_valid && ch_has_way_reg[end_pick] && ch_has_way_next[end_pick];
+      press_wait_valid_reg <= wait_pick_valid;
+      press_valid_reg <= press_wait_valid_reg && yield_pick_valid;
+      done_valid_reg <= orphan_done || done_load;
+      if (tret_load) begin
+        tret_valid_reg <= 1'b1;
+      end else if (tret_handshake) begin
+        tret_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // PAYLOAD REGISTERS
+  always @(posedge clk) begin
+    ch_line_reg <= ch_line_next;
+    i2_line_reg <= lk_line;
+    i2_set_reg  <= ca_lk_set;
+    i2_way_reg  <= ca_lk_way;
+
+    if (alloc) begin
+      en_rid_reg[i2_entry_reg*7+:7] <= al_rid;
+      en_seq_reg[i2_entry_reg*8+:8] <= al_seq;
+      en_pool_reg[i2_entry_reg*8+:8] <= al_pool;
+      en_opc_reg[i2_entry_reg*5+:5] <= al_opc;
+      en_size_reg[i2_entry_reg*2+:2] <= al_size;
+      en_offset_reg[i2_entry_reg*6+:6] <= al_addr[5:0];
+    end
+
+    is_entry_reg <= pick_entry;
+    is_set_reg <= ch_set_reg[pick_chain*SW+:SW];
+    is_way_reg <= ch_way_reg[pick_chain*WW+:WW];
+    is_skip_read_reg <= {skip_hi[pick_entry] && en_wide[pick_entry], skip_lo[pick_entry]};
+    is_opc_reg <= en_opc_reg[pick_entry*5+:5];
+    is_size_reg <= en_size_reg[pick_entry*2+:2];
+    is_offset_reg <= en_offset_reg[pick_entry*6+:6];
+    is_rid_reg <= en_rid_reg[pick_entry*7+:7];
+    is_seq_reg <= en_seq_reg[pick_entry*8+:8];
+    is_pool_reg <= en_pool_reg[pick_entry*8+:8];
+
+    hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
+    hist_mask_reg <= {hist_mask_reg[(HIST-1)*8-1:0], en_mask[pick_entry*8+:8]};
+    hist_fp_reg <= {hist_fp_reg[HIST-2:0], en_fp[pick_entry]};
+    hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], en_minmax[pick_entry]};
+
+    press_wait_set_reg <= ch_set_reg[wait_pick_chain*SW+:SW];
+    press_set_reg <= press_wait_set_reg;
+    press_way_reg <= ch_way_reg[yield_pick_chain*WW+:WW];
+
+    miss_entry_reg <= miss_pick_entry;
+    miss_chain_reg <= miss_pick_chain;
+    miss_line_reg <= ch_line_reg[miss_pick_chain*LW+:LW];
+
+    end_set_reg <= ch_set_reg[end_pick*SW+:SW];
+    end_way_reg <= ch_way_reg[end_pick*WW+:WW];
+
+    if (orphan_done) begin
+      done_set_reg <= co_hold_set;
+      done_way_reg <= co_hold_way;
+    end else begin
+      done_set_reg <= ch_set_reg[done_pick*SW+:SW];
+      done_way_reg <= ch_way_reg[done_pick*WW+:WW];
+    end
+
+    if (tret_load) begin
+      tret_entry_reg <= tret_pick;
+      tret_rid_reg   <= en_rid_reg[tret_pick*7+:7];
+      tret_seq_reg   <= en_seq_reg[tret_pick*8+:8];
+      tret_pool_reg  <= en_pool_reg[tret_pick*8+:8];
+    end
+  end
+
+  // OPERAND RAM
+  rfa_tracker_opnd u_opnd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (alloc),
+      .wr_entry   (i2_entry_reg),
+      .wr_opnd    (al_opnd),
+      .rd_en      (is_valid_reg),
+      .rd_entry   (is_entry_reg),
+      .op_valid   (op_valid),
+      .op_opnd    (op_opnd),
+      .op_dbe     (op_dbe),
+      .op_ce      (tr_ce),
+      .op_ue      (tr_ue),
+      .op_syndrome(tr_err_syndrome),
+      .op_row     (tr_err_row)
+  );
+
+  // OUTPUTS
+  assign tr_alloc_ok = alloc_ok_reg;
+
+  assign is_valid = is_valid_reg;
+  assign is_entry = is_entry_reg;
+  assign is_set = is_set_reg;
+  assign is_way = is_way_reg;
+  assign is_bank = is_offset_reg[5:3];
+  assign is_skip_read = is_skip_read_reg;
+  assign is_opc = is_opc_reg;
+  assign is_size = is_size_reg;
+  assign is_offset = is_offset_reg;
+  assign is_rid = is_rid_reg;
+  assign is_seq = is_seq_reg;
+  assign is_pool = is_pool_reg;
+
+  assign tr_miss_valid = miss_valid_reg;
+  assign tr_miss_entry = miss_entry_reg;
+  assign tr_miss_line = miss_line_reg;
+
+  assign tr_press_valid = press_valid_reg;
+  assign tr_press_set = press_set_reg;
+  assign tr_press_way = press_way_reg;
+
+  assign tr_chain_end_valid = end_valid_reg;
+  assign tr_chain_end_set = end_set_reg;
+  assign tr_chain_end_way = end_way_reg;
+
+  assign tr_hold_done_valid = done_valid_reg;
+  assign tr_hold_done_set = done_set_reg;
+  assign tr_hold_done_way = done_way_reg;
+
+  assign tr_tret_valid = tret_valid_reg;
+  assign tr_tret_entry = tret_entry_reg;
+  assign tr_tret_rid = tret_rid_reg;
+  assign tr_tret_seq = tret_seq_reg;
+  assign tr_tret_pool = tret_pool_reg;
+
+endmodule

@@ -1,0 +1,33 @@
+// Assertions for rfa_tracker_age.
+module rfa_tracker_age_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        alloc_valid,
+    input wire [ 5:0] alloc_entry,
+    input wire [63:0] entry_valid,
+    input wire [63:0] issue_request,
+    input wire [63:0] issue_grant
+);
+
+  a_alloc_new_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !entry_valid[alloc_entry]);
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
+
+  // The order among valid requesters is total, so some request always wins.
+  a_grant_when_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((issue_request & entry_valid) != 64'd0) |-> (issue_grant != 64'd0));
+
+endmodule
+
+bind rfa_tracker_age rfa_tracker_age_sva u_rfa_tracker_age_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_valid  (alloc_valid),
+    .alloc_entry  (alloc_entry),
+    .entry_valid  (entry_valid),
+    .issue_request(issue_request),
+    .issue_grant  (issue_grant)
+);

@@ -1,0 +1,152 @@
+// Assertions for rfa_tracker.
+module rfa_tracker_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        lk_valid,
+    input wire        lk_alloc,
+    input wire        tr_alloc_ok,
+    input wire        al_valid,
+    input wire [ 5:0] i2_entry,
+    input wire [63:0] en_valid,
+    input wire [63:0] en_head,
+    input wire [63:0] en_queued,
+    input wire [63:0] cam_hit,
+    input wire [63:0] issue_request,
+    input wire [63:0] issue_grant,
+    input wire [63:0] miss_grant,
+    input wire        is_valid,
+    input wire        op_valid,
+    input wire        rs_free_valid,
+    input wire [ 5:0] rs_free_entry,
+    input wire        tr_miss_valid,
+    input wire [ 5:0] tr_miss_entry,
+    input wire        ca_miss_ack,
+    input wire        tr_tret_valid,
+    input wire [ 5:0] tr_tret_entry,
+    input wire [ 6:0] tr_tret_rid,
+    input wire [ 7:0] tr_tret_seq,
+    input wire [ 7:0] tr_tret_pool,
+    input wire        rs_tret_ready,
+    input wire        is_skip_high,
+    input wire [ 1:0] is_size
+);
+
+  // ALLOCATION
+  a_alloc_follows_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (al_valid == $past(
+      lk_valid && lk_alloc
+  )));
+
+  a_alloc_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (lk_valid && lk_alloc) |-> tr_alloc_ok);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> !en_valid[i2_entry]);
+
+  a_cam_one_chain_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> $onehot0(cam_hit));
+
+  // ISSUE
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
+
+  a_pick_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant & ~issue_request) == 64'd0);
+
+  a_pick_is_queued_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_grant & ~(en_valid & en_head & en_queued)) == 64'd0);
+
+  a_head_is_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (en_head & ~(en_valid & en_queued)) == 64'd0);
+
+  a_issue_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant != 64'd0) |=> is_valid);
+
+  a_skip_high_only_wide :
+  assert property (@(posedge clk) disable iff (!rst_n) is_valid && (is_size != 2'd2)
+      |-> !is_skip_high);
+
+  a_operands_three_later :
+  assert property (@(posedge clk) disable iff (!rst_n) ##3 (op_valid == $past(is_valid, 3)));
+
+  // FREE
+  a_free_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_free_valid |-> en_valid[rs_free_entry] && !en_queued[rs_free_entry]);
+
+  a_free_not_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_free_valid && tr_tret_valid |-> rs_free_entry != tr_tret_entry);
+
+  // MISS REQUEST
+  a_miss_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(miss_grant));
+
+  a_miss_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_miss_ack |-> tr_miss_valid);
+
+  a_miss_entry_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_miss_valid |-> en_valid[tr_miss_entry] && en_head[tr_miss_entry]);
+
+  // TIMEOUT RETRY HANDSHAKE
+  a_tret_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_tret_valid && !rs_tret_ready |=> tr_tret_valid && $stable(
+      tr_tret_entry
+  ) && $stable(
+      tr_tret_rid
+  ) && $stable(
+      tr_tret_seq
+  ) && $stable(
+      tr_tret_pool
+  ));
+
+  a_tret_entry_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_tret_valid |-> en_valid[tr_tret_entry] && !en_queued[tr_tret_entry]);
+
+  // CORNERS
+  c_issue_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) is_valid ##1 is_valid);
+
+  c_tret_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_tret_valid && !rs_tret_ready);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !tr_alloc_ok);
+
+endmodule
+
+bind rfa_tracker rfa_tracker_sva u_rfa_tracker_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lk_valid     (lk_valid),
+    .lk_alloc     (lk_alloc),
+    .tr_alloc_ok  (tr_alloc_ok),
+    .al_valid     (al_valid),
+    .i2_entry     (i2_entry_reg),
+    .en_valid     (en_valid_reg),
+    .en_head      (en_head_reg),
+    .en_queued    (en_queued_reg),
+    .cam_hit      (cam_hit),
+    .issue_request(issue_request),
+    .issue_grant  (issue_grant),
+    .miss_grant   (miss_grant),
+    .is_valid     (is_valid),
+    .op_valid     (op_valid),
+    .rs_free_valid(rs_free_valid),
+    .rs_free_entry(rs_free_entry),
+    .tr_miss_valid(tr_miss_valid),
+    .tr_miss_entry(tr_miss_entry),
+    .ca_miss_ack  (ca_miss_ack),
+    .tr_tret_valid(tr_tret_valid),
+    .tr_tret_entry(tr_tret_entry),
+    .tr_tret_rid  (tr_tret_rid),
+    .tr_tret_seq  (tr_tret_seq),
+    .tr_tret_pool (tr_tret_pool),
+    .rs_tret_ready(rs_tret_ready),
+    .is_skip_high (is_skip_read[1]),
+    .is_size      (is_size)
+);
