@@ -1,0 +1,1131 @@
+import math
+import random
+import struct
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+
+BENCH = dict(
+    toplevel="rfa_cache",
+    sources=["rtl/rfa.f"],
+    parameters={},
+    defines={},
+    sva=True,
+    timeout_s=600,
+)
+
+# ENCODINGS
+OP = dict(ADD=0, AND=1, OR=2, XOR=3, SWAP=8, CAS=9, LOAD=10, FADD=11, CAS128=12, MON_ARM=13)
+SIZE_32, SIZE_64, SIZE_128 = 0, 1, 2
+ST_OK, ST_CMP_FAIL, ST_POISONED = 0, 1, 2
+WS = dict(INV=0, PEND=1, VALID=2, HELD=3, SNOOPED=4, REACQ=5)
+SK = dict(MISS=0, IDLE=1, CHAIN=2, PEND=3, GONE=4)
+EV_FILL, EV_LOST, EV_WRITE = 0, 1, 2
+MASK64 = (1 << 64) - 1
+NUM_BANK = 8
+SKIP_WINDOW = 5
+
+
+def line_of(set_index, tag):
+    return (tag << 6) | set_index
+
+
+# REFERENCE OPERATIONS
+# One function computes an atomic on old rows, used by the reference model and by the
+# ALU stand-in, which the cache treats as its environment.
+def execute(opc, size, offset, opnd, old_rows):
+    """Return (status, value, new_rows, write) for old rows [row0, row1]."""
+    a64 = opnd & MASK64
+    b64 = (opnd >> 64) & MASK64
+    if opc == OP["CAS128"]:
+        old = old_rows[0] | (old_rows[1] << 64)
+        compare = opnd & ((1 << 128) - 1)
+        swap = opnd >> 128
+        if old == compare:
+            return ST_OK, old, [swap & MASK64, swap >> 64], True
+        return ST_CMP_FAIL, old, list(old_rows), False
+    width = 32 if size == SIZE_32 else 64
+    mask = (1 << width) - 1
+    shift = 32 * ((offset >> 2) & 1) if width == 32 else 0
+    old = (old_rows[0] >> shift) & mask
+    a = a64 & mask
+    b = ((opnd >> 64) & mask) if width == 32 else b64
+    write = True
+    status = ST_OK
+    if opc == OP["ADD"]:
+        new = (old + a) & mask
+    elif opc == OP["AND"]:
+        new = old & a
+    elif opc == OP["OR"]:
+        new = old | a
+    elif opc == OP["XOR"]:
+        new = old ^ a
+    elif opc == OP["SWAP"]:
+        new = a
+    elif opc == OP["CAS"]:
+        if old == a:
+            new = b
+        else:
+            new, write, status = old, False, ST_CMP_FAIL
+    elif opc == OP["FADD"] and width == 64:
+        total = _double(old) + _double(a)
+        new = 0x7FF8000000000000 if math.isnan(total) else _bits(total)
+    elif opc in (OP["LOAD"], OP["MON_ARM"]):
+        new, write = old, False
+    else:
+        raise ValueError(f"opcode {opc} not modeled")
+    row0 = (old_rows[0] & ~(mask << shift) & MASK64) | (new << shift)
+    return status, old, [row0, old_rows[1]], write
+
+
+def _double(bits):
+    return struct.unpack("<d", struct.pack("<Q", bits))[0]
+
+
+def _bits(value):
+    return struct.unpack("<Q", struct.pack("<d", value))[0]
+
+
+class LineModel:
+    """Reference image of the data array by (set, way): eight rows and poison bits."""
+
+    def __init__(self):
+        self.rows = {}
+
+    def fill(self, index, data, poison):
+        self.rows[index] = ([(data >> (64 * g)) & MASK64 for g in range(8)],
+                            [(poison >> g) & 1 for g in range(8)])
+
+    def apply(self, op):
+        rows, poison = self.rows[op["index"]]
+        bank = op["bank"]
+        banks = [bank, bank + 1] if op["opc"] == OP["CAS128"] else [bank]
+        old_rows = [rows[bank], rows[bank + 1] if op["opc"] == OP["CAS128"] else 0]
+        if any(poison[b] for b in banks) or op.get("dbe"):
+            return ST_POISONED, 0
+        status, value, new_rows, write = execute(op["opc"], op["size"], op["offset"], op["opnd"],
+                                                 old_rows)
+        if write:
+            for k, b in enumerate(banks):
+                rows[b] = new_rows[k]
+        return status, value
+
+    def line_data(self, index):
+        rows, poison = self.rows[index]
+        return sum(r << (64 * g) for g, r in enumerate(rows)), sum(p << g for g, p in enumerate(poison))
+
+
+class CacheBench:
+    """Drives every input of rfa_cache at the falling edge and samples outputs after it.
+
+    The bench stands in for the tracker (issue within the exported limits), rfa_coh
+    (fills, read-outs, snoops, misses) and rfa_alu (two-stage integer result with its own
+    one- and two-cycle forwarding).
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.model = LineModel()
+        self.pending = deque()
+        self.is_next = None
+        self.operands = {}
+        self.results = {}
+        self.alu_recent = {}
+        self.last_pick = {}
+        self.last_fadd = {}
+        self.last_pick_cycle = -100
+        self.completions = []
+        self.events = []
+        self.errors = []
+        self.rdo_data = []
+        self.mon = []
+        self.qrt = []
+        self.arms = []
+        self.lost_yield = []
+        self.fill_req = None
+        self.rdo_req = None
+        self.requests = deque()
+        self.current = None
+        self.picked = []
+        self.next_id = 0
+        self.cq_free = 64
+        self.quarantine = 0
+        self.held = {}
+        self.real_alu = not hasattr(dut, "xr_valid")
+        self.cache = dut.u_cache if hasattr(dut, "u_cache") else dut
+
+    # LOW-LEVEL DRIVE
+    def set(self, name, value):
+        getattr(self.dut, name).value = value
+
+    def get(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def idle_inputs(self):
+        for name in ("lk_valid", "lk_alloc", "tr_chain_end_valid", "co_snp_valid", "tr_miss_valid",
+                     "co_mb_ok", "tr_press_valid", "co_yld_ready", "is_valid", "op_valid",
+                     "op_dbe", "co_fill_valid", "co_rdo_valid", "co_rdo_lose"):
+            self.set(name, 0)
+        if not self.real_alu:
+            self.set("xr_valid", 0)
+
+    async def start(self):
+        dut = self.dut
+        for name in ("lk_line", "tr_chain_end_set", "tr_chain_end_way", "co_snp_line",
+                     "tr_miss_line", "tr_press_set", "tr_press_way", "is_entry", "is_set", "is_way", "is_bank",
+                     "is_skip_read", "is_opc", "is_size", "is_offset", "is_rid", "is_seq",
+                     "is_pool", "op_opnd", "co_fill_set", "co_fill_way",
+                     "co_fill_beat", "co_fill_data", "co_fill_poison", "co_rdo_set", "co_rdo_way",
+                     "co_rdo_dest", "cfg_scrub_en", "cfg_scrub_interval", "er_quarantine"):
+            self.set(name, 0)
+        if not self.real_alu:
+            for name in ("xr_gran", "xr_wr_en", "xr_row", "xr_row_poison", "xr_status", "xr_value",
+                         "xr_tag"):
+                self.set(name, 0)
+        self.idle_inputs()
+        self.set("rs_cq_free", 64)
+        for bank in range(NUM_BANK):
+            ram = self.cache.gen_bank[bank].u_ram
+            ram.inj_req.value = 0
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    # PER-CYCLE LOOP
+    async def run(self):
+        while True:
+            self.cycle += 1
+            self.sample_registered()
+            self.alu_step()
+            self.drive()
+            await Timer(1, unit="ns")
+            self.sample_comb()
+            await FallingEdge(self.dut.clk)
+
+    def sample_registered(self):
+        ev_valid = self.get("ca_ev_valid")
+        ev_set = self.get("ca_ev_set")
+        ev_way = self.get("ca_ev_way")
+        for kind in (EV_FILL, EV_LOST, EV_WRITE):
+            if (ev_valid >> kind) & 1:
+                self.events.append((self.cycle, kind, (ev_set >> (6 * kind)) & 63,
+                                    (ev_way >> (2 * kind)) & 3))
+        if (ev_valid >> EV_LOST) & 1:
+            self.lost_yield.append((self.cycle, self.get("ca_ev_lost_yield")))
+        arm_valid = self.get("ca_hold_valid")
+        for kind in (0, 1):
+            if (arm_valid >> kind) & 1:
+                self.arms.append((self.cycle, kind,
+                                  (((self.get("ca_hold_set") >> (6 * kind)) & 63) << 2)
+                                  | ((self.get("ca_hold_way") >> (2 * kind)) & 3)))
+        if self.get("ca_ce") or self.get("ca_ue"):
+            self.errors.append(dict(cycle=self.cycle, ce=self.get("ca_ce"), ue=self.get("ca_ue"),
+                                    ce_count=self.get("ca_ce_count"),
+                                    ue_count=self.get("ca_ue_count"), row=self.get("ca_err_row")))
+        if self.get("ca_rdo_data_valid"):
+            self.rdo_data.append(dict(cycle=self.cycle, dest=self.get("ca_rdo_dest"),
+                                      data=self.get("ca_rdo_data"),
+                                      poison=self.get("ca_rdo_poison"),
+                                      dirty=self.get("ca_rdo_dirty")))
+        if self.get("ca_qrt_valid"):
+            self.qrt.append((self.cycle, (self.get("ca_qrt_set") << 2) | self.get("ca_qrt_way")))
+        if self.get("ca_mon_valid"):
+            self.mon.append((self.get("ca_mon_rid"), self.get("ca_mon_set"), self.get("ca_mon_way")))
+
+    # ALU STAND-IN
+    def alu_step(self):
+        """Take the S8 operation and schedule its result for S10."""
+        if self.real_alu or not self.get("ax_valid"):
+            return
+        opc = self.get("ax_opc")
+        size = self.get("ax_size")
+        offset = self.get("ax_offset")
+        gran = self.get("ax_gran")
+        grans = [gran & 0x7FF, gran >> 11]
+        data = self.get("ax_old_data")
+        poison_in = self.get("ax_old_poison")
+        opnd = self.get("ax_opnd")
+        dbe = self.get("ax_opnd_dbe")
+        tag = self.get("ax_tag")
+        two = opc == OP["CAS128"]
+        rows = [data & MASK64, data >> 64]
+        poison = [poison_in & 1, (poison_in >> 1) & 1]
+        from_sram = [True, True]
+        for age in (4, 2, 1):
+            older = self.alu_recent.get(self.cycle - age)
+            if older is None or (age == 4 and not older["fadd"]):
+                continue
+            for k in range(2 if two else 1):
+                for j in range(2 if older["two"] else 1):
+                    if older["grans"][j] == grans[k]:
+                        rows[k] = older["rows"][j]
+                        poison[k] = older["poison"][j]
+                        from_sram[k] = False
+        live = [0, 1] if two else [0]
+        if dbe or any(poison[k] for k in live):
+            status, value, new_rows = ST_POISONED, 0, list(rows)
+            wr_en = sum(1 << k for k in live if poison[k] and from_sram[k])
+        else:
+            status, value, new_rows, write = execute(opc, size, offset, opnd, rows)
+            wr_en = sum(1 << k for k in live) if write else 0
+        fadd = opc == OP["FADD"]
+        self.alu_recent[self.cycle] = dict(grans=grans, rows=new_rows, poison=poison, two=two,
+                                           fadd=fadd)
+        self.alu_recent.pop(self.cycle - 5, None)
+        assert self.cycle + (4 if fadd else 2) not in self.results, "two results in one slot"
+        self.results[self.cycle + (4 if fadd else 2)] = dict(
+            gran=gran, wr_en=wr_en, row=new_rows[0] | (new_rows[1] << 64),
+            poison=poison[0] | (poison[1] << 1), status=status, value=value, tag=tag)
+
+    # DRIVE
+    def drive(self):
+        self.idle_inputs()
+        if self.real_alu:
+            self.results.clear()
+        result = self.results.pop(self.cycle, None)
+        if result is not None:
+            self.set("xr_valid", 1)
+            self.set("xr_gran", result["gran"])
+            self.set("xr_wr_en", result["wr_en"])
+            self.set("xr_row", result["row"])
+            self.set("xr_row_poison", result["poison"])
+            self.set("xr_status", result["status"])
+            self.set("xr_value", result["value"])
+            self.set("xr_tag", result["tag"])
+        operand = self.operands.pop(self.cycle, None)
+        if operand is not None:
+            self.set("op_valid", 1)
+            self.set("op_opnd", operand["opnd"])
+            self.set("op_dbe", operand.get("dbe", 0))
+        if self.is_next is not None:
+            op = self.is_next
+            self.is_next = None
+            self.set("is_valid", 1)
+            self.set("is_entry", op["entry"])
+            self.set("is_set", op["index"] >> 2)
+            self.set("is_way", op["index"] & 3)
+            self.set("is_bank", op["bank"])
+            self.set("is_skip_read", op["skip"])
+            self.set("is_opc", op["opc"])
+            self.set("is_size", op["size"])
+            self.set("is_offset", (op["bank"] << 3) | op["offset"])
+            self.set("is_rid", (op["id"] >> 8) & 127)
+            self.set("is_seq", op["id"] & 255)
+            self.set("is_pool", op["id"] & 255)
+            self.operands[self.cycle + 3] = op
+        if self.fill_req is not None:
+            index, beat, data, poison = self.fill_req["args"]
+            self.set("co_fill_valid", 1)
+            self.set("co_fill_set", index >> 2)
+            self.set("co_fill_way", index & 3)
+            self.set("co_fill_beat", beat)
+            self.set("co_fill_data", data)
+            self.set("co_fill_poison", poison)
+        if self.rdo_req is not None and self.cycle >= self.rdo_req["first"]:
+            index, dest, lose = self.rdo_req["args"]
+            self.set("co_rdo_valid", 1)
+            self.set("co_rdo_set", index >> 2)
+            self.set("co_rdo_way", index & 3)
+            self.set("co_rdo_dest", dest)
+            self.set("co_rdo_lose", lose)
+        for name, value in self.held.items():
+            self.set(name, value)
+        self.set("rs_cq_free", self.cq_free)
+        self.set("er_quarantine", self.quarantine)
+        if self.requests:
+            self.current = self.requests.popleft()
+            for name, value in self.current[0].items():
+                self.set(name, value)
+
+    # COMBINATIONAL SAMPLE AND PICK
+    def sample_comb(self):
+        if self.get("cp_valid"):
+            self.completions.append(dict(cycle=self.cycle, status=self.get("cp_status"),
+                                         value=self.get("cp_value"), entry=self.get("cp_entry"),
+                                         key=(self.get("cp_rid") << 8) | self.get("cp_pool")))
+        if self.fill_req is not None and self.get("ca_fill_ready"):
+            self.fill_req["event"].set()
+            self.fill_req = None
+        if self.rdo_req is not None and self.get("ca_rdo_ready"):
+            self.rdo_req["cycle"] = self.cycle
+            self.rdo_req["event"].set()
+            self.rdo_req = None
+        if self.current is not None:
+            _, names, event, store = self.current
+            store.update({name: self.get(name) for name in names})
+            self.current = None
+            event.set()
+        self.pick()
+
+    def pick(self):
+        if not self.pending:
+            return
+        op = self.pending[0]
+        if self.cycle < op["earliest"] or self.cycle < self.last_pick_cycle + op["gap"]:
+            return
+        grans = [(op["index"] << 3) | op["bank"]]
+        if op["opc"] == OP["CAS128"]:
+            grans.append((op["index"] << 3) | (op["bank"] + 1))
+        skip = 0
+        for k, gran in enumerate(grans):
+            if self.cycle - self.last_pick.get(gran, -100) <= SKIP_WINDOW:
+                skip |= 1 << k
+            if self.cycle - self.last_fadd.get(gran, -100) < 4:
+                return
+        fadd = op["opc"] == OP["FADD"]
+        rd_ok = self.get("ca_rd_ok")
+        wr_ok = self.get("ca_wr_ok_fp" if fadd else "ca_wr_ok_int")
+        if not self.get("ca_cmp_ok_fp" if fadd else "ca_cmp_ok_int"):
+            return
+        for k, gran in enumerate(grans):
+            bank = gran & 7
+            if not (wr_ok >> bank) & 1:
+                return
+            if not (skip >> k) & 1 and not (rd_ok >> bank) & 1:
+                return
+        self.pending.popleft()
+        for gran in grans:
+            self.last_pick[gran] = self.cycle
+            if fadd:
+                self.last_fadd[gran] = self.cycle
+        self.last_pick_cycle = self.cycle
+        op["skip"] = skip
+        op["pick"] = self.cycle
+        op["expected"] = self.model.apply(op)
+        self.picked.append(op)
+        self.is_next = op
+
+    # TEST-SIDE HELPERS
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def comb(self, drives, names):
+        """Drive one-cycle inputs and return named outputs of that cycle."""
+        store = {}
+        event = Event()
+        self.requests.append((dict(drives), names, event, store))
+        await event.wait()
+        return store
+
+    async def lookup(self, line, alloc=1):
+        return await self.comb(dict(lk_valid=1, lk_line=line, lk_alloc=alloc),
+                               ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state"))
+
+    async def miss(self, line):
+        return await self.comb(dict(tr_miss_valid=1, tr_miss_line=line, co_mb_ok=1),
+                               ("ca_miss_ack", "ca_miss_set", "ca_miss_way"))
+
+    async def snoop(self, line):
+        return await self.comb(dict(co_snp_valid=1, co_snp_line=line),
+                               ("ca_snp_kind", "ca_snp_set", "ca_snp_way", "ca_snp_dirty"))
+
+    async def chain_end(self, index):
+        await self.comb(dict(tr_chain_end_valid=1, tr_chain_end_set=index >> 2,
+                             tr_chain_end_way=index & 3), ())
+
+    async def fill_beat(self, index, beat, data, poison=0):
+        event = Event()
+        self.fill_req = dict(args=(index, beat, data, poison), event=event)
+        await event.wait()
+
+    async def fill_line(self, index, data, poison=0):
+        await self.fill_beat(index, 0, data & ((1 << 256) - 1), poison & 15)
+        await self.fill_beat(index, 1, data >> 256, poison >> 4)
+        self.model.fill(index, data, poison)
+
+    async def read_out(self, index, dest=0, lose=1, first=0):
+        """Ask for a read-out from bench cycle first on and return its data."""
+        event = Event()
+        self.rdo_req = dict(args=(index, dest, lose), event=event, first=first)
+        await event.wait()
+        taken = self.rdo_req_cycle = self.cycle
+        await self.cycles(8)
+        found = [r for r in self.rdo_data if r["dest"] == dest and r["cycle"] > taken]
+        assert found, "read-out returned no data"
+        return found[0]
+
+    async def acquire(self, line, data=None, poison=0):
+        """Miss, fill and return the (set, way) index that now holds line."""
+        if data is None:
+            data = random.getrandbits(512)
+        ack = await self.miss(line)
+        assert ack["ca_miss_ack"], f"miss for line {line:#x} not acknowledged"
+        index = (ack["ca_miss_set"] << 2) | ack["ca_miss_way"]
+        await self.fill_line(index, data, poison)
+        await self.cycles(2)
+        return index
+
+    def atomic(self, index, bank, opc, size=SIZE_64, offset=0, opnd=None, gap=1, dbe=0):
+        if opnd is None:
+            opnd = random.getrandbits(256)
+        op = dict(id=self.next_id, entry=self.next_id % 64, index=index, bank=bank, opc=opc,
+                  size=size, offset=offset, opnd=opnd, gap=gap, earliest=0, dbe=dbe)
+        self.next_id += 1
+        self.pending.append(op)
+        return op
+
+    async def drain(self, limit=400):
+        for _ in range(limit):
+            if not self.pending and not self.results and self.is_next is None \
+                    and not self.operands and self.get_in_flight() == 0:
+                await self.cycles(3)
+                return
+            await self.cycles(1)
+        raise AssertionError("operations did not drain")
+
+    def get_in_flight(self):
+        return sum(1 for op in self.picked if "checked" not in op and op["pick"] + 10 > self.cycle)
+
+    def check_completions(self):
+        """Every picked operation completes once, in its class's slot, with the model's answer."""
+        ops = [op for op in self.picked if "checked" not in op]
+        done = [c for c in self.completions if "checked" not in c]
+        assert len(done) == len(ops), f"{len(done)} completions for {len(ops)} operations"
+        by_key = {}
+        for comp in done:
+            assert comp["key"] not in by_key, "two completions for one operation"
+            by_key[comp["key"]] = comp
+        for op in ops:
+            comp = by_key[op["id"] & 0x7FFF]
+            status, value = op["expected"]
+            latency = 9 if op["opc"] == OP["FADD"] else 7
+            assert comp["cycle"] == op["pick"] + latency, "completion not in S10 or S12"
+            assert comp["status"] == status, \
+                f"op {op['id']} opc {op['opc']} gap {op['gap']}: status {comp['status']}, expected {status}"
+            assert comp["value"] == value, \
+                f"op {op['id']} opc {op['opc']} gap {op['gap']}: value {comp['value']:#x}, expected {value:#x}"
+            op["checked"] = comp["checked"] = True
+
+    async def check_line(self, index):
+        """Read the line out (it leaves the cache) and compare with the model."""
+        data, poison = self.model.line_data(index)
+        got = await self.read_out(index, dest=0x11, lose=1)
+        assert got["data"] == data, f"line {index:#x} data differs from the model"
+        assert got["poison"] == poison, f"line {index:#x} poison {got['poison']:#x}, expected {poison:#x}"
+        return got
+
+    async def reset(self, cycles=3):
+        """Hold rst_n low at a falling edge and drop every request the bench holds."""
+        self.dut.rst_n.value = 0
+        self.pending.clear()
+        self.is_next = None
+        self.operands.clear()
+        self.results.clear()
+        self.alu_recent.clear()
+        self.fill_req = None
+        self.rdo_req = None
+        self.held = {}
+        self.model = LineModel()
+        self.picked = [op for op in self.picked if "checked" in op]
+        self.completions = [c for c in self.completions if "checked" in c]
+        await self.cycles(cycles)
+        self.pending.clear()
+        self.results.clear()
+        self.operands.clear()
+        self.is_next = None
+        self.picked = [op for op in self.picked if "checked" in op]
+        self.completions = [c for c in self.completions if "checked" in c]
+        self.dut.rst_n.value = 1
+
+    async def inject(self, bank, row, mask):
+        ram = self.cache.gen_bank[bank].u_ram
+        await FallingEdge(self.dut.clk)
+        ram.inj_addr.value = row
+        ram.inj_mask.value = mask
+        ram.inj_req.value = 1
+        await FallingEdge(self.dut.clk)
+        ram.inj_req.value = 0
+
+
+async def new_bench(dut):
+    bench = CacheBench(dut)
+    await bench.start()
+    await bench.cycles(2)
+    return bench
+
+
+# TESTS
+@cocotb.test()
+async def miss_fill_hit(dut):
+    """A miss takes an INV way, the fill makes it VALID and a lookup then hits and pins."""
+    bench = await new_bench(dut)
+    line = line_of(5, 0x123)
+    got = await bench.lookup(line)
+    assert not got["ca_lk_hit"]
+    ack = await bench.miss(line)
+    assert ack["ca_miss_ack"] and ack["ca_miss_set"] == 5 and ack["ca_miss_way"] == 0
+    await bench.cycles(1)
+    assert bench.get("ca_mb_alloc") == 0 or bench.get("ca_mb_line") == line
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["PEND"]
+    snoop = await bench.snoop(line)
+    assert snoop["ca_snp_kind"] == SK["PEND"]
+    index = (5 << 2) | 0
+    data = random.getrandbits(512)
+    await bench.fill_line(index, data)
+    await bench.cycles(6)
+    assert any(e[1] == EV_FILL and e[2] == 5 and e[3] == 0 for e in bench.events)
+    # The snoop that met the acquire holds the filled line
+    got = await bench.lookup(line)
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == 0 and got["ca_lk_state"] == WS["HELD"]
+    assert [arm[1:] for arm in bench.arms] == [(0, index)], f"hold arms {bench.arms}"
+    # A second snoop also sees a chain and finds the way held already
+    snoop = await bench.snoop(line)
+    assert snoop["ca_snp_kind"] == SK["CHAIN"]
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_state"] == WS["HELD"]
+    await bench.check_line(index)
+    await bench.cycles(2)
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"], "chained way must stay REACQ"
+    assert any(e[1] == EV_LOST and e[2] == 5 for e in bench.events)
+    snoop = await bench.snoop(line)
+    assert snoop["ca_snp_kind"] == SK["GONE"]
+    # The chain acquires the line again into its own way, with no victim
+    ack = await bench.miss(line)
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == 0
+    await bench.cycles(1)
+    assert bench.get("ca_vic_valid") == 0
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_state"] == WS["PEND"]
+
+
+@cocotb.test()
+async def forwarding_every_gap(dut):
+    """Operations on one granule at every issue gap from 1 to 6 match the model."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(9, 0x40))
+    for gap in range(1, 7):
+        for _ in range(10):
+            opc = random.choice([OP["ADD"], OP["ADD"], OP["SWAP"], OP["XOR"], OP["LOAD"], OP["CAS"]])
+            opnd = random.getrandbits(256)
+            if opc == OP["CAS"] and random.random() < 0.5:
+                rows, _ = bench.model.rows[index]
+                opnd = (opnd & ~MASK64) | rows[3]
+            bench.atomic(index, 3, opc, SIZE_64, 0, opnd, gap=gap)
+        await bench.drain()
+        bench.check_completions()
+    skipped = [op for op in bench.picked if op["skip"]]
+    assert skipped, "no operation skipped its read"
+    await bench.check_line(index)
+
+
+@cocotb.test()
+async def packed_words_one_granule(dut):
+    """32-bit counters at offsets 0 and 4 share a row and must not lose updates."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(12, 0x77), data=0)
+    for _ in range(60):
+        offset = random.choice([0, 4])
+        size = SIZE_32
+        opc = OP["ADD"]
+        if random.random() < 0.15:
+            size, offset = SIZE_64, 0
+        bench.atomic(index, 6, opc, size, offset, random.getrandbits(40), gap=random.choice([1, 1, 2, 3, 4, 6]))
+    await bench.drain()
+    bench.check_completions()
+    # CAS128 beside 64-bit operations on either half
+    for _ in range(30):
+        if random.random() < 0.4:
+            rows, _ = bench.model.rows[index]
+            opnd = rows[4] | (rows[5] << 64) | (random.getrandbits(128) << 128)
+            bench.atomic(index, 4, OP["CAS128"], SIZE_128, 0, opnd, gap=random.choice([1, 2, 5]))
+        else:
+            bench.atomic(index, random.choice([4, 5]), OP["ADD"], SIZE_64, 0,
+                         random.getrandbits(64), gap=random.choice([1, 3, 6]))
+    await bench.drain()
+    bench.check_completions()
+    await bench.check_line(index)
+
+
+@cocotb.test()
+async def victim_choice(dut):
+    """Victims are INV first, then pseudo-LRU among unpinned, unquarantined ways."""
+    bench = await new_bench(dut)
+    set_index = 20
+    lines = [line_of(set_index, 0x100 + w) for w in range(4)]
+    indices = []
+    for line in lines:
+        indices.append(await bench.acquire(line))
+    assert [i & 3 for i in indices] == [0, 1, 2, 3], f"INV ways not taken in order: {indices}"
+    await bench.cycles(2)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1, "set with every way pinned is usable"
+    # Touch order 0,1,2,3 by the misses, so the pseudo-LRU tree points at way 0 once free
+    for way in (0, 1, 2, 3):
+        await bench.chain_end((set_index << 2) | way)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+    plru = PseudoLru()
+    for way in (0, 1, 2, 3):
+        plru.touch(way)
+    # Pin way 0 again with a lookup, quarantine way 1
+    got = await bench.lookup(lines[0])
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == 0
+    plru.touch(0)
+    bench.quarantine = 1 << ((set_index << 2) | 1)
+    await bench.cycles(2)
+    expected = plru.pick([False, False, True, True])
+    new_line = line_of(set_index, 0x200)
+    ack = await bench.miss(new_line)
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == expected, \
+        f"victim way {ack['ca_miss_way']}, expected {expected}"
+    await bench.cycles(1)
+    assert bench.get("ca_vic_valid") == 1 and bench.get("ca_vic_line") == lines[expected]
+    victim_index = (set_index << 2) | expected
+    # The fill waits for the victim's read-out
+    fill_task = cocotb.start_soon(bench.fill_line(victim_index, random.getrandbits(512)))
+    await bench.cycles(6)
+    assert not fill_task.done(), "fill went in before the victim read-out"
+    old_data, _ = bench.model.line_data(victim_index)
+    got = await bench.read_out(victim_index, dest=3, lose=0)
+    assert got["data"] == old_data, "victim read-out data differs from the model"
+    await fill_task
+    await bench.cycles(3)
+    got = await bench.lookup(new_line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["VALID"]
+    got = await bench.lookup(lines[expected], alloc=0)
+    assert not got["ca_lk_hit"]
+
+
+class PseudoLru:
+    """Three-bit tree: bit 0 selects the older pair, bits 1 and 2 the older way in a pair."""
+
+    def __init__(self):
+        self.bits = [0, 0, 0]
+
+    def touch(self, way):
+        self.bits[0] = 0 if way >= 2 else 1
+        if way >= 2:
+            self.bits[2] = 0 if way == 3 else 1
+        else:
+            self.bits[1] = 0 if way == 1 else 1
+
+    def pick(self, allowed):
+        left = allowed[0] or allowed[1]
+        right = allowed[2] or allowed[3]
+        go_right = right if self.bits[0] else not left
+        if go_right:
+            first, second, bit = 2, 3, self.bits[2]
+        else:
+            first, second, bit = 0, 1, self.bits[1]
+        preferred = second if bit else first
+        other = first if bit else second
+        return preferred if allowed[preferred] else other
+
+
+@cocotb.test()
+async def single_and_double_flips(dut):
+    """Single flips are corrected and rewritten, double flips poison the granule."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(33, 0x55))
+    # Single flip in bank 2, then a LOAD and an ADD
+    await bench.inject(2, index, 1 << random.randrange(73))
+    bench.atomic(index, 2, OP["LOAD"], gap=1)
+    bench.atomic(index, 2, OP["ADD"], opnd=5, gap=1)
+    await bench.drain()
+    bench.check_completions()
+    ce = [e for e in bench.errors if e["ce"]]
+    assert len(ce) == 1 and ce[0]["row"] == (2 << 8) | index, f"corrected reports {bench.errors}"
+    # The LOAD rewrote the row, so a later read is clean
+    bench.atomic(index, 2, OP["LOAD"], gap=1)
+    await bench.drain()
+    bench.check_completions()
+    assert len(bench.errors) == 1, "corrected row was not written back"
+    # Double flip in bank 5: POISONED, reported once, then stored poison
+    await bench.inject(5, index, (1 << 3) | (1 << 40))
+    bench.atomic(index, 5, OP["ADD"], opnd=1, gap=1)
+    bench.model.rows[index][1][5] = 1
+    await bench.drain()
+    bench.check_completions()
+    ue = [e for e in bench.errors if e["ue"]]
+    assert len(ue) == 1 and ue[0]["row"] == (5 << 8) | index
+    bench.atomic(index, 5, OP["SWAP"], gap=7)
+    bench.atomic(index, 4, OP["ADD"], opnd=9, gap=1)
+    await bench.drain()
+    bench.check_completions()
+    assert len([e for e in bench.errors if e["ue"]]) == 1, "stored poison reported again"
+    # The line goes out with the poison bit of granule 5 and the raw data
+    data, poison = bench.model.line_data(index)
+    got = await bench.read_out(index, dest=0x12, lose=1)
+    assert got["poison"] == poison == (1 << 5)
+    keep = ~(MASK64 << (64 * 5))
+    assert got["data"] & keep == data & keep
+
+
+@cocotb.test()
+async def fill_under_stream(dut):
+    """A fill to the bank of a one-word stream gets in by reserving a slot."""
+    bench = await new_bench(dut)
+    hot = await bench.acquire(line_of(2, 0x10))
+    other_line = line_of(3, 0x11)
+    ack = await bench.miss(other_line)
+    assert ack["ca_miss_ack"]
+    other = (ack["ca_miss_set"] << 2) | ack["ca_miss_way"]
+    for _ in range(80):
+        bench.atomic(hot, 0, OP["ADD"], opnd=random.getrandbits(64), gap=1)
+    await bench.cycles(12)
+    start = bench.cycle
+    await bench.fill_line(other, random.getrandbits(512))
+    waited = bench.cycle - start
+    assert waited < 30, f"fill waited {waited} cycles behind the stream"
+    await bench.drain()
+    bench.check_completions()
+    gaps = [b["pick"] - a["pick"] for a, b in zip(bench.picked, bench.picked[1:])]
+    assert sum(gaps) <= len(gaps) + 6, f"stream lost too many slots: {gaps}"
+    await bench.check_line(hot)
+    await bench.check_line(other)
+
+
+@cocotb.test()
+async def snoop_idle_and_scrub(dut):
+    """An idle line is snooped at once; scrub rewrites a flipped granule on an idle line."""
+    bench = await new_bench(dut)
+    line_a = line_of(40, 0x31)
+    index_a = await bench.acquire(line_a)
+    await bench.chain_end(index_a)
+    await bench.cycles(2)
+    snoop = await bench.snoop(line_a)
+    assert snoop["ca_snp_kind"] == SK["IDLE"] and snoop["ca_snp_dirty"] == 0
+    got = await bench.lookup(line_a, alloc=0)
+    assert got["ca_lk_state"] == WS["SNOOPED"]
+    await bench.check_line(index_a)
+    await bench.cycles(2)
+    got = await bench.lookup(line_a, alloc=0)
+    assert not got["ca_lk_hit"], "snooped idle line is still present"
+    # Scrub
+    line_b = line_of(0, 0x32)
+    index_b = await bench.acquire(line_b)
+    assert index_b == 0
+    await bench.chain_end(index_b)
+    await bench.inject(6, index_b, 1 << 17)
+    bench.dut.cfg_scrub_interval.value = 4
+    bench.dut.cfg_scrub_en.value = 1
+    await bench.cycles(40)
+    bench.dut.cfg_scrub_en.value = 0
+    ce = [e for e in bench.errors if e["ce"]]
+    assert ce and ce[0]["row"] == (6 << 8) | index_b, f"scrub reports {bench.errors}"
+    count = len(bench.errors)
+    bench.atomic(index_b, 6, OP["LOAD"], gap=1)
+    await bench.drain()
+    bench.check_completions()
+    assert len(bench.errors) == count, "scrub did not rewrite the corrected granule"
+    got = await bench.check_line(index_b)
+    assert got["dirty"] == 0, "a corrected rewrite made the line dirty"
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random operations on four lines of two sets, with single flips between bursts."""
+    bench = await new_bench(dut)
+    indices = [await bench.acquire(line_of(s, 0x900 + k)) for s in (7, 8) for k in range(2)]
+    for burst in range(6):
+        for _ in range(40):
+            index = random.choice(indices)
+            opc = random.choice([OP["ADD"], OP["AND"], OP["OR"], OP["XOR"], OP["SWAP"], OP["CAS"],
+                                 OP["LOAD"], OP["CAS128"]])
+            if opc == OP["CAS128"]:
+                bank, size, offset = random.choice([0, 2, 4, 6]), SIZE_128, 0
+            else:
+                bank = random.randrange(8)
+                size = random.choice([SIZE_32, SIZE_64])
+                offset = random.choice([0, 4]) if size == SIZE_32 else 0
+            bench.atomic(index, bank, opc, size, offset, random.getrandbits(256),
+                         gap=random.choice([1, 1, 1, 2, 3, 4, 5, 6, 7]))
+        await bench.drain()
+        bench.check_completions()
+        index = random.choice(indices)
+        await bench.inject(random.randrange(8), index, 1 << random.randrange(73))
+    for index in indices:
+        await bench.check_line(index)
+
+
+@cocotb.test()
+async def fadd_then_every_op(dut):
+    """FADD followed by SWAP, LOAD, CAS and ADD on its word at every gap from 1 to 6."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(17, 0x61), data=_bits(1.5))
+    for gap in range(1, 7):
+        for opc in (OP["SWAP"], OP["LOAD"], OP["CAS"], OP["ADD"], OP["FADD"]):
+            bench.atomic(index, 0, OP["FADD"], opnd=_bits(random.uniform(-8, 8)), gap=1)
+            opnd = random.getrandbits(256)
+            if opc == OP["SWAP"]:
+                opnd = _bits(random.uniform(-100, 100))
+            if opc == OP["FADD"]:
+                opnd = _bits(random.uniform(-8, 8))
+            bench.atomic(index, 0, opc, opnd=opnd, gap=gap)
+            bench.atomic(index, 1, OP["ADD"], opnd=1, gap=1)
+        await bench.drain()
+        bench.check_completions()
+    fadd_gaps = [b["pick"] - a["pick"] for a, b in zip(bench.picked, bench.picked[1:])
+                 if a["opc"] == OP["FADD"] and b["bank"] == 0]
+    assert min(fadd_gaps) >= 4 and 4 in fadd_gaps and 5 in fadd_gaps and 6 in fadd_gaps
+    await bench.check_line(index)
+
+
+@cocotb.test()
+async def set_pressure_yield(dut):
+    """A starving set gets back the way that the tracker names. The yield arms the hold one
+    cycle after it is taken, and its read-out makes the way INV and takes it from its chain."""
+    bench = await new_bench(dut)
+    set_index = 50
+    lines = [line_of(set_index, 0x300 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1
+    target = 2
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    assert bench.get("ca_yld_valid") == 1
+    assert bench.get("ca_yld_set") == set_index and bench.get("ca_yld_way") == target
+    assert bench.get("ca_yld_line") == lines[target]
+    got = await bench.comb(dict(co_yld_ready=1), ("ca_yld_valid",))
+    assert got["ca_yld_valid"] == 1
+    taken = bench.cycle
+    bench.held = {}
+    await bench.cycles(2)
+    assert bench.get("ca_yld_valid") == 0
+    index = (set_index << 2) | target
+    assert bench.arms == [(taken + 1, 1, index)], f"hold arms {bench.arms}"
+    got = await bench.lookup(lines[target], alloc=0)
+    assert got["ca_lk_state"] == WS["HELD"]
+    await bench.check_line(index)
+    await bench.cycles(3)
+    lost = [e for e in bench.events if e[1] == EV_LOST]
+    assert lost and lost[-1][2:] == (set_index, target)
+    assert bench.lost_yield and bench.lost_yield[-1] == (lost[-1][0], 1), "LOST not marked yield"
+    got = await bench.lookup(lines[target], alloc=0)
+    assert not got["ca_lk_hit"], "yielded line is still present"
+    assert (bench.get("ca_set_usable") >> set_index) & 1, "yielded way not usable"
+    ack = await bench.miss(line_of(set_index, 0x3FF))
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+
+
+@cocotb.test()
+async def yield_dropped_by_snoop(dut):
+    """A yield that waits for rfa_coh is withdrawn when a snoop holds its way, and no new
+    yield is raised on the set while that way is HELD."""
+    bench = await new_bench(dut)
+    set_index = 51
+    lines = [line_of(set_index, 0x310 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    target = 1
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    assert bench.get("ca_yld_valid") == 1 and bench.get("ca_yld_way") == target
+    got = await bench.snoop(lines[target])
+    assert got["ca_snp_kind"] == SK["CHAIN"]
+    matched = bench.cycle
+    for _ in range(6):
+        await bench.cycles(1)
+        assert bench.get("ca_yld_valid") == 0, "yield kept on a HELD way"
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=(target + 1) % 4,
+                      co_yld_ready=0)
+    for _ in range(6):
+        await bench.cycles(1)
+        assert bench.get("ca_yld_valid") == 0, "yield raised on a set with a HELD way"
+    bench.held = {}
+    index = (set_index << 2) | target
+    assert bench.arms == [(matched + 1, 0, index)], f"hold arms {bench.arms}"
+    await bench.check_line(index)
+    await bench.cycles(3)
+    assert bench.lost_yield[-1][1] == 0, "snoop read-out marked as a yield"
+    got = await bench.lookup(lines[target], alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"]
+
+
+@cocotb.test()
+async def poisoned_line_quarantine(dut):
+    """A poisoned line asks for quarantine when its chain drains, then is written back."""
+    bench = await new_bench(dut)
+    set_index = 60
+    index = await bench.acquire(line_of(set_index, 0x44), poison=1 << 6)
+    bench.atomic(index, 6, OP["ADD"], opnd=3, gap=1)
+    bench.atomic(index, 2, OP["ADD"], opnd=3, gap=1)
+    await bench.drain()
+    bench.check_completions()
+    await bench.cycles(300)
+    assert not bench.qrt, "quarantine asked while the chain is pinned"
+    await bench.chain_end(index)
+    await bench.cycles(300)
+    assert bench.qrt and bench.qrt[0][1] == index, f"quarantine requests {bench.qrt}"
+    bench.quarantine = 1 << index
+    for _ in range(300):
+        await bench.cycles(1)
+        if bench.get("ca_yld_valid"):
+            break
+    assert bench.get("ca_yld_valid") and ((bench.get("ca_yld_set") << 2) | bench.get("ca_yld_way")) == index
+    await bench.comb(dict(co_yld_ready=1), ())
+    got = await bench.check_line(index)
+    assert got["poison"] == 1 << 6
+    await bench.cycles(3)
+    for tag in range(3):
+        ack = await bench.miss(line_of(set_index, 0x500 + tag))
+        assert ack["ca_miss_ack"] and ((set_index << 2) | ack["ca_miss_way"]) != index
+    await bench.cycles(2)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1, "quarantined way counted as usable"
+    ack = await bench.miss(line_of(set_index, 0x5FF))
+    assert not ack["ca_miss_ack"], "a miss took the quarantined way"
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """Reset during a stream clears every way; an access in the first cycle after works."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(1, 0x21))
+    for _ in range(30):
+        bench.atomic(index, 0, OP["ADD"], opnd=1, gap=1)
+    await bench.cycles(12)
+    await bench.reset()
+    line = line_of(1, 0x21)
+    got = await bench.lookup(line)
+    assert not got["ca_lk_hit"], "a way survived reset"
+    assert bench.get("ca_set_usable") == (1 << 64) - 1
+    await bench.cycles(12)
+    assert not bench.results and not bench.get("ax_valid")
+    index = await bench.acquire(line)
+    for _ in range(20):
+        bench.atomic(index, 0, OP["ADD"], opnd=random.getrandbits(64), gap=1)
+    await bench.drain()
+    bench.check_completions()
+    await bench.check_line(index)
+
+
+@cocotb.test()
+async def read_out_waits_for_in_flight(dut):
+    """A read-out asked while atomics on the line are in flight returns their results."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(44, 0x71))
+    await bench.chain_end(index)
+    for k in range(12):
+        opc = OP["MON_ARM"] if k == 3 else OP["ADD"]
+        bench.atomic(index, k % 8, opc, opnd=random.getrandbits(64), gap=1)
+    while len(bench.picked) < 6:
+        await bench.cycles(1)
+    bench.pending.clear()
+    await bench.cycles(1)
+    got = await bench.check_line(index)
+    assert got["dirty"] == 1, "written line read out clean"
+    bench.check_completions()
+    writes = [e for e in bench.events if e[1] == EV_WRITE]
+    assert len(writes) == 5 and all(e[2] == 44 for e in writes), f"WRITE events {writes}"
+    assert len(bench.mon) == 1 and bench.mon[0][1:] == (44, index & 3)
+    lost = [e for e in bench.events if e[1] == EV_LOST]
+    assert lost and lost[-1][0] > max(e[0] for e in writes)
+
+
+@cocotb.test()
+async def read_out_asked_in_s5(dut):
+    """A read-out asked first in the cycle in which the line's only atomic is in S5 waits
+    for that atomic's write and returns its result."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(45, 0x73))
+    op = bench.atomic(index, 3, OP["ADD"], opnd=random.getrandbits(64), gap=1)
+    while "pick" not in op:
+        await bench.cycles(1)
+    # picked in S3, issue register in S4, so S5 is two cycles after the pick
+    got = await bench.read_out(index, dest=0x12, lose=1, first=op["pick"] + 2)
+    assert bench.rdo_req_cycle >= op["pick"] + 2
+    data, poison = bench.model.line_data(index)
+    assert got["data"] == data, "read-out taken before the atomic in S5 wrote"
+    assert got["poison"] == poison
+    await bench.drain()
+    bench.check_completions()
+
+
+@cocotb.test()
+async def limits_open_after_reset(dut):
+    """In the first cycle after reset nothing is in flight, so every bank slot and both
+    completion slots are free, and an atomic picked then completes in S10."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(46, 0x74))
+    for k in range(6):
+        bench.atomic(index, k, OP["ADD"], opnd=k + 1, gap=1)
+    await bench.cycles(4)
+    await bench.reset()
+    for cycle in range(12):
+        await Timer(2, unit="ns")
+        assert bench.get("ca_cmp_ok_int") == 1, f"cycle {cycle} after reset: integer slot taken"
+        assert bench.get("ca_cmp_ok_fp") == 1, f"cycle {cycle} after reset: FADD slot taken"
+        assert bench.get("ca_rd_ok") == 0xFF and bench.get("ca_wr_ok_int") == 0xFF
+        assert bench.get("ca_wr_ok_fp") == 0xFF
+        await FallingEdge(dut.clk)
+    index = await bench.acquire(line_of(46, 0x75))
+    op = bench.atomic(index, 0, OP["ADD"], opnd=5, gap=1)
+    await bench.drain()
+    assert op["pick"] <= bench.cycle
+    bench.check_completions()
+
+
+@cocotb.test()
+async def traffic_with_misses_and_scrub(dut):
+    """Atomic traffic on resident lines while lines of another set are evicted and
+    refilled, scrub runs and single flips land on idle lines."""
+    bench = await new_bench(dut)
+    hot = [await bench.acquire(line_of(s, 0xA00 + s)) for s in (3, 11, 19)]
+    churn_set = 27
+    churn = [await bench.acquire(line_of(churn_set, 0xB00 + w)) for w in range(4)]
+    for index in churn:
+        await bench.chain_end(index)
+    dut.cfg_scrub_interval.value = 3
+    dut.cfg_scrub_en.value = 1
+
+    flipped = set()
+
+    async def evict_and_refill(rounds):
+        for round_index in range(rounds):
+            ack = await bench.miss(line_of(churn_set, 0xC00 + round_index))
+            assert ack["ca_miss_ack"]
+            index = (churn_set << 2) | ack["ca_miss_way"]
+            old_data, old_poison = bench.model.line_data(index)
+            got = await bench.read_out(index, dest=round_index & 15, lose=0)
+            differ = [g for g in range(8)
+                      if (got["data"] >> (64 * g)) & MASK64 != (old_data >> (64 * g)) & MASK64]
+            assert got["data"] == old_data and got["poison"] == old_poison, \
+                f"victim {index:#x} round {round_index}: granules {differ} differ, " \
+                f"poison {got['poison']:#x}, flips {flipped}"
+            await bench.fill_line(index, random.getrandbits(512))
+            flipped.difference_update({(bank, index) for bank in range(8)})
+            await bench.cycles(4)
+            for _ in range(3):
+                bench.atomic(index, random.randrange(8), OP["ADD"], opnd=random.getrandbits(64),
+                             gap=random.choice([1, 2, 6]))
+            while any(op["index"] == index for op in bench.pending):
+                await bench.cycles(1)
+            await bench.cycles(12)
+            await bench.chain_end(index)
+            # One flip per row at most, so that every flip stays correctable
+            if random.random() < 0.5:
+                idle = random.choice([i for i in churn if i != index])
+                bank = random.randrange(8)
+                if (bank, idle) not in flipped:
+                    flipped.add((bank, idle))
+                    await bench.inject(bank, idle, 1 << random.randrange(73))
+
+    churn_task = cocotb.start_soon(evict_and_refill(12))
+    while not churn_task.done():
+        if len(bench.pending) < 8:
+            index = random.choice(hot)
+            bench.atomic(index, random.randrange(8), random.choice([OP["ADD"], OP["SWAP"], OP["XOR"]]),
+                         random.choice([SIZE_32, SIZE_64]), random.choice([0, 4]) if False else 0,
+                         random.getrandbits(64), gap=random.choice([1, 1, 1, 2, 4]))
+        await bench.cycles(1)
+    await churn_task
+    dut.cfg_scrub_en.value = 0
+    await bench.drain()
+    bench.check_completions()
+    assert any(e["ce"] for e in bench.errors) or not bench.errors
+    for index in hot:
+        await bench.check_line(index)

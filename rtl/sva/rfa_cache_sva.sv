@@ -1,0 +1,326 @@
+// Assertions for rfa_cache.
+module rfa_cache_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  7:0] ca_rd_ok,
+    input wire [  7:0] ca_wr_ok_int,
+    input wire [  7:0] ca_wr_ok_fp,
+    input wire         ca_cmp_ok_int,
+    input wire         ca_cmp_ok_fp,
+    input wire         is_valid,
+    input wire [  5:0] is_set,
+    input wire [  1:0] is_way,
+    input wire [  2:0] is_bank,
+    input wire [  1:0] is_skip_read,
+    input wire [  4:0] is_opc,
+    input wire [  2:0] is_offset_bank,
+    input wire         op_valid,
+    input wire         a5_valid_reg,
+    input wire [  7:0] a5_index_reg,
+    input wire [  2:0] a5_bank_reg,
+    input wire         a5_two_reg,
+    input wire         a6_valid_reg,
+    input wire [  7:0] a6_index_reg,
+    input wire [  2:0] a6_bank_reg,
+    input wire         a6_two_reg,
+    input wire         a7_valid_reg,
+    input wire [  7:0] a7_index_reg,
+    input wire [  2:0] a7_bank_reg,
+    input wire         a7_two_reg,
+    input wire [  9:8] late_valid_reg,
+    input wire [  9:8] late_two_reg,
+    input wire [  7:0] bank_en,
+    input wire [  7:0] bank_we,
+    input wire [  7:0] atomic_rd5,
+    input wire [  7:0] pseudo_rd5,
+    input wire [  1:0] q5_kind_reg,
+    input wire         q5_beat_reg,
+    input wire [  1:0] q8_kind_reg,
+    input wire [  7:0] q8_wmask_reg,
+    input wire [  1:0] sel_kind,
+    input wire [  7:0] scrub_ptr,
+    input wire [  1:0] xr_need,
+    input wire         xr_valid,
+    input wire [ 21:0] xr_gran,
+    input wire [  1:0] xr_wr_en,
+    input wire [  2:0] xr_status,
+    input wire [  6:0] inflight,
+    input wire [767:0] way_state,
+    input wire         ca_fill_ready,
+    input wire [  5:0] co_fill_set,
+    input wire [  1:0] co_fill_way,
+    input wire         ca_rdo_ready,
+    input wire         ca_rdo_data_valid,
+    input wire         ca_miss_ack,
+    input wire         ca_yld_valid,
+    input wire         co_yld_ready,
+    input wire [  5:0] ca_yld_set,
+    input wire [  1:0] ca_yld_way,
+    input wire [  1:0] ca_hold_valid,
+    input wire [ 11:0] ca_hold_set,
+    input wire [  3:0] ca_hold_way,
+    input wire         co_fill_valid,
+    input wire         co_rdo_valid
+);
+
+  `include "rfa_defs.vh"
+
+  localparam [2:0] WS_PEND = 3'd1;
+  localparam [2:0] WS_VALID = 3'd2;
+  localparam [2:0] WS_HELD = 3'd3;
+  localparam [1:0] PS_FILL = 2'd1;
+  localparam [1:0] PS_SCRUB = 2'd3;
+
+  // ACCESSES PER BANK
+  logic [7:0] fill_wr;
+  logic [7:0] scrub_wr;
+  logic [7:0] xr_wr;
+  logic [3:0] sources    [8];
+  logic       port_clash;
+  always_comb begin
+    fill_wr = (q5_kind_reg == PS_FILL) ? (q5_beat_reg ? 8'hF0 : 8'h0F) : 8'h00;
+    scrub_wr = (q8_kind_reg == PS_SCRUB) ? q8_wmask_reg : 8'h00;
+    xr_wr = (xr_need[0] ? (8'd1 << xr_gran[2:0]) : 8'd0)
+            | (xr_need[1] ? (8'd1 << xr_gran[13:11]) : 8'd0);
+    port_clash = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      sources[b] = 4'(atomic_rd5[b]) + 4'(pseudo_rd5[b]) + 4'(fill_wr[b]) + 4'(scrub_wr[b])
+                   + 4'(xr_wr[b]);
+      port_clash = port_clash || (sources[b] > 4'd1);
+    end
+  end
+
+  a_bank_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_clash);
+
+  a_two_granule_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (xr_need == 2'b11) |-> (xr_gran[2:0] != xr_gran[13:11]));
+
+  a_we_needs_en :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_we & ~bank_en) == 8'd0);
+
+  // READ SKIP AGREES WITH WHAT IS IN FLIGHT
+  // An older same-granule atomic picked one to five cycles before sits in S5 to S9.
+  function automatic logic older_on_granule(input logic [10:0] gran, input logic v,
+                                            input logic [7:0] index, input logic [2:0] bank,
+                                            input logic two);
+    return v && (({index, bank} == gran) || (two && ({index, bank + 3'd1} == gran)));
+  endfunction
+
+  // Index and bank of S8 and S9, kept here from S7
+  logic [7:0] late_index[8:9];
+  logic [2:0] late_bank [8:9];
+  always_ff @(posedge clk) begin
+    late_index[8] <= a7_index_reg;
+    late_bank[8]  <= a7_bank_reg;
+    late_index[9] <= late_index[8];
+    late_bank[9]  <= late_bank[8];
+  end
+
+  logic [10:0] is_gran0;
+  logic [10:0] is_gran1;
+  logic [ 1:0] in_flight;
+  always_comb begin
+    is_gran0 = {is_set, is_way, is_bank};
+    is_gran1 = {is_set, is_way, is_bank + 3'd1};
+    in_flight[0] = older_on_granule(is_gran0, a5_valid_reg, a5_index_reg, a5_bank_reg, a5_two_reg)
+        || older_on_granule(is_gran0, a6_valid_reg, a6_index_reg, a6_bank_reg, a6_two_reg) ||
+        older_on_granule(is_gran0, a7_valid_reg, a7_index_reg, a7_bank_reg, a7_two_reg) ||
+        older_on_granule(is_gran0, late_valid_reg[8], late_index[8], late_bank[8],
+                         late_two_reg[8]) ||
+        older_on_granule(is_gran0, late_valid_reg[9], late_index[9], late_bank[9], late_two_reg[9]);
+    in_flight[1] = older_on_granule(is_gran1, a5_valid_reg, a5_index_reg, a5_bank_reg, a5_two_reg)
+        || older_on_granule(is_gran1, a6_valid_reg, a6_index_reg, a6_bank_reg, a6_two_reg) ||
+        older_on_granule(is_gran1, a7_valid_reg, a7_index_reg, a7_bank_reg, a7_two_reg) ||
+        older_on_granule(is_gran1, late_valid_reg[8], late_index[8], late_bank[8],
+                         late_two_reg[8]) ||
+        older_on_granule(is_gran1, late_valid_reg[9], late_index[9], late_bank[9], late_two_reg[9]);
+  end
+
+  a_skip_read_granule0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid |-> (is_skip_read[0] == in_flight[0]));
+
+  a_skip_read_granule1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && (is_opc == RFA_OP_CAS128) |-> (is_skip_read[1] == in_flight[1]));
+
+  a_skip_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && (is_opc != RFA_OP_CAS128) |-> !is_skip_read[1]);
+
+  a_bank_matches_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) is_valid |-> (is_offset_bank == is_bank));
+
+  a_cas128_even_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && (is_opc == RFA_OP_CAS128) |-> !is_bank[0]);
+
+  // ISSUE WITHIN THE EXPORTED LIMITS
+  logic is_fp;
+  logic [7:0] rd_ok_q;
+  logic [7:0] wr_ok_int_q;
+  logic [7:0] wr_ok_fp_q;
+  logic cmp_ok_int_q;
+  logic cmp_ok_fp_q;
+  assign is_fp = (is_opc == RFA_OP_FADD);
+  always_ff @(posedge clk) begin
+    rd_ok_q <= ca_rd_ok;
+    wr_ok_int_q <= ca_wr_ok_int;
+    wr_ok_fp_q <= ca_wr_ok_fp;
+    cmp_ok_int_q <= ca_cmp_ok_int;
+    cmp_ok_fp_q <= ca_cmp_ok_fp;
+  end
+
+  a_issue_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && !is_skip_read[0] |-> rd_ok_q[is_bank]);
+
+  a_issue_write_slot_int :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && !is_fp |-> wr_ok_int_q[is_bank] && cmp_ok_int_q);
+
+  a_issue_write_slot_fp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && is_fp |-> wr_ok_fp_q[is_bank] && cmp_ok_fp_q);
+
+  a_operands_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid == a7_valid_reg);
+
+  a_completion_was_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> (inflight != 7'd0));
+
+  // UNIQUE HELD
+  // An atomic writes only a way that holds its line Unique.
+  a_write_unique_granule0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && xr_wr_en[0] |->
+      (way_state[xr_gran[10:3]*3+:3] == WS_VALID) || (way_state[xr_gran[10:3]*3+:3] == WS_HELD));
+
+  a_write_unique_granule1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && xr_wr_en[1] |->
+      (way_state[xr_gran[21:14]*3+:3] == WS_VALID) || (way_state[xr_gran[21:14]*3+:3] == WS_HELD));
+
+  a_ok_write_needs_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xr_valid && (xr_status == RFA_ST_CMP_FAIL) |-> (xr_wr_en == 2'd0));
+
+  // FILLS, READ-OUTS, SCRUB
+  a_fill_into_pend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_fill_ready |-> (way_state[{co_fill_set, co_fill_way}*3+:3] == WS_PEND));
+
+  a_fill_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_fill_ready |-> co_fill_valid);
+
+  a_rdo_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_ready |-> co_rdo_valid);
+
+  a_rdo_data_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_ready |-> ##6 ca_rdo_data_valid);
+
+  a_scrub_valid_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sel_kind == PS_SCRUB) |-> (way_state[scrub_ptr*3+:3] == WS_VALID));
+
+  // A waiting yield may be withdrawn when its way leaves VALID, never moved to another way.
+  a_yield_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_yld_valid && !co_yld_ready ##1 ca_yld_valid |-> $stable(
+      {ca_yld_set, ca_yld_way}
+  ));
+
+  a_yield_on_valid_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_yld_valid |-> (way_state[{ca_yld_set, ca_yld_way}*3+:3] == WS_VALID));
+
+  a_snoop_arm_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_hold_valid[0] |-> (way_state[ca_hold_set[5:0]*12+ca_hold_way[1:0]*3+:3] == WS_HELD)
+      || (way_state[ca_hold_set[5:0]*12+ca_hold_way[1:0]*3+:3] == WS_PEND));
+
+  a_hold_arm_way_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_hold_valid[1] |-> (way_state[ca_hold_set[11:6]*12+ca_hold_way[3:2]*3+:3] == WS_HELD));
+
+  // COVERAGE
+  c_fill :
+  cover property (@(posedge clk) ca_fill_ready);
+  c_rdo :
+  cover property (@(posedge clk) ca_rdo_data_valid);
+  c_miss :
+  cover property (@(posedge clk) ca_miss_ack);
+  c_skip :
+  cover property (@(posedge clk) is_valid && is_skip_read[0]);
+  c_yield_taken :
+  cover property (@(posedge clk) ca_yld_valid && co_yld_ready);
+  c_fill_blocked :
+  cover property (@(posedge clk) co_fill_valid && !ca_fill_ready);
+
+endmodule
+
+bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ca_rd_ok         (ca_rd_ok),
+    .ca_wr_ok_int     (ca_wr_ok_int),
+    .ca_wr_ok_fp      (ca_wr_ok_fp),
+    .ca_cmp_ok_int    (ca_cmp_ok_int),
+    .ca_cmp_ok_fp     (ca_cmp_ok_fp),
+    .is_valid         (is_valid),
+    .is_set           (is_set),
+    .is_way           (is_way),
+    .is_bank          (is_bank),
+    .is_skip_read     (is_skip_read),
+    .is_opc           (is_opc),
+    .is_offset_bank   (is_offset[5:3]),
+    .op_valid         (op_valid),
+    .a5_valid_reg     (a5_valid_reg),
+    .a5_index_reg     (a5_index_reg),
+    .a5_bank_reg      (a5_bank_reg),
+    .a5_two_reg       (a5_two_reg),
+    .a6_valid_reg     (a6_valid_reg),
+    .a6_index_reg     (a6_index_reg),
+    .a6_bank_reg      (a6_bank_reg),
+    .a6_two_reg       (a6_two_reg),
+    .a7_valid_reg     (a7_valid_reg),
+    .a7_index_reg     (a7_index_reg),
+    .a7_bank_reg      (a7_bank_reg),
+    .a7_two_reg       (a7_two_reg),
+    .late_valid_reg   (late_valid_reg[9:8]),
+    .late_two_reg     (late_two_reg[9:8]),
+    .bank_en          (bank_en),
+    .bank_we          (bank_we),
+    .atomic_rd5       (atomic_rd5),
+    .pseudo_rd5       (pseudo_rd5),
+    .q5_kind_reg      (q5_kind_reg),
+    .q5_beat_reg      (q5_beat_reg),
+    .q8_kind_reg      (q8_kind_reg),
+    .q8_wmask_reg     (q8_wmask_reg),
+    .sel_kind         (sel_kind),
+    .scrub_ptr        (scrub_ptr),
+    .xr_need          (xr_need),
+    .xr_valid         (xr_valid),
+    .xr_gran          (xr_gran),
+    .xr_wr_en         (xr_wr_en),
+    .xr_status        (xr_status),
+    .inflight         (inflight),
+    .way_state        (way_state),
+    .ca_fill_ready    (ca_fill_ready),
+    .co_fill_set      (co_fill_set),
+    .co_fill_way      (co_fill_way),
+    .ca_rdo_ready     (ca_rdo_ready),
+    .ca_rdo_data_valid(ca_rdo_data_valid),
+    .ca_miss_ack      (ca_miss_ack),
+    .ca_yld_valid     (ca_yld_valid),
+    .co_yld_ready     (co_yld_ready),
+    .ca_yld_set       (ca_yld_set),
+    .ca_yld_way       (ca_yld_way),
+    .ca_hold_valid    (ca_hold_valid),
+    .ca_hold_set      (ca_hold_set),
+    .ca_hold_way      (ca_hold_way),
+    .co_fill_valid    (co_fill_valid),
+    .co_rdo_valid     (co_rdo_valid)
+);
