@@ -1,0 +1,817 @@
+// Coherence agent: miss buffers, writebacks, grants, snoops, holds and timeouts.
+module rfa_coh #(
+    parameter integer HREQ_CREDITS   = 4,
+    parameter integer SNPRSP_CREDITS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    input wire [23:0] cfg_miss_timeout,
+
+    // REQUESTS TO THE HOME NODE
+    output wire         m_hreq_valid,
+    output wire [314:0] m_hreq_flit,
+    output wire [  9:0] m_hreq_par,
+    input  wire         m_hreq_credit,
+
+    // GRANTS FROM THE HOME NODE
+    input  wire         s_hgnt_valid,
+    input  wire [266:0] s_hgnt_flit,
+    input  wire [  8:0] s_hgnt_par,
+    output wire         s_hgnt_credit,
+
+    // SNOOPS FROM THE HOME NODE
+    input  wire        s_snp_valid,
+    input  wire [54:0] s_snp_flit,
+    input  wire [ 1:0] s_snp_par,
+    output wire        s_snp_credit,
+
+    // SNOOP RESPONSES TO THE HOME NODE
+    output wire         m_snprsp_valid,
+    output wire [270:0] m_snprsp_flit,
+    output wire [  8:0] m_snprsp_par,
+    input  wire         m_snprsp_credit,
+
+    // MISSES
+    input  wire [45:0] tr_miss_line,
+    output wire        co_mb_ok,
+    input  wire        ca_mb_alloc,
+    input  wire [ 5:0] ca_mb_set,
+    input  wire [ 1:0] ca_mb_way,
+    input  wire [45:0] ca_mb_line,
+    input  wire        ca_vic_valid,
+    input  wire [45:0] ca_vic_line,
+
+    // FILLS
+    output wire         co_fill_valid,
+    output wire [  5:0] co_fill_set,
+    output wire [  1:0] co_fill_way,
+    output wire         co_fill_beat,
+    output wire [255:0] co_fill_data,
+    output wire [  3:0] co_fill_poison,
+    input  wire         ca_fill_ready,
+
+    // READ-OUTS
+    output wire         co_rdo_valid,
+    output wire [  5:0] co_rdo_set,
+    output wire [  1:0] co_rdo_way,
+    output wire [  4:0] co_rdo_dest,        // {snoop, slot}
+    output wire         co_rdo_lose,        // snoop or yield, the way leaves VALID
+    input  wire         ca_rdo_ready,
+    input  wire         ca_rdo_data_valid,
+    input  wire [  4:0] ca_rdo_dest,
+    input  wire [511:0] ca_rdo_data,
+    input  wire [  7:0] ca_rdo_poison,
+    input  wire         ca_rdo_dirty,
+
+    // SNOOP LOOKUP
+    output wire        co_snp_valid,
+    output wire [45:0] co_snp_line,
+    input  wire [ 2:0] ca_snp_kind,
+    input  wire [ 5:0] ca_snp_set,
+    input  wire [ 1:0] ca_snp_way,
+
+    // SET-PRESSURE YIELD
+    input  wire        ca_yld_valid,
+    input  wire [ 5:0] ca_yld_set,
+    input  wire [ 1:0] ca_yld_way,
+    input  wire [45:0] ca_yld_line,
+    output wire        co_yld_ready,
+
+    // HOLDS AND TIMEOUTS TO THE TRACKER
+    output wire       co_hold_valid,
+    output wire [5:0] co_hold_set,
+    output wire [1:0] co_hold_way,
+    input  wire       tr_hold_done_valid,
+    input  wire [5:0] tr_hold_done_set,
+    input  wire [1:0] tr_hold_done_way,
+    output wire       co_tmo_valid,
+    output wire [5:0] co_tmo_set,
+    output wire [1:0] co_tmo_way,
+
+    // ERRORS
+    output wire       co_tmo,
+    output wire       co_home_err,
+    output wire       co_home_err_chan,
+    output wire       co_home_err_kind,
+    output wire [1:0] co_home_err_type,
+    output wire       co_home_err_beat,
+    output wire [7:0] co_home_err_id,
+    output wire       co_ce,
+    output wire       co_ue,
+    output wire [9:0] co_err_syndrome,
+    output wire [4:0] co_err_row
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer NUM_MB = RFA_NUM_MB;
+  localparam integer HGNT_FIFO_W = RFA_HGNT_W + RFA_HGNT_PAR_W;
+  localparam integer TIMER_W = 24;
+
+  // MISS BUFFER STATES
+  localparam [2:0] MB_FREE = 3'd0;
+  localparam [2:0] MB_ACQ = 3'd1;  // ACQUIRE_UNIQUE not yet sent
+  localparam [2:0] MB_WAIT = 3'd2;  // waiting for GRANT or RETRY
+  localparam [2:0] MB_BEAT1 = 3'd3;  // beat 0 taken
+  localparam [2:0] MB_FILL = 3'd4;  // beat 1 waiting for the cache
+  localparam [2:0] MB_PARK = 3'd5;  // RETRY taken, waiting for CREDIT_GRANT
+  localparam [2:0] MB_RESEND = 3'd6;  // resend with the credit flag not yet sent
+
+  // HOME ERROR LOG FIELDS
+  localparam KIND_PARITY = 1'b0;
+  localparam KIND_UNEXPECTED = 1'b1;
+
+  function [3:0] lowest16;
+    input [15:0] vector;
+    integer k;
+    begin
+      lowest16 = 4'd0;
+      for (k = 15; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest16 = k[3:0];
+      end
+    end
+  endfunction
+
+  // MISS BUFFERS
+  reg  [                  2:0] mb_state_reg                               [0:NUM_MB-1];
+  reg  [                  2:0] mb_state_next                              [0:NUM_MB-1];
+  reg  [       RFA_LINE_W-1:0] mb_line_reg                                [0:NUM_MB-1];
+  reg  [        RFA_SET_W-1:0] mb_set_reg                                 [0:NUM_MB-1];
+  reg  [        RFA_WAY_W-1:0] mb_way_reg                                 [0:NUM_MB-1];
+  reg  [          TIMER_W-1:0] mb_timer_reg                               [0:NUM_MB-1];
+  reg                          mb_timed_out_reg                           [0:NUM_MB-1];
+  reg                          mb_tmo_pend_reg                            [0:NUM_MB-1];
+  reg                          mb_vic_pend_reg                            [0:NUM_MB-1];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         NUM_MB*3-1:0] mb_state_flat;  // read by the checker only
+  wire [NUM_MB*RFA_LINE_W-1:0] mb_line_flat;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_MB; g = g + 1) begin : g_flat
+      assign mb_state_flat[3*g+:3] = mb_state_reg[g];
+      assign mb_line_flat[RFA_LINE_W*g+:RFA_LINE_W] = mb_line_reg[g];
+    end
+  endgenerate
+
+  reg [NUM_MB-1:0] mb_free_vec;
+  reg [NUM_MB-1:0] mb_acq_vec;
+  reg [NUM_MB-1:0] mb_tmo_vec;
+
+  always @(*) begin : p_mb_vectors
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      mb_free_vec[i] = (mb_state_reg[i] == MB_FREE);
+      mb_acq_vec[i]  = (mb_state_reg[i] == MB_ACQ) || (mb_state_reg[i] == MB_RESEND);
+      mb_tmo_vec[i]  = mb_tmo_pend_reg[i];
+    end
+  end
+
+  // WRITEBACK SLOT STATUS
+  wire [NUM_MB-1:0] wb_free;
+  wire [NUM_MB-1:0] wb_sent;
+  wire [NUM_MB-1:0] wb_filled;
+  wire [NUM_MB-1:0] wb_dirty;
+  wire              miss_line_busy;
+  wire              snp_wb_hit;
+  wire [       3:0] snp_wb_slot;
+
+  // ALLOCATION
+  // ca_mb_alloc is the registered copy of the cache's miss acknowledge, so the buffer it
+  // takes is still counted free here and co_mb_ok must leave it out.
+  wire [NUM_MB-1:0] avail = mb_free_vec & wb_free;
+  wire [       3:0] alloc_slot = lowest16(avail);
+  wire [NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - 16'd1)) : avail;
+
+  reg               yield_busy_reg;
+  wire [       3:0] yield_slot = lowest16(avail_after_alloc);
+  assign co_yld_ready = !yield_busy_reg && (|avail_after_alloc);
+  wire yield_accept = ca_yld_valid && co_yld_ready;
+  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - 16'd1))
+                                                   : avail_after_alloc;
+
+  wire vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire miss_vic_match = vic_alloc && (ca_vic_line == tr_miss_line);
+  wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
+
+  assign co_mb_ok = (|avail_after_yield) && !miss_line_busy && !miss_vic_match && !miss_yield_match;
+
+  // S_HGNT INPUT QUEUE
+  wire [HGNT_FIFO_W-1:0] hgnt_head;
+  wire                   hgnt_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   hgnt_full;  // read by the checker only, the home node holds credits
+  wire [            2:0] hgnt_count;  // not needed, the home node keeps the credit count
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   hgnt_pop;
+
+  rfa_fifo #(
+      .DEPTH(RFA_HGNT_CREDITS),
+      .WIDTH(HGNT_FIFO_W)
+  ) u_hgnt_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (s_hgnt_valid),
+      .push_data({s_hgnt_par, s_hgnt_flit}),
+      .pop      (hgnt_pop),
+      .head     (hgnt_head),
+      .full     (hgnt_full),
+      .empty    (hgnt_empty),
+      .count    (hgnt_count)
+  );
+
+  wire [    RFA_HGNT_W-1:0] head_flit = hgnt_head[RFA_HGNT_W-1:0];
+  wire [RFA_HGNT_PAR_W-1:0] head_par = hgnt_head[HGNT_FIFO_W-1:RFA_HGNT_W];
+  wire [RFA_HGNT_PAR_W-1:0] head_slice_err;
+  wire                      head_any_err;
+
+  rfa_parity_chk #(
+      .W(RFA_HGNT_W)
+  ) u_hgnt_par (
+      .data     (head_flit),
+      .par      (head_par),
+      .slice_err(head_slice_err),
+      .error    (head_any_err)
+  );
+
+  // GRANT CHANNEL HEAD
+  wire [1:0] head_type = head_flit[RFA_HGNT_TYPE_LSB+:2];
+  wire [RFA_MB_W-1:0] head_tag = head_flit[RFA_HGNT_TAG_LSB+:RFA_MB_W];
+  wire head_beat = head_flit[RFA_HGNT_BEAT_LSB];
+  wire [RFA_BEAT_W-1:0] head_data = head_flit[RFA_HGNT_DATA_LSB+:RFA_BEAT_W];
+  wire [3:0] head_poison = head_flit[RFA_HGNT_POISON_LSB+:4];
+  wire head_hdr_err = head_slice_err[0];
+  wire head_data_err = |head_slice_err[RFA_HGNT_PAR_W-1:1];
+  wire [2:0] head_mb_state = mb_state_reg[head_tag];
+  wire head_valid = !hgnt_empty;
+
+  wire head_is_grant = (head_type == RFA_HGNT_GRANT);
+  wire grant_expected = head_beat ? (head_mb_state == MB_BEAT1) : (head_mb_state == MB_WAIT);
+  wire grant_take = head_valid && !head_hdr_err && head_is_grant && grant_expected;
+
+  // The fill of a way waits until its victim has been read out.
+  reg fill_valid_reg;
+  wire grant_stall = grant_take && (mb_vic_pend_reg[head_tag] || fill_valid_reg);
+  wire grant_fill = grant_take && !grant_stall;
+  assign hgnt_pop = head_valid && !grant_stall;
+
+  wire retry_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_RETRY)
+                 && (head_mb_state == MB_WAIT);
+  wire credit_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_CREDIT)
+                  && (head_mb_state == MB_PARK);
+  wire wb_ack_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_WB_ACK)
+                  && wb_sent[head_tag];
+
+  // A GRANT beat with bad data slices is still used, with every granule poisoned. Every
+  // other parity error drops the flit.
+  wire head_par_err = hgnt_pop && head_any_err;
+  wire head_unexpected = hgnt_pop && !head_any_err && !grant_fill && !retry_take
+                      && !credit_take && !wb_ack_take;
+
+  reg hgnt_credit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hgnt_credit_reg <= 1'b0;
+    end else begin
+      hgnt_credit_reg <= hgnt_pop;
+    end
+  end
+
+  assign s_hgnt_credit = hgnt_credit_reg;
+
+  // FILLS
+  reg  [ RFA_SET_W-1:0] fill_set_reg;
+  reg  [ RFA_WAY_W-1:0] fill_way_reg;
+  reg                   fill_beat_reg;
+  reg  [RFA_BEAT_W-1:0] fill_data_reg;
+  reg  [           3:0] fill_poison_reg;
+  reg  [  RFA_MB_W-1:0] fill_mb_reg;
+  wire                  fill_done = fill_valid_reg && ca_fill_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid_reg <= 1'b0;
+    end else if (grant_fill) begin
+      fill_valid_reg <= 1'b1;
+    end else if (fill_done) begin
+      fill_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_fill) begin
+      fill_set_reg    <= mb_set_reg[head_tag];
+      fill_way_reg    <= mb_way_reg[head_tag];
+      fill_beat_reg   <= head_beat;
+      fill_data_reg   <= head_data;
+      fill_poison_reg <= head_poison | {4{head_data_err}};
+      fill_mb_reg     <= head_tag;
+    end
+  end
+
+  assign co_fill_valid  = fill_valid_reg;
+  assign co_fill_set    = fill_set_reg;
+  assign co_fill_way    = fill_way_reg;
+  assign co_fill_beat   = fill_beat_reg;
+  assign co_fill_data   = fill_data_reg;
+  assign co_fill_poison = fill_poison_reg;
+
+  // ACQUIRES
+  // A buffer taken this cycle sends its ACQUIRE_UNIQUE at once when no older one waits.
+  wire acq_waiting = |mb_acq_vec;
+  wire [3:0] acq_waiting_tag = lowest16(mb_acq_vec);
+  wire acq_valid = acq_waiting || ca_mb_alloc;
+  wire [3:0] acq_tag = acq_waiting ? acq_waiting_tag : alloc_slot;
+  wire [RFA_LINE_W-1:0] acq_line = acq_waiting ? mb_line_reg[acq_waiting_tag] : ca_mb_line;
+  wire acq_credit_flag = acq_waiting && (mb_state_reg[acq_waiting_tag] == MB_RESEND);
+  wire acq_commit;
+  wire acq_at_alloc = acq_commit && !acq_waiting;
+
+  // READ-OUT RETURN TO WRITEBACK SLOTS
+  wire rdo_wb_return = ca_rdo_data_valid && !ca_rdo_dest[4];
+
+  // MISS BUFFER UPDATE
+  always @(*) begin : p_mb_next
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      mb_state_next[i] = mb_state_reg[i];
+      if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+        mb_state_next[i] = acq_at_alloc ? MB_WAIT : MB_ACQ;
+      end else if (acq_commit && (acq_tag == i[3:0])) begin
+        mb_state_next[i] = MB_WAIT;
+      end else if (grant_fill && (head_tag == i[3:0])) begin
+        mb_state_next[i] = head_beat ? MB_FILL : MB_BEAT1;
+      end else if (retry_take && (head_tag == i[3:0])) begin
+        mb_state_next[i] = MB_PARK;
+      end else if (credit_take && (head_tag == i[3:0])) begin
+        mb_state_next[i] = MB_RESEND;
+      end else if (fill_done && fill_beat_reg && (fill_mb_reg == i[3:0])) begin
+        mb_state_next[i] = MB_FREE;
+      end
+    end
+  end
+
+  // TIMEOUTS
+  // The timer runs from the ACQUIRE_UNIQUE, restarts at the resend, and fires once per
+  // buffer. The buffer stays until its late grant.
+  wire              tmo_any = |mb_tmo_vec;
+  wire [       3:0] tmo_slot = lowest16(mb_tmo_vec);
+  reg  [NUM_MB-1:0] tmo_fire;
+
+  always @(*) begin : p_timeout_check
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      tmo_fire[i] = ((mb_state_reg[i] == MB_WAIT) || (mb_state_reg[i] == MB_PARK)
+                  || (mb_state_reg[i] == MB_RESEND)) && !mb_timed_out_reg[i]
+                  && (cfg_miss_timeout != {TIMER_W{1'b0}})
+                  && (mb_timer_reg[i] >= cfg_miss_timeout);
+    end
+  end
+
+  always @(posedge clk) begin : p_mb_update
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      if (!rst_n) begin
+        mb_state_reg[i]     <= MB_FREE;
+        mb_timer_reg[i]     <= {TIMER_W{1'b0}};
+        mb_timed_out_reg[i] <= 1'b0;
+        mb_tmo_pend_reg[i]  <= 1'b0;
+        mb_vic_pend_reg[i]  <= 1'b0;
+      end else begin
+        mb_state_reg[i] <= mb_state_next[i];
+
+        if ((ca_mb_alloc && (alloc_slot == i[3:0])) || (acq_commit && (acq_tag == i[3:0]))) begin
+          mb_timer_reg[i] <= {TIMER_W{1'b0}};
+        end else if (mb_timer_reg[i] != {TIMER_W{1'b1}}) begin
+          mb_timer_reg[i] <= mb_timer_reg[i] + 1'b1;
+        end
+
+        if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+          mb_timed_out_reg[i] <= 1'b0;
+        end else if (tmo_fire[i]) begin
+          mb_timed_out_reg[i] <= 1'b1;
+        end
+
+        if (tmo_fire[i]) begin
+          mb_tmo_pend_reg[i] <= 1'b1;
+        end else if (tmo_slot == i[3:0]) begin
+          mb_tmo_pend_reg[i] <= 1'b0;
+        end
+
+        if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+          mb_vic_pend_reg[i] <= ca_vic_valid;
+        end else if (rdo_wb_return && (ca_rdo_dest[3:0] == i[3:0])) begin
+          mb_vic_pend_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_mb_fields
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+        mb_line_reg[i] <= ca_mb_line;
+        mb_set_reg[i]  <= ca_mb_set;
+        mb_way_reg[i]  <= ca_mb_way;
+      end
+    end
+  end
+
+  reg                 tmo_valid_reg;
+  reg [RFA_SET_W-1:0] tmo_set_reg;
+  reg [RFA_WAY_W-1:0] tmo_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmo_valid_reg <= 1'b0;
+    end else begin
+      tmo_valid_reg <= tmo_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    tmo_set_reg <= mb_set_reg[tmo_slot];
+    tmo_way_reg <= mb_way_reg[tmo_slot];
+  end
+
+  assign co_tmo_valid = tmo_valid_reg;
+  assign co_tmo_set   = tmo_set_reg;
+  assign co_tmo_way   = tmo_way_reg;
+  assign co_tmo       = tmo_valid_reg;
+
+  // YIELD
+  reg yield_hold_pend_reg;
+  reg yield_hold_sent_reg;
+  reg [RFA_SET_W-1:0] yield_set_reg;
+  reg [RFA_WAY_W-1:0] yield_way_reg;
+  reg [RFA_MB_W-1:0] yield_wb_reg;
+  wire yield_hold_ack;
+  wire yield_done = yield_busy_reg && yield_hold_sent_reg && tr_hold_done_valid && (tr_hold_done_set == yield_set_reg)
+               && (tr_hold_done_way == yield_way_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_busy_reg      <= 1'b0;
+      yield_hold_pend_reg <= 1'b0;
+      yield_hold_sent_reg <= 1'b0;
+    end else if (yield_accept) begin
+      yield_busy_reg      <= 1'b1;
+      yield_hold_pend_reg <= 1'b1;
+      yield_hold_sent_reg <= 1'b0;
+    end else begin
+      if (yield_done) begin
+        yield_busy_reg <= 1'b0;
+      end
+      if (yield_hold_ack) begin
+        yield_hold_pend_reg <= 1'b0;
+        yield_hold_sent_reg <= 1'b1;
+      end else if (yield_done) begin
+        yield_hold_sent_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (yield_accept) begin
+      yield_set_reg <= ca_yld_set;
+      yield_way_reg <= ca_yld_way;
+      yield_wb_reg  <= yield_slot;
+    end
+  end
+
+  // SNOOP SLOTS
+  wire         lk_wb_vic = vic_alloc && (ca_vic_line == co_snp_line);
+  wire         lk_wb_yield = yield_accept && (ca_yld_line == co_snp_line);
+  wire         lk_wb_hit = snp_wb_hit || lk_wb_vic || lk_wb_yield;
+  wire [  3:0] lk_wb_slot = snp_wb_hit ? snp_wb_slot : (lk_wb_vic ? alloc_slot : yield_slot);
+
+  wire         snp_rd_req;
+  wire [  3:0] snp_rd_wb;
+  wire [  1:0] snp_rd_slot;
+  wire         snp_rd_grant;
+  wire         dec_snp_valid;
+  wire [  1:0] dec_snp_slot;
+  wire         dec_beat;
+  wire [255:0] dec_data;
+  wire [  3:0] dec_poison;
+  wire [  3:0] snp_hold_req;
+  wire [ 31:0] snp_hold_set_way;
+  wire [  3:0] snp_hold_ack;
+  wire [  3:0] snp_rdo_req;
+  wire [  3:0] snp_rdo_ack;
+  reg  [  3:0] snp_fill_wait;
+  wire         snp_par_err;
+  wire [  1:0] snp_err_type;
+  wire [  7:0] snp_err_id;
+
+  rfa_coh_snp #(
+      .SNPRSP_CREDITS(SNPRSP_CREDITS)
+  ) u_snp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_snp_valid       (s_snp_valid),
+      .s_snp_flit        (s_snp_flit),
+      .s_snp_par         (s_snp_par),
+      .s_snp_credit      (s_snp_credit),
+      .m_snprsp_valid    (m_snprsp_valid),
+      .m_snprsp_flit     (m_snprsp_flit),
+      .m_snprsp_par      (m_snprsp_par),
+      .m_snprsp_credit   (m_snprsp_credit),
+      .co_snp_valid      (co_snp_valid),
+      .co_snp_line       (co_snp_line),
+      .ca_snp_kind       (ca_snp_kind),
+      .ca_snp_set        (ca_snp_set),
+      .ca_snp_way        (ca_snp_way),
+      .lk_wb_hit         (lk_wb_hit),
+      .lk_wb_slot        (lk_wb_slot),
+      .wb_free           (wb_free),
+      .wb_filled         (wb_filled),
+      .wb_dirty          (wb_dirty),
+      .snp_rd_req        (snp_rd_req),
+      .snp_rd_wb         (snp_rd_wb),
+      .snp_rd_slot       (snp_rd_slot),
+      .snp_rd_grant      (snp_rd_grant),
+      .dec_snp_valid     (dec_snp_valid),
+      .dec_snp_slot      (dec_snp_slot),
+      .dec_beat          (dec_beat),
+      .dec_data          (dec_data),
+      .dec_poison        (dec_poison),
+      .snp_hold_req      (snp_hold_req),
+      .snp_hold_set_way  (snp_hold_set_way),
+      .snp_hold_ack      (snp_hold_ack),
+      .tr_hold_done_valid(tr_hold_done_valid),
+      .tr_hold_done_set  (tr_hold_done_set),
+      .tr_hold_done_way  (tr_hold_done_way),
+      .snp_rdo_req       (snp_rdo_req),
+      .snp_rdo_ack       (snp_rdo_ack),
+      .snp_fill_wait     (snp_fill_wait),
+      .ca_rdo_data_valid (ca_rdo_data_valid),
+      .ca_rdo_dest       (ca_rdo_dest),
+      .ca_rdo_data       (ca_rdo_data),
+      .ca_rdo_poison     (ca_rdo_poison),
+      .ca_rdo_dirty      (ca_rdo_dirty),
+      .snp_par_err       (snp_par_err),
+      .snp_err_type      (snp_err_type),
+      .snp_err_id        (snp_err_id)
+  );
+
+  // FILL WAIT
+  // A snoop held on an outstanding acquire asks for its read-out only after the fill has
+  // left the miss buffer. Asked earlier, it would sit in the read-out register while the
+  // cache waits for that fill, and victim read-outs that other grants wait for would queue
+  // behind it.
+
+  always @(*) begin : p_fill_wait
+    integer s;
+    integer i;
+    for (s = 0; s < RFA_NUM_SNP_SLOT; s = s + 1) begin
+      snp_fill_wait[s] = 1'b0;
+      for (i = 0; i < NUM_MB; i = i + 1) begin
+        if (!mb_free_vec[i] && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[8*s+:8])) begin
+          snp_fill_wait[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // HOLD REQUESTS
+  // One hold per cycle goes to the tracker, the yield ahead of snoops.
+  reg hold_valid_reg;
+  reg [RFA_SET_W-1:0] hold_set_reg;
+  reg [RFA_WAY_W-1:0] hold_way_reg;
+  wire hold_snp_any = |snp_hold_req;
+  wire [1:0] hold_snp_slot = snp_hold_req[0] ? 2'd0 : snp_hold_req[1] ? 2'd1
+                           : snp_hold_req[2] ? 2'd2 : 2'd3;
+  assign yield_hold_ack = yield_hold_pend_reg;
+  assign snp_hold_ack   = (!yield_hold_pend_reg && hold_snp_any) ? (4'd1 << hold_snp_slot) : 4'd0;
+  wire [7:0] hold_snp_set_way = snp_hold_set_way[8*hold_snp_slot+:8];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= yield_hold_pend_reg || hold_snp_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (yield_hold_pend_reg) begin
+      hold_set_reg <= yield_set_reg;
+      hold_way_reg <= yield_way_reg;
+    end else begin
+      hold_set_reg <= hold_snp_set_way[7:2];
+      hold_way_reg <= hold_snp_set_way[1:0];
+    end
+  end
+
+  assign co_hold_valid = hold_valid_reg;
+  assign co_hold_set   = hold_set_reg;
+  assign co_hold_way   = hold_way_reg;
+
+  // READ-OUT REQUESTS
+  // Snoop read-outs go first. A new request is loaded only into an empty register.
+  wire [15:0] wb_rdo_req;
+  wire [127:0] wb_rdo_set_way;
+  wire [15:0] wb_rdo_lose;
+  wire wb_rdo_room;
+
+  reg rdo_valid_reg;
+  reg [RFA_SET_W-1:0] rdo_set_reg;
+  reg [RFA_WAY_W-1:0] rdo_way_reg;
+  reg [4:0] rdo_dest_reg;
+  reg rdo_lose_reg;
+
+  wire rdo_snp_any = |snp_rdo_req;
+  wire [1:0]   rdo_snp_slot = snp_rdo_req[0] ? 2'd0 : snp_rdo_req[1] ? 2'd1
+                            : snp_rdo_req[2] ? 2'd2 : 2'd3;
+  wire rdo_wb_any = (|wb_rdo_req) && wb_rdo_room;
+  wire [3:0] rdo_wb_slot = lowest16(wb_rdo_req);
+  wire rdo_load_snp = !rdo_valid_reg && rdo_snp_any;
+  wire rdo_load_wb = !rdo_valid_reg && !rdo_snp_any && rdo_wb_any;
+  wire rdo_load_alloc = !rdo_valid_reg && !rdo_snp_any && !(|wb_rdo_req) && vic_alloc
+                     && wb_rdo_room;
+  wire rdo_issued = rdo_valid_reg && ca_rdo_ready;
+  wire wb_rdo_issued = rdo_issued && !rdo_dest_reg[4];
+  wire [7:0] rdo_snp_set_way = snp_hold_set_way[8*rdo_snp_slot+:8];
+  wire [7:0] rdo_wb_set_way = wb_rdo_set_way[8*rdo_wb_slot+:8];
+
+  assign snp_rdo_ack = rdo_load_snp ? (4'd1 << rdo_snp_slot) : 4'd0;
+  wire [15:0] wb_rdo_ack = rdo_load_wb ? (16'd1 << rdo_wb_slot) : 16'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdo_valid_reg <= 1'b0;
+    end else if (rdo_load_snp || rdo_load_wb || rdo_load_alloc) begin
+      rdo_valid_reg <= 1'b1;
+    end else if (rdo_issued) begin
+      rdo_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdo_load_snp) begin
+      rdo_set_reg  <= rdo_snp_set_way[7:2];
+      rdo_way_reg  <= rdo_snp_set_way[1:0];
+      rdo_dest_reg <= {1'b1, 2'd0, rdo_snp_slot};
+      rdo_lose_reg <= 1'b1;
+    end else if (rdo_load_wb) begin
+      rdo_set_reg  <= rdo_wb_set_way[7:2];
+      rdo_way_reg  <= rdo_wb_set_way[1:0];
+      rdo_dest_reg <= {1'b0, rdo_wb_slot};
+      rdo_lose_reg <= wb_rdo_lose[rdo_wb_slot];
+    end else if (rdo_load_alloc) begin
+      rdo_set_reg  <= ca_mb_set;
+      rdo_way_reg  <= ca_mb_way;
+      rdo_dest_reg <= {1'b0, alloc_slot};
+      rdo_lose_reg <= 1'b0;
+    end
+  end
+
+  assign co_rdo_valid = rdo_valid_reg;
+  assign co_rdo_set   = rdo_set_reg;
+  assign co_rdo_way   = rdo_way_reg;
+  assign co_rdo_dest  = rdo_dest_reg;
+  assign co_rdo_lose  = rdo_lose_reg;
+
+  // WRITEBACK RAM
+  // Row {slot, beat}: one beat, its four poison bits and the check bits.
+  wire         wb_ram_wr_en;
+  wire [  4:0] wb_ram_wr_addr;
+  wire [269:0] wb_ram_wr_data;
+  wire         wb_ram_rd_en;
+  wire [  4:0] wb_ram_rd_addr;
+  wire [269:0] wb_ram_rd_data;
+
+  rfa_ram_1r1w #(
+      .DEPTH(2 * NUM_MB),
+      .WIDTH(RFA_WB_DATA_W + RFA_WB_CHECK_W)
+  ) u_wb_ram (
+      .clk    (clk),
+      .wr_en  (wb_ram_wr_en),
+      .wr_addr(wb_ram_wr_addr),
+      .wr_data(wb_ram_wr_data),
+      .rd_en  (wb_ram_rd_en),
+      .rd_addr(wb_ram_rd_addr),
+      .rd_data(wb_ram_rd_data)
+  );
+
+  // WRITEBACK SLOTS AND M_HREQ
+  rfa_coh_wb #(
+      .HREQ_CREDITS(HREQ_CREDITS)
+  ) u_wb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_hreq_valid     (m_hreq_valid),
+      .m_hreq_flit      (m_hreq_flit),
+      .m_hreq_par       (m_hreq_par),
+      .m_hreq_credit    (m_hreq_credit),
+      .acq_valid        (acq_valid),
+      .acq_tag          (acq_tag),
+      .acq_line         (acq_line),
+      .acq_credit_flag  (acq_credit_flag),
+      .acq_commit       (acq_commit),
+      .wb_alloc         (vic_alloc),
+      .wb_alloc_rdo_now (rdo_load_alloc),
+      .wb_alloc_slot    (alloc_slot),
+      .wb_alloc_line    (ca_vic_line),
+      .wb_alloc_set     (ca_mb_set),
+      .wb_alloc_way     (ca_mb_way),
+      .wb_yield_alloc   (yield_accept),
+      .wb_yield_slot    (yield_slot),
+      .wb_yield_line    (ca_yld_line),
+      .wb_yield_set     (ca_yld_set),
+      .wb_yield_way     (ca_yld_way),
+      .wb_rdo_start     (yield_done),
+      .wb_rdo_start_slot(yield_wb_reg),
+      .wb_rdo_req       (wb_rdo_req),
+      .wb_rdo_set_way   (wb_rdo_set_way),
+      .wb_rdo_lose      (wb_rdo_lose),
+      .wb_rdo_room      (wb_rdo_room),
+      .wb_rdo_ack       (wb_rdo_ack),
+      .wb_rdo_issued    (wb_rdo_issued),
+      .ca_rdo_data_valid(ca_rdo_data_valid),
+      .ca_rdo_dest      (ca_rdo_dest),
+      .ca_rdo_data      (ca_rdo_data),
+      .ca_rdo_poison    (ca_rdo_poison),
+      .ca_rdo_dirty     (ca_rdo_dirty),
+      .wb_ack           (wb_ack_take),
+      .wb_ack_slot      (head_tag),
+      .wb_free          (wb_free),
+      .wb_sent          (wb_sent),
+      .wb_filled        (wb_filled),
+      .wb_dirty         (wb_dirty),
+      .miss_line        (tr_miss_line),
+      .miss_line_busy   (miss_line_busy),
+      .snp_line         (co_snp_line),
+      .snp_wb_hit       (snp_wb_hit),
+      .snp_wb_slot      (snp_wb_slot),
+      .snp_rd_req       (snp_rd_req),
+      .snp_rd_wb        (snp_rd_wb),
+      .snp_rd_slot      (snp_rd_slot),
+      .snp_rd_grant     (snp_rd_grant),
+      .dec_snp_valid    (dec_snp_valid),
+      .dec_snp_slot     (dec_snp_slot),
+      .dec_beat         (dec_beat),
+      .dec_data         (dec_data),
+      .dec_poison       (dec_poison),
+      .ram_wr_en        (wb_ram_wr_en),
+      .ram_wr_addr      (wb_ram_wr_addr),
+      .ram_wr_data      (wb_ram_wr_data),
+      .ram_rd_en        (wb_ram_rd_en),
+      .ram_rd_addr      (wb_ram_rd_addr),
+      .ram_rd_data      (wb_ram_rd_data),
+      .co_ce            (co_ce),
+      .co_ue            (co_ue),
+      .co_err_syndrome  (co_err_syndrome),
+      .co_err_row       (co_err_row)
+  );
+
+  // HOME-CHANNEL ERRORS
+  // A grant-channel error and a snoop parity error in one cycle both raise the cause, and
+  // the grant channel's is the one logged.
+  reg        home_err_reg;
+  reg        home_err_chan_reg;
+  reg        home_err_kind_reg;
+  reg  [1:0] home_err_type_reg;
+  reg        home_err_beat_reg;
+  reg  [7:0] home_err_id_reg;
+  wire       hgnt_err = head_par_err || head_unexpected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      home_err_reg <= 1'b0;
+    end else begin
+      home_err_reg <= hgnt_err || snp_par_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hgnt_err) begin
+      home_err_chan_reg <= 1'b0;
+      home_err_kind_reg <= head_par_err ? KIND_PARITY : KIND_UNEXPECTED;
+      home_err_type_reg <= head_type;
+      home_err_beat_reg <= head_beat;
+      home_err_id_reg   <= {4'd0, head_tag};
+    end else begin
+      home_err_chan_reg <= 1'b1;
+      home_err_kind_reg <= KIND_PARITY;
+      home_err_type_reg <= snp_err_type;
+      home_err_beat_reg <= 1'b0;
+      home_err_id_reg   <= snp_err_id;
+    end
+  end
+
+  assign co_home_err      = home_err_reg;
+  assign co_home_err_chan = home_err_chan_reg;
+  assign co_home_err_kind = home_err_kind_reg;
+  assign co_home_err_type = home_err_type_reg;
+  assign co_home_err_beat = home_err_beat_reg;
+  assign co_home_err_id   = home_err_id_reg;
+
+endmodule

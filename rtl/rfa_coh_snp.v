@@ -1,0 +1,461 @@
+// Snoop slots of the coherence agent and the m_snprsp sender.
+module rfa_coh_snp #(
+    parameter integer SNPRSP_CREDITS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SNOOPS FROM THE HOME NODE
+    input  wire        s_snp_valid,
+    input  wire [54:0] s_snp_flit,
+    input  wire [ 1:0] s_snp_par,
+    output wire        s_snp_credit,
+
+    // SNOOP RESPONSES TO THE HOME NODE
+    output wire         m_snprsp_valid,
+    output wire [270:0] m_snprsp_flit,
+    output wire [  8:0] m_snprsp_par,
+    input  wire         m_snprsp_credit,
+
+    // TAG STAGE LOOKUP
+    output wire        co_snp_valid,
+    output wire [45:0] co_snp_line,
+    input  wire [ 2:0] ca_snp_kind,
+    input  wire [ 5:0] ca_snp_set,
+    input  wire [ 1:0] ca_snp_way,
+
+    // WRITEBACK SLOT MATCH AND STATE
+    input wire        lk_wb_hit,   // comb, for co_snp_line
+    input wire [ 3:0] lk_wb_slot,
+    input wire [15:0] wb_free,
+    input wire [15:0] wb_filled,
+    input wire [15:0] wb_dirty,
+
+    // WRITEBACK RAM READS
+    output wire         snp_rd_req,
+    output wire [  3:0] snp_rd_wb,
+    output wire [  1:0] snp_rd_slot,
+    input  wire         snp_rd_grant,
+    input  wire         dec_snp_valid,
+    input  wire [  1:0] dec_snp_slot,
+    input  wire         dec_beat,
+    input  wire [255:0] dec_data,
+    input  wire [  3:0] dec_poison,
+
+    // HOLDS
+    output wire [ 3:0] snp_hold_req,
+    output wire [31:0] snp_hold_set_way,    // {set, way} per slot
+    input  wire [ 3:0] snp_hold_ack,
+    input  wire        tr_hold_done_valid,
+    input  wire [ 5:0] tr_hold_done_set,
+    input  wire [ 1:0] tr_hold_done_way,
+
+    // READ-OUTS
+    output wire [  3:0] snp_rdo_req,
+    input  wire [  3:0] snp_fill_wait,      // a miss buffer still fills the slot's way
+    input  wire [  3:0] snp_rdo_ack,
+    input  wire         ca_rdo_data_valid,
+    input  wire [  4:0] ca_rdo_dest,
+    input  wire [511:0] ca_rdo_data,
+    input  wire [  7:0] ca_rdo_poison,
+    input  wire         ca_rdo_dirty,
+
+    // ERRORS
+    output wire       snp_par_err,
+    output wire [1:0] snp_err_type,
+    output wire [7:0] snp_err_id
+);
+
+  `include "rfa_defs.vh"
+
+  // SNOOP SLOT STATES
+  localparam [2:0] SS_FREE = 3'd0;
+  localparam [2:0] SS_NEW = 3'd1;  // waiting for the tag stage
+  localparam [2:0] SS_LOOK = 3'd2;  // in the tag stage this cycle
+  localparam [2:0] SS_WB_WAIT = 3'd3;  // writeback slot hit, slot not yet filled
+  localparam [2:0] SS_WB_READ = 3'd4;  // reading the writeback slot
+  localparam [2:0] SS_HOLD = 3'd5;  // chain runs out its budget
+  localparam [2:0] SS_RDO = 3'd6;  // line read-out asked or in flight
+  localparam [2:0] SS_ANSWER = 3'd7;
+
+  // TAG STAGE ANSWERS
+  // MISS (0) and GONE (4) are answered without data, as is any other code.
+  localparam [2:0] KIND_IDLE = 3'd1;
+  localparam [2:0] KIND_CHAIN = 3'd2;
+  localparam [2:0] KIND_PEND = 3'd3;
+
+  localparam integer NUM_SLOT = RFA_NUM_SNP_SLOT;
+  localparam integer SNPRSP_CNT_W = $clog2(SNPRSP_CREDITS + 1);
+
+  // SLOT STATE
+  reg  [              2:0] state_reg                                      [0:NUM_SLOT-1];
+  reg  [              2:0] state_next                                     [0:NUM_SLOT-1];
+  reg                      type_reg                                       [0:NUM_SLOT-1];
+  reg  [ RFA_SNP_ID_W-1:0] id_reg                                         [0:NUM_SLOT-1];
+  reg  [   RFA_LINE_W-1:0] line_reg                                       [0:NUM_SLOT-1];
+  reg  [    RFA_SET_W-1:0] set_reg                                        [0:NUM_SLOT-1];
+  reg  [    RFA_WAY_W-1:0] way_reg                                        [0:NUM_SLOT-1];
+  reg  [     RFA_MB_W-1:0] wb_reg                                         [0:NUM_SLOT-1];
+  reg                      hold_sent_reg                                  [0:NUM_SLOT-1];
+  reg                      hold_pend_reg                                  [0:NUM_SLOT-1];
+  reg                      rdo_pend_reg                                   [0:NUM_SLOT-1];
+  reg                      data_flag_reg                                  [0:NUM_SLOT-1];
+  reg                      dirty_reg                                      [0:NUM_SLOT-1];
+  reg  [            511:0] data_reg                                       [0:NUM_SLOT-1];
+  reg  [              7:0] poison_reg                                     [0:NUM_SLOT-1];
+
+  // ARRIVAL
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFA_SNP_PAR_W-1:0] arrive_slice_err;  // any slice drops the snoop
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     arrive_par_err;
+
+  rfa_parity_chk #(
+      .W(RFA_SNP_W)
+  ) u_snp_par (
+      .data     (s_snp_flit),
+      .par      (s_snp_par),
+      .slice_err(arrive_slice_err),
+      .error    (arrive_par_err)
+  );
+
+  wire arrive_good = s_snp_valid && !arrive_par_err;
+  wire arrive_drop = s_snp_valid && arrive_par_err;
+
+  reg [NUM_SLOT-1:0] slot_free;
+  reg [NUM_SLOT-1:0] slot_new;
+  reg [NUM_SLOT-1:0] slot_answer;
+  reg [NUM_SLOT-1:0] slot_wb_read;
+
+  always @(*) begin : p_slot_vectors
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      slot_free[i]    = (state_reg[i] == SS_FREE);
+      slot_new[i]     = (state_reg[i] == SS_NEW);
+      slot_answer[i]  = (state_reg[i] == SS_ANSWER);
+      slot_wb_read[i] = (state_reg[i] == SS_WB_READ);
+    end
+  end
+
+  function [1:0] lowest4;
+    input [3:0] vector;
+    integer k;
+    begin
+      lowest4 = 2'd0;
+      for (k = 3; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest4 = k[1:0];
+      end
+    end
+  endfunction
+
+  wire [1:0] arrive_slot = lowest4(slot_free);
+
+  // TAG STAGE LOOKUP
+  // One snoop per cycle goes to the tag stage from a register, and its answer is taken
+  // in that same cycle.
+  reg        look_valid_reg;
+  reg  [1:0] look_slot_reg;
+  wire       look_pick = |slot_new;
+  wire [1:0] look_pick_slot = lowest4(slot_new);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_reg <= 1'b0;
+      look_slot_reg  <= 2'd0;
+    end else begin
+      look_valid_reg <= look_pick;
+      look_slot_reg  <= look_pick_slot;
+    end
+  end
+
+  assign co_snp_valid = look_valid_reg;
+  assign co_snp_line  = line_reg[look_slot_reg];
+
+  // WRITEBACK RAM READ REQUEST
+  reg                rd_busy_reg    [0:NUM_SLOT-1];  // both beats asked, data on its way
+
+  reg [NUM_SLOT-1:0] slot_rd_wanted;
+  always @(*) begin : p_read_wanted
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      slot_rd_wanted[i] = slot_wb_read[i] && !rd_busy_reg[i];
+    end
+  end
+
+  wire [1:0] rd_slot = lowest4(slot_rd_wanted);
+  assign snp_rd_req  = |slot_rd_wanted;
+  assign snp_rd_slot = rd_slot;
+  assign snp_rd_wb   = wb_reg[rd_slot];
+
+  // M_SNPRSP SENDER
+  reg                     send_active_reg;
+  reg  [             1:0] send_slot_reg;
+  reg                     send_beat_reg;
+  wire                    credit_ok;
+  wire [             1:0] send_pick = lowest4(slot_answer);
+  wire [             1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
+  wire                    send_beat = send_active_reg ? send_beat_reg : 1'b0;
+  wire                    send_want = send_active_reg || (|slot_answer);
+  wire                    send_commit = send_want && credit_ok;
+  wire                    send_last = send_commit && (!data_flag_reg[send_slot] || send_beat);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SNPRSP_CNT_W-1:0] snprsp_count;  // not needed, has_credit is enough
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rfa_credit_cnt #(
+      .INIT(SNPRSP_CREDITS),
+      .MAX (SNPRSP_CREDITS)
+  ) u_snprsp_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .credit    (m_snprsp_credit),
+      .send      (send_commit),
+      .has_credit(credit_ok),
+      .count     (snprsp_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_active_reg <= 1'b0;
+      send_slot_reg   <= 2'd0;
+      send_beat_reg   <= 1'b0;
+    end else if (send_commit) begin
+      send_active_reg <= !send_last;
+      send_slot_reg   <= send_slot;
+      send_beat_reg   <= !send_last;
+    end
+  end
+
+  // RESPONSE FLIT
+  reg [RFA_SNPRSP_W-1:0] flit_next;
+  always @(*) begin
+    flit_next = {RFA_SNPRSP_W{1'b0}};
+    flit_next[RFA_SNPRSP_ID_LSB+:RFA_SNP_ID_W] = id_reg[send_slot];
+    if (data_flag_reg[send_slot]) begin
+      flit_next[RFA_SNPRSP_DATA_FLAG_LSB] = 1'b1;
+      flit_next[RFA_SNPRSP_BEAT_LSB] = send_beat;
+      flit_next[RFA_SNPRSP_DIRTY_LSB] = dirty_reg[send_slot];
+      flit_next[RFA_SNPRSP_DATA_LSB+:RFA_BEAT_W] = send_beat ? data_reg[send_slot][511:256]
+                                                             : data_reg[send_slot][255:0];
+      flit_next[RFA_SNPRSP_POISON_LSB+:4] = send_beat ? poison_reg[send_slot][7:4]
+                                                      : poison_reg[send_slot][3:0];
+    end
+  end
+
+  wire [RFA_SNPRSP_PAR_W-1:0] par_next;
+
+  rfa_parity_gen #(
+      .W(RFA_SNPRSP_W)
+  ) u_snprsp_par (
+      .data(flit_next),
+      .par (par_next)
+  );
+
+  reg                        out_valid_reg;
+  reg [    RFA_SNPRSP_W-1:0] out_flit_reg;
+  reg [RFA_SNPRSP_PAR_W-1:0] out_par_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= send_commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_commit) begin
+      out_flit_reg <= flit_next;
+      out_par_reg  <= par_next;
+    end
+  end
+
+  assign m_snprsp_valid = out_valid_reg;
+  assign m_snprsp_flit  = out_flit_reg;
+  assign m_snprsp_par   = out_par_reg;
+
+  // SNOOP CREDIT RETURN
+  // A freed slot and a dropped snoop can land in one cycle, so returns are counted and
+  // paid out one per cycle.
+  reg  [2:0] credit_owed_reg;
+  reg        credit_out_reg;
+  wire [2:0] credit_total = credit_owed_reg + {2'd0, send_last} + {2'd0, arrive_drop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_owed_reg <= 3'd0;
+      credit_out_reg  <= 1'b0;
+    end else begin
+      credit_out_reg  <= (credit_total != 3'd0);
+      credit_owed_reg <= (credit_total != 3'd0) ? credit_total - 3'd1 : 3'd0;
+    end
+  end
+
+  assign s_snp_credit = credit_out_reg;
+
+  // READ-OUT RETURN
+  wire       rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[4] && (ca_rdo_dest[3:2] == 2'd0);
+  wire [1:0] rdo_slot = ca_rdo_dest[1:0];
+
+  // SLOT UPDATE
+  always @(*) begin : p_slot_next
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      state_next[i] = state_reg[i];
+      case (state_reg[i])
+        SS_NEW: begin
+          if (look_pick && (look_pick_slot == i[1:0])) begin
+            state_next[i] = SS_LOOK;
+          end
+        end
+        SS_LOOK: begin
+          if (lk_wb_hit) begin
+            state_next[i] = SS_WB_WAIT;
+          end else if (ca_snp_kind == KIND_IDLE) begin
+            state_next[i] = SS_RDO;
+          end else if ((ca_snp_kind == KIND_CHAIN) || (ca_snp_kind == KIND_PEND)) begin
+            state_next[i] = SS_HOLD;
+          end else begin
+            state_next[i] = SS_ANSWER;
+          end
+        end
+        SS_WB_WAIT: begin
+          // The home node holds WB_ACK behind older snoops of the line, so a slot freed
+          // here means the line is gone and the snoop is answered as a miss.
+          if (wb_free[wb_reg[i]]) begin
+            state_next[i] = SS_ANSWER;
+          end else if (wb_filled[wb_reg[i]]) begin
+            if ((type_reg[i] == RFA_SNP_INV_RET_DIRTY) || wb_dirty[wb_reg[i]]) begin
+              state_next[i] = SS_WB_READ;
+            end else begin
+              state_next[i] = SS_ANSWER;
+            end
+          end
+        end
+        SS_WB_READ: begin
+          if (dec_snp_valid && (dec_snp_slot == i[1:0]) && dec_beat) begin
+            state_next[i] = SS_ANSWER;
+          end
+        end
+        SS_HOLD: begin
+          if (hold_sent_reg[i] && tr_hold_done_valid && (tr_hold_done_set == set_reg[i])
+              && (tr_hold_done_way == way_reg[i])) begin
+            state_next[i] = SS_RDO;
+          end
+        end
+        SS_RDO: begin
+          if (rdo_for_snoop && (rdo_slot == i[1:0])) begin
+            state_next[i] = SS_ANSWER;
+          end
+        end
+        SS_ANSWER: begin
+          if (send_last && (send_slot == i[1:0])) begin
+            state_next[i] = SS_FREE;
+          end
+        end
+        default: begin
+          if (arrive_good && (arrive_slot == i[1:0])) begin
+            state_next[i] = SS_NEW;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin : p_slot_update
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      if (!rst_n) begin
+        state_reg[i]     <= SS_FREE;
+        hold_pend_reg[i] <= 1'b0;
+        hold_sent_reg[i] <= 1'b0;
+        rdo_pend_reg[i]  <= 1'b0;
+        rd_busy_reg[i]   <= 1'b0;
+      end else begin
+        state_reg[i] <= state_next[i];
+
+        // Hold request, then wait for the tracker
+        if ((state_reg[i] == SS_LOOK) && (state_next[i] == SS_HOLD)) begin
+          hold_pend_reg[i] <= 1'b1;
+          hold_sent_reg[i] <= 1'b0;
+        end else if (snp_hold_ack[i]) begin
+          hold_pend_reg[i] <= 1'b0;
+          hold_sent_reg[i] <= 1'b1;
+        end
+
+        // Read-out request
+        if ((state_next[i] == SS_RDO) && (state_reg[i] != SS_RDO)) begin
+          rdo_pend_reg[i] <= 1'b1;
+        end else if (snp_rdo_ack[i]) begin
+          rdo_pend_reg[i] <= 1'b0;
+        end
+
+        // Writeback slot read
+        if (state_reg[i] != SS_WB_READ) begin
+          rd_busy_reg[i] <= 1'b0;
+        end else if (snp_rd_grant && (rd_slot == i[1:0])) begin
+          rd_busy_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // SLOT FIELDS
+  always @(posedge clk) begin : p_slot_fields
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      if ((state_reg[i] == SS_FREE) && arrive_good && (arrive_slot == i[1:0])) begin
+        type_reg[i] <= s_snp_flit[RFA_SNP_TYPE_LSB];
+        id_reg[i]   <= s_snp_flit[RFA_SNP_ID_LSB+:RFA_SNP_ID_W];
+        line_reg[i] <= s_snp_flit[RFA_SNP_LINE_LSB+:RFA_LINE_W];
+      end
+
+      if (state_reg[i] == SS_LOOK) begin
+        set_reg[i]       <= ca_snp_set;
+        way_reg[i]       <= ca_snp_way;
+        wb_reg[i]        <= lk_wb_slot;
+        data_flag_reg[i] <= 1'b0;
+        dirty_reg[i]     <= 1'b0;
+      end
+
+      if ((state_reg[i] == SS_WB_WAIT) && wb_filled[wb_reg[i]]) begin
+        data_flag_reg[i] <= (type_reg[i] == RFA_SNP_INV_RET_DIRTY) || wb_dirty[wb_reg[i]];
+        dirty_reg[i]     <= wb_dirty[wb_reg[i]];
+      end
+
+      if ((state_reg[i] == SS_WB_READ) && dec_snp_valid && (dec_snp_slot == i[1:0])) begin
+        if (dec_beat) begin
+          data_reg[i][511:256] <= dec_data;
+          poison_reg[i][7:4]   <= dec_poison;
+        end else begin
+          data_reg[i][255:0] <= dec_data;
+          poison_reg[i][3:0] <= dec_poison;
+        end
+      end
+
+      if ((state_reg[i] == SS_RDO) && rdo_for_snoop && (rdo_slot == i[1:0])) begin
+        data_reg[i]      <= ca_rdo_data;
+        poison_reg[i]    <= ca_rdo_poison;
+        dirty_reg[i]     <= ca_rdo_dirty;
+        data_flag_reg[i] <= (type_reg[i] == RFA_SNP_INV_RET_DIRTY) || ca_rdo_dirty;
+      end
+    end
+  end
+
+  // REQUEST VECTORS
+  genvar g;
+  generate
+    for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_req
+      assign snp_hold_req[g] = hold_pend_reg[g];
+      assign snp_rdo_req[g] = rdo_pend_reg[g] && !snp_fill_wait[g];
+      assign snp_hold_set_way[8*g+:8] = {set_reg[g], way_reg[g]};
+    end
+  endgenerate
+
+  // ERRORS
+  assign snp_par_err  = arrive_drop;
+  assign snp_err_type = {1'b0, s_snp_flit[RFA_SNP_TYPE_LSB]};
+  assign snp_err_id   = s_snp_flit[RFA_SNP_ID_LSB+:RFA_SNP_ID_W];
+
+endmodule

@@ -1,0 +1,62 @@
+// Assertions for rfa_coh_snp.
+module rfa_coh_snp_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       s_snp_valid,
+    input wire [3:0] slot_free,
+    input wire       send_commit,
+    input wire       credit_ok,
+    input wire       send_active_reg,
+    input wire [3:0] slot_answer,
+    input wire [1:0] send_slot_reg,
+    input wire [2:0] credit_owed_reg,
+    input wire       m_snprsp_valid,
+    input wire [1:0] m_snprsp_flags    // {beat, data flag}
+);
+
+  // SNOOP CREDITS
+  a_slot_for_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) s_snp_valid |-> (slot_free != 4'd0));
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_owed_reg <= 3'd4);
+
+  // RESPONSE SENDER
+  a_send_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) send_commit |-> credit_ok);
+
+  a_active_slot_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) send_active_reg |-> slot_answer[send_slot_reg]);
+
+  // Beat 1 is the next flit on the channel after beat 0.
+  a_beat0_keeps_sender :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_snprsp_valid && m_snprsp_flags[0] && !m_snprsp_flags[1]) |-> send_active_reg);
+
+  a_beat1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (send_active_reg && send_commit) |=> m_snprsp_valid && m_snprsp_flags[0] && m_snprsp_flags[1]);
+
+  // CORNERS
+  c_all_slots_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_free == 4'd0);
+
+  c_data_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) m_snprsp_valid && m_snprsp_flags[1]);
+
+endmodule
+
+bind rfa_coh_snp rfa_coh_snp_sva u_rfa_coh_snp_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_snp_valid    (s_snp_valid),
+    .slot_free      (slot_free),
+    .send_commit    (send_commit),
+    .credit_ok      (credit_ok),
+    .send_active_reg(send_active_reg),
+    .slot_answer    (slot_answer),
+    .send_slot_reg  (send_slot_reg),
+    .credit_owed_reg(credit_owed_reg),
+    .m_snprsp_valid (m_snprsp_valid),
+    .m_snprsp_flags (m_snprsp_flit[9:8])
+);

@@ -1,0 +1,118 @@
+// Assertions for rfa_coh.
+module rfa_coh_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         co_mb_ok,
+    input wire         ca_mb_alloc,
+    input wire [ 15:0] avail,
+    input wire [ 45:0] ca_mb_line,
+    input wire         s_hgnt_valid,
+    input wire         hgnt_full,
+    input wire         grant_fill,
+    input wire         grant_vic_pend,
+    input wire         co_fill_valid,
+    input wire         ca_fill_ready,
+    input wire [  5:0] co_fill_set,
+    input wire [  1:0] co_fill_way,
+    input wire         co_fill_beat,
+    input wire         co_rdo_valid,
+    input wire         ca_rdo_ready,
+    input wire [  4:0] co_rdo_dest,
+    input wire [  5:0] co_rdo_set,
+    input wire [  1:0] co_rdo_way,
+    input wire         ca_yld_valid,
+    input wire         co_yld_ready,
+    input wire [ 47:0] mb_state_flat,
+    input wire [735:0] mb_line_flat
+);
+
+  // MISS BUFFER ALLOCATION
+  a_alloc_after_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> $past(co_mb_ok));
+
+  a_alloc_has_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> (avail != 16'd0));
+
+  // GRANT CHANNEL
+  a_hgnt_credit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hgnt_valid |-> !hgnt_full);
+
+  a_fill_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fill |-> !grant_vic_pend);
+
+  // FILL HANDSHAKE
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (co_fill_valid && !ca_fill_ready) |=> co_fill_valid && $stable(
+      co_fill_set
+  ) && $stable(
+      co_fill_way
+  ) && $stable(
+      co_fill_beat
+  ));
+
+  // READ-OUT HANDSHAKE
+  a_rdo_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (co_rdo_valid && !ca_rdo_ready) |=> co_rdo_valid && $stable(
+      co_rdo_dest
+  ) && $stable(
+      co_rdo_set
+  ) && $stable(
+      co_rdo_way
+  ));
+
+  // ONE ACQUIRE PER LINE
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < 16; i = i + 1) begin : g_state
+      a_state_legal :
+      assert property (@(posedge clk) disable iff (!rst_n) mb_state_flat[3*i+:3] != 3'd7);
+      for (j = i + 1; j < 16; j = j + 1) begin : g_pair
+        a_one_acquire_per_line :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !((mb_state_flat[3*i+:3] != 3'd0) && (mb_state_flat[3*j+:3] != 3'd0)
+            && (mb_line_flat[46*i+:46] == mb_line_flat[46*j+:46])));
+      end
+    end
+  endgenerate
+
+  // CORNERS
+  c_yield_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) ca_yld_valid && co_yld_ready);
+
+  c_fill_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) co_fill_valid && !ca_fill_ready);
+
+  c_alloc_line :
+  cover property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc && (ca_mb_line != 46'd0));
+
+endmodule
+
+bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .co_mb_ok      (co_mb_ok),
+    .ca_mb_alloc   (ca_mb_alloc),
+    .avail         (avail),
+    .ca_mb_line    (ca_mb_line),
+    .s_hgnt_valid  (s_hgnt_valid),
+    .hgnt_full     (hgnt_full),
+    .grant_fill    (grant_fill),
+    .grant_vic_pend(mb_vic_pend_reg[head_tag]),
+    .co_fill_valid (co_fill_valid),
+    .ca_fill_ready (ca_fill_ready),
+    .co_fill_set   (co_fill_set),
+    .co_fill_way   (co_fill_way),
+    .co_fill_beat  (co_fill_beat),
+    .co_rdo_valid  (co_rdo_valid),
+    .ca_rdo_ready  (ca_rdo_ready),
+    .co_rdo_dest   (co_rdo_dest),
+    .co_rdo_set    (co_rdo_set),
+    .co_rdo_way    (co_rdo_way),
+    .ca_yld_valid  (ca_yld_valid),
+    .co_yld_ready  (co_yld_ready),
+    .mb_state_flat (mb_state_flat),
+    .mb_line_flat  (mb_line_flat)
+);

@@ -1,0 +1,81 @@
+// Assertions for rfa_coh_wb.
+module rfa_coh_wb_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        rdo_push,
+    input wire        rdo_full,
+    input wire        wb_start,
+    input wire        wb_beat1_reg,
+    input wire        snp_rd_grant,
+    input wire        snp_beat1_reg,
+    input wire        acq_commit,
+    input wire        m_hreq_valid,
+    input wire [ 6:0] m_hreq_head,     // {beat, tag, type}
+    input wire [15:0] wb_free,
+    input wire        wb_alloc,
+    input wire [ 3:0] wb_alloc_slot,
+    input wire        wb_yield_alloc,
+    input wire [ 3:0] wb_yield_slot
+);
+
+  // READ-OUT QUEUE
+  a_rdo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo_push |-> !rdo_full);
+
+  // RAM READ PORT
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wb_start, wb_beat1_reg, snp_rd_grant, snp_beat1_reg}
+  ));
+
+  a_acquire_not_between_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_commit |-> !wb_beat1_reg && !wb_start);
+
+  // SLOT ALLOCATION
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc |-> wb_free[wb_alloc_slot]);
+
+  a_yield_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_yield_alloc |-> wb_free[wb_yield_slot]);
+
+  a_two_allocs_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_alloc && wb_yield_alloc) |-> (wb_alloc_slot != wb_yield_slot));
+
+  // WRITEBACK BEATS
+  // Beat 1 of a WRITEBACK is the flit right after beat 0, with the same tag.
+  a_wb_beat1_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && !m_hreq_head[6])
+      |=> m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && m_hreq_head[6]
+      && (m_hreq_head[5:2] == $past(
+      m_hreq_head[5:2]
+  )));
+
+  // CORNERS
+  c_wb_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) m_hreq_valid && (m_hreq_head[1:0] == 2'd1));
+
+  c_snoop_read :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_rd_grant);
+
+endmodule
+
+bind rfa_coh_wb rfa_coh_wb_sva u_rfa_coh_wb_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rdo_push      (rdo_push),
+    .rdo_full      (rdo_full),
+    .wb_start      (wb_start),
+    .wb_beat1_reg  (wb_beat1_reg),
+    .snp_rd_grant  (snp_rd_grant),
+    .snp_beat1_reg (snp_beat1_reg),
+    .acq_commit    (acq_commit),
+    .m_hreq_valid  (m_hreq_valid),
+    .m_hreq_head   ({m_hreq_flit[54], m_hreq_flit[5:0]}),
+    .wb_free       (wb_free),
+    .wb_alloc      (wb_alloc),
+    .wb_alloc_slot (wb_alloc_slot),
+    .wb_yield_alloc(wb_yield_alloc),
+    .wb_yield_slot (wb_yield_slot)
+);
