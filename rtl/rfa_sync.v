@@ -1,0 +1,525 @@
+// Barrier table, monitors and the event link.
+module rfa_sync #(
+    parameter integer EVT_CREDITS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // BARRIER OPERATIONS FROM INGRESS (I2)
+    output reg         sy_bar_ready,
+    input  wire        bo_valid,
+    input  wire [ 6:0] bo_rid,
+    input  wire [ 7:0] bo_seq,
+    input  wire [ 4:0] bo_opc,
+    input  wire [15:0] bo_opnd,
+    input  wire [ 7:0] bo_pool,
+
+    // BARRIER COMPLETIONS TO RESP
+    output wire         sy_cp_valid,
+    output wire [  6:0] sy_cp_rid,
+    output wire [  7:0] sy_cp_seq,
+    output wire [  7:0] sy_cp_pool,
+    output wire [  2:0] sy_cp_status,
+    output wire [127:0] sy_cp_value,
+    input  wire         rs_sy_cp_ready,
+
+    // MEMBER COUNT STAGING
+    input  wire       cfg_bar_stage_valid,
+    input  wire [7:0] cfg_bar_stage_barrier,
+    input  wire [7:0] cfg_bar_stage_members,
+    output wire       sy_walk_done,
+    output wire       sy_stage_busy,
+
+    // MONITORS
+    input wire        ca_mon_valid,
+    input wire [ 6:0] ca_mon_rid,
+    input wire [ 5:0] ca_mon_set,
+    input wire [ 1:0] ca_mon_way,
+    input wire [ 2:0] ca_ev_valid,
+    input wire [17:0] ca_ev_set,
+    input wire [ 5:0] ca_ev_way,
+
+    // EVENT LINK
+    input  wire [15:0] cfg_sync_idle,
+    output reg         m_evt_valid,
+    output reg  [24:0] m_evt_flit,
+    output reg  [ 0:0] m_evt_par,
+    input  wire        m_evt_credit,
+
+    // BARRIER RAM ERRORS
+    output reg       sy_ce,
+    output reg       sy_ue,
+    output reg [6:0] sy_err_syndrome,
+    output reg [7:0] sy_err_row
+);
+
+  `include "rfa_defs.vh"
+
+  // SIZES
+  localparam integer OP_LIMIT = 8;  // barrier ops held from bo_valid to completion
+  localparam integer OP_CNT_W = 4;
+  localparam integer REL_DEPTH = 4;
+  localparam integer IN_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + 1 + RFA_BAR_W + RFA_GEN_W;
+  localparam integer WORD_W = 25;
+  localparam integer CP_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + RFA_STATUS_W + WORD_W;
+  localparam integer REL_W = RFA_BAR_W + RFA_GEN_W;
+  localparam integer ROW_W = RFA_BAR_DATA_W + RFA_BAR_CHECK_W;
+  localparam integer CREDIT_W = $clog2(EVT_CREDITS + 1);
+
+  localparam [OP_CNT_W-1:0] OP_ONE = {{(OP_CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [OP_CNT_W-1:0] OP_READY_MAX = OP_LIMIT[OP_CNT_W-1:0] - 4'd2;
+  localparam [2:0] REL_ROOM = REL_DEPTH[2:0];
+  localparam [CREDIT_W-1:0] CREDIT_INIT = EVT_CREDITS[CREDIT_W-1:0];
+
+  // Barrier row fields.
+  localparam integer B_MEMBERS = 0;
+  localparam integer B_ARRIVED = 8;
+  localparam integer B_GEN = 16;
+  localparam integer B_STAGED = 24;
+  localparam integer B_STAGED_VALID = 32;
+
+  // CLEARING WALK
+  reg [RFA_BAR_W:0] walk_ptr_reg;
+  wire walk_done = walk_ptr_reg[RFA_BAR_W];
+  wire walk_done_next = walk_done || (&walk_ptr_reg[RFA_BAR_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_ptr_reg <= {(RFA_BAR_W + 1) {1'b0}};
+    end else if (!walk_done) begin
+      walk_ptr_reg <= walk_ptr_reg + 1'b1;
+    end
+  end
+
+  assign sy_walk_done = walk_done;
+
+  // OPERATIONS IN FLIGHT
+  // Ingress decides in I1 from sy_bar_ready and the op arrives a cycle later, so the
+  // ready flag leaves room for two ops that are not yet counted.
+  reg [OP_CNT_W-1:0] op_count_reg;
+  wire cp_pop = sy_cp_valid && rs_sy_cp_ready;
+  wire [OP_CNT_W-1:0] op_count_next = op_count_reg + (bo_valid ? OP_ONE : {OP_CNT_W{1'b0}})
+                                    - (cp_pop ? OP_ONE : {OP_CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_count_reg <= {OP_CNT_W{1'b0}};
+      sy_bar_ready <= 1'b0;
+    end else begin
+      op_count_reg <= op_count_next;
+      sy_bar_ready <= walk_done_next && (op_count_next <= OP_READY_MAX);
+    end
+  end
+
+  // INPUT QUEUE
+  wire is_arrive = (bo_opc == RFA_OP_BAR_ARRIVE);
+  wire [IN_W-1:0] in_head;
+  wire in_full;
+  wire in_empty;
+  wire [3:0] in_count;
+  wire issue_op;
+
+  rfa_fifo #(
+      .DEPTH(OP_LIMIT),
+      .WIDTH(IN_W)
+  ) u_in_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (bo_valid),
+      .push_data({bo_rid, bo_seq, bo_pool, is_arrive, bo_opnd[7:0], bo_opnd[15:8]}),
+      .pop      (issue_op),
+      .head     (in_head),
+      .full     (in_full),
+      .empty    (in_empty),
+      .count    (in_count)
+  );
+
+  wire [RFA_GEN_W-1:0] in_gen = in_head[0+:RFA_GEN_W];
+  wire [RFA_BAR_W-1:0] in_bar = in_head[RFA_GEN_W+:RFA_BAR_W];
+  wire in_arrive = in_head[RFA_GEN_W+RFA_BAR_W];
+  wire [RFA_POOL_W-1:0] in_pool = in_head[RFA_GEN_W+RFA_BAR_W+1+:RFA_POOL_W];
+  wire [RFA_SEQ_W-1:0] in_seq = in_head[RFA_GEN_W+RFA_BAR_W+1+RFA_POOL_W+:RFA_SEQ_W];
+  wire [RFA_RID_W-1:0] in_rid = in_head[IN_W-1-:RFA_RID_W];
+
+  // STAGING REQUEST
+  reg stage_pending_reg;
+  reg [RFA_BAR_W-1:0] stage_bar_reg;
+  reg [7:0] stage_members_reg;
+  wire issue_stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_pending_reg <= 1'b0;
+    end else begin
+      stage_pending_reg <= (stage_pending_reg && !issue_stage) || cfg_bar_stage_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cfg_bar_stage_valid) begin
+      stage_bar_reg     <= cfg_bar_stage_barrier;
+      stage_members_reg <= cfg_bar_stage_members;
+    end
+  end
+
+  // PIPELINE REGISTERS
+  // R presents the read, P1 waits, P2 decodes and updates, W writes the row back.
+  reg p1_valid_reg;
+  reg p1_stage_reg;
+  reg p1_arrive_reg;
+  reg [RFA_BAR_W-1:0] p1_bar_reg;
+  reg [RFA_GEN_W-1:0] p1_gen_reg;  // members for a staging op
+  reg [RFA_RID_W-1:0] p1_rid_reg;
+  reg [RFA_SEQ_W-1:0] p1_seq_reg;
+  reg [RFA_POOL_W-1:0] p1_pool_reg;
+
+  reg p2_valid_reg;
+  reg p2_stage_reg;
+  reg p2_arrive_reg;
+  reg [RFA_BAR_W-1:0] p2_bar_reg;
+  reg [RFA_GEN_W-1:0] p2_gen_reg;
+  reg [RFA_RID_W-1:0] p2_rid_reg;
+  reg [RFA_SEQ_W-1:0] p2_seq_reg;
+  reg [RFA_POOL_W-1:0] p2_pool_reg;
+
+  reg wr_valid_reg;
+  reg wr_stage_reg;
+  reg [RFA_BAR_W-1:0] wr_bar_reg;
+  reg [RFA_BAR_DATA_W-1:0] wr_row_reg;
+
+  reg hist_valid_reg;
+  reg [RFA_BAR_W-1:0] hist_bar_reg;
+  reg [RFA_BAR_DATA_W-1:0] hist_row_reg;
+
+  // ISSUE
+  // The write of W owns the port. A read also needs release room for every op that
+  // could still push a release.
+  wire [2:0] rel_count;
+  wire [2:0] rel_need = {2'd0, p1_valid_reg} + {2'd0, p2_valid_reg} + 3'd1;
+  wire rel_room = ({1'b0, rel_count} + {1'b0, rel_need}) <= {1'b0, REL_ROOM};
+  wire can_read = walk_done && !wr_valid_reg && rel_room;
+
+  assign issue_stage = can_read && stage_pending_reg;
+  assign issue_op    = can_read && !stage_pending_reg && !in_empty;
+  wire issue = issue_stage || issue_op;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= issue;
+      p2_valid_reg <= p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_stage_reg  <= issue_stage;
+    p1_arrive_reg <= !issue_stage && in_arrive;
+    p1_bar_reg    <= issue_stage ? stage_bar_reg : in_bar;
+    p1_gen_reg    <= issue_stage ? stage_members_reg : in_gen;
+    p1_rid_reg    <= in_rid;
+    p1_seq_reg    <= in_seq;
+    p1_pool_reg   <= in_pool;
+
+    p2_stage_reg  <= p1_stage_reg;
+    p2_arrive_reg <= p1_arrive_reg;
+    p2_bar_reg    <= p1_bar_reg;
+    p2_gen_reg    <= p1_gen_reg;
+    p2_rid_reg    <= p1_rid_reg;
+    p2_seq_reg    <= p1_seq_reg;
+    p2_pool_reg   <= p1_pool_reg;
+  end
+
+  // BARRIER RAM
+  wire [RFA_BAR_CHECK_W-1:0] wr_check;
+  wire [ROW_W-1:0] ram_rdata;
+
+  rfa_secded_enc #(
+      .DATA_W (RFA_BAR_DATA_W),
+      .CHECK_W(RFA_BAR_CHECK_W)
+  ) u_bar_enc (
+      .data (wr_row_reg),
+      .check(wr_check)
+  );
+
+  wire ram_en = !walk_done || wr_valid_reg || issue;
+  wire ram_we = !walk_done || wr_valid_reg;
+  wire [RFA_BAR_W-1:0] ram_addr = !walk_done ? walk_ptr_reg[RFA_BAR_W-1:0]
+                                : wr_valid_reg ? wr_bar_reg
+                                : issue_stage ? stage_bar_reg : in_bar;
+  wire [ROW_W-1:0] ram_wdata = !walk_done ? {ROW_W{1'b0}} : {wr_check, wr_row_reg};
+
+  rfa_ram_sp #(
+      .DEPTH(RFA_NUM_BAR),
+      .WIDTH(ROW_W)
+  ) u_bar_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // P2 DECODE AND FORWARDING
+  // The read missed the writes of the two cycles before this one, so the row comes from
+  // the write register or the one before it when either holds this barrier.
+  wire [RFA_BAR_DATA_W-1:0] dec_row;
+  wire [RFA_BAR_CHECK_W-1:0] dec_syndrome;
+  wire dec_single;
+  wire dec_double;
+
+  rfa_secded_dec #(
+      .DATA_W (RFA_BAR_DATA_W),
+      .CHECK_W(RFA_BAR_CHECK_W)
+  ) u_bar_dec (
+      .data_in   (ram_rdata[RFA_BAR_DATA_W-1:0]),
+      .check_in  (ram_rdata[ROW_W-1-:RFA_BAR_CHECK_W]),
+      .data_out  (dec_row),
+      .syndrome  (dec_syndrome),
+      .single_err(dec_single),
+      .double_err(dec_double)
+  );
+
+  wire fwd_wr = wr_valid_reg && (wr_bar_reg == p2_bar_reg);
+  wire fwd_hist = hist_valid_reg && (hist_bar_reg == p2_bar_reg);
+  wire ram_used = p2_valid_reg && !fwd_wr && !fwd_hist;
+  wire row_ce = ram_used && dec_single;
+  wire row_ue = ram_used && dec_double;
+  wire [RFA_BAR_DATA_W-1:0] cur_row = fwd_wr ? wr_row_reg : (fwd_hist ? hist_row_reg : dec_row);
+
+  wire [7:0] cur_members = cur_row[B_MEMBERS+:8];
+  wire [7:0] cur_arrived = cur_row[B_ARRIVED+:8];
+  wire [RFA_GEN_W-1:0] cur_gen = cur_row[B_GEN+:RFA_GEN_W];
+  wire [7:0] cur_staged = cur_row[B_STAGED+:8];
+  wire cur_staged_valid = cur_row[B_STAGED_VALID];
+
+  // BARRIER UPDATE
+  wire gen_match = (p2_gen_reg == cur_gen) && (cur_members != 8'd0);
+  wire last_arrival = (cur_arrived + 8'd1) == cur_members;
+  wire counted = p2_arrive_reg && gen_match && !row_ue;
+  wire release_now = counted && last_arrival;
+
+  reg [RFA_BAR_DATA_W-1:0] new_row;
+  reg row_write;
+  reg [RFA_STATUS_W-1:0] op_status;
+
+  always @(*) begin
+    new_row   = cur_row;
+    row_write = row_ce;
+    op_status = RFA_ST_OK;
+    if (p2_stage_reg) begin
+      row_write = 1'b1;
+      if (row_ue) begin
+        new_row = {1'b0, 8'd0, {RFA_GEN_W{1'b0}}, 8'd0, p2_gen_reg};
+      end else if (cur_arrived == 8'd0) begin
+        new_row = {1'b0, 8'd0, cur_gen, 8'd0, p2_gen_reg};
+      end else begin
+        new_row = {1'b1, p2_gen_reg, cur_gen, cur_arrived, cur_members};
+      end
+    end else if (row_ue) begin
+      op_status = RFA_ST_POISONED;
+    end else if (p2_arrive_reg && !gen_match) begin
+      op_status = RFA_ST_CMP_FAIL;
+    end else if (release_now) begin
+      row_write = 1'b1;
+      new_row   = {1'b0, 8'd0, cur_gen + 1'b1, 8'd0, cur_staged_valid ? cur_staged : cur_members};
+    end else if (counted) begin
+      row_write = 1'b1;
+      new_row[B_ARRIVED+:8] = cur_arrived + 8'd1;
+    end
+  end
+
+  wire [WORD_W-1:0] op_word = (op_status == RFA_ST_POISONED) ? {WORD_W{1'b0}}
+                            : {release_now, cur_members, cur_gen, cur_arrived};
+
+  // WRITE REGISTER AND HISTORY
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg   <= 1'b0;
+      hist_valid_reg <= 1'b0;
+    end else begin
+      wr_valid_reg   <= p2_valid_reg && row_write;
+      hist_valid_reg <= wr_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_stage_reg <= p2_stage_reg;
+    wr_bar_reg   <= p2_bar_reg;
+    wr_row_reg   <= new_row;
+    hist_bar_reg <= wr_bar_reg;
+    hist_row_reg <= wr_row_reg;
+  end
+
+  assign sy_stage_busy = stage_pending_reg || (p1_valid_reg && p1_stage_reg)
+                      || (p2_valid_reg && p2_stage_reg) || (wr_valid_reg && wr_stage_reg);
+
+  // ERROR REPORTS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sy_ce <= 1'b0;
+      sy_ue <= 1'b0;
+    end else begin
+      sy_ce <= row_ce;
+      sy_ue <= row_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    sy_err_syndrome <= dec_syndrome;
+    sy_err_row      <= p2_bar_reg;
+  end
+
+  // COMPLETION QUEUE
+  wire [CP_W-1:0] cp_head;
+  wire cp_full;
+  wire cp_empty;
+  wire [3:0] cp_count;
+  wire cp_push = p2_valid_reg && !p2_stage_reg;
+
+  rfa_fifo #(
+      .DEPTH(OP_LIMIT),
+      .WIDTH(CP_W)
+  ) u_cp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cp_push),
+      .push_data({p2_rid_reg, p2_seq_reg, p2_pool_reg, op_status, op_word}),
+      .pop      (cp_pop),
+      .head     (cp_head),
+      .full     (cp_full),
+      .empty    (cp_empty),
+      .count    (cp_count)
+  );
+
+  assign sy_cp_valid  = !cp_empty;
+  assign sy_cp_value  = {{(RFA_VALUE_W - WORD_W) {1'b0}}, cp_head[0+:WORD_W]};
+  assign sy_cp_status = cp_head[WORD_W+:RFA_STATUS_W];
+  assign sy_cp_pool   = cp_head[WORD_W+RFA_STATUS_W+:RFA_POOL_W];
+  assign sy_cp_seq    = cp_head[WORD_W+RFA_STATUS_W+RFA_POOL_W+:RFA_SEQ_W];
+  assign sy_cp_rid    = cp_head[CP_W-1-:RFA_RID_W];
+
+  // RELEASE QUEUE
+  wire [REL_W-1:0] rel_head;
+  wire rel_full;
+  wire rel_empty;
+  wire rel_pop;
+
+  rfa_fifo #(
+      .DEPTH(REL_DEPTH),
+      .WIDTH(REL_W)
+  ) u_rel_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (p2_valid_reg && release_now),
+      .push_data({p2_bar_reg, cur_gen}),
+      .pop      (rel_pop),
+      .head     (rel_head),
+      .full     (rel_full),
+      .empty    (rel_empty),
+      .count    (rel_count)
+  );
+
+  // MONITORS
+  wire wake_valid;
+  wire [RFA_RID_W-1:0] wake_rid;
+  wire wake_take;
+
+  rfa_sync_mon u_mon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ca_mon_valid(ca_mon_valid),
+      .ca_mon_rid  (ca_mon_rid),
+      .ca_mon_set  (ca_mon_set),
+      .ca_mon_way  (ca_mon_way),
+      .ca_ev_valid (ca_ev_valid),
+      .ca_ev_set   (ca_ev_set),
+      .ca_ev_way   (ca_ev_way),
+      .wake_valid  (wake_valid),
+      .wake_rid    (wake_rid),
+      .wake_take   (wake_take)
+  );
+
+  // EVENT CREDITS
+  wire has_credit;
+  wire [CREDIT_W-1:0] credit_count;
+  wire credited_send;
+
+  rfa_credit_cnt #(
+      .INIT(EVT_CREDITS),
+      .MAX (EVT_CREDITS)
+  ) u_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .credit    (m_evt_credit),
+      .send      (credited_send),
+      .has_credit(has_credit),
+      .count     (credit_count)
+  );
+
+  // SYNC TIMER
+  // A SYNC goes out after cfg_sync_idle idle cycles on the wire and then again after
+  // each further cfg_sync_idle idle cycles while credits are missing.
+  reg [15:0] idle_reg;
+  reg [RFA_GEN_W-1:0] sent_count_reg;
+  wire [15:0] idle_through = m_evt_valid ? 16'd0
+                           : ((idle_reg == 16'hFFFF) ? idle_reg : idle_reg + 16'd1);
+  wire sync_due = (cfg_sync_idle != 16'd0) && (credit_count < CREDIT_INIT)
+               && (idle_through >= cfg_sync_idle);
+
+  // EVENT ARBITRATION
+  // Releases go first, since their queue holds back the barrier pipeline.
+  assign rel_pop = has_credit && !rel_empty;
+  assign wake_take = has_credit && rel_empty && wake_valid;
+  assign credited_send = rel_pop || wake_take;
+  wire sync_send = !credited_send && sync_due;
+
+  reg [RFA_EVT_W-1:0] evt_next;
+
+  always @(*) begin
+    if (rel_pop) begin
+      evt_next = {
+        rel_head[0+:RFA_GEN_W], rel_head[RFA_GEN_W+:RFA_BAR_W], {RFA_RID_W{1'b0}}, RFA_EVT_RELEASE
+      };
+    end else if (wake_take) begin
+      evt_next = {{RFA_GEN_W{1'b0}}, {RFA_BAR_W{1'b0}}, wake_rid, RFA_EVT_WAKE};
+    end else begin
+      evt_next = {sent_count_reg, {RFA_BAR_W{1'b0}}, {RFA_RID_W{1'b0}}, RFA_EVT_SYNC};
+    end
+  end
+
+  wire [RFA_EVT_PAR_W-1:0] evt_par_next;
+
+  rfa_parity_gen #(
+      .W(RFA_EVT_W)
+  ) u_evt_par (
+      .data(evt_next),
+      .par (evt_par_next)
+  );
+
+  // EVENT REGISTER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_evt_valid    <= 1'b0;
+      idle_reg       <= 16'd0;
+      sent_count_reg <= {RFA_GEN_W{1'b0}};
+    end else begin
+      m_evt_valid    <= credited_send || sync_send;
+      idle_reg       <= idle_through;
+      sent_count_reg <= sent_count_reg + {{(RFA_GEN_W - 1) {1'b0}}, credited_send};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (credited_send || sync_send) begin
+      m_evt_flit <= evt_next;
+      m_evt_par  <= evt_par_next;
+    end
+  end
+
+  // Queue fill levels are checked by the bound assertions only.
+  wire unused_ok = &{1'b0, in_full, in_count, cp_full, cp_count, rel_full};
+
+endmodule
