@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 BUILD     ?= build
-JOBS      ?= 2
+JOBS      ?= $(shell nproc)
 
 TOP       := rfa_top
 LEAVES    := rfa_ram_sp rfa_ram_1r1w rfa_secded_enc rfa_secded_dec rfa_parity_gen \
@@ -18,7 +18,13 @@ SLANG_LINT     := $(SLANG) -q -Wextra -Werror
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang elab test clean
+# Synthesis and layout on ASAP7, outside CI.
+include syn/syn.mk
+
+# Code and functional coverage.
+include dv/coverage/coverage.mk
+
+.PHONY: all ci lint lint-verilator lint-slang elab test model mutants clean
 
 all: ci
 
@@ -26,7 +32,7 @@ ci: lint elab test
 
 lint: lint-verilator lint-slang
 
-# The leaves are also linted as tops, since the top does not instantiate them yet.
+# The leaves are also linted as tops with their own checkers.
 lint-verilator:
 	$(VERILATOR_LINT) --top-module $(TOP) -f rtl/rfa.f
 	$(VERILATOR_LINT) --top-module $(TOP) -f rtl/rfa.f -f rtl/rfa_sva.f
@@ -57,17 +63,38 @@ ELAB_CHECKS := hierarchy -check; proc; flatten; \
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/default.log \
-	  -p "read_slang -D SYNTHESIS --top $(TOP) -f rtl/rfa.f; $(ELAB_CHECKS)"
+	  -p "read_slang -D SYNTHESIS --top $(TOP) -f rtl/rfa.f -f syn/macros.f; $(ELAB_CHECKS)"
 	$(YOSYS) -q -l $(BUILD)/elab/minimal.log \
-	  -p "read_slang -D SYNTHESIS --top $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f; $(ELAB_CHECKS)"
+	  -p "read_slang -D SYNTHESIS --top $(TOP) $(MIN_PARAMS) -f rtl/rfa_min.f -f syn/macros.f; $(ELAB_CHECKS)"
 	set -e; for leaf in $(LEAVES); do \
 	  echo "yosys elab $$leaf"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$leaf.log \
-	    -p "read_slang -D SYNTHESIS --top $$leaf -f rtl/rfa.f; $(ELAB_CHECKS)"; \
+	    -p "read_slang -D SYNTHESIS --top $$leaf -f rtl/rfa.f -f syn/macros.f; $(ELAB_CHECKS)"; \
 	done
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)
+
+# PERFORMANCE TARGETS
+# Each runs one test of the top_targets bench, which prints its figure against the target.
+.PHONY: perf-hit-latency perf-contended-add perf-distinct-miss
+perf-hit-latency:
+	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_hit_latency$$' --build $(BUILD)/perf; \
+	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+perf-contended-add:
+	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_contended_add$$' --build $(BUILD)/perf; \
+	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+perf-distinct-miss:
+	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_distinct_miss$$' --build $(BUILD)/perf; \
+	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+
+# Murphi models of the retransmission protocol and the Unique handoff, outside CI.
+model:
+	BUILD_DIR=$(abspath $(BUILD))/murphi bash dv/murphi/run_models.sh
+
+# One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt.
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

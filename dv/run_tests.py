@@ -15,8 +15,10 @@ import argparse
 import ast
 import importlib.util
 import os
+import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 import zlib
@@ -154,11 +156,8 @@ def bench_seed(bench):
     return int(bench.get("seed", zlib.crc32(bench["name"].encode()) & 0x7FFFFFFF))
 
 
-def run_single(bench, build_root, make_jobs):
-    """Build and run one bench in this process. Called through --single."""
-    import cocotb_tools.runner as runner_api
-
-    runner_api.MAX_PARALLEL_BUILD_JOBS = make_jobs
+def build_setup(bench, coverage):
+    """Sources, includes and Verilator arguments of a bench."""
     sources = list(bench.get("sources", []))
     if bench.get("sva", False):
         sources.append(SVA_LIST)
@@ -171,37 +170,79 @@ def run_single(bench, build_root, make_jobs):
     if bench.get("wno_fatal", False):
         build_args.append("-Wno-fatal")
     build_args += list(bench.get("build_args", []))
+    if coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    return files, includes, build_args
 
-    build_dir = Path(build_root) / bench["name"]
+
+def model_key(bench, coverage):
+    """Benches with the same key share one Verilator model."""
+    files, includes, build_args = build_setup(bench, coverage)
+    text = repr((bench["toplevel"], files, includes, build_args,
+                 sorted(bench.get("parameters", {}).items()),
+                 sorted(bench.get("defines", {}).items())))
+    return f"{bench['toplevel']}_{zlib.crc32(text.encode()):08x}"
+
+
+def run_single(bench, build_root, make_jobs, coverage=False, test_filter=None, phase="build"):
+    """Build the bench's model, or run its tests on it. Called through --single."""
+    import cocotb_tools.runner as runner_api
+
+    runner_api.MAX_PARALLEL_BUILD_JOBS = make_jobs
+    files, includes, build_args = build_setup(bench, coverage)
+    model_dir = Path(build_root) / "models" / model_key(bench, coverage)
+    bench_dir = Path(build_root) / bench["name"]
     test_path = Path(bench["path"])
     # The runner hands sys.path to the simulator as PYTHONPATH.
     sys.path[:0] = [str(test_path.parent), str(ROOT / "dv")]
     runner = runner_api.get_runner("verilator")
-    runner.build(
-        sources=files,
-        includes=includes,
-        hdl_toplevel=bench["toplevel"],
-        parameters=bench.get("parameters", {}),
-        defines=bench.get("defines", {}),
-        build_args=build_args,
-        build_dir=build_dir,
-        waves=False,
-    )
+    if phase == "build":
+        runner.build(
+            sources=files,
+            includes=includes,
+            hdl_toplevel=bench["toplevel"],
+            parameters=bench.get("parameters", {}),
+            defines=bench.get("defines", {}),
+            build_args=build_args,
+            build_dir=model_dir,
+            waves=False,
+        )
+        return
     seed = bench_seed(bench)
     runner.test(
         test_module=test_path.stem,
         hdl_toplevel=bench["toplevel"],
-        build_dir=build_dir,
-        test_dir=build_dir,
+        hdl_toplevel_lang="verilog",
+        build_dir=model_dir,
+        test_dir=bench_dir,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(bench_dir / "results.xml"),
         waves=False,
+        test_filter=test_filter,
     )
 
 
-def launch(bench, build_root, make_jobs):
-    """Run a bench in a child process with its timeout. Returns (bench, outcome)."""
+MODEL_LOCKS = {}
+MODEL_BUILT = set()
+MODEL_LOCKS_GUARD = threading.Lock()
+
+
+def run_child(command, log, timeout):
+    """Run one phase in its own process group, so that a time-out also ends the
+    simulator and compiler processes below it. Returns the exit code, None on time-out."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def launch(bench, build_root, make_jobs, coverage=False, test_filter=None):
+    """Build (or reuse) the bench's model and run its tests. Returns (bench, outcome)."""
     build_dir = Path(build_root) / bench["name"]
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.xml"
@@ -210,17 +251,33 @@ def launch(bench, build_root, make_jobs):
     log_path = build_dir / "run.log"
     command = [sys.executable, str(Path(__file__).resolve()), "--single", bench["path"],
                "--name", bench["name"], "--build", str(build_root), "--make-jobs", str(make_jobs)]
+    if test_filter:
+        command += ["--test", test_filter]
+    if coverage:
+        command.append("--coverage")
     timeout = bench.get("timeout_s", 600)
+    key = model_key(bench, coverage)
+    with MODEL_LOCKS_GUARD:
+        lock = MODEL_LOCKS.setdefault(key, threading.Lock())
     started = time.time()
+    timed_out = False
     with open(log_path, "w") as log:
-        try:
-            process = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                     timeout=timeout, cwd=ROOT)
-            code = process.returncode
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            code = None
+        # Each model is built once per run. A bench that finds it built goes straight to
+        # its tests, because a second build would relink the binary under a running test.
+        with lock:
+            if key in MODEL_BUILT:
+                code = 0
+                log.write(f"model {key} already built in this run\n")
+                log.flush()
+            else:
+                code = run_child(command + ["--phase", "build"], log, timeout)
+                if code == 0:
+                    MODEL_BUILT.add(key)
+        if code is None:
             timed_out = True
+        elif code == 0:
+            code = run_child(command + ["--phase", "test"], log, timeout)
+            timed_out = code is None
     outcome = dict(log=str(log_path), seconds=time.time() - started, code=code,
                    timed_out=timed_out, tests=[], error=None)
     if timed_out:
@@ -277,12 +334,19 @@ def main():
     parser.add_argument("--filter", default="", help="run only benches whose name contains this")
     parser.add_argument("-j", type=int, default=int(os.environ.get("JOBS", "2")),
                         help="benches built and run in parallel")
-    parser.add_argument("--build", default=str(ROOT / "build"), help="build folder")
+    parser.add_argument("--build", help="build folder (default build, or build/coverage "
+                        "with --coverage)")
     parser.add_argument("--make-jobs", type=int, default=2, help="make -j inside one build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with Verilator line and user coverage")
+    parser.add_argument("--test", default=None,
+                        help="run only the tests whose name matches this regular expression")
     parser.add_argument("--single", help=argparse.SUPPRESS)
+    parser.add_argument("--phase", choices=("build", "test"), help=argparse.SUPPRESS)
     parser.add_argument("--name", help=argparse.SUPPRESS)
     args = parser.parse_args()
-    build_root = Path(args.build).resolve()
+    default_build = ROOT / "build" / "coverage" if args.coverage else ROOT / "build"
+    build_root = Path(args.build or default_build).resolve()
 
     if args.single:
         declared = read_bench(Path(args.single))
@@ -292,7 +356,7 @@ def main():
             bench.setdefault("name", Path(args.single).stem[len("test_"):])
             if bench["name"] == args.name:
                 bench["path"] = args.single
-                run_single(bench, build_root, args.make_jobs)
+                run_single(bench, build_root, args.make_jobs, args.coverage, args.test, args.phase)
                 return 0
         print(f"bench {args.name} not found in {args.single}")
         return 1
@@ -304,7 +368,8 @@ def main():
     rows = []
     failed_benches = []
     with ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        for bench, outcome in pool.map(lambda b: launch(b, build_root, args.make_jobs), benches):
+        for bench, outcome in pool.map(
+                lambda b: launch(b, build_root, args.make_jobs, args.coverage, args.test), benches):
             for test, status in outcome["tests"]:
                 rows.append((bench["name"], test, status))
             if outcome["error"]:

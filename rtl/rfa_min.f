@@ -7,4 +7,22 @@ rtl/rfa_parity_gen.v
 rtl/rfa_parity_chk.v
 rtl/rfa_credit_cnt.v
 rtl/rfa_fifo.v
+rtl/rfa_ingress.v
+rtl/rfa_dedupe.v
+rtl/rfa_tracker_age.v
+rtl/rfa_tracker_opnd.v
+rtl/rfa_tracker.v
+rtl/rfa_cache_tags.v
+rtl/rfa_cache_issue.v
+rtl/rfa_cache.v
+rtl/rfa_alu_fadd.v
+rtl/rfa_alu.v
+rtl/rfa_coh_snp.v
+rtl/rfa_coh_wb.v
+rtl/rfa_coh.v
+rtl/rfa_sync_mon.v
+rtl/rfa_sync.v
+rtl/rfa_resp.v
+rtl/rfa_err.v
+rtl/rfa_regs.v
 rtl/rfa_top.v

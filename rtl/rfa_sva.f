@@ -6,3 +6,16 @@ rtl/sva/rfa_parity_gen_sva.sv
 rtl/sva/rfa_parity_chk_sva.sv
 rtl/sva/rfa_credit_cnt_sva.sv
 rtl/sva/rfa_fifo_sva.sv
+rtl/sva/rfa_ingress_sva.sv
+rtl/sva/rfa_dedupe_sva.sv
+rtl/sva/rfa_tracker_age_sva.sv
+rtl/sva/rfa_tracker_sva.sv
+rtl/sva/rfa_cache_sva.sv
+rtl/sva/rfa_alu_sva.sv
+rtl/sva/rfa_coh_snp_sva.sv
+rtl/sva/rfa_coh_wb_sva.sv
+rtl/sva/rfa_coh_sva.sv
+rtl/sva/rfa_sync_sva.sv
+rtl/sva/rfa_resp_sva.sv
+rtl/sva/rfa_err_sva.sv
+rtl/sva/rfa_regs_sva.sv

@@ -23,30 +23,29 @@ module rfa_credit_cnt_sva #(
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
   // the testbench has driven its inputs, so that edge is not checked.
-  wire startup = ($time == 0);
 
   // SEND AND RETURN
   a_send_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) send |-> has_credit);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) send |-> has_credit);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) (credit && !send) |-> (int'(count) < MAX));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (credit && !send) |-> (int'(count) < MAX));
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) int'(count) <= MAX);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(count) <= MAX);
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff (startup) !rst_n |=> (int'(count) == INIT));
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> (int'(count) == INIT));
 
   a_has_credit_flag :
-  assert property (@(posedge clk) disable iff (startup) has_credit == (count != '0));
+  assert property (@(posedge clk) disable iff ($time == 0) has_credit == (count != '0));
 
   // CORNERS
   c_empty_then_credit :
-  cover property (@(posedge clk) disable iff (!rst_n || startup) !has_credit ##1 credit);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) !has_credit ##1 credit);
 
   c_send_and_credit :
-  cover property (@(posedge clk) disable iff (!rst_n || startup) send && credit);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) send && credit);
 
 endmodule
 

@@ -27,27 +27,26 @@ module rfa_fifo_sva #(
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
   // the testbench has driven its inputs, so that edge is not checked.
-  wire startup = ($time == 0);
 
   // HANDSHAKE
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) push |-> !full);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) push |-> !full);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) pop |-> !empty);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pop |-> !empty);
 
   // COUNT
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) int'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(count) <= DEPTH);
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) empty == (count == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) empty == (count == '0));
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) full == (int'(count) == DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) full == (int'(count) == DEPTH));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n || startup) ##1 (count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 (count == $past(
       count
   ) + ($past(
       push
@@ -57,10 +56,10 @@ module rfa_fifo_sva #(
 
   // CORNERS
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n || startup) full);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) full);
 
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (!rst_n || startup) full && pop && !push ##1 push);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) full && pop && !push ##1 push);
 
 endmodule
 

@@ -24,21 +24,20 @@ module rfa_ram_1r1w_sva #(
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
   // the testbench has driven its inputs, so that edge is not checked.
-  wire startup = ($time == 0);
 
   // ADDRESS RANGE
   a_wr_addr_range :
-  assert property (@(posedge clk) disable iff (startup) wr_en |-> (int'(wr_addr) < DEPTH));
+  assert property (@(posedge clk) disable iff ($time == 0) wr_en |-> (int'(wr_addr) < DEPTH));
 
   a_rd_addr_range :
-  assert property (@(posedge clk) disable iff (startup) rd_en |-> (int'(rd_addr) < DEPTH));
+  assert property (@(posedge clk) disable iff ($time == 0) rd_en |-> (int'(rd_addr) < DEPTH));
 
   a_inj_addr_range :
-  assert property (@(posedge clk) disable iff (startup) inj_req |-> (int'(inj_addr) < DEPTH));
+  assert property (@(posedge clk) disable iff ($time == 0) inj_req |-> (int'(inj_addr) < DEPTH));
 
   // ACCESS MIX
   c_same_address :
-  cover property (@(posedge clk) disable iff (startup) wr_en && rd_en && (wr_addr == rd_addr));
+  cover property (@(posedge clk) disable iff ($time == 0) wr_en && rd_en && (wr_addr == rd_addr));
 
 endmodule
 

@@ -23,21 +23,20 @@ module rfa_ram_sp_sva #(
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
   // the testbench has driven its inputs, so that edge is not checked.
-  wire startup = ($time == 0);
 
   // ADDRESS RANGE
   a_addr_range :
-  assert property (@(posedge clk) disable iff (startup) en |-> (int'(addr) < DEPTH));
+  assert property (@(posedge clk) disable iff ($time == 0) en |-> (int'(addr) < DEPTH));
 
   a_inj_addr_range :
-  assert property (@(posedge clk) disable iff (startup) inj_req |-> (int'(inj_addr) < DEPTH));
+  assert property (@(posedge clk) disable iff ($time == 0) inj_req |-> (int'(inj_addr) < DEPTH));
 
   // ACCESS MIX
   c_write :
-  cover property (@(posedge clk) disable iff (startup) en && we);
+  cover property (@(posedge clk) disable iff ($time == 0) en && we);
 
   c_read_after_write :
-  cover property (@(posedge clk) disable iff (startup) en && we ##1 en && !we);
+  cover property (@(posedge clk) disable iff ($time == 0) en && we ##1 en && !we);
 
 endmodule
 

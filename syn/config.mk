@@ -1,0 +1,49 @@
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# DESIGN
+# syn/syn.mk passes SYN_DESIGN, and SYN_FILES for a single unit.
+SYN_DESIGN ?= rfa_top
+SYN_FILE_LIST ?= $(SYN_ROOT)/rtl/rfa.f
+SYN_FILES ?= $(addprefix $(SYN_ROOT)/,$(filter-out +incdir+%,$(shell cat $(SYN_FILE_LIST))))
+SYN_INCLUDE_DIRS ?= $(SYN_ROOT)/rtl
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_DESIGN)
+export DESIGN_NICKNAME = $(SYN_DESIGN)
+export VERILOG_FILES = $(SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYN_INCLUDE_DIRS)
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+# With no abc pass and no adder map, Yosys keeps the Kogge-Stone adders of the flow's
+# extra map instead of extracting full-adder cells.
+export SYNTH_HDL_FRONTEND = slang
+# FSM extraction is off because the fsm_extract pass of this Yosys stops on an
+# internal assertion (consteval) when it reads rfa_top. It only re-encodes state
+# registers, so the netlist stays correct without it.
+export SYNTH_ARGS = -noabc -nofsm
+export ADDER_MAP_FILE :=
+
+# RAM MACROS
+# The RAM wrappers tile their arrays from these three macros under SYNTHESIS. The macro
+# libraries have a single corner, so both timing corners read the same file.
+SYN_MACROS = fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# RUN
+NUM_CORES ?= 2
+export NUM_CORES

@@ -1,0 +1,33 @@
+// Zero-delay model of the ASAP7 fakeregfile_32x46 1R1W macro (218 ps clock to rdata_out).
+module fakeregfile_32x46 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output reg  [45:0] rdata_out
+);
+
+  reg [45:0] mem[0:31];
+
+  // WRITE
+  // Only bits with their mask bit set are written.
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // READ
+  // A read of the address written at the same edge returns the old word. rdata_out holds
+  // between reads.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+
+NUMBER = r"-?\d+(?:\.\d+)?"
+PATTERNS = {
+    "cells": re.compile(rf"^cells (\d+)$"),
+    "macros": re.compile(rf"^macros (\d+)$"),
+    "area_um2": re.compile(rf"^area_um2 ({NUMBER})$"),
+    "setup_slack_ps": re.compile(rf"^setup_slack_ps (WC|BC) ({NUMBER})$"),
+    "hold_slack_ps": re.compile(rf"^hold_slack_ps (WC|BC) ({NUMBER})$"),
+    "reset_setup_slack_ps": re.compile(rf"^reset_setup_slack_ps (WC|BC) ({NUMBER})$"),
+    "setup_path": re.compile(rf"^setup_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
+    "register_path": re.compile(rf"^register_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
+    "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
+    "drc_violations": re.compile(r"^drc_violations (\d+)$"),
+}
+REQUIRED = {
+    "synth": ["cells", "macros", "area_um2", "setup_slack_ps"],
+    "pnr": ["cells", "area_um2", "setup_slack_ps", "hold_slack_ps", "unrouted_nets",
+            "drc_violations"],
+}
+CORNERS = ("WC", "BC")
+LOG_ERRORS = re.compile(r"^(Error|ERROR|\[ERROR)|Warning: .*(not found|unknown|unsupported)")
+
+
+def fail(target, message):
+    print(f"make {target}: FAIL: {message}")
+    sys.exit(1)
+
+
+def parse(target, path):
+    found = {}
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(target, f"no metrics file {path} ({error.strerror})")
+    for number, line in enumerate(lines, 1):
+        for key, pattern in PATTERNS.items():
+            match = pattern.match(line)
+            if match:
+                found.setdefault(key, []).append(match.groups())
+                break
+        else:
+            fail(target, f"unparsed line {number} of {path}: {line!r}")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Print the synthesis or layout summary and fail on a missing or "
+        "unparsed metric.")
+    parser.add_argument("--target", choices=sorted(REQUIRED), required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--log", help="tool log to scan for errors")
+    parser.add_argument("metrics")
+    args = parser.parse_args()
+    target = args.target
+
+    if args.log:
+        for line in open(args.log).read().splitlines():
+            if LOG_ERRORS.search(line):
+                fail(target, f"tool log {args.log}: {line.strip()}")
+
+    found = parse(target, args.metrics)
+    for key in REQUIRED[target]:
+        if key not in found:
+            fail(target, f"metric {key} missing from {args.metrics}")
+    for key in ("setup_slack_ps", "hold_slack_ps"):
+        if key in REQUIRED[target]:
+            corners = {groups[0] for groups in found[key]}
+            for corner in CORNERS:
+                if corner not in corners:
+                    fail(target, f"metric {key} has no {corner} corner")
+
+    print(f"make {target}: {args.design} on ASAP7 at 2350 ps")
+    print(f"  cells {found['cells'][0][0]}, area {float(found['area_um2'][0][0]):.1f} um2"
+          + (f", RAM macros {found['macros'][0][0]}" if "macros" in found else ""))
+    for corner in CORNERS:
+        setup = dict(found["setup_slack_ps"])[corner]
+        line = f"  {corner} worst setup slack {float(setup):.1f} ps"
+        if "hold_slack_ps" in found:
+            line += f", worst hold slack {float(dict(found['hold_slack_ps'])[corner]):.1f} ps"
+        if "reset_setup_slack_ps" in found:
+            reset = dict(found["reset_setup_slack_ps"]).get(corner)
+            if reset is not None:
+                line += f" (rst_n {float(reset):.1f} ps, unbuffered)"
+        print(line)
+    for key, title in (("setup_path", "worst paths"),
+                       ("register_path", "worst register-to-register paths")):
+        if key in found:
+            print(f"  {title}:")
+        for corner, slack, start, end in found.get(key, []):
+            print(f"    {corner} {float(slack):8.1f} ps  {start} -> {end}")
+
+    if target == "pnr":
+        problems = []
+        if int(found["unrouted_nets"][0][0]) != 0:
+            problems.append(f"{found['unrouted_nets'][0][0]} unrouted nets")
+        if int(found["drc_violations"][0][0]) != 0:
+            problems.append(f"{found['drc_violations'][0][0]} router DRC violations")
+        for key in ("setup_slack_ps", "hold_slack_ps"):
+            for corner, slack in found[key]:
+                if float(slack) < 0:
+                    problems.append(f"negative {key.split('_')[0]} slack at {corner}")
+        if problems:
+            fail(target, ", ".join(problems))
+        print(f"make {target}: PASS")
+
+
+if __name__ == "__main__":
+    main()

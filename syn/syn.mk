@@ -1,0 +1,51 @@
+FLOW_HOME   ?= /opt/orfs/flow
+SYN_DESIGN  ?= rfa_top
+SYN_WORK    ?= $(abspath $(BUILD))/syn
+SYN_RUN      = $(SYN_WORK)/$(SYN_DESIGN)
+NUM_CORES   ?= 2
+SYN_CONFIG  := $(abspath syn/config.mk)
+SYN_SDC     := $(abspath syn/constraint.sdc)
+SYN_RESULTS  = $(SYN_RUN)/results/asap7/$(SYN_DESIGN)/base
+SYN_REPORTS  = $(SYN_RUN)/reports/asap7/$(SYN_DESIGN)/base
+SYN_LOGS     = $(SYN_RUN)/logs/asap7/$(SYN_DESIGN)/base
+
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_RUN) SYN_DESIGN=$(SYN_DESIGN) \
+  NUM_CORES=$(NUM_CORES)
+
+# Library lists of both corners, as the flow builds them from config.mk.
+SYN_WC_LIBS = $(shell $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+SYN_BC_LIBS = $(shell $(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+
+.PHONY: synth pnr
+
+# SYNTHESIS
+synth:
+	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "make synth: no ASAP7 platform in $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(SYN_RUN)
+	rm -f $(SYN_RUN)/synth_metrics.txt
+	cd $(SYN_RUN) && $(SYN_FLOW) synth
+	test -s $(SYN_RESULTS)/1_2_yosys.v
+	SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_DESIGN=$(SYN_DESIGN) SYN_SDC=$(SYN_SDC) \
+	  SYN_METRICS=$(SYN_RUN)/synth_metrics.txt SYN_PATHS=$(SYN_RUN)/synth_paths.txt \
+	  WC_LIB_FILES="$(SYN_WC_LIBS)" BC_LIB_FILES="$(SYN_BC_LIBS)" \
+	  sta -no_init -no_splash -exit syn/sta_synth.tcl > $(SYN_RUN)/synth_sta.log 2>&1 \
+	  || { cat $(SYN_RUN)/synth_sta.log; exit 1; }
+	$(PYTHON) syn/summary.py --target synth --design $(SYN_DESIGN) \
+	  --log $(SYN_RUN)/synth_sta.log $(SYN_RUN)/synth_metrics.txt
+
+# LAYOUT
+# Runs outside CI. The flow's finish target runs every stage up to the final report.
+pnr:
+	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "make pnr: no ASAP7 platform in $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(SYN_RUN)
+	rm -f $(SYN_RUN)/pnr_metrics.txt
+	cd $(SYN_RUN) && $(SYN_FLOW) finish
+	SYN_DESIGN=$(SYN_DESIGN) SYN_RESULTS=$(SYN_RESULTS) SYN_REPORTS=$(SYN_REPORTS) \
+	  SYN_LOGS=$(SYN_LOGS) SYN_METRICS=$(SYN_RUN)/pnr_metrics.txt \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  WC_LIB_FILES="$(SYN_WC_LIBS)" BC_LIB_FILES="$(SYN_BC_LIBS)" \
+	  openroad -no_init -no_splash -exit syn/pnr_check.tcl > $(SYN_RUN)/pnr_check.log 2>&1 \
+	  || { cat $(SYN_RUN)/pnr_check.log; exit 1; }
+	$(PYTHON) syn/summary.py --target pnr --design $(SYN_DESIGN) \
+	  --log $(SYN_RUN)/pnr_check.log $(SYN_RUN)/pnr_metrics.txt
