@@ -1,0 +1,415 @@
+Verification plan
+=================
+
+The top-level testbench drives ``rfa_top`` through its ports only. It is written
+from the interface specification and the shared definitions header, never from
+the RTL bodies, and every expected value comes from its own reference model.
+It runs on cocotb 2.1 with Verilator, with cocotb-coverage for the cover points
+and softfloatpy as the independent FP implementation.
+
+Testbench
+---------
+
+The Python package ``dv/tb`` holds the environment. One loop runs on the
+falling clock edge. It samples every output of the unit, runs the link, home
+node and requester models for that cycle and drives every input, so a test is
+a plain sequence of steps and runs are repeatable from their seed.
+
+.. list-table:: Environment modules
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Module
+     - Contents
+   * - ``defs``
+     - the localparams of the definitions header, read when the package is
+       imported, so flit layouts and opcodes follow the RTL include file
+   * - ``spec``
+     - every figure and encoding that the header does not carry: operand
+       placement, the register map and reset values, the response bound,
+       barrier words, RAM instance paths for fault injection
+   * - ``flits``
+     - packing and even parity per 32-bit slice for all seven channels
+   * - ``links``
+     - credit senders and receivers, fabric drops and bit flips, credit SYNC
+   * - ``requester``
+     - requester models with windows, acks, timers and back-off, and a raw
+       requester for protocol-error tests
+   * - ``home``
+     - the home node with its memory image, directory and snoop generator
+   * - ``model``
+     - operation semantics, barrier model and the serial replay check
+   * - ``env``
+     - clock, reset, the cycle loop, APB master, SRAM fault injection,
+       watchdog and the end-of-test checks
+   * - ``coverage``
+     - cover points and the coverage report
+
+Link models
+~~~~~~~~~~~
+
+Every channel starts with the initial credit counts of the specification. The
+mesh and the home node return each credit in the cycle after the flit, as the
+targets assume. Backpressure withholds credits at random on ``m_rsp``,
+``m_evt``, ``m_hreq`` and ``m_snprsp``, but never for more than 16 cycles in a
+row, so the mesh credit delay ``Cr`` of the response bound stays known.
+
+Fabric faults act on ``s_req``, ``m_rsp`` and ``m_evt`` after the sender has
+spent its credit. A dropped flit is never seen and returns no credit. A flipped
+flit has exactly one bit inverted, data or parity, and is discarded whole by
+its receiver. SYNC flits are faulted like any other flit. The ``s_req`` sender
+sends a SYNC with its running count when it has work, is short of credits and
+has seen no credit come back for 64 cycles. The receivers answer SYNCs on
+``m_rsp`` and ``m_evt`` by returning the missing credits and fail the test if
+a SYNC count is ahead by more than the initial credit count.
+
+Every receiver fails the test on a flit sent without credit, a flit with bad
+parity from the unit, or more credits returned than the channel has buffers.
+
+Requester models
+~~~~~~~~~~~~~~~~
+
+Up to 128 requesters share ``s_req`` through a round-robin arbiter. Each keeps
+its own window of 8, acks the first sequence without a final response on
+every request, and sends an ACK when idle. Each request has its own timer. A
+requester that times out resends the same flit bit for bit and keeps waiting,
+because the unit may still be executing it. After RETRY it backs off for 16 to
+64 cycles and resends. A requester fails the test on a response for a sequence
+it has not sent and on an executed response that differs from an earlier one
+for the same request. A late PROTOCOL_ERROR for a sequence that already has a
+final response is ignored, as the specification allows.
+
+Home-node model
+~~~~~~~~~~~~~~~
+
+The home node keeps the memory image with a poison bit per granule and a
+precise directory, and records the unit as owner when it queues a GRANT. It
+handles ``m_hreq`` in order with a configurable latency (fixed at 120 for the
+miss target, random in stress runs). It can answer RETRY and send the
+CREDIT_GRANT later, stretch one line's latency, separate the two GRANT beats,
+discard the data of a WRITEBACK from a non-owner while still answering WB_ACK,
+and withhold WB_ACK until every earlier snoop of the line is answered.
+
+The snoop generator picks owned lines that have queued work, with both snoop
+types, at most one snoop outstanding per line and one per GRANT. Tests can
+also aim a snoop at a given cycle, after every grant, or after the next grant
+of one line.
+
+The home node is a protocol checker. It fails the test on a second
+ACQUIRE_UNIQUE for a line already granted, a credited acquire without a
+CREDIT_GRANT, a WRITEBACK for a line the unit never owned, a beat out of order,
+a snoop response for no snoop, an INV_RET_DIRTY answered without data while
+the unit owned the line, and clean snoop data that differs from memory.
+
+Checks
+------
+
+Every test that ends cleanly drains, takes every line back from the unit and
+then runs the checks below.
+
+Drain and sweep
+   The test waits until every requester has a final response for every request
+   (a watchdog fails it after 4,000 cycles with no flit from the unit). The
+   home node then snoops every line it records as owned with INV_RET_DIRTY and
+   waits for every answer and WB_ACK, so its image is final.
+
+Serial replay
+   Each executed response (OK, CMP_FAIL, POISONED) belongs at the arrival of
+   the copy that the unit accepted as NEW. Without a lost RETRY that is the
+   first clean copy after the last RETRY seen, and each line is first replayed
+   from its initial image in that order. A RETRY can be dropped on ``m_rsp`` or
+   cross a copy in flight, so when that order fails, a depth-first search looks
+   for another order that places every execution at one of its clean copies in
+   increasing arrival order and agrees with every response. Every response and
+   the final home image must match. Lines are checked separately, because their
+   order against each other is free. Barrier operations are replayed per
+   barrier in arrival order, with APB staging writes placed where they were
+   made, and the RELEASE events must match the model's releases.
+
+Counter sums
+   For every word a test names as a counter, the initial value plus the sum of
+   every executed ADD equals the final value.
+
+Unique responses
+   No request ever gets two executed responses with different contents. The
+   only allowed difference is a replay answered POISONED after a test has
+   flipped two bits in both copies of the response pool.
+
+Response bound
+   Every executed request is answered within
+   ``B = 16 * (2L + 64) + 64 * (Cr + 1) + 14`` cycles of its accepted copy.
+   The check is skipped, with a warning in the log, where the specification's
+   assumptions are broken on purpose: home RETRY, a provoked miss timeout,
+   stretched home latency and slow WB_ACK.
+
+Double-bit errors in the cache make a granule poisoned at a moment the model
+cannot know. For the set and bank a test has flipped, a POISONED response is
+accepted in place of the replayed value, the granule stays poisoned in the
+replay from then on, and a poisoned granule in the final image is accepted.
+
+Tests
+-----
+
+Benches are grouped so that each Verilator build serves many tests. Seeds are
+fixed in every test. ``RFA_LONG=1`` lengthens the target and fault runs and adds
+five fault seeds. CI does not set it.
+
+.. list-table:: Benches
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bench
+     - Build
+     - Contents
+   * - ``top_basic``
+     - default
+     - reset, integer operations, protocol errors, registers
+   * - ``top_cases``
+     - default
+     - design-review cases, corner cases, snoop and link crossings
+   * - ``top_targets``
+     - default
+     - the three performance targets
+   * - ``top_faults``
+     - default
+     - fabric and SRAM fault injection over fixed seeds
+   * - ``top_sync``
+     - default
+     - FADD, monitors and barriers
+   * - ``top_min``
+     - minimal
+     - options left out
+
+.. list-table:: Test plan
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - test_reset_quiet
+     - valid, credit, PREADY and irq outputs low in reset while inputs are
+       driven, no flit accepted in reset, a request in the first cycle after
+       reset answered
+     - Reset
+   * - test_reset_mid_traffic
+     - reset with misses, hits and snoops in flight, then traffic and every
+       check again, the model restarting from the home image
+     - Reset
+   * - test_int_ops_hit
+     - ADD, AND, OR, XOR, SMIN, SMAX, UMIN, UMAX, SWAP, CAS passing and failing,
+       LOAD, at 32 and 64 bits, each on a resident line
+     - Opcodes
+   * - test_int_ops_miss
+     - the same on missing lines, twelve lines in one set so victims are
+       written back
+     - Opcodes, writeback
+   * - test_protocol_errors
+     - bad opcode, size, alignment, barrier address, out-of-window sequence,
+       ack over an IN_FLIGHT and a FREE slot, PROT_ERR_COUNT and IRQ_STATUS
+     - Sequence window
+   * - test_apb_registers
+     - ID, BUILD, reset values, read-write fields, one wait state, W1C status,
+       irq from IRQ_ENABLE, counter clear, PSLVERR on unmapped addresses
+     - Registers
+   * - test_dr1_back_to_back_same_line
+     - two requests to one line 0 to 3 cycles apart, on hits and misses
+     - DR1
+   * - test_dr1_original_plus_copy
+     - a copy right behind its original, merged and answered once
+     - DR1
+   * - test_dr2_snoop_same_cycle_as_hit
+     - a snoop at -3 to +3 cycles from a hit, and a victim pick beside a hit
+     - DR2
+   * - test_dr3_packed_32bit_counters
+     - 32-bit counters at line+0 and line+4 from 32 requesters
+     - DR3
+   * - test_dr3_cas128_beside_64bit
+     - CAS128 on two granules mixed with 64-bit operations on either half
+     - DR3
+   * - test_dr4_fadd_then_op_every_gap
+     - SWAP, LOAD, CAS and ADD behind an FADD on one granule, gaps 1 to 5
+     - DR4
+   * - test_dr5_five_hot_lines_one_set
+     - five hot lines in one set under 64 requesters, response bound
+     - DR5
+   * - test_dr6_misses_to_pinned_set
+     - 80 misses to a set whose four lines are hot, with snoops
+     - DR6
+   * - test_dr7_timeout_late_grant
+     - miss timeout with a late grant, RETRY, resends behind the same fill,
+       misses to the same set, MISS_TIMEOUT cause
+     - DR7
+   * - test_dr8_scrub_under_traffic
+     - scrub every 4 cycles over four hot words, one single flip in each of
+       their rows while the ADDs run, CORR_COUNT
+     - DR8
+   * - test_dr8_repeated_single_flips
+     - scrub every cycle over four hot counters, a new single flip in a hot
+       row only after the previous one has been rewritten, no lost update
+     - DR8
+   * - test_dr9_reset_mid_barrier
+     - reset with arrivals counted, BAR_ARRIVE in the first cycle after reset
+       answered RETRY during the walk and CMP_FAIL after it
+     - DR9
+   * - test_dr10_full_windows
+     - 64 requesters with full windows on one word, progress to the end
+     - DR10
+   * - test_dr11_stream_with_bank_conflicts
+     - a bank-0 stream with misses, snoops and scrub on bank 0 of other lines,
+       the stream's own rate against 0.9 per cycle, response bound
+     - DR11
+   * - test_dr12_snoop_every_fill
+     - a 64-deep chain with a snoop after every grant, response bound
+     - DR12
+   * - test_snoop_between_read_and_write
+     - snoops 0 to 13 cycles after an atomic's flit, and against a stream
+     - corner case 1
+   * - test_retransmit_before_complete
+     - timers shorter than the home latency, copies merged
+     - corner case 2
+   * - test_cas_poisoned_word_clean_neighbours
+     - CAS, CAS128, ADD and LOAD on a poisoned granule answer POISONED and
+       write nothing, neighbours pass, poison written back
+     - corner case 3
+   * - test_dbe_line_with_20_queued
+     - a double flip on a line with 20 or more queued operations, POISONED on
+       that granule only, UNCORR_COUNT, irq
+     - corner case 4
+   * - test_barrier_generation_wrap_late_arrival
+     - 256 generations, then an arrival for generation 255 gets CMP_FAIL
+     - corner case 5
+   * - test_snoop_hold_4_5_40_queued
+     - a snoop held on an acquire answers with the image after min(4, q)
+       operations, q = 4, 5 and 40
+     - Snoop hold
+   * - test_snoop_crosses_writeback
+     - snoops while a victim's WRITEBACK is held in the unit, data discarded at
+       the home
+     - Crossing cases
+   * - test_snoop_hits_outstanding_acquire
+     - a snoop between the two GRANT beats, held until the fill
+     - Crossing cases
+   * - test_home_retry_credit_grant
+     - half the acquires refused, resent with the credit flag
+     - Home-node protocol
+   * - test_sr1_credit_recovery
+     - response drops until the unit sends SYNC, request drops and flips,
+       REQ_PAR_DROPS equal to the flips made
+     - SR1
+   * - test_sr2_fill_vs_unread_victim
+     - fast grants into sets whose dirty victims wait for slow WB_ACKs
+     - SR2
+   * - test_sr3_late_writeback
+     - a WRITEBACK arriving after a CLEAN_INV answer is discarded
+     - SR3
+   * - test_sr4_pool_double_error_replay
+     - a replay after a double flip in one pool copy matches the original and
+       is counted, after double flips in both copies it is POISONED, and
+       single flips in either copy are corrected and counted
+     - SR4
+   * - test_sr5_snoop_overtaken_by_wb_ack
+     - WB_ACK withheld behind a snoop while the unit wants the line again
+     - SR5
+   * - test_sr6_timeout_under_held_snoop
+     - a miss timeout while a snoop is held on the acquire (the GRANT spends
+       600 cycles in transit, so the snoop arrives first)
+     - SR6
+   * - test_target_hit_latency
+     - worst latency of 16 uncontended hits, target 14 cycles
+     - Targets
+   * - test_target_contended_add
+     - 64 requesters on one word with full windows after 300 cycles of
+       warm-up, target 0.9 per cycle
+     - Targets
+   * - test_target_distinct_miss
+     - distinct missing lines, home latency 120, target 0.12 per cycle
+     - Targets
+   * - test_fault_injection_seeds
+     - 1% drops and 1/1000 flips on the three fabric channels, credit
+       backpressure, single flips in the cache, operand, pool and writeback
+       RAMs (each row at most once, so two never meet in one word),
+       UNCORR_COUNT zero and REQ_PAR_DROPS equal to the flips made, then one
+       directed single flip (CORR_COUNT) and one double flip (POISONED on its
+       granule only, UNCORR_COUNT), on seeds 1 to 3
+     - Targets
+   * - test_fadd_fp32, test_fadd_fp64
+     - every pair of special values, random values and eight requesters on
+       one word, against softfloat
+     - FADD
+   * - test_monitor_wake
+     - WAKE on a write by another requester, on loss of the line and on its
+       own write, none after LOAD or a failing CAS
+     - Monitors
+   * - test_barrier_release
+     - arrivals, one RELEASE per generation, wrong generation, staging while
+       arrivals are counted, a barrier with no members
+     - Barrier operations
+   * - test_min_options_absent
+     - FADD, CAS128, MON_ARM and barrier opcodes answer PROTOCOL_ERROR, BUILD
+       and BAR_STATUS read zero, ``m_evt`` idle
+     - Parameters
+   * - test_min_int_traffic
+     - random integer traffic with snoops on the minimal build
+     - Parameters
+
+Each target test prints one line in the form
+``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
+is missed. The targets are those of the requirements.
+
+Cover points
+------------
+
+Every bench writes ``coverage_<bench>.xml`` to its build folder and logs one
+summary line beginning ``COVERAGE``. The counts are per bench, so a bin is
+covered when any bench hits it. No script merges the files yet.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cover point
+     - Bins
+   * - ``rfa.op_size_hit``
+     - each integer opcode and FADD at 32 and 64 bits, CAS failing, CAS128, each
+       on a hit and on a miss (a hit is a request whose line the home node
+       recorded as owned when the request arrived)
+   * - ``rfa.status``
+     - OK, CMP_FAIL, POISONED, RETRY, PROTOCOL_ERROR
+   * - ``rfa.flow``
+     - merge, replay, RETRY, home RETRY, resend, SYNC on each of the three
+       channels, WAKE, RELEASE, late WRITEBACK, withheld WB_ACK
+   * - ``rfa.snoop_crossing``
+     - both snoop types sent to a line with queued work, with its grant still
+       queued at the home, or idle, and both types crossed by a WRITEBACK of
+       the line (one that reaches the home while the snoop is open or after
+       the snoop moved the line on)
+   * - ``rfa.snoop_result``
+     - both snoop types answered with and without data
+   * - ``rfa.corner``
+     - the five corner cases of the requirements
+
+The corner bins are judged at the ports. A snoop between the read and the
+write of an atomic is counted when a snoop is sent while an accepted atomic on
+its line is unanswered. The other four are counted from the responses and
+from the test that set them up.
+
+Not covered yet
+---------------
+
+* The DR5 variant with three quarantined ways is not written.
+* Home-channel parity errors and unexpected home messages (HOME_ERR_LOG) are
+  not driven.
+* ERR_LOG and ERR_LOG_ROW contents are not compared with the injected row.
+* A barrier operation whose accepted copy is ambiguous (a RETRY lost on
+  ``m_rsp``) is placed at its first candidate only. No test drops flits while
+  barriers are in use.
+* The SRAM injection port of the RAM wrappers has no written rule for a flip
+  and a write to the same row in one cycle. The tests assume the write is
+  kept.
+* Flips that pile up in one row between rewrites (three or more) are beyond
+  what SECDED can correct or detect, so the fault tests put at most one flip
+  pending in a row at a time. Stacked flips are out of scope.
+* The rumur counterexamples are replayed by the bench ``top_model_cases``
+  (``dv/tests/top/test_top_model_cases.py``), which is not listed in the
+  table above.

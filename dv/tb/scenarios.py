@@ -1,0 +1,70 @@
+import random
+
+from .defs import D
+from .env import Env
+from .model import INTEGER_OPS
+
+LINE = D.LINE_BYTES
+
+
+def line_addr(set_index, tag, offset=0):
+    """Byte address of offset in the line with this set and tag."""
+    return ((tag << D.SET_W | set_index) << 6) | offset
+
+
+def word_offsets(size):
+    step = 4 if size == D.SIZE_32 else 8
+    return range(0, LINE, step)
+
+
+def random_operand(rng, opc, size):
+    bits = 32 if size == D.SIZE_32 else 64
+    if opc in (D.OP_SMIN, D.OP_SMAX, D.OP_UMIN, D.OP_UMAX, D.OP_AND, D.OP_OR, D.OP_XOR):
+        return rng.getrandbits(bits)
+    if opc == D.OP_CAS:
+        # small values so compares pass now and then
+        return rng.randrange(4) | rng.randrange(4) << 64
+    if opc == D.OP_SWAP:
+        return rng.randrange(4)
+    return rng.randrange(1, 1 << 16)
+
+
+def random_int_op(rng, addresses, sizes=(D.SIZE_32, D.SIZE_64), ops=INTEGER_OPS):
+    opc = rng.choice(ops)
+    size = rng.choice(sizes)
+    base = rng.choice(addresses) & ~(LINE - 1)
+    offset = rng.choice(list(word_offsets(size)))
+    return opc, size, base + offset, random_operand(rng, opc, size)
+
+
+async def make_env(dut, bench, seed=1, options=None, **kwargs):
+    env = Env(dut, seed=seed, options=options, bench=bench, **kwargs)
+    await env.start()
+    return env
+
+
+def fill_random(env, requesters, count, addresses, seed, **kwargs):
+    rng = random.Random(seed)
+    for requester in requesters:
+        for _ in range(count):
+            requester.push(*random_int_op(rng, addresses, **kwargs))
+
+
+def fill_counter(requesters, count, addr, size=D.SIZE_64, seed=1):
+    rng = random.Random(seed)
+    for requester in requesters:
+        for _ in range(count):
+            requester.push(D.OP_ADD, size, addr, rng.randrange(1, 1 << 12))
+
+
+def completions_between(env, start, end, statuses=(D.ST_OK,)):
+    return sum(1 for r in env.finals if start <= r.final[0] < end and r.final[1] in statuses)
+
+
+def target_line(env, name, measured, target, higher_is_better=True, unit=""):
+    good = measured >= target if higher_is_better else measured <= target
+    text = (f"TARGET {name}: measured {measured:.3f}{unit} target {target}{unit} "
+            f"{'PASS' if good else 'FAIL'}")
+    env.log.info(text)
+    print(text, flush=True)
+    return good

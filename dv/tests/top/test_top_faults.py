@@ -1,0 +1,113 @@
+import os
+import random
+
+import cocotb
+
+from tb.defs import D
+from tb.links import TestFailure
+from tb.scenarios import line_addr, make_env, random_int_op
+from tb import spec
+
+BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
+             parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
+             defines={}, sva=True, timeout_s=1200)
+NAME = "top_faults"
+OPTIONS = BENCH["parameters"]
+LONG = os.environ.get("RFA_LONG") == "1"
+SEEDS = [1, 2, 3, 4, 5, 6, 7, 8] if LONG else [1, 2, 3]
+
+
+def single_flip_rows(rng, reserved_sets):
+    """Every RAM row once, shuffled, so two flips never meet in one word."""
+    rows = []
+    for set_index in range(D.NUM_SET):
+        if set_index in reserved_sets:
+            continue
+        for way in range(D.NUM_WAY):
+            for bank in range(D.NUM_BANK):
+                rows.append(("cache_data", bank, spec.cache_row(set_index, way), D.ROW_W))
+    rows += [("operand", 0, row, D.OPND_W + D.OPND_CHECK_W) for row in range(D.NUM_TRK)]
+    for copy in range(2):
+        rows += [("pool", copy, row, D.POOL_DATA_W + D.POOL_CHECK_W)
+                 for row in range(D.NUM_POOL)]
+    rows += [("writeback", 0, row, D.WB_DATA_W + D.WB_CHECK_W) for row in range(2 * D.NUM_MB)]
+    rng.shuffle(rows)
+    return rows
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=SEEDS)
+async def test_fault_injection_seeds(dut, seed):
+    """1% drops and 1/1000 flips on s_req, m_rsp and m_evt with SRAM flips."""
+    env = await make_env(dut, NAME, seed=100 + seed, options=OPTIONS)
+    rng = random.Random(seed)
+    env.set_fabric_faults(0.01, 0.001)
+    env.set_backpressure(0.1)
+    env.home.snoop_rate = 0.005
+    requesters = env.add_requesters(32, timeout=1500)
+    counters = [line_addr(1 + i, 1) for i in range(8)]
+    for addr in counters:
+        env.counter(addr)
+    mixed = [line_addr(s, t) for s in range(16, 24) for t in range(1, 4)]
+    per_requester = 80 if LONG else 30
+    for requester in requesters:
+        for _ in range(per_requester):
+            if rng.random() < 0.5:
+                requester.push(D.OP_ADD, D.SIZE_64, rng.choice(counters), rng.randrange(1, 999))
+            else:
+                requester.push(*random_int_op(rng, mixed))
+
+    # single flips while the traffic runs, each row at most once
+    rows = single_flip_rows(rng, reserved_sets={30, 31})
+    injected = 0
+    while any(r.busy() for r in env.requesters.values()):
+        await env.run(cycles=rng.randrange(20, 60))
+        if rows:
+            ram, instance, row, width = rows.pop()
+            env.inject(ram, instance, row, 1 << rng.randrange(width))
+            injected += 1
+        if env.cycle > 400000:
+            raise TestFailure("fault run did not finish in 400000 cycles")
+    env.set_fabric_faults(0.0, 0.0)
+    await env.drain()
+    await env.sweep()
+    env.check()
+    uncorrected = await env.read_reg("UNCORR_COUNT")
+    if uncorrected:
+        raise TestFailure(f"UNCORR_COUNT {uncorrected} after single-bit flips only")
+    drops = await env.read_reg("REQ_PAR_DROPS")
+    if drops != env.req_faults.flipped:
+        raise TestFailure(f"REQ_PAR_DROPS {drops}, the fabric flipped {env.req_faults.flipped}")
+
+    # one directed single flip on a resident word, which must be corrected
+    before = await env.read_reg("CORR_COUNT")
+    probe = line_addr(30, 1, 8)
+    await env.do(1, D.OP_LOAD, D.SIZE_64, probe)
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", 1, spec.cache_row(30, way), 1 << rng.randrange(64))
+    await env.run(cycles=2)
+    await env.do(1, D.OP_ADD, D.SIZE_64, probe, 1)
+    after = await env.read_reg("CORR_COUNT")
+    if after <= before:
+        raise TestFailure(f"CORR_COUNT stayed at {after} after a single flip was read")
+
+    # one directed double flip, reported and contained to its granule
+    victim = line_addr(31, 1)
+    await env.do(1, D.OP_LOAD, D.SIZE_64, victim)
+    env.tolerance.cache_dbe_sets.add((31, 2))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", 2, spec.cache_row(31, way), 0b11 << rng.randrange(60))
+    await env.run(cycles=2)
+    poisoned = await env.do(1, D.OP_ADD, D.SIZE_64, victim + 16, 1)
+    clean = await env.do(1, D.OP_ADD, D.SIZE_64, victim + 8, 1)
+    if poisoned.final[1:] != (D.ST_POISONED, 0):
+        raise TestFailure(f"ADD on the double-flipped granule answered {poisoned.final[1:]}")
+    if clean.final[1] != D.ST_OK:
+        raise TestFailure(f"ADD beside the double-flipped granule answered {clean.final[1:]}")
+    if not await env.read_reg("UNCORR_COUNT"):
+        raise TestFailure("UNCORR_COUNT zero after a double flip was read")
+    env.log.info("seed %d: %d single flips injected, %d fabric drops, %d fabric flips",
+                 seed, injected, sum(f.dropped for f in (env.req_faults, env.rsp_faults,
+                                                         env.evt_faults)),
+                 sum(f.flipped for f in (env.req_faults, env.rsp_faults, env.evt_faults)))
+    await env.finish()
