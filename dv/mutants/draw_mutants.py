@@ -95,7 +95,7 @@ def main():
             key = f"{name}:{number}"
             (control if CONTROL_WORDS.search(text) else data).append(key)
 
-    want_control = args.count // 2
+    want_control = (args.count + 1) // 2
     picks = [("control", key) for key in shuf(control, want_control, args.seed + "-c")]
     picks += [("data", key) for key in shuf(data, args.count - len(picks), args.seed + "-d")]
 

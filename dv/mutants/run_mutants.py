@@ -7,7 +7,9 @@ dv/mutants/units_in_ci.txt are run unless --all is given.
 """
 import argparse
 import csv
+import os
 import shutil
+import signal
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -33,14 +35,54 @@ def read_list(path):
     return entries
 
 
-def run_one(row, work, timeout):
-    copy = work / f"m{row['id']}"
+def make_copy(work, name):
+    copy = work / name
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     for part in ("rtl", "dv"):
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+    return copy
 
+
+def run_bench(copy, bench, test, timeout):
+    """Run one bench (or one test of it) in a copy. Returns (verdicts, note, output)."""
+    build = copy / "build"
+    command = [sys.executable, "dv/run_tests.py", "--filter", bench, "-j", "1", "--build", str(build)]
+    if test:
+        command += ["--test", rf"(^|\.){test}$"]
+    # The bench's own time-out ends its process group. This one is a last resort.
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, "no result (wall-clock time-out, no kill)", ""
+    results = build / bench / "results.xml"
+    if not results.exists():
+        if "timed out after" in output:
+            return None, "no result (bench time-out, no kill)", output[-2000:]
+        return None, "does not build", output[-2000:]
+    verdicts = {}
+    for case in ET.parse(results).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        verdicts[case.get("name")] = failed
+    return verdicts, "", output
+
+
+def run_baseline(key, work, timeout):
+    bench, test = key
+    copy = make_copy(work, f"baseline_{bench}_{test or 'all'}")
+    verdicts, note, output = run_bench(copy, bench, test, timeout)
+    return key, verdicts, note
+
+
+def run_one(row, work, timeout, baseline):
+    bench, _, test = row["test"].partition("::")
+    test = test or None
+    copy = make_copy(work, f"m{row['id']}")
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = locate(lines, int(row["line"]), row["old"])
@@ -50,28 +92,18 @@ def run_one(row, work, timeout):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    bench, _, test = row["test"].partition("::")
-    test = test or None
-    build = copy / "build"
-    command = [sys.executable, "dv/run_tests.py", "--filter", bench, "-j", "1", "--build", str(build)]
-    try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock time-out, no kill)", ""
-    output = result.stdout + result.stderr
-    results = build / bench / "results.xml"
-    if not results.exists():
-        return row, "build failed", output[-2000:]
-    verdicts = {}
-    for case in ET.parse(results).getroot().iter("testcase"):
-        failed = case.find("failure") is not None or case.find("error") is not None
-        verdicts[case.get("name")] = failed
-    failing = sorted(name for name, failed in verdicts.items() if failed)
+    verdicts, note, output = run_bench(copy, bench, test, timeout)
+    if verdicts is None:
+        return row, note, output
+    # Only a test that passes on the unchanged tree can kill.
+    clean = baseline.get((bench, test)) or {}
+    failing = sorted(name for name, failed in verdicts.items()
+                     if failed and clean.get(name) is False)
     if test is None:
         return row, f"killed by {', '.join(failing)}" if failing else "survived", ""
     if test not in verdicts:
         return row, f"test {test} did not run", output[-2000:]
-    return row, "killed" if verdicts[test] else "survived", ""
+    return row, "killed" if failing else "survived", ""
 
 
 def locate(lines, number, old):
@@ -111,8 +143,22 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     bad = 0
     killed = 0
+    keys = sorted({(row["test"].partition("::")[0], row["test"].partition("::")[2] or None)
+                   for row in chosen}, key=str)
+    baseline = {}
     with ThreadPoolExecutor(max_workers=args.j) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, work, args.timeout), chosen):
+        for key, verdicts, note in pool.map(lambda k: run_baseline(k, work, args.timeout), keys):
+            if verdicts is None:
+                print(f"baseline {key[0]} {key[1] or ''}: {note}")
+                return 1
+            broken = sorted(name for name, failed in verdicts.items() if failed)
+            print(f"baseline {key[0]} {key[1] or ''}: {len(verdicts)} tests, "
+                  f"{len(broken)} failing on the unchanged tree {broken if broken else ''}")
+            baseline[key] = verdicts
+
+    with ThreadPoolExecutor(max_workers=args.j) as pool:
+        for row, verdict, detail in pool.map(lambda r: run_one(r, work, args.timeout, baseline),
+                                             chosen):
             note = ""
             if verdict.startswith("killed"):
                 killed += 1

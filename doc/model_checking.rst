@@ -1,0 +1,499 @@
+Model checking
+==============
+
+We check the retransmission and deduplication protocol and the Unique
+handoff under snoops with two rumur models in ``dv/murphi``. The message
+model (``rfa_msg.m``) covers requesters, the unit and the home node as
+message handlers. The pipeline model (``rfa_pipe.m``) covers the part of the
+unit that reads protocol state in one cycle and writes it later, clock by
+clock. Both are at the smallest size at which requests collide. Every
+message that a state does not expect is an error in the message model.
+
+Each fix that a counterexample forced is a constant named ``FIX_...`` in the
+model. The passing runs have every fix on. For each finding,
+``run_models.sh`` also builds a copy with that one fix off and requires the
+verifier to report the violation, so the counterexamples stay reproducible.
+
+Running
+-------
+
+``make model`` calls ``dv/murphi/run_models.sh``. It runs outside CI and
+needs the Debian package ``rumur`` and a C compiler. For every run the
+script copies the model into the build folder (``BUILD_DIR``, default
+``build/murphi``), applies the run's constant overrides, generates the
+verifier with ``rumur --threads 1 --pack-state off``, compiles it with
+``cc -O2 -mcx16`` and runs it under a 300 s limit. It prints the states
+explored (the verifier's own count) and the wall time of the verifier, and
+it exits non-zero if a tool is missing, a run times out, a passing run
+reports any error, or an expected counterexample is not reported. An
+optional argument selects runs by name.
+
+Unhit ``cover`` properties count as errors in rumur, so every passing run
+also shows that the cases listed under each model were reached.
+
+Message model
+-------------
+
+What it models
+~~~~~~~~~~~~~~
+
+- Two requesters with their own retransmission timers. A timer may resend
+  an outstanding sequence at any time. Every request carries the
+  cumulative ack, and an idle requester sends ACK.
+- s_req and m_rsp as ordered queues that may drop any flit. Retransmission
+  makes duplicates.
+- The deduplication window (FREE, IN_FLIGHT, DONE), the ack applied before
+  classification, merge, replay from the pool, PROTOCOL_ERROR outside the
+  window, and ingress RETRY as a nondeterministic choice (tracker or pool
+  full).
+- Per-line chains executing in allocation order while the line is held
+  Unique.
+- One way, one miss buffer with its writeback slot, one snoop slot. A miss
+  that needs the way evicts the resident line into the writeback slot and
+  sends ACQUIRE_UNIQUE at once, the WRITEBACK follows.
+- GRANT, RETRY then CREDIT_GRANT with the credited resend, WRITEBACK and
+  WB_ACK, with m_hreq and s_hgnt in order and s_snp and m_snprsp as separate
+  channels with no order between s_hgnt and s_snp.
+- A home node with a precise directory, and another agent that competes for
+  line A. The agent asks for the line (the home snoops the unit with
+  CLEAN_INV or INV_RET_DIRTY when the unit is the recorded owner), writes it
+  and releases it.
+- Every snoop crossing: a snoop against an outstanding acquire (held until
+  the fill), against an outstanding writeback (answered from the slot),
+  against queued work (the hold), and WB_ACK overtaking a snoop.
+- The two home-node rules: WRITEBACK data from a unit that is no longer the
+  recorded owner is discarded and still acknowledged, and WB_ACK for a line
+  is withheld until every snoop sent for that line before the WRITEBACK
+  arrived is answered.
+- The miss timeout: waiting entries are answered RETRY and their slots freed,
+  the miss buffer stays until the late grant, and a late fill with an empty
+  chain leaves the line resident.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size
+   * - requesters
+     - 2 (requester 0 sends two sequences to either line, requester 1 one
+       sequence to line A)
+   * - window
+     - 2 sequences
+   * - lines
+     - 2, both mapping to the one way
+   * - miss buffers, writeback slots, snoop slots
+     - 1 each
+   * - snoop hold count
+     - 1
+   * - agent writes
+     - 1 in a run
+   * - queue depths
+     - s_req 2, m_rsp 2, m_hreq 2, s_hgnt 2, s_snp 1, m_snprsp 1
+   * - faults (drops and RETRYs, ingress or home)
+     - 1 in a run
+   * - spare resends
+     - 0 in run ``msg``, 1 in run ``msg_dup``
+
+A resend is always allowed when nothing in the system would answer the
+sequence (no copy queued, no answer queued, slot not IN_FLIGHT). A spare
+resend, while the original or its answer is still live, uses the spare
+budget. Run ``msg_dup`` has one spare resend and no agent, so it reaches a
+copy arriving while its original is in flight. With both the agent and a
+spare resend the model ran past five minutes, so we split it.
+
+Left out
+~~~~~~~~
+
+- The credit recovery rule (SYNC flits with the running count of credited
+  flits). Credits are not modeled at all, and a dropped flit costs nothing
+  but the flit. It did not fit in the time budget.
+- The pool reserve for the base sequence. Pool exhaustion is folded into
+  the nondeterministic ingress RETRY.
+- Sequence wrap. Two sequences never wrap, so the need for a bound on flit
+  lifetime against the 8-bit sequence is not checked.
+- More than one miss buffer, the set-pressure yield, parity errors on s_req
+  (they behave like drops), poison, barriers and monitors.
+- The hold count of four. It is cut to one so that the line changes hands
+  inside a chain.
+- More than one copy of a sequence waiting in s_req at a time.
+- More than one fault per run in the passing runs. Two faults with the
+  agent ran past five minutes.
+
+Properties
+~~~~~~~~~~
+
+- Each (requester, sequence) executes at most once (assertion at execution).
+- A response to a completed sequence equals the first response exactly,
+  status and value.
+- At most one Unique owner per line, unit or agent, and the unit holds a
+  line Unique only while the home records it as owner.
+- An atomic executes only on the latest data, a grant carries the latest
+  data, and at quiescence the holder of each line (unit, agent or memory)
+  has a version equal to the number of executed updates.
+- The pool holds a response only for an executed sequence.
+- No state without an enabled rule (``--deadlock-detection stuck`` in run
+  ``msg``), and two liveness properties: from every state every request can
+  still be answered, and the unit and home node can still reach quiescence
+  (no snoop outstanding, no WB_ACK owed). Run ``msg_dup`` has no agent, so
+  its final state has no enabled rule by design. It runs without the stuck
+  check and relies on the two liveness properties.
+
+Choices where the plan is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The home node serves one line at a time. An ACQUIRE_UNIQUE for a line
+  with a snoop outstanding waits at the head of m_hreq, which blocks the
+  channel behind it.
+- The home node changes the recorded owner when the snoop response arrives.
+  A WRITEBACK that arrives while the unit is still the owner and a snoop is
+  outstanding is accepted, and its WB_ACK waits for the snoop response.
+- Every victim sends WRITEBACK, clean or dirty, with its dirty flag, so the
+  precise directory learns that the unit dropped the line.
+- A snoop that hits the writeback slot is answered with the slot's data and
+  dirty flag. CLEAN_INV on a clean resident line returns no data.
+- CREDIT_GRANT carries no line. It resumes the parked miss buffer.
+- The requester acknowledges only sequences it has a response for, and it
+  sends a sequence only inside its own view of the window.
+- A held snoop on an outstanding acquire gets its hold count when the fill
+  completes, from the entries still queued (a timeout may have removed
+  some).
+
+Pipeline model
+--------------
+
+What it models
+~~~~~~~~~~~~~~
+
+One rule firing is one clock cycle, and the ruleset chooses that cycle's
+inputs: a request (line A, line B, or a copy of the last request), a snoop,
+a grant, a miss timeout. Within a cycle the model does, in order:
+
+#. The read stage reads the data array, before this cycle's write.
+#. The execute stage adds one. An op that skipped its read takes the row
+   forwarded from the last op on the granule.
+#. The write stage writes the data array, frees the tracker entry, or
+   completes a fill or read-out.
+#. Issue, with fills first, then read-outs, then the oldest ready chain
+   head. A successor becomes head when its predecessor issues and is ready
+   in the next cycle. An op issued while an older op on its granule has
+   not written skips the SRAM read.
+#. Miss timeout and grant arrival.
+#. Snoop match. A snoop that hits a way with a chain (including the
+   request in cycle 2, whose lookup pinned the way in the previous cycle)
+   holds with count min(hold, queued), where queued counts the entries not
+   yet issued including the one in cycle 2. A snoop that hits an idle line
+   reads it out at once.
+#. Victim pick and acquire for the oldest waiting chain head. It sees the
+   snoop's pin from this cycle.
+#. Cycle 1: the line CAM and the (rid, seq) check against the stored
+   tracker and the request in cycle 2, and the tag compare. The compare
+   sees the tag written by this cycle's victim pick, and a hit pins the
+   way.
+#. Cycle 2: the previous cycle's request is allocated.
+
+The snoop match, victim pick and lookup follow the order of the RTL's tag
+stage, in which fill completion, snoop match, victim pick and request
+lookup are taken in that order and each sees the results of the earlier
+ones. (Fill completion is the write stage above.) A request whose lookup
+hits a line that a snoop took in the same cycle is therefore not counted
+in the hold. It joins the chain behind the read-out, and the chain acquires
+the line again in the same way. The model was first written with the
+lookup ahead of the snoop match and the victim pick. That order is kept
+behind the constant ``LOOKUP_FIRST``, and run ``pipe_1way_lookup_first``
+still runs it.
+
+The tables are the tracker (valid, line, chain predecessor, way, issued,
+age), the cycle-2 register, the tags (present, valid, fill due, read-out
+due, lookup pin), the data array, the forwarded row, the miss buffer, the
+writeback slot, the snoop slot (waiting for a fill, waiting for a victim
+read-out, holding with a count, reading out) and the three pipeline
+registers. The home node grants after any delay and takes read-out data into
+memory.
+
+Sizes
+~~~~~
+
+One set, two lines, one granule per line, three tracker entries, one miss
+buffer, one snoop slot, a hold count of two, four requests, one copy, two
+snoops and one timeout in a run. Run ``pipe_2way`` has two ways, and run
+``pipe_2way_hold1`` is the same with a hold count of one, the size at which
+finding MC12 shows. With two lines and two ways no victim is ever read
+out, so run ``pipe_1way`` has one usable way (the other three of a real set quarantined or pinned) to cover
+victims, writeback slots and snoops against them.
+
+Left out
+~~~~~~~~
+
+- Bank reservations, the other operation classes (SMIN, SMAX, UMIN and UMAX
+  with their bubble, FADD, CAS128), scrub, completion-queue credits and
+  response capture.
+- More than one miss buffer. With one, a fill never competes with another
+  fill for issue, so the victim read-out always issues before its own fill.
+  The ordering of a fill after its way's victim read-out is not checked
+  under contention.
+- The set-pressure yield. Chains are finite, so progress does not depend on
+  it at these sizes.
+- The hold count of four, cut to two so that it bites with three entries.
+- A second beat. The miss buffer is released when its fill issues.
+
+Properties
+~~~~~~~~~~
+
+- Ownership: an atomic writes only to a way whose tag is its line, valid and
+  held Unique. A fill writes only into a way reserved for its line, and a
+  read-out reads only a line the unit holds.
+- Data: each write equals the serial replay, one more than the last value
+  written to the line, and the data of a valid way is the latest unless an
+  op on it is in flight.
+- Order: same-line writes in allocation order, at most one unissued chain
+  head per line, and each request identity executes at most once.
+- Hold: at most the hold count of atomics on a line issue after a snoop
+  matches it and before its read-out (a ghost count checked at issue).
+- Deadlock: from every state the unit can drain (no entry, no miss, no
+  snoop, empty pipeline).
+
+Choices where the plan is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Fixed priority inside the tag stage, as in the RTL: fill completion, then
+  the snoop match, then the victim pick, then the request lookup.
+- A request in cycle 2 counts as queued for a snoop that matches in that
+  cycle, because its lookup pinned the way in the cycle before. A request
+  in cycle 1 does not, because its lookup comes after the match.
+- The hold budget is counted in the cycle of the match, as the
+  specification's snoop hold rule states (``HOLD_DELAY = 0``). Run
+  ``mc12_hold_count_late`` counts it two cycles later, as we read the RTL.
+- A held snoop reads the line out only when its count is spent or the chain
+  has nothing left to issue, counting the request in cycle 2, and only
+  after every op in flight on the way has written.
+- The victim is an empty way if there is one, else the lowest unpinned
+  valid way.
+- A request in cycle 2 for a line whose miss times out is answered RETRY
+  with the waiting entries.
+- An entry allocated behind a chain without a way takes the way when the
+  victim is picked.
+
+Results
+-------
+
+Measured with ``dv/murphi/run_models.sh`` on one core of a shared machine.
+States are the verifier's count, and seconds are the wall time of the
+verifier alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - fixes
+     - states
+     - seconds
+     - result
+   * - msg
+     - all on
+     - 2,328,467
+     - 116
+     - pass
+   * - msg_dup
+     - all on
+     - 657,447
+     - 26
+     - pass
+   * - pipe_2way
+     - all on
+     - 466,061
+     - 31
+     - pass
+   * - pipe_1way
+     - all on
+     - 232,195
+     - 17
+     - pass
+   * - pipe_2way_hold1
+     - all on
+     - 456,811
+     - 33
+     - pass
+   * - pipe_1way_lookup_first
+     - all on
+     - 229,623
+     - 15
+     - pass
+
+The pipeline runs use the RTL's tag-stage order except
+``pipe_1way_lookup_first``. Their state counts include the ghost count of
+operations after a snoop match. The cover for a chain that acquires its own
+way again is not reached in the lookup-first order at one way, so that run
+leaves it out.
+
+Every counterexample run reports its expected violation in under a minute.
+MC2 is reported as a state with no enabled rule after about two million
+states, the others within a few thousand to a few hundred thousand.
+
+Findings
+--------
+
+Findings MC1, MC2 and MC4 to MC9 reproduce faults already fixed in the plan
+or decided for the home node, and they show that the models see those
+faults. MC3, MC10 and MC11 are new rules. MC12 is a fault in the RTL as we
+read it, against the snoop hold rule of the specification. It is not fixed
+in the RTL yet, and no simulation of it has been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - failing trace (fix off)
+     - fix in the model (rule)
+     - case
+   * - MC1
+     - Requester 0 adds to A, then to B. B's miss evicts A, and
+       WRITEBACK(A) waits behind ACQUIRE(B). The agent asks for A, the home
+       snoops the unit, and the snoop is answered from the writeback slot.
+       The agent writes A and releases it. The stale WRITEBACK(A) then
+       overwrites memory, and the agent's update is lost.
+     - The home node discards WRITEBACK data when the unit is not the
+       recorded owner, and still sends WB_ACK (``FIX_WB_DISCARD``).
+     - ``model_wb_discard.txt``
+   * - MC2
+     - The unit evicts A while a snoop for A is on s_snp. The home takes the
+       WRITEBACK and sends WB_ACK at once. The unit re-acquires A, then the
+       old snoop arrives, hits the outstanding acquire and is held for a
+       fill that the home will not send until the snoop is answered.
+       Deadlock.
+     - The home node withholds WB_ACK for a line until every snoop it sent
+       for that line before the WRITEBACK arrived is answered
+       (``FIX_WB_ACK_HOLD``).
+     - ``model_wb_ack_hold.txt``
+   * - MC3
+     - Requester 0 sends sequence 0, and its timer resends it. The original
+       executes and is answered OK. Sequence 1 carries ack 1 and overtakes
+       the copy, so the slot is released and the window moves. The copy
+       is then below the window and is answered PROTOCOL_ERROR, a second
+       response with different contents.
+     - s_req delivers the flits of one requester in order
+       (``FIX_REQ_ORDER``).
+     - ``model_req_order.txt``
+   * - MC4
+     - A miss times out, its entry is answered RETRY, and the miss buffer
+       is released. The late GRANT finds no miss buffer, an unexpected
+       message.
+     - The timed-out miss buffer stays until its grant
+       (``FIX_TIMEOUT_PIN`` in the message model).
+     - ``model_msg_timeout_pin.txt``
+   * - MC5
+     - Two requests for A in consecutive cycles. The second reads the CAM
+       before the first is allocated, so both start chains and two heads
+       exist for one line.
+     - Cycle-2 to cycle-1 bypass for the line (``FIX_ALLOC_BYPASS``).
+     - ``model_alloc_bypass.txt``
+   * - MC6
+     - A request to resident A, and a copy of it in the next cycle. The
+       copy finds its slot FREE in the stored state and is allocated
+       again, so the sequence executes twice.
+     - Cycle-2 to cycle-1 bypass for (rid, seq) (``FIX_SEQ_BYPASS``).
+     - ``model_seq_bypass.txt``
+   * - MC7
+     - One usable way holds A with an empty chain. A request for B waits
+       for a way, and in the cycle its victim pick takes A's way a request
+       for A is looked up. The lookup compares against the tags from before
+       the pick and hits the way. The A entry keeps the way, and once B's
+       fill makes it valid the A op writes into B's line.
+     - The lookup compares against the tag that the victim pick writes in
+       the same cycle, so A misses, and a hit pins the way for every later
+       decision (``FIX_SAME_CYCLE_PIN``). In the lookup-first order the same
+       constant makes the hit pin the way ahead of the snoop match and the
+       victim pick.
+     - ``model_same_cycle_pin.txt``
+   * - MC8
+     - Two adds to A issue back to back. The second reads the SRAM before
+       the first has written and writes a value one too low.
+     - Same-granule read skip and forwarding (``FIX_FORWARD``).
+     - ``model_forward.txt``
+   * - MC9
+     - A miss on A times out in the cycle the grant arrives, and the fill
+       pin is dropped with the miss buffer. The late fill then writes into
+       a way that is no longer reserved for A.
+     - The fill pin and the miss buffer stay until the late grant
+       (``FIX_TIMEOUT_PIN`` in the pipeline model).
+     - ``model_timeout_pin.txt``
+   * - MC10
+     - One usable way holds A with an empty chain. A snoop for A matches
+       and its read-out is pending. In the next cycle a request for B
+       misses, the victim pick takes the same way (nothing pins it) and
+       queues a victim read-out of A. The snoop read-out gives A up, and
+       the victim read-out then reads a line the unit no longer holds and
+       would write it back.
+     - A way with a snoop holding or reading it out counts as pinned for
+       victim selection (``FIX_SNOOP_PIN``).
+     - ``model_snoop_pin.txt``
+   * - MC11
+     - One usable way holds A. A request for B waits for a way. A snoop
+       takes A while a new request for A arrives, so A's way stays pinned
+       with an invalid line and A's chain must acquire again. The miss
+       arbiter serves heads in age order, so it waits on B's head, which
+       can never get a way while A's chain pins it. Nothing progresses.
+     - The miss arbiter takes the oldest head that can get a way now. A head
+       whose set has no usable way does not block younger heads, including
+       chains that acquire their own pinned way again
+       (``FIX_MISS_SKIP_BLOCKED``).
+     - ``model_miss_skip.txt``
+   * - MC12
+     - Hold count one. A misses and two more requests for A queue behind
+       the fill. The fill completes and the first op issues. In that cycle a
+       snoop for A matches, with the second request in cycle 2 and the
+       third in cycle 1, so q is one. The budget is counted two cycles
+       after the match (``HOLD_DELAY = 2``), and the second and third ops
+       issue in between, two ops after the snoop against a count of one.
+       At the hold count of four, up to six ops run after the match.
+     - The hold budget is counted in the cycle the snoop matches, or the
+       HELD way stops issue from its chain until the budget is counted.
+       In the RTL the snoop slot in rfa_coh_snp registers its hold request,
+       rfa_coh registers it again, and rfa_tracker counts the budget when
+       it arrives. Nothing stops issue on a HELD way meanwhile.
+     - ``model_hold_count_late.txt``
+
+Case files
+----------
+
+Each finding has a case file in ``dv/tests/cases`` named ``model_<name>.txt``.
+A case is a list of steps in order, one a line, that a top-level test
+replays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - meaning
+   * - ``setup ways=N``
+     - only N ways of the set that holds lines A and B are usable (the
+       others quarantined or pinned by long chains on other lines)
+   * - ``setup miss_timeout=short``
+     - a miss timeout shorter than the home latency the case uses
+   * - ``step req rid= seq= ack= op= line=``
+     - send a request; lines A and B map to the same set
+   * - ``step resend rid= seq=``
+     - send the same flit again
+   * - ``cycle=N ...``
+     - the same, N cycles after the first ``cycle=0`` step
+   * - ``sweep G=a..b``
+     - repeat the case for every value of G
+   * - ``after acquire=X grant line=X``
+     - the home node grants after it sees the acquire
+   * - ``after writeback=X wb_ack line=X``
+     - the home node acknowledges after it sees the writeback
+   * - ``hold`` and ``release``
+     - hold back a home-node message, a snoop or a mesh flit, then let it
+       go
+   * - ``agent acquire``, ``agent write``, ``agent release``
+     - the other agent takes the line (with a snoop to the unit if the unit
+       owns it), updates it and gives it back
+   * - ``snoop type= line=``
+     - the snoop that the home node sends for the agent
+   * - ``wait until ...``, ``wait cycles=N``
+     - wait for a response or event, or a number of cycles
+   * - ``expect ...``
+     - what the test checks; ``adds`` is the number of executed ADDs the
+       final memory image must show

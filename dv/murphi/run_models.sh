@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# Builds and runs the rumur models. Each row is one run: model, name, constant
+# overrides, and the expected outcome (pass, or a message the verifier must print).
+set -u
+
+here="$(cd "$(dirname "$0")" && pwd)"
+build="${BUILD_DIR:-$here/../../build/murphi}"
+limit="${MODEL_TIME_LIMIT:-300}"
+filter="${1:-}"             # optional run-name pattern
+mkdir -p "$build"
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "FAIL: $tool not found (apt-get install rumur)"
+    exit 1
+  fi
+done
+
+# model|run name|overrides (NAME=value,...)|rumur options|expected
+runs=(
+  "rfa_msg|msg||--deadlock-detection stuck|pass"
+  "rfa_msg|msg_dup|SPARE_RESENDS=1,AGENT_ON=false|--deadlock-detection off|pass"
+  "rfa_msg|mc1_wb_discard|FIX_WB_DISCARD=false|--deadlock-detection stuck|latest value kept at quiescence"
+  "rfa_msg|mc2_wb_ack_hold|FIX_WB_ACK_HOLD=false|--deadlock-detection stuck|deadlock"
+  "rfa_msg|mc3_req_order|FIX_REQ_ORDER=false,SPARE_RESENDS=1,AGENT_ON=false|--deadlock-detection off|second response differs from the first"
+  "rfa_msg|mc4_msg_timeout_pin|FIX_TIMEOUT_PIN=false|--deadlock-detection stuck|GRANT without a waiting miss buffer"
+  "rfa_pipe|pipe_2way|HIDE_VICTIM_COVER=true|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_1way|NUM_WAY=1|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_2way_hold1|HOLD_OPS=1,HIDE_VICTIM_COVER=true|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_1way_lookup_first|LOOKUP_FIRST=true,NUM_WAY=1|--deadlock-detection off|pass"
+  "rfa_pipe|mc5_alloc_bypass|FIX_ALLOC_BYPASS=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|one chain head per line"
+  "rfa_pipe|mc6_seq_bypass|FIX_SEQ_BYPASS=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|sequence executed twice"
+  "rfa_pipe|mc7_same_cycle_pin|FIX_SAME_CYCLE_PIN=false,NUM_WAY=1|--deadlock-detection off|write to a way not held Unique"
+  "rfa_pipe|mc8_forward|FIX_FORWARD=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|write differs from the serial replay"
+  "rfa_pipe|mc9_pipe_timeout_pin|FIX_TIMEOUT_PIN=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|fill into a way reserved for another line"
+  "rfa_pipe|mc10_snoop_pin|FIX_SNOOP_PIN=false,NUM_WAY=1|--deadlock-detection off|read-out of a line not held"
+  "rfa_pipe|mc11_miss_skip|FIX_MISS_SKIP_BLOCKED=false,NUM_WAY=1|--deadlock-detection off|liveness property"
+  "rfa_pipe|mc12_hold_count_late|HOLD_DELAY=2,HOLD_OPS=1,HIDE_VICTIM_COVER=true|--deadlock-detection off|more operations after the snoop than the hold count"
+)
+
+status=0
+printf '%-28s %-8s %12s %10s  %s\n' run result states seconds note
+for row in "${runs[@]}"; do
+  IFS='|' read -r model name overrides options expected <<<"$row"
+  if [ -n "$filter" ] && [[ "$name" != *$filter* ]]; then
+    continue
+  fi
+  src="$here/$model.m"
+  out="$build/$name"
+  cp "$src" "$out.m"
+
+  # constant overrides
+  if [ -n "$overrides" ]; then
+    IFS=',' read -r -a pairs <<<"$overrides"
+    for pair in "${pairs[@]}"; do
+      key="${pair%%=*}"
+      value="${pair#*=}"
+      if ! grep -q "^  $key : " "$out.m"; then
+        echo "FAIL: $name: constant $key not in $model.m"
+        status=1
+        continue 2
+      fi
+      sed -i "s/^\(  $key : \)[^;]*;/\1$value;/" "$out.m"
+    done
+  fi
+
+  # shellcheck disable=SC2086
+  if ! rumur --threads 1 --pack-state off --quiet $options --output "$out.c" "$out.m" >"$out.gen.log" 2>&1; then
+    echo "FAIL: $name: rumur could not generate the verifier (see $out.gen.log)"
+    status=1
+    continue
+  fi
+  if ! cc -O2 -mcx16 -o "$out" "$out.c" -lpthread >"$out.cc.log" 2>&1; then
+    echo "FAIL: $name: verifier did not compile (see $out.cc.log)"
+    status=1
+    continue
+  fi
+
+  start=$(date +%s.%N)
+  timeout "$limit" "$out" >"$out.log" 2>&1
+  rc=$?
+  end=$(date +%s.%N)
+  wall=$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.1f", b - a }')
+  states=$(sed -n 's/^[[:space:]]*\([0-9]\+\) states, .*/\1/p' "$out.log" | tail -n 1)
+  [ -z "$states" ] && states="-"
+
+  if [ "$rc" -eq 124 ]; then
+    result=FAIL
+    note="timed out after ${limit}s"
+  elif [ "$expected" = pass ]; then
+    if [ "$rc" -eq 0 ] && grep -q "No error found" "$out.log"; then
+      result=pass
+      note="no property violated"
+    else
+      result=FAIL
+      note="$(grep -m1 -A2 'error trace for\|violated\|not hit' "$out.log" | tr -s ' \t\n' ' ')"
+    fi
+  else
+    if [ "$rc" -ne 0 ] && grep -q "$expected" "$out.log"; then
+      result=pass
+      note="counterexample found: $expected"
+    else
+      result=FAIL
+      note="expected counterexample not found: $expected"
+    fi
+  fi
+  [ "$result" = pass ] || status=1
+  printf '%-28s %-8s %12s %10s  %s\n' "$name" "$result" "$states" "$wall" "$note"
+done
+
+exit $status
