@@ -180,6 +180,87 @@ cycle.
 Model-checking findings
 -----------------------
 
-The retransmission, deduplication and Unique-handoff protocol is to be
-model-checked with rumur. No models have been run and no findings have been
-added yet.
+The rumur models of the protocol and of the pipeline produced the
+counterexamples below, each with its fix turned off. The models and their
+sizes are described in the model-checking notes. MC1, MC2 and MC4 to MC9
+reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MC1
+     - A late WRITEBACK, sent after its snoop was answered from the
+       writeback slot, overwrites the next owner's update (same as SR3).
+     - data corruption
+     - the home node discards the data and still returns WB_ACK
+     - planned: test_mc1_wb_discard
+   * - MC2
+     - WB_ACK overtakes a snoop and the snoop is held on the re-acquire
+       (same as SR5).
+     - hang
+     - the home node withholds WB_ACK behind earlier snoops
+     - planned: test_mc2_wb_ack_hold
+   * - MC3
+     - A resent copy overtaken by a later flit that acknowledges its
+       sequence falls below the window and is answered PROTOCOL_ERROR after
+       the original's OK.
+     - two different responses
+     - the mesh delivers one requester's flits in order
+     - planned: test_mc3_req_order
+   * - MC4
+     - A timed-out miss buffer is released, and its late GRANT is an
+       unexpected message.
+     - hang
+     - the miss buffer stays until the late grant
+     - planned: test_mc4_timeout_keeps_buffer
+   * - MC5
+     - Back-to-back requests for one line both start chains (same as DR1).
+     - data corruption
+     - line bypass from allocation into lookup
+     - planned: test_mc5_alloc_bypass
+   * - MC6
+     - A copy one cycle behind its original is allocated again (same as
+       DR1).
+     - duplicated update
+     - (rid, seq) handled in one cycle, so the copy sees IN_FLIGHT
+     - planned: test_mc6_seq_bypass
+   * - MC7
+     - A victim pick takes a way that a same-cycle hit relies on (same as
+       DR2).
+     - data corruption
+     - a hit pins the way in its lookup cycle
+     - planned: test_mc7_same_cycle_pin
+   * - MC8
+     - Back-to-back ADDs on one granule, the second reads stale data (same
+       as DR3).
+     - data corruption
+     - read skip and forwarding per granule
+     - planned: test_mc8_forward
+   * - MC9
+     - A timeout drops the fill pin, and the late fill writes a way no
+       longer reserved for its line (same as DR7).
+     - data corruption
+     - fill pin kept until the late grant
+     - planned: test_mc9_timeout_pin
+   * - MC10
+     - A victim pick takes a way whose snoop read-out is pending, so the
+       line is read out twice and written back after it was given up.
+     - data corruption
+     - a way held or read out for a snoop counts as pinned
+     - planned: test_mc10_snoop_pin
+   * - MC11
+     - A strict age-order miss arbiter waits on a head that cannot get a
+       way while the chain pinning that way waits to re-acquire it.
+     - hang
+     - the miss arbiter takes the oldest head that can get a way now
+     - planned: test_mc11_miss_skip
+
+The pipeline model orders a request ahead of a snoop that meets it in the
+same cycle, while the RTL takes the snoop first. Both orders are safe in the
+model's reasoning, but only the model's order has been checked.

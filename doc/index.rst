@@ -10,3 +10,6 @@ home-node slice. The documents are:
   and the tests that cover them
 * `Microarchitecture <microarchitecture.rst>`_: signals and state passed
   between the units of the top level
+* `Verification <verification.rst>`_: test plan, cover points and checks
+* `Model checking <model_checking.rst>`_: the rumur models and their findings
+* `Coverage <coverage.rst>`_: how code and functional coverage are taken

@@ -786,7 +786,10 @@ next releases. A second staging write before that replaces the staged value.
 After reset the barrier table is cleared (``M``, ``N``, ``G`` zero, nothing
 staged) by a walk of 256 cycles that starts when ``rst_n`` rises. Until
 BAR_STATUS.WALK_DONE is set, BAR_ARRIVE and BAR_QUERY are answered RETRY and
-staging writes get PSLVERR.
+staging writes get PSLVERR. BAR_ARRIVE and BAR_QUERY are also answered
+RETRY while the barrier unit holds six or more operations, because the barrier
+table has one port and a counted arrival uses it twice, so sustained arrivals
+run at about one every two cycles.
 
 Barrier operations take a pool entry and are captured and replayed like any
 executed operation. They take no tracker entry.
@@ -797,8 +800,8 @@ Monitors
 Each requester has one monitor. MON_ARM reads the addressed word like LOAD,
 returns it and arms the requester's monitor on the word's 64-byte line, so no
 update can fall between the read and the arm. Arming replaces any earlier
-monitor of that requester. The monitor is armed whatever the status, except
-RETRY and PROTOCOL_ERROR.
+monitor of that requester. The monitor is armed only when MON_ARM is answered
+OK. A POISONED MON_ARM leaves the requester's monitor as it was.
 
 An armed monitor wakes when the unit writes the line for any atomic with
 status OK (from any requester, including its own), or when the line leaves the
@@ -839,7 +842,9 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    PROTOCOL_ERROR. Otherwise it needs a pool entry and, for every opcode but
    BAR_ARRIVE and BAR_QUERY, a tracker entry. It is answered RETRY when the
    tracker is full, when the pool is full, or when its sequence is not
-   ``base`` and 64 or fewer pool entries are free (the pool reserve).
+   ``base`` and 64 or fewer pool entries are free (the pool reserve). A
+   barrier operation is also answered RETRY while the barrier table is being
+   cleared after reset or its queue is nearly full (see Barrier operations).
    Otherwise it is admitted and its slot becomes IN_FLIGHT.
 
 RETRY and PROTOCOL_ERROR are never captured and leave the slot FREE, so a
@@ -874,6 +879,12 @@ Ordering
 * Atomics, LOAD and MON_ARM on one 64-byte line take effect in allocation
   order, which is the order in which their NEW requests arrive on ``s_req``.
   This holds across requesters and across word sizes.
+* The mesh delivers the flits of one requester on ``s_req`` in the order
+  they were sent. A resent copy therefore arrives before any later flit that
+  acknowledges its sequence, and is replayed rather than answered
+  PROTOCOL_ERROR.
+* Two NEW requests for one line in consecutive cycles execute in arrival
+  order, and a copy one cycle behind its original is merged.
 * Operations on different lines are not ordered, even from one requester. A
   requester that needs order waits for the response.
 * Barrier operations on one barrier take effect in the order their NEW
@@ -988,6 +999,9 @@ The home node must:
   owner of the line, and still return WB_ACK
 * withhold WB_ACK for a line until every snoop it sent for that line before
   the WRITEBACK arrived has been answered
+* change the recorded owner when the snoop response arrives, and hold an
+  ACQUIRE_UNIQUE for a line with a snoop outstanding until that snoop is
+  answered
 * snoop only lines it has recorded the unit as owning, with at most one snoop
   outstanding per line, and at most one snoop per line per GRANT
 * return ``m_hreq`` and ``m_snprsp`` credits within its latency bound ``L``
@@ -1015,6 +1029,14 @@ A snoop is answered according to what it matches when it arrives:
      - answered at once from the line
    * - a resident line with queued work
      - the snoop hold, below
+
+A snoop and a request that meet one line in the same cycle are taken snoop
+first. A request that arrives while its line is being read out for a snoop
+(or a yield) is queued behind the read-out and the line is acquired again for
+it. A way that is held or read out for a snoop is never taken as a victim,
+so a line answered to a snoop from the cache is never written back
+afterwards. (A snoop answered from a writeback slot is the one case where the
+WRITEBACK is still sent, and the home node discards its data.)
 
 CLEAN_INV returns data only for a dirty line. INV_RET_DIRTY always returns
 data when the line or its writeback slot is present. The snoop credit is

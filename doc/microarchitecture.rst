@@ -367,9 +367,10 @@ then makes the way REACQ when its chain pin is set, INV otherwise.
 Cache events
 ------------
 
-``ca_ev_valid``, ``ca_ev_kind`` (FILL_DONE, LOST, WRITE), ``ca_ev_set`` and
-``ca_ev_way`` go to rfa_tracker, rfa_coh and rfa_sync, one event per cycle
-per kind (three parallel channels). FILL_DONE follows the second fill beat's
+rfa_cache sends three event channels, one event per cycle each, to
+rfa_tracker, rfa_coh and rfa_sync: FILL_DONE, LOST and WRITE. At the top they
+are packed as ``ca_ev_valid`` (3 bits), ``ca_ev_set`` (18) and ``ca_ev_way``
+(6), with FILL_DONE in the low slice, then LOST, then WRITE. FILL_DONE follows the second fill beat's
 write. LOST follows a snoop or yield read-out and an eviction read-out. WRITE
 marks a completed write by an atomic and carries the rid of a MON_ARM
 completion on a separate ``ca_mon_*`` group.
@@ -423,8 +424,8 @@ registers. Row numbering is given for each RAM.
 instance                                    words x bits            row
 ==========================================  ======================  ======================
 u_cache.gen_bank[b].u_ram (b = 0 to 7)      256 x 73                {set, way}, bank = granule
-u_tracker.u_opnd_ram                        64 x 266                entry
+u_tracker.u_opnd.u_opnd_ram                 64 x 266                entry
 u_dedupe.u_pool_ram0, u_dedupe.u_pool_ram1  256 x 140               pool entry
 u_coh.u_wb_ram                              32 x 270                {slot, beat}
-u_sync.u_bar_ram                            256 x 40                barrier id
+gen_sync.u_sync.u_bar_ram                   256 x 40                barrier id
 ==========================================  ======================  ======================
