@@ -24,11 +24,18 @@ include syn/syn.mk
 # Code and functional coverage.
 include dv/coverage/coverage.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model mutants clean
+# SymbiYosys proofs.
+include formal/formal.mk
+
+.PHONY: all ci late-checks lint lint-verilator lint-slang elab test model mutants clean
 
 all: ci
 
+# The three late checks are independent and run side by side.
 ci: lint elab test
+	$(MAKE) --no-print-directory -j3 --output-sync=target late-checks
+
+late-checks: coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -93,8 +100,10 @@ model:
 	BUILD_DIR=$(abspath $(BUILD))/murphi bash dv/murphi/run_models.sh
 
 # One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt.
+MUTANT_JOBS ?= 3
+
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -13,3 +13,4 @@ home-node slice. The documents are:
 * `Verification <verification.rst>`_: test plan, cover points and checks
 * `Model checking <model_checking.rst>`_: the rumur models and their findings
 * `Coverage <coverage.rst>`_: how code and functional coverage are taken
+* `Formal proofs <formal.rst>`_: what SymbiYosys proves, at which sizes and depths

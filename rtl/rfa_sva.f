@@ -19,3 +19,8 @@ rtl/sva/rfa_sync_sva.sv
 rtl/sva/rfa_resp_sva.sv
 rtl/sva/rfa_err_sva.sv
 rtl/sva/rfa_regs_sva.sv
+rtl/sva/rfa_fifo_formal_sva.sv
+rtl/sva/rfa_credit_cnt_formal_sva.sv
+rtl/sva/rfa_dedupe_formal_sva.sv
+rtl/sva/rfa_tracker_formal_sva.sv
+rtl/sva/rfa_cache_tags_formal_sva.sv

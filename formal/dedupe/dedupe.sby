@@ -1,0 +1,28 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 4
+prove: mode prove
+prove: depth 1
+timeout 1200
+
+[engines]
+smtbmc yices
+
+[script]
+bmc: read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
+prove: read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
+cutpoint t:$memrd_v2
+prep -top rfa_dedupe_formal
+
+[files]
+../../rtl/rfa_defs.vh
+../../rtl/rfa_ram_sp.v
+../../rtl/rfa_secded_enc.v
+../../rtl/rfa_secded_dec.v
+../../rtl/rfa_fifo.v
+../../rtl/rfa_dedupe.v
+rfa_dedupe_formal.sv

@@ -1,0 +1,25 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 8
+timeout 1500
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . -U SYNTHESIS --top rfa_tracker_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_tracker_age.v rfa_tracker_opnd.v rfa_tracker.v rfa_tracker_formal.sv
+cutpoint t:$memrd_v2
+prep -top rfa_tracker_formal
+
+[files]
+../../rtl/rfa_defs.vh
+../../rtl/rfa_ram_1r1w.v
+../../rtl/rfa_secded_enc.v
+../../rtl/rfa_secded_dec.v
+../../rtl/rfa_tracker_age.v
+../../rtl/rfa_tracker_opnd.v
+../../rtl/rfa_tracker.v
+rfa_tracker_formal.sv

@@ -1,0 +1,140 @@
+// Simulation twin of the rfa_dedupe proof: no sequence is admitted twice and every live
+// slot owns exactly one pool entry.
+module rfa_dedupe_formal_sva (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [2047:0] slot_state_reg,
+    input wire [1023:0] base_reg,
+    input wire [ 255:0] pool_free_reg,
+    input wire [1791:0] owner_rid_reg,
+    input wire [ 767:0] owner_slot_reg,
+    input wire [   8:0] free_count_reg,
+    input wire [   7:0] pick_reg,
+    input wire          pick_valid_reg,
+    input wire [   7:0] release_mask,
+    input wire [   3:0] release_count,
+    input wire          dq_valid,
+    input wire [   6:0] dq_rid,
+    input wire [   7:0] dq_seq,
+    input wire          dq_commit_new,
+    input wire          rs_cancel_valid,
+    input wire [   6:0] rs_cancel_rid,
+    input wire [   2:0] rs_cancel_slot,
+    input wire [   7:0] rs_cancel_pool
+);
+
+  localparam [1:0] SLOT_FREE = 2'd0;
+  localparam integer NUM_PAIR = 1024;
+  localparam integer NUM_POOL = 256;
+  localparam integer RESERVE = 64;
+
+  // SHADOW OF EVERY (RID, SLOT)
+  // The proof follows one symbolic pair. Here every pair has its own live bit and the entry
+  // reserved for it, taken from the commits, acks and cancels alone.
+  reg     [NUM_PAIR-1:0] live_reg;
+  reg     [         7:0] entry_reg                                     [0:NUM_PAIR-1];
+  reg     [         9:0] walk_pair_reg;
+  reg     [         7:0] walk_entry_reg;
+
+  wire    [         9:0] commit_pair = {dq_rid, dq_seq[2:0]};
+  wire    [         9:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
+  integer                s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg       <= '0;
+      walk_pair_reg  <= '0;
+      walk_entry_reg <= '0;
+    end else begin
+      walk_pair_reg  <= walk_pair_reg + 10'd1;
+      walk_entry_reg <= walk_entry_reg + 8'd1;
+      if (dq_valid) begin
+        for (s = 0; s < 8; s = s + 1) begin
+          if (release_mask[s]) live_reg[{dq_rid, s[2:0]}] <= 1'b0;
+        end
+      end
+      if (rs_cancel_valid) live_reg[cancel_pair] <= 1'b0;
+      if (dq_commit_new) begin
+        live_reg[commit_pair]  <= 1'b1;
+        entry_reg[commit_pair] <= pick_reg;
+      end
+    end
+  end
+
+  // CHECKED PAIR AND ENTRY
+  // One pair and one pool entry are checked each cycle, walking over all of them.
+  wire [1:0] walk_state = slot_state_reg[{walk_pair_reg, 1'b0}+:2];
+  wire [7:0] walk_pair_entry = entry_reg[walk_pair_reg];
+  wire walk_pair_owned = !pool_free_reg[walk_pair_entry]
+      && (owner_rid_reg[walk_pair_entry*7+:7] == walk_pair_reg[9:3])
+      && (owner_slot_reg[walk_pair_entry*3+:3] == walk_pair_reg[2:0]);
+  wire [9:0] walk_owner = {owner_rid_reg[walk_entry_reg*7+:7], owner_slot_reg[walk_entry_reg*3+:3]};
+
+  wire commit_released = dq_valid && release_mask[dq_seq[2:0]];
+  wire [7:0] seq_dist = dq_seq - base_reg[dq_rid*8+:8] - {4'd0, release_count};
+
+  // PROPERTIES
+  a_new_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dq_commit_new |-> !live_reg[commit_pair] || commit_released);
+
+  a_live_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_reg[walk_pair_reg] == (walk_state != SLOT_FREE));
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_state != 2'd3);
+
+  a_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) live_reg[walk_pair_reg] |-> walk_pair_owned);
+
+  a_entry_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pool_free_reg[walk_entry_reg] |-> live_reg[walk_owner] && (entry_reg[walk_owner] == walk_entry_reg));
+
+  // The proof assumes this of rfa_resp, so the simulation checks it.
+  a_cancel_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_cancel_valid |-> live_reg[cancel_pair] && (rs_cancel_pool == entry_reg[cancel_pair]));
+
+  a_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dq_commit_new && (seq_dist != 8'd0) |-> int'(free_count_reg) + int'(release_count) > RESERVE);
+
+  a_pick_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> pool_free_reg[pick_reg]);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) == $countones(
+      pool_free_reg
+  ));
+
+  a_pool_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) + $countones(
+      live_reg
+  ) == NUM_POOL);
+
+endmodule
+
+bind rfa_dedupe rfa_dedupe_formal_sva u_rfa_dedupe_formal_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_state_reg (slot_state_reg),
+    .base_reg       (base_reg),
+    .pool_free_reg  (pool_free_reg),
+    .owner_rid_reg  (owner_rid_reg),
+    .owner_slot_reg (owner_slot_reg),
+    .free_count_reg (free_count_reg),
+    .pick_reg       (pick_reg),
+    .pick_valid_reg (pick_valid_reg),
+    .release_mask   (release_mask),
+    .release_count  (release_count),
+    .dq_valid       (dq_valid),
+    .dq_rid         (dq_rid),
+    .dq_seq         (dq_seq),
+    .dq_commit_new  (dq_commit_new),
+    .rs_cancel_valid(rs_cancel_valid),
+    .rs_cancel_rid  (rs_cancel_rid),
+    .rs_cancel_slot (rs_cancel_seq[2:0]),
+    .rs_cancel_pool (rs_cancel_pool)
+);

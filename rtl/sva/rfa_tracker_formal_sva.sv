@@ -1,0 +1,266 @@
+// Simulation twin of the rfa_tracker proof: same-line order, chain tails and single frees.
+module rfa_tracker_formal_sva (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          lk_valid,
+    input wire [  45:0] lk_line,
+    input wire          ca_lk_hit,
+    input wire [   5:0] ca_lk_set,
+    input wire [   1:0] ca_lk_way,
+    input wire [   2:0] ca_lk_state,
+    input wire          i2_start_reg,
+    input wire          i2_has_way_reg,
+    input wire [   5:0] i2_set_reg,
+    input wire [   1:0] i2_way_reg,
+    input wire          ca_miss_ack,
+    input wire [   5:0] ca_miss_set,
+    input wire [   5:0] miss_line_set,
+    input wire          lk_alloc,
+    input wire          tr_alloc_ok,
+    input wire          al_valid,
+    input wire [   5:0] i2_entry_reg,
+    input wire [  45:0] i2_line_reg,
+    input wire          pick_valid,
+    input wire [   5:0] pick_entry,
+    input wire [  63:0] en_valid_reg,
+    input wire [  63:0] en_head_reg,
+    input wire [  63:0] en_queued_reg,
+    input wire [  63:0] en_tret_reg,
+    input wire [  63:0] en_tret_next,
+    input wire [  63:0] ch_valid_reg,
+    input wire [2943:0] ch_line_reg,
+    input wire [ 383:0] ch_tail_reg,
+    input wire [  63:0] ch_has_way_reg,
+    input wire [ 383:0] ch_set_reg,
+    input wire [ 127:0] ch_way_reg,
+    input wire          rs_free_valid,
+    input wire [   5:0] rs_free_entry,
+    input wire          tr_tret_valid,
+    input wire [   5:0] tr_tret_entry,
+    input wire          rs_tret_ready
+);
+
+  localparam integer N = 64;
+
+  // SHADOW OF EVERY ENTRY
+  // The proof follows two allocations to one symbolic line. Here each entry keeps the line
+  // and age it was allocated with, and the older entry of its line it must wait for.
+  reg     [N-1:0] pending_reg;
+  reg     [N-1:0] issued_reg;
+  reg     [N-1:0] freed_reg;
+  reg     [N-1:0] pred_valid_reg;
+  reg     [  5:0] pred_reg                                   [0:N-1];
+  reg     [ 45:0] line_reg                                   [0:N-1];
+  reg     [ 31:0] stamp_reg                                  [0:N-1];
+  reg     [ 31:0] age_reg;
+  reg             lookup_alloc_reg;
+
+  wire    [N-1:0] removed = en_tret_next & ~en_tret_reg;
+  wire            tret_free = tr_tret_valid && rs_tret_ready;
+  reg     [N-1:0] gone;
+  reg             older_found;
+  reg     [  5:0] older_entry;
+  integer         e;
+
+  always @(*) begin
+    gone = removed;
+    if (pick_valid) gone[pick_entry] = 1'b1;
+    older_found = 1'b0;
+    older_entry = 6'd0;
+    for (e = 0; e < N; e = e + 1) begin
+      if (pending_reg[e] && !gone[e] && (line_reg[e] == i2_line_reg)
+          && (!older_found || (stamp_reg[e] > stamp_reg[older_entry]))) begin
+        older_found = 1'b1;
+        older_entry = e[5:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg      <= '0;
+      issued_reg       <= '0;
+      freed_reg        <= '0;
+      pred_valid_reg   <= '0;
+      age_reg          <= '0;
+      lookup_alloc_reg <= 1'b0;
+    end else begin
+      lookup_alloc_reg <= lk_valid && lk_alloc;
+      for (e = 0; e < N; e = e + 1) begin
+        if (gone[e]) pending_reg[e] <= 1'b0;
+        if (pred_valid_reg[e] && gone[pred_reg[e]]) pred_valid_reg[e] <= 1'b0;
+      end
+      if (pick_valid) issued_reg[pick_entry] <= 1'b1;
+      if (rs_free_valid) begin
+        issued_reg[rs_free_entry] <= 1'b0;
+        freed_reg[rs_free_entry]  <= 1'b1;
+      end
+      if (tret_free) freed_reg[tr_tret_entry] <= 1'b1;
+      if (al_valid) begin
+        pending_reg[i2_entry_reg]    <= !gone[i2_entry_reg];
+        freed_reg[i2_entry_reg]      <= 1'b0;
+        pred_valid_reg[i2_entry_reg] <= older_found;
+        pred_reg[i2_entry_reg]       <= older_entry;
+        line_reg[i2_entry_reg]       <= i2_line_reg;
+        stamp_reg[i2_entry_reg]      <= age_reg;
+        age_reg                      <= age_reg + 32'd1;
+      end
+    end
+  end
+
+  // CHAINS
+  // A chain tail must be the youngest entry of its line. Once the tail entry has been freed
+  // and reused, no entry of the line may still be queued.
+  reg chains_unique;
+  reg ways_unique;
+  reg tails_ok;
+  reg [5:0] tail;
+  integer c;
+  integer d;
+
+  always @(*) begin
+    chains_unique = 1'b1;
+    ways_unique = 1'b1;
+    tails_ok = 1'b1;
+    for (c = 0; c < N; c = c + 1) begin
+      for (d = c + 1; d < N; d = d + 1) begin
+        if (ch_valid_reg[c] && ch_valid_reg[d] && (ch_line_reg[c*46+:46] == ch_line_reg[d*46+:46])) begin
+          chains_unique = 1'b0;
+        end
+        if (ch_valid_reg[c] && ch_valid_reg[d] && ch_has_way_reg[c] && ch_has_way_reg[d]
+            && (ch_set_reg[c*6+:6] == ch_set_reg[d*6+:6]) && (ch_way_reg[c*2+:2] == ch_way_reg[d*2+:2])) begin
+          ways_unique = 1'b0;
+        end
+      end
+      tail = ch_tail_reg[c*6+:6];
+      if (ch_valid_reg[c]) begin
+        for (e = 0; e < N; e = e + 1) begin
+          if (en_valid_reg[e] && (line_reg[e] == ch_line_reg[c*46+:46])) begin
+            if (en_valid_reg[tail] && (line_reg[tail] == ch_line_reg[c*46+:46])) begin
+              if (stamp_reg[e] > stamp_reg[tail]) tails_ok = 1'b0;
+            end else if (en_queued_reg[e]) begin
+              tails_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // LOOKUP WAY
+  reg lookup_way_free;
+  always @(*) begin
+    lookup_way_free = !(i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
+                        && (i2_way_reg == ca_lk_way) && (i2_line_reg != lk_line));
+    for (c = 0; c < N; c = c + 1) begin
+      if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*6+:6] == ca_lk_set)
+          && (ch_way_reg[c*2+:2] == ca_lk_way) && (ch_line_reg[c*46+:46] != lk_line)) begin
+        lookup_way_free = 1'b0;
+      end
+    end
+  end
+
+  // PROPERTIES
+  // The simulator can see the random initial clock as a rising edge at time zero, before
+  // the testbench has driven its inputs, so that edge is not checked.
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pick_valid |-> !pred_valid_reg[pick_entry]);
+
+  a_head_issue :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pick_valid |-> en_valid_reg[pick_entry] && en_head_reg[pick_entry] && en_queued_reg[pick_entry]);
+
+  a_one_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) chains_unique);
+
+  a_tail_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tails_ok);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      al_valid |-> !en_valid_reg[i2_entry_reg]);
+
+  a_tret_once :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      tret_free |-> en_valid_reg[tr_tret_entry] && !freed_reg[tr_tret_entry] && !issued_reg[tr_tret_entry]);
+
+  a_free_live :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      rs_free_valid |-> !freed_reg[rs_free_entry]);
+
+  // ASSUMPTIONS OF THE PROOF
+  a_free_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      rs_free_valid |-> issued_reg[rs_free_entry]);
+
+  a_free_not_tret :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !(rs_free_valid && tret_free && (rs_free_entry == tr_tret_entry)));
+
+  a_alloc_follows_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) al_valid == lookup_alloc_reg);
+
+  // Two live chains on one (set, way) would both take a timeout, hold or fill meant for
+  // one of them.
+  a_chain_way_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ways_unique);
+
+  a_lookup_way_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) |-> lookup_way_free);
+
+  a_lookup_set :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lk_valid |-> ca_lk_set == lk_line[5:0]);
+
+  a_miss_set :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack |-> ca_miss_set == miss_line_set);
+
+  a_lookup_alloc_ok :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lk_alloc |-> lk_valid && tr_alloc_ok);
+
+endmodule
+
+bind rfa_tracker rfa_tracker_formal_sva u_rfa_tracker_formal_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lk_valid      (lk_valid),
+    .lk_line       (lk_line),
+    .ca_lk_hit     (ca_lk_hit),
+    .ca_lk_set     (ca_lk_set),
+    .ca_lk_way     (ca_lk_way),
+    .ca_lk_state   (ca_lk_state),
+    .i2_start_reg  (i2_start_reg),
+    .i2_has_way_reg(i2_has_way_reg),
+    .i2_set_reg    (i2_set_reg),
+    .i2_way_reg    (i2_way_reg),
+    .ca_miss_ack   (ca_miss_ack),
+    .ca_miss_set   (ca_miss_set),
+    .miss_line_set (tr_miss_line[5:0]),
+    .lk_alloc      (lk_alloc),
+    .tr_alloc_ok   (tr_alloc_ok),
+    .al_valid      (al_valid),
+    .i2_entry_reg  (i2_entry_reg),
+    .i2_line_reg   (i2_line_reg),
+    .pick_valid    (pick_valid),
+    .pick_entry    (pick_entry),
+    .en_valid_reg  (en_valid_reg),
+    .en_head_reg   (en_head_reg),
+    .en_queued_reg (en_queued_reg),
+    .en_tret_reg   (en_tret_reg),
+    .en_tret_next  (en_tret_next),
+    .ch_valid_reg  (ch_valid_reg),
+    .ch_line_reg   (ch_line_reg),
+    .ch_tail_reg   (ch_tail_reg),
+    .ch_has_way_reg(ch_has_way_reg),
+    .ch_set_reg    (ch_set_reg),
+    .ch_way_reg    (ch_way_reg),
+    .rs_free_valid (rs_free_valid),
+    .rs_free_entry (rs_free_entry),
+    .tr_tret_valid (tr_tret_valid),
+    .tr_tret_entry (tr_tret_entry),
+    .rs_tret_ready (rs_tret_ready)
+);
