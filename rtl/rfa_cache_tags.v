@@ -438,8 +438,8 @@ module rfa_cache_tags (
   end
 
   // SET PRESSURE YIELD AND QUARANTINE
-  // The tracker names the way of the set's oldest chain. Only one yield per set is open,
-  // and a set with a way under a snoop hold or read-out waits for it.
+  // The tracker names the way of the set's oldest chain. One yield is open at a time, and
+  // a set with a way under a snoop hold or read-out waits for it.
   wire    [7:0] press_index = {tr_press_set, tr_press_way};
   reg     [3:0] press_busy;
   reg           press_valid;
@@ -480,7 +480,7 @@ module rfa_cache_tags (
   reg [1:0] yield_way_reg;
 
   // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
-  // SNOOPED, or it was filled anew) or a pressure yield's chain has ended.
+  // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
   wire [7:0] yield_index = {yield_set_reg, yield_way_reg};
   wire yield_keep = (st_of(
       state_reg, yield_index

@@ -657,8 +657,7 @@ module rfa_tracker (
       end
 
       // hold request from rfa_coh
-      // A hold that was never armed (the way was HELD before the chain took it) is counted
-      // here as before.
+      // A hold that was not armed is counted when it arrives.
       if (hold_match) begin
         if (cur_hold == HOLD_NONE) begin
           if (cur_state == LS_FILL) begin

@@ -6,7 +6,9 @@ module rfa_tracker_age_sva (
     input wire [ 5:0] alloc_entry,
     input wire [63:0] entry_valid,
     input wire [63:0] issue_request,
-    input wire [63:0] issue_grant
+    input wire [63:0] issue_grant,
+    input wire [63:0] wait_grant,
+    input wire [63:0] yield_grant
 );
 
   a_alloc_new_entry :
@@ -14,6 +16,12 @@ module rfa_tracker_age_sva (
 
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
+
+  a_wait_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wait_grant));
+
+  a_yield_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(yield_grant));
 
   // The order among valid requesters is total, so some request always wins.
   a_grant_when_requested :
@@ -29,5 +37,7 @@ bind rfa_tracker_age rfa_tracker_age_sva u_rfa_tracker_age_sva (
     .alloc_entry  (alloc_entry),
     .entry_valid  (entry_valid),
     .issue_request(issue_request),
-    .issue_grant  (issue_grant)
+    .issue_grant  (issue_grant),
+    .wait_grant   (wait_grant),
+    .yield_grant  (yield_grant)
 );

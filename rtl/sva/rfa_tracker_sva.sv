@@ -28,7 +28,15 @@ module rfa_tracker_sva (
     input wire [ 7:0] tr_tret_pool,
     input wire        rs_tret_ready,
     input wire        is_skip_high,
-    input wire [ 1:0] is_size
+    input wire [ 1:0] is_size,
+    input wire        lost_valid,
+    input wire [ 7:0] lost_index,
+    input wire        ca_ev_lost_yield,
+    input wire        tr_chain_end_valid,
+    input wire [ 7:0] chain_end_index,
+    input wire        tr_press_valid,
+    input wire [63:0] ch_valid,
+    input wire [63:0] ch_has_way
 );
 
   // ALLOCATION
@@ -107,7 +115,25 @@ module rfa_tracker_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_tret_valid |-> en_valid[tr_tret_entry] && !en_queued[tr_tret_entry]);
 
+  // SET PRESSURE
+  // A yield read-out takes the way from its chain, so no chain end may clear that way's
+  // pin afterwards, when another chain may already hold it.
+  a_no_end_after_yield :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_valid && ca_ev_lost_yield |=> !(tr_chain_end_valid
+      && (chain_end_index == $past(
+      lost_index
+  ))));
+
+  a_press_needs_chains :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_press_valid |-> $past(
+      (ch_valid & ch_has_way) != 64'd0
+  ));
+
   // CORNERS
+  c_yield_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_valid && ca_ev_lost_yield);
+
   c_issue_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) is_valid ##1 is_valid);
 
@@ -120,33 +146,41 @@ module rfa_tracker_sva (
 endmodule
 
 bind rfa_tracker rfa_tracker_sva u_rfa_tracker_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .lk_valid     (lk_valid),
-    .lk_alloc     (lk_alloc),
-    .tr_alloc_ok  (tr_alloc_ok),
-    .al_valid     (al_valid),
-    .i2_entry     (i2_entry_reg),
-    .en_valid     (en_valid_reg),
-    .en_head      (en_head_reg),
-    .en_queued    (en_queued_reg),
-    .cam_hit      (cam_hit),
-    .issue_request(issue_request),
-    .issue_grant  (issue_grant),
-    .miss_grant   (miss_grant),
-    .is_valid     (is_valid),
-    .op_valid     (op_valid),
-    .rs_free_valid(rs_free_valid),
-    .rs_free_entry(rs_free_entry),
-    .tr_miss_valid(tr_miss_valid),
-    .tr_miss_entry(tr_miss_entry),
-    .ca_miss_ack  (ca_miss_ack),
-    .tr_tret_valid(tr_tret_valid),
-    .tr_tret_entry(tr_tret_entry),
-    .tr_tret_rid  (tr_tret_rid),
-    .tr_tret_seq  (tr_tret_seq),
-    .tr_tret_pool (tr_tret_pool),
-    .rs_tret_ready(rs_tret_ready),
-    .is_skip_high (is_skip_read[1]),
-    .is_size      (is_size)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lk_valid          (lk_valid),
+    .lk_alloc          (lk_alloc),
+    .tr_alloc_ok       (tr_alloc_ok),
+    .al_valid          (al_valid),
+    .i2_entry          (i2_entry_reg),
+    .en_valid          (en_valid_reg),
+    .en_head           (en_head_reg),
+    .en_queued         (en_queued_reg),
+    .cam_hit           (cam_hit),
+    .issue_request     (issue_request),
+    .issue_grant       (issue_grant),
+    .miss_grant        (miss_grant),
+    .is_valid          (is_valid),
+    .op_valid          (op_valid),
+    .rs_free_valid     (rs_free_valid),
+    .rs_free_entry     (rs_free_entry),
+    .tr_miss_valid     (tr_miss_valid),
+    .tr_miss_entry     (tr_miss_entry),
+    .ca_miss_ack       (ca_miss_ack),
+    .tr_tret_valid     (tr_tret_valid),
+    .tr_tret_entry     (tr_tret_entry),
+    .tr_tret_rid       (tr_tret_rid),
+    .tr_tret_seq       (tr_tret_seq),
+    .tr_tret_pool      (tr_tret_pool),
+    .rs_tret_ready     (rs_tret_ready),
+    .is_skip_high      (is_skip_read[1]),
+    .is_size           (is_size),
+    .lost_valid        (ca_ev_valid[1]),
+    .lost_index        ({ca_ev_set[11:6], ca_ev_way[3:2]}),
+    .ca_ev_lost_yield  (ca_ev_lost_yield),
+    .tr_chain_end_valid(tr_chain_end_valid),
+    .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
+    .tr_press_valid    (tr_press_valid),
+    .ch_valid          (ch_valid_reg),
+    .ch_has_way        (ch_has_way_reg)
 );
