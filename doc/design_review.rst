@@ -260,7 +260,15 @@ reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
      - hang
      - the miss arbiter takes the oldest head that can get a way now
      - planned: test_mc11_miss_skip
+   * - MC12
+     - The hold budget was counted two registers after the snoop match, and
+       operations picked meanwhile were not charged, so up to six ran after
+       the match.
+     - snoop bound exceeded
+     - the cache arms the budget one cycle after the match and an operation
+       picked in the match cycle is charged
+     - planned: test_mc12_hold_count_late
 
-The pipeline model orders a request ahead of a snoop that meets it in the
-same cycle, while the RTL takes the snoop first. Both orders are safe in the
-model's reasoning, but only the model's order has been checked.
+The pipeline model was first written with a request ordered ahead of a
+snoop that meets it in the same cycle. It now runs in the RTL's order (snoop
+first), and the old order is kept as a second run. Both pass.

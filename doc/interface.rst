@@ -1063,7 +1063,9 @@ count is zero the snoop is answered right after the fill.
 When a chain waits because every usable way of its set is pinned, the oldest
 pinned chain of the set is put under the same hold rule. After its
 ``min(4, q)`` operations its line is written back (WRITEBACK), its way goes to
-the oldest waiting chain, and it then waits for a way like any other chain.
+the oldest waiting chain, and it then waits for a way like any other chain. The oldest pinned chain is the one whose oldest unissued
+operation is oldest, among the chains of the set that hold their line with no
+hold running.
 
 Crossing cases
 ~~~~~~~~~~~~~~

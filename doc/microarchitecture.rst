@@ -384,13 +384,29 @@ CHAIN, PEND, GONE), ``ca_snp_set``, ``ca_snp_way`` and ``ca_snp_dirty``. The
 tag stage moves IDLE to SNOOPED and CHAIN to HELD in that cycle. GONE (REACQ
 or SNOOPED) is answered as a miss.
 
-For CHAIN and PEND, rfa_coh sends ``co_hold_valid`` with (set, way) to the
-tracker, which sets the chain's budget to min(4, entries queued and not yet
-issued), counted when the hold arrives, or when FILL_DONE arrives for a chain
-still waiting for its fill. When the budget is spent or the chain is empty the tracker answers
-``tr_hold_done`` with (set, way), and rfa_coh asks for the read-out. Entries
-removed by a miss timeout come off the budget (SR6). A set-pressure yield
-(DR5) uses the same hold, raised by rfa_cache through rfa_coh.
+One cycle after the tag stage makes a way HELD, rfa_cache arms the hold in
+the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
+``ca_hold_set`` and ``ca_hold_way``. The tracker sets the chain's budget to
+min(4, entries queued and not yet issued) in that cycle, so an operation
+picked in the cycle of the match is charged to it. A chain still waiting for
+its fill is counted when FILL_DONE arrives. For CHAIN and PEND, rfa_coh also
+sends ``co_hold_valid`` with (set, way), which only says that it waits. The
+tracker answers ``tr_hold_done`` with (set, way) once the budget is spent (or
+the chain is empty) and ``co_hold_valid`` has arrived, and rfa_coh then asks
+for the read-out. Entries removed by a miss timeout come off the budget
+(SR6). Counting the budget when ``co_hold_valid`` arrived, two registers
+after the match, let up to six operations run (model-checking finding MC12).
+
+The set-pressure yield (DR5) uses the same hold. The tracker finds the oldest
+chain head that has no way on a set with no usable way, and in the next cycle
+names on ``tr_press_valid``, ``tr_press_set`` and ``tr_press_way`` the way of
+the oldest chain on that set that holds its line with no hold running, the
+oldest chain being the one whose oldest unissued entry is oldest. rfa_cache
+checks that way again and raises the yield to rfa_coh on ``ca_yld_valid``,
+withdrawing it if the way leaves VALID. The yield read-out makes the way INV,
+clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
+the tracker then drops the chain's (set, way), so the chain waits for a way
+like any other and never ends on the old one.
 
 Timeouts go from rfa_coh to the tracker on ``co_tmo_valid`` with (set, way).
 The tracker answers every waiting entry of that chain RETRY through rfa_resp

@@ -337,9 +337,11 @@ Findings
 
 Findings MC1, MC2 and MC4 to MC9 reproduce faults already fixed in the plan
 or decided for the home node, and they show that the models see those
-faults. MC3, MC10 and MC11 are new rules. MC12 is a fault in the RTL as we
-read it, against the snoop hold rule of the specification. It is not fixed
-in the RTL yet, and no simulation of it has been run.
+faults. MC3, MC10 and MC11 are new rules. MC12 was a fault in the RTL, found by reading it, against the snoop hold
+rule of the specification. It is fixed: the cache arms the hold in the
+tracker one cycle after the match, and the white-box test
+test_mc12_hold_count_late (bench top_hold) counts the operations that run
+after each match.
 
 .. list-table::
    :header-rows: 1
