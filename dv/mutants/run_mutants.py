@@ -135,6 +135,11 @@ def main():
         print(f"{len(waivers)} waived survivors, at most {MAX_WAIVED} are allowed")
         return 1
     chosen = [row for row in rows if args.all or row["unit"] in units]
+    for row in [row for row in chosen if row["id"] in waivers]:
+        print(f"m{row['id']:<4} {row['unit']:<12} {row['file']}:{row['line']:<5} "
+              f"{row['operator']:<14} waived, not run: {waivers[row['id']]}")
+    waived = len([row for row in chosen if row["id"] in waivers])
+    chosen = [row for row in chosen if row["id"] not in waivers]
     if not chosen:
         print("no mutant rows selected")
         return 1
@@ -170,7 +175,8 @@ def main():
                   f"{row['operator']:<14} {verdict}{note}", flush=True)
             if detail:
                 print(detail)
-    print(f"mutants: {killed} killed, {len(chosen) - killed} not killed, {bad} unexplained")
+    print(f"mutants: {killed} killed, {len(chosen) - killed} not killed, {waived} waived, "
+          f"{bad} unexplained")
     return 1 if bad else 0
 
 
