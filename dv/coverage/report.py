@@ -17,6 +17,7 @@ import run_tests  # noqa: E402
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 DEFAULT_EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+KNOWN_MISSES = ROOT / "dv" / "coverage" / "known_misses.txt"
 TEST_PLAN = ROOT / "doc" / "verification.rst"
 
 # Kinds of Verilator coverage point, by the o= field. Every arm of an if, else-if chain,
@@ -165,6 +166,24 @@ def excluded_by(entries, name, line):
 
 # FUNCTIONAL COVERAGE
 
+def read_known_misses(path):
+    """Cover points known not to be hit: '<sva file:label | bin point:label>  <reason>'."""
+    known = {}
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        # The name may hold single spaces (tuple bins), so two or more spaces end it.
+        parts = re.split(r"\s{2,}", line, maxsplit=1)
+        kind, _, name = parts[0].partition(" ")
+        if len(parts) < 2 or kind not in ("sva", "bin") or not name:
+            raise ReportError(f"{path} line {number} is not '<sva|bin> <name>  <reason>'")
+        known[f"{kind} {name}"] = parts[1]
+    return known
+
+
 def test_plan_cover_points():
     """Cover point names listed in the Cover points table of the verification plan."""
     if not TEST_PLAN.is_file():
@@ -250,7 +269,9 @@ def main():
         tests = run_tests.parse_junit(results) if results.is_file() else []
         passed = sum(1 for _, status in tests if status == "pass")
         dat = folder / "coverage.dat"
-        read |= {unit_of(source) for source in files_read(folder)}
+        # Benches that share a model read its source list from the shared model folder.
+        model = build / "models" / run_tests.model_key(bench, True)
+        read |= {unit_of(source) for source in files_read(folder) | files_read(model)}
         xmls = sorted(folder.glob("coverage_*.xml"))
         if dat.is_file():
             dat_files.append(dat)
@@ -357,11 +378,21 @@ def main():
         say("  none")
     say()
 
+    known = read_known_misses(KNOWN_MISSES)
+    used_known = set()
+
     say("SystemVerilog cover properties")
     covers_hit = 0
+    covers_known = 0
     for (source, line, label), count in sorted(covers.items()):
         covers_hit += bool(count)
-        say(f"  {Path(source).name + ':' + str(line):<28} {label:<26} {count:9d}")
+        key = f"sva {Path(source).name}:{label}"
+        note = ""
+        if not count and key in known:
+            covers_known += 1
+            used_known.add(key)
+            note = f"  known miss: {known[key]}"
+        say(f"  {Path(source).name + ':' + str(line):<28} {label:<26} {count:9d}{note}")
     if not covers:
         say("  none built")
     say()
@@ -374,15 +405,22 @@ def main():
         if name not in functional:
             failures.append(f"cover point {name} has no data")
             say(f"  {name:<24} no data")
-            functional_rows.append((name, 0, 0))
+            functional_rows.append((name, 0, 0, 0))
             continue
         bins = functional[name]
         hit = sum(1 for _, hits, at_least in bins if hits >= at_least)
-        functional_rows.append((name, hit, len(bins)))
+        listed = 0
         say(f"  {name:<24} {hit:3d}/{len(bins):<3d} bins hit")
         for label, hits, at_least in bins:
             if hits < at_least:
-                say(f"      missed {label}")
+                key = f"bin {name}:{label}"
+                if key in known:
+                    listed += 1
+                    used_known.add(key)
+                    say(f"      missed {label} (known miss: {known[key]})")
+                else:
+                    say(f"      missed {label}")
+        functional_rows.append((name, hit, len(bins), listed))
     if not xml_files:
         failures.append("no coverage_<bench>.xml was written by any bench")
     say()
@@ -395,11 +433,14 @@ def main():
          line_percent >= LINE_GOAL and lines_all > 0),
         ("branch", f"{branch_percent:5.1f}% ({branches_hit}/{branches_all})",
          f"{BRANCH_GOAL:.0f}%", branch_percent >= BRANCH_GOAL and branches_all > 0),
-        ("sva cover", f"{covers_hit}/{len(covers)} hit", "every one",
-         covers_hit == len(covers)),
+        ("sva cover", f"{covers_hit}/{len(covers)} hit, {covers_known} known miss",
+         "every one", covers_hit + covers_known == len(covers)),
     ]
-    for name, hit, size in functional_rows:
-        checks.append((name, f"{hit}/{size} bins", "every bin", size > 0 and hit == size))
+    for name, hit, size, listed in functional_rows:
+        checks.append((name, f"{hit}/{size} bins, {listed} known miss", "every bin",
+                       size > 0 and hit + listed == size))
+    for key in sorted(set(known) - used_known):
+        say(f"  listed as a known miss but hit or not present: {key}")
     say("Summary (make coverage)")
     for name, measured, goal, ok in checks:
         say(f"  {name:<24} {measured:<22} goal {goal:<10} {'PASS' if ok else 'FAIL'}")

@@ -168,6 +168,7 @@ class Requester:
                 return
             request.retries.append(cycle)
             self.env.stats["retries"] += 1
+            self.env.coverage.event("retry")
             if request.abs_seq in self.outstanding and not any(
                     item[0] is request for item in self.send_queue):
                 self.hold_until = cycle + self.random.randint(*self.backoff)
