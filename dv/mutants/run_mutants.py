@@ -122,6 +122,7 @@ def main():
     parser.add_argument("-j", type=int, default=2)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run, default all")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -135,6 +136,9 @@ def main():
         print(f"{len(waivers)} waived survivors, at most {MAX_WAIVED} are allowed")
         return 1
     chosen = [row for row in rows if args.all or row["unit"] in units]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        chosen = [row for row in chosen if row["id"] in wanted]
     for row in [row for row in chosen if row["id"] in waivers]:
         print(f"m{row['id']:<4} {row['unit']:<12} {row['file']}:{row['line']:<5} "
               f"{row['operator']:<14} waived, not run: {waivers[row['id']]}")
@@ -144,7 +148,7 @@ def main():
         print("no mutant rows selected")
         return 1
 
-    work = Path(args.build)
+    work = Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
     bad = 0
     killed = 0
