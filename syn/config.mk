@@ -24,6 +24,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE :=
 
+# FLOP ARRAYS
+# The completion queue (68 x 161) and a few other queues are flop arrays by
+# design, and Yosys maps them to flops. The limit is raised past the largest of
+# them so that the flow's memory check only stops a real RAM left behind a
+# wrapper.
+export SYNTH_MEMORY_MAX_BITS = 12000
+
 # RAM MACROS
 # The RAM wrappers tile their arrays from these three macros under SYNTHESIS. The macro
 # libraries have a single corner, so both timing corners read the same file.
