@@ -47,6 +47,10 @@ def candidate_lines(path):
             continue
         if re.match(r"(module|input|output|localparam|parameter|wire|reg|integer|genvar|endmodule)\b", stripped):
             continue
+        # A fault in a loop header makes a loop that never ends, which hangs the
+        # simulator at time zero (rows 8 and 14), so loop headers are not drawn.
+        if re.match(r"for\s*\(", stripped):
+            continue
         code = stripped.split("//")[0]
         for name, pattern, new in OPERATORS:
             if re.search(pattern, code):
