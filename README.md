@@ -163,3 +163,5 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   guide (about half of rfa_cache.v is ports and declarations).
 - Verible lint (`verible-verilog-lint`) reports style rules and is not run in
   CI.
+- The m_rsp and m_evt senders carry the same credit, parity and SYNC logic,
+  written twice (in rfa_resp and rfa_sync) rather than as one shared module.
