@@ -30,7 +30,7 @@ Running
 
 ``make formal`` runs every task below except ``cache_tags_bmc`` one after the
 other, each under the
-time limit of its ``.sby`` file. Work folders go to ``$(BUILD)/formal``. The
+time limit of its ``.sby`` file. The tracker task has a limit of 4,000 s, because it takes about 1,100 s of process time and runs beside coverage and mutants in ``make ci``, where one run under load reached its earlier 1,500 s wall-clock limit after 605 s of process time. Work folders go to ``$(BUILD)/formal``. The
 target prints one line per task with its status and wall time, and it fails
 unless every status file reads PASS. A failed assertion, a time-out, an
 induction that does not close, a missing tool or a missing status file all

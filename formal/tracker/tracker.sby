@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 8
-timeout 1500
+timeout 4000
 
 [engines]
 smtbmc yices
