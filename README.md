@@ -118,8 +118,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 
 - CI time: on the 8-core build machine, lint, elab and test took about 13
   minutes and the late checks (coverage, formal and mutants, side by side)
-  about 30 more, past the half-hour aim. The tracker proof alone takes about
-  20 minutes.
+  30 minutes or more, past the half-hour aim. The tracker proof alone needs
+  about 20 minutes of process time and slows further beside the other late
+  checks, so its time limit is 4,000 s.
 - Cover points not reached: three SystemVerilog cover properties and one
   functional bin, each with its reason in `dv/coverage/known_misses.txt`.
 - Formal: rfa_dedupe and rfa_tracker are checked only to a bounded depth (4
