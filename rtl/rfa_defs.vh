@@ -1,43 +1,45 @@
 // Shared localparams for every rfa_ module, included inside the module body.
 
+`include "rfa_widths.vh"
+
 // SIZES
-localparam integer RFA_RID_W = 7;
-localparam integer RFA_NUM_RID = 128;
-localparam integer RFA_SEQ_W = 8;
-localparam integer RFA_OPC_W = 5;
-localparam integer RFA_SIZE_W = 2;
-localparam integer RFA_ADDR_W = 52;
-localparam integer RFA_LINE_W = 46;            // addr[51:6]
-localparam integer RFA_OPND_W = 256;
-localparam integer RFA_VALUE_W = 128;
-localparam integer RFA_STATUS_W = 3;
-localparam integer RFA_LINE_BYTES = 64;
-localparam integer RFA_BEAT_W = 256;
-localparam integer RFA_GRAN_W = 64;            // one data bank row
-localparam integer RFA_NUM_BANK = 8;
-localparam integer RFA_BANK_W = 3;
-localparam integer RFA_NUM_SET = 64;
-localparam integer RFA_SET_W = 6;
-localparam integer RFA_NUM_WAY = 4;
-localparam integer RFA_WAY_W = 2;
-localparam integer RFA_TAG_W = 40;             // addr[51:12]
-localparam integer RFA_ROW_W = 73;             // 64 data, 1 poison, 8 check
-localparam integer RFA_NUM_TRK = 64;
-localparam integer RFA_TRK_W = 6;
-localparam integer RFA_NUM_POOL = 256;
-localparam integer RFA_POOL_W = 8;
-localparam integer RFA_POOL_RESERVE = 64;
-localparam integer RFA_WINDOW = 8;
-localparam integer RFA_SLOT_W = 3;
-localparam integer RFA_NUM_MB = 16;
-localparam integer RFA_MB_W = 4;
-localparam integer RFA_NUM_SNP_SLOT = 4;
-localparam integer RFA_SNP_ID_W = 8;
-localparam integer RFA_HOLD_OPS = 4;
-localparam integer RFA_NUM_BAR = 256;
-localparam integer RFA_BAR_W = 8;
-localparam integer RFA_GEN_W = 8;
-localparam integer RFA_CNT_W = 8;              // credit sync running count
+localparam integer RFA_RID_W = `RFA_RID_W;
+localparam integer RFA_NUM_RID = `RFA_NUM_RID;
+localparam integer RFA_SEQ_W = `RFA_SEQ_W;
+localparam integer RFA_OPC_W = `RFA_OPC_W;
+localparam integer RFA_SIZE_W = `RFA_SIZE_W;
+localparam integer RFA_ADDR_W = `RFA_ADDR_W;
+localparam integer RFA_LINE_W = `RFA_LINE_W;
+localparam integer RFA_OPND_W = `RFA_OPND_W;
+localparam integer RFA_VALUE_W = `RFA_VALUE_W;
+localparam integer RFA_STATUS_W = `RFA_STATUS_W;
+localparam integer RFA_LINE_BYTES = `RFA_LINE_BYTES;
+localparam integer RFA_BEAT_W = `RFA_BEAT_W;
+localparam integer RFA_GRAN_W = `RFA_GRAN_W;
+localparam integer RFA_NUM_BANK = `RFA_NUM_BANK;
+localparam integer RFA_BANK_W = `RFA_BANK_W;
+localparam integer RFA_NUM_SET = `RFA_NUM_SET;
+localparam integer RFA_SET_W = `RFA_SET_W;
+localparam integer RFA_NUM_WAY = `RFA_NUM_WAY;
+localparam integer RFA_WAY_W = `RFA_WAY_W;
+localparam integer RFA_TAG_W = `RFA_TAG_W;
+localparam integer RFA_ROW_W = `RFA_ROW_W;
+localparam integer RFA_NUM_TRK = `RFA_NUM_TRK;
+localparam integer RFA_TRK_W = `RFA_TRK_W;
+localparam integer RFA_NUM_POOL = `RFA_NUM_POOL;
+localparam integer RFA_POOL_W = `RFA_POOL_W;
+localparam integer RFA_POOL_RESERVE = `RFA_POOL_RESERVE;
+localparam integer RFA_WINDOW = `RFA_WINDOW;
+localparam integer RFA_SLOT_W = `RFA_SLOT_W;
+localparam integer RFA_NUM_MB = `RFA_NUM_MB;
+localparam integer RFA_MB_W = `RFA_MB_W;
+localparam integer RFA_NUM_SNP_SLOT = `RFA_NUM_SNP_SLOT;
+localparam integer RFA_SNP_ID_W = `RFA_SNP_ID_W;
+localparam integer RFA_HOLD_OPS = `RFA_HOLD_OPS;
+localparam integer RFA_NUM_BAR = `RFA_NUM_BAR;
+localparam integer RFA_BAR_W = `RFA_BAR_W;
+localparam integer RFA_GEN_W = `RFA_GEN_W;
+localparam integer RFA_CNT_W = `RFA_CNT_W;
 
 // OPCODES
 localparam [4:0] RFA_OP_ADD = 5'd0;
@@ -80,24 +82,24 @@ localparam integer RFA_REQ_OPC_LSB = 23;
 localparam integer RFA_REQ_SIZE_LSB = 28;
 localparam integer RFA_REQ_ADDR_LSB = 30;
 localparam integer RFA_REQ_OPND_LSB = 82;
-localparam integer RFA_REQ_W = 338;
-localparam integer RFA_REQ_PAR_W = 11;
+localparam integer RFA_REQ_W = `RFA_REQ_W;
+localparam integer RFA_REQ_PAR_W = `RFA_REQ_PAR_W;
 
 // M_RSP FLIT
 localparam integer RFA_RSP_RID_LSB = 0;
 localparam integer RFA_RSP_SEQ_LSB = 7;
 localparam integer RFA_RSP_STATUS_LSB = 15;
 localparam integer RFA_RSP_VALUE_LSB = 18;
-localparam integer RFA_RSP_W = 146;
-localparam integer RFA_RSP_PAR_W = 5;
+localparam integer RFA_RSP_W = `RFA_RSP_W;
+localparam integer RFA_RSP_PAR_W = `RFA_RSP_PAR_W;
 
 // M_EVT FLIT
 localparam integer RFA_EVT_KIND_LSB = 0;
 localparam integer RFA_EVT_RID_LSB = 2;
 localparam integer RFA_EVT_BAR_LSB = 9;
 localparam integer RFA_EVT_GEN_LSB = 17;
-localparam integer RFA_EVT_W = 25;
-localparam integer RFA_EVT_PAR_W = 1;
+localparam integer RFA_EVT_W = `RFA_EVT_W;
+localparam integer RFA_EVT_PAR_W = `RFA_EVT_PAR_W;
 localparam [1:0] RFA_EVT_WAKE = 2'd0;
 localparam [1:0] RFA_EVT_RELEASE = 2'd1;
 localparam [1:0] RFA_EVT_SYNC = 2'd2;          // count in the generation field
@@ -111,8 +113,8 @@ localparam integer RFA_HREQ_DIRTY_LSB = 53;
 localparam integer RFA_HREQ_BEAT_LSB = 54;
 localparam integer RFA_HREQ_DATA_LSB = 55;
 localparam integer RFA_HREQ_POISON_LSB = 311;
-localparam integer RFA_HREQ_W = 315;
-localparam integer RFA_HREQ_PAR_W = 10;
+localparam integer RFA_HREQ_W = `RFA_HREQ_W;
+localparam integer RFA_HREQ_PAR_W = `RFA_HREQ_PAR_W;
 localparam [1:0] RFA_HREQ_ACQUIRE = 2'd0;
 localparam [1:0] RFA_HREQ_WRITEBACK = 2'd1;
 
@@ -122,8 +124,8 @@ localparam integer RFA_HGNT_TAG_LSB = 2;
 localparam integer RFA_HGNT_BEAT_LSB = 6;
 localparam integer RFA_HGNT_DATA_LSB = 7;
 localparam integer RFA_HGNT_POISON_LSB = 263;
-localparam integer RFA_HGNT_W = 267;
-localparam integer RFA_HGNT_PAR_W = 9;
+localparam integer RFA_HGNT_W = `RFA_HGNT_W;
+localparam integer RFA_HGNT_PAR_W = `RFA_HGNT_PAR_W;
 localparam [1:0] RFA_HGNT_GRANT = 2'd0;
 localparam [1:0] RFA_HGNT_RETRY = 2'd1;
 localparam [1:0] RFA_HGNT_CREDIT = 2'd2;
@@ -133,8 +135,8 @@ localparam [1:0] RFA_HGNT_WB_ACK = 2'd3;
 localparam integer RFA_SNP_TYPE_LSB = 0;
 localparam integer RFA_SNP_ID_LSB = 1;
 localparam integer RFA_SNP_LINE_LSB = 9;
-localparam integer RFA_SNP_W = 55;
-localparam integer RFA_SNP_PAR_W = 2;
+localparam integer RFA_SNP_W = `RFA_SNP_W;
+localparam integer RFA_SNP_PAR_W = `RFA_SNP_PAR_W;
 localparam RFA_SNP_CLEAN_INV = 1'b0;
 localparam RFA_SNP_INV_RET_DIRTY = 1'b1;
 
@@ -145,8 +147,8 @@ localparam integer RFA_SNPRSP_BEAT_LSB = 9;
 localparam integer RFA_SNPRSP_DIRTY_LSB = 10;
 localparam integer RFA_SNPRSP_DATA_LSB = 11;
 localparam integer RFA_SNPRSP_POISON_LSB = 267;
-localparam integer RFA_SNPRSP_W = 271;
-localparam integer RFA_SNPRSP_PAR_W = 9;
+localparam integer RFA_SNPRSP_W = `RFA_SNPRSP_W;
+localparam integer RFA_SNPRSP_PAR_W = `RFA_SNPRSP_PAR_W;
 
 // LINK CREDITS AT RESET
 localparam integer RFA_REQ_CREDITS = 8;
@@ -154,15 +156,15 @@ localparam integer RFA_HGNT_CREDITS = 4;
 localparam integer RFA_SNP_CREDITS = 4;
 
 // SECDED WORDS
-localparam integer RFA_ROW_DATA_W = 65;        // 64 data and the poison bit
-localparam integer RFA_ROW_CHECK_W = 8;
-localparam integer RFA_OPND_CHECK_W = 10;
-localparam integer RFA_POOL_DATA_W = 131;      // status and 128-bit value
-localparam integer RFA_POOL_CHECK_W = 9;
-localparam integer RFA_WB_DATA_W = 260;        // one beat and its poison bits
-localparam integer RFA_WB_CHECK_W = 10;
-localparam integer RFA_BAR_DATA_W = 33;
-localparam integer RFA_BAR_CHECK_W = 7;
+localparam integer RFA_ROW_DATA_W = `RFA_ROW_DATA_W;
+localparam integer RFA_ROW_CHECK_W = `RFA_ROW_CHECK_W;
+localparam integer RFA_OPND_CHECK_W = `RFA_OPND_CHECK_W;
+localparam integer RFA_POOL_DATA_W = `RFA_POOL_DATA_W;
+localparam integer RFA_POOL_CHECK_W = `RFA_POOL_CHECK_W;
+localparam integer RFA_WB_DATA_W = `RFA_WB_DATA_W;
+localparam integer RFA_WB_CHECK_W = `RFA_WB_CHECK_W;
+localparam integer RFA_BAR_DATA_W = `RFA_BAR_DATA_W;
+localparam integer RFA_BAR_CHECK_W = `RFA_BAR_CHECK_W;
 
 // WAY STATES
 localparam [2:0] RFA_WS_INV = 3'd0;

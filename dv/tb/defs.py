@@ -3,10 +3,13 @@ import re
 
 RTL_DIR = pathlib.Path(__file__).resolve().parents[2] / "rtl"
 DEFS_FILE = RTL_DIR / "rfa_defs.vh"
+WIDTHS_FILE = RTL_DIR / "rfa_widths.vh"
 
 _DECL = re.compile(
     r"^\s*localparam\s+(?:integer\s+|\[\s*\d+\s*:\s*0\s*\]\s*)?(\w+)\s*=\s*([^;]+);\s*$"
 )
+_MACRO = re.compile(r"^\s*`define\s+(\w+)\s+(\d+)\s*$")
+_GUARD = re.compile(r"^\s*`(ifndef|define|endif|include)\b")
 _SIZED = re.compile(r"^(\d+)?'([bdhBDH])([0-9a-fA-F_]+)$")
 
 
@@ -20,14 +23,33 @@ def _value(text, known):
         return int(text)
     if text in known:
         return known[text]
+    if text.startswith("`") and text[1:] in _MACROS:
+        return _MACROS[text[1:]]
     raise ValueError(f"{DEFS_FILE.name}: cannot evaluate localparam value {text!r}")
+
+
+def parse_macros(path=WIDTHS_FILE):
+    macros = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        code = line.split("//")[0]
+        if not code.strip():
+            continue
+        match = _MACRO.match(code)
+        if match:
+            macros[match.group(1)] = int(match.group(2))
+        elif not _GUARD.match(code):
+            raise ValueError(f"{path.name}:{number}: unparsed line {line!r}")
+    return macros
+
+
+_MACROS = parse_macros()
 
 
 def parse(path=DEFS_FILE):
     values = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         code = line.split("//")[0]
-        if not code.strip():
+        if not code.strip() or code.strip().startswith("`include"):
             continue
         match = _DECL.match(code)
         if not match:

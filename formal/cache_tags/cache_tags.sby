@@ -15,5 +15,6 @@ prep -top rfa_cache_tags_formal
 
 [files]
 ../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
 ../../rtl/rfa_cache_tags.v
 rfa_cache_tags_formal.sv

@@ -19,5 +19,6 @@ prep -top rfa_credit_cnt_formal
 
 [files]
 ../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
 ../../rtl/rfa_credit_cnt.v
 rfa_credit_cnt_formal.sv

@@ -20,6 +20,7 @@ prep -top rfa_dedupe_formal
 
 [files]
 ../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
 ../../rtl/rfa_ram_sp.v
 ../../rtl/rfa_secded_enc.v
 ../../rtl/rfa_secded_dec.v

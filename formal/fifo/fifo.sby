@@ -21,5 +21,6 @@ prep -top rfa_fifo_formal
 
 [files]
 ../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
 ../../rtl/rfa_fifo.v
 rfa_fifo_formal.sv

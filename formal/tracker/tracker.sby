@@ -16,6 +16,7 @@ prep -top rfa_tracker_formal
 
 [files]
 ../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
 ../../rtl/rfa_ram_1r1w.v
 ../../rtl/rfa_secded_enc.v
 ../../rtl/rfa_secded_dec.v
