@@ -27,6 +27,7 @@ class Home:
         self.grant_transit = {}               # line -> cycles its next GRANT spends in transit
         self.acquire_hooks = []               # called with (cycle, line) on ACQUIRE_UNIQUE
         self.writeback_hooks = []             # called with (cycle, line) on WRITEBACK beat 0
+        self.grant_hooks = []                 # called with (cycle, line, flits) before a GRANT
         self.reset()
 
     def reset(self):
@@ -51,6 +52,7 @@ class Home:
         self.protocol_log = []
         self.acquire_log = []                 # (cycle, line, tag)
         self.grant_log = []                   # (cycle, line)
+        self.writeback_log = []               # (cycle, line, tag, beat 0 fields, beat 1 fields)
         self.snoop_log = []                   # (cycle, line, type, LineImage or None)
         self.discarded_writebacks = 0
         self.last_snoop_kind = {}
@@ -90,6 +92,7 @@ class Home:
                 self.fail(f"WRITEBACK tag {tag} beat 1 without its beat 0")
             self.writebacks += 1
             line = fields["line"]
+            self.writeback_log.append((cycle, line, tag, first, fields))
             if line in self.owned:
                 image = self.memory.line(line)
                 if not (first["dirty"] or fields["dirty"]) and not self.clean_matches(
@@ -222,6 +225,8 @@ class Home:
             data, poison = image.beat(beat)
             flits.append((HGNT.pack(type=D.HGNT_GRANT, tag=tag, beat=beat, data=data,
                                     poison=poison), line))
+        for hook in list(self.grant_hooks):
+            hook(cycle, line, flits)
         transit = self.grant_transit.pop(line, 0)
         if transit:
             self.timed.append((cycle + transit, "grant", flits))
