@@ -176,6 +176,10 @@ five fault seeds. CI does not set it.
    * - ``top_sync``
      - default
      - FADD, monitors and barriers
+   * - ``top_edges``
+     - default
+     - home-channel errors, error logs, quarantine, barrier wraps under
+       drops, resets, the input buffer filling
    * - ``top_min``
      - minimal
      - options left out
@@ -345,6 +349,52 @@ five fault seeds. CI does not set it.
      - arrivals, one RELEASE per generation, wrong generation, staging while
        arrivals are counted, a barrier with no members
      - Barrier operations
+   * - test_home_channel_errors
+     - parity errors in slice 0 of every ``s_hgnt`` message type and on
+       ``s_snp`` (dropped, credit back, snoop neither answered nor applied),
+       a GRANT, RETRY, CREDIT_GRANT and WB_ACK for no miss buffer or
+       writeback, a data-slice parity error poisoning its beat, each with
+       HOME_ERR_LOG, IRQ_STATUS, ``irq`` and every counter read exactly, the
+       first error kept, and a W1C of VALID that leaves ERR_LOG, IRQ_STATUS
+       and the counters alone
+     - Home-channel errors
+   * - test_home_errors_on_live_lines
+     - a CREDIT_GRANT to a miss buffer waiting for its GRANT, a second RETRY
+       to a parked one, GRANT beat 0 twice and a slice-0 parity error on a
+       real GRANT, each logged and followed by a reset and traffic checked
+       against a fresh model
+     - Home-channel errors
+   * - test_err_log_every_ram
+     - ERR_LOG, ERR_LOG_ROW, both counts and IRQ_STATUS after a single and a
+       double flip in the cache data, tracker operand, both pool copies,
+       writeback slot and barrier RAMs, an uncorrectable error replacing a
+       logged correctable one, the poisoned writeback beat, and a BAR_STAGE
+       rewriting a barrier row after a double flip
+     - Errors and containment
+   * - test_barrier_wrap_under_drops
+     - 256 generations of one barrier with 1% drops and 1/1000 flips,
+       staging writes applied at once and at a release, queries, late
+       arrivals before and after the wrap, REQ_PAR_DROPS
+     - Barrier operations, corner case 5
+   * - test_quarantine_last_way_refused
+     - double flips in all four ways of a set, three ways quarantined and the
+       last one refused, then traffic to twelve lines of that set through the
+       one usable way
+     - Errors and containment
+   * - test_reset_first_cycle_every_input
+     - a request, a WB_ACK, a snoop and an APB read all in the first cycle
+       after reset, the snoop aimed at a line that the reset dropped
+     - Reset, Snoops
+   * - test_reset_mid_traffic_everything
+     - reset with misses, writebacks, snoops and barrier operations in
+       flight, every register at its reset value, then traffic and barriers
+       checked against a fresh model
+     - Reset
+   * - test_input_buffer_full
+     - 32 bad opcodes with ``m_rsp`` credits withheld, so the eight-flit input
+       buffer fills, a snoop answered meanwhile, every flit answered
+       PROTOCOL_ERROR once the credits return
+     - Link layer
    * - test_min_options_absent
      - FADD, CAS128, MON_ARM and barrier opcodes answer PROTOCOL_ERROR, BUILD
        and BAR_STATUS read zero, ``m_evt`` idle
@@ -398,12 +448,20 @@ Not covered yet
 ---------------
 
 * The DR5 variant with three quarantined ways is not written.
-* Home-channel parity errors and unexpected home messages (HOME_ERR_LOG) are
-  not driven.
-* ERR_LOG and ERR_LOG_ROW contents are not compared with the injected row.
+* A snoop with a bad type cannot be sent, because both codes of the one-bit
+  type field are defined.
+* The specification does not give the SECDED code. The error log tests flip
+  only check bits, assumed to sit above the data bits of a RAM word. A single
+  flip goes in the top check bit and a double flip in the two lowest, where
+  every systematic code gives the same syndrome.
+* The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
+  range (and equal for one stored response), because the entry a request
+  takes is not seen at the ports.
 * A barrier operation whose accepted copy is ambiguous (a RETRY lost on
-  ``m_rsp``) is placed at its first candidate only. No test drops flits while
-  barriers are in use.
+  ``m_rsp``) is placed at its first candidate only. The barrier test with
+  drops keeps the barrier queue short, so no barrier operation is retried.
+* The end check fails on a RELEASE event received twice, so no test releases
+  one barrier generation twice, which a run past 256 generations would do.
 * The SRAM injection port of the RAM wrappers has no written rule for a flip
   and a write to the same row in one cycle. The tests assume the write is
   kept.

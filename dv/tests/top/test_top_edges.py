@@ -44,6 +44,23 @@ def hgnt_beat(flit):
     return HGNT.unpack(flit)["beat"]
 
 
+def returned_poison(env, line):
+    """Poison bits of the line in the last WRITEBACK or snoop answer that carried it."""
+    found = [(cycle, image.poison) for cycle, logged, _, image in env.home.snoop_log
+             if logged == line and image is not None]
+    found += [(cycle, first["poison"] | second["poison"] << 4)
+              for cycle, logged, _, first, second in env.home.writeback_log if logged == line]
+    return max(found)[1] if found else None
+
+
+def require_poison(env, line, granules):
+    poison = returned_poison(env, line)
+    mask = sum(1 << granule for granule in granules)
+    require(poison is not None and poison & mask == mask,
+            f"line {line:#x} left the unit with poison {poison}, granules {list(granules)} "
+            f"must be poisoned")
+
+
 async def links_idle(env, what):
     await env.run(until=lambda: (env.s_hgnt.credits == D.HGNT_CREDITS
                                  and env.s_snp.credits == D.SNP_CREDITS
@@ -201,6 +218,7 @@ async def test_home_channel_errors(dut):
         errors.append("irq high after HOME_ERR was cleared in IRQ_STATUS")
     raise_errors(env, errors)
     await env.finish()
+    require_poison(env, line_of(target), range(4, 8))
 
 
 @cocotb.test()
@@ -229,10 +247,25 @@ async def test_home_errors_on_live_lines(dut):
         env.s_hgnt.faults = ParityFault(0b1, match=lambda f: hgnt_type(f) == D.HGNT_GRANT)
         return lambda tag: home_log("s_hgnt", "parity", D.HGNT_GRANT, 0, tag)
 
+    class RepeatRetry:
+        """Sends the home's RETRY a second time, to a miss buffer already parked."""
+
+        def apply(self, flit, par, width, parity_width, is_sync=False):
+            if hgnt_type(flit) == D.HGNT_RETRY and env.home.retry_rate:
+                env.home.retry_rate = 0.0
+                env.home.out.append((flit, None))
+            return flit, par
+
+    def retry_to_parked(line):
+        env.home.retry_rate = 1.0
+        env.s_hgnt.faults = RepeatRetry()
+        return lambda tag: home_log("s_hgnt", "unexpected", D.HGNT_RETRY, 0, tag)
+
     for index, (case, arm) in enumerate((("CREDIT_GRANT to a waiting miss buffer",
                                           credit_grant_while_waiting),
                                          ("GRANT beat 0 twice", beat_zero_twice),
-                                         ("GRANT beat 0 slice 0 parity", slice_zero_parity))):
+                                         ("GRANT beat 0 slice 0 parity", slice_zero_parity),
+                                         ("RETRY to a parked miss buffer", retry_to_parked))):
         addr = line_addr(6, 1 + index)
         expected = arm(line_of(addr))
         requester = env.requester(1, timeout=100000)
@@ -254,6 +287,7 @@ async def test_home_errors_on_live_lines(dut):
         env.home.acquire_hooks.clear()
         env.home.grant_hooks.clear()
         env.s_hgnt.faults = None
+        env.home.retry_rate = 0.0
 
         # a reset recovers, and traffic after it is checked against a fresh model
         await env.reset(cycles=8)
@@ -468,6 +502,7 @@ async def test_err_log_every_ram(dut):
     await env.do(7, D.OP_BAR_QUERY, D.SIZE_32, 0, barrier(41, 0))
     raise_errors(env, errors)
     await env.finish()
+    require_poison(env, line_of(addr), (bank, 6))
 
 
 # BARRIERS UNDER FLIT DROPS
@@ -595,6 +630,8 @@ async def test_quarantine_last_way_refused(dut):
                       f"usable way")
     raise_errors(env, errors)
     await env.finish()
+    for resident in residents:
+        require_poison(env, line_of(resident), (0,))
 
 
 # RESET
