@@ -281,9 +281,13 @@ async def test_home_errors_on_live_lines(dut):
         if env.s_hgnt.credits != D.HGNT_CREDITS:
             errors.append(f"{case}: {env.s_hgnt.credits} s_hgnt credits back, expected "
                           f"{D.HGNT_CREDITS}")
+        # the specification leaves the line's fate open, but an answer must be right
         answered = requester.all[-1].final
         notes.append(f"{case}: the ADD on the line was "
-                     f"{'answered ' + str(answered[1:]) if answered else 'not answered'}")
+                     f"{'answered' if answered else 'not answered'}")
+        old = env.memory.line(line_of(addr)).read(addr % 64, 8)
+        if answered and answered[1:] != (D.ST_OK, old):
+            errors.append(f"{case}: the ADD answered {answered[1:]}, the line held {old:#x}")
         env.home.acquire_hooks.clear()
         env.home.grant_hooks.clear()
         env.s_hgnt.faults = None
@@ -291,7 +295,8 @@ async def test_home_errors_on_live_lines(dut):
 
         # a reset recovers, and traffic after it is checked against a fresh model
         await env.reset(cycles=8)
-        compare(errors, f"{case}: HOME_ERR_LOG after reset", await env.read_reg("HOME_ERR_LOG"), 0)
+        compare(errors, f"{case}: HOME_ERR_LOG after reset",
+                await env.read_reg("HOME_ERR_LOG"), 0)
         env.counter(addr)
         await env.do(2, D.OP_ADD, D.SIZE_64, addr, 5)
         await env.do(2, D.OP_ADD, D.SIZE_64, line_addr(7, 1 + index), 5)
