@@ -453,7 +453,11 @@ Not covered yet
 * The specification does not give the SECDED code. The error log tests flip
   only check bits, assumed to sit above the data bits of a RAM word. A single
   flip goes in the top check bit and a double flip in the two lowest, where
-  every systematic code gives the same syndrome.
+  every systematic code gives the same syndrome, with or without an overall
+  parity bit.
+* The specification does not say when a quarantined line is written back.
+  The quarantine test checks that no new line fills a quarantined way and
+  that the poison bits leave with the line, not when it leaves.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
   range (and equal for one stored response), because the entry a request
   takes is not seen at the ports.
