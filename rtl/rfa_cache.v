@@ -1,171 +1,214 @@
 // Atomic line cache: tag stage, eight-bank data array and the shared access pipeline.
-module rfa_cache (
+`include "rfa_widths.vh"
+
+module rfa_cache #(
+    parameter integer STATE_W = 3,  // way state encoding
+    parameter integer SNOOP_KIND_W = 3,
+    parameter integer INDEX_W = `RFA_SET_W + `RFA_WAY_W,
+    parameter integer GRAN_ID_W = INDEX_W + `RFA_BANK_W,  // {set, way, bank}
+    parameter integer OFFSET_W = $clog2(`RFA_LINE_BYTES),
+    parameter integer VALUE_OFFSET_W = $clog2(`RFA_VALUE_W / 8),
+    parameter integer PASS_TAG_W = 40,  // carried through the ALU unchanged
+    parameter integer SCRUB_INTERVAL_W = 16
+) (
     input wire clk,
     input wire rst_n,
 
     // REQUEST LOOKUP (I1)
-    input  wire        lk_valid,
-    input  wire [45:0] lk_line,
-    input  wire        lk_alloc,
-    output wire        ca_lk_hit,
-    output wire [ 5:0] ca_lk_set,
-    output wire [ 1:0] ca_lk_way,
-    output wire [ 2:0] ca_lk_state,
-    input  wire        tr_chain_end_valid,
-    input  wire [ 5:0] tr_chain_end_set,
-    input  wire [ 1:0] tr_chain_end_way,
+    input  wire                   lk_valid,
+    input  wire [`RFA_LINE_W-1:0] lk_line,
+    input  wire                   lk_alloc,
+    output wire                   ca_lk_hit,
+    output wire [ `RFA_SET_W-1:0] ca_lk_set,
+    output wire [ `RFA_WAY_W-1:0] ca_lk_way,
+    output wire [    STATE_W-1:0] ca_lk_state,
+    input  wire                   tr_chain_end_valid,
+    input  wire [ `RFA_SET_W-1:0] tr_chain_end_set,
+    input  wire [ `RFA_WAY_W-1:0] tr_chain_end_way,
 
     // SNOOP MATCH
-    input  wire        co_snp_valid,
-    input  wire [45:0] co_snp_line,
-    output wire [ 2:0] ca_snp_kind,
-    output wire [ 5:0] ca_snp_set,
-    output wire [ 1:0] ca_snp_way,
-    output wire        ca_snp_dirty,
+    input  wire                    co_snp_valid,
+    input  wire [ `RFA_LINE_W-1:0] co_snp_line,
+    output wire [SNOOP_KIND_W-1:0] ca_snp_kind,
+    output wire [  `RFA_SET_W-1:0] ca_snp_set,
+    output wire [  `RFA_WAY_W-1:0] ca_snp_way,
+    output wire                    ca_snp_dirty,
 
     // MISSES
-    input  wire        tr_miss_valid,
-    input  wire [45:0] tr_miss_line,
-    input  wire        co_mb_ok,
-    output wire        ca_miss_ack,
-    output wire [ 5:0] ca_miss_set,
-    output wire [ 1:0] ca_miss_way,
-    output reg         ca_mb_alloc,
-    output reg  [ 5:0] ca_mb_set,
-    output reg  [ 1:0] ca_mb_way,
-    output reg  [45:0] ca_mb_line,
-    output reg         ca_vic_valid,
-    output reg         ca_vic_dirty,
-    output reg  [45:0] ca_vic_line,
-    output wire [63:0] ca_set_usable,
+    input  wire                   tr_miss_valid,
+    input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    input  wire                   co_mb_ok,
+    output wire                   ca_miss_ack,
+    output wire [ `RFA_SET_W-1:0] ca_miss_set,
+    output wire [ `RFA_WAY_W-1:0] ca_miss_way,
+    output reg                    ca_mb_alloc,
+    output reg  [ `RFA_SET_W-1:0] ca_mb_set,
+    output reg  [ `RFA_WAY_W-1:0] ca_mb_way,
+    output reg  [`RFA_LINE_W-1:0] ca_mb_line,
+    output reg                    ca_vic_valid,
+    output reg                    ca_vic_dirty,
+    output reg  [`RFA_LINE_W-1:0] ca_vic_line,
+    output wire [`RFA_NUM_SET-1:0] ca_set_usable,
 
     // SET PRESSURE AND QUARANTINE
-    input  wire         tr_press_valid,
-    input  wire [  5:0] tr_press_set,
-    input  wire [  1:0] tr_press_way,
-    output wire         ca_yld_valid,
-    output wire [  5:0] ca_yld_set,
-    output wire [  1:0] ca_yld_way,
-    output wire [ 45:0] ca_yld_line,
-    input  wire         co_yld_ready,
-    input  wire [255:0] er_quarantine,
-    output wire         ca_qrt_valid,
-    output wire [  5:0] ca_qrt_set,
-    output wire [  1:0] ca_qrt_way,
+    input  wire                                 tr_press_valid,
+    input  wire [               `RFA_SET_W-1:0] tr_press_set,
+    input  wire [               `RFA_WAY_W-1:0] tr_press_way,
+    output wire                                 ca_yld_valid,
+    output wire [               `RFA_SET_W-1:0] ca_yld_set,
+    output wire [               `RFA_WAY_W-1:0] ca_yld_way,
+    output wire [              `RFA_LINE_W-1:0] ca_yld_line,
+    input  wire                                 co_yld_ready,
+    input  wire [`RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
+    output wire                                 ca_qrt_valid,
+    output wire [               `RFA_SET_W-1:0] ca_qrt_set,
+    output wire [               `RFA_WAY_W-1:0] ca_qrt_way,
 
     // HOLD ARM
-    output wire [ 1:0] ca_hold_valid,  // [0] snoop match, [1] yield taken
-    output wire [11:0] ca_hold_set,
-    output wire [ 3:0] ca_hold_way,
+    output wire [             1:0] ca_hold_valid,  // [0] snoop match, [1] yield taken
+    output wire [2*`RFA_SET_W-1:0] ca_hold_set,
+    output wire [2*`RFA_WAY_W-1:0] ca_hold_way,
 
     // ISSUE LIMITS (S3)
-    output wire [7:0] ca_rd_ok,
-    output wire [7:0] ca_wr_ok_int,
-    output wire [7:0] ca_wr_ok_fp,
-    output wire       ca_cmp_ok_int,
-    output wire       ca_cmp_ok_fp,
+    output wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
+    output wire [`RFA_NUM_BANK-1:0] ca_wr_ok_int,
+    output wire [`RFA_NUM_BANK-1:0] ca_wr_ok_fp,
+    output wire                     ca_cmp_ok_int,
+    output wire                     ca_cmp_ok_fp,
 
     // ISSUE REGISTER (S4)
-    input wire       is_valid,
-    input wire [5:0] is_entry,
-    input wire [5:0] is_set,
-    input wire [1:0] is_way,
-    input wire [2:0] is_bank,
-    input wire [1:0] is_skip_read,
-    input wire [4:0] is_opc,
-    input wire [1:0] is_size,
+    input wire                   is_valid,
+    input wire [ `RFA_TRK_W-1:0] is_entry,
+    input wire [ `RFA_SET_W-1:0] is_set,
+    input wire [ `RFA_WAY_W-1:0] is_way,
+    input wire [`RFA_BANK_W-1:0] is_bank,
+    input wire [            1:0] is_skip_read,  // per granule of a CAS128
+    input wire [ `RFA_OPC_W-1:0] is_opc,
+    input wire [`RFA_SIZE_W-1:0] is_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [5:0] is_offset,     // bits 5:3 arrive as is_bank, the checker compares them
+    input wire [   OFFSET_W-1:0] is_offset,     // the bank bits arrive as is_bank, the checker compares them
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [6:0] is_rid,
-    input wire [7:0] is_seq,
-    input wire [7:0] is_pool,
+    input wire [ `RFA_RID_W-1:0] is_rid,
+    input wire [ `RFA_SEQ_W-1:0] is_seq,
+    input wire [`RFA_POOL_W-1:0] is_pool,
 
     // OPERANDS (S7)
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire         op_valid,  // aligned with S7 by the tracker, the checker compares them
+    input wire                   op_valid,  // aligned with S7 by the tracker, the checker compares them
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [255:0] op_opnd,
-    input wire         op_dbe,
+    input wire [`RFA_OPND_W-1:0] op_opnd,
+    input wire                   op_dbe,
 
     // ALU INPUT (S8)
-    output reg         ax_valid,
-    output reg [  4:0] ax_opc,
-    output reg [  1:0] ax_size,
-    output reg [  3:0] ax_offset,
-    output reg [ 21:0] ax_gran,
-    output reg [127:0] ax_old_data,
-    output reg [  1:0] ax_old_poison,
-    output reg [255:0] ax_opnd,
-    output reg         ax_opnd_dbe,
-    output reg [ 39:0] ax_tag,
+    output reg                        ax_valid,
+    output reg [      `RFA_OPC_W-1:0] ax_opc,
+    output reg [     `RFA_SIZE_W-1:0] ax_size,
+    output reg [  VALUE_OFFSET_W-1:0] ax_offset,
+    output reg [     2*GRAN_ID_W-1:0] ax_gran,
+    output reg [   2*`RFA_GRAN_W-1:0] ax_old_data,
+    output reg [                 1:0] ax_old_poison,
+    output reg [     `RFA_OPND_W-1:0] ax_opnd,
+    output reg                        ax_opnd_dbe,
+    output reg [      PASS_TAG_W-1:0] ax_tag,
 
     // ALU RESULT (S10, S12)
-    input wire         xr_valid,
-    input wire [ 21:0] xr_gran,
-    input wire [  1:0] xr_wr_en,
-    input wire [127:0] xr_row,
-    input wire [  1:0] xr_row_poison,
-    input wire [  2:0] xr_status,
-    input wire [127:0] xr_value,
-    input wire [ 39:0] xr_tag,
+    input wire                       xr_valid,
+    input wire [    2*GRAN_ID_W-1:0] xr_gran,
+    input wire [                1:0] xr_wr_en,
+    input wire [  2*`RFA_GRAN_W-1:0] xr_row,
+    input wire [                1:0] xr_row_poison,
+    input wire [   `RFA_STATUS_W-1:0] xr_status,
+    input wire [    `RFA_VALUE_W-1:0] xr_value,
+    input wire [      PASS_TAG_W-1:0] xr_tag,
 
     // COMPLETION
-    output wire         cp_valid,
-    output wire [  5:0] cp_entry,
-    output wire [  6:0] cp_rid,
-    output wire [  7:0] cp_seq,
-    output wire [  7:0] cp_pool,
-    output wire [  2:0] cp_status,
-    output wire [127:0] cp_value,
-    input  wire [  6:0] rs_cq_free,
+    output wire                     cp_valid,
+    output wire [   `RFA_TRK_W-1:0] cp_entry,
+    output wire [   `RFA_RID_W-1:0] cp_rid,
+    output wire [   `RFA_SEQ_W-1:0] cp_seq,
+    output wire [  `RFA_POOL_W-1:0] cp_pool,
+    output wire [`RFA_STATUS_W-1:0] cp_status,
+    output wire [ `RFA_VALUE_W-1:0] cp_value,
+    input  wire [     `RFA_TRK_W:0] rs_cq_free,
 
     // FILLS
-    input  wire         co_fill_valid,
-    input  wire [  5:0] co_fill_set,
-    input  wire [  1:0] co_fill_way,
-    input  wire         co_fill_beat,
-    input  wire [255:0] co_fill_data,
-    input  wire [  3:0] co_fill_poison,
-    output wire         ca_fill_ready,
+    input  wire                                  co_fill_valid,
+    input  wire [                `RFA_SET_W-1:0] co_fill_set,
+    input  wire [                `RFA_WAY_W-1:0] co_fill_way,
+    input  wire                                  co_fill_beat,
+    input  wire [               `RFA_BEAT_W-1:0] co_fill_data,
+    input  wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
+    output wire                                  ca_fill_ready,
 
     // READ-OUTS
-    input  wire         co_rdo_valid,
-    input  wire [  5:0] co_rdo_set,
-    input  wire [  1:0] co_rdo_way,
-    input  wire [  4:0] co_rdo_dest,
-    input  wire         co_rdo_lose,
-    output wire         ca_rdo_ready,
-    output reg          ca_rdo_data_valid,
-    output reg  [  4:0] ca_rdo_dest,
-    output reg  [511:0] ca_rdo_data,
-    output reg  [  7:0] ca_rdo_poison,
-    output reg          ca_rdo_dirty,
+    input  wire                         co_rdo_valid,
+    input  wire [     `RFA_SET_W-1:0] co_rdo_set,
+    input  wire [     `RFA_WAY_W-1:0] co_rdo_way,
+    input  wire [       `RFA_MB_W:0] co_rdo_dest,  // {snoop, slot}
+    input  wire                         co_rdo_lose,
+    output wire                         ca_rdo_ready,
+    output reg                          ca_rdo_data_valid,
+    output reg  [       `RFA_MB_W:0] ca_rdo_dest,
+    output reg  [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
+    output reg  [  `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    output reg                          ca_rdo_dirty,
 
     // CACHE EVENTS
-    output reg [ 2:0] ca_ev_valid,       // [0] FILL_DONE, [1] LOST, [2] WRITE
-    output reg [17:0] ca_ev_set,
-    output reg [ 5:0] ca_ev_way,
-    output reg        ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
-    output reg        ca_mon_valid,
-    output reg [ 6:0] ca_mon_rid,
-    output reg [ 5:0] ca_mon_set,
-    output reg [ 1:0] ca_mon_way,
+    output reg [             2:0] ca_ev_valid,       // [0] FILL_DONE, [1] LOST, [2] WRITE
+    output reg [3*`RFA_SET_W-1:0] ca_ev_set,
+    output reg [3*`RFA_WAY_W-1:0] ca_ev_way,
+    output reg                    ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
+    output reg                    ca_mon_valid,
+    output reg [  `RFA_RID_W-1:0] ca_mon_rid,
+    output reg [  `RFA_SET_W-1:0] ca_mon_set,
+    output reg [  `RFA_WAY_W-1:0] ca_mon_way,
 
     // SRAM ERRORS
-    output reg        ca_ce,
-    output reg        ca_ue,
-    output reg [ 3:0] ca_ce_count,
-    output reg [ 3:0] ca_ue_count,
-    output reg [10:0] ca_err_row,
-    output reg [ 7:0] ca_err_syndrome,
+    output reg                        ca_ce,
+    output reg                        ca_ue,
+    output reg [        `RFA_BANK_W:0] ca_ce_count,
+    output reg [        `RFA_BANK_W:0] ca_ue_count,
+    output reg [          GRAN_ID_W-1:0] ca_err_row,  // {bank, set, way}
+    output reg [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
 
     // CONFIGURATION
-    input wire        cfg_scrub_en,
-    input wire [15:0] cfg_scrub_interval
+    input wire                        cfg_scrub_en,
+    input wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval
 );
 
   `include "rfa_defs.vh"
+
+  // SIZES
+  localparam integer NUM_BANK = RFA_NUM_BANK;
+  localparam integer BANK_W = RFA_BANK_W;
+  localparam integer WAY_W = RFA_WAY_W;
+  localparam integer NUM_WAYS_ALL = RFA_NUM_SET * RFA_NUM_WAY;
+  localparam integer GRAN_W = RFA_GRAN_W;
+  localparam integer ROW_DATA_W = RFA_ROW_DATA_W;  // {poison, data}
+  localparam integer ROW_W = RFA_ROW_W;  // {check, poison, data}
+  localparam integer ROW_CHECK_W = RFA_ROW_CHECK_W;
+  localparam integer BEAT_BANKS = RFA_BEAT_W / RFA_GRAN_W;
+  localparam integer BEAT_BANK_W = BANK_W - 1;
+  localparam integer COUNT_W = BANK_W + 1;
+  localparam integer HIT_ROW_W = ROW_DATA_W + 1;  // {hit, poison, data}
+  localparam integer LATE_FIRST = 8;
+  localparam integer LATE_LAST = 12;
+  localparam integer LATE_STAGES = LATE_LAST - LATE_FIRST + 1;
+
+  // GRANULE ID FIELDS
+  localparam integer GRAN_BANK_LSB = 0;
+  localparam integer GRAN_INDEX_LSB = BANK_W;
+  localparam integer GRAN_WAY_LSB = BANK_W;
+  localparam integer GRAN_SET_LSB = BANK_W + WAY_W;
+  localparam integer GRAN1_LSB = GRAN_ID_W;  // second granule of a CAS128
+
+  // ATOMIC ID FIELDS
+  localparam integer ID_ENTRY_LSB = 0;
+  localparam integer ID_RID_LSB = ID_ENTRY_LSB + RFA_TRK_W;
+  localparam integer ID_SEQ_LSB = ID_RID_LSB + RFA_RID_W;
+  localparam integer ID_POOL_LSB = ID_SEQ_LSB + RFA_SEQ_W;
+  localparam integer ID_MON = ID_POOL_LSB + RFA_POOL_W;
+  localparam integer ID_W = ID_MON + 1;
 
   // EVENT CHANNELS
   localparam integer EV_FILL_DONE = 0;
@@ -173,20 +216,29 @@ module rfa_cache (
   localparam integer EV_WRITE = 2;
 
   // READ-OUT KINDS
-  localparam [1:0] RK_VICTIM = 2'd0;
-  localparam [1:0] RK_SNOOP = 2'd1;
-  localparam [1:0] RK_YIELD = 2'd2;
+  localparam integer READ_KIND_W = 2;
+  localparam [READ_KIND_W-1:0] RK_VICTIM = 2'd0;
+  localparam [READ_KIND_W-1:0] RK_SNOOP = 2'd1;
+  localparam [READ_KIND_W-1:0] RK_YIELD = 2'd2;
 
   // PSEUDO-OPERATIONS
-  localparam [1:0] PS_NONE = 2'd0;
-  localparam [1:0] PS_FILL = 2'd1;
-  localparam [1:0] PS_RDO = 2'd2;
-  localparam [1:0] PS_SCRUB = 2'd3;
+  localparam integer PSEUDO_KIND_W = 2;
+  localparam [PSEUDO_KIND_W-1:0] PS_NONE = 2'd0;
+  localparam [PSEUDO_KIND_W-1:0] PS_FILL = 2'd1;
+  localparam [PSEUDO_KIND_W-1:0] PS_RDO = 2'd2;
+  localparam [PSEUDO_KIND_W-1:0] PS_SCRUB = 2'd3;
 
-  // AX_TAG SPARE FIELD
-  localparam integer TAG_TWO = 9;
-  localparam integer TAG_CORR_LSB = 7;
-  localparam integer TAG_UE_LSB = 5;
+  // AX_TAG FIELDS
+  localparam integer TAG_SPARE_W = 5;
+  localparam integer TAG_UE_LSB = TAG_SPARE_W;
+  localparam integer TAG_CORR_LSB = TAG_UE_LSB + 2;
+  localparam integer TAG_TWO = TAG_CORR_LSB + 2;
+  localparam integer TAG_ID_LSB = TAG_TWO + 1;
+
+  // BANK MASKS
+  localparam [NUM_BANK-1:0] NO_BANK = {NUM_BANK{1'b0}};
+  localparam [NUM_BANK-1:0] ALL_BANKS = {NUM_BANK{1'b1}};
+  localparam [NUM_BANK-1:0] ONE_BANK = {{(NUM_BANK - 1) {1'b0}}, 1'b1};
 
   integer stage;
   integer port_bank;
@@ -195,37 +247,37 @@ module rfa_cache (
   integer err_bank;
 
   // TAG STAGE
-  wire [767:0] way_state;
-  wire [255:0] way_pinned;
-  wire [255:0] way_rdo_due;
-  wire [255:0] way_dirty;
-  wire [255:0] way_victim_dirty;
-  wire [255:0] way_yield;
+  wire [NUM_WAYS_ALL*STATE_W-1:0] way_state;
+  wire [        NUM_WAYS_ALL-1:0] way_pinned;
+  wire [        NUM_WAYS_ALL-1:0] way_rdo_due;
+  wire [        NUM_WAYS_ALL-1:0] way_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_victim_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_yield;
 
-  wire fill_done_valid;
-  wire [7:0] fill_done_index;
-  wire fill_poison;
-  wire [7:0] fill_poison_index;
-  wire rdo_accept_valid;
-  wire [7:0] rdo_accept_index;
-  wire rdo_read_valid;
-  wire [7:0] rdo_read_index;
-  wire [1:0] rdo_read_kind;
-  wire write_valid;
-  wire [7:0] write_index;
-  wire write_poison;
-  wire write_dirty;
-  wire write1_valid;
-  wire [7:0] write1_index;
-  wire write1_poison;
-  wire scrub_pin_set;
-  wire [7:0] scrub_pin_set_index;
-  wire scrub_pin_clear;
-  wire [7:0] scrub_pin_clear_index;
-  wire scrub_poison;
-  wire vic_valid;
-  wire vic_dirty;
-  wire [45:0] vic_line;
+  wire                            fill_done_valid;
+  wire [             INDEX_W-1:0] fill_done_index;
+  wire                            fill_poison;
+  wire [             INDEX_W-1:0] fill_poison_index;
+  wire                            rdo_accept_valid;
+  wire [             INDEX_W-1:0] rdo_accept_index;
+  wire                            rdo_read_valid;
+  wire [             INDEX_W-1:0] rdo_read_index;
+  wire [         READ_KIND_W-1:0] rdo_read_kind;
+  wire                            write_valid;
+  wire [             INDEX_W-1:0] write_index;
+  wire                            write_poison;
+  wire                            write_dirty;
+  wire                            write1_valid;
+  wire [             INDEX_W-1:0] write1_index;
+  wire                            write1_poison;
+  wire                            scrub_pin_set;
+  wire [             INDEX_W-1:0] scrub_pin_set_index;
+  wire                            scrub_pin_clear;
+  wire [             INDEX_W-1:0] scrub_pin_clear_index;
+  wire                            scrub_poison;
+  wire                            vic_valid;
+  wire                            vic_dirty;
+  wire [          RFA_LINE_W-1:0] vic_line;
 
   rfa_cache_tags u_tags (
       .clk                  (clk),
@@ -319,54 +371,54 @@ module rfa_cache (
   end
 
   // ATOMIC PIPELINE REGISTERS (S5 TO S7)
-  reg         a5_valid_reg;
-  reg  [ 7:0] a5_index_reg;
-  reg  [ 2:0] a5_bank_reg;
-  reg         a5_two_reg;
-  reg  [ 1:0] a5_skip_reg;
-  reg         a5_fp_reg;
-  reg  [ 4:0] a5_opc_reg;
-  reg  [ 1:0] a5_size_reg;
-  reg  [ 3:0] a5_offset_reg;
-  reg  [29:0] a5_id_reg;  // {mon_arm, pool, seq, rid, entry}
+  reg                      a5_valid_reg;
+  reg  [      INDEX_W-1:0] a5_index_reg;
+  reg  [       BANK_W-1:0] a5_bank_reg;
+  reg                      a5_two_reg;
+  reg  [              1:0] a5_skip_reg;
+  reg                      a5_fp_reg;
+  reg  [    RFA_OPC_W-1:0] a5_opc_reg;
+  reg  [   RFA_SIZE_W-1:0] a5_size_reg;
+  reg  [VALUE_OFFSET_W-1:0] a5_offset_reg;
+  reg  [         ID_W-1:0] a5_id_reg;  // {mon_arm, pool, seq, rid, entry}
 
-  reg         a6_valid_reg;
-  reg  [ 7:0] a6_index_reg;
-  reg  [ 2:0] a6_bank_reg;
-  reg         a6_two_reg;
-  reg         a6_fp_reg;
-  reg  [ 4:0] a6_opc_reg;
-  reg  [ 1:0] a6_size_reg;
-  reg  [ 3:0] a6_offset_reg;
-  reg  [29:0] a6_id_reg;
+  reg                      a6_valid_reg;
+  reg  [      INDEX_W-1:0] a6_index_reg;
+  reg  [       BANK_W-1:0] a6_bank_reg;
+  reg                      a6_two_reg;
+  reg                      a6_fp_reg;
+  reg  [    RFA_OPC_W-1:0] a6_opc_reg;
+  reg  [   RFA_SIZE_W-1:0] a6_size_reg;
+  reg  [VALUE_OFFSET_W-1:0] a6_offset_reg;
+  reg  [         ID_W-1:0] a6_id_reg;
 
-  reg         a7_valid_reg;
-  reg  [ 7:0] a7_index_reg;
-  reg  [ 2:0] a7_bank_reg;
-  reg         a7_two_reg;
-  reg         a7_fp_reg;
-  reg  [ 4:0] a7_opc_reg;
-  reg  [ 1:0] a7_size_reg;
-  reg  [ 3:0] a7_offset_reg;
-  reg  [29:0] a7_id_reg;
+  reg                      a7_valid_reg;
+  reg  [      INDEX_W-1:0] a7_index_reg;
+  reg  [       BANK_W-1:0] a7_bank_reg;
+  reg                      a7_two_reg;
+  reg                      a7_fp_reg;
+  reg  [    RFA_OPC_W-1:0] a7_opc_reg;
+  reg  [   RFA_SIZE_W-1:0] a7_size_reg;
+  reg  [VALUE_OFFSET_W-1:0] a7_offset_reg;
+  reg  [         ID_W-1:0] a7_id_reg;
 
   // Way and granules of S8 to S12, for the read-out and scrub checks and the skip check
-  reg  [12:8] late_valid_reg;
-  reg  [12:8] late_fp_reg;
-  reg  [12:8] late_two_reg;
-  reg  [ 7:0] late_index_reg                                 [8:12];
-  reg  [ 2:0] late_bank_reg                                  [8:12];
+  reg  [LATE_LAST:LATE_FIRST] late_valid_reg;
+  reg  [LATE_LAST:LATE_FIRST] late_fp_reg;
+  reg  [LATE_LAST:LATE_FIRST] late_two_reg;
+  reg  [       INDEX_W-1:0] late_index_reg                  [LATE_FIRST:LATE_LAST];
+  reg  [        BANK_W-1:0] late_bank_reg                   [LATE_FIRST:LATE_LAST];
 
-  wire        is_two = (is_opc == RFA_OP_CAS128);
-  wire        is_fp = (is_opc == RFA_OP_FADD);
-  wire [ 7:0] is_index = {is_set, is_way};
+  wire                      is_two = (is_opc == RFA_OP_CAS128);
+  wire                      is_fp = (is_opc == RFA_OP_FADD);
+  wire [       INDEX_W-1:0] is_index = {is_set, is_way};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       a5_valid_reg   <= 1'b0;
       a6_valid_reg   <= 1'b0;
       a7_valid_reg   <= 1'b0;
-      late_valid_reg <= 5'd0;
+      late_valid_reg <= {LATE_STAGES{1'b0}};
     end else begin
       a5_valid_reg <= is_valid;
       a6_valid_reg <= a5_valid_reg;
@@ -387,7 +439,7 @@ module rfa_cache (
     a5_fp_reg         <= is_fp;
     a5_opc_reg        <= is_opc;
     a5_size_reg       <= is_size;
-    a5_offset_reg     <= is_offset[3:0];
+    a5_offset_reg     <= is_offset[VALUE_OFFSET_W-1:0];
     a5_id_reg         <= {is_opc == RFA_OP_MON_ARM, is_pool, is_seq, is_rid, is_entry};
     a6_index_reg      <= a5_index_reg;
     a6_bank_reg       <= a5_bank_reg;
@@ -409,7 +461,7 @@ module rfa_cache (
     late_two_reg[8]   <= a7_two_reg;
     late_index_reg[8] <= a7_index_reg;
     late_bank_reg[8]  <= a7_bank_reg;
-    for (stage = 9; stage <= 12; stage = stage + 1) begin
+    for (stage = LATE_FIRST + 1; stage <= LATE_LAST; stage = stage + 1) begin
       late_fp_reg[stage] <= late_fp_reg[stage-1];
       late_two_reg[stage] <= late_two_reg[stage-1];
       late_index_reg[stage] <= late_index_reg[stage-1];
@@ -418,63 +470,63 @@ module rfa_cache (
   end
 
   // PSEUDO-OPERATION PIPELINE (PICK TO S8)
-  reg  [  1:0] q3_kind_reg;
-  reg  [  7:0] q3_index_reg;
-  reg          q3_beat_reg;
-  reg  [255:0] q3_data_reg;
-  reg  [  3:0] q3_poison_reg;
-  reg  [  4:0] q3_dest_reg;
-  reg  [  1:0] q3_rkind_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q3_kind_reg;
+  reg  [           INDEX_W-1:0] q3_index_reg;
+  reg                           q3_beat_reg;
+  reg  [        RFA_BEAT_W-1:0] q3_data_reg;
+  reg  [        BEAT_BANKS-1:0] q3_poison_reg;
+  reg  [          RFA_MB_W:0] q3_dest_reg;
+  reg  [       READ_KIND_W-1:0] q3_rkind_reg;
 
-  reg  [  1:0] q4_kind_reg;
-  reg  [  7:0] q4_index_reg;
-  reg          q4_beat_reg;
-  reg  [255:0] q4_data_reg;
-  reg  [  3:0] q4_poison_reg;
-  reg  [  4:0] q4_dest_reg;
-  reg  [  1:0] q4_rkind_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q4_kind_reg;
+  reg  [           INDEX_W-1:0] q4_index_reg;
+  reg                           q4_beat_reg;
+  reg  [        RFA_BEAT_W-1:0] q4_data_reg;
+  reg  [        BEAT_BANKS-1:0] q4_poison_reg;
+  reg  [          RFA_MB_W:0] q4_dest_reg;
+  reg  [       READ_KIND_W-1:0] q4_rkind_reg;
 
-  reg  [  1:0] q5_kind_reg;
-  reg  [  7:0] q5_index_reg;
-  reg          q5_beat_reg;
-  reg  [255:0] q5_data_reg;
-  reg  [  3:0] q5_poison_reg;
-  reg  [  4:0] q5_dest_reg;
-  reg  [  1:0] q5_rkind_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q5_kind_reg;
+  reg  [           INDEX_W-1:0] q5_index_reg;
+  reg                           q5_beat_reg;
+  reg  [        RFA_BEAT_W-1:0] q5_data_reg;
+  reg  [        BEAT_BANKS-1:0] q5_poison_reg;
+  reg  [          RFA_MB_W:0] q5_dest_reg;
+  reg  [       READ_KIND_W-1:0] q5_rkind_reg;
 
-  reg  [  1:0] q6_kind_reg;
-  reg  [  7:0] q6_index_reg;
-  reg  [  4:0] q6_dest_reg;
-  reg          q6_dirty_reg;
-  reg  [  1:0] q7_kind_reg;
-  reg  [  7:0] q7_index_reg;
-  reg  [  4:0] q7_dest_reg;
-  reg          q7_dirty_reg;
-  reg  [  1:0] q8_kind_reg;
-  reg  [  7:0] q8_index_reg;
-  reg  [519:0] q8_rows_reg;  // 8 x {poison, data}
-  reg  [  7:0] q8_wmask_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q6_kind_reg;
+  reg  [           INDEX_W-1:0] q6_index_reg;
+  reg  [          RFA_MB_W:0] q6_dest_reg;
+  reg                           q6_dirty_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q7_kind_reg;
+  reg  [           INDEX_W-1:0] q7_index_reg;
+  reg  [          RFA_MB_W:0] q7_dest_reg;
+  reg                           q7_dirty_reg;
+  reg  [     PSEUDO_KIND_W-1:0] q8_kind_reg;
+  reg  [           INDEX_W-1:0] q8_index_reg;
+  reg  [NUM_BANK*ROW_DATA_W-1:0] q8_rows_reg;  // {poison, data} per bank
+  reg  [          NUM_BANK-1:0] q8_wmask_reg;
 
   // Pseudo-operation chosen this cycle
-  wire [  1:0] sel_kind;
+  wire [     PSEUDO_KIND_W-1:0] sel_kind;
 
   // IN-FLIGHT CHECKS
   function automatic atomic_on_way;
-    input [7:0] index;
+    input [INDEX_W-1:0] index;
     integer s;
     begin
       atomic_on_way = (is_valid && (is_index == index))
                       || (a5_valid_reg && (a5_index_reg == index))
                       || (a6_valid_reg && (a6_index_reg == index))
                       || (a7_valid_reg && (a7_index_reg == index));
-      for (s = 8; s <= 12; s = s + 1) begin
+      for (s = LATE_FIRST; s <= LATE_LAST; s = s + 1) begin
         atomic_on_way = atomic_on_way || (late_valid_reg[s] && (late_index_reg[s] == index));
       end
     end
   endfunction
 
   function automatic pseudo_on_way;
-    input [7:0] index;
+    input [INDEX_W-1:0] index;
     begin
       pseudo_on_way = ((q3_kind_reg != PS_NONE) && (q3_index_reg == index))
                       || ((q4_kind_reg != PS_NONE) && (q4_index_reg == index))
@@ -487,11 +539,11 @@ module rfa_cache (
 
 
   // ISSUE SLOTS AND PSEUDO-OPERATION CHOICE
-  wire [7:0] fill_index = {co_fill_set, co_fill_way};
-  wire [7:0] rdo_index = {co_rdo_set, co_rdo_way};
-  wire [7:0] scrub_ptr;
+  wire [INDEX_W-1:0] fill_index = {co_fill_set, co_fill_way};
+  wire [INDEX_W-1:0] rdo_index = {co_rdo_set, co_rdo_way};
+  wire [INDEX_W-1:0] scrub_ptr;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] inflight;  // read by the bound checker
+  wire [RFA_TRK_W:0] inflight;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   wire rdo_way_busy = atomic_on_way(rdo_index) || pseudo_on_way(rdo_index);
   wire scrub_way_busy = atomic_on_way(scrub_ptr) || pseudo_on_way(scrub_ptr);
@@ -535,7 +587,7 @@ module rfa_cache (
   );
 
   // PSEUDO PIPELINE REGISTERS
-  wire [1:0] rdo_kind_now = !co_rdo_lose ? RK_VICTIM : (way_yield[rdo_index] ? RK_YIELD : RK_SNOOP);
+  wire [READ_KIND_W-1:0] rdo_kind_now = !co_rdo_lose ? RK_VICTIM : (way_yield[rdo_index] ? RK_YIELD : RK_SNOOP);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -596,7 +648,7 @@ module rfa_cache (
   assign rdo_read_kind = q5_rkind_reg;
   assign fill_done_valid = (q5_kind_reg == PS_FILL) && q5_beat_reg;
   assign fill_done_index = q5_index_reg;
-  assign fill_poison = (q5_kind_reg == PS_FILL) && (q5_poison_reg != 4'd0);
+  assign fill_poison = (q5_kind_reg == PS_FILL) && (q5_poison_reg != {BEAT_BANKS{1'b0}});
   assign fill_poison_index = q5_index_reg;
   assign scrub_pin_set = (sel_kind == PS_SCRUB);
   assign scrub_pin_set_index = scrub_ptr;
@@ -607,20 +659,20 @@ module rfa_cache (
   // Results of the last three cycles, the current one included, for operations three to
   // five cycles older than the one in S7. A read that an FADD write overtook is also
   // replaced here.
-  reg          h1_valid_reg;
-  reg          h1_two_reg;
-  reg  [ 21:0] h1_gran_reg;
-  reg  [127:0] h1_row_reg;
-  reg  [  1:0] h1_poison_reg;
-  reg          h2_valid_reg;
-  reg          h2_two_reg;
-  reg  [ 21:0] h2_gran_reg;
-  reg  [127:0] h2_row_reg;
-  reg  [  1:0] h2_poison_reg;
+  reg                      h1_valid_reg;
+  reg                      h1_two_reg;
+  reg  [  2*GRAN_ID_W-1:0] h1_gran_reg;
+  reg  [     2*GRAN_W-1:0] h1_row_reg;
+  reg  [              1:0] h1_poison_reg;
+  reg                      h2_valid_reg;
+  reg                      h2_two_reg;
+  reg  [  2*GRAN_ID_W-1:0] h2_gran_reg;
+  reg  [     2*GRAN_W-1:0] h2_row_reg;
+  reg  [              1:0] h2_poison_reg;
 
-  wire         xr_two = xr_tag[TAG_TWO];
-  wire [  1:0] xr_corr = xr_tag[TAG_CORR_LSB+:2];
-  wire [  1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
+  wire                     xr_two = xr_tag[TAG_TWO];
+  wire [              1:0] xr_corr = xr_tag[TAG_CORR_LSB+:2];
+  wire [              1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -644,115 +696,117 @@ module rfa_cache (
   end
 
   // Newest matching row of one granule: {hit, poison, row}
-  function automatic [65:0] history_row;
-    input [10:0] gran;
+  function automatic [HIT_ROW_W-1:0] history_row;
+    input [GRAN_ID_W-1:0] gran;
     input h0_valid;
     input h0_two;
-    input [21:0] h0_gran;
-    input [127:0] h0_row;
+    input [2*GRAN_ID_W-1:0] h0_gran;
+    input [2*GRAN_W-1:0] h0_row;
     input [1:0] h0_poison;
     input h1_valid;
     input h1_two;
-    input [21:0] h1_gran;
-    input [127:0] h1_row;
+    input [2*GRAN_ID_W-1:0] h1_gran;
+    input [2*GRAN_W-1:0] h1_row;
     input [1:0] h1_poison;
     input h2_valid;
     input h2_two;
-    input [21:0] h2_gran;
-    input [127:0] h2_row;
+    input [2*GRAN_ID_W-1:0] h2_gran;
+    input [2*GRAN_W-1:0] h2_row;
     input [1:0] h2_poison;
     begin
-      history_row = 66'd0;
-      if (h2_valid && (h2_gran[10:0] == gran)) begin
-        history_row = {1'b1, h2_poison[0], h2_row[63:0]};
+      history_row = {HIT_ROW_W{1'b0}};
+      if (h2_valid && (h2_gran[GRAN_ID_W-1:0] == gran)) begin
+        history_row = {1'b1, h2_poison[0], h2_row[GRAN_W-1:0]};
       end
-      if (h2_valid && h2_two && (h2_gran[21:11] == gran)) begin
-        history_row = {1'b1, h2_poison[1], h2_row[127:64]};
+      if (h2_valid && h2_two && (h2_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
+        history_row = {1'b1, h2_poison[1], h2_row[GRAN_W+:GRAN_W]};
       end
-      if (h1_valid && (h1_gran[10:0] == gran)) begin
-        history_row = {1'b1, h1_poison[0], h1_row[63:0]};
+      if (h1_valid && (h1_gran[GRAN_ID_W-1:0] == gran)) begin
+        history_row = {1'b1, h1_poison[0], h1_row[GRAN_W-1:0]};
       end
-      if (h1_valid && h1_two && (h1_gran[21:11] == gran)) begin
-        history_row = {1'b1, h1_poison[1], h1_row[127:64]};
+      if (h1_valid && h1_two && (h1_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
+        history_row = {1'b1, h1_poison[1], h1_row[GRAN_W+:GRAN_W]};
       end
-      if (h0_valid && (h0_gran[10:0] == gran)) begin
-        history_row = {1'b1, h0_poison[0], h0_row[63:0]};
+      if (h0_valid && (h0_gran[GRAN_ID_W-1:0] == gran)) begin
+        history_row = {1'b1, h0_poison[0], h0_row[GRAN_W-1:0]};
       end
-      if (h0_valid && h0_two && (h0_gran[21:11] == gran)) begin
-        history_row = {1'b1, h0_poison[1], h0_row[127:64]};
+      if (h0_valid && h0_two && (h0_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
+        history_row = {1'b1, h0_poison[1], h0_row[GRAN_W+:GRAN_W]};
       end
     end
   endfunction
 
   // DATA BANKS
-  reg  [  7:0] bank_en;
-  reg  [  7:0] bank_we;
-  reg  [ 63:0] bank_addr;
-  reg  [519:0] bank_wrow;  // 8 x {poison, data}
-  wire [583:0] bank_rdata;
-  wire [ 63:0] bank_check;
-  wire [519:0] dec_row;
-  wire [ 63:0] dec_syndrome;
-  wire [  7:0] dec_ce;
-  wire [  7:0] dec_ue;
+  reg  [           NUM_BANK-1:0] bank_en;
+  reg  [           NUM_BANK-1:0] bank_we;
+  reg  [   NUM_BANK*INDEX_W-1:0] bank_addr;
+  reg  [NUM_BANK*ROW_DATA_W-1:0] bank_wrow;  // {poison, data} per bank
+  wire [     NUM_BANK*ROW_W-1:0] bank_rdata;
+  wire [NUM_BANK*ROW_CHECK_W-1:0] bank_check;
+  wire [NUM_BANK*ROW_DATA_W-1:0] dec_row;
+  wire [NUM_BANK*ROW_CHECK_W-1:0] dec_syndrome;
+  wire [           NUM_BANK-1:0] dec_ce;
+  wire [           NUM_BANK-1:0] dec_ue;
 
-  reg  [  7:0] atomic_rd5;
-  reg  [  7:0] pseudo_rd5;
-  reg  [  7:0] atomic_rd6_reg;
-  reg  [  7:0] pseudo_rd6_reg;
-  reg  [  7:0] atomic_rd7_reg;
-  reg  [  7:0] pseudo_rd7_reg;
+  reg  [           NUM_BANK-1:0] atomic_rd5;
+  reg  [           NUM_BANK-1:0] pseudo_rd5;
+  reg  [           NUM_BANK-1:0] atomic_rd6_reg;
+  reg  [           NUM_BANK-1:0] pseudo_rd6_reg;
+  reg  [           NUM_BANK-1:0] atomic_rd7_reg;
+  reg  [           NUM_BANK-1:0] pseudo_rd7_reg;
 
-  wire [  2:0] a5_bank1 = a5_bank_reg + 3'd1;
-  wire [  2:0] xr_bank0 = xr_gran[2:0];
-  wire [  2:0] xr_bank1 = xr_gran[13:11];
-  wire [  1:0] xr_need = {xr_two, 1'b1} & (xr_wr_en | xr_corr | xr_ue) & {2{xr_valid}};
+  wire [             BANK_W-1:0] a5_bank1 = a5_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [             BANK_W-1:0] xr_bank0 = xr_gran[GRAN_BANK_LSB+:BANK_W];
+  wire [             BANK_W-1:0] xr_bank1 = xr_gran[GRAN1_LSB+GRAN_BANK_LSB+:BANK_W];
+  wire [            INDEX_W-1:0] xr_index0 = xr_gran[GRAN_INDEX_LSB+:INDEX_W];
+  wire [            INDEX_W-1:0] xr_index1 = xr_gran[GRAN1_LSB+GRAN_INDEX_LSB+:INDEX_W];
+  wire [                    1:0] xr_need = {xr_two, 1'b1} & (xr_wr_en | xr_corr | xr_ue) & {2{xr_valid}};
 
   always @(*) begin
-    atomic_rd5 = 8'd0;
+    atomic_rd5 = NO_BANK;
     if (a5_valid_reg) begin
-      atomic_rd5 = (a5_skip_reg[0] ? 8'd0 : (8'd1 << a5_bank_reg)) |
-          ((a5_two_reg && !a5_skip_reg[1]) ? (8'd1 << a5_bank1) : 8'd0);
+      atomic_rd5 = (a5_skip_reg[0] ? NO_BANK : (ONE_BANK << a5_bank_reg)) |
+          ((a5_two_reg && !a5_skip_reg[1]) ? (ONE_BANK << a5_bank1) : NO_BANK);
     end
-    pseudo_rd5 = ((q5_kind_reg == PS_RDO) || (q5_kind_reg == PS_SCRUB)) ? 8'hFF : 8'h00;
+    pseudo_rd5 = ((q5_kind_reg == PS_RDO) || (q5_kind_reg == PS_SCRUB)) ? ALL_BANKS : NO_BANK;
 
     for (port_bank = 0; port_bank < RFA_NUM_BANK; port_bank = port_bank + 1) begin
       bank_en[port_bank] = 1'b0;
       bank_we[port_bank] = 1'b0;
-      bank_addr[port_bank*8+:8] = a5_index_reg;
-      bank_wrow[port_bank*65+:65] = {xr_row_poison[0] | xr_ue[0], xr_row[63:0]};
+      bank_addr[port_bank*INDEX_W+:INDEX_W] = a5_index_reg;
+      bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]};
       if (atomic_rd5[port_bank]) begin
         bank_en[port_bank] = 1'b1;
       end
       if (pseudo_rd5[port_bank]) begin
         bank_en[port_bank] = 1'b1;
-        bank_addr[port_bank*8+:8] = q5_index_reg;
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index_reg;
       end
-      if ((q5_kind_reg == PS_FILL) && (port_bank[2] == q5_beat_reg)) begin
+      if ((q5_kind_reg == PS_FILL) && (port_bank[BEAT_BANK_W] == q5_beat_reg)) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*8+:8] = q5_index_reg;
-        bank_wrow[port_bank*65+:65] = {
-          q5_poison_reg[port_bank[1:0]], q5_data_reg[port_bank[1:0]*64+:64]
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index_reg;
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
+          q5_poison_reg[port_bank[BEAT_BANK_W-1:0]], q5_data_reg[port_bank[BEAT_BANK_W-1:0]*GRAN_W+:GRAN_W]
         };
       end
       if ((q8_kind_reg == PS_SCRUB) && q8_wmask_reg[port_bank]) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*8+:8] = q8_index_reg;
-        bank_wrow[port_bank*65+:65] = q8_rows_reg[port_bank*65+:65];
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q8_index_reg;
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = q8_rows_reg[port_bank*ROW_DATA_W+:ROW_DATA_W];
       end
-      if (xr_need[0] && (xr_bank0 == port_bank[2:0])) begin
+      if (xr_need[0] && (xr_bank0 == port_bank[BANK_W-1:0])) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*8+:8] = xr_gran[10:3];
-        bank_wrow[port_bank*65+:65] = {xr_row_poison[0] | xr_ue[0], xr_row[63:0]};
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index0;
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]};
       end
-      if (xr_need[1] && (xr_bank1 == port_bank[2:0])) begin
+      if (xr_need[1] && (xr_bank1 == port_bank[BANK_W-1:0])) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*8+:8] = xr_gran[21:14];
-        bank_wrow[port_bank*65+:65] = {xr_row_poison[1] | xr_ue[1], xr_row[127:64]};
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index1;
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[1] | xr_ue[1], xr_row[GRAN_W+:GRAN_W]};
       end
     end
   end
@@ -764,30 +818,30 @@ module rfa_cache (
           .DATA_W (RFA_ROW_DATA_W),
           .CHECK_W(RFA_ROW_CHECK_W)
       ) u_enc (
-          .data (bank_wrow[gb*65+:65]),
-          .check(bank_check[gb*8+:8])
+          .data (bank_wrow[gb*ROW_DATA_W+:ROW_DATA_W]),
+          .check(bank_check[gb*ROW_CHECK_W+:ROW_CHECK_W])
       );
 
       rfa_ram_sp #(
-          .DEPTH(RFA_NUM_SET * RFA_NUM_WAY),
-          .WIDTH(RFA_ROW_W)
+          .DEPTH(NUM_WAYS_ALL),
+          .WIDTH(ROW_W)
       ) u_ram (
           .clk  (clk),
           .en   (bank_en[gb]),
           .we   (bank_we[gb]),
-          .addr (bank_addr[gb*8+:8]),
-          .wdata({bank_check[gb*8+:8], bank_wrow[gb*65+:65]}),
-          .rdata(bank_rdata[gb*73+:73])
+          .addr (bank_addr[gb*INDEX_W+:INDEX_W]),
+          .wdata({bank_check[gb*ROW_CHECK_W+:ROW_CHECK_W], bank_wrow[gb*ROW_DATA_W+:ROW_DATA_W]}),
+          .rdata(bank_rdata[gb*ROW_W+:ROW_W])
       );
 
       rfa_secded_dec #(
           .DATA_W (RFA_ROW_DATA_W),
           .CHECK_W(RFA_ROW_CHECK_W)
       ) u_dec (
-          .data_in   (bank_rdata[gb*73+:65]),
-          .check_in  (bank_rdata[gb*73+65+:8]),
-          .data_out  (dec_row[gb*65+:65]),
-          .syndrome  (dec_syndrome[gb*8+:8]),
+          .data_in   (bank_rdata[gb*ROW_W+:ROW_DATA_W]),
+          .check_in  (bank_rdata[gb*ROW_W+ROW_DATA_W+:ROW_CHECK_W]),
+          .data_out  (dec_row[gb*ROW_DATA_W+:ROW_DATA_W]),
+          .syndrome  (dec_syndrome[gb*ROW_CHECK_W+:ROW_CHECK_W]),
           .single_err(dec_ce[gb]),
           .double_err(dec_ue[gb])
       );
@@ -796,10 +850,10 @@ module rfa_cache (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      atomic_rd6_reg <= 8'd0;
-      pseudo_rd6_reg <= 8'd0;
-      atomic_rd7_reg <= 8'd0;
-      pseudo_rd7_reg <= 8'd0;
+      atomic_rd6_reg <= NO_BANK;
+      pseudo_rd6_reg <= NO_BANK;
+      atomic_rd7_reg <= NO_BANK;
+      pseudo_rd7_reg <= NO_BANK;
     end else begin
       atomic_rd6_reg <= atomic_rd5;
       pseudo_rd6_reg <= pseudo_rd5;
@@ -809,16 +863,16 @@ module rfa_cache (
   end
 
   // S7: CORRECT, FORWARD, ASSEMBLE
-  wire [2:0] a7_bank1 = a7_bank_reg + 3'd1;
-  wire [10:0] a7_gran0 = {a7_index_reg, a7_bank_reg};
-  wire [10:0] a7_gran1 = {a7_index_reg, a7_bank1};
+  wire [BANK_W-1:0] a7_bank1 = a7_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [GRAN_ID_W-1:0] a7_gran0 = {a7_index_reg, a7_bank_reg};
+  wire [GRAN_ID_W-1:0] a7_gran1 = {a7_index_reg, a7_bank1};
   wire [1:0] a7_read = {atomic_rd7_reg[a7_bank1] && a7_two_reg, atomic_rd7_reg[a7_bank_reg]};
-  wire [64:0] sram_row0 = dec_row[a7_bank_reg*65+:65];
-  wire [64:0] sram_row1 = dec_row[a7_bank1*65+:65];
+  wire [ROW_DATA_W-1:0] sram_row0 = dec_row[a7_bank_reg*ROW_DATA_W+:ROW_DATA_W];
+  wire [ROW_DATA_W-1:0] sram_row1 = dec_row[a7_bank1*ROW_DATA_W+:ROW_DATA_W];
   wire [1:0] sram_ue = {dec_ue[a7_bank1], dec_ue[a7_bank_reg]};
   wire [1:0] sram_ce = {dec_ce[a7_bank1], dec_ce[a7_bank_reg]};
 
-  wire [65:0] hist0 = history_row(
+  wire [HIT_ROW_W-1:0] hist0 = history_row(
       a7_gran0,
       xr_valid,
       xr_two,
@@ -836,7 +890,7 @@ module rfa_cache (
       h2_row_reg,
       h2_poison_reg
   );
-  wire [65:0] hist1 = history_row(
+  wire [HIT_ROW_W-1:0] hist1 = history_row(
       a7_gran1,
       xr_valid,
       xr_two,
@@ -855,7 +909,7 @@ module rfa_cache (
       h2_poison_reg
   );
 
-  wire [1:0] use_hist = {hist1[65] && a7_two_reg, hist0[65]};
+  wire [1:0] use_hist = {hist1[HIT_ROW_W-1] && a7_two_reg, hist0[HIT_ROW_W-1]};
   wire [1:0] use_sram = a7_read & ~use_hist;
   wire [1:0] row_corr = use_sram & sram_ce;
   wire [1:0] row_ue = use_sram & sram_ue;
@@ -872,27 +926,32 @@ module rfa_cache (
     ax_opc <= a7_opc_reg;
     ax_size <= a7_size_reg;
     ax_offset <= a7_offset_reg;
-    ax_gran <= {a7_two_reg ? a7_gran1 : 11'd0, a7_gran0};
-    ax_old_data[63:0] <= use_hist[0] ? hist0[63:0] : sram_row0[63:0];
-    ax_old_data[127:64] <= !a7_two_reg ? 64'd0 : use_hist[1] ? hist1[63:0] : sram_row1[63:0];
-    ax_old_poison[0] <= use_hist[0] ? hist0[64] : (use_sram[0] && (sram_row0[64] || sram_ue[0]));
-    ax_old_poison[1] <= use_hist[1] ? hist1[64] : (use_sram[1] && (sram_row1[64] || sram_ue[1]));
+    ax_gran <= {a7_two_reg ? a7_gran1 : {GRAN_ID_W{1'b0}}, a7_gran0};
+    ax_old_data[GRAN_W-1:0] <= use_hist[0] ? hist0[GRAN_W-1:0] : sram_row0[GRAN_W-1:0];
+    ax_old_data[GRAN_W+:GRAN_W] <= !a7_two_reg ? {GRAN_W{1'b0}}
+        : use_hist[1] ? hist1[GRAN_W-1:0] : sram_row1[GRAN_W-1:0];
+    ax_old_poison[0] <= use_hist[0] ? hist0[GRAN_W]
+        : (use_sram[0] && (sram_row0[GRAN_W] || sram_ue[0]));
+    ax_old_poison[1] <= use_hist[1] ? hist1[GRAN_W]
+        : (use_sram[1] && (sram_row1[GRAN_W] || sram_ue[1]));
     ax_opnd <= op_opnd;
     ax_opnd_dbe <= op_dbe;
-    ax_tag <= {a7_id_reg, a7_two_reg, row_corr, row_ue, 5'd0};
+    ax_tag <= {a7_id_reg, a7_two_reg, row_corr, row_ue, {TAG_SPARE_W{1'b0}}};
   end
 
   // S7 PSEUDO READS, S8 READ-OUT AND SCRUB REWRITE
   // Scrub rewrites in S8 of its own pick. An atomic picked later on the line writes in S10
   // of a later pick, so the corrected old row can never land on top of a newer value.
-  reg [519:0] q7_rows;
-  reg [  7:0] q7_poison;
-  reg [  7:0] q7_wmask;
+  reg [NUM_BANK*ROW_DATA_W-1:0] q7_rows;
+  reg [           NUM_BANK-1:0] q7_poison;
+  reg [           NUM_BANK-1:0] q7_wmask;
   always @(*) begin
     for (read_bank = 0; read_bank < RFA_NUM_BANK; read_bank = read_bank + 1) begin
-      q7_poison[read_bank] = dec_row[read_bank*65+64] || dec_ue[read_bank];
-      q7_rows[read_bank*65+:65] = dec_ue[read_bank] ? {1'b1, bank_rdata[read_bank*73+:64]} : dec_row[read_bank*65+:65];
-      q7_wmask[read_bank] = dec_ce[read_bank] || (dec_ue[read_bank] && !bank_rdata[read_bank*73+64]);
+      q7_poison[read_bank] = dec_row[read_bank*ROW_DATA_W+GRAN_W] || dec_ue[read_bank];
+      q7_rows[read_bank*ROW_DATA_W+:ROW_DATA_W] = dec_ue[read_bank]
+          ? {1'b1, bank_rdata[read_bank*ROW_W+:GRAN_W]} : dec_row[read_bank*ROW_DATA_W+:ROW_DATA_W];
+      q7_wmask[read_bank] = dec_ce[read_bank]
+          || (dec_ue[read_bank] && !bank_rdata[read_bank*ROW_W+GRAN_W]);
     end
   end
 
@@ -909,42 +968,42 @@ module rfa_cache (
     ca_rdo_dirty  <= q7_dirty_reg;
     ca_rdo_poison <= q7_poison;
     for (out_bank = 0; out_bank < RFA_NUM_BANK; out_bank = out_bank + 1) begin
-      ca_rdo_data[out_bank*64+:64] <= q7_rows[out_bank*65+:64];
+      ca_rdo_data[out_bank*GRAN_W+:GRAN_W] <= q7_rows[out_bank*ROW_DATA_W+:GRAN_W];
     end
     q8_rows_reg  <= q7_rows;
-    q8_wmask_reg <= (q7_kind_reg == PS_SCRUB) ? q7_wmask : 8'd0;
+    q8_wmask_reg <= (q7_kind_reg == PS_SCRUB) ? q7_wmask : NO_BANK;
   end
 
   reg q8_scrub_ue_reg;
   always @(posedge clk) begin
-    q8_scrub_ue_reg <= (q7_kind_reg == PS_SCRUB) && ((dec_ue & pseudo_rd7_reg) != 8'd0);
+    q8_scrub_ue_reg <= (q7_kind_reg == PS_SCRUB) && ((dec_ue & pseudo_rd7_reg) != NO_BANK);
   end
   assign scrub_poison = q8_scrub_ue_reg;
 
   // SRAM ERROR REPORT
-  reg [7:0] err_read;
-  reg [7:0] err_ce;
-  reg [7:0] err_ue;
-  reg [3:0] ce_count;
-  reg [3:0] ue_count;
-  reg [10:0] err_row;
-  reg [7:0] err_syndrome;
-  reg err_found_ue;
+  reg [   NUM_BANK-1:0] err_read;
+  reg [   NUM_BANK-1:0] err_ce;
+  reg [   NUM_BANK-1:0] err_ue;
+  reg [    COUNT_W-1:0] ce_count;
+  reg [    COUNT_W-1:0] ue_count;
+  reg [  GRAN_ID_W-1:0] err_row;
+  reg [ROW_CHECK_W-1:0] err_syndrome;
+  reg                   err_found_ue;
   always @(*) begin
     err_read = atomic_rd7_reg | pseudo_rd7_reg;
     err_ce = err_read & dec_ce;
     err_ue = err_read & dec_ue;
-    ce_count = 4'd0;
-    ue_count = 4'd0;
-    err_row = 11'd0;
-    err_syndrome = 8'd0;
-    err_found_ue = err_ue != 8'd0;
+    ce_count = {COUNT_W{1'b0}};
+    ue_count = {COUNT_W{1'b0}};
+    err_row = {GRAN_ID_W{1'b0}};
+    err_syndrome = {ROW_CHECK_W{1'b0}};
+    err_found_ue = err_ue != NO_BANK;
     for (err_bank = RFA_NUM_BANK - 1; err_bank >= 0; err_bank = err_bank - 1) begin
-      ce_count = ce_count + {3'd0, err_ce[err_bank]};
-      ue_count = ue_count + {3'd0, err_ue[err_bank]};
+      ce_count = ce_count + {{BANK_W{1'b0}}, err_ce[err_bank]};
+      ue_count = ue_count + {{BANK_W{1'b0}}, err_ue[err_bank]};
       if (err_found_ue ? err_ue[err_bank] : err_ce[err_bank]) begin
-        err_row = {err_bank[2:0], pseudo_rd7_reg[err_bank] ? q7_index_reg : a7_index_reg};
-        err_syndrome = dec_syndrome[err_bank*8+:8];
+        err_row = {err_bank[BANK_W-1:0], pseudo_rd7_reg[err_bank] ? q7_index_reg : a7_index_reg};
+        err_syndrome = dec_syndrome[err_bank*ROW_CHECK_W+:ROW_CHECK_W];
       end
     end
   end
@@ -954,8 +1013,8 @@ module rfa_cache (
       ca_ce <= 1'b0;
       ca_ue <= 1'b0;
     end else begin
-      ca_ce <= err_ce != 8'd0;
-      ca_ue <= err_ue != 8'd0;
+      ca_ce <= err_ce != NO_BANK;
+      ca_ue <= err_ue != NO_BANK;
     end
   end
 
@@ -968,44 +1027,44 @@ module rfa_cache (
 
   // S10 AND S12: WRITE, COMPLETION, EVENTS
   assign write_valid = xr_need[0];
-  assign write_index = xr_gran[10:3];
+  assign write_index = xr_index0;
   assign write_poison = xr_row_poison[0] || xr_ue[0];
   assign write_dirty = (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
   assign write1_valid = xr_need[1];
-  assign write1_index = xr_gran[21:14];
+  assign write1_index = xr_index1;
   assign write1_poison = xr_row_poison[1] || xr_ue[1];
 
   assign cp_valid = xr_valid;
-  assign cp_pool = xr_tag[38:31];
-  assign cp_seq = xr_tag[30:23];
-  assign cp_rid = xr_tag[22:16];
-  assign cp_entry = xr_tag[15:10];
+  assign cp_pool = xr_tag[TAG_ID_LSB+ID_POOL_LSB+:RFA_POOL_W];
+  assign cp_seq = xr_tag[TAG_ID_LSB+ID_SEQ_LSB+:RFA_SEQ_W];
+  assign cp_rid = xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
+  assign cp_entry = xr_tag[TAG_ID_LSB+ID_ENTRY_LSB+:RFA_TRK_W];
   assign cp_status = xr_status;
   assign cp_value = xr_value;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ca_ev_valid  <= 3'd0;
+      ca_ev_valid  <= {(EV_WRITE + 1) {1'b0}};
       ca_mon_valid <= 1'b0;
     end else begin
       ca_ev_valid[EV_FILL_DONE] <= fill_done_valid;
       ca_ev_valid[EV_LOST] <= rdo_read_valid;
       ca_ev_valid[EV_WRITE] <= xr_valid && (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
-      ca_mon_valid <= xr_valid && xr_tag[39] && (xr_status == RFA_ST_OK);
+      ca_mon_valid <= xr_valid && xr_tag[TAG_ID_LSB+ID_MON] && (xr_status == RFA_ST_OK);
     end
   end
 
   always @(posedge clk) begin
-    ca_ev_set[EV_FILL_DONE*6+:6] <= fill_done_index[7:2];
-    ca_ev_way[EV_FILL_DONE*2+:2] <= fill_done_index[1:0];
-    ca_ev_set[EV_LOST*6+:6]      <= rdo_read_index[7:2];
-    ca_ev_way[EV_LOST*2+:2]      <= rdo_read_index[1:0];
-    ca_ev_lost_yield             <= (rdo_read_kind == RK_YIELD);
-    ca_ev_set[EV_WRITE*6+:6]     <= xr_gran[10:5];
-    ca_ev_way[EV_WRITE*2+:2]     <= xr_gran[4:3];
-    ca_mon_rid                   <= xr_tag[22:16];
-    ca_mon_set                   <= xr_gran[10:5];
-    ca_mon_way                   <= xr_gran[4:3];
+    ca_ev_set[EV_FILL_DONE*RFA_SET_W+:RFA_SET_W] <= fill_done_index[INDEX_W-1:WAY_W];
+    ca_ev_way[EV_FILL_DONE*WAY_W+:WAY_W]         <= fill_done_index[WAY_W-1:0];
+    ca_ev_set[EV_LOST*RFA_SET_W+:RFA_SET_W]      <= rdo_read_index[INDEX_W-1:WAY_W];
+    ca_ev_way[EV_LOST*WAY_W+:WAY_W]              <= rdo_read_index[WAY_W-1:0];
+    ca_ev_lost_yield                             <= (rdo_read_kind == RK_YIELD);
+    ca_ev_set[EV_WRITE*RFA_SET_W+:RFA_SET_W]     <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
+    ca_ev_way[EV_WRITE*WAY_W+:WAY_W]             <= xr_gran[GRAN_WAY_LSB+:WAY_W];
+    ca_mon_rid                                   <= xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
+    ca_mon_set                                   <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
+    ca_mon_way                                   <= xr_gran[GRAN_WAY_LSB+:WAY_W];
   end
 
 endmodule
