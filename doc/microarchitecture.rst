@@ -342,7 +342,7 @@ ca_miss_ack       1       cache: victim picked and MB taken (comb)
 ca_miss_set       6
 ca_miss_way       2
 ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
-                          ca_vic_dirty, ca_vic_line, and the new line
+                          ca_vic_line, and the new line
 ================  ======  ======================================================
 
 On ``ca_miss_ack`` the way becomes PEND with the new tag and its fill pin,
@@ -380,7 +380,7 @@ Snoops and holds
 
 rfa_coh presents a snoop to the tag stage on ``co_snp_valid`` and
 ``co_snp_line`` and gets, in the same cycle, ``ca_snp_kind`` (MISS, IDLE,
-CHAIN, PEND, GONE), ``ca_snp_set``, ``ca_snp_way`` and ``ca_snp_dirty``. The
+CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``. The
 tag stage moves IDLE to SNOOPED and CHAIN to HELD in that cycle. GONE (REACQ
 or SNOOPED) is answered as a miss.
 

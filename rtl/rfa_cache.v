@@ -32,7 +32,6 @@ module rfa_cache #(
     output wire [SNOOP_KIND_W-1:0] ca_snp_kind,
     output wire [  `RFA_SET_W-1:0] ca_snp_set,
     output wire [  `RFA_WAY_W-1:0] ca_snp_way,
-    output wire                    ca_snp_dirty,
 
     // MISSES
     input  wire                   tr_miss_valid,
@@ -46,7 +45,6 @@ module rfa_cache #(
     output reg  [ `RFA_WAY_W-1:0] ca_mb_way,
     output reg  [`RFA_LINE_W-1:0] ca_mb_line,
     output reg                    ca_vic_valid,
-    output reg                    ca_vic_dirty,
     output reg  [`RFA_LINE_W-1:0] ca_vic_line,
     output wire [`RFA_NUM_SET-1:0] ca_set_usable,
 
@@ -276,7 +274,6 @@ module rfa_cache #(
   wire [             INDEX_W-1:0] scrub_pin_clear_index;
   wire                            scrub_poison;
   wire                            vic_valid;
-  wire                            vic_dirty;
   wire [          RFA_LINE_W-1:0] vic_line;
 
   rfa_cache_tags u_tags (
@@ -297,7 +294,6 @@ module rfa_cache #(
       .ca_snp_kind          (ca_snp_kind),
       .ca_snp_set           (ca_snp_set),
       .ca_snp_way           (ca_snp_way),
-      .ca_snp_dirty         (ca_snp_dirty),
       .tr_miss_valid        (tr_miss_valid),
       .tr_miss_line         (tr_miss_line),
       .co_mb_ok             (co_mb_ok),
@@ -305,7 +301,6 @@ module rfa_cache #(
       .ca_miss_set          (ca_miss_set),
       .ca_miss_way          (ca_miss_way),
       .ca_vic_valid         (vic_valid),
-      .ca_vic_dirty         (vic_dirty),
       .ca_vic_line          (vic_line),
       .ca_set_usable        (ca_set_usable),
       .tr_press_valid       (tr_press_valid),
@@ -366,7 +361,6 @@ module rfa_cache #(
     ca_mb_way    <= ca_miss_way;
     ca_mb_line   <= tr_miss_line;
     ca_vic_valid <= vic_valid;
-    ca_vic_dirty <= vic_dirty;
     ca_vic_line  <= vic_line;
   end
 

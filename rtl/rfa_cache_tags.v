@@ -35,7 +35,6 @@ module rfa_cache_tags #(
     output reg  [SNOOP_KIND_W-1:0] ca_snp_kind,
     output wire [       SET_W-1:0] ca_snp_set,
     output reg  [       WAY_W-1:0] ca_snp_way,
-    output reg                     ca_snp_dirty,
 
     // MISS AND VICTIM
     input  wire                   tr_miss_valid,
@@ -45,7 +44,6 @@ module rfa_cache_tags #(
     output wire [      SET_W-1:0] ca_miss_set,
     output reg  [      WAY_W-1:0] ca_miss_way,
     output reg                    ca_vic_valid,
-    output reg                    ca_vic_dirty,
     output wire [`RFA_LINE_W-1:0] ca_vic_line,
     output wire [    NUM_SET-1:0] ca_set_usable,
 
@@ -401,7 +399,6 @@ module rfa_cache_tags #(
     ca_snp_way   = lowest(snp_match);
     index        = {snp_set, ca_snp_way};
     st           = state_next[index*STATE_W+:STATE_W];
-    ca_snp_dirty = dirty_next[index];
     ca_snp_kind  = SK_MISS;
     snp_arm      = 1'b0;
     if (snp_match != {NUM_WAY{1'b0}}) begin
@@ -457,7 +454,6 @@ module rfa_cache_tags #(
     ca_miss_ack = tr_miss_valid && co_mb_ok
         && ((miss_own != {NUM_WAY{1'b0}}) || (miss_allowed != {NUM_WAY{1'b0}}));
     ca_vic_valid = (miss_own == {NUM_WAY{1'b0}}) && (state_next[index*STATE_W+:STATE_W] == WS_VALID);
-    ca_vic_dirty = dirty_next[index];
     victim_tag_write = ca_miss_ack;
     victim_tag_index = index;
     if (ca_miss_ack) begin

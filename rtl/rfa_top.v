@@ -221,7 +221,6 @@ module rfa_top #(
   wire [              RFA_WAY_W-1:0] ca_mb_way;
   wire [             RFA_LINE_W-1:0] ca_mb_line;
   wire                               ca_vic_valid;
-  wire                               ca_vic_dirty;  // dirty flag comes with the read-out
   wire [             RFA_LINE_W-1:0] ca_vic_line;
 
   // FILLS AND READ-OUTS
@@ -266,7 +265,6 @@ module rfa_top #(
   wire [                        2:0] ca_snp_kind;
   wire [              RFA_SET_W-1:0] ca_snp_set;
   wire [              RFA_WAY_W-1:0] ca_snp_way;
-  wire                               ca_snp_dirty;  // dirty flag comes with the read-out
   wire                               tr_press_valid;
   wire [              RFA_SET_W-1:0] tr_press_set;
   wire [              RFA_WAY_W-1:0] tr_press_way;
@@ -559,7 +557,6 @@ module rfa_top #(
       .ca_snp_kind(ca_snp_kind),
       .ca_snp_set(ca_snp_set),
       .ca_snp_way(ca_snp_way),
-      .ca_snp_dirty(ca_snp_dirty),
       .tr_miss_valid(tr_miss_valid),
       .tr_miss_line(tr_miss_line),
       .co_mb_ok(co_mb_ok),
@@ -571,7 +568,6 @@ module rfa_top #(
       .ca_mb_way(ca_mb_way),
       .ca_mb_line(ca_mb_line),
       .ca_vic_valid(ca_vic_valid),
-      .ca_vic_dirty(ca_vic_dirty),
       .ca_vic_line(ca_vic_line),
       .ca_set_usable(ca_set_usable),
       .tr_press_valid(tr_press_valid),

@@ -51,12 +51,10 @@ module rfa_cache_tags_formal (
   wire [  2:0] ca_snp_kind;
   wire [  5:0] ca_snp_set;
   wire [  1:0] ca_snp_way;
-  wire         ca_snp_dirty;
   wire         ca_miss_ack;
   wire [  5:0] ca_miss_set;
   wire [  1:0] ca_miss_way;
   wire         ca_vic_valid;
-  wire         ca_vic_dirty;
   wire [ 45:0] ca_vic_line;
   wire [ 63:0] ca_set_usable;
   wire [  1:0] ca_hold_valid;
@@ -123,12 +121,10 @@ module rfa_cache_tags_formal (
       .ca_snp_kind          (ca_snp_kind),
       .ca_snp_set           (ca_snp_set),
       .ca_snp_way           (ca_snp_way),
-      .ca_snp_dirty         (ca_snp_dirty),
       .ca_miss_ack          (ca_miss_ack),
       .ca_miss_set          (ca_miss_set),
       .ca_miss_way          (ca_miss_way),
       .ca_vic_valid         (ca_vic_valid),
-      .ca_vic_dirty         (ca_vic_dirty),
       .ca_vic_line          (ca_vic_line),
       .ca_set_usable        (ca_set_usable),
       .ca_hold_valid        (ca_hold_valid),

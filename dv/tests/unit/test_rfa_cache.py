@@ -425,7 +425,7 @@ class CacheBench:
 
     async def snoop(self, line):
         return await self.comb(dict(co_snp_valid=1, co_snp_line=line),
-                               ("ca_snp_kind", "ca_snp_set", "ca_snp_way", "ca_snp_dirty"))
+                               ("ca_snp_kind", "ca_snp_set", "ca_snp_way"))
 
     async def chain_end(self, index):
         await self.comb(dict(tr_chain_end_valid=1, tr_chain_end_set=index >> 2,
@@ -793,7 +793,7 @@ async def snoop_idle_and_scrub(dut):
     await bench.chain_end(index_a)
     await bench.cycles(2)
     snoop = await bench.snoop(line_a)
-    assert snoop["ca_snp_kind"] == SK["IDLE"] and snoop["ca_snp_dirty"] == 0
+    assert snoop["ca_snp_kind"] == SK["IDLE"]
     got = await bench.lookup(line_a, alloc=0)
     assert got["ca_lk_state"] == WS["SNOOPED"]
     await bench.check_line(index_a)
