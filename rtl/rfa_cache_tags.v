@@ -298,6 +298,8 @@ module rfa_cache_tags #(
   endfunction
 
   // TAG STAGE
+  // Every write into the flattened way vectors goes through a per-way decode, and the
+  // steps below keep their order within each way.
   reg     [      NUM_WAY-1:0] snp_match;
   reg     [      NUM_WAY-1:0] miss_own;
   reg     [      NUM_WAY-1:0] miss_allowed;
@@ -310,10 +312,20 @@ module rfa_cache_tags #(
   reg     [       PLRU_W-1:0] miss_touch;
   reg     [       PLRU_W-1:0] lk_touch;
   reg     [      INDEX_W-1:0] index;
+  reg     [      INDEX_W-1:0] snp_index;
+  reg     [      INDEX_W-1:0] lk_index;
   reg     [      STATE_W-1:0] st;
+  reg     [      STATE_W-1:0] snp_state;
+  reg                         snp_state_write;
+  reg                         snp_wait_write;
+  reg                         lk_pin;
   reg                         yield_fire;
   reg                         snp_arm;
+  wire    [      INDEX_W-1:0] chain_end_index = {tr_chain_end_set, tr_chain_end_way};
+  wire    [      INDEX_W-1:0] yield_index;
   integer                     w;
+  integer                     e;
+  integer                     set;
 
   always @(*) begin
     state_next        = state_reg;
@@ -327,68 +339,68 @@ module rfa_cache_tags #(
     yield_next        = yield_reg;
     snp_wait_next     = snp_wait_reg;
     plru_next         = plru_reg;
+    yield_fire        = ca_yld_valid && co_yld_ready;
 
-    // Background updates from the pipeline
-    if (tr_chain_end_valid) begin
-      chain_pin_next[{tr_chain_end_set, tr_chain_end_way}] = 1'b0;
-    end
-    // Only an atomic write with status OK makes the line dirty. A corrected rewrite or a
-    // poison mark leaves the home node's copy the newest one.
-    if (write_valid) begin
-      dirty_next[write_index]  = dirty_next[write_index] || write_dirty;
-      poison_next[write_index] = poison_next[write_index] || write_poison;
-    end
-    if (write1_valid) begin
-      dirty_next[write1_index]  = dirty_next[write1_index] || write_dirty;
-      poison_next[write1_index] = poison_next[write1_index] || write1_poison;
-    end
-    if (scrub_pin_set) begin
-      scrub_pin_next[scrub_pin_set_index] = 1'b1;
-    end
-    if (scrub_pin_clear) begin
-      scrub_pin_next[scrub_pin_clear_index] = 1'b0;
-      if (scrub_poison) begin
-        poison_next[scrub_pin_clear_index] = 1'b1;
+    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
+      // Background updates from the pipeline
+      if (tr_chain_end_valid && (chain_end_index == e[INDEX_W-1:0])) begin
+        chain_pin_next[e] = 1'b0;
       end
-    end
-    if (fill_poison) begin
-      poison_next[fill_poison_index] = 1'b1;
-    end
-    if (rdo_accept_valid) begin
-      st = state_next[rdo_accept_index*STATE_W+:STATE_W];
-      if (st == WS_PEND) begin
-        rdo_due_next[rdo_accept_index] = 1'b0;
-      end else begin
-        state_next[rdo_accept_index*STATE_W+:STATE_W] = WS_SNOOPED;
+      // Only an atomic write with status OK makes the line dirty. A corrected rewrite or a
+      // poison mark leaves the home node's copy the newest one.
+      if (write_valid && (write_index == e[INDEX_W-1:0])) begin
+        dirty_next[e]  = dirty_next[e] || write_dirty;
+        poison_next[e] = poison_next[e] || write_poison;
       end
-    end
-    if (rdo_read_valid && (rdo_read_kind != RK_VICTIM)) begin
-      if (rdo_read_kind == RK_YIELD) begin
-        state_next[rdo_read_index*STATE_W+:STATE_W] = WS_INV;
-        chain_pin_next[rdo_read_index] = 1'b0;
-      end else begin
-        state_next[rdo_read_index*STATE_W+:STATE_W] = chain_pin_next[rdo_read_index] ? WS_REACQ
-                                                                                    : WS_INV;
+      if (write1_valid && (write1_index == e[INDEX_W-1:0])) begin
+        dirty_next[e]  = dirty_next[e] || write_dirty;
+        poison_next[e] = poison_next[e] || write1_poison;
       end
-      dirty_next[rdo_read_index] = 1'b0;
-      yield_next[rdo_read_index] = 1'b0;
-    end
+      if (scrub_pin_set && (scrub_pin_set_index == e[INDEX_W-1:0])) begin
+        scrub_pin_next[e] = 1'b1;
+      end
+      if (scrub_pin_clear && (scrub_pin_clear_index == e[INDEX_W-1:0])) begin
+        scrub_pin_next[e] = 1'b0;
+        if (scrub_poison) begin
+          poison_next[e] = 1'b1;
+        end
+      end
+      if (fill_poison && (fill_poison_index == e[INDEX_W-1:0])) begin
+        poison_next[e] = 1'b1;
+      end
+      if (rdo_accept_valid && (rdo_accept_index == e[INDEX_W-1:0])) begin
+        if (state_next[e*STATE_W+:STATE_W] == WS_PEND) begin
+          rdo_due_next[e] = 1'b0;
+        end else begin
+          state_next[e*STATE_W+:STATE_W] = WS_SNOOPED;
+        end
+      end
+      if (rdo_read_valid && (rdo_read_kind != RK_VICTIM) && (rdo_read_index == e[INDEX_W-1:0]))
+      begin
+        if (rdo_read_kind == RK_YIELD) begin
+          state_next[e*STATE_W+:STATE_W] = WS_INV;
+          chain_pin_next[e] = 1'b0;
+        end else begin
+          state_next[e*STATE_W+:STATE_W] = chain_pin_next[e] ? WS_REACQ : WS_INV;
+        end
+        dirty_next[e] = 1'b0;
+        yield_next[e] = 1'b0;
+      end
 
-    // Yield: a VALID way goes under the hold once rfa_coh takes the request
-    yield_fire = ca_yld_valid && co_yld_ready;
-    if (yield_fire) begin
-      state_next[{ca_yld_set, ca_yld_way}*STATE_W+:STATE_W] = WS_HELD;
-      yield_next[{ca_yld_set, ca_yld_way}] = 1'b1;
-    end
+      // Yield: a VALID way goes under the hold once rfa_coh takes the request
+      if (yield_fire && (yield_index == e[INDEX_W-1:0])) begin
+        state_next[e*STATE_W+:STATE_W] = WS_HELD;
+        yield_next[e] = 1'b1;
+      end
 
-    // 1. Fill completion
-    // A snoop that matched the acquire keeps the filled line HELD, so that the way cannot
-    // be picked as a victim after the hold budget runs out and before the read-out.
-    if (fill_done_valid) begin
-      state_next[fill_done_index*STATE_W+:STATE_W] = snp_wait_next[fill_done_index] ? WS_HELD
-                                                                                   : WS_VALID;
-      fill_pin_next[fill_done_index] = 1'b0;
-      snp_wait_next[fill_done_index] = 1'b0;
+      // 1. Fill completion
+      // A snoop that matched the acquire keeps the filled line HELD, so that the way
+      // cannot be picked as a victim after the hold budget runs out and before the read-out.
+      if (fill_done_valid && (fill_done_index == e[INDEX_W-1:0])) begin
+        state_next[e*STATE_W+:STATE_W] = snp_wait_next[e] ? WS_HELD : WS_VALID;
+        fill_pin_next[e] = 1'b0;
+        snp_wait_next[e] = 1'b0;
+      end
     end
 
     // 2. Snoop match
@@ -396,17 +408,16 @@ module rfa_cache_tags #(
       index = {snp_set, w[WAY_W-1:0]};
       snp_match[w] = (state_next[index*STATE_W+:STATE_W] != WS_INV) && (tag_reg[index] == snp_tag);
     end
-    ca_snp_way   = lowest(snp_match);
-    index        = {snp_set, ca_snp_way};
-    st           = state_next[index*STATE_W+:STATE_W];
-    ca_snp_kind  = SK_MISS;
-    snp_arm      = 1'b0;
+    ca_snp_way = lowest(snp_match);
+    snp_index = {snp_set, ca_snp_way};
+    st = state_next[snp_index*STATE_W+:STATE_W];
+    ca_snp_kind = SK_MISS;
     if (snp_match != {NUM_WAY{1'b0}}) begin
       case (st)
         WS_PEND: ca_snp_kind = SK_PEND;
         WS_VALID, WS_HELD: begin
-          if ((st == WS_VALID) && !chain_pin_next[index] && !scrub_pin_next[index]
-              && !yield_next[index]) begin
+          if ((st == WS_VALID) && !chain_pin_next[snp_index] && !scrub_pin_next[snp_index]
+              && !yield_next[snp_index]) begin
             ca_snp_kind = SK_IDLE;
           end else begin
             ca_snp_kind = SK_CHAIN;
@@ -417,15 +428,28 @@ module rfa_cache_tags #(
     end
     // Only the match that makes the way HELD arms the tracker. A way that is HELD already
     // is under a yield, and rfa_coh answers that snoop from the yield's writeback slot.
+    snp_arm = 1'b0;
+    snp_state = WS_HELD;
+    snp_state_write = 1'b0;
+    snp_wait_write = 1'b0;
     if (co_snp_valid) begin
       if (ca_snp_kind == SK_IDLE) begin
-        state_next[index*STATE_W+:STATE_W] = WS_SNOOPED;
+        snp_state = WS_SNOOPED;
+        snp_state_write = 1'b1;
       end else if (ca_snp_kind == SK_CHAIN) begin
         snp_arm = (st == WS_VALID);
-        state_next[index*STATE_W+:STATE_W] = WS_HELD;
+        snp_state_write = 1'b1;
       end else if (ca_snp_kind == SK_PEND) begin
-        snp_arm = !snp_wait_next[index];
-        snp_wait_next[index] = 1'b1;
+        snp_arm = !snp_wait_next[snp_index];
+        snp_wait_write = 1'b1;
+      end
+    end
+    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
+      if (snp_state_write && (snp_index == e[INDEX_W-1:0])) begin
+        state_next[e*STATE_W+:STATE_W] = snp_state;
+      end
+      if (snp_wait_write && (snp_index == e[INDEX_W-1:0])) begin
+        snp_wait_next[e] = 1'b1;
       end
     end
 
@@ -450,22 +474,28 @@ module rfa_cache_tags #(
     end
     miss_touch = plru_touch(plru_next[miss_set*PLRU_W+:PLRU_W], pick_way);
     ca_miss_way = pick_way;
-    index = {miss_set, pick_way};
+    victim_tag_index = {miss_set, pick_way};
     ca_miss_ack = tr_miss_valid && co_mb_ok
         && ((miss_own != {NUM_WAY{1'b0}}) || (miss_allowed != {NUM_WAY{1'b0}}));
-    ca_vic_valid = (miss_own == {NUM_WAY{1'b0}}) && (state_next[index*STATE_W+:STATE_W] == WS_VALID);
+    ca_vic_valid = (miss_own == {NUM_WAY{1'b0}})
+        && (state_next[victim_tag_index*STATE_W+:STATE_W] == WS_VALID);
     victim_tag_write = ca_miss_ack;
-    victim_tag_index = index;
-    if (ca_miss_ack) begin
-      state_next[index*STATE_W+:STATE_W] = WS_PEND;
-      fill_pin_next[index] = 1'b1;
-      chain_pin_next[index] = 1'b1;
-      rdo_due_next[index] = ca_vic_valid;
-      victim_dirty_next[index] = ca_vic_valid && dirty_next[index];
-      dirty_next[index] = 1'b0;
-      poison_next[index] = 1'b0;
-      yield_next[index] = 1'b0;
-      plru_next[miss_set*PLRU_W+:PLRU_W] = miss_touch;
+    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
+      if (ca_miss_ack && (victim_tag_index == e[INDEX_W-1:0])) begin
+        state_next[e*STATE_W+:STATE_W] = WS_PEND;
+        fill_pin_next[e] = 1'b1;
+        chain_pin_next[e] = 1'b1;
+        rdo_due_next[e] = ca_vic_valid;
+        victim_dirty_next[e] = ca_vic_valid && dirty_next[e];
+        dirty_next[e] = 1'b0;
+        poison_next[e] = 1'b0;
+        yield_next[e] = 1'b0;
+      end
+    end
+    for (set = 0; set < NUM_SET; set = set + 1) begin
+      if (ca_miss_ack && (miss_set == set[SET_W-1:0])) begin
+        plru_next[set*PLRU_W+:PLRU_W] = miss_touch;
+      end
     end
 
     // 4. Request lookup, a hit pins the way in this cycle
@@ -479,12 +509,19 @@ module rfa_cache_tags #(
     end
     ca_lk_hit   = lk_match != {NUM_WAY{1'b0}};
     ca_lk_way   = lowest(lk_match);
-    index       = {lk_set, ca_lk_way};
-    ca_lk_state = ca_lk_hit ? state_next[index*STATE_W+:STATE_W] : WS_INV;
+    lk_index    = {lk_set, ca_lk_way};
+    ca_lk_state = ca_lk_hit ? state_next[lk_index*STATE_W+:STATE_W] : WS_INV;
     lk_touch    = plru_touch(plru_next[lk_set*PLRU_W+:PLRU_W], ca_lk_way);
-    if (lk_valid && lk_alloc && ca_lk_hit) begin
-      chain_pin_next[index] = 1'b1;
-      plru_next[lk_set*PLRU_W+:PLRU_W] = lk_touch;
+    lk_pin      = lk_valid && lk_alloc && ca_lk_hit;
+    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
+      if (lk_pin && (lk_index == e[INDEX_W-1:0])) begin
+        chain_pin_next[e] = 1'b1;
+      end
+    end
+    for (set = 0; set < NUM_SET; set = set + 1) begin
+      if (lk_pin && (lk_set == set[SET_W-1:0])) begin
+        plru_next[set*PLRU_W+:PLRU_W] = lk_touch;
+      end
     end
   end
 
@@ -533,7 +570,7 @@ module rfa_cache_tags #(
 
   // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
   // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
-  wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
+  assign yield_index = {yield_set_reg, yield_way_reg};
   wire yield_keep = (st_of(
       state_reg, yield_index
   ) == WS_VALID) && !fill_pin_reg[yield_index] && !scrub_pin_reg[yield_index] &&
