@@ -12,8 +12,11 @@ rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
 rtl/rfa_tracker_opnd.v
 rtl/rfa_tracker.v
+rtl/rfa_cache_yield.v
 rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v
+rtl/rfa_cache_correct.v
+rtl/rfa_cache_pseudo.v
 rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
 rtl/rfa_alu.v

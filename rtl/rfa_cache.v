@@ -98,16 +98,16 @@ module rfa_cache #(
     input wire                   op_dbe,
 
     // ALU INPUT (S8)
-    output reg                        ax_valid,
-    output reg [      `RFA_OPC_W-1:0] ax_opc,
-    output reg [     `RFA_SIZE_W-1:0] ax_size,
-    output reg [  VALUE_OFFSET_W-1:0] ax_offset,
-    output reg [     2*GRAN_ID_W-1:0] ax_gran,
-    output reg [   2*`RFA_GRAN_W-1:0] ax_old_data,
-    output reg [                 1:0] ax_old_poison,
-    output reg [     `RFA_OPND_W-1:0] ax_opnd,
-    output reg                        ax_opnd_dbe,
-    output reg [      PASS_TAG_W-1:0] ax_tag,
+    output wire                       ax_valid,
+    output wire [      `RFA_OPC_W-1:0] ax_opc,
+    output wire [     `RFA_SIZE_W-1:0] ax_size,
+    output wire [  VALUE_OFFSET_W-1:0] ax_offset,
+    output wire [     2*GRAN_ID_W-1:0] ax_gran,
+    output wire [   2*`RFA_GRAN_W-1:0] ax_old_data,
+    output wire [                 1:0] ax_old_poison,
+    output wire [     `RFA_OPND_W-1:0] ax_opnd,
+    output wire                       ax_opnd_dbe,
+    output wire [      PASS_TAG_W-1:0] ax_tag,
 
     // ALU RESULT (S10, S12)
     input wire                       xr_valid,
@@ -145,11 +145,11 @@ module rfa_cache #(
     input  wire [       `RFA_MB_W:0] co_rdo_dest,  // {snoop, slot}
     input  wire                         co_rdo_lose,
     output wire                         ca_rdo_ready,
-    output reg                          ca_rdo_data_valid,
-    output reg  [       `RFA_MB_W:0] ca_rdo_dest,
-    output reg  [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
-    output reg  [  `RFA_NUM_BANK-1:0] ca_rdo_poison,
-    output reg                          ca_rdo_dirty,
+    output wire                         ca_rdo_data_valid,
+    output wire [       `RFA_MB_W:0] ca_rdo_dest,
+    output wire [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
+    output wire [  `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    output wire                         ca_rdo_dirty,
 
     // CACHE EVENTS
     output reg [             2:0] ca_ev_valid,       // [0] FILL_DONE, [1] LOST, [2] WRITE
@@ -162,12 +162,12 @@ module rfa_cache #(
     output reg [  `RFA_WAY_W-1:0] ca_mon_way,
 
     // SRAM ERRORS
-    output reg                        ca_ce,
-    output reg                        ca_ue,
-    output reg [        `RFA_BANK_W:0] ca_ce_count,
-    output reg [        `RFA_BANK_W:0] ca_ue_count,
-    output reg [          GRAN_ID_W-1:0] ca_err_row,  // {bank, set, way}
-    output reg [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
+    output wire                       ca_ce,
+    output wire                       ca_ue,
+    output wire [        `RFA_BANK_W:0] ca_ce_count,
+    output wire [        `RFA_BANK_W:0] ca_ue_count,
+    output wire [          GRAN_ID_W-1:0] ca_err_row,  // {bank, set, way}
+    output wire [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
 
     // CONFIGURATION
     input wire                        cfg_scrub_en,
@@ -187,8 +187,6 @@ module rfa_cache #(
   localparam integer ROW_CHECK_W = RFA_ROW_CHECK_W;
   localparam integer BEAT_BANKS = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer BEAT_BANK_W = BANK_W - 1;
-  localparam integer COUNT_W = BANK_W + 1;
-  localparam integer HIT_ROW_W = ROW_DATA_W + 1;  // {hit, poison, data}
   localparam integer LATE_FIRST = 8;
   localparam integer LATE_LAST = 12;
   localparam integer LATE_STAGES = LATE_LAST - LATE_FIRST + 1;
@@ -215,13 +213,10 @@ module rfa_cache #(
 
   // READ-OUT KINDS
   localparam integer READ_KIND_W = 2;
-  localparam [READ_KIND_W-1:0] RK_VICTIM = 2'd0;
-  localparam [READ_KIND_W-1:0] RK_SNOOP = 2'd1;
   localparam [READ_KIND_W-1:0] RK_YIELD = 2'd2;
 
   // PSEUDO-OPERATIONS
   localparam integer PSEUDO_KIND_W = 2;
-  localparam [PSEUDO_KIND_W-1:0] PS_NONE = 2'd0;
   localparam [PSEUDO_KIND_W-1:0] PS_FILL = 2'd1;
   localparam [PSEUDO_KIND_W-1:0] PS_RDO = 2'd2;
   localparam [PSEUDO_KIND_W-1:0] PS_SCRUB = 2'd3;
@@ -240,9 +235,6 @@ module rfa_cache #(
 
   integer stage;
   integer port_bank;
-  integer read_bank;
-  integer out_bank;
-  integer err_bank;
 
   // TAG STAGE
   wire [NUM_WAYS_ALL*STATE_W-1:0] way_state;
@@ -463,46 +455,28 @@ module rfa_cache #(
     end
   end
 
-  // PSEUDO-OPERATION PIPELINE (PICK TO S8)
-  reg  [     PSEUDO_KIND_W-1:0] q3_kind_reg;
-  reg  [           INDEX_W-1:0] q3_index_reg;
-  reg                           q3_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q3_data_reg;
-  reg  [        BEAT_BANKS-1:0] q3_poison_reg;
-  reg  [          RFA_MB_W:0] q3_dest_reg;
-  reg  [       READ_KIND_W-1:0] q3_rkind_reg;
-
-  reg  [     PSEUDO_KIND_W-1:0] q4_kind_reg;
-  reg  [           INDEX_W-1:0] q4_index_reg;
-  reg                           q4_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q4_data_reg;
-  reg  [        BEAT_BANKS-1:0] q4_poison_reg;
-  reg  [          RFA_MB_W:0] q4_dest_reg;
-  reg  [       READ_KIND_W-1:0] q4_rkind_reg;
-
-  reg  [     PSEUDO_KIND_W-1:0] q5_kind_reg;
-  reg  [           INDEX_W-1:0] q5_index_reg;
-  reg                           q5_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q5_data_reg;
-  reg  [        BEAT_BANKS-1:0] q5_poison_reg;
-  reg  [          RFA_MB_W:0] q5_dest_reg;
-  reg  [       READ_KIND_W-1:0] q5_rkind_reg;
-
-  reg  [     PSEUDO_KIND_W-1:0] q6_kind_reg;
-  reg  [           INDEX_W-1:0] q6_index_reg;
-  reg  [          RFA_MB_W:0] q6_dest_reg;
-  reg                           q6_dirty_reg;
-  reg  [     PSEUDO_KIND_W-1:0] q7_kind_reg;
-  reg  [           INDEX_W-1:0] q7_index_reg;
-  reg  [          RFA_MB_W:0] q7_dest_reg;
-  reg                           q7_dirty_reg;
-  reg  [     PSEUDO_KIND_W-1:0] q8_kind_reg;
-  reg  [           INDEX_W-1:0] q8_index_reg;
-  reg  [NUM_BANK*ROW_DATA_W-1:0] q8_rows_reg;  // {poison, data} per bank
-  reg  [          NUM_BANK-1:0] q8_wmask_reg;
-
   // Pseudo-operation chosen this cycle
   wire [     PSEUDO_KIND_W-1:0] sel_kind;
+
+  // Pseudo-operation stages
+  wire [      PSEUDO_KIND_W-1:0] q3_kind;
+  wire                           q3_beat;
+  wire [      PSEUDO_KIND_W-1:0] q5_kind;
+  wire [            INDEX_W-1:0] q5_index;
+  wire                           q5_beat;
+  wire [         RFA_BEAT_W-1:0] q5_data;
+  wire [         BEAT_BANKS-1:0] q5_poison;
+  wire [            INDEX_W-1:0] q7_index;
+  wire [      PSEUDO_KIND_W-1:0] q8_kind;
+  wire [            INDEX_W-1:0] q8_index;
+  wire [NUM_BANK*ROW_DATA_W-1:0] q8_rows;
+  wire [           NUM_BANK-1:0] q8_wmask;
+  wire [NUM_BANK*ROW_DATA_W-1:0] q7_rows;
+  wire [           NUM_BANK-1:0] q7_poison;
+  wire [           NUM_BANK-1:0] q7_wmask;
+  wire                           rdo_way_pseudo;
+  wire                           scrub_way_pseudo;
+  wire                           q7_read_ue;
 
   // IN-FLIGHT CHECKS
   function automatic atomic_on_way;
@@ -519,19 +493,6 @@ module rfa_cache #(
     end
   endfunction
 
-  function automatic pseudo_on_way;
-    input [INDEX_W-1:0] index;
-    begin
-      pseudo_on_way = ((q3_kind_reg != PS_NONE) && (q3_index_reg == index))
-                      || ((q4_kind_reg != PS_NONE) && (q4_index_reg == index))
-                      || ((q5_kind_reg != PS_NONE) && (q5_index_reg == index))
-                      || ((q6_kind_reg != PS_NONE) && (q6_index_reg == index))
-                      || ((q7_kind_reg != PS_NONE) && (q7_index_reg == index))
-                      || ((q8_kind_reg != PS_NONE) && (q8_index_reg == index));
-    end
-  endfunction
-
-
   // ISSUE SLOTS AND PSEUDO-OPERATION CHOICE
   wire [INDEX_W-1:0] fill_index = {co_fill_set, co_fill_way};
   wire [INDEX_W-1:0] rdo_index = {co_rdo_set, co_rdo_way};
@@ -539,8 +500,8 @@ module rfa_cache #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RFA_TRK_W:0] inflight;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  wire rdo_way_busy = atomic_on_way(rdo_index) || pseudo_on_way(rdo_index);
-  wire scrub_way_busy = atomic_on_way(scrub_ptr) || pseudo_on_way(scrub_ptr);
+  wire rdo_way_busy = atomic_on_way(rdo_index) || rdo_way_pseudo;
+  wire scrub_way_busy = atomic_on_way(scrub_ptr) || scrub_way_pseudo;
 
   rfa_cache_issue u_issue (
       .clk               (clk),
@@ -550,8 +511,8 @@ module rfa_cache #(
       .is_skip_read      (is_skip_read),
       .is_two            (is_two),
       .is_fp             (is_fp),
-      .q3_kind           (q3_kind_reg),
-      .q3_beat           (q3_beat_reg),
+      .q3_kind           (q3_kind),
+      .q3_beat           (q3_beat),
       .xr_valid          (xr_valid),
       .rs_cq_free        (rs_cq_free),
       .co_fill_valid     (co_fill_valid),
@@ -580,155 +541,68 @@ module rfa_cache #(
       .inflight          (inflight)
   );
 
-  // PSEUDO PIPELINE REGISTERS
-  wire [READ_KIND_W-1:0] rdo_kind_now = !co_rdo_lose ? RK_VICTIM : (way_yield[rdo_index] ? RK_YIELD : RK_SNOOP);
+  // PSEUDO-OPERATION PIPELINE (PICK TO S8)
+  rfa_cache_pseudo #(
+      .INDEX_W     (INDEX_W),
+      .NUM_WAYS_ALL(NUM_WAYS_ALL)
+  ) u_pseudo (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sel_kind             (sel_kind),
+      .fill_index           (fill_index),
+      .rdo_index            (rdo_index),
+      .scrub_ptr            (scrub_ptr),
+      .co_fill_beat         (co_fill_beat),
+      .co_fill_data         (co_fill_data),
+      .co_fill_poison       (co_fill_poison),
+      .co_rdo_dest          (co_rdo_dest),
+      .co_rdo_lose          (co_rdo_lose),
+      .way_yield            (way_yield),
+      .way_dirty            (way_dirty),
+      .way_victim_dirty     (way_victim_dirty),
+      .q7_rows              (q7_rows),
+      .q7_poison            (q7_poison),
+      .q7_wmask             (q7_wmask),
+      .q7_read_ue           (q7_read_ue),
+      .q3_kind              (q3_kind),
+      .q3_beat              (q3_beat),
+      .q5_kind              (q5_kind),
+      .q5_index             (q5_index),
+      .q5_beat              (q5_beat),
+      .q5_data              (q5_data),
+      .q5_poison            (q5_poison),
+      .q7_index             (q7_index),
+      .q8_kind              (q8_kind),
+      .q8_index             (q8_index),
+      .q8_rows              (q8_rows),
+      .q8_wmask             (q8_wmask),
+      .rdo_way_pseudo       (rdo_way_pseudo),
+      .scrub_way_pseudo     (scrub_way_pseudo),
+      .rdo_accept_valid     (rdo_accept_valid),
+      .rdo_accept_index     (rdo_accept_index),
+      .rdo_read_valid       (rdo_read_valid),
+      .rdo_read_index       (rdo_read_index),
+      .rdo_read_kind        (rdo_read_kind),
+      .fill_done_valid      (fill_done_valid),
+      .fill_done_index      (fill_done_index),
+      .fill_poison          (fill_poison),
+      .fill_poison_index    (fill_poison_index),
+      .scrub_pin_set        (scrub_pin_set),
+      .scrub_pin_set_index  (scrub_pin_set_index),
+      .scrub_pin_clear      (scrub_pin_clear),
+      .scrub_pin_clear_index(scrub_pin_clear_index),
+      .scrub_poison         (scrub_poison),
+      .ca_rdo_data_valid    (ca_rdo_data_valid),
+      .ca_rdo_dest          (ca_rdo_dest),
+      .ca_rdo_data          (ca_rdo_data),
+      .ca_rdo_poison        (ca_rdo_poison),
+      .ca_rdo_dirty         (ca_rdo_dirty)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      q3_kind_reg <= PS_NONE;
-      q4_kind_reg <= PS_NONE;
-      q5_kind_reg <= PS_NONE;
-      q6_kind_reg <= PS_NONE;
-      q7_kind_reg <= PS_NONE;
-      q8_kind_reg <= PS_NONE;
-    end else begin
-      q3_kind_reg <= sel_kind;
-      q4_kind_reg <= q3_kind_reg;
-      q5_kind_reg <= q4_kind_reg;
-      q6_kind_reg <= (q5_kind_reg == PS_FILL) ? PS_NONE : q5_kind_reg;
-      q7_kind_reg <= q6_kind_reg;
-      q8_kind_reg <= q7_kind_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    case (sel_kind)
-      PS_FILL: q3_index_reg <= fill_index;
-      PS_RDO:  q3_index_reg <= rdo_index;
-      default: q3_index_reg <= scrub_ptr;
-    endcase
-    q3_beat_reg <= co_fill_beat;
-    q3_data_reg <= co_fill_data;
-    q3_poison_reg <= co_fill_poison;
-    q3_dest_reg <= co_rdo_dest;
-    q3_rkind_reg <= rdo_kind_now;
-    q4_index_reg <= q3_index_reg;
-    q4_beat_reg <= q3_beat_reg;
-    q4_data_reg <= q3_data_reg;
-    q4_poison_reg <= q3_poison_reg;
-    q4_dest_reg <= q3_dest_reg;
-    q4_rkind_reg <= q3_rkind_reg;
-    q5_index_reg <= q4_index_reg;
-    q5_beat_reg <= q4_beat_reg;
-    q5_data_reg <= q4_data_reg;
-    q5_poison_reg <= q4_poison_reg;
-    q5_dest_reg <= q4_dest_reg;
-    q5_rkind_reg <= q4_rkind_reg;
-    q6_index_reg <= q5_index_reg;
-    q6_dest_reg <= q5_dest_reg;
-    q6_dirty_reg  <= (q5_rkind_reg == RK_VICTIM) ? way_victim_dirty[q5_index_reg]
-                                                  : way_dirty[q5_index_reg];
-    q7_index_reg <= q6_index_reg;
-    q7_dest_reg <= q6_dest_reg;
-    q7_dirty_reg <= q6_dirty_reg;
-    q8_index_reg <= q7_index_reg;
-  end
-
-  // Tag updates from the pseudo pipeline
-  assign rdo_accept_valid = (sel_kind == PS_RDO);
-  assign rdo_accept_index = rdo_index;
-  assign rdo_read_valid = (q5_kind_reg == PS_RDO);
-  assign rdo_read_index = q5_index_reg;
-  assign rdo_read_kind = q5_rkind_reg;
-  assign fill_done_valid = (q5_kind_reg == PS_FILL) && q5_beat_reg;
-  assign fill_done_index = q5_index_reg;
-  assign fill_poison = (q5_kind_reg == PS_FILL) && (q5_poison_reg != {BEAT_BANKS{1'b0}});
-  assign fill_poison_index = q5_index_reg;
-  assign scrub_pin_set = (sel_kind == PS_SCRUB);
-  assign scrub_pin_set_index = scrub_ptr;
-  assign scrub_pin_clear = (q8_kind_reg == PS_SCRUB);
-  assign scrub_pin_clear_index = q8_index_reg;
-
-  // WRITE HISTORY
-  // Results of the last three cycles, the current one included, for operations three to
-  // five cycles older than the one in S7. A read that an FADD write overtook is also
-  // replaced here.
-  reg                      h1_valid_reg;
-  reg                      h1_two_reg;
-  reg  [  2*GRAN_ID_W-1:0] h1_gran_reg;
-  reg  [     2*GRAN_W-1:0] h1_row_reg;
-  reg  [              1:0] h1_poison_reg;
-  reg                      h2_valid_reg;
-  reg                      h2_two_reg;
-  reg  [  2*GRAN_ID_W-1:0] h2_gran_reg;
-  reg  [     2*GRAN_W-1:0] h2_row_reg;
-  reg  [              1:0] h2_poison_reg;
-
+  // ALU RESULT FIELDS
   wire                     xr_two = xr_tag[TAG_TWO];
   wire [              1:0] xr_corr = xr_tag[TAG_CORR_LSB+:2];
   wire [              1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      h1_valid_reg <= 1'b0;
-      h2_valid_reg <= 1'b0;
-    end else begin
-      h1_valid_reg <= xr_valid;
-      h2_valid_reg <= h1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    h1_two_reg    <= xr_two;
-    h1_gran_reg   <= xr_gran;
-    h1_row_reg    <= xr_row;
-    h1_poison_reg <= xr_row_poison | xr_ue;
-    h2_two_reg    <= h1_two_reg;
-    h2_gran_reg   <= h1_gran_reg;
-    h2_row_reg    <= h1_row_reg;
-    h2_poison_reg <= h1_poison_reg;
-  end
-
-  // Newest matching row of one granule: {hit, poison, row}
-  function automatic [HIT_ROW_W-1:0] history_row;
-    input [GRAN_ID_W-1:0] gran;
-    input h0_valid;
-    input h0_two;
-    input [2*GRAN_ID_W-1:0] h0_gran;
-    input [2*GRAN_W-1:0] h0_row;
-    input [1:0] h0_poison;
-    input h1_valid;
-    input h1_two;
-    input [2*GRAN_ID_W-1:0] h1_gran;
-    input [2*GRAN_W-1:0] h1_row;
-    input [1:0] h1_poison;
-    input h2_valid;
-    input h2_two;
-    input [2*GRAN_ID_W-1:0] h2_gran;
-    input [2*GRAN_W-1:0] h2_row;
-    input [1:0] h2_poison;
-    begin
-      history_row = {HIT_ROW_W{1'b0}};
-      if (h2_valid && (h2_gran[GRAN_ID_W-1:0] == gran)) begin
-        history_row = {1'b1, h2_poison[0], h2_row[GRAN_W-1:0]};
-      end
-      if (h2_valid && h2_two && (h2_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
-        history_row = {1'b1, h2_poison[1], h2_row[GRAN_W+:GRAN_W]};
-      end
-      if (h1_valid && (h1_gran[GRAN_ID_W-1:0] == gran)) begin
-        history_row = {1'b1, h1_poison[0], h1_row[GRAN_W-1:0]};
-      end
-      if (h1_valid && h1_two && (h1_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
-        history_row = {1'b1, h1_poison[1], h1_row[GRAN_W+:GRAN_W]};
-      end
-      if (h0_valid && (h0_gran[GRAN_ID_W-1:0] == gran)) begin
-        history_row = {1'b1, h0_poison[0], h0_row[GRAN_W-1:0]};
-      end
-      if (h0_valid && h0_two && (h0_gran[GRAN1_LSB+:GRAN_ID_W] == gran)) begin
-        history_row = {1'b1, h0_poison[1], h0_row[GRAN_W+:GRAN_W]};
-      end
-    end
-  endfunction
 
   // DATA BANKS
   reg  [           NUM_BANK-1:0] bank_en;
@@ -762,7 +636,7 @@ module rfa_cache #(
       atomic_rd5 = (a5_skip_reg[0] ? NO_BANK : (ONE_BANK << a5_bank_reg)) |
           ((a5_two_reg && !a5_skip_reg[1]) ? (ONE_BANK << a5_bank1) : NO_BANK);
     end
-    pseudo_rd5 = ((q5_kind_reg == PS_RDO) || (q5_kind_reg == PS_SCRUB)) ? ALL_BANKS : NO_BANK;
+    pseudo_rd5 = ((q5_kind == PS_RDO) || (q5_kind == PS_SCRUB)) ? ALL_BANKS : NO_BANK;
 
     for (port_bank = 0; port_bank < RFA_NUM_BANK; port_bank = port_bank + 1) begin
       bank_en[port_bank] = 1'b0;
@@ -774,21 +648,21 @@ module rfa_cache #(
       end
       if (pseudo_rd5[port_bank]) begin
         bank_en[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index_reg;
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index;
       end
-      if ((q5_kind_reg == PS_FILL) && (port_bank[BEAT_BANK_W] == q5_beat_reg)) begin
+      if ((q5_kind == PS_FILL) && (port_bank[BEAT_BANK_W] == q5_beat)) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index_reg;
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index;
         bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
-          q5_poison_reg[port_bank[BEAT_BANK_W-1:0]], q5_data_reg[port_bank[BEAT_BANK_W-1:0]*GRAN_W+:GRAN_W]
+          q5_poison[port_bank[BEAT_BANK_W-1:0]], q5_data[port_bank[BEAT_BANK_W-1:0]*GRAN_W+:GRAN_W]
         };
       end
-      if ((q8_kind_reg == PS_SCRUB) && q8_wmask_reg[port_bank]) begin
+      if ((q8_kind == PS_SCRUB) && q8_wmask[port_bank]) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q8_index_reg;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = q8_rows_reg[port_bank*ROW_DATA_W+:ROW_DATA_W];
+        bank_addr[port_bank*INDEX_W+:INDEX_W] = q8_index;
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = q8_rows[port_bank*ROW_DATA_W+:ROW_DATA_W];
       end
       if (xr_need[0] && (xr_bank0 == port_bank[BANK_W-1:0])) begin
         bank_en[port_bank] = 1'b1;
@@ -856,168 +730,62 @@ module rfa_cache #(
     end
   end
 
-  // S7: CORRECT, FORWARD, ASSEMBLE
-  wire [BANK_W-1:0] a7_bank1 = a7_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
-  wire [GRAN_ID_W-1:0] a7_gran0 = {a7_index_reg, a7_bank_reg};
-  wire [GRAN_ID_W-1:0] a7_gran1 = {a7_index_reg, a7_bank1};
-  wire [1:0] a7_read = {atomic_rd7_reg[a7_bank1] && a7_two_reg, atomic_rd7_reg[a7_bank_reg]};
-  wire [ROW_DATA_W-1:0] sram_row0 = dec_row[a7_bank_reg*ROW_DATA_W+:ROW_DATA_W];
-  wire [ROW_DATA_W-1:0] sram_row1 = dec_row[a7_bank1*ROW_DATA_W+:ROW_DATA_W];
-  wire [1:0] sram_ue = {dec_ue[a7_bank1], dec_ue[a7_bank_reg]};
-  wire [1:0] sram_ce = {dec_ce[a7_bank1], dec_ce[a7_bank_reg]};
+  assign q7_read_ue = (dec_ue & pseudo_rd7_reg) != NO_BANK;
 
-  wire [HIT_ROW_W-1:0] hist0 = history_row(
-      a7_gran0,
-      xr_valid,
-      xr_two,
-      xr_gran,
-      xr_row,
-      xr_row_poison | xr_ue,
-      h1_valid_reg,
-      h1_two_reg,
-      h1_gran_reg,
-      h1_row_reg,
-      h1_poison_reg,
-      h2_valid_reg,
-      h2_two_reg,
-      h2_gran_reg,
-      h2_row_reg,
-      h2_poison_reg
+  // S7 CORRECTION AND ERROR REPORT
+  rfa_cache_correct #(
+      .INDEX_W       (INDEX_W),
+      .GRAN_ID_W     (GRAN_ID_W),
+      .VALUE_OFFSET_W(VALUE_OFFSET_W),
+      .PASS_TAG_W    (PASS_TAG_W),
+      .ID_W          (ID_W)
+  ) u_correct (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .a7_valid       (a7_valid_reg),
+      .a7_index       (a7_index_reg),
+      .a7_bank        (a7_bank_reg),
+      .a7_two         (a7_two_reg),
+      .a7_opc         (a7_opc_reg),
+      .a7_size        (a7_size_reg),
+      .a7_offset      (a7_offset_reg),
+      .a7_id          (a7_id_reg),
+      .atomic_read    (atomic_rd7_reg),
+      .pseudo_read    (pseudo_rd7_reg),
+      .pseudo_index   (q7_index),
+      .bank_rdata     (bank_rdata),
+      .dec_row        (dec_row),
+      .dec_syndrome   (dec_syndrome),
+      .dec_ce         (dec_ce),
+      .dec_ue         (dec_ue),
+      .op_opnd        (op_opnd),
+      .op_dbe         (op_dbe),
+      .xr_valid       (xr_valid),
+      .xr_two         (xr_two),
+      .xr_gran        (xr_gran),
+      .xr_row         (xr_row),
+      .xr_row_poison  (xr_row_poison),
+      .xr_ue          (xr_ue),
+      .ax_valid       (ax_valid),
+      .ax_opc         (ax_opc),
+      .ax_size        (ax_size),
+      .ax_offset      (ax_offset),
+      .ax_gran        (ax_gran),
+      .ax_old_data    (ax_old_data),
+      .ax_old_poison  (ax_old_poison),
+      .ax_opnd        (ax_opnd),
+      .ax_opnd_dbe    (ax_opnd_dbe),
+      .ax_tag         (ax_tag),
+      .pseudo_rows    (q7_rows),
+      .pseudo_poison  (q7_poison),
+      .pseudo_wmask   (q7_wmask),
+      .ca_ce          (ca_ce),
+      .ca_ue          (ca_ue),
+      .ca_ce_count    (ca_ce_count),
+      .ca_ue_count    (ca_ue_count),
+      .ca_err_row     (ca_err_row),
+      .ca_err_syndrome(ca_err_syndrome)
   );
-  wire [HIT_ROW_W-1:0] hist1 = history_row(
-      a7_gran1,
-      xr_valid,
-      xr_two,
-      xr_gran,
-      xr_row,
-      xr_row_poison | xr_ue,
-      h1_valid_reg,
-      h1_two_reg,
-      h1_gran_reg,
-      h1_row_reg,
-      h1_poison_reg,
-      h2_valid_reg,
-      h2_two_reg,
-      h2_gran_reg,
-      h2_row_reg,
-      h2_poison_reg
-  );
-
-  wire [1:0] use_hist = {hist1[HIT_ROW_W-1] && a7_two_reg, hist0[HIT_ROW_W-1]};
-  wire [1:0] use_sram = a7_read & ~use_hist;
-  wire [1:0] row_corr = use_sram & sram_ce;
-  wire [1:0] row_ue = use_sram & sram_ue;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ax_valid <= 1'b0;
-    end else begin
-      ax_valid <= a7_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    ax_opc <= a7_opc_reg;
-    ax_size <= a7_size_reg;
-    ax_offset <= a7_offset_reg;
-    ax_gran <= {a7_two_reg ? a7_gran1 : {GRAN_ID_W{1'b0}}, a7_gran0};
-    ax_old_data[GRAN_W-1:0] <= use_hist[0] ? hist0[GRAN_W-1:0] : sram_row0[GRAN_W-1:0];
-    ax_old_data[GRAN_W+:GRAN_W] <= !a7_two_reg ? {GRAN_W{1'b0}}
-        : use_hist[1] ? hist1[GRAN_W-1:0] : sram_row1[GRAN_W-1:0];
-    ax_old_poison[0] <= use_hist[0] ? hist0[GRAN_W]
-        : (use_sram[0] && (sram_row0[GRAN_W] || sram_ue[0]));
-    ax_old_poison[1] <= use_hist[1] ? hist1[GRAN_W]
-        : (use_sram[1] && (sram_row1[GRAN_W] || sram_ue[1]));
-    ax_opnd <= op_opnd;
-    ax_opnd_dbe <= op_dbe;
-    ax_tag <= {a7_id_reg, a7_two_reg, row_corr, row_ue, {TAG_SPARE_W{1'b0}}};
-  end
-
-  // S7 PSEUDO READS, S8 READ-OUT AND SCRUB REWRITE
-  // Scrub rewrites in S8 of its own pick. An atomic picked later on the line writes in S10
-  // of a later pick, so the corrected old row can never land on top of a newer value.
-  reg [NUM_BANK*ROW_DATA_W-1:0] q7_rows;
-  reg [           NUM_BANK-1:0] q7_poison;
-  reg [           NUM_BANK-1:0] q7_wmask;
-  always @(*) begin
-    for (read_bank = 0; read_bank < RFA_NUM_BANK; read_bank = read_bank + 1) begin
-      q7_poison[read_bank] = dec_row[read_bank*ROW_DATA_W+GRAN_W] || dec_ue[read_bank];
-      q7_rows[read_bank*ROW_DATA_W+:ROW_DATA_W] = dec_ue[read_bank]
-          ? {1'b1, bank_rdata[read_bank*ROW_W+:GRAN_W]} : dec_row[read_bank*ROW_DATA_W+:ROW_DATA_W];
-      q7_wmask[read_bank] = dec_ce[read_bank]
-          || (dec_ue[read_bank] && !bank_rdata[read_bank*ROW_W+GRAN_W]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ca_rdo_data_valid <= 1'b0;
-    end else begin
-      ca_rdo_data_valid <= (q7_kind_reg == PS_RDO);
-    end
-  end
-
-  always @(posedge clk) begin
-    ca_rdo_dest   <= q7_dest_reg;
-    ca_rdo_dirty  <= q7_dirty_reg;
-    ca_rdo_poison <= q7_poison;
-    for (out_bank = 0; out_bank < RFA_NUM_BANK; out_bank = out_bank + 1) begin
-      ca_rdo_data[out_bank*GRAN_W+:GRAN_W] <= q7_rows[out_bank*ROW_DATA_W+:GRAN_W];
-    end
-    q8_rows_reg  <= q7_rows;
-    q8_wmask_reg <= (q7_kind_reg == PS_SCRUB) ? q7_wmask : NO_BANK;
-  end
-
-  reg q8_scrub_ue_reg;
-  always @(posedge clk) begin
-    q8_scrub_ue_reg <= (q7_kind_reg == PS_SCRUB) && ((dec_ue & pseudo_rd7_reg) != NO_BANK);
-  end
-  assign scrub_poison = q8_scrub_ue_reg;
-
-  // SRAM ERROR REPORT
-  reg [   NUM_BANK-1:0] err_read;
-  reg [   NUM_BANK-1:0] err_ce;
-  reg [   NUM_BANK-1:0] err_ue;
-  reg [    COUNT_W-1:0] ce_count;
-  reg [    COUNT_W-1:0] ue_count;
-  reg [  GRAN_ID_W-1:0] err_row;
-  reg [ROW_CHECK_W-1:0] err_syndrome;
-  reg                   err_found_ue;
-  always @(*) begin
-    err_read = atomic_rd7_reg | pseudo_rd7_reg;
-    err_ce = err_read & dec_ce;
-    err_ue = err_read & dec_ue;
-    ce_count = {COUNT_W{1'b0}};
-    ue_count = {COUNT_W{1'b0}};
-    err_row = {GRAN_ID_W{1'b0}};
-    err_syndrome = {ROW_CHECK_W{1'b0}};
-    err_found_ue = err_ue != NO_BANK;
-    for (err_bank = RFA_NUM_BANK - 1; err_bank >= 0; err_bank = err_bank - 1) begin
-      ce_count = ce_count + {{BANK_W{1'b0}}, err_ce[err_bank]};
-      ue_count = ue_count + {{BANK_W{1'b0}}, err_ue[err_bank]};
-      if (err_found_ue ? err_ue[err_bank] : err_ce[err_bank]) begin
-        err_row = {err_bank[BANK_W-1:0], pseudo_rd7_reg[err_bank] ? q7_index_reg : a7_index_reg};
-        err_syndrome = dec_syndrome[err_bank*ROW_CHECK_W+:ROW_CHECK_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ca_ce <= 1'b0;
-      ca_ue <= 1'b0;
-    end else begin
-      ca_ce <= err_ce != NO_BANK;
-      ca_ue <= err_ue != NO_BANK;
-    end
-  end
-
-  always @(posedge clk) begin
-    ca_ce_count <= ce_count;
-    ca_ue_count <= ue_count;
-    ca_err_row <= err_row;
-    ca_err_syndrome <= err_syndrome;
-  end
 
   // S10 AND S12: WRITE, COMPLETION, EVENTS
   assign write_valid = xr_need[0];

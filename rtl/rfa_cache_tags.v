@@ -106,7 +106,6 @@ module rfa_cache_tags #(
   localparam integer PLRU_W = NUM_WAY - 1;  // tree bits of one set
   localparam integer LAST_WAY = NUM_WAY - 1;
   localparam integer NO_MATCH_WAY = NUM_WAY - 2;
-  localparam integer COUNT_W = WAY_W + 1;
 
   // WAY STATES
   localparam [STATE_W-1:0] WS_INV = 3'd0;
@@ -174,14 +173,6 @@ module rfa_cache_tags #(
   // against that tag.
   reg [INDEX_W-1:0] victim_tag_index;
   reg               victim_tag_write;
-
-  function automatic [STATE_W-1:0] st_of;
-    input [NUM_WAYS_ALL*STATE_W-1:0] vector;
-    input [INDEX_W-1:0] way_index;
-    begin
-      st_of = vector[way_index*STATE_W+:STATE_W];
-    end
-  endfunction
 
   function automatic pinned_of;
     input [NUM_WAYS_ALL*STATE_W-1:0] states;
@@ -526,103 +517,35 @@ module rfa_cache_tags #(
   end
 
   // SET PRESSURE YIELD AND QUARANTINE
-  // The tracker names the way of the set's oldest chain. One yield is open at a time, and
-  // a set with a way under a snoop hold or read-out waits for it.
-  wire    [INDEX_W-1:0] press_index = {tr_press_set, tr_press_way};
-  reg     [NUM_WAY-1:0] press_busy;
-  reg                   press_valid;
-  integer               pw;
-  always @(*) begin
-    for (pw = 0; pw < NUM_WAY; pw = pw + 1) begin
-      press_busy[pw] = yield_reg[{tr_press_set, pw[WAY_W-1:0]}] ||
-          (st_of(state_reg, {tr_press_set, pw[WAY_W-1:0]}) == WS_HELD) ||
-          (st_of(state_reg, {tr_press_set, pw[WAY_W-1:0]}) == WS_SNOOPED);
-    end
-    press_valid = tr_press_valid && !usable_reg[tr_press_set] &&
-        (st_of(state_reg, press_index) == WS_VALID) && chain_pin_reg[press_index] &&
-        !fill_pin_reg[press_index] && !scrub_pin_reg[press_index]
-        && (press_busy == {NUM_WAY{1'b0}});
-  end
+  rfa_cache_yield #(
+      .NUM_SET(NUM_SET),
+      .NUM_WAY(NUM_WAY),
+      .STATE_W(STATE_W)
+  ) u_yield (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .way_state     (state_reg),
+      .way_chain_pin (chain_pin_reg),
+      .way_fill_pin  (fill_pin_reg),
+      .way_scrub_pin (scrub_pin_reg),
+      .way_poison    (poison_reg),
+      .way_yield     (yield_reg),
+      .set_usable    (usable_reg),
+      .er_quarantine (er_quarantine),
+      .tr_press_valid(tr_press_valid),
+      .tr_press_set  (tr_press_set),
+      .tr_press_way  (tr_press_way),
+      .ca_yld_valid  (ca_yld_valid),
+      .ca_yld_set    (ca_yld_set),
+      .ca_yld_way    (ca_yld_way),
+      .co_yld_ready  (co_yld_ready),
+      .ca_qrt_valid  (ca_qrt_valid),
+      .ca_qrt_set    (ca_qrt_set),
+      .ca_qrt_way    (ca_qrt_way)
+  );
 
-  // Quarantine scan walks one way per cycle.
-  reg     [INDEX_W-1:0] qscan_reg;
-  wire    [  SET_W-1:0] qscan_set = qscan_reg[INDEX_W-1:WAY_W];
-  reg     [COUNT_W-1:0] qscan_usable;
-  reg                   qrt_request;
-  reg                   qrt_evict;
-  integer               qw;
-  always @(*) begin
-    qscan_usable = {COUNT_W{1'b0}};
-    for (qw = 0; qw < NUM_WAY; qw = qw + 1) begin
-      qscan_usable = qscan_usable + {{WAY_W{1'b0}}, !er_quarantine[{qscan_set, qw[WAY_W-1:0]}]};
-    end
-    qrt_request = poison_reg[qscan_reg] && !er_quarantine[qscan_reg] &&
-        (st_of(state_reg, qscan_reg) == WS_VALID) && !chain_pin_reg[qscan_reg] &&
-        !scrub_pin_reg[qscan_reg] && (qscan_usable > {{WAY_W{1'b0}}, 1'b1});
-    qrt_evict = er_quarantine[qscan_reg] && (st_of(state_reg, qscan_reg) == WS_VALID) &&
-        !chain_pin_reg[qscan_reg] && !scrub_pin_reg[qscan_reg] && !yield_reg[qscan_reg];
-  end
-
-  reg               yield_valid_reg;
-  reg               yield_evict_reg;
-  reg [  SET_W-1:0] yield_set_reg;
-  reg [  WAY_W-1:0] yield_way_reg;
-
-  // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
-  // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
-  assign yield_index = {yield_set_reg, yield_way_reg};
-  wire yield_keep = (st_of(
-      state_reg, yield_index
-  ) == WS_VALID) && !fill_pin_reg[yield_index] && !scrub_pin_reg[yield_index] &&
-      !yield_reg[yield_index] && (chain_pin_reg[yield_index] || yield_evict_reg);
-  reg               qrt_valid_reg;
-  reg [INDEX_W-1:0] qrt_index_reg;
-
-  assign ca_yld_valid = yield_valid_reg && yield_keep;
-  assign ca_yld_set   = yield_set_reg;
-  assign ca_yld_way   = yield_way_reg;
-  assign ca_yld_line  = {tag_reg[yield_index], yield_set_reg};
-  assign ca_qrt_valid = qrt_valid_reg;
-  assign ca_qrt_set   = qrt_index_reg[INDEX_W-1:WAY_W];
-  assign ca_qrt_way   = qrt_index_reg[WAY_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      yield_valid_reg <= 1'b0;
-      yield_evict_reg <= 1'b0;
-      yield_set_reg   <= {SET_W{1'b0}};
-      yield_way_reg   <= {WAY_W{1'b0}};
-      qrt_valid_reg   <= 1'b0;
-      qrt_index_reg   <= {INDEX_W{1'b0}};
-      qscan_reg       <= {INDEX_W{1'b0}};
-    end else begin
-      qrt_valid_reg <= 1'b0;
-      if (yield_valid_reg) begin
-        if (co_yld_ready || !yield_keep) begin
-          yield_valid_reg <= 1'b0;
-        end
-      end else if (press_valid) begin
-        yield_valid_reg <= 1'b1;
-        yield_evict_reg <= 1'b0;
-        yield_set_reg   <= tr_press_set;
-        yield_way_reg   <= tr_press_way;
-      end else if (qrt_evict) begin
-        yield_valid_reg <= 1'b1;
-        yield_evict_reg <= 1'b1;
-        yield_set_reg   <= qscan_set;
-        yield_way_reg   <= qscan_reg[WAY_W-1:0];
-      end
-
-      // The scan holds on a way that waits for the yield port.
-      if (qrt_request) begin
-        qrt_valid_reg <= 1'b1;
-        qrt_index_reg <= qscan_reg;
-      end
-      if (!(qrt_evict && (yield_valid_reg || press_valid))) begin
-        qscan_reg <= qscan_reg + {{(INDEX_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
+  assign yield_index = {ca_yld_set, ca_yld_way};
+  assign ca_yld_line = {tag_reg[yield_index], ca_yld_set};
 
   // HOLD ARM
   always @(posedge clk) begin

@@ -10,11 +10,12 @@ timeout 1500
 smtbmc yices
 
 [script]
-read_slang -I . -U SYNTHESIS --top rfa_cache_tags_formal rfa_cache_tags.v rfa_cache_tags_formal.sv
+read_slang -I . -U SYNTHESIS --top rfa_cache_tags_formal rfa_cache_yield.v rfa_cache_tags.v rfa_cache_tags_formal.sv
 prep -top rfa_cache_tags_formal
 
 [files]
 ../../rtl/rfa_defs.vh
 ../../rtl/rfa_widths.vh
+../../rtl/rfa_cache_yield.v
 ../../rtl/rfa_cache_tags.v
 rfa_cache_tags_formal.sv

@@ -1,0 +1,156 @@
+// Set-pressure yields and the quarantine scan of the tag stage.
+`include "rfa_widths.vh"
+
+module rfa_cache_yield #(
+    parameter integer NUM_SET = `RFA_NUM_SET,
+    parameter integer NUM_WAY = `RFA_NUM_WAY,
+    parameter integer SET_W = $clog2(NUM_SET),
+    parameter integer WAY_W = $clog2(NUM_WAY),
+    parameter integer INDEX_W = SET_W + WAY_W,
+    parameter integer NUM_WAYS_ALL = NUM_SET * NUM_WAY,
+    parameter integer STATE_W = 3  // way state encoding
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // WAY STATE
+    input wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,
+    input wire [        NUM_WAYS_ALL-1:0] way_chain_pin,
+    input wire [        NUM_WAYS_ALL-1:0] way_fill_pin,
+    input wire [        NUM_WAYS_ALL-1:0] way_scrub_pin,
+    input wire [        NUM_WAYS_ALL-1:0] way_poison,
+    input wire [        NUM_WAYS_ALL-1:0] way_yield,
+    input wire [             NUM_SET-1:0] set_usable,
+    input wire [        NUM_WAYS_ALL-1:0] er_quarantine,
+
+    // SET PRESSURE
+    input  wire             tr_press_valid,
+    input  wire [SET_W-1:0] tr_press_set,
+    input  wire [WAY_W-1:0] tr_press_way,
+    output wire             ca_yld_valid,
+    output wire [SET_W-1:0] ca_yld_set,
+    output wire [WAY_W-1:0] ca_yld_way,
+    input  wire             co_yld_ready,
+
+    // QUARANTINE
+    output wire             ca_qrt_valid,
+    output wire [SET_W-1:0] ca_qrt_set,
+    output wire [WAY_W-1:0] ca_qrt_way
+);
+
+  // SIZES
+  localparam integer COUNT_W = WAY_W + 1;
+
+  // WAY STATES
+  localparam [STATE_W-1:0] WS_VALID = 3'd2;
+  localparam [STATE_W-1:0] WS_HELD = 3'd3;
+  localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
+
+  function automatic [STATE_W-1:0] st_of;
+    input [NUM_WAYS_ALL*STATE_W-1:0] vector;
+    input [INDEX_W-1:0] way_index;
+    begin
+      st_of = vector[way_index*STATE_W+:STATE_W];
+    end
+  endfunction
+
+  // SET PRESSURE YIELD
+  // The tracker names the way of the set's oldest chain. One yield is open at a time, and
+  // a set with a way under a snoop hold or read-out waits for it.
+  wire    [INDEX_W-1:0] press_index = {tr_press_set, tr_press_way};
+  reg     [NUM_WAY-1:0] press_busy;
+  reg                   press_valid;
+  integer               pw;
+  always @(*) begin
+    for (pw = 0; pw < NUM_WAY; pw = pw + 1) begin
+      press_busy[pw] = way_yield[{tr_press_set, pw[WAY_W-1:0]}] ||
+          (st_of(way_state, {tr_press_set, pw[WAY_W-1:0]}) == WS_HELD) ||
+          (st_of(way_state, {tr_press_set, pw[WAY_W-1:0]}) == WS_SNOOPED);
+    end
+    press_valid = tr_press_valid && !set_usable[tr_press_set] &&
+        (st_of(way_state, press_index) == WS_VALID) && way_chain_pin[press_index] &&
+        !way_fill_pin[press_index] && !way_scrub_pin[press_index]
+        && (press_busy == {NUM_WAY{1'b0}});
+  end
+
+  // QUARANTINE SCAN
+  // The scan walks one way per cycle.
+  reg     [INDEX_W-1:0] qscan_reg;
+  wire    [  SET_W-1:0] qscan_set = qscan_reg[INDEX_W-1:WAY_W];
+  reg     [COUNT_W-1:0] qscan_usable;
+  reg                   qrt_request;
+  reg                   qrt_evict;
+  integer               qw;
+  always @(*) begin
+    qscan_usable = {COUNT_W{1'b0}};
+    for (qw = 0; qw < NUM_WAY; qw = qw + 1) begin
+      qscan_usable = qscan_usable + {{WAY_W{1'b0}}, !er_quarantine[{qscan_set, qw[WAY_W-1:0]}]};
+    end
+    qrt_request = way_poison[qscan_reg] && !er_quarantine[qscan_reg] &&
+        (st_of(way_state, qscan_reg) == WS_VALID) && !way_chain_pin[qscan_reg] &&
+        !way_scrub_pin[qscan_reg] && (qscan_usable > {{WAY_W{1'b0}}, 1'b1});
+    qrt_evict = er_quarantine[qscan_reg] && (st_of(way_state, qscan_reg) == WS_VALID) &&
+        !way_chain_pin[qscan_reg] && !way_scrub_pin[qscan_reg] && !way_yield[qscan_reg];
+  end
+
+  reg               yield_valid_reg;
+  reg               yield_evict_reg;
+  reg [  SET_W-1:0] yield_set_reg;
+  reg [  WAY_W-1:0] yield_way_reg;
+
+  // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
+  // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
+  wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
+  wire yield_keep = (st_of(
+      way_state, yield_index
+  ) == WS_VALID) && !way_fill_pin[yield_index] && !way_scrub_pin[yield_index] &&
+      !way_yield[yield_index] && (way_chain_pin[yield_index] || yield_evict_reg);
+  reg               qrt_valid_reg;
+  reg [INDEX_W-1:0] qrt_index_reg;
+
+  assign ca_yld_valid = yield_valid_reg && yield_keep;
+  assign ca_yld_set   = yield_set_reg;
+  assign ca_yld_way   = yield_way_reg;
+  assign ca_qrt_valid = qrt_valid_reg;
+  assign ca_qrt_set   = qrt_index_reg[INDEX_W-1:WAY_W];
+  assign ca_qrt_way   = qrt_index_reg[WAY_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_valid_reg <= 1'b0;
+      yield_evict_reg <= 1'b0;
+      yield_set_reg   <= {SET_W{1'b0}};
+      yield_way_reg   <= {WAY_W{1'b0}};
+      qrt_valid_reg   <= 1'b0;
+      qrt_index_reg   <= {INDEX_W{1'b0}};
+      qscan_reg       <= {INDEX_W{1'b0}};
+    end else begin
+      qrt_valid_reg <= 1'b0;
+      if (yield_valid_reg) begin
+        if (co_yld_ready || !yield_keep) begin
+          yield_valid_reg <= 1'b0;
+        end
+      end else if (press_valid) begin
+        yield_valid_reg <= 1'b1;
+        yield_evict_reg <= 1'b0;
+        yield_set_reg   <= tr_press_set;
+        yield_way_reg   <= tr_press_way;
+      end else if (qrt_evict) begin
+        yield_valid_reg <= 1'b1;
+        yield_evict_reg <= 1'b1;
+        yield_set_reg   <= qscan_set;
+        yield_way_reg   <= qscan_reg[WAY_W-1:0];
+      end
+
+      // The scan holds on a way that waits for the yield port.
+      if (qrt_request) begin
+        qrt_valid_reg <= 1'b1;
+        qrt_index_reg <= qscan_reg;
+      end
+      if (!(qrt_evict && (yield_valid_reg || press_valid))) begin
+        qscan_reg <= qscan_reg + {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+endmodule
