@@ -1,10 +1,13 @@
 [tasks]
-bmc
+prove
+cover
 
 [options]
-mode bmc
-depth 6
-timeout 1500
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
+timeout 600
 
 [engines]
 smtbmc yices

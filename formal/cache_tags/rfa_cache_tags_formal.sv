@@ -1,80 +1,105 @@
-// Formal wrapper for rfa_cache_tags: pinned ways are never victims and a line has one way.
-module rfa_cache_tags_formal (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         lk_valid,
-    input wire [ 45:0] lk_line,
-    input wire         lk_alloc,
-    input wire         tr_chain_end_valid,
-    input wire [  5:0] tr_chain_end_set,
-    input wire [  1:0] tr_chain_end_way,
-    input wire         co_snp_valid,
-    input wire [ 45:0] co_snp_line,
-    input wire         tr_miss_valid,
-    input wire [ 45:0] tr_miss_line,
-    input wire         co_mb_ok,
-    input wire         tr_press_valid,
-    input wire [  5:0] tr_press_set,
-    input wire [  1:0] tr_press_way,
-    input wire         co_yld_ready,
-    input wire [255:0] er_quarantine,
-    input wire         fill_done_valid,
-    input wire [  7:0] fill_done_index,
-    input wire         fill_poison,
-    input wire [  7:0] fill_poison_index,
-    input wire         rdo_accept_valid,
-    input wire [  7:0] rdo_accept_index,
-    input wire         rdo_read_valid,
-    input wire [  7:0] rdo_read_index,
-    input wire [  1:0] rdo_read_kind,
-    input wire         write_valid,
-    input wire [  7:0] write_index,
-    input wire         write_poison,
-    input wire         write_dirty,
-    input wire         write1_valid,
-    input wire [  7:0] write1_index,
-    input wire         write1_poison,
-    input wire         scrub_pin_set,
-    input wire [  7:0] scrub_pin_set_index,
-    input wire         scrub_pin_clear,
-    input wire [  7:0] scrub_pin_clear_index,
-    input wire         scrub_poison
+// Formal wrapper for rfa_cache_tags: exclusive ownership, victim picks and pins at a small size.
+`include "rfa_widths.vh"
+
+module rfa_cache_tags_formal #(
+    parameter integer NUM_SET = 2,
+    parameter integer NUM_WAY = 2,
+    parameter integer SET_W = $clog2(NUM_SET),
+    parameter integer WAY_W = $clog2(NUM_WAY),
+    parameter integer INDEX_W = SET_W + WAY_W,
+    parameter integer NUM_WAYS_ALL = NUM_SET * NUM_WAY,
+    parameter integer LINE_W = `RFA_LINE_W,
+    parameter integer USED_TAG_W = 1  // low tag bits left free, the others are zero
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    lk_valid,
+    input wire [      LINE_W-1:0] lk_line,
+    input wire                    lk_alloc,
+    input wire                    tr_chain_end_valid,
+    input wire [       SET_W-1:0] tr_chain_end_set,
+    input wire [       WAY_W-1:0] tr_chain_end_way,
+    input wire                    co_snp_valid,
+    input wire [      LINE_W-1:0] co_snp_line,
+    input wire                    tr_miss_valid,
+    input wire [      LINE_W-1:0] tr_miss_line,
+    input wire                    co_mb_ok,
+    input wire                    tr_press_valid,
+    input wire [       SET_W-1:0] tr_press_set,
+    input wire [       WAY_W-1:0] tr_press_way,
+    input wire                    co_yld_ready,
+    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
+    input wire                    fill_done_valid,
+    input wire [     INDEX_W-1:0] fill_done_index,
+    input wire                    fill_poison,
+    input wire [     INDEX_W-1:0] fill_poison_index,
+    input wire                    rdo_accept_valid,
+    input wire [     INDEX_W-1:0] rdo_accept_index,
+    input wire                    rdo_read_valid,
+    input wire [     INDEX_W-1:0] rdo_read_index,
+    input wire [             1:0] rdo_read_kind,
+    input wire                    write_valid,
+    input wire [     INDEX_W-1:0] write_index,
+    input wire                    write_poison,
+    input wire                    write_dirty,
+    input wire                    write1_valid,
+    input wire [     INDEX_W-1:0] write1_index,
+    input wire                    write1_poison,
+    input wire                    scrub_pin_set,
+    input wire [     INDEX_W-1:0] scrub_pin_set_index,
+    input wire                    scrub_pin_clear,
+    input wire [     INDEX_W-1:0] scrub_pin_clear_index,
+    input wire                    scrub_poison,
+    input wire [     INDEX_W-1:0] sym_way,    // followed way, held by assumption
+    input wire [       WAY_W-1:0] sym_other   // second way of the same set
 );
 
-  localparam [2:0] WS_INV = 3'd0;
+  localparam integer STATE_W = 3;
+  localparam integer TAG_W = LINE_W - SET_W;
+  localparam [STATE_W-1:0] WS_INV = 3'd0;
+  localparam [STATE_W-1:0] WS_PEND = 3'd1;
+  localparam [STATE_W-1:0] WS_VALID = 3'd2;
+  localparam [STATE_W-1:0] WS_HELD = 3'd3;
+  localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
+  localparam [STATE_W-1:0] WS_REACQ = 3'd5;
+  localparam [2:0] SK_IDLE = 3'd1;
+  localparam [1:0] RK_VICTIM = 2'd0;
   localparam [1:0] RK_YIELD = 2'd2;
 
-  wire         ca_lk_hit;
-  wire [  5:0] ca_lk_set;
-  wire [  1:0] ca_lk_way;
-  wire [  2:0] ca_lk_state;
-  wire [  2:0] ca_snp_kind;
-  wire [  5:0] ca_snp_set;
-  wire [  1:0] ca_snp_way;
-  wire         ca_miss_ack;
-  wire [  5:0] ca_miss_set;
-  wire [  1:0] ca_miss_way;
-  wire         ca_vic_valid;
-  wire [ 45:0] ca_vic_line;
-  wire [ 63:0] ca_set_usable;
-  wire [  1:0] ca_hold_valid;
-  wire [ 11:0] ca_hold_set;
-  wire [  3:0] ca_hold_way;
-  wire         ca_yld_valid;
-  wire [  5:0] ca_yld_set;
-  wire [  1:0] ca_yld_way;
-  wire [ 45:0] ca_yld_line;
-  wire         ca_qrt_valid;
-  wire [  5:0] ca_qrt_set;
-  wire [  1:0] ca_qrt_way;
-  wire [767:0] way_state;
-  wire [255:0] way_pinned;
-  wire [255:0] way_rdo_due;
-  wire [255:0] way_dirty;
-  wire [255:0] way_victim_dirty;
-  wire [255:0] way_yield;
+  wire                            ca_lk_hit;
+  wire [               SET_W-1:0] ca_lk_set;
+  wire [               WAY_W-1:0] ca_lk_way;
+  wire [                     2:0] ca_lk_state;
+  wire [                     2:0] ca_snp_kind;
+  wire [               SET_W-1:0] ca_snp_set;
+  wire [               WAY_W-1:0] ca_snp_way;
+  wire                            ca_miss_ack;
+  wire [               SET_W-1:0] ca_miss_set;
+  wire [               WAY_W-1:0] ca_miss_way;
+  wire                            ca_vic_valid;
+  wire [              LINE_W-1:0] ca_vic_line;
+  wire [             NUM_SET-1:0] ca_set_usable;
+  wire [                     1:0] ca_hold_valid;
+  wire [             2*SET_W-1:0] ca_hold_set;
+  wire [             2*WAY_W-1:0] ca_hold_way;
+  wire                            ca_yld_valid;
+  wire [               SET_W-1:0] ca_yld_set;
+  wire [               WAY_W-1:0] ca_yld_way;
+  wire [              LINE_W-1:0] ca_yld_line;
+  wire                            ca_qrt_valid;
+  wire [               SET_W-1:0] ca_qrt_set;
+  wire [               WAY_W-1:0] ca_qrt_way;
+  wire [NUM_WAYS_ALL*STATE_W-1:0] way_state;
+  wire [        NUM_WAYS_ALL-1:0] way_pinned;
+  wire [        NUM_WAYS_ALL-1:0] way_rdo_due;
+  wire [        NUM_WAYS_ALL-1:0] way_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_victim_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_yield;
 
-  rfa_cache_tags u_dut (
+  rfa_cache_tags #(
+      .NUM_SET(NUM_SET),
+      .NUM_WAY(NUM_WAY)
+  ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
       .lk_valid             (lk_valid),
@@ -154,63 +179,78 @@ module rfa_cache_tags_formal (
 
   // ENVIRONMENT
   // The pipeline never sets and clears a scrub pin of one way in one cycle, fills only a
-  // PEND way, accepts a read-out only for a PEND, HELD or SNOOPED way and reads a snoop or
-  // yield line only once it is SNOOPED. The tracker asks for a line only when the set
-  // holds it in no way other than an INV or REACQ one.
-  localparam [2:0] WS_REACQ = 3'd5;
-  localparam [2:0] WS_PEND = 3'd1;
-  localparam [2:0] WS_HELD = 3'd3;
-  localparam [2:0] WS_SNOOPED = 3'd4;
-  localparam [1:0] RK_VICTIM = 2'd0;
+  // PEND way, accepts a read-out only for a PEND, HELD or SNOOPED way without a scrub in
+  // flight, reads a snoop or yield line only once it is SNOOPED and starts a scrub only on
+  // an unpinned VALID way. The tracker asks for a line only when the set
+  // holds it in no way other than an INV or REACQ one. Lines differ only in their set and
+  // low tag bits, so that lines meet in a set.
   reg     line_present;
   integer w;
   always @(*) begin
     line_present = 1'b0;
-    for (w = 0; w < 4; w = w + 1) begin
-      if ((way_state[{tr_miss_line[5:0], w[1:0]}*3+:3] != WS_INV)
-          && (way_state[{tr_miss_line[5:0], w[1:0]}*3+:3] != WS_REACQ)
-          && (u_dut.tag_reg[{tr_miss_line[5:0], w[1:0]}] == tr_miss_line[45:6])) begin
+    for (w = 0; w < NUM_WAY; w = w + 1) begin
+      if ((way_state[{tr_miss_line[SET_W-1:0], w[WAY_W-1:0]}*STATE_W+:STATE_W] != WS_INV)
+          && (way_state[{tr_miss_line[SET_W-1:0], w[WAY_W-1:0]}*STATE_W+:STATE_W] != WS_REACQ)
+          && (u_dut.tag_reg[{tr_miss_line[SET_W-1:0], w[WAY_W-1:0]}]
+              == tr_miss_line[LINE_W-1:SET_W])) begin
         line_present = 1'b1;
       end
     end
   end
 
   always @(*) begin
+    assume (lk_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
+    assume (co_snp_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
+    assume (tr_miss_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
     if (rst_n) begin
       assume (!(scrub_pin_set && scrub_pin_clear && (scrub_pin_set_index == scrub_pin_clear_index)));
       assume (!(tr_miss_valid && line_present));
-      assume (!fill_done_valid || (way_state[fill_done_index*3+:3] == WS_PEND));
-      assume (!rdo_accept_valid || (way_state[rdo_accept_index*3+:3] == WS_PEND)
-              || (way_state[rdo_accept_index*3+:3] == WS_HELD)
-              || (way_state[rdo_accept_index*3+:3] == WS_SNOOPED));
+      assume (!fill_done_valid || (way_state[fill_done_index*STATE_W+:STATE_W] == WS_PEND));
+      assume (!rdo_accept_valid || (way_state[rdo_accept_index*STATE_W+:STATE_W] == WS_PEND)
+              || (way_state[rdo_accept_index*STATE_W+:STATE_W] == WS_HELD)
+              || (way_state[rdo_accept_index*STATE_W+:STATE_W] == WS_SNOOPED));
       assume (!(rdo_read_valid && (rdo_read_kind != RK_VICTIM))
-              || (way_state[rdo_read_index*3+:3] == WS_SNOOPED));
+              || (way_state[rdo_read_index*STATE_W+:STATE_W] == WS_SNOOPED));
+      assume (!scrub_pin_set || ((way_state[scrub_pin_set_index*STATE_W+:STATE_W] == WS_VALID)
+              && !way_pinned[scrub_pin_set_index]));
+      assume (!rdo_accept_valid || !u_dut.scrub_pin_reg[rdo_accept_index]);
     end
   end
 
   // SYMBOLIC WAYS
-  // Registers without reset or initial value start anywhere and then hold.
-  reg [7:0] sym_way;
-  reg [1:0] sym_other;
+  reg [INDEX_W-1:0] sym_way_reg;
+  reg [  WAY_W-1:0] sym_other_reg;
   always @(posedge clk) begin
-    sym_way   <= sym_way;
-    sym_other <= sym_other;
+    sym_way_reg   <= sym_way;
+    sym_other_reg <= sym_other;
+  end
+  always @(*) begin
+    if (started) begin
+      assume (sym_way == sym_way_reg);
+      assume (sym_other == sym_other_reg);
+    end
   end
 
-  wire [ 7:0] other_way = {sym_way[7:2], sym_other};
-  wire [ 7:0] lk_index = {lk_line[5:0], ca_lk_way};
-  wire [ 7:0] miss_index = {tr_miss_line[5:0], ca_miss_way};
-  wire        lk_pin = lk_valid && lk_alloc && ca_lk_hit;
+  wire [INDEX_W-1:0] other_way = {sym_way[INDEX_W-1:WAY_W], sym_other};
+  wire [INDEX_W-1:0] lk_index = {lk_line[SET_W-1:0], ca_lk_way};
+  wire [INDEX_W-1:0] miss_index = {tr_miss_line[SET_W-1:0], ca_miss_way};
+  wire               lk_pin = lk_valid && lk_alloc && ca_lk_hit;
 
   // PINS SEEN FROM OUTSIDE
   // A pin is taken by a hit with allocation or by a miss, and dropped by the chain end or
   // a yield read-out. A fill pin lasts from the miss to the fill, a scrub pin from its set
   // to its clear.
-  reg         chain_held_reg;
-  reg         fill_held_reg;
-  reg         scrub_held_reg;
-  reg         line_known_reg;
-  reg  [45:0] line_reg;
+  reg              chain_held_reg;
+  reg              fill_held_reg;
+  reg              scrub_held_reg;
+  reg              line_known_reg;
+  reg [LINE_W-1:0] line_reg;
+
+  wire chain_drop = (tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way))
+      || (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
+  wire fill_drop = fill_done_valid && (fill_done_index == sym_way);
+  wire scrub_drop = scrub_pin_clear && (scrub_pin_clear_index == sym_way);
+  wire victim_here = ca_miss_ack && (miss_index == sym_way);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -219,26 +259,25 @@ module rfa_cache_tags_formal (
       scrub_held_reg <= 1'b0;
       line_known_reg <= 1'b0;
     end else begin
-      if ((lk_pin && (lk_index == sym_way)) || (ca_miss_ack && (miss_index == sym_way))) begin
+      if ((lk_pin && (lk_index == sym_way)) || victim_here) begin
         chain_held_reg <= 1'b1;
-      end else if ((tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way))
-                   || (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way))) begin
+      end else if (chain_drop) begin
         chain_held_reg <= 1'b0;
       end
 
-      if (ca_miss_ack && (miss_index == sym_way)) begin
+      if (victim_here) begin
         fill_held_reg <= 1'b1;
-      end else if (fill_done_valid && (fill_done_index == sym_way)) begin
+      end else if (fill_drop) begin
         fill_held_reg <= 1'b0;
       end
 
       if (scrub_pin_set && (scrub_pin_set_index == sym_way)) begin
         scrub_held_reg <= 1'b1;
-      end else if (scrub_pin_clear && (scrub_pin_clear_index == sym_way)) begin
+      end else if (scrub_drop) begin
         scrub_held_reg <= 1'b0;
       end
 
-      if (ca_miss_ack && (miss_index == sym_way)) begin
+      if (victim_here) begin
         line_known_reg <= 1'b1;
         line_reg       <= tr_miss_line;
       end
@@ -246,23 +285,52 @@ module rfa_cache_tags_formal (
   end
 
   // Pins dropped in this cycle are gone before the victim pick of the same cycle.
-  wire chain_drop = (tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way))
-      || (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
-  wire fill_drop = fill_done_valid && (fill_done_index == sym_way);
-  wire scrub_drop = scrub_pin_clear && (scrub_pin_clear_index == sym_way);
   wire chain_pin_now = chain_held_reg && !chain_drop;
   wire fill_pin_now = fill_held_reg && !fill_drop;
   wire scrub_pin_now = scrub_held_reg && !scrub_drop;
 
-  wire victim_here = ca_miss_ack && (miss_index == sym_way);
-  wire [39:0] tag_here = u_dut.tag_reg[sym_way];
-  wire [39:0] tag_other = u_dut.tag_reg[other_way];
-  wire [2:0] state_here = way_state[sym_way*3+:3];
-  wire [2:0] state_other = way_state[other_way*3+:3];
+  wire [TAG_W-1:0] tag_here = u_dut.tag_reg[sym_way];
+  wire [TAG_W-1:0] tag_other = u_dut.tag_reg[other_way];
+  wire [STATE_W-1:0] state_here = way_state[sym_way*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] state_other = way_state[other_way*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] state_next_here = u_dut.state_next[sym_way*STATE_W+:STATE_W];
+
+  // OWNERSHIP
+  // A way holds its line Unique only in VALID and HELD, and only those states let the
+  // pipeline issue to it or write it. A way is taken from its line by a snoop that finds
+  // no chain, a read-out for a snoop or yield, or a victim pick, and is owned again only
+  // after a fill.
+  wire owned_here = (state_here == WS_VALID) || (state_here == WS_HELD);
+  wire owned_next = (state_next_here == WS_VALID) || (state_next_here == WS_HELD);
+  wire fill_here = fill_done_valid && (fill_done_index == sym_way);
+  wire take_here = (co_snp_valid && (ca_snp_kind == SK_IDLE)
+                    && ({ca_snp_set, ca_snp_way} == sym_way))
+      || (rdo_accept_valid && (rdo_accept_index == sym_way) && (state_here != WS_PEND))
+      || (rdo_read_valid && (rdo_read_kind != RK_VICTIM) && (rdo_read_index == sym_way))
+      || victim_here;
+
+  reg taken_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_reg <= 1'b0;
+    end else if (take_here) begin
+      taken_reg <= 1'b1;
+    end else if (fill_here) begin
+      taken_reg <= 1'b0;
+    end
+  end
 
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
+      a_owned_by_fill : assert (owned_here || !owned_next || fill_here);
+      a_take_ends_ownership : assert (!take_here || !owned_next);
+      a_taken_not_owned : assert (!taken_reg || !owned_here);
+      a_state_legal : assert (state_here <= WS_REACQ);
+      a_pinned_keeps_ownership :
+      assert (!owned_here || owned_next || !(chain_pin_now || scrub_pin_now)
+              || (rdo_accept_valid && (rdo_accept_index == sym_way)));
+
       a_victim_no_fill_pin : assert (!victim_here || !fill_pin_now);
       a_victim_no_scrub_pin : assert (!victim_here || !scrub_pin_now);
       a_victim_own_line :
@@ -275,7 +343,29 @@ module rfa_cache_tags_formal (
       assert (!(chain_held_reg || fill_held_reg || scrub_held_reg) || way_pinned[sym_way]);
       a_one_way :
       assert (!((state_here != WS_INV) && (state_other != WS_INV) && (tag_here == tag_other))
-                          || (sym_other == sym_way[1:0]));
+                          || (sym_other == sym_way[WAY_W-1:0]));
+
+      // Strengthening invariants for the induction
+      a_chain_pin_shadow : assert (chain_held_reg == u_dut.chain_pin_reg[sym_way]);
+      a_fill_pin_shadow : assert (fill_held_reg == u_dut.fill_pin_reg[sym_way]);
+      a_scrub_pin_shadow : assert (scrub_held_reg == u_dut.scrub_pin_reg[sym_way]);
+      a_line_shadow :
+      assert ((state_here == WS_INV) || (line_known_reg
+              && (line_reg == {tag_here, sym_way[INDEX_W-1:WAY_W]})));
+      a_chain_pin_line : assert (!chain_held_reg || (state_here != WS_INV));
+      a_scrub_pin_owned : assert (!scrub_held_reg || owned_here);
+      a_fill_pin_pend : assert (fill_held_reg == (state_here == WS_PEND));
+    end
+  end
+
+  // REACHABILITY
+  always @(*) begin
+    if (started && rst_n) begin
+      c_snoop_takes_idle : cover (co_snp_valid && (ca_snp_kind == SK_IDLE) && ({ca_snp_set, ca_snp_way} == sym_way));
+      c_yield_read : cover (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
+      c_victim_of_valid : cover (victim_here && (state_here == WS_VALID));
+      c_reacquire_own_way : cover (victim_here && (state_here == WS_REACQ));
+      c_taken_refilled : cover (taken_reg && fill_here);
     end
   end
 

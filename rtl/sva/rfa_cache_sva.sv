@@ -192,7 +192,14 @@ module rfa_cache_sva (
   assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> (inflight != 7'd0));
 
   // UNIQUE HELD
-  // An atomic writes only a way that holds its line Unique.
+  // An atomic reads and writes only a way that holds its line Unique. The read is checked
+  // in S5, its read stage, because the unit testbench issues one cycle after the last fill
+  // beat, ahead of the FILL_DONE event that the tracker waits for.
+  a_read_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a5_valid_reg |-> (way_state[a5_index_reg*3+:3] == WS_VALID)
+      || (way_state[a5_index_reg*3+:3] == WS_HELD));
+
   a_write_unique_granule0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       xr_valid && xr_wr_en[0] |->
