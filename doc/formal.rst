@@ -3,12 +3,12 @@ Formal proofs
 
 We check with SymbiYosys the properties that random simulation reaches least
 often: nothing lost or duplicated in the sequence windows and the response
-pool, same-line order in the tracker, pins that keep a way from being taken
-as a victim, and the flow control of the FIFO and credit counter leaves. The
-two leaves are proved without bound at small sizes. rfa_dedupe and
-rfa_tracker have no size parameters and are checked at full size to a
-bounded depth only, and the check of the rfa_cache_tags tag stage has not
-finished.
+pool, same-line order in the tracker, exclusive ownership and the pins that
+keep a way from being taken as a victim in the cache tag stage, and the flow
+control of the FIFO and credit counter leaves. The two leaves and the tag
+stage are proved without bound at small sizes. rfa_dedupe and rfa_tracker
+have no size parameters and are checked at full size to a bounded depth
+only.
 
 Each proof lives in its own folder under ``formal/``. It holds one ``.sby``
 file and one wrapper module, which instantiates the unit, constrains its
@@ -28,8 +28,7 @@ twin, and the sections below name the ones that are not.
 Running
 -------
 
-``make formal`` runs every task below except ``cache_tags_bmc`` one after the
-other, each under the
+``make formal`` runs every task below, each under the
 time limit of its ``.sby`` file. The tracker task has a limit of 4,000 s, because it takes about 1,100 s of process time and runs beside coverage and mutants in ``make ci``, where one run under load reached its earlier 1,500 s wall-clock limit after 605 s of process time. Work folders go to ``$(BUILD)/formal``. The
 target prints one line per task with its status and wall time, and it fails
 unless every status file reads PASS. A failed assertion, a time-out, an
@@ -133,13 +132,20 @@ about 25 minutes, most of it the tracker, whose model alone takes Yosys 3 to
      - 8
      - PASS
      - 1187
-   * - cache_tags_bmc
-     - full size
+   * - cache_tags_prove
+     - 2 sets, 2 ways
      - smtbmc yices
-     - bmc
-     - 6
-     - not finished
-     - none
+     - prove
+     - 4
+     - PASS
+     - 3
+   * - cache_tags_cover
+     - 2 sets, 2 ways
+     - smtbmc yices
+     - cover
+     - 16
+     - PASS
+     - 3
 
 rfa_fifo
 --------
@@ -275,29 +281,43 @@ and every pair of entries.
 rfa_cache_tags
 --------------
 
-The tag stage is proved at its full size of 64 sets and 4 ways, with one
-symbolic way and a second symbolic way of the same set. The pipeline updates
-(fills, read-outs, writes and scrub pins) and the tracker requests are free
-inputs, with these assumptions, each asserted by the twin:
+The tag stage is proved at 2 sets of 2 ways (``NUM_SET`` and ``NUM_WAY`` of
+the wrapper), by k-induction of depth 4. Lines differ only in their set bit
+and one tag bit, so four lines compete for the two sets. The wrapper follows
+one symbolic way and a second way of the same set, both held by assumption.
+The pipeline updates (fills, read-outs, writes and scrub pins) and the
+tracker requests are free inputs, with these assumptions:
 
 * a scrub pin is never set and cleared for one way in one cycle,
 * a fill completes only in a PEND way,
-* the tracker asks for a line only while no way of its set holds it in a state
-  other than INV or REACQ.
+* the tracker asks for a line only while no way of its set holds it in a
+  state other than INV or REACQ,
+* a read-out is accepted only for a PEND, HELD or SNOOPED way that has no
+  scrub in flight,
+* a snoop or yield read-out reads a way only once it is SNOOPED,
+* a scrub starts only on a VALID way that is not pinned.
 
-Two more assumptions are not asserted by the twin, because the pipeline's
-read-out sequence has not been checked against them: a read-out is accepted
-only for a PEND, HELD or SNOOPED way, and a snoop or yield read-out reads a
-way only once it is SNOOPED. If either is wrong, the proof leaves out traces
-that the unit can take.
+The first three are asserted by the twin. The other three are asserted by
+``rfa_cache_env_sva``, which is bound in ``rfa_top`` only, because the unit
+testbench of rfa_cache reads lines back with read-outs of VALID ways.
+The twin and ``rfa_cache_env_sva`` were run with the rfa_cache unit
+testbench (17 tests, the twin only) and with top_smoke, top_basic, top_cases,
+top_hold and top_targets (40 tests), and no assertion failed.
 
-The wrapper
-tracks the pins as seen from outside. A chain pin is taken by a lookup that
-hits with allocation or by a miss, and dropped by the chain end or a yield
-read-out. A fill pin lasts from the miss to the fill, and a scrub pin from its
-set to its clear. A pin dropped in a cycle no longer protects the way from a
-victim pick in that cycle, because the tag stage applies releases first.
+A way holds its line Unique only in VALID and HELD, and only those states
+let an atomic issue to the way or write it. A way is taken from its line by a
+snoop that finds no chain (IDLE), an accepted read-out of a way that is not
+PEND (snoop or yield), the read-out itself, or a victim pick.
 
+* ``a_owned_by_fill``: a way that is not VALID or HELD becomes so only
+  through a fill.
+* ``a_take_ends_ownership``: a take leaves the way neither VALID nor HELD.
+* ``a_taken_not_owned``: a taken way stays without ownership until it is
+  refilled, so no atomic can issue to it or write it in between.
+* ``a_pinned_keeps_ownership``: a VALID or HELD way with a chain or scrub pin
+  loses ownership only through an accepted read-out, which the pipeline
+  starts only when no operation on the way is in flight.
+* ``a_state_legal``: no way holds one of the two unused state codes.
 * ``a_victim_no_fill_pin``, ``a_victim_no_scrub_pin``: a way with a fill or
   scrub pin is never picked for a miss.
 * ``a_victim_own_line``: a way with a chain pin is picked only by a miss for
@@ -305,39 +325,47 @@ victim pick in that cycle, because the tag stage applies releases first.
 * ``a_victim_quarantine``: a quarantined way is picked only for the line it
   already holds.
 * ``a_hit_same_cycle``: a lookup that hits and pins in the same cycle as a
-  victim pick of the same way is for the line the victim pick installs, so a
-  victim pick never takes a way that a lookup is pinning.
+  victim pick of the same way is for the line the victim pick installs.
 * ``a_pinned_flag``: every pin seen from outside shows in ``way_pinned``.
 * ``a_one_way``: two valid ways of one set never hold the same tag.
 
-The task is set to a depth of 6 but has never finished, so it is not part of
-``make formal`` and nothing in this section is proved. Every run stopped in
-cycle 2, the first cycle in which a pin can be held. Two runs with yices were
-stopped after about 3 minutes there, and one with boolector after about 5
-minutes. Earlier runs, with fewer assumptions, reached cycle 2 within a
-minute and failed there, each time on an input sequence the pipeline does
-not produce, which is how the assumptions above were found.
+The induction closes with five more invariants, each proved with the rest:
+the pins kept by the wrapper equal the unit's own, a fill pin is held exactly
+while the way is PEND, a scrub pin only while it is VALID or HELD, a chain pin
+never on an INV way, and every way that is not INV holds the tag of the line
+its last victim pick installed. The cover task reaches, for the followed way,
+a snoop take, a yield read-out, a victim pick of a VALID way, a pick of the
+line's own REACQ way and a refill of a taken way, so the assumptions leave
+those events reachable. Two planted faults were run against the prove task
+and both failed it: a snoop read-out that leaves a chained way VALID instead
+of REACQ, and an IDLE snoop that leaves the way VALID.
+
+The same task at 2 sets of 4 ways and at 4 sets of 4 ways passed in 7 s and
+15 s. At the full 64 sets it did not finish within 600 s and is not run.
+
+In simulation, ``a_read_unique`` in the checker of rfa_cache asserts that an
+atomic in S5, its read stage, finds its way VALID or HELD, and
+``a_write_unique_granule0`` and ``a_write_unique_granule1`` do the same for
+its writes. The check is not made at issue (S4), because the unit testbench
+issues one cycle after the last fill beat, before the FILL_DONE event that
+the tracker waits for.
 
 Not proved
 ----------
 
-* The victim and pin rules of the tag stage. The rfa_cache_tags task has not
-  finished, as described above. Its properties are checked only by the twin
-  in simulation.
-* Exclusive ownership at the write stage. The rule that no atomic issues to,
-  or writes a row in, a way whose state is not VALID or HELD sits in the issue
-  and write stages of rfa_cache, and no proof of rfa_cache was written. The
-  write half is asserted in simulation by ``a_write_unique_granule0`` and
-  ``a_write_unique_granule1`` in the checker of rfa_cache.
+* Exclusive ownership in the data pipeline. The tag stage is proved to give
+  ownership only through a fill and to keep a taken way without it, but the
+  rule that the issue and write stages of rfa_cache act only on an owned way
+  is asserted in simulation only, as described above.
 * Progress within a bound, for example that a held snoop is answered once
   the chain's budget of four operations is spent. No proof was written.
-* Nothing about rfa_dedupe, rfa_tracker or rfa_cache_tags is proved without
-  bound. The three units have no size parameters, so they run at full size,
-  where the bounded runs are slow and the dedupe induction did not finish. A
-  smaller build of each (fewer requesters and pool entries, fewer tracker
-  entries, fewer sets) would allow deeper and unbounded proofs. That needs
-  size parameters that the units do not have yet.
-* No task runs in cover mode, so no proof shows by a cover trace that its
-  assumptions leave the followed events reachable. The fifo ``a_order`` proof
+* Nothing about rfa_dedupe or rfa_tracker is proved without bound. The two
+  units have no size parameters, so they run at full size, where the bounded
+  runs are slow and the dedupe induction did not finish. A smaller build of
+  each (fewer requesters and pool entries, fewer tracker entries) would allow
+  deeper and unbounded proofs. That needs size parameters that the units do
+  not have yet.
+* Only the cache_tags proof has a cover task. No other proof shows by a cover
+  trace that its assumptions leave the followed events reachable. The fifo ``a_order`` proof
   was checked once against a copy of rfa_fifo with the head read from the
   write pointer, and it failed as it should.

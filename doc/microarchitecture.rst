@@ -100,6 +100,49 @@ Same-set decisions in one cycle are taken in this order, and each later one
 sees the result of the earlier: fill completion, snoop match, victim pick,
 request lookup.
 
+Cache modules
+-------------
+
+rfa_cache is split along its stages. It keeps the atomic pipeline registers
+(S5 to S12), the bank ports and the data banks, so the banks stay at
+``u_cache.gen_bank[b]``.
+
+=================  ============================================================
+module             contents
+=================  ============================================================
+rfa_cache          atomic pipeline registers, bank ports, data banks, write,
+                   completion and event outputs
+rfa_cache_tags     tags, way states, pins, replacement, hold arm
+rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
+rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
+rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
+rfa_cache_correct  S7 correction, write-history forwarding, SRAM error report
+=================  ============================================================
+
+rfa_cache_tags, rfa_cache_yield and rfa_cache_issue take ``NUM_SET`` and
+``NUM_WAY`` (powers of two, at least 2), with the shipped 64 and 4 as
+defaults, and derive every width from them. The replacement tree then has
+``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
+ways. rfa_cache itself is built only at the shipped size.
+
+Every write into the tag stage's flattened way vectors goes through a
+per-way decoded enable, and the steps of one cycle keep their order within
+each way.
+
+The following arrays stay in flops rather than behind the RAM wrappers:
+
+* tags (256 x 40 bits), because a lookup, a snoop match and a victim pick
+  compare every way of three sets in one cycle, and the hit path has no room
+  for the two-cycle read of the wrapper,
+* way states and the per-way pin, dirty, victim-dirty, read-out-due, poison,
+  yield and snoop-wait bits (256 x 12 bits) and the replacement trees (64 x 3
+  bits), because the usable-set flags, the victim pick, the scrub and the
+  yield checks read many ways in every cycle,
+* the fill beat in the pseudo pipeline (three stages of 256 bits), the scrub
+  rows of S8 (520 bits) and the write history (two results of 128 bits),
+  because they are pipeline registers, each read in the cycle after it is
+  written.
+
 Request lookup (I1)
 -------------------
 
