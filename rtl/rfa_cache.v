@@ -34,18 +34,18 @@ module rfa_cache #(
     output wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
     // MISSES
-    input  wire                   tr_miss_valid,
-    input  wire [`RFA_LINE_W-1:0] tr_miss_line,
-    input  wire                   co_mb_ok,
-    output wire                   ca_miss_ack,
-    output wire [ `RFA_SET_W-1:0] ca_miss_set,
-    output wire [ `RFA_WAY_W-1:0] ca_miss_way,
-    output reg                    ca_mb_alloc,
-    output reg  [ `RFA_SET_W-1:0] ca_mb_set,
-    output reg  [ `RFA_WAY_W-1:0] ca_mb_way,
-    output reg  [`RFA_LINE_W-1:0] ca_mb_line,
-    output reg                    ca_vic_valid,
-    output reg  [`RFA_LINE_W-1:0] ca_vic_line,
+    input  wire                    tr_miss_valid,
+    input  wire [ `RFA_LINE_W-1:0] tr_miss_line,
+    input  wire                    co_mb_ok,
+    output wire                    ca_miss_ack,
+    output wire [  `RFA_SET_W-1:0] ca_miss_set,
+    output wire [  `RFA_WAY_W-1:0] ca_miss_way,
+    output reg                     ca_mb_alloc,
+    output reg  [  `RFA_SET_W-1:0] ca_mb_set,
+    output reg  [  `RFA_WAY_W-1:0] ca_mb_way,
+    output reg  [ `RFA_LINE_W-1:0] ca_mb_line,
+    output reg                     ca_vic_valid,
+    output reg  [ `RFA_LINE_W-1:0] ca_vic_line,
     output wire [`RFA_NUM_SET-1:0] ca_set_usable,
 
     // SET PRESSURE AND QUARANTINE
@@ -75,49 +75,49 @@ module rfa_cache #(
     output wire                     ca_cmp_ok_fp,
 
     // ISSUE REGISTER (S4)
-    input wire                   is_valid,
-    input wire [ `RFA_TRK_W-1:0] is_entry,
-    input wire [ `RFA_SET_W-1:0] is_set,
-    input wire [ `RFA_WAY_W-1:0] is_way,
+    input wire is_valid,
+    input wire [`RFA_TRK_W-1:0] is_entry,
+    input wire [`RFA_SET_W-1:0] is_set,
+    input wire [`RFA_WAY_W-1:0] is_way,
     input wire [`RFA_BANK_W-1:0] is_bank,
-    input wire [            1:0] is_skip_read,  // per granule of a CAS128
-    input wire [ `RFA_OPC_W-1:0] is_opc,
+    input wire [1:0] is_skip_read,  // per granule of a CAS128
+    input wire [`RFA_OPC_W-1:0] is_opc,
     input wire [`RFA_SIZE_W-1:0] is_size,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [   OFFSET_W-1:0] is_offset,     // the bank bits arrive as is_bank, the checker compares them
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `RFA_RID_W-1:0] is_rid,
-    input wire [ `RFA_SEQ_W-1:0] is_seq,
+    input wire [`RFA_RID_W-1:0] is_rid,
+    input wire [`RFA_SEQ_W-1:0] is_seq,
     input wire [`RFA_POOL_W-1:0] is_pool,
 
     // OPERANDS (S7)
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire                   op_valid,  // aligned with S7 by the tracker, the checker compares them
+    input wire op_valid,  // aligned with S7 by the tracker, the checker compares them
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`RFA_OPND_W-1:0] op_opnd,
-    input wire                   op_dbe,
+    input wire op_dbe,
 
     // ALU INPUT (S8)
-    output wire                       ax_valid,
-    output wire [      `RFA_OPC_W-1:0] ax_opc,
-    output wire [     `RFA_SIZE_W-1:0] ax_size,
-    output wire [  VALUE_OFFSET_W-1:0] ax_offset,
-    output wire [     2*GRAN_ID_W-1:0] ax_gran,
-    output wire [   2*`RFA_GRAN_W-1:0] ax_old_data,
-    output wire [                 1:0] ax_old_poison,
-    output wire [     `RFA_OPND_W-1:0] ax_opnd,
-    output wire                       ax_opnd_dbe,
-    output wire [      PASS_TAG_W-1:0] ax_tag,
+    output wire                      ax_valid,
+    output wire [    `RFA_OPC_W-1:0] ax_opc,
+    output wire [   `RFA_SIZE_W-1:0] ax_size,
+    output wire [VALUE_OFFSET_W-1:0] ax_offset,
+    output wire [   2*GRAN_ID_W-1:0] ax_gran,
+    output wire [ 2*`RFA_GRAN_W-1:0] ax_old_data,
+    output wire [               1:0] ax_old_poison,
+    output wire [   `RFA_OPND_W-1:0] ax_opnd,
+    output wire                      ax_opnd_dbe,
+    output wire [    PASS_TAG_W-1:0] ax_tag,
 
     // ALU RESULT (S10, S12)
-    input wire                       xr_valid,
-    input wire [    2*GRAN_ID_W-1:0] xr_gran,
-    input wire [                1:0] xr_wr_en,
-    input wire [  2*`RFA_GRAN_W-1:0] xr_row,
-    input wire [                1:0] xr_row_poison,
-    input wire [   `RFA_STATUS_W-1:0] xr_status,
-    input wire [    `RFA_VALUE_W-1:0] xr_value,
-    input wire [      PASS_TAG_W-1:0] xr_tag,
+    input wire                     xr_valid,
+    input wire [  2*GRAN_ID_W-1:0] xr_gran,
+    input wire [              1:0] xr_wr_en,
+    input wire [2*`RFA_GRAN_W-1:0] xr_row,
+    input wire [              1:0] xr_row_poison,
+    input wire [`RFA_STATUS_W-1:0] xr_status,
+    input wire [ `RFA_VALUE_W-1:0] xr_value,
+    input wire [   PASS_TAG_W-1:0] xr_tag,
 
     // COMPLETION
     output wire                     cp_valid,
@@ -130,43 +130,43 @@ module rfa_cache #(
     input  wire [     `RFA_TRK_W:0] rs_cq_free,
 
     // FILLS
-    input  wire                                  co_fill_valid,
-    input  wire [                `RFA_SET_W-1:0] co_fill_set,
-    input  wire [                `RFA_WAY_W-1:0] co_fill_way,
-    input  wire                                  co_fill_beat,
-    input  wire [               `RFA_BEAT_W-1:0] co_fill_data,
+    input  wire                               co_fill_valid,
+    input  wire [             `RFA_SET_W-1:0] co_fill_set,
+    input  wire [             `RFA_WAY_W-1:0] co_fill_way,
+    input  wire                               co_fill_beat,
+    input  wire [            `RFA_BEAT_W-1:0] co_fill_data,
     input  wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
-    output wire                                  ca_fill_ready,
+    output wire                               ca_fill_ready,
 
     // READ-OUTS
     input  wire                         co_rdo_valid,
-    input  wire [     `RFA_SET_W-1:0] co_rdo_set,
-    input  wire [     `RFA_WAY_W-1:0] co_rdo_way,
-    input  wire [       `RFA_MB_W:0] co_rdo_dest,  // {snoop, slot}
+    input  wire [       `RFA_SET_W-1:0] co_rdo_set,
+    input  wire [       `RFA_WAY_W-1:0] co_rdo_way,
+    input  wire [          `RFA_MB_W:0] co_rdo_dest,        // {snoop, slot}
     input  wire                         co_rdo_lose,
     output wire                         ca_rdo_ready,
     output wire                         ca_rdo_data_valid,
-    output wire [       `RFA_MB_W:0] ca_rdo_dest,
+    output wire [          `RFA_MB_W:0] ca_rdo_dest,
     output wire [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
-    output wire [  `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    output wire [    `RFA_NUM_BANK-1:0] ca_rdo_poison,
     output wire                         ca_rdo_dirty,
 
     // CACHE EVENTS
-    output reg [             2:0] ca_ev_valid,       // [0] FILL_DONE, [1] LOST, [2] WRITE
+    output reg [2:0] ca_ev_valid,  // [0] FILL_DONE, [1] LOST, [2] WRITE
     output reg [3*`RFA_SET_W-1:0] ca_ev_set,
     output reg [3*`RFA_WAY_W-1:0] ca_ev_way,
-    output reg                    ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
-    output reg                    ca_mon_valid,
-    output reg [  `RFA_RID_W-1:0] ca_mon_rid,
-    output reg [  `RFA_SET_W-1:0] ca_mon_set,
-    output reg [  `RFA_WAY_W-1:0] ca_mon_way,
+    output reg ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
+    output reg ca_mon_valid,
+    output reg [`RFA_RID_W-1:0] ca_mon_rid,
+    output reg [`RFA_SET_W-1:0] ca_mon_set,
+    output reg [`RFA_WAY_W-1:0] ca_mon_way,
 
     // SRAM ERRORS
-    output wire                       ca_ce,
-    output wire                       ca_ue,
-    output wire [        `RFA_BANK_W:0] ca_ce_count,
-    output wire [        `RFA_BANK_W:0] ca_ue_count,
-    output wire [          GRAN_ID_W-1:0] ca_err_row,  // {bank, set, way}
+    output wire                        ca_ce,
+    output wire                        ca_ue,
+    output wire [       `RFA_BANK_W:0] ca_ce_count,
+    output wire [       `RFA_BANK_W:0] ca_ue_count,
+    output wire [       GRAN_ID_W-1:0] ca_err_row,      // {bank, set, way}
     output wire [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
 
     // CONFIGURATION
@@ -233,40 +233,40 @@ module rfa_cache #(
   localparam [NUM_BANK-1:0] ALL_BANKS = {NUM_BANK{1'b1}};
   localparam [NUM_BANK-1:0] ONE_BANK = {{(NUM_BANK - 1) {1'b0}}, 1'b1};
 
-  integer stage;
-  integer port_bank;
+  integer                            stage;
+  integer                            port_bank;
 
   // TAG STAGE
-  wire [NUM_WAYS_ALL*STATE_W-1:0] way_state;
-  wire [        NUM_WAYS_ALL-1:0] way_pinned;
-  wire [        NUM_WAYS_ALL-1:0] way_rdo_due;
-  wire [        NUM_WAYS_ALL-1:0] way_dirty;
-  wire [        NUM_WAYS_ALL-1:0] way_victim_dirty;
-  wire [        NUM_WAYS_ALL-1:0] way_yield;
+  wire    [NUM_WAYS_ALL*STATE_W-1:0] way_state;
+  wire    [        NUM_WAYS_ALL-1:0] way_pinned;
+  wire    [        NUM_WAYS_ALL-1:0] way_rdo_due;
+  wire    [        NUM_WAYS_ALL-1:0] way_dirty;
+  wire    [        NUM_WAYS_ALL-1:0] way_victim_dirty;
+  wire    [        NUM_WAYS_ALL-1:0] way_yield;
 
-  wire                            fill_done_valid;
-  wire [             INDEX_W-1:0] fill_done_index;
-  wire                            fill_poison;
-  wire [             INDEX_W-1:0] fill_poison_index;
-  wire                            rdo_accept_valid;
-  wire [             INDEX_W-1:0] rdo_accept_index;
-  wire                            rdo_read_valid;
-  wire [             INDEX_W-1:0] rdo_read_index;
-  wire [         READ_KIND_W-1:0] rdo_read_kind;
-  wire                            write_valid;
-  wire [             INDEX_W-1:0] write_index;
-  wire                            write_poison;
-  wire                            write_dirty;
-  wire                            write1_valid;
-  wire [             INDEX_W-1:0] write1_index;
-  wire                            write1_poison;
-  wire                            scrub_pin_set;
-  wire [             INDEX_W-1:0] scrub_pin_set_index;
-  wire                            scrub_pin_clear;
-  wire [             INDEX_W-1:0] scrub_pin_clear_index;
-  wire                            scrub_poison;
-  wire                            vic_valid;
-  wire [          RFA_LINE_W-1:0] vic_line;
+  wire                               fill_done_valid;
+  wire    [             INDEX_W-1:0] fill_done_index;
+  wire                               fill_poison;
+  wire    [             INDEX_W-1:0] fill_poison_index;
+  wire                               rdo_accept_valid;
+  wire    [             INDEX_W-1:0] rdo_accept_index;
+  wire                               rdo_read_valid;
+  wire    [             INDEX_W-1:0] rdo_read_index;
+  wire    [         READ_KIND_W-1:0] rdo_read_kind;
+  wire                               write_valid;
+  wire    [             INDEX_W-1:0] write_index;
+  wire                               write_poison;
+  wire                               write_dirty;
+  wire                               write1_valid;
+  wire    [             INDEX_W-1:0] write1_index;
+  wire                               write1_poison;
+  wire                               scrub_pin_set;
+  wire    [             INDEX_W-1:0] scrub_pin_set_index;
+  wire                               scrub_pin_clear;
+  wire    [             INDEX_W-1:0] scrub_pin_clear_index;
+  wire                               scrub_poison;
+  wire                               vic_valid;
+  wire    [          RFA_LINE_W-1:0] vic_line;
 
   rfa_cache_tags u_tags (
       .clk                  (clk),
@@ -357,47 +357,47 @@ module rfa_cache #(
   end
 
   // ATOMIC PIPELINE REGISTERS (S5 TO S7)
-  reg                      a5_valid_reg;
-  reg  [      INDEX_W-1:0] a5_index_reg;
-  reg  [       BANK_W-1:0] a5_bank_reg;
-  reg                      a5_two_reg;
-  reg  [              1:0] a5_skip_reg;
-  reg                      a5_fp_reg;
-  reg  [    RFA_OPC_W-1:0] a5_opc_reg;
-  reg  [   RFA_SIZE_W-1:0] a5_size_reg;
-  reg  [VALUE_OFFSET_W-1:0] a5_offset_reg;
-  reg  [         ID_W-1:0] a5_id_reg;  // {mon_arm, pool, seq, rid, entry}
+  reg                         a5_valid_reg;
+  reg  [         INDEX_W-1:0] a5_index_reg;
+  reg  [          BANK_W-1:0] a5_bank_reg;
+  reg                         a5_two_reg;
+  reg  [                 1:0] a5_skip_reg;
+  reg                         a5_fp_reg;
+  reg  [       RFA_OPC_W-1:0] a5_opc_reg;
+  reg  [      RFA_SIZE_W-1:0] a5_size_reg;
+  reg  [  VALUE_OFFSET_W-1:0] a5_offset_reg;
+  reg  [            ID_W-1:0] a5_id_reg;  // {mon_arm, pool, seq, rid, entry}
 
-  reg                      a6_valid_reg;
-  reg  [      INDEX_W-1:0] a6_index_reg;
-  reg  [       BANK_W-1:0] a6_bank_reg;
-  reg                      a6_two_reg;
-  reg                      a6_fp_reg;
-  reg  [    RFA_OPC_W-1:0] a6_opc_reg;
-  reg  [   RFA_SIZE_W-1:0] a6_size_reg;
-  reg  [VALUE_OFFSET_W-1:0] a6_offset_reg;
-  reg  [         ID_W-1:0] a6_id_reg;
+  reg                         a6_valid_reg;
+  reg  [         INDEX_W-1:0] a6_index_reg;
+  reg  [          BANK_W-1:0] a6_bank_reg;
+  reg                         a6_two_reg;
+  reg                         a6_fp_reg;
+  reg  [       RFA_OPC_W-1:0] a6_opc_reg;
+  reg  [      RFA_SIZE_W-1:0] a6_size_reg;
+  reg  [  VALUE_OFFSET_W-1:0] a6_offset_reg;
+  reg  [            ID_W-1:0] a6_id_reg;
 
-  reg                      a7_valid_reg;
-  reg  [      INDEX_W-1:0] a7_index_reg;
-  reg  [       BANK_W-1:0] a7_bank_reg;
-  reg                      a7_two_reg;
-  reg                      a7_fp_reg;
-  reg  [    RFA_OPC_W-1:0] a7_opc_reg;
-  reg  [   RFA_SIZE_W-1:0] a7_size_reg;
-  reg  [VALUE_OFFSET_W-1:0] a7_offset_reg;
-  reg  [         ID_W-1:0] a7_id_reg;
+  reg                         a7_valid_reg;
+  reg  [         INDEX_W-1:0] a7_index_reg;
+  reg  [          BANK_W-1:0] a7_bank_reg;
+  reg                         a7_two_reg;
+  reg                         a7_fp_reg;
+  reg  [       RFA_OPC_W-1:0] a7_opc_reg;
+  reg  [      RFA_SIZE_W-1:0] a7_size_reg;
+  reg  [  VALUE_OFFSET_W-1:0] a7_offset_reg;
+  reg  [            ID_W-1:0] a7_id_reg;
 
   // Way and granules of S8 to S12, for the read-out and scrub checks and the skip check
   reg  [LATE_LAST:LATE_FIRST] late_valid_reg;
   reg  [LATE_LAST:LATE_FIRST] late_fp_reg;
   reg  [LATE_LAST:LATE_FIRST] late_two_reg;
-  reg  [       INDEX_W-1:0] late_index_reg                  [LATE_FIRST:LATE_LAST];
-  reg  [        BANK_W-1:0] late_bank_reg                   [LATE_FIRST:LATE_LAST];
+  reg  [         INDEX_W-1:0] late_index_reg                                 [LATE_FIRST:LATE_LAST];
+  reg  [          BANK_W-1:0] late_bank_reg                                  [LATE_FIRST:LATE_LAST];
 
-  wire                      is_two = (is_opc == RFA_OP_CAS128);
-  wire                      is_fp = (is_opc == RFA_OP_FADD);
-  wire [       INDEX_W-1:0] is_index = {is_set, is_way};
+  wire                        is_two = (is_opc == RFA_OP_CAS128);
+  wire                        is_fp = (is_opc == RFA_OP_FADD);
+  wire [         INDEX_W-1:0] is_index = {is_set, is_way};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -456,7 +456,7 @@ module rfa_cache #(
   end
 
   // Pseudo-operation chosen this cycle
-  wire [     PSEUDO_KIND_W-1:0] sel_kind;
+  wire [      PSEUDO_KIND_W-1:0] sel_kind;
 
   // Pseudo-operation stages
   wire [      PSEUDO_KIND_W-1:0] q3_kind;
@@ -600,35 +600,35 @@ module rfa_cache #(
   );
 
   // ALU RESULT FIELDS
-  wire                     xr_two = xr_tag[TAG_TWO];
-  wire [              1:0] xr_corr = xr_tag[TAG_CORR_LSB+:2];
-  wire [              1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
+  wire xr_two = xr_tag[TAG_TWO];
+  wire [1:0] xr_corr = xr_tag[TAG_CORR_LSB+:2];
+  wire [1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
 
   // DATA BANKS
-  reg  [           NUM_BANK-1:0] bank_en;
-  reg  [           NUM_BANK-1:0] bank_we;
-  reg  [   NUM_BANK*INDEX_W-1:0] bank_addr;
-  reg  [NUM_BANK*ROW_DATA_W-1:0] bank_wrow;  // {poison, data} per bank
-  wire [     NUM_BANK*ROW_W-1:0] bank_rdata;
+  reg [NUM_BANK-1:0] bank_en;
+  reg [NUM_BANK-1:0] bank_we;
+  reg [NUM_BANK*INDEX_W-1:0] bank_addr;
+  reg [NUM_BANK*ROW_DATA_W-1:0] bank_wrow;  // {poison, data} per bank
+  wire [NUM_BANK*ROW_W-1:0] bank_rdata;
   wire [NUM_BANK*ROW_CHECK_W-1:0] bank_check;
   wire [NUM_BANK*ROW_DATA_W-1:0] dec_row;
   wire [NUM_BANK*ROW_CHECK_W-1:0] dec_syndrome;
-  wire [           NUM_BANK-1:0] dec_ce;
-  wire [           NUM_BANK-1:0] dec_ue;
+  wire [NUM_BANK-1:0] dec_ce;
+  wire [NUM_BANK-1:0] dec_ue;
 
-  reg  [           NUM_BANK-1:0] atomic_rd5;
-  reg  [           NUM_BANK-1:0] pseudo_rd5;
-  reg  [           NUM_BANK-1:0] atomic_rd6_reg;
-  reg  [           NUM_BANK-1:0] pseudo_rd6_reg;
-  reg  [           NUM_BANK-1:0] atomic_rd7_reg;
-  reg  [           NUM_BANK-1:0] pseudo_rd7_reg;
+  reg [NUM_BANK-1:0] atomic_rd5;
+  reg [NUM_BANK-1:0] pseudo_rd5;
+  reg [NUM_BANK-1:0] atomic_rd6_reg;
+  reg [NUM_BANK-1:0] pseudo_rd6_reg;
+  reg [NUM_BANK-1:0] atomic_rd7_reg;
+  reg [NUM_BANK-1:0] pseudo_rd7_reg;
 
-  wire [             BANK_W-1:0] a5_bank1 = a5_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
-  wire [             BANK_W-1:0] xr_bank0 = xr_gran[GRAN_BANK_LSB+:BANK_W];
-  wire [             BANK_W-1:0] xr_bank1 = xr_gran[GRAN1_LSB+GRAN_BANK_LSB+:BANK_W];
-  wire [            INDEX_W-1:0] xr_index0 = xr_gran[GRAN_INDEX_LSB+:INDEX_W];
-  wire [            INDEX_W-1:0] xr_index1 = xr_gran[GRAN1_LSB+GRAN_INDEX_LSB+:INDEX_W];
-  wire [                    1:0] xr_need = {xr_two, 1'b1} & (xr_wr_en | xr_corr | xr_ue) & {2{xr_valid}};
+  wire [BANK_W-1:0] a5_bank1 = a5_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [BANK_W-1:0] xr_bank0 = xr_gran[GRAN_BANK_LSB+:BANK_W];
+  wire [BANK_W-1:0] xr_bank1 = xr_gran[GRAN1_LSB+GRAN_BANK_LSB+:BANK_W];
+  wire [INDEX_W-1:0] xr_index0 = xr_gran[GRAN_INDEX_LSB+:INDEX_W];
+  wire [INDEX_W-1:0] xr_index1 = xr_gran[GRAN1_LSB+GRAN_INDEX_LSB+:INDEX_W];
+  wire [1:0] xr_need = {xr_two, 1'b1} & (xr_wr_en | xr_corr | xr_ue) & {2{xr_valid}};
 
   always @(*) begin
     atomic_rd5 = NO_BANK;
@@ -642,7 +642,9 @@ module rfa_cache #(
       bank_en[port_bank] = 1'b0;
       bank_we[port_bank] = 1'b0;
       bank_addr[port_bank*INDEX_W+:INDEX_W] = a5_index_reg;
-      bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]};
+      bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
+        xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]
+      };
       if (atomic_rd5[port_bank]) begin
         bank_en[port_bank] = 1'b1;
       end
@@ -668,13 +670,17 @@ module rfa_cache #(
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
         bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index0;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]};
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
+          xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]
+        };
       end
       if (xr_need[1] && (xr_bank1 == port_bank[BANK_W-1:0])) begin
         bank_en[port_bank] = 1'b1;
         bank_we[port_bank] = 1'b1;
         bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index1;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {xr_row_poison[1] | xr_ue[1], xr_row[GRAN_W+:GRAN_W]};
+        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
+          xr_row_poison[1] | xr_ue[1], xr_row[GRAN_W+:GRAN_W]
+        };
       end
     end
   end

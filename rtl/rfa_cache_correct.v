@@ -27,11 +27,11 @@ module rfa_cache_correct #(
     input wire [      INDEX_W-1:0] pseudo_index,
 
     // BANK READ DATA
-    input wire [    `RFA_NUM_BANK*`RFA_ROW_W-1:0] bank_rdata,
-    input wire [`RFA_NUM_BANK*`RFA_ROW_DATA_W-1:0] dec_row,
+    input wire [      `RFA_NUM_BANK*`RFA_ROW_W-1:0] bank_rdata,
+    input wire [ `RFA_NUM_BANK*`RFA_ROW_DATA_W-1:0] dec_row,
     input wire [`RFA_NUM_BANK*`RFA_ROW_CHECK_W-1:0] dec_syndrome,
-    input wire [                `RFA_NUM_BANK-1:0] dec_ce,
-    input wire [                `RFA_NUM_BANK-1:0] dec_ue,
+    input wire [                 `RFA_NUM_BANK-1:0] dec_ce,
+    input wire [                 `RFA_NUM_BANK-1:0] dec_ue,
 
     // OPERANDS
     input wire [`RFA_OPND_W-1:0] op_opnd,
@@ -63,11 +63,11 @@ module rfa_cache_correct #(
     output reg [                `RFA_NUM_BANK-1:0] pseudo_wmask,
 
     // SRAM ERRORS
-    output reg                         ca_ce,
-    output reg                         ca_ue,
-    output reg [        `RFA_BANK_W:0] ca_ce_count,
-    output reg [        `RFA_BANK_W:0] ca_ue_count,
-    output reg [        GRAN_ID_W-1:0] ca_err_row,
+    output reg                        ca_ce,
+    output reg                        ca_ue,
+    output reg [       `RFA_BANK_W:0] ca_ce_count,
+    output reg [       `RFA_BANK_W:0] ca_ue_count,
+    output reg [       GRAN_ID_W-1:0] ca_err_row,
     output reg [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome
 );
 
@@ -88,23 +88,23 @@ module rfa_cache_correct #(
 
   localparam [NUM_BANK-1:0] NO_BANK = {NUM_BANK{1'b0}};
 
-  integer read_bank;
-  integer err_bank;
+  integer                   read_bank;
+  integer                   err_bank;
 
   // WRITE HISTORY
   // Results of the last three cycles, the current one included, for operations three to
   // five cycles older than the one in S7. A read that an FADD write overtook is also
   // replaced here.
-  reg                      h1_valid_reg;
-  reg                      h1_two_reg;
-  reg  [  2*GRAN_ID_W-1:0] h1_gran_reg;
-  reg  [     2*GRAN_W-1:0] h1_row_reg;
-  reg  [              1:0] h1_poison_reg;
-  reg                      h2_valid_reg;
-  reg                      h2_two_reg;
-  reg  [  2*GRAN_ID_W-1:0] h2_gran_reg;
-  reg  [     2*GRAN_W-1:0] h2_row_reg;
-  reg  [              1:0] h2_poison_reg;
+  reg                       h1_valid_reg;
+  reg                       h1_two_reg;
+  reg     [2*GRAN_ID_W-1:0] h1_gran_reg;
+  reg     [   2*GRAN_W-1:0] h1_row_reg;
+  reg     [            1:0] h1_poison_reg;
+  reg                       h2_valid_reg;
+  reg                       h2_two_reg;
+  reg     [2*GRAN_ID_W-1:0] h2_gran_reg;
+  reg     [   2*GRAN_W-1:0] h2_row_reg;
+  reg     [            1:0] h2_poison_reg;
 
 
   always @(posedge clk) begin

@@ -15,14 +15,14 @@ module rfa_cache_issue #(
 
     // ISSUE REGISTER AND PSEUDO PICK OF THIS CYCLE
     input wire                     is_valid,
-    input wire [ `RFA_BANK_W-1:0] is_bank,
-    input wire [             1:0] is_skip_read,  // per granule of a CAS128
+    input wire [  `RFA_BANK_W-1:0] is_bank,
+    input wire [              1:0] is_skip_read,  // per granule of a CAS128
     input wire                     is_two,
     input wire                     is_fp,
     input wire [PSEUDO_KIND_W-1:0] q3_kind,
     input wire                     q3_beat,
     input wire                     xr_valid,
-    input wire [    `RFA_TRK_W:0] rs_cq_free,
+    input wire [     `RFA_TRK_W:0] rs_cq_free,
 
     // PSEUDO-OPERATION REQUESTS
     input wire               co_fill_valid,
@@ -30,12 +30,12 @@ module rfa_cache_issue #(
     input wire               co_fill_beat,
     input wire               co_rdo_valid,
     input wire [INDEX_W-1:0] rdo_index,
-    input wire       rdo_way_busy,   // an access to the read-out way is in flight
-    input wire       scrub_way_busy,
+    input wire               rdo_way_busy,   // an access to the read-out way is in flight
+    input wire               scrub_way_busy,
 
     // WAY STATE
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,  // only PEND and VALID are told apart here
+    input wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,     // only PEND and VALID are told apart here
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [        NUM_WAYS_ALL-1:0] way_pinned,
     input wire [        NUM_WAYS_ALL-1:0] way_rdo_due,
@@ -43,7 +43,7 @@ module rfa_cache_issue #(
     input wire [        NUM_WAYS_ALL-1:0] er_quarantine,
 
     // CONFIGURATION
-    input wire        cfg_scrub_en,
+    input wire                        cfg_scrub_en,
     input wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval,
 
     // LIMITS AND CHOICE
@@ -97,23 +97,23 @@ module rfa_cache_issue #(
   localparam integer K_CLAIM = 8;
   localparam integer RESV_W = SLOTS * NUM_BANK;
 
-  wire [BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [  BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
 
   // RESERVATION SHIFT REGISTER
-  reg  [ RESV_W-1:0] resv_reg;  // bank slots taken
-  reg  [ RESV_W-1:0] own_reg;  // slots held by a blocked fill or read-out
-  reg  [  SLOTS-1:0] cmp_reg;  // completion slots taken
+  reg  [  RESV_W-1:0] resv_reg;  // bank slots taken
+  reg  [  RESV_W-1:0] own_reg;  // slots held by a blocked fill or read-out
+  reg  [   SLOTS-1:0] cmp_reg;  // completion slots taken
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [ RESV_W-1:0] busy_now;  // slot 0 is kept so that the index is the distance
+  reg  [  RESV_W-1:0] busy_now;  // slot 0 is kept so that the index is the distance
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [  SLOTS-1:0] cmp_now;
-  reg  [ RESV_W-1:0] own_next;
+  reg  [   SLOTS-1:0] cmp_now;
+  reg  [  RESV_W-1:0] own_next;
   reg  [NUM_BANK-1:0] is_rd_mask;
   reg  [NUM_BANK-1:0] is_wr_mask;
   reg  [NUM_BANK-1:0] q3_mask;
-  reg  [COUNT_W-1:0] inflight_reg;  // atomics issued and not completed
-  wire [  COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
-  wire               cq_room = {1'b0, rs_cq_free} > inflight_now;
+  reg  [ COUNT_W-1:0] inflight_reg;  // atomics issued and not completed
+  wire [   COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
+  wire                cq_room = {1'b0, rs_cq_free} > inflight_now;
 
   always @(*) begin
     is_rd_mask = NO_BANK;
@@ -217,9 +217,9 @@ module rfa_cache_issue #(
       cmp_reg      <= {SLOTS{1'b0}};
       inflight_reg <= {COUNT_W{1'b0}};
     end else begin
-      resv_reg     <= {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
-      own_reg      <= own_next;
-      cmp_reg      <= {1'b0, cmp_now[SLOTS-1:1]};
+      resv_reg <= {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
+      own_reg <= own_next;
+      cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
       inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
           - {{(COUNT_W - 1) {1'b0}}, xr_valid};
     end

@@ -11,15 +11,15 @@ module rfa_cache_pseudo #(
     input wire rst_n,
 
     // CHOICE OF THIS CYCLE
-    input wire [PSEUDO_KIND_W-1:0] sel_kind,
-    input wire [      INDEX_W-1:0] fill_index,
-    input wire [      INDEX_W-1:0] rdo_index,
-    input wire [      INDEX_W-1:0] scrub_ptr,
-    input wire                                  co_fill_beat,
-    input wire [               `RFA_BEAT_W-1:0] co_fill_data,
+    input wire [          PSEUDO_KIND_W-1:0] sel_kind,
+    input wire [                INDEX_W-1:0] fill_index,
+    input wire [                INDEX_W-1:0] rdo_index,
+    input wire [                INDEX_W-1:0] scrub_ptr,
+    input wire                               co_fill_beat,
+    input wire [            `RFA_BEAT_W-1:0] co_fill_data,
     input wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
-    input wire [                 `RFA_MB_W:0] co_rdo_dest,
-    input wire                                  co_rdo_lose,
+    input wire [                `RFA_MB_W:0] co_rdo_dest,
+    input wire                               co_rdo_lose,
 
     // WAY STATE
     input wire [NUM_WAYS_ALL-1:0] way_yield,
@@ -33,20 +33,20 @@ module rfa_cache_pseudo #(
     input wire                                     q7_read_ue,
 
     // STAGES SEEN BY THE BANKS AND THE ISSUE STAGE
-    output wire [          PSEUDO_KIND_W-1:0] q3_kind,
-    output wire                               q3_beat,
-    output wire [          PSEUDO_KIND_W-1:0] q5_kind,
-    output wire [                INDEX_W-1:0] q5_index,
-    output wire                               q5_beat,
-    output wire [            `RFA_BEAT_W-1:0] q5_data,
+    output wire [PSEUDO_KIND_W-1:0] q3_kind,
+    output wire q3_beat,
+    output wire [PSEUDO_KIND_W-1:0] q5_kind,
+    output wire [INDEX_W-1:0] q5_index,
+    output wire q5_beat,
+    output wire [`RFA_BEAT_W-1:0] q5_data,
     output wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] q5_poison,
-    output wire [                INDEX_W-1:0] q7_index,
-    output wire [          PSEUDO_KIND_W-1:0] q8_kind,
-    output wire [                INDEX_W-1:0] q8_index,
+    output wire [INDEX_W-1:0] q7_index,
+    output wire [PSEUDO_KIND_W-1:0] q8_kind,
+    output wire [INDEX_W-1:0] q8_index,
     output wire [`RFA_NUM_BANK*`RFA_ROW_DATA_W-1:0] q8_rows,
-    output wire [                `RFA_NUM_BANK-1:0] q8_wmask,
-    output wire                               rdo_way_pseudo,  // a pseudo-operation on the way is in flight
-    output wire                               scrub_way_pseudo,
+    output wire [`RFA_NUM_BANK-1:0] q8_wmask,
+    output wire rdo_way_pseudo,  // a pseudo-operation on the way is in flight
+    output wire scrub_way_pseudo,
 
     // TAG UPDATES
     output wire                   rdo_accept_valid,
@@ -65,11 +65,11 @@ module rfa_cache_pseudo #(
     output wire                   scrub_poison,
 
     // READ-OUTS
-    output reg                          ca_rdo_data_valid,
-    output reg  [         `RFA_MB_W:0] ca_rdo_dest,
-    output reg  [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
-    output reg  [    `RFA_NUM_BANK-1:0] ca_rdo_poison,
-    output reg                          ca_rdo_dirty
+    output reg                         ca_rdo_data_valid,
+    output reg [          `RFA_MB_W:0] ca_rdo_dest,
+    output reg [8*`RFA_LINE_BYTES-1:0] ca_rdo_data,
+    output reg [    `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    output reg                         ca_rdo_dirty
 );
 
   `include "rfa_defs.vh"
@@ -93,45 +93,45 @@ module rfa_cache_pseudo #(
 
   localparam [NUM_BANK-1:0] NO_BANK = {NUM_BANK{1'b0}};
 
-  integer out_bank;
+  integer                           out_bank;
 
   // STAGE REGISTERS
-  reg  [     PSEUDO_KIND_W-1:0] q3_kind_reg;
-  reg  [           INDEX_W-1:0] q3_index_reg;
-  reg                           q3_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q3_data_reg;
-  reg  [        BEAT_BANKS-1:0] q3_poison_reg;
-  reg  [          RFA_MB_W:0] q3_dest_reg;
-  reg  [       READ_KIND_W-1:0] q3_rkind_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q3_kind_reg;
+  reg     [            INDEX_W-1:0] q3_index_reg;
+  reg                               q3_beat_reg;
+  reg     [         RFA_BEAT_W-1:0] q3_data_reg;
+  reg     [         BEAT_BANKS-1:0] q3_poison_reg;
+  reg     [             RFA_MB_W:0] q3_dest_reg;
+  reg     [        READ_KIND_W-1:0] q3_rkind_reg;
 
-  reg  [     PSEUDO_KIND_W-1:0] q4_kind_reg;
-  reg  [           INDEX_W-1:0] q4_index_reg;
-  reg                           q4_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q4_data_reg;
-  reg  [        BEAT_BANKS-1:0] q4_poison_reg;
-  reg  [          RFA_MB_W:0] q4_dest_reg;
-  reg  [       READ_KIND_W-1:0] q4_rkind_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q4_kind_reg;
+  reg     [            INDEX_W-1:0] q4_index_reg;
+  reg                               q4_beat_reg;
+  reg     [         RFA_BEAT_W-1:0] q4_data_reg;
+  reg     [         BEAT_BANKS-1:0] q4_poison_reg;
+  reg     [             RFA_MB_W:0] q4_dest_reg;
+  reg     [        READ_KIND_W-1:0] q4_rkind_reg;
 
-  reg  [     PSEUDO_KIND_W-1:0] q5_kind_reg;
-  reg  [           INDEX_W-1:0] q5_index_reg;
-  reg                           q5_beat_reg;
-  reg  [        RFA_BEAT_W-1:0] q5_data_reg;
-  reg  [        BEAT_BANKS-1:0] q5_poison_reg;
-  reg  [          RFA_MB_W:0] q5_dest_reg;
-  reg  [       READ_KIND_W-1:0] q5_rkind_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q5_kind_reg;
+  reg     [            INDEX_W-1:0] q5_index_reg;
+  reg                               q5_beat_reg;
+  reg     [         RFA_BEAT_W-1:0] q5_data_reg;
+  reg     [         BEAT_BANKS-1:0] q5_poison_reg;
+  reg     [             RFA_MB_W:0] q5_dest_reg;
+  reg     [        READ_KIND_W-1:0] q5_rkind_reg;
 
-  reg  [     PSEUDO_KIND_W-1:0] q6_kind_reg;
-  reg  [           INDEX_W-1:0] q6_index_reg;
-  reg  [          RFA_MB_W:0] q6_dest_reg;
-  reg                           q6_dirty_reg;
-  reg  [     PSEUDO_KIND_W-1:0] q7_kind_reg;
-  reg  [           INDEX_W-1:0] q7_index_reg;
-  reg  [          RFA_MB_W:0] q7_dest_reg;
-  reg                           q7_dirty_reg;
-  reg  [     PSEUDO_KIND_W-1:0] q8_kind_reg;
-  reg  [           INDEX_W-1:0] q8_index_reg;
-  reg  [NUM_BANK*ROW_DATA_W-1:0] q8_rows_reg;  // {poison, data} per bank
-  reg  [          NUM_BANK-1:0] q8_wmask_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q6_kind_reg;
+  reg     [            INDEX_W-1:0] q6_index_reg;
+  reg     [             RFA_MB_W:0] q6_dest_reg;
+  reg                               q6_dirty_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q7_kind_reg;
+  reg     [            INDEX_W-1:0] q7_index_reg;
+  reg     [             RFA_MB_W:0] q7_dest_reg;
+  reg                               q7_dirty_reg;
+  reg     [      PSEUDO_KIND_W-1:0] q8_kind_reg;
+  reg     [            INDEX_W-1:0] q8_index_reg;
+  reg     [NUM_BANK*ROW_DATA_W-1:0] q8_rows_reg;  // {poison, data} per bank
+  reg     [           NUM_BANK-1:0] q8_wmask_reg;
 
   // IN-FLIGHT CHECK
   function automatic pseudo_on_way;
@@ -146,7 +146,7 @@ module rfa_cache_pseudo #(
     end
   endfunction
 
-  assign rdo_way_pseudo = pseudo_on_way(rdo_index);
+  assign rdo_way_pseudo   = pseudo_on_way(rdo_index);
   assign scrub_way_pseudo = pseudo_on_way(scrub_ptr);
 
   // PIPELINE REGISTERS
@@ -247,17 +247,17 @@ module rfa_cache_pseudo #(
   assign scrub_poison = q8_scrub_ue_reg;
 
   // STAGES SEEN OUTSIDE
-  assign q3_kind  = q3_kind_reg;
-  assign q3_beat  = q3_beat_reg;
-  assign q5_kind  = q5_kind_reg;
+  assign q3_kind = q3_kind_reg;
+  assign q3_beat = q3_beat_reg;
+  assign q5_kind = q5_kind_reg;
   assign q5_index = q5_index_reg;
-  assign q5_beat  = q5_beat_reg;
-  assign q5_data  = q5_data_reg;
+  assign q5_beat = q5_beat_reg;
+  assign q5_data = q5_data_reg;
   assign q5_poison = q5_poison_reg;
   assign q7_index = q7_index_reg;
-  assign q8_kind  = q8_kind_reg;
+  assign q8_kind = q8_kind_reg;
   assign q8_index = q8_index_reg;
-  assign q8_rows  = q8_rows_reg;
+  assign q8_rows = q8_rows_reg;
   assign q8_wmask = q8_wmask_reg;
 
 endmodule

@@ -62,32 +62,32 @@ module rfa_cache_tags #(
     output wire [       WAY_W-1:0] ca_qrt_way,
 
     // HOLD ARM, ONE CYCLE AFTER THE WAY TURNS HELD
-    output reg [      1:0] ca_hold_valid,  // [0] snoop match, [1] yield taken
+    output reg [        1:0] ca_hold_valid,  // [0] snoop match, [1] yield taken
     output reg [2*SET_W-1:0] ca_hold_set,
     output reg [2*WAY_W-1:0] ca_hold_way,
 
     // PIPELINE UPDATES
-    input wire                   fill_done_valid,
-    input wire [    INDEX_W-1:0] fill_done_index,
-    input wire                   fill_poison,            // a poisoned granule was written by a fill beat
-    input wire [    INDEX_W-1:0] fill_poison_index,
-    input wire                   rdo_accept_valid,
-    input wire [    INDEX_W-1:0] rdo_accept_index,
-    input wire                   rdo_read_valid,
-    input wire [    INDEX_W-1:0] rdo_read_index,
+    input wire fill_done_valid,
+    input wire [INDEX_W-1:0] fill_done_index,
+    input wire fill_poison,  // a poisoned granule was written by a fill beat
+    input wire [INDEX_W-1:0] fill_poison_index,
+    input wire rdo_accept_valid,
+    input wire [INDEX_W-1:0] rdo_accept_index,
+    input wire rdo_read_valid,
+    input wire [INDEX_W-1:0] rdo_read_index,
     input wire [READ_KIND_W-1:0] rdo_read_kind,
-    input wire                   write_valid,
-    input wire [    INDEX_W-1:0] write_index,
-    input wire                   write_poison,
-    input wire                   write_dirty,
-    input wire                   write1_valid,           // second granule of a CAS128
-    input wire [    INDEX_W-1:0] write1_index,
-    input wire                   write1_poison,
-    input wire                   scrub_pin_set,
-    input wire [    INDEX_W-1:0] scrub_pin_set_index,
-    input wire                   scrub_pin_clear,
-    input wire [    INDEX_W-1:0] scrub_pin_clear_index,
-    input wire                   scrub_poison,
+    input wire write_valid,
+    input wire [INDEX_W-1:0] write_index,
+    input wire write_poison,
+    input wire write_dirty,
+    input wire write1_valid,  // second granule of a CAS128
+    input wire [INDEX_W-1:0] write1_index,
+    input wire write1_poison,
+    input wire scrub_pin_set,
+    input wire [INDEX_W-1:0] scrub_pin_set_index,
+    input wire scrub_pin_clear,
+    input wire [INDEX_W-1:0] scrub_pin_clear_index,
+    input wire scrub_poison,
 
     // WAY STATE TO THE PIPELINE
     output wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,
@@ -131,7 +131,7 @@ module rfa_cache_tags #(
   localparam integer HOLD_YIELD = 1;
 
   // TAG AND WAY STATE
-  reg  [               TAG_W-1:0] tag_reg                       [0:NUM_WAYS_ALL-1];
+  reg  [               TAG_W-1:0] tag_reg                                 [0:NUM_WAYS_ALL-1];
   reg  [NUM_WAYS_ALL*STATE_W-1:0] state_reg;
   reg  [        NUM_WAYS_ALL-1:0] chain_pin_reg;
   reg  [        NUM_WAYS_ALL-1:0] fill_pin_reg;
@@ -238,8 +238,8 @@ module rfa_cache_tags #(
     begin
       node = 0;
       for (level = 0; level < WAY_W; level = level + 1) begin
-        position = node - ((1 << level) - 1);
-        left_any = 1'b0;
+        position  = node - ((1 << level) - 1);
+        left_any  = 1'b0;
         right_any = 1'b0;
         for (fw = 0; fw < NUM_WAY; fw = fw + 1) begin
           if ((fw >> (WAY_W - level - 1)) == 2 * position) begin
@@ -291,32 +291,32 @@ module rfa_cache_tags #(
   // TAG STAGE
   // Every write into the flattened way vectors goes through a per-way decode, and the
   // steps below keep their order within each way.
-  reg     [      NUM_WAY-1:0] snp_match;
-  reg     [      NUM_WAY-1:0] miss_own;
-  reg     [      NUM_WAY-1:0] miss_allowed;
-  reg     [      NUM_WAY-1:0] miss_empty;
-  reg     [      NUM_WAY-1:0] lk_match;
-  reg     [        WAY_W-1:0] pick_way;
-  reg     [        WAY_W-1:0] plru_way;
-  reg     [        WAY_W-1:0] own_way;
-  reg     [        WAY_W-1:0] empty_way;
-  reg     [       PLRU_W-1:0] miss_touch;
-  reg     [       PLRU_W-1:0] lk_touch;
-  reg     [      INDEX_W-1:0] index;
-  reg     [      INDEX_W-1:0] snp_index;
-  reg     [      INDEX_W-1:0] lk_index;
-  reg     [      STATE_W-1:0] st;
-  reg     [      STATE_W-1:0] snp_state;
-  reg                         snp_state_write;
-  reg                         snp_wait_write;
-  reg                         lk_pin;
-  reg                         yield_fire;
-  reg                         snp_arm;
-  wire    [      INDEX_W-1:0] chain_end_index = {tr_chain_end_set, tr_chain_end_way};
-  wire    [      INDEX_W-1:0] yield_index;
-  integer                     w;
-  integer                     e;
-  integer                     set;
+  reg     [NUM_WAY-1:0] snp_match;
+  reg     [NUM_WAY-1:0] miss_own;
+  reg     [NUM_WAY-1:0] miss_allowed;
+  reg     [NUM_WAY-1:0] miss_empty;
+  reg     [NUM_WAY-1:0] lk_match;
+  reg     [  WAY_W-1:0] pick_way;
+  reg     [  WAY_W-1:0] plru_way;
+  reg     [  WAY_W-1:0] own_way;
+  reg     [  WAY_W-1:0] empty_way;
+  reg     [ PLRU_W-1:0] miss_touch;
+  reg     [ PLRU_W-1:0] lk_touch;
+  reg     [INDEX_W-1:0] index;
+  reg     [INDEX_W-1:0] snp_index;
+  reg     [INDEX_W-1:0] lk_index;
+  reg     [STATE_W-1:0] st;
+  reg     [STATE_W-1:0] snp_state;
+  reg                   snp_state_write;
+  reg                   snp_wait_write;
+  reg                   lk_pin;
+  reg                   yield_fire;
+  reg                   snp_arm;
+  wire    [INDEX_W-1:0] chain_end_index = {tr_chain_end_set, tr_chain_end_way};
+  wire    [INDEX_W-1:0] yield_index;
+  integer               w;
+  integer               e;
+  integer               set;
 
   always @(*) begin
     state_next        = state_reg;
@@ -565,7 +565,7 @@ module rfa_cache_tags #(
   end
 
   // STATE REGISTERS
-  integer             i;
+  integer               i;
   reg     [NUM_SET-1:0] usable_next;
   always @(*) begin
     for (i = 0; i < NUM_SET; i = i + 1) begin

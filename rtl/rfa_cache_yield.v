@@ -68,9 +68,8 @@ module rfa_cache_yield #(
           (st_of(way_state, {tr_press_set, pw[WAY_W-1:0]}) == WS_SNOOPED);
     end
     press_valid = tr_press_valid && !set_usable[tr_press_set] &&
-        (st_of(way_state, press_index) == WS_VALID) && way_chain_pin[press_index] &&
-        !way_fill_pin[press_index] && !way_scrub_pin[press_index]
-        && (press_busy == {NUM_WAY{1'b0}});
+        (st_of(way_state, press_index) == WS_VALID) && way_chain_pin[press_index] && !way_fill_pin[
+        press_index] && !way_scrub_pin[press_index] && (press_busy == {NUM_WAY{1'b0}});
   end
 
   // QUARANTINE SCAN
@@ -93,10 +92,10 @@ module rfa_cache_yield #(
         !way_chain_pin[qscan_reg] && !way_scrub_pin[qscan_reg] && !way_yield[qscan_reg];
   end
 
-  reg               yield_valid_reg;
-  reg               yield_evict_reg;
-  reg [  SET_W-1:0] yield_set_reg;
-  reg [  WAY_W-1:0] yield_way_reg;
+  reg yield_valid_reg;
+  reg yield_evict_reg;
+  reg [SET_W-1:0] yield_set_reg;
+  reg [WAY_W-1:0] yield_way_reg;
 
   // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
   // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
@@ -105,7 +104,7 @@ module rfa_cache_yield #(
       way_state, yield_index
   ) == WS_VALID) && !way_fill_pin[yield_index] && !way_scrub_pin[yield_index] &&
       !way_yield[yield_index] && (way_chain_pin[yield_index] || yield_evict_reg);
-  reg               qrt_valid_reg;
+  reg qrt_valid_reg;
   reg [INDEX_W-1:0] qrt_index_reg;
 
   assign ca_yld_valid = yield_valid_reg && yield_keep;

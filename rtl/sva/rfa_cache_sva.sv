@@ -1,69 +1,77 @@
 // Assertions for rfa_cache.
+`include "rfa_widths.vh"
+
 module rfa_cache_sva (
     input wire         clk,
     input wire         rst_n,
-    input wire [  7:0] ca_rd_ok,
-    input wire [  7:0] ca_wr_ok_int,
-    input wire [  7:0] ca_wr_ok_fp,
+    input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_int,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_fp,
     input wire         ca_cmp_ok_int,
     input wire         ca_cmp_ok_fp,
     input wire         is_valid,
-    input wire [  5:0] is_set,
-    input wire [  1:0] is_way,
-    input wire [  2:0] is_bank,
+    input wire [`RFA_SET_W-1:0] is_set,
+    input wire [`RFA_WAY_W-1:0] is_way,
+    input wire [`RFA_BANK_W-1:0] is_bank,
     input wire [  1:0] is_skip_read,
-    input wire [  4:0] is_opc,
-    input wire [  2:0] is_offset_bank,
+    input wire [`RFA_OPC_W-1:0] is_opc,
+    input wire [`RFA_BANK_W-1:0] is_offset_bank,
     input wire         op_valid,
     input wire         a5_valid_reg,
-    input wire [  7:0] a5_index_reg,
-    input wire [  2:0] a5_bank_reg,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] a5_index_reg,
+    input wire [`RFA_BANK_W-1:0] a5_bank_reg,
     input wire         a5_two_reg,
     input wire         a6_valid_reg,
-    input wire [  7:0] a6_index_reg,
-    input wire [  2:0] a6_bank_reg,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] a6_index_reg,
+    input wire [`RFA_BANK_W-1:0] a6_bank_reg,
     input wire         a6_two_reg,
     input wire         a7_valid_reg,
-    input wire [  7:0] a7_index_reg,
-    input wire [  2:0] a7_bank_reg,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] a7_index_reg,
+    input wire [`RFA_BANK_W-1:0] a7_bank_reg,
     input wire         a7_two_reg,
     input wire [  9:8] late_valid_reg,
     input wire [  9:8] late_two_reg,
-    input wire [  7:0] bank_en,
-    input wire [  7:0] bank_we,
-    input wire [  7:0] atomic_rd5,
-    input wire [  7:0] pseudo_rd5,
+    input wire [`RFA_NUM_BANK-1:0] bank_en,
+    input wire [`RFA_NUM_BANK-1:0] bank_we,
+    input wire [`RFA_NUM_BANK-1:0] atomic_rd5,
+    input wire [`RFA_NUM_BANK-1:0] pseudo_rd5,
     input wire [  1:0] q5_kind_reg,
     input wire         q5_beat_reg,
     input wire [  1:0] q8_kind_reg,
-    input wire [  7:0] q8_wmask_reg,
+    input wire [`RFA_NUM_BANK-1:0] q8_wmask_reg,
     input wire [  1:0] sel_kind,
-    input wire [  7:0] scrub_ptr,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] scrub_ptr,
     input wire [  1:0] xr_need,
     input wire         xr_valid,
-    input wire [ 21:0] xr_gran,
+    input wire [2*(`RFA_SET_W+`RFA_WAY_W+`RFA_BANK_W)-1:0] xr_gran,
     input wire [  1:0] xr_wr_en,
-    input wire [  2:0] xr_status,
-    input wire [  6:0] inflight,
-    input wire [767:0] way_state,
+    input wire [`RFA_STATUS_W-1:0] xr_status,
+    input wire [`RFA_TRK_W:0] inflight,
+    input wire [3*`RFA_NUM_SET*`RFA_NUM_WAY-1:0] way_state,
     input wire         ca_fill_ready,
-    input wire [  5:0] co_fill_set,
-    input wire [  1:0] co_fill_way,
+    input wire [`RFA_SET_W-1:0] co_fill_set,
+    input wire [`RFA_WAY_W-1:0] co_fill_way,
     input wire         ca_rdo_ready,
     input wire         ca_rdo_data_valid,
     input wire         ca_miss_ack,
     input wire         ca_yld_valid,
     input wire         co_yld_ready,
-    input wire [  5:0] ca_yld_set,
-    input wire [  1:0] ca_yld_way,
+    input wire [`RFA_SET_W-1:0] ca_yld_set,
+    input wire [`RFA_WAY_W-1:0] ca_yld_way,
     input wire [  1:0] ca_hold_valid,
-    input wire [ 11:0] ca_hold_set,
-    input wire [  3:0] ca_hold_way,
+    input wire [2*`RFA_SET_W-1:0] ca_hold_set,
+    input wire [2*`RFA_WAY_W-1:0] ca_hold_way,
     input wire         co_fill_valid,
     input wire         co_rdo_valid
 );
 
   `include "rfa_defs.vh"
+
+  // SIZES
+  localparam integer INDEX_W = RFA_SET_W + RFA_WAY_W;
+  localparam integer GRAN_ID_W = INDEX_W + RFA_BANK_W;  // {set, way, bank}
+  localparam integer GRAN1_LSB = GRAN_ID_W;
+  localparam integer HOLD_YIELD = 1;
 
   localparam [2:0] WS_PEND = 3'd1;
   localparam [2:0] WS_VALID = 3'd2;
@@ -80,8 +88,8 @@ module rfa_cache_sva (
   always_comb begin
     fill_wr = (q5_kind_reg == PS_FILL) ? (q5_beat_reg ? 8'hF0 : 8'h0F) : 8'h00;
     scrub_wr = (q8_kind_reg == PS_SCRUB) ? q8_wmask_reg : 8'h00;
-    xr_wr = (xr_need[0] ? (8'd1 << xr_gran[2:0]) : 8'd0)
-            | (xr_need[1] ? (8'd1 << xr_gran[13:11]) : 8'd0);
+    xr_wr = (xr_need[0] ? (8'd1 << xr_gran[0+:RFA_BANK_W]) : 8'd0)
+            | (xr_need[1] ? (8'd1 << xr_gran[GRAN1_LSB+:RFA_BANK_W]) : 8'd0);
     port_clash = 1'b0;
     for (int b = 0; b < 8; b++) begin
       sources[b] = 4'(atomic_rd5[b]) + 4'(pseudo_rd5[b]) + 4'(fill_wr[b]) + 4'(scrub_wr[b])
@@ -95,22 +103,23 @@ module rfa_cache_sva (
 
   a_two_granule_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (xr_need == 2'b11) |-> (xr_gran[2:0] != xr_gran[13:11]));
+      (xr_need == 2'b11) |-> (xr_gran[0+:RFA_BANK_W] != xr_gran[GRAN1_LSB+:RFA_BANK_W]));
 
   a_we_needs_en :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_we & ~bank_en) == 8'd0);
 
   // READ SKIP AGREES WITH WHAT IS IN FLIGHT
   // An older same-granule atomic picked one to five cycles before sits in S5 to S9.
-  function automatic logic older_on_granule(input logic [10:0] gran, input logic v,
-                                            input logic [7:0] index, input logic [2:0] bank,
+  function automatic logic older_on_granule(input logic [GRAN_ID_W-1:0] gran, input logic v,
+                                            input logic [INDEX_W-1:0] index,
+                                            input logic [RFA_BANK_W-1:0] bank,
                                             input logic two);
     return v && (({index, bank} == gran) || (two && ({index, bank + 3'd1} == gran)));
   endfunction
 
   // Index and bank of S8 and S9, kept here from S7
-  logic [7:0] late_index[8:9];
-  logic [2:0] late_bank [8:9];
+  logic [   INDEX_W-1:0] late_index[8:9];
+  logic [RFA_BANK_W-1:0] late_bank [8:9];
   always_ff @(posedge clk) begin
     late_index[8] <= a7_index_reg;
     late_bank[8]  <= a7_bank_reg;
@@ -118,8 +127,8 @@ module rfa_cache_sva (
     late_bank[9]  <= late_bank[8];
   end
 
-  logic [10:0] is_gran0;
-  logic [10:0] is_gran1;
+  logic [GRAN_ID_W-1:0] is_gran0;
+  logic [GRAN_ID_W-1:0] is_gran1;
   logic [ 1:0] in_flight;
   always_comb begin
     is_gran0 = {is_set, is_way, is_bank};
@@ -159,9 +168,9 @@ module rfa_cache_sva (
 
   // ISSUE WITHIN THE EXPORTED LIMITS
   logic is_fp;
-  logic [7:0] rd_ok_q;
-  logic [7:0] wr_ok_int_q;
-  logic [7:0] wr_ok_fp_q;
+  logic [RFA_NUM_BANK-1:0] rd_ok_q;
+  logic [RFA_NUM_BANK-1:0] wr_ok_int_q;
+  logic [RFA_NUM_BANK-1:0] wr_ok_fp_q;
   logic cmp_ok_int_q;
   logic cmp_ok_fp_q;
   assign is_fp = (is_opc == RFA_OP_FADD);
@@ -203,12 +212,14 @@ module rfa_cache_sva (
   a_write_unique_granule0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       xr_valid && xr_wr_en[0] |->
-      (way_state[xr_gran[10:3]*3+:3] == WS_VALID) || (way_state[xr_gran[10:3]*3+:3] == WS_HELD));
+      (way_state[xr_gran[RFA_BANK_W+:INDEX_W]*3+:3] == WS_VALID)
+      || (way_state[xr_gran[RFA_BANK_W+:INDEX_W]*3+:3] == WS_HELD));
 
   a_write_unique_granule1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       xr_valid && xr_wr_en[1] |->
-      (way_state[xr_gran[21:14]*3+:3] == WS_VALID) || (way_state[xr_gran[21:14]*3+:3] == WS_HELD));
+      (way_state[xr_gran[GRAN1_LSB+RFA_BANK_W+:INDEX_W]*3+:3] == WS_VALID)
+      || (way_state[xr_gran[GRAN1_LSB+RFA_BANK_W+:INDEX_W]*3+:3] == WS_HELD));
 
   a_ok_write_needs_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,12 +256,14 @@ module rfa_cache_sva (
 
   a_snoop_arm_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ca_hold_valid[0] |-> (way_state[ca_hold_set[5:0]*12+ca_hold_way[1:0]*3+:3] == WS_HELD)
-      || (way_state[ca_hold_set[5:0]*12+ca_hold_way[1:0]*3+:3] == WS_PEND));
+      ca_hold_valid[0] |->
+      (way_state[{ca_hold_set[0+:RFA_SET_W], ca_hold_way[0+:RFA_WAY_W]}*3+:3] == WS_HELD)
+      || (way_state[{ca_hold_set[0+:RFA_SET_W], ca_hold_way[0+:RFA_WAY_W]}*3+:3] == WS_PEND));
 
   a_hold_arm_way_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ca_hold_valid[1] |-> (way_state[ca_hold_set[11:6]*12+ca_hold_way[3:2]*3+:3] == WS_HELD));
+      ca_hold_valid[HOLD_YIELD] |-> (way_state[{ca_hold_set[HOLD_YIELD*RFA_SET_W+:RFA_SET_W],
+      ca_hold_way[HOLD_YIELD*RFA_WAY_W+:RFA_WAY_W]}*3+:3] == WS_HELD));
 
   // COVERAGE
   c_fill :
@@ -282,7 +295,7 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .is_bank          (is_bank),
     .is_skip_read     (is_skip_read),
     .is_opc           (is_opc),
-    .is_offset_bank   (is_offset[5:3]),
+    .is_offset_bank   (is_offset[OFFSET_W-1-:RFA_BANK_W]),
     .op_valid         (op_valid),
     .a5_valid_reg     (a5_valid_reg),
     .a5_index_reg     (a5_index_reg),
