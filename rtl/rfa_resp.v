@@ -70,9 +70,9 @@ module rfa_resp #(
     output reg         rs_cap_count,   // executed outcome captured
 
     // RESPONSE LINK
-    output reg          m_rsp_valid,
-    output reg  [145:0] m_rsp_flit,
-    output reg  [  4:0] m_rsp_par,
+    output wire         m_rsp_valid,
+    output wire [145:0] m_rsp_flit,
+    output wire [  4:0] m_rsp_par,
     input  wire         m_rsp_credit
 );
 
@@ -86,12 +86,10 @@ module rfa_resp #(
                           + RFA_VALUE_W;
   localparam integer TRET_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W;
   localparam integer IMM_W = RFA_RID_W + RFA_SEQ_W + RFA_STATUS_W;
-  localparam integer CREDIT_W = $clog2(RSP_CREDITS + 1);
   localparam [CQ_PTR_W-1:0] CQ_LAST = CQ_DEPTH[CQ_PTR_W-1:0] - 1'b1;
   localparam [CQ_CNT_W-1:0] CQ_ONE = {{(CQ_CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CQ_CNT_W-1:0] TRK_ALL = RFA_NUM_TRK[CQ_CNT_W-1:0];
   localparam [2:0] BAR_LIMIT = BAR_SLOTS[2:0];
-  localparam [CREDIT_W-1:0] CREDIT_INIT = RSP_CREDITS[CREDIT_W-1:0];
 
   // CQ entry fields, from the top: barrier flag, entry, rid, seq, pool, status, value.
   localparam integer F_VALUE = 0;
@@ -233,93 +231,61 @@ module rfa_resp #(
 
   assign rs_imm_ready = !imm_full;
 
-  // CREDITS
-  wire has_credit;
-  wire [CREDIT_W-1:0] credit_count;
-  wire credited_send;
-
-  rfa_credit_cnt #(
-      .INIT(RSP_CREDITS),
-      .MAX (RSP_CREDITS)
-  ) u_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .credit    (m_rsp_credit),
-      .send      (credited_send),
-      .has_credit(has_credit),
-      .count     (credit_count)
-  );
-
-  // SYNC TIMER
-  reg [15:0] idle_reg;
-  reg [RFA_SEQ_W-1:0] sent_count_reg;
-  wire [15:0] idle_through = m_rsp_valid ? 16'd0 : ((idle_reg == 16'hFFFF) ? idle_reg : idle_reg + 16'd1);
-  wire sync_due = (cfg_sync_idle != 16'd0) && (credit_count < CREDIT_INIT)
-               && (idle_through >= cfg_sync_idle);
-
   // ARBITRATION
   // Completions, then timeout retries, then replays, then immediate responses, then SYNC.
+  wire has_credit;
   wire cq_grant = has_credit && cq_ready;
   assign tret_grant   = has_credit && !cq_ready && tret_ready;
   assign rs_rpl_ready = has_credit && !cq_ready && !tret_ready;
   wire rpl_grant = rs_rpl_ready && dd_rpl_valid;
   assign imm_grant = has_credit && !cq_ready && !tret_ready && !dd_rpl_valid && !imm_empty;
-  assign credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
-  wire sync_send = !credited_send && sync_due;
+  wire credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
 
-  reg [RFA_RSP_W-1:0] flit_next;
+  reg [RFA_RSP_W-1:0] send_flit;
   always @(*) begin
     if (cq_grant) begin
-      flit_next = {
+      send_flit = {
         snd_entry[F_VALUE+:RFA_VALUE_W],
         snd_entry[F_STATUS+:RFA_STATUS_W],
         snd_entry[F_SEQ+:RFA_SEQ_W],
         snd_entry[F_RID+:RFA_RID_W]
       };
     end else if (tret_grant) begin
-      flit_next = {{RFA_VALUE_W{1'b0}}, RFA_ST_RETRY, tret_seq, tret_rid};
+      send_flit = {{RFA_VALUE_W{1'b0}}, RFA_ST_RETRY, tret_seq, tret_rid};
     end else if (rpl_grant) begin
-      flit_next = {dd_rpl_value, dd_rpl_status, dd_rpl_seq, dd_rpl_rid};
-    end else if (imm_grant) begin
-      flit_next = {
+      send_flit = {dd_rpl_value, dd_rpl_status, dd_rpl_seq, dd_rpl_rid};
+    end else begin
+      send_flit = {
         {RFA_VALUE_W{1'b0}},
         imm_head[RFA_STATUS_W-1:0],
         imm_head[RFA_STATUS_W+:RFA_SEQ_W],
         imm_head[IMM_W-1-:RFA_RID_W]
       };
-    end else begin
-      flit_next = {{RFA_VALUE_W{1'b0}}, RFA_ST_SYNC, sent_count_reg, {RFA_RID_W{1'b0}}};
     end
   end
 
-  wire [RFA_RSP_PAR_W-1:0] par_next;
+  // RESPONSE LINK
+  wire [RFA_SEQ_W-1:0] sync_count;
+  wire [RFA_RSP_W-1:0] sync_flit = {{RFA_VALUE_W{1'b0}}, RFA_ST_SYNC, sync_count, {RFA_RID_W{1'b0}}};
 
-  rfa_parity_gen #(
-      .W(RFA_RSP_W)
-  ) u_rsp_par (
-      .data(flit_next),
-      .par (par_next)
+  rfa_link_tx #(
+      .FLIT_W (RFA_RSP_W),
+      .CREDITS(RSP_CREDITS),
+      .COUNT_W(RFA_SEQ_W)
+  ) u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .has_credit   (has_credit),
+      .send         (credited_send),
+      .send_flit    (send_flit),
+      .cfg_sync_idle(cfg_sync_idle),
+      .sync_count   (sync_count),
+      .sync_flit    (sync_flit),
+      .m_valid      (m_rsp_valid),
+      .m_flit       (m_rsp_flit),
+      .m_par        (m_rsp_par),
+      .m_credit     (m_rsp_credit)
   );
-
-  // RESPONSE REGISTER
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_rsp_valid    <= 1'b0;
-      idle_reg       <= 16'd0;
-      sent_count_reg <= {RFA_SEQ_W{1'b0}};
-    end else begin
-      m_rsp_valid    <= credited_send || sync_send;
-      idle_reg       <= idle_through;
-      sent_count_reg <= sent_count_reg + {7'd0, credited_send};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (credited_send || sync_send) begin
-      m_rsp_flit <= flit_next;
-      m_rsp_par  <= par_next;
-    end
-  end
 
   // QUEUE POINTERS AND COUNTS
   wire snd_is_bar = snd_entry[F_BAR];

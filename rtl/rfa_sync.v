@@ -41,9 +41,9 @@ module rfa_sync #(
 
     // EVENT LINK
     input  wire [15:0] cfg_sync_idle,
-    output reg         m_evt_valid,
-    output reg  [24:0] m_evt_flit,
-    output reg  [ 0:0] m_evt_par,
+    output wire        m_evt_valid,
+    output wire [24:0] m_evt_flit,
+    output wire [ 0:0] m_evt_par,
     input  wire        m_evt_credit,
 
     // BARRIER RAM ERRORS
@@ -64,12 +64,10 @@ module rfa_sync #(
   localparam integer CP_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + RFA_STATUS_W + WORD_W;
   localparam integer REL_W = RFA_BAR_W + RFA_GEN_W;
   localparam integer ROW_W = RFA_BAR_DATA_W + RFA_BAR_CHECK_W;
-  localparam integer CREDIT_W = $clog2(EVT_CREDITS + 1);
 
   localparam [OP_CNT_W-1:0] OP_ONE = {{(OP_CNT_W - 1) {1'b0}}, 1'b1};
   localparam [OP_CNT_W-1:0] OP_READY_MAX = OP_LIMIT[OP_CNT_W-1:0] - 4'd2;
   localparam [2:0] REL_ROOM = REL_DEPTH[2:0];
-  localparam [CREDIT_W-1:0] CREDIT_INIT = EVT_CREDITS[CREDIT_W-1:0];
 
   // Barrier row fields.
   localparam integer B_MEMBERS = 0;
@@ -442,82 +440,39 @@ module rfa_sync #(
       .wake_take   (wake_take)
   );
 
-  // EVENT CREDITS
-  wire has_credit;
-  wire [CREDIT_W-1:0] credit_count;
-  wire credited_send;
-
-  rfa_credit_cnt #(
-      .INIT(EVT_CREDITS),
-      .MAX (EVT_CREDITS)
-  ) u_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .credit    (m_evt_credit),
-      .send      (credited_send),
-      .has_credit(has_credit),
-      .count     (credit_count)
-  );
-
-  // SYNC TIMER
-  // A SYNC goes out after cfg_sync_idle idle cycles on the wire and then again after
-  // each further cfg_sync_idle idle cycles while credits are missing.
-  reg [15:0] idle_reg;
-  reg [RFA_GEN_W-1:0] sent_count_reg;
-  wire [15:0] idle_through = m_evt_valid ? 16'd0
-                           : ((idle_reg == 16'hFFFF) ? idle_reg : idle_reg + 16'd1);
-  wire sync_due = (cfg_sync_idle != 16'd0) && (credit_count < CREDIT_INIT)
-               && (idle_through >= cfg_sync_idle);
-
   // EVENT ARBITRATION
   // Releases go first, since their queue holds back the barrier pipeline.
+  wire has_credit;
   assign rel_pop = has_credit && !rel_empty;
   assign wake_take = has_credit && rel_empty && wake_valid;
-  assign credited_send = rel_pop || wake_take;
-  wire sync_send = !credited_send && sync_due;
+  wire credited_send = rel_pop || wake_take;
 
-  reg [RFA_EVT_W-1:0] evt_next;
+  wire [RFA_EVT_W-1:0] send_flit = rel_pop ? {
+    rel_head[0+:RFA_GEN_W], rel_head[RFA_GEN_W+:RFA_BAR_W], {RFA_RID_W{1'b0}}, RFA_EVT_RELEASE
+  } : {{RFA_GEN_W{1'b0}}, {RFA_BAR_W{1'b0}}, wake_rid, RFA_EVT_WAKE};
 
-  always @(*) begin
-    if (rel_pop) begin
-      evt_next = {
-        rel_head[0+:RFA_GEN_W], rel_head[RFA_GEN_W+:RFA_BAR_W], {RFA_RID_W{1'b0}}, RFA_EVT_RELEASE
-      };
-    end else if (wake_take) begin
-      evt_next = {{RFA_GEN_W{1'b0}}, {RFA_BAR_W{1'b0}}, wake_rid, RFA_EVT_WAKE};
-    end else begin
-      evt_next = {sent_count_reg, {RFA_BAR_W{1'b0}}, {RFA_RID_W{1'b0}}, RFA_EVT_SYNC};
-    end
-  end
+  // EVENT LINK
+  wire [RFA_GEN_W-1:0] sync_count;
+  wire [RFA_EVT_W-1:0] sync_flit = {sync_count, {RFA_BAR_W{1'b0}}, {RFA_RID_W{1'b0}}, RFA_EVT_SYNC};
 
-  wire [RFA_EVT_PAR_W-1:0] evt_par_next;
-
-  rfa_parity_gen #(
-      .W(RFA_EVT_W)
-  ) u_evt_par (
-      .data(evt_next),
-      .par (evt_par_next)
+  rfa_link_tx #(
+      .FLIT_W (RFA_EVT_W),
+      .CREDITS(EVT_CREDITS),
+      .COUNT_W(RFA_GEN_W)
+  ) u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .has_credit   (has_credit),
+      .send         (credited_send),
+      .send_flit    (send_flit),
+      .cfg_sync_idle(cfg_sync_idle),
+      .sync_count   (sync_count),
+      .sync_flit    (sync_flit),
+      .m_valid      (m_evt_valid),
+      .m_flit       (m_evt_flit),
+      .m_par        (m_evt_par),
+      .m_credit     (m_evt_credit)
   );
-
-  // EVENT REGISTER
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_evt_valid    <= 1'b0;
-      idle_reg       <= 16'd0;
-      sent_count_reg <= {RFA_GEN_W{1'b0}};
-    end else begin
-      m_evt_valid    <= credited_send || sync_send;
-      idle_reg       <= idle_through;
-      sent_count_reg <= sent_count_reg + {{(RFA_GEN_W - 1) {1'b0}}, credited_send};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (credited_send || sync_send) begin
-      m_evt_flit <= evt_next;
-      m_evt_par  <= evt_par_next;
-    end
-  end
 
   // Queue fill levels are checked by the bound assertions only.
   wire unused_ok = &{1'b0, in_full, in_count, cp_full, cp_count, rel_full};

@@ -11,7 +11,6 @@ module rfa_resp_sva (
     input wire         cap_fire,
     input wire         cq_grant,
     input wire         credited_send,
-    input wire         sync_send,
     input wire         rs_cap_valid,
     input wire         dd_cap_ready,
     input wire [  6:0] rs_cap_rid,
@@ -21,7 +20,7 @@ module rfa_resp_sva (
     input wire         dd_rpl_valid,
     input wire         m_rsp_valid,
     input wire [145:0] m_rsp_flit,
-    input wire [  4:0] m_rsp_par,
+    input wire [  7:0] sync_count,
     input wire         sy_cp_valid,
     input wire         rs_sy_cp_ready,
     input wire         tr_tret_valid,
@@ -55,21 +54,14 @@ module rfa_resp_sva (
   ));
 
   // LINK
-  a_one_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(credited_send && sync_send));
-
-  a_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rsp_valid |-> m_rsp_par == {^m_rsp_flit[145:128], ^m_rsp_flit[127:96], ^m_rsp_flit[95:64],
-      ^m_rsp_flit[63:32], ^m_rsp_flit[31:0]});
-
   a_sync_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid && (m_rsp_flit[17:15] == 3'd7) |-> (m_rsp_flit[145:18] == '0)
       && (m_rsp_flit[6:0] == 7'd0));
 
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_rsp_valid);
+  a_sync_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_valid && (m_rsp_flit[17:15] == 3'd7) |-> (m_rsp_flit[14:7] == sync_count));
 
   a_replay_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rs_rpl_ready && dd_rpl_valid |-> credited_send);
@@ -77,9 +69,6 @@ module rfa_resp_sva (
   // CORNERS
   c_cap_stall :
   cover property (@(posedge clk) disable iff (!rst_n) rs_cap_valid && !dd_cap_ready);
-
-  c_sync :
-  cover property (@(posedge clk) disable iff (!rst_n) sync_send);
 
   c_barrier :
   cover property (@(posedge clk) disable iff (!rst_n) sy_cp_valid && rs_sy_cp_ready);
@@ -101,7 +90,6 @@ bind rfa_resp rfa_resp_sva u_rfa_resp_sva (
     .cap_fire       (cap_fire),
     .cq_grant       (cq_grant),
     .credited_send  (credited_send),
-    .sync_send      (sync_send),
     .rs_cap_valid   (rs_cap_valid),
     .dd_cap_ready   (dd_cap_ready),
     .rs_cap_rid     (rs_cap_rid),
@@ -111,7 +99,7 @@ bind rfa_resp rfa_resp_sva u_rfa_resp_sva (
     .dd_rpl_valid   (dd_rpl_valid),
     .m_rsp_valid    (m_rsp_valid),
     .m_rsp_flit     (m_rsp_flit),
-    .m_rsp_par      (m_rsp_par),
+    .sync_count     (sync_count),
     .sy_cp_valid    (sy_cp_valid),
     .rs_sy_cp_ready (rs_sy_cp_ready),
     .tr_tret_valid  (tr_tret_valid),

@@ -17,7 +17,7 @@ module rfa_sync_sva (
     input wire         sy_stage_busy,
     input wire         m_evt_valid,
     input wire [ 24:0] m_evt_flit,
-    input wire [  0:0] m_evt_par,
+    input wire [  7:0] sync_count,
     input wire [  3:0] op_count_reg,
     input wire         issue,
     input wire         wr_valid_reg,
@@ -30,11 +30,8 @@ module rfa_sync_sva (
     input wire [  2:0] op_status,
     input wire         rel_full,
     input wire         rel_pop,
-    input wire         credited_send,
-    input wire         has_credit,
     input wire         wake_take,
-    input wire         wake_valid,
-    input wire         sync_send
+    input wire         wake_valid
 );
 
   localparam integer OP_LIMIT = 8;
@@ -102,18 +99,11 @@ module rfa_sync_sva (
     cfg_bar_stage_valid |=> sy_stage_busy);
 
   // EVENT LINK
-  a_evt_credit :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) credited_send |-> has_credit);
-
   a_evt_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(rel_pop && wake_take));
 
   a_wake_pending :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wake_take |-> wake_valid);
-
-  a_evt_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    m_evt_valid |-> (m_evt_par[0] == ^m_evt_flit));
 
   a_evt_kind :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -123,8 +113,9 @@ module rfa_sync_sva (
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
     m_evt_valid && (m_evt_flit[1:0] == EVT_SYNC) |-> (m_evt_flit[16:2] == '0));
 
-  a_evt_reset_quiet :
-  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> !m_evt_valid);
+  a_evt_sync_count :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    m_evt_valid && (m_evt_flit[1:0] == EVT_SYNC) |-> (m_evt_flit[24:17] == sync_count));
 
   // CORNERS
   c_forward_write :
@@ -138,9 +129,6 @@ module rfa_sync_sva (
 
   c_not_ready :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) sy_walk_done && !sy_bar_ready);
-
-  c_sync_sent :
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) sync_send);
 
 endmodule
 
@@ -162,7 +150,7 @@ bind rfa_sync rfa_sync_sva u_rfa_sync_sva (
     .sy_stage_busy      (sy_stage_busy),
     .m_evt_valid        (m_evt_valid),
     .m_evt_flit         (m_evt_flit),
-    .m_evt_par          (m_evt_par),
+    .sync_count         (sync_count),
     .op_count_reg       (op_count_reg),
     .issue              (issue),
     .wr_valid_reg       (wr_valid_reg),
@@ -175,9 +163,6 @@ bind rfa_sync rfa_sync_sva u_rfa_sync_sva (
     .op_status          (op_status),
     .rel_full           (rel_full),
     .rel_pop            (rel_pop),
-    .credited_send      (credited_send),
-    .has_credit         (has_credit),
     .wake_take          (wake_take),
-    .wake_valid         (wake_valid),
-    .sync_send          (sync_send)
+    .wake_valid         (wake_valid)
 );
