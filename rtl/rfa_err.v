@@ -87,6 +87,7 @@ module rfa_err (
   localparam integer NUM_IRQ = 6;
   localparam integer SYND_W = 10;
   localparam integer ROW_W = 12;
+  localparam integer NUM_RAM = 6;
 
   // Counter indices, shared with rg_count_clear.
   localparam integer C_CORR = 0;
@@ -164,66 +165,40 @@ module rfa_err (
   wire any_ue = ca_ue || tr_ue || (|dd_ue) || co_ue || sy_ue;
   wire any_ce = ca_ce || tr_ce || (|dd_ce) || co_ce || sy_ce;
 
+  // Source bits sit at their RAM ids.
+  wire [NUM_RAM-1:0] ue_source = {sy_ue, co_ue, dd_ue[1], dd_ue[0], tr_ue, ca_ue};
+  wire [NUM_RAM-1:0] ce_source = {sy_ce, co_ce, dd_ce[1], dd_ce[0], tr_ce, ca_ce};
+  wire [NUM_RAM-1:0] pick_source = any_ue ? ue_source : ce_source;
+
   reg [2:0] pick_ram;
   reg [SYND_W-1:0] pick_syndrome;
   reg [ROW_W-1:0] pick_row;
 
   always @(*) begin
-    pick_ram      = RAM_CACHE;
-    pick_syndrome = {2'd0, ca_err_syndrome};
-    pick_row      = {1'b0, ca_err_row};
-    if (any_ue) begin
-      if (ca_ue) begin
-        pick_ram      = RAM_CACHE;
-        pick_syndrome = {2'd0, ca_err_syndrome};
-        pick_row      = {1'b0, ca_err_row};
-      end else if (tr_ue) begin
-        pick_ram      = RAM_OPERAND;
-        pick_syndrome = tr_err_syndrome;
-        pick_row      = {6'd0, tr_err_row};
-      end else if (dd_ue[0]) begin
-        pick_ram      = RAM_POOL0;
-        pick_syndrome = {1'b0, dd_syndrome0};
-        pick_row      = {4'd0, dd_err_row};
-      end else if (dd_ue[1]) begin
-        pick_ram      = RAM_POOL1;
-        pick_syndrome = {1'b0, dd_syndrome1};
-        pick_row      = {4'd0, dd_err_row};
-      end else if (co_ue) begin
-        pick_ram      = RAM_WRITEBACK;
-        pick_syndrome = co_err_syndrome;
-        pick_row      = {7'd0, co_err_row};
-      end else begin
-        pick_ram      = RAM_BARRIER;
-        pick_syndrome = {3'd0, sy_err_syndrome};
-        pick_row      = {4'd0, sy_err_row};
-      end
+    if (pick_source[RAM_CACHE]) begin
+      pick_ram      = RAM_CACHE;
+      pick_syndrome = {2'd0, ca_err_syndrome};
+      pick_row      = {1'b0, ca_err_row};
+    end else if (pick_source[RAM_OPERAND]) begin
+      pick_ram      = RAM_OPERAND;
+      pick_syndrome = tr_err_syndrome;
+      pick_row      = {6'd0, tr_err_row};
+    end else if (pick_source[RAM_POOL0]) begin
+      pick_ram      = RAM_POOL0;
+      pick_syndrome = {1'b0, dd_syndrome0};
+      pick_row      = {4'd0, dd_err_row};
+    end else if (pick_source[RAM_POOL1]) begin
+      pick_ram      = RAM_POOL1;
+      pick_syndrome = {1'b0, dd_syndrome1};
+      pick_row      = {4'd0, dd_err_row};
+    end else if (pick_source[RAM_WRITEBACK]) begin
+      pick_ram      = RAM_WRITEBACK;
+      pick_syndrome = co_err_syndrome;
+      pick_row      = {7'd0, co_err_row};
     end else begin
-      if (ca_ce) begin
-        pick_ram      = RAM_CACHE;
-        pick_syndrome = {2'd0, ca_err_syndrome};
-        pick_row      = {1'b0, ca_err_row};
-      end else if (tr_ce) begin
-        pick_ram      = RAM_OPERAND;
-        pick_syndrome = tr_err_syndrome;
-        pick_row      = {6'd0, tr_err_row};
-      end else if (dd_ce[0]) begin
-        pick_ram      = RAM_POOL0;
-        pick_syndrome = {1'b0, dd_syndrome0};
-        pick_row      = {4'd0, dd_err_row};
-      end else if (dd_ce[1]) begin
-        pick_ram      = RAM_POOL1;
-        pick_syndrome = {1'b0, dd_syndrome1};
-        pick_row      = {4'd0, dd_err_row};
-      end else if (co_ce) begin
-        pick_ram      = RAM_WRITEBACK;
-        pick_syndrome = co_err_syndrome;
-        pick_row      = {7'd0, co_err_row};
-      end else begin
-        pick_ram      = RAM_BARRIER;
-        pick_syndrome = {3'd0, sy_err_syndrome};
-        pick_row      = {4'd0, sy_err_row};
-      end
+      pick_ram      = RAM_BARRIER;
+      pick_syndrome = {3'd0, sy_err_syndrome};
+      pick_row      = {4'd0, sy_err_row};
     end
   end
 
