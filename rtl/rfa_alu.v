@@ -102,37 +102,54 @@ module rfa_alu #(
   wire [1:0] s9_slot_live = {s9_valid_reg && s9_cas128_reg, s9_valid_reg};
   wire [1:0] xr_slot_live = {xr_valid_reg && xr_cas128_reg, xr_valid_reg};
 
-  // S8 FORWARD, GRANULE 0
-  // The operation one ahead gives only its low half now. Its high half is taken from the
-  // result register one cycle later, which keeps the carry chain split across S8 and S9.
-  wire s8_m1_s0 = s9_slot_live[0] && (s9_gran_reg[10:0] == ax_gran[10:0]);
-  wire s8_m1_s1 = s9_slot_live[1] && (s9_gran_reg[21:11] == ax_gran[10:0]);
-  wire s8_m2_s0 = xr_slot_live[0] && (xr_gran_reg[10:0] == ax_gran[10:0]);
-  wire s8_m2_s1 = xr_slot_live[1] && (xr_gran_reg[21:11] == ax_gran[10:0]);
-  wire s8_hit1 = s8_m1_s0 || s8_m1_s1;
-  wire s8_hit2 = s8_m2_s0 || s8_m2_s1;
+  // High half of a row forwarded one ahead, read from the result register in S9.
+  wire [2*HALF_W-1:0] xr_hi_pair = {xr_row_reg[RFA_GRAN_W+HALF_W+:HALF_W], xr_row_reg[HALF_W+:HALF_W]};
 
-  reg [HALF_W-1:0] s8_old_lo;
-  reg [HALF_W-1:0] s8_old_hi;
-  reg s8_poison0;
-
-  always @(*) begin
-    if (s8_hit1) begin
-      s8_old_lo  = s8_m1_s1 ? s9_fwd_lo1 : s9_fwd_lo0;
-      s8_old_hi  = HALF_ZERO;
-      s8_poison0 = s8_m1_s1 ? s9_poison_reg[1] : s9_poison_reg[0];
-    end else if (s8_hit2) begin
-      s8_old_lo  = s8_m2_s1 ? xr_row_reg[95:64] : xr_row_reg[31:0];
-      s8_old_hi  = s8_m2_s1 ? xr_row_reg[127:96] : xr_row_reg[63:32];
-      s8_poison0 = s8_m2_s1 ? xr_poison_reg[1] : xr_poison_reg[0];
-    end else begin
-      s8_old_lo  = ax_old_data[31:0];
-      s8_old_hi  = ax_old_data[63:32];
-      s8_poison0 = ax_old_poison[0];
+  function [HALF_W-1:0] late_hi;
+    input forwarded;
+    input slot;
+    input [HALF_W-1:0] old_hi;
+    input [2*HALF_W-1:0] result_hi;
+    begin
+      if (!forwarded) begin
+        late_hi = old_hi;
+      end else if (slot) begin
+        late_hi = result_hi[HALF_W+:HALF_W];
+      end else begin
+        late_hi = result_hi[0+:HALF_W];
+      end
     end
-  end
+  endfunction
 
-  wire s8_rewrite0 = !s8_hit1 && !s8_hit2 && ax_old_poison[0];
+  // S8 FORWARD, GRANULE 0
+  wire [HALF_W-1:0] s8_old_lo;
+  wire [HALF_W-1:0] s8_old_hi;
+  wire s8_poison0;
+  wire s8_hit1;
+  wire s8_m1_s1;
+  wire s8_hit0;
+
+  rfa_alu_fwd u_fwd0 (
+      .gran        (ax_gran[0+:GRAN_ID_W]),
+      .s9_slot_live(s9_slot_live),
+      .s9_gran     (s9_gran_reg),
+      .s9_fwd_lo   ({s9_fwd_lo1, s9_fwd_lo0}),
+      .s9_poison   (s9_poison_reg),
+      .xr_slot_live(xr_slot_live),
+      .xr_gran     (xr_gran_reg),
+      .xr_row      (xr_row_reg),
+      .xr_poison   (xr_poison_reg),
+      .ram_row     (ax_old_data[0+:RFA_GRAN_W]),
+      .ram_poison  (ax_old_poison[0]),
+      .old_lo      (s8_old_lo),
+      .old_hi      (s8_old_hi),
+      .poison      (s8_poison0),
+      .hit_s9      (s8_hit1),
+      .hit_s9_slot (s8_m1_s1),
+      .hit_any     (s8_hit0)
+  );
+
+  wire s8_rewrite0 = !s8_hit0 && ax_old_poison[0];
 
   // Granule 1 is driven by the CAS128 block
   wire s8_poison1;
@@ -204,8 +221,7 @@ module rfa_alu #(
   end
 
   // S9 HIGH LANE
-  wire [HALF_W-1:0] s9_old_hi = !s9_hi_fwd_reg ? s9_old_hi_reg
-                              : (s9_hi_slot_reg ? xr_row_reg[127:96] : xr_row_reg[63:32]);
+  wire [HALF_W-1:0] s9_old_hi = late_hi(s9_hi_fwd_reg, s9_hi_slot_reg, s9_old_hi_reg, xr_hi_pair);
   wire [HALF_W-1:0] s9_sum_hi = s9_old_hi + s9_a_hi_reg + {{(HALF_W - 1) {1'b0}}, s9_carry_reg};
   reg [HALF_W-1:0] s9_calc_hi;
 
@@ -361,35 +377,35 @@ module rfa_alu #(
   // CAS128 SECOND GRANULE
   generate
     if (ENABLE_CAS128 != 0) begin : gen_cas128
-      wire              m1_s0 = s9_slot_live[0] && (s9_gran_reg[10:0] == ax_gran[21:11]);
-      wire              m1_s1 = s9_slot_live[1] && (s9_gran_reg[21:11] == ax_gran[21:11]);
-      wire              m2_s0 = xr_slot_live[0] && (xr_gran_reg[10:0] == ax_gran[21:11]);
-      wire              m2_s1 = xr_slot_live[1] && (xr_gran_reg[21:11] == ax_gran[21:11]);
-      wire              hit1 = m1_s0 || m1_s1;
-      wire              hit2 = m2_s0 || m2_s1;
+      wire [HALF_W-1:0] old_lo;
+      wire [HALF_W-1:0] old_hi;
+      wire              poison;
+      wire              hit1;
+      wire              m1_s1;
+      wire              hit_any;
 
-      reg  [HALF_W-1:0] old_lo;
-      reg  [HALF_W-1:0] old_hi;
-      reg               poison;
-
-      always @(*) begin
-        if (hit1) begin
-          old_lo = m1_s1 ? s9_fwd_lo1 : s9_fwd_lo0;
-          old_hi = HALF_ZERO;
-          poison = m1_s1 ? s9_poison_reg[1] : s9_poison_reg[0];
-        end else if (hit2) begin
-          old_lo = m2_s1 ? xr_row_reg[95:64] : xr_row_reg[31:0];
-          old_hi = m2_s1 ? xr_row_reg[127:96] : xr_row_reg[63:32];
-          poison = m2_s1 ? xr_poison_reg[1] : xr_poison_reg[0];
-        end else begin
-          old_lo = ax_old_data[95:64];
-          old_hi = ax_old_data[127:96];
-          poison = ax_old_poison[1];
-        end
-      end
+      rfa_alu_fwd u_fwd1 (
+          .gran        (ax_gran[GRAN_ID_W+:GRAN_ID_W]),
+          .s9_slot_live(s9_slot_live),
+          .s9_gran     (s9_gran_reg),
+          .s9_fwd_lo   ({s9_fwd_lo1, s9_fwd_lo0}),
+          .s9_poison   (s9_poison_reg),
+          .xr_slot_live(xr_slot_live),
+          .xr_gran     (xr_gran_reg),
+          .xr_row      (xr_row_reg),
+          .xr_poison   (xr_poison_reg),
+          .ram_row     (ax_old_data[RFA_GRAN_W+:RFA_GRAN_W]),
+          .ram_poison  (ax_old_poison[1]),
+          .old_lo      (old_lo),
+          .old_hi      (old_hi),
+          .poison      (poison),
+          .hit_s9      (hit1),
+          .hit_s9_slot (m1_s1),
+          .hit_any     (hit_any)
+      );
 
       assign s8_poison1  = s8_cas128 && poison;
-      assign s8_rewrite1 = s8_cas128 && !hit1 && !hit2 && ax_old_poison[1];
+      assign s8_rewrite1 = s8_cas128 && !hit_any && ax_old_poison[1];
 
       reg [HALF_W-1:0] s9_old_lo1_reg;
       reg [HALF_W-1:0] s9_calc_lo1_reg;
@@ -413,8 +429,7 @@ module rfa_alu #(
         end
       end
 
-      wire [HALF_W-1:0] old_hi1 = !s9_hi1_fwd_reg ? s9_old_hi1_reg
-                                : (s9_hi1_slot_reg ? xr_row_reg[127:96] : xr_row_reg[63:32]);
+      wire [HALF_W-1:0] old_hi1 = late_hi(s9_hi1_fwd_reg, s9_hi1_slot_reg, s9_old_hi1_reg, xr_hi_pair);
 
       // A poisoned CAS128 never compares equal, so the swap value is never taken.
       assign s9_eq1 = !s9_cas128_reg || (s9_lo1_eq_reg && (old_hi1 == s9_a1_hi_reg));

@@ -17,6 +17,7 @@ rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v
 rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
+rtl/rfa_alu_fwd.v
 rtl/rfa_alu.v
 rtl/rfa_coh_snp.v
 rtl/rfa_coh_wb.v
