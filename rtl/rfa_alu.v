@@ -1,41 +1,59 @@
 // Atomic execution stages S8 to S12 with same-granule forwarding.
+`include "rfa_widths.vh"
 module rfa_alu #(
     parameter integer ENABLE_FP = 1,
-    parameter integer ENABLE_CAS128 = 1
+    parameter integer ENABLE_CAS128 = 1,
+    parameter integer TAG_W = 40,  // carried to the result untouched
+    parameter integer NUM_OP_GRAN = 2,  // granules one operation can touch, fixed
+    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived, leave at default
+    parameter integer OP_OFFSET_W = $clog2(NUM_OP_GRAN * `RFA_GRAN_W / 8)  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
     // OPERATION FROM THE CACHE PIPELINE
     input wire         ax_valid,
-    input wire [  4:0] ax_opc,
-    input wire [  1:0] ax_size,
-    input wire [  3:0] ax_offset,
-    input wire [ 21:0] ax_gran,
-    input wire [127:0] ax_old_data,
-    input wire [  1:0] ax_old_poison,
-    input wire [255:0] ax_opnd,
+    input wire [`RFA_OPC_W-1:0] ax_opc,
+    input wire [`RFA_SIZE_W-1:0] ax_size,
+    input wire [OP_OFFSET_W-1:0] ax_offset,
+    input wire [NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran,
+    input wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] ax_old_data,
+    input wire [NUM_OP_GRAN-1:0] ax_old_poison,
+    input wire [`RFA_OPND_W-1:0] ax_opnd,
     input wire         ax_opnd_dbe,
-    input wire [ 39:0] ax_tag,
+    input wire [TAG_W-1:0] ax_tag,
 
     // RESULT TO THE CACHE PIPELINE
     output wire         xr_valid,
-    output wire [ 21:0] xr_gran,
-    output wire [  1:0] xr_wr_en,
-    output wire [127:0] xr_row,
-    output wire [  1:0] xr_row_poison,
-    output wire [  2:0] xr_status,
-    output wire [127:0] xr_value,
-    output wire [ 39:0] xr_tag
+    output wire [NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran,
+    output wire [NUM_OP_GRAN-1:0] xr_wr_en,
+    output wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] xr_row,
+    output wire [NUM_OP_GRAN-1:0] xr_row_poison,
+    output wire [`RFA_STATUS_W-1:0] xr_status,
+    output wire [`RFA_VALUE_W-1:0] xr_value,
+    output wire [TAG_W-1:0] xr_tag
 );
 
   `include "rfa_defs.vh"
 
-  localparam integer HALF_W = 32;
-  localparam integer GRAN_ID_W = RFA_SET_W + RFA_WAY_W + RFA_BANK_W;
-  localparam integer GRAN_PAIR_W = 2 * GRAN_ID_W;
-  localparam integer TAG_W = 40;
-  localparam integer FP_META_W = GRAN_ID_W + TAG_W + RFA_GRAN_W + 5;
+  localparam integer HALF_W = RFA_GRAN_W / 2;
+  localparam integer GRAN_PAIR_W = NUM_OP_GRAN * GRAN_ID_W;
+  localparam integer ROW_PAIR_W = NUM_OP_GRAN * RFA_GRAN_W;
+  localparam integer FP_FLAGS_W = 5;  // poison, rewrite, noop, double, half
+  localparam integer FP_META_W = GRAN_ID_W + TAG_W + RFA_GRAN_W + FP_FLAGS_W;
+  localparam integer HALF_SEL = $clog2(HALF_W / 8);  // address bit of the upper word
+
+  // Operand fields: compare or arithmetic operand, swap value, CAS128 swap value
+  localparam integer CMP_LSB = 0;
+  localparam integer SWAP_LSB = RFA_GRAN_W;
+  localparam integer SWAP128_LSB = RFA_VALUE_W;
+
+  // FADD flags at the bottom of the metadata
+  localparam integer F_HALF = 0;
+  localparam integer F_DOUBLE = 1;
+  localparam integer F_NOOP = 2;
+  localparam integer F_REWRITE = 3;
+  localparam integer F_POISON = 4;
   localparam [HALF_W-1:0] HALF_ZERO = {HALF_W{1'b0}};
 
   // S8 DECODE
@@ -43,23 +61,23 @@ module rfa_alu #(
   wire s8_fadd = (ENABLE_FP != 0) && (ax_opc == RFA_OP_FADD);
   wire s8_size32 = ax_size == RFA_SIZE_32;
   wire s8_size64 = ax_size == RFA_SIZE_64;
-  wire s8_lo_act = s8_cas128 || s8_size64 || !ax_offset[2];
-  wire s8_hi_act = s8_cas128 || s8_size64 || ax_offset[2];
+  wire s8_lo_act = s8_cas128 || s8_size64 || !ax_offset[HALF_SEL];
+  wire s8_hi_act = s8_cas128 || s8_size64 || ax_offset[HALF_SEL];
   wire s8_minmax = (ax_opc == RFA_OP_SMIN) || (ax_opc == RFA_OP_SMAX)
                 || (ax_opc == RFA_OP_UMIN) || (ax_opc == RFA_OP_UMAX);
   wire s8_cond = (ax_opc == RFA_OP_CAS) || s8_cas128;
   wire s8_nowrite = (ax_opc == RFA_OP_LOAD) || (ax_opc == RFA_OP_MON_ARM);
 
   // Lane operands. A is the compare or arithmetic operand, B the swap value.
-  wire [HALF_W-1:0] s8_a_lo = ax_opnd[31:0];
-  wire [HALF_W-1:0] s8_a_hi = s8_size32 ? ax_opnd[31:0] : ax_opnd[63:32];
-  wire [HALF_W-1:0] s8_b_lo = s8_cas128 ? ax_opnd[159:128] : ax_opnd[95:64];
-  wire [HALF_W-1:0] s8_b_hi = s8_cas128 ? ax_opnd[191:160]
-                            : (s8_size32 ? ax_opnd[95:64] : ax_opnd[127:96]);
+  wire [HALF_W-1:0] s8_a_lo = ax_opnd[CMP_LSB+:HALF_W];
+  wire [HALF_W-1:0] s8_a_hi = s8_size32 ? ax_opnd[CMP_LSB+:HALF_W] : ax_opnd[CMP_LSB+HALF_W+:HALF_W];
+  wire [HALF_W-1:0] s8_b_lo = s8_cas128 ? ax_opnd[SWAP128_LSB+:HALF_W] : ax_opnd[SWAP_LSB+:HALF_W];
+  wire [HALF_W-1:0] s8_b_hi = s8_cas128 ? ax_opnd[SWAP128_LSB+HALF_W+:HALF_W]
+                            : (s8_size32 ? ax_opnd[SWAP_LSB+:HALF_W] : ax_opnd[SWAP_LSB+HALF_W+:HALF_W]);
 
   // S9 AND RESULT REGISTERS
   reg s9_valid_reg;
-  reg [4:0] s9_opc_reg;
+  reg [RFA_OPC_W-1:0] s9_opc_reg;
   reg s9_size64_reg;
   reg s9_half_reg;  // addr[2] of a 32-bit operation
   reg s9_lo_act_reg;
@@ -83,33 +101,33 @@ module rfa_alu #(
   reg [HALF_W-1:0] s9_old_hi_reg;
   reg s9_hi_fwd_reg;  // high half comes from the result register in S9
   reg s9_hi_slot_reg;
-  reg [1:0] s9_poison_reg;
-  reg [1:0] s9_rewrite_reg;  // uncorrectable read, rewrite with poison set
+  reg [NUM_OP_GRAN-1:0] s9_poison_reg;
+  reg [NUM_OP_GRAN-1:0] s9_rewrite_reg;  // uncorrectable read, rewrite with poison set
 
   reg xr_valid_reg;
   reg xr_cas128_reg;
   reg [GRAN_PAIR_W-1:0] xr_gran_reg;
-  reg [1:0] xr_wr_en_reg;
-  reg [127:0] xr_row_reg;
-  reg [1:0] xr_poison_reg;
-  reg [2:0] xr_status_reg;
-  reg [127:0] xr_value_reg;
+  reg [NUM_OP_GRAN-1:0] xr_wr_en_reg;
+  reg [ROW_PAIR_W-1:0] xr_row_reg;
+  reg [NUM_OP_GRAN-1:0] xr_poison_reg;
+  reg [RFA_STATUS_W-1:0] xr_status_reg;
+  reg [RFA_VALUE_W-1:0] xr_value_reg;
   reg [TAG_W-1:0] xr_tag_reg;
 
   // Older rows by slot, as the younger operation sees them
   wire [HALF_W-1:0] s9_fwd_lo0;
   wire [HALF_W-1:0] s9_fwd_lo1;
-  wire [1:0] s9_slot_live = {s9_valid_reg && s9_cas128_reg, s9_valid_reg};
-  wire [1:0] xr_slot_live = {xr_valid_reg && xr_cas128_reg, xr_valid_reg};
+  wire [NUM_OP_GRAN-1:0] s9_slot_live = {s9_valid_reg && s9_cas128_reg, s9_valid_reg};
+  wire [NUM_OP_GRAN-1:0] xr_slot_live = {xr_valid_reg && xr_cas128_reg, xr_valid_reg};
 
   // High half of a row forwarded one ahead, read from the result register in S9.
-  wire [2*HALF_W-1:0] xr_hi_pair = {xr_row_reg[RFA_GRAN_W+HALF_W+:HALF_W], xr_row_reg[HALF_W+:HALF_W]};
+  wire [NUM_OP_GRAN*HALF_W-1:0] xr_hi_pair = {xr_row_reg[RFA_GRAN_W+HALF_W+:HALF_W], xr_row_reg[HALF_W+:HALF_W]};
 
   function [HALF_W-1:0] late_hi;
     input forwarded;
     input slot;
     input [HALF_W-1:0] old_hi;
-    input [2*HALF_W-1:0] result_hi;
+    input [NUM_OP_GRAN*HALF_W-1:0] result_hi;
     begin
       if (!forwarded) begin
         late_hi = old_hi;
@@ -193,7 +211,7 @@ module rfa_alu #(
     if (ax_valid) begin
       s9_opc_reg     <= ax_opc;
       s9_size64_reg  <= s8_size64;
-      s9_half_reg    <= ax_offset[2];
+      s9_half_reg    <= ax_offset[HALF_SEL];
       s9_lo_act_reg  <= s8_lo_act;
       s9_hi_act_reg  <= s8_hi_act;
       s9_minmax_reg  <= s8_minmax;
@@ -275,21 +293,21 @@ module rfa_alu #(
   wire [RFA_GRAN_W-1:0] s9_new_row1;
 
   // S9 STATUS AND VALUE
-  wire [2:0] s9_status = s9_noop_reg ? RFA_ST_POISONED
+  wire [RFA_STATUS_W-1:0] s9_status = s9_noop_reg ? RFA_ST_POISONED
                       : (s9_cas_fail ? RFA_ST_CMP_FAIL : RFA_ST_OK);
   wire s9_ok = !s9_noop_reg && !s9_cas_fail;
-  wire [1:0] s9_wr_en = {s9_cas128_reg && s9_ok, s9_ok && !s9_nowrite_reg} | s9_rewrite_reg;
-  reg [127:0] s9_value;
+  wire [NUM_OP_GRAN-1:0] s9_wr_en = {s9_cas128_reg && s9_ok, s9_ok && !s9_nowrite_reg} | s9_rewrite_reg;
+  reg [RFA_VALUE_W-1:0] s9_value;
 
   always @(*) begin
     if (s9_noop_reg) begin
-      s9_value = 128'd0;
+      s9_value = {RFA_VALUE_W{1'b0}};
     end else if (s9_cas128_reg) begin
       s9_value = {s9_old_row1, s9_old_hi, s9_old_lo_reg};
     end else if (s9_size64_reg) begin
-      s9_value = {64'd0, s9_old_hi, s9_old_lo_reg};
+      s9_value = {{(RFA_VALUE_W - RFA_GRAN_W) {1'b0}}, s9_old_hi, s9_old_lo_reg};
     end else begin
-      s9_value = {96'd0, s9_half_reg ? s9_old_hi : s9_old_lo_reg};
+      s9_value = {{(RFA_VALUE_W - HALF_W) {1'b0}}, s9_half_reg ? s9_old_hi : s9_old_lo_reg};
     end
   end
 
@@ -297,17 +315,17 @@ module rfa_alu #(
 
   // FADD RESULT
   wire                  fp_valid;
-  wire [          63:0] fp_sum;
+  wire [RFA_GRAN_W-1:0] fp_sum;
   wire [ FP_META_W-1:0] fp_meta;
 
   wire [ GRAN_ID_W-1:0] fp_gran = fp_meta[FP_META_W-1-:GRAN_ID_W];
   wire [     TAG_W-1:0] fp_tag = fp_meta[FP_META_W-1-GRAN_ID_W-:TAG_W];
-  wire [RFA_GRAN_W-1:0] fp_old = fp_meta[RFA_GRAN_W+4:5];
-  wire                  fp_poison = fp_meta[4];
-  wire                  fp_rewrite = fp_meta[3];
-  wire                  fp_noop = fp_meta[2];
-  wire                  fp_double = fp_meta[1];
-  wire                  fp_half = fp_meta[0];
+  wire [RFA_GRAN_W-1:0] fp_old = fp_meta[FP_FLAGS_W+:RFA_GRAN_W];
+  wire                  fp_poison = fp_meta[F_POISON];
+  wire                  fp_rewrite = fp_meta[F_REWRITE];
+  wire                  fp_noop = fp_meta[F_NOOP];
+  wire                  fp_double = fp_meta[F_DOUBLE];
+  wire                  fp_half = fp_meta[F_HALF];
 
   reg  [RFA_GRAN_W-1:0] fp_row;
   reg  [RFA_GRAN_W-1:0] fp_value;
@@ -318,17 +336,17 @@ module rfa_alu #(
     end else if (fp_double) begin
       fp_row = fp_sum;
     end else if (fp_half) begin
-      fp_row = {fp_sum[31:0], fp_old[31:0]};
+      fp_row = {fp_sum[0+:HALF_W], fp_old[0+:HALF_W]};
     end else begin
-      fp_row = {fp_old[63:32], fp_sum[31:0]};
+      fp_row = {fp_old[HALF_W+:HALF_W], fp_sum[0+:HALF_W]};
     end
 
     if (fp_noop) begin
-      fp_value = 64'd0;
+      fp_value = {RFA_GRAN_W{1'b0}};
     end else if (fp_double) begin
       fp_value = fp_old;
     end else begin
-      fp_value = {32'd0, fp_half ? fp_old[63:32] : fp_old[31:0]};
+      fp_value = {{HALF_W{1'b0}}, fp_half ? fp_old[HALF_W+:HALF_W] : fp_old[0+:HALF_W]};
     end
   end
 
@@ -338,11 +356,11 @@ module rfa_alu #(
   always @(posedge clk) begin
     if (!rst_n) begin
       xr_valid_reg  <= 1'b0;
-      xr_wr_en_reg  <= 2'b00;
+      xr_wr_en_reg  <= {NUM_OP_GRAN{1'b0}};
       xr_cas128_reg <= 1'b0;
     end else begin
       xr_valid_reg  <= s9_int_done || fp_valid;
-      xr_wr_en_reg  <= s9_int_done ? s9_wr_en : (fp_valid ? {1'b0, !fp_noop || fp_rewrite} : 2'b00);
+      xr_wr_en_reg  <= s9_int_done ? s9_wr_en : (fp_valid ? {1'b0, !fp_noop || fp_rewrite} : {NUM_OP_GRAN{1'b0}});
       xr_cas128_reg <= s9_int_done && s9_cas128_reg;
     end
   end
@@ -357,10 +375,10 @@ module rfa_alu #(
       xr_tag_reg    <= s9_tag_reg;
     end else if (fp_valid) begin
       xr_gran_reg   <= {{GRAN_ID_W{1'b0}}, fp_gran};
-      xr_row_reg    <= {64'd0, fp_row};
+      xr_row_reg    <= {{RFA_GRAN_W{1'b0}}, fp_row};
       xr_poison_reg <= {1'b0, fp_poison};
       xr_status_reg <= fp_noop ? RFA_ST_POISONED : RFA_ST_OK;
-      xr_value_reg  <= {64'd0, fp_value};
+      xr_value_reg  <= {{(RFA_VALUE_W - RFA_GRAN_W) {1'b0}}, fp_value};
       xr_tag_reg    <= fp_tag;
     end
   end
@@ -419,13 +437,13 @@ module rfa_alu #(
       always @(posedge clk) begin
         if (ax_valid) begin
           s9_old_lo1_reg  <= old_lo;
-          s9_calc_lo1_reg <= s8_noop ? old_lo : ax_opnd[223:192];
-          s9_lo1_eq_reg   <= old_lo == ax_opnd[95:64];
+          s9_calc_lo1_reg <= s8_noop ? old_lo : ax_opnd[SWAP128_LSB+RFA_GRAN_W+:HALF_W];
+          s9_lo1_eq_reg   <= old_lo == ax_opnd[CMP_LSB+RFA_GRAN_W+:HALF_W];
           s9_old_hi1_reg  <= old_hi;
           s9_hi1_fwd_reg  <= hit1;
           s9_hi1_slot_reg <= m1_s1;
-          s9_a1_hi_reg    <= ax_opnd[127:96];
-          s9_b1_hi_reg    <= ax_opnd[255:224];
+          s9_a1_hi_reg    <= ax_opnd[CMP_LSB+RFA_GRAN_W+HALF_W+:HALF_W];
+          s9_b1_hi_reg    <= ax_opnd[SWAP128_LSB+RFA_GRAN_W+HALF_W+:HALF_W];
         end
       end
 
@@ -438,7 +456,12 @@ module rfa_alu #(
       assign s9_new_row1 = (s9_keep || s9_noop_reg) ? {old_hi1, s9_old_lo1_reg}
                                                      : {s9_b1_hi_reg, s9_calc_lo1_reg};
     end else begin : gen_no_cas128
-      wire unused_cas128_inputs = &{1'b0, ax_old_data[127:64], ax_old_poison[1], ax_opnd[255:192]};
+      wire unused_cas128_inputs = &{
+        1'b0,
+        ax_old_data[ROW_PAIR_W-1:RFA_GRAN_W],
+        ax_old_poison[1],
+        ax_opnd[`RFA_OPND_W-1:SWAP128_LSB+RFA_GRAN_W]
+      };
 
       assign s8_poison1  = 1'b0;
       assign s8_rewrite1 = 1'b0;
@@ -461,8 +484,9 @@ module rfa_alu #(
       end
 
       wire [RFA_GRAN_W-1:0] old_row = {s9_old_hi, s9_old_lo_reg};
-      wire [63:0] fp_x = s9_size64_reg ? old_row : {32'd0, s9_half_reg ? s9_old_hi : s9_old_lo_reg};
-      wire [63:0] fp_y = s9_size64_reg ? {s9_a_hi_reg, s9_a_lo_reg} : {32'd0, s9_a_lo_reg};
+      wire [RFA_GRAN_W-1:0] fp_x = s9_size64_reg ? old_row
+                                 : {{HALF_W{1'b0}}, s9_half_reg ? s9_old_hi : s9_old_lo_reg};
+      wire [RFA_GRAN_W-1:0] fp_y = s9_size64_reg ? {s9_a_hi_reg, s9_a_lo_reg} : {{HALF_W{1'b0}}, s9_a_lo_reg};
       wire [FP_META_W-1:0] meta = {
         s9_gran_reg[GRAN_ID_W-1:0],
         s9_tag_reg,
@@ -490,11 +514,11 @@ module rfa_alu #(
       );
     end else begin : gen_no_fp
       assign fp_valid = 1'b0;
-      assign fp_sum   = 64'd0;
+      assign fp_sum   = {RFA_GRAN_W{1'b0}};
       assign fp_meta  = {FP_META_W{1'b0}};
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, ax_offset[3], ax_offset[1:0]};
+  wire unused_ok = &{1'b0, ax_offset[OP_OFFSET_W-1:HALF_SEL+1], ax_offset[HALF_SEL-1:0]};
 
 endmodule

@@ -1,30 +1,43 @@
 // Three-stage IEEE 754 binary32 and binary64 adder, round to nearest even.
+`include "rfa_widths.vh"
 module rfa_alu_fadd #(
-    parameter integer META_W = 8
+    parameter integer META_W = 8,
+    parameter integer D_W = 64  // binary64, fixed
 ) (
     input  wire              clk,
     input  wire              rst_n,
     input  wire              in_valid,
     input  wire              in_double,
-    input  wire [      63:0] in_x,
-    input  wire [      63:0] in_y,
+    input  wire [   D_W-1:0] in_x,
+    input  wire [   D_W-1:0] in_y,
     input  wire [META_W-1:0] in_meta,
     output wire              out_valid,
-    output wire [      63:0] out_sum,
+    output wire [   D_W-1:0] out_sum,
     output wire [META_W-1:0] out_meta
 );
 
   `include "rfa_defs.vh"
 
+  // FORMATS
+  localparam integer S_W = D_W / 2;
   localparam integer EXP_W = 11;
   localparam integer FRAC_W = 52;
-  localparam integer SIG_W = 56;  // hidden bit, 52 fraction bits, guard, round, sticky
-  localparam integer SHIFT_W = 6;
-  localparam [EXP_W-1:0] EXP_MAX_D = 11'h7FF;
-  localparam [EXP_W-1:0] EXP_MAX_S = 11'h0FF;
-  localparam [EXP_W-1:0] EXP_ONE = 11'd1;
-  localparam [63:0] QNAN_D = 64'h7FF8_0000_0000_0000;
-  localparam [63:0] QNAN_S = 64'h0000_0000_7FC0_0000;
+  localparam integer S_EXP_W = 8;
+  localparam integer S_FRAC_W = 23;
+  localparam integer GRS_W = 3;  // guard, round, sticky
+  localparam integer SIG_W = 1 + FRAC_W + GRS_W;
+  localparam integer SHIFT_W = $clog2(SIG_W);
+  localparam integer ALIGN_PAD_W = 2 ** SHIFT_W;  // room for the largest shift
+
+  // Fraction positions in the normalized significand
+  localparam integer D_FRAC_LSB = GRS_W;
+  localparam integer S_FRAC_LSB = SIG_W - 1 - S_FRAC_W;
+
+  localparam [EXP_W-1:0] EXP_MAX_D = {EXP_W{1'b1}};
+  localparam [EXP_W-1:0] EXP_MAX_S = {{(EXP_W - S_EXP_W) {1'b0}}, {S_EXP_W{1'b1}}};
+  localparam [EXP_W-1:0] EXP_ONE = {{(EXP_W - 1) {1'b0}}, 1'b1};
+  localparam [D_W-1:0] QNAN_D = 'h7FF8_0000_0000_0000;
+  localparam [D_W-1:0] QNAN_S = 'h0000_0000_7FC0_0000;
 
   function [SHIFT_W-1:0] lead_zeros;
     input [SIG_W-1:0] value;
@@ -42,12 +55,16 @@ module rfa_alu_fadd #(
   // UNPACK
   // Binary32 is widened to the binary64 field layout with its fraction left-aligned, so
   // one datapath serves both and only the rounding position and exponent limit differ.
-  wire x_sign = in_double ? in_x[63] : in_x[31];
-  wire y_sign = in_double ? in_y[63] : in_y[31];
-  wire [EXP_W-1:0] x_exp = in_double ? in_x[62:52] : {3'b000, in_x[30:23]};
-  wire [EXP_W-1:0] y_exp = in_double ? in_y[62:52] : {3'b000, in_y[30:23]};
-  wire [FRAC_W-1:0] x_frac = in_double ? in_x[51:0] : {in_x[22:0], 29'd0};
-  wire [FRAC_W-1:0] y_frac = in_double ? in_y[51:0] : {in_y[22:0], 29'd0};
+  wire x_sign = in_double ? in_x[D_W-1] : in_x[S_W-1];
+  wire y_sign = in_double ? in_y[D_W-1] : in_y[S_W-1];
+  wire [EXP_W-1:0] x_exp = in_double ? in_x[D_W-2:FRAC_W]
+                         : {{(EXP_W - S_EXP_W) {1'b0}}, in_x[S_W-2:S_FRAC_W]};
+  wire [EXP_W-1:0] y_exp = in_double ? in_y[D_W-2:FRAC_W]
+                         : {{(EXP_W - S_EXP_W) {1'b0}}, in_y[S_W-2:S_FRAC_W]};
+  wire [FRAC_W-1:0] x_frac = in_double ? in_x[FRAC_W-1:0]
+                           : {in_x[S_FRAC_W-1:0], {(FRAC_W - S_FRAC_W) {1'b0}}};
+  wire [FRAC_W-1:0] y_frac = in_double ? in_y[FRAC_W-1:0]
+                           : {in_y[S_FRAC_W-1:0], {(FRAC_W - S_FRAC_W) {1'b0}}};
   wire [EXP_W-1:0] exp_max = in_double ? EXP_MAX_D : EXP_MAX_S;
 
   wire x_exp_max = x_exp == exp_max;
@@ -63,8 +80,8 @@ module rfa_alu_fadd #(
   wire x_big = {x_exp, x_frac} >= {y_exp, y_frac};
   wire [EXP_W-1:0] x_exp_eff = (x_exp == {EXP_W{1'b0}}) ? EXP_ONE : x_exp;
   wire [EXP_W-1:0] y_exp_eff = (y_exp == {EXP_W{1'b0}}) ? EXP_ONE : y_exp;
-  wire [SIG_W-1:0] x_sig = {x_exp != {EXP_W{1'b0}}, x_frac, 3'b000};
-  wire [SIG_W-1:0] y_sig = {y_exp != {EXP_W{1'b0}}, y_frac, 3'b000};
+  wire [SIG_W-1:0] x_sig = {x_exp != {EXP_W{1'b0}}, x_frac, {GRS_W{1'b0}}};
+  wire [SIG_W-1:0] y_sig = {y_exp != {EXP_W{1'b0}}, y_frac, {GRS_W{1'b0}}};
   wire [EXP_W-1:0] x_minus_y = x_exp_eff - y_exp_eff;
   wire [EXP_W-1:0] y_minus_x = y_exp_eff - x_exp_eff;
 
@@ -77,10 +94,10 @@ module rfa_alu_fadd #(
   // ALIGN
   wire diff_wide = exp_diff[EXP_W-1:SHIFT_W] != {(EXP_W - SHIFT_W) {1'b0}};
   wire [SHIFT_W-1:0] align_shift = diff_wide ? {SHIFT_W{1'b1}} : exp_diff[SHIFT_W-1:0];
-  wire [2*SIG_W+7:0] align_full = {small_sig, {(SIG_W + 8) {1'b0}}} >> align_shift;
-  wire align_sticky = |align_full[SIG_W+7:0];
+  wire [SIG_W+ALIGN_PAD_W-1:0] align_full = {small_sig, {ALIGN_PAD_W{1'b0}}} >> align_shift;
+  wire align_sticky = |align_full[ALIGN_PAD_W-1:0];
   wire [SIG_W-1:0] small_aligned = {
-    align_full[2*SIG_W+7:SIG_W+9], align_full[SIG_W+8] | align_sticky
+    align_full[SIG_W+ALIGN_PAD_W-1:ALIGN_PAD_W+1], align_full[ALIGN_PAD_W] | align_sticky
   };
 
   // STAGE B REGISTER
@@ -178,25 +195,28 @@ module rfa_alu_fadd #(
   // ROUND AND PACK
   // The rounding increment is added to the packed exponent and fraction, so a carry out
   // of the fraction moves a subnormal to normal or the largest finite value to infinity.
-  wire round_d = norm[2] && (norm[3] || norm[1] || norm[0]);
-  wire round_s = norm[31] && (norm[32] || (norm[30:0] != 31'd0));
-  wire [62:0] packed_d = {exp_field, norm[54:3]} + {62'd0, round_d};
-  wire [30:0] packed_s = {exp_field[7:0], norm[54:32]} + {30'd0, round_s};
+  wire round_d = norm[D_FRAC_LSB-1]
+               && (norm[D_FRAC_LSB] || (norm[D_FRAC_LSB-2:0] != {(D_FRAC_LSB - 1) {1'b0}}));
+  wire round_s = norm[S_FRAC_LSB-1]
+               && (norm[S_FRAC_LSB] || (norm[S_FRAC_LSB-2:0] != {(S_FRAC_LSB - 1) {1'b0}}));
+  wire [D_W-2:0] packed_d = {exp_field, norm[SIG_W-2:D_FRAC_LSB]} + {{(D_W - 2) {1'b0}}, round_d};
+  wire [S_W-2:0] packed_s = {exp_field[S_EXP_W-1:0], norm[SIG_W-2:S_FRAC_LSB]}
+                          + {{(S_W - 2) {1'b0}}, round_s};
   wire overflow_d = exp_pre >= {1'b0, EXP_MAX_D};
   wire overflow_s = exp_pre >= {1'b0, EXP_MAX_S};
 
-  reg [63:0] result;
+  reg [D_W-1:0] result;
 
   always @(*) begin
     if (c_double_reg) begin
       if (c_nan_reg) begin
         result = QNAN_D;
       end else if (c_inf_reg) begin
-        result = {c_inf_sign_reg, EXP_MAX_D, 52'd0};
+        result = {c_inf_sign_reg, EXP_MAX_D, {FRAC_W{1'b0}}};
       end else if (c_zero_reg) begin
-        result = {c_sign_reg, 63'd0};
+        result = {c_sign_reg, {(D_W - 1) {1'b0}}};
       end else if (overflow_d) begin
-        result = {c_sign_reg, EXP_MAX_D, 52'd0};
+        result = {c_sign_reg, EXP_MAX_D, {FRAC_W{1'b0}}};
       end else begin
         result = {c_sign_reg, packed_d};
       end
@@ -204,13 +224,13 @@ module rfa_alu_fadd #(
       if (c_nan_reg) begin
         result = QNAN_S;
       end else if (c_inf_reg) begin
-        result = {32'd0, c_inf_sign_reg, EXP_MAX_S[7:0], 23'd0};
+        result = {{S_W{1'b0}}, c_inf_sign_reg, EXP_MAX_S[S_EXP_W-1:0], {S_FRAC_W{1'b0}}};
       end else if (c_zero_reg) begin
-        result = {32'd0, c_sign_reg, 31'd0};
+        result = {{S_W{1'b0}}, c_sign_reg, {(S_W - 1) {1'b0}}};
       end else if (overflow_s) begin
-        result = {32'd0, c_sign_reg, EXP_MAX_S[7:0], 23'd0};
+        result = {{S_W{1'b0}}, c_sign_reg, EXP_MAX_S[S_EXP_W-1:0], {S_FRAC_W{1'b0}}};
       end else begin
-        result = {32'd0, c_sign_reg, packed_s};
+        result = {{S_W{1'b0}}, c_sign_reg, packed_s};
       end
     end
   end

@@ -1,4 +1,5 @@
 // Sender-side credit counter for one fabric channel.
+`include "rfa_widths.vh"
 module rfa_credit_cnt #(
     parameter integer INIT = 8,
     parameter integer MAX = 8,

@@ -1,40 +1,53 @@
 // Error counters, first-error logs, the quarantine map and the interrupt.
-module rfa_err (
+`include "rfa_widths.vh"
+module rfa_err #(
+    parameter integer NUM_IRQ = 6,
+    parameter integer NUM_COUNT = 6,
+    parameter integer COUNT_W = `RFA_APB_DATA_W,
+    parameter integer LOG_ROW_W = 12,
+    parameter integer HOME_LOG_W = 16,
+    parameter integer HOME_TYPE_W = 2,
+    parameter integer NUM_POOL_COPY = 2,
+    parameter integer BANK_COUNT_W = $clog2(`RFA_NUM_BANK + 1),  // derived, leave at default
+    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived, leave at default
+    parameter integer WB_ROW_ID_W = `RFA_MB_W + 1,  // derived, leave at default
+    parameter integer QUARANTINE_COUNT_W = $clog2(`RFA_NUM_SET * `RFA_NUM_WAY + 1)  // derived
+) (
     input wire clk,
     input wire rst_n,
 
     // CACHE DATA ERRORS
     input wire        ca_ce,
     input wire        ca_ue,
-    input wire [ 3:0] ca_ce_count,
-    input wire [ 3:0] ca_ue_count,
-    input wire [10:0] ca_err_row,
-    input wire [ 7:0] ca_err_syndrome,
+    input wire [BANK_COUNT_W-1:0] ca_ce_count,
+    input wire [BANK_COUNT_W-1:0] ca_ue_count,
+    input wire [GRAN_ID_W-1:0] ca_err_row,
+    input wire [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
 
     // OPERAND RAM ERRORS
     input wire       tr_ce,
     input wire       tr_ue,
-    input wire [9:0] tr_err_syndrome,
-    input wire [5:0] tr_err_row,
+    input wire [`RFA_OPND_CHECK_W-1:0] tr_err_syndrome,
+    input wire [`RFA_TRK_W-1:0] tr_err_row,
 
     // POOL ERRORS, ONE BIT PER COPY
-    input wire [1:0] dd_ce,
-    input wire [1:0] dd_ue,
-    input wire [8:0] dd_syndrome0,
-    input wire [8:0] dd_syndrome1,
-    input wire [7:0] dd_err_row,
+    input wire [NUM_POOL_COPY-1:0] dd_ce,
+    input wire [NUM_POOL_COPY-1:0] dd_ue,
+    input wire [`RFA_POOL_CHECK_W-1:0] dd_syndrome0,
+    input wire [`RFA_POOL_CHECK_W-1:0] dd_syndrome1,
+    input wire [`RFA_POOL_W-1:0] dd_err_row,
 
     // WRITEBACK RAM ERRORS
     input wire       co_ce,
     input wire       co_ue,
-    input wire [9:0] co_err_syndrome,
-    input wire [4:0] co_err_row,
+    input wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome,
+    input wire [WB_ROW_ID_W-1:0] co_err_row,
 
     // BARRIER RAM ERRORS
     input wire       sy_ce,
     input wire       sy_ue,
-    input wire [6:0] sy_err_syndrome,
-    input wire [7:0] sy_err_row,
+    input wire [`RFA_BAR_CHECK_W-1:0] sy_err_syndrome,
+    input wire [`RFA_BAR_W-1:0] sy_err_row,
 
     // REQUEST AND RESPONSE EVENTS
     input wire ig_par_err,
@@ -47,47 +60,50 @@ module rfa_err (
     input wire       co_home_err,
     input wire       co_home_err_chan,
     input wire       co_home_err_kind,
-    input wire [1:0] co_home_err_type,
+    input wire [HOME_TYPE_W-1:0] co_home_err_type,
     input wire       co_home_err_beat,
-    input wire [7:0] co_home_err_id,
+    input wire [`RFA_SNP_ID_W-1:0] co_home_err_id,
     input wire       co_tmo,
 
     // QUARANTINE
     input  wire         ca_qrt_valid,
-    input  wire [  5:0] ca_qrt_set,
-    input  wire [  1:0] ca_qrt_way,
-    output wire [255:0] er_quarantine,
+    input  wire [`RFA_SET_W-1:0] ca_qrt_set,
+    input  wire [`RFA_WAY_W-1:0] ca_qrt_way,
+    output wire [`RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
 
     // REGISTER ACCESS
-    input  wire [ 5:0] cfg_irq_enable,
-    input  wire [ 5:0] rg_irq_clear,
-    input  wire [ 5:0] rg_count_clear,       // CORR, UNCORR, REQ_PAR, PROT, RETRY, COMPLETION
+    input  wire [NUM_IRQ-1:0] cfg_irq_enable,
+    input  wire [NUM_IRQ-1:0] rg_irq_clear,
+    input  wire [NUM_COUNT-1:0] rg_count_clear,       // CORR, UNCORR, REQ_PAR, PROT, RETRY, COMPLETION
     input  wire        rg_err_log_clear,
     input  wire        rg_home_log_clear,
-    output wire [ 5:0] er_irq_status,
-    output wire [31:0] er_corr_count,
-    output wire [31:0] er_uncorr_count,
-    output wire [31:0] er_req_par_drops,
-    output wire [31:0] er_prot_err_count,
-    output wire [31:0] er_retry_count,
-    output wire [31:0] er_completion_count,
-    output wire [31:0] er_err_log,           // ERR_LOG register image
-    output wire [11:0] er_err_log_row,
-    output wire [15:0] er_home_err_log,      // HOME_ERR_LOG register image
-    output wire [ 8:0] er_quarantine_count,
+    output wire [NUM_IRQ-1:0] er_irq_status,
+    output wire [COUNT_W-1:0] er_corr_count,
+    output wire [COUNT_W-1:0] er_uncorr_count,
+    output wire [COUNT_W-1:0] er_req_par_drops,
+    output wire [COUNT_W-1:0] er_prot_err_count,
+    output wire [COUNT_W-1:0] er_retry_count,
+    output wire [COUNT_W-1:0] er_completion_count,
+    output wire [`RFA_APB_DATA_W-1:0] er_err_log,           // ERR_LOG register image
+    output wire [LOG_ROW_W-1:0] er_err_log_row,
+    output wire [HOME_LOG_W-1:0] er_home_err_log,      // HOME_ERR_LOG register image
+    output wire [QUARANTINE_COUNT_W-1:0] er_quarantine_count,
 
     output reg irq
 );
 
   `include "rfa_defs.vh"
 
-  localparam integer NUM_COUNT = 6;
-  localparam integer COUNT_W = 32;
-  localparam integer INC_W = 5;
-  localparam integer NUM_IRQ = 6;
-  localparam integer SYND_W = 10;
-  localparam integer ROW_W = 12;
+  localparam integer INC_W = BANK_COUNT_W + 1;
+  localparam integer SYND_W = RFA_OPND_CHECK_W;  // widest syndrome
   localparam integer NUM_RAM = 6;
+  localparam integer RAM_ID_W = $clog2(NUM_RAM);
+  localparam integer NUM_LOC = RFA_NUM_SET * RFA_NUM_WAY;
+  localparam integer LOC_W = RFA_SET_W + RFA_WAY_W;
+
+  // ERR_LOG fields
+  localparam integer LOG_RAM_LSB = 4;
+  localparam integer LOG_SYND_LSB = 16;
 
   // Counter indices, shared with rg_count_clear.
   localparam integer C_CORR = 0;
@@ -106,26 +122,32 @@ module rfa_err (
   localparam integer IRQ_REQ_PARITY = 5;
 
   // RAM ids of ERR_LOG.
-  localparam [2:0] RAM_CACHE = 3'd0;
-  localparam [2:0] RAM_OPERAND = 3'd1;
-  localparam [2:0] RAM_POOL0 = 3'd2;
-  localparam [2:0] RAM_POOL1 = 3'd3;
-  localparam [2:0] RAM_WRITEBACK = 3'd4;
-  localparam [2:0] RAM_BARRIER = 3'd5;
+  localparam [RAM_ID_W-1:0] RAM_CACHE = 0;
+  localparam [RAM_ID_W-1:0] RAM_OPERAND = 1;
+  localparam [RAM_ID_W-1:0] RAM_POOL0 = 2;
+  localparam [RAM_ID_W-1:0] RAM_POOL1 = 3;
+  localparam [RAM_ID_W-1:0] RAM_WRITEBACK = 4;
+  localparam [RAM_ID_W-1:0] RAM_BARRIER = 5;
 
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [INC_W-1:0] INC_ZERO = {INC_W{1'b0}};
+
+  function [INC_W-1:0] inc;
+    input flag;
+    begin
+      inc = {{(INC_W - 1) {1'b0}}, flag};
+    end
+  endfunction
 
   // EVENT SUMS
-  wire [INC_W-1:0] corr_inc = {1'b0, ca_ce ? ca_ce_count : 4'd0}
-                            + {4'd0, tr_ce} + {4'd0, dd_ce[0]} + {4'd0, dd_ce[1]}
-                            + {4'd0, co_ce} + {4'd0, sy_ce};
-  wire [INC_W-1:0] uncorr_inc = {1'b0, ca_ue ? ca_ue_count : 4'd0}
-                              + {4'd0, tr_ue} + {4'd0, dd_ue[0]} + {4'd0, dd_ue[1]}
-                              + {4'd0, co_ue} + {4'd0, sy_ue};
-  wire [INC_W-1:0] par_inc = {4'd0, ig_par_err};
-  wire [INC_W-1:0] prot_inc = {4'd0, ig_prot_err} + {4'd0, ig_ack_err};
-  wire [INC_W-1:0] retry_inc = {4'd0, rs_retry_sent};
-  wire [INC_W-1:0] completion_inc = {4'd0, rs_cap_count};
+  wire [INC_W-1:0] corr_inc = (ca_ce ? {1'b0, ca_ce_count} : INC_ZERO)
+                            + inc(tr_ce) + inc(dd_ce[0]) + inc(dd_ce[1]) + inc(co_ce) + inc(sy_ce);
+  wire [INC_W-1:0] uncorr_inc = (ca_ue ? {1'b0, ca_ue_count} : INC_ZERO)
+                              + inc(tr_ue) + inc(dd_ue[0]) + inc(dd_ue[1]) + inc(co_ue) + inc(sy_ue);
+  wire [INC_W-1:0] par_inc = inc(ig_par_err);
+  wire [INC_W-1:0] prot_inc = inc(ig_prot_err) + inc(ig_ack_err);
+  wire [INC_W-1:0] retry_inc = inc(rs_retry_sent);
+  wire [INC_W-1:0] completion_inc = inc(rs_cap_count);
 
   wire [NUM_COUNT*INC_W-1:0] count_inc = {
     completion_inc, retry_inc, prot_inc, par_inc, uncorr_inc, corr_inc
@@ -170,35 +192,35 @@ module rfa_err (
   wire [NUM_RAM-1:0] ce_source = {sy_ce, co_ce, dd_ce[1], dd_ce[0], tr_ce, ca_ce};
   wire [NUM_RAM-1:0] pick_source = any_ue ? ue_source : ce_source;
 
-  reg [2:0] pick_ram;
+  reg [RAM_ID_W-1:0] pick_ram;
   reg [SYND_W-1:0] pick_syndrome;
-  reg [ROW_W-1:0] pick_row;
+  reg [LOG_ROW_W-1:0] pick_row;
 
   always @(*) begin
     if (pick_source[RAM_CACHE]) begin
       pick_ram      = RAM_CACHE;
-      pick_syndrome = {2'd0, ca_err_syndrome};
-      pick_row      = {1'b0, ca_err_row};
+      pick_syndrome = {{(SYND_W - RFA_ROW_CHECK_W) {1'b0}}, ca_err_syndrome};
+      pick_row      = {{(LOG_ROW_W - GRAN_ID_W) {1'b0}}, ca_err_row};
     end else if (pick_source[RAM_OPERAND]) begin
       pick_ram      = RAM_OPERAND;
-      pick_syndrome = tr_err_syndrome;
-      pick_row      = {6'd0, tr_err_row};
+      pick_syndrome = {{(SYND_W - RFA_OPND_CHECK_W) {1'b0}}, tr_err_syndrome};
+      pick_row      = {{(LOG_ROW_W - RFA_TRK_W) {1'b0}}, tr_err_row};
     end else if (pick_source[RAM_POOL0]) begin
       pick_ram      = RAM_POOL0;
-      pick_syndrome = {1'b0, dd_syndrome0};
-      pick_row      = {4'd0, dd_err_row};
+      pick_syndrome = {{(SYND_W - RFA_POOL_CHECK_W) {1'b0}}, dd_syndrome0};
+      pick_row      = {{(LOG_ROW_W - RFA_POOL_W) {1'b0}}, dd_err_row};
     end else if (pick_source[RAM_POOL1]) begin
       pick_ram      = RAM_POOL1;
-      pick_syndrome = {1'b0, dd_syndrome1};
-      pick_row      = {4'd0, dd_err_row};
+      pick_syndrome = {{(SYND_W - RFA_POOL_CHECK_W) {1'b0}}, dd_syndrome1};
+      pick_row      = {{(LOG_ROW_W - RFA_POOL_W) {1'b0}}, dd_err_row};
     end else if (pick_source[RAM_WRITEBACK]) begin
       pick_ram      = RAM_WRITEBACK;
-      pick_syndrome = co_err_syndrome;
-      pick_row      = {7'd0, co_err_row};
+      pick_syndrome = {{(SYND_W - RFA_WB_CHECK_W) {1'b0}}, co_err_syndrome};
+      pick_row      = {{(LOG_ROW_W - WB_ROW_ID_W) {1'b0}}, co_err_row};
     end else begin
       pick_ram      = RAM_BARRIER;
-      pick_syndrome = {3'd0, sy_err_syndrome};
-      pick_row      = {4'd0, sy_err_row};
+      pick_syndrome = {{(SYND_W - RFA_BAR_CHECK_W) {1'b0}}, sy_err_syndrome};
+      pick_row      = {{(LOG_ROW_W - RFA_BAR_W) {1'b0}}, sy_err_row};
     end
   end
 
@@ -206,9 +228,9 @@ module rfa_err (
   // The clear lands first, so an error in the cycle of the clearing write is logged.
   reg               log_valid_reg;
   reg               log_uncorr_reg;
-  reg  [       2:0] log_ram_reg;
+  reg  [RAM_ID_W-1:0] log_ram_reg;
   reg  [SYND_W-1:0] log_syndrome_reg;
-  reg  [ ROW_W-1:0] log_row_reg;
+  reg  [LOG_ROW_W-1:0] log_row_reg;
 
   wire              log_open = !log_valid_reg || rg_err_log_clear;
   wire              log_take = (any_ue && (log_open || !log_uncorr_reg)) || (any_ce && log_open);
@@ -217,9 +239,9 @@ module rfa_err (
     if (!rst_n) begin
       log_valid_reg    <= 1'b0;
       log_uncorr_reg   <= 1'b0;
-      log_ram_reg      <= 3'd0;
+      log_ram_reg      <= {RAM_ID_W{1'b0}};
       log_syndrome_reg <= {SYND_W{1'b0}};
-      log_row_reg      <= {ROW_W{1'b0}};
+      log_row_reg      <= {LOG_ROW_W{1'b0}};
     end else if (log_take) begin
       log_valid_reg    <= 1'b1;
       log_uncorr_reg   <= any_ue;
@@ -232,7 +254,13 @@ module rfa_err (
   end
 
   assign er_err_log = {
-    6'd0, log_syndrome_reg, 9'd0, log_ram_reg, 2'd0, log_uncorr_reg, log_valid_reg
+    {(`RFA_APB_DATA_W - LOG_SYND_LSB - SYND_W) {1'b0}},
+    log_syndrome_reg,
+    {(LOG_SYND_LSB - LOG_RAM_LSB - RAM_ID_W) {1'b0}},
+    log_ram_reg,
+    {(LOG_RAM_LSB - 2) {1'b0}},
+    log_uncorr_reg,
+    log_valid_reg
   };
   assign er_err_log_row = log_row_reg;
 
@@ -240,9 +268,9 @@ module rfa_err (
   reg        home_valid_reg;
   reg        home_chan_reg;
   reg        home_kind_reg;
-  reg  [1:0] home_type_reg;
+  reg  [HOME_TYPE_W-1:0] home_type_reg;
   reg        home_beat_reg;
-  reg  [7:0] home_id_reg;
+  reg  [RFA_SNP_ID_W-1:0] home_id_reg;
 
   wire       home_take = co_home_err && (!home_valid_reg || rg_home_log_clear);
 
@@ -251,9 +279,9 @@ module rfa_err (
       home_valid_reg <= 1'b0;
       home_chan_reg  <= 1'b0;
       home_kind_reg  <= 1'b0;
-      home_type_reg  <= 2'd0;
+      home_type_reg  <= {HOME_TYPE_W{1'b0}};
       home_beat_reg  <= 1'b0;
-      home_id_reg    <= 8'd0;
+      home_id_reg    <= {RFA_SNP_ID_W{1'b0}};
     end else if (home_take) begin
       home_valid_reg <= 1'b1;
       home_chan_reg  <= co_home_err_chan;
@@ -280,21 +308,35 @@ module rfa_err (
   // QUARANTINE MAP
   // A way is refused when the other three ways of its set are already quarantined, so
   // every set keeps one usable way.
-  reg [RFA_NUM_SET*RFA_NUM_WAY-1:0] quarantine_reg;
-  reg [8:0] quarantine_count_reg;
+  reg [NUM_LOC-1:0] quarantine_reg;
+  reg [QUARANTINE_COUNT_W-1:0] quarantine_count_reg;
 
-  wire [RFA_NUM_WAY-1:0] qrt_set_ways = quarantine_reg[{ca_qrt_set, 2'b00}+:RFA_NUM_WAY];
+  wire [RFA_NUM_WAY-1:0] qrt_set_ways = quarantine_reg[{ca_qrt_set, {RFA_WAY_W{1'b0}}}+:RFA_NUM_WAY];
   wire [RFA_NUM_WAY-1:0] qrt_way_bit = {{(RFA_NUM_WAY - 1) {1'b0}}, 1'b1} << ca_qrt_way;
   wire qrt_others_full = &(qrt_set_ways | qrt_way_bit);
   wire qrt_take = ca_qrt_valid && !(|(qrt_set_ways & qrt_way_bit)) && !qrt_others_full;
 
+  reg [NUM_LOC-1:0] quarantine_next;
+  integer loc;
+
+  always @(*) begin
+    quarantine_next = quarantine_reg;
+    for (loc = 0; loc < NUM_LOC; loc = loc + 1) begin
+      if (qrt_take && ({ca_qrt_set, ca_qrt_way} == loc[LOC_W-1:0])) begin
+        quarantine_next[loc] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      quarantine_reg       <= {(RFA_NUM_SET * RFA_NUM_WAY) {1'b0}};
-      quarantine_count_reg <= 9'd0;
-    end else if (qrt_take) begin
-      quarantine_reg[{ca_qrt_set, ca_qrt_way}] <= 1'b1;
-      quarantine_count_reg                     <= quarantine_count_reg + 9'd1;
+      quarantine_reg       <= {NUM_LOC{1'b0}};
+      quarantine_count_reg <= {QUARANTINE_COUNT_W{1'b0}};
+    end else begin
+      quarantine_reg <= quarantine_next;
+      if (qrt_take) begin
+        quarantine_count_reg <= quarantine_count_reg + 1'b1;
+      end
     end
   end
 

@@ -1,4 +1,5 @@
 // Flop FIFO with the head word on the output.
+`include "rfa_widths.vh"
 module rfa_fifo #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 32,

@@ -1,62 +1,65 @@
 // Request link, input buffer, decode and the admission decision.
+`include "rfa_widths.vh"
 module rfa_ingress #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
-    parameter integer ENABLE_SYNC = 1
+    parameter integer ENABLE_SYNC = 1,
+    parameter integer DQ_CLASS_W = 2,
+    parameter integer BAR_OPND_W = `RFA_BAR_W + `RFA_GEN_W  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
     // REQUEST LINK
     input  wire         s_req_valid,
-    input  wire [337:0] s_req_flit,
-    input  wire [ 10:0] s_req_par,
+    input  wire [`RFA_REQ_W-1:0] s_req_flit,
+    input  wire [`RFA_REQ_PAR_W-1:0] s_req_par,
     output wire         s_req_credit,
 
     // LOOKUP (I1)
     output wire        lk_valid,
-    output wire [45:0] lk_line,
+    output wire [`RFA_LINE_W-1:0] lk_line,
     output wire        lk_alloc,
 
     // ALLOCATION (I2)
     input  wire         tr_alloc_ok,
     output reg          al_valid,
-    output reg  [  6:0] al_rid,
-    output reg  [  7:0] al_seq,
-    output reg  [  4:0] al_opc,
-    output reg  [  1:0] al_size,
-    output reg  [ 51:0] al_addr,
-    output reg  [255:0] al_opnd,
-    output reg  [  7:0] al_pool,
+    output reg  [`RFA_RID_W-1:0] al_rid,
+    output reg  [`RFA_SEQ_W-1:0] al_seq,
+    output reg  [`RFA_OPC_W-1:0] al_opc,
+    output reg  [`RFA_SIZE_W-1:0] al_size,
+    output reg  [`RFA_ADDR_W-1:0] al_addr,
+    output reg  [`RFA_OPND_W-1:0] al_opnd,
+    output reg  [`RFA_POOL_W-1:0] al_pool,
 
     // DEDUPLICATION (I1)
     output wire       dq_valid,
-    output wire [6:0] dq_rid,
-    output wire [7:0] dq_seq,
-    output wire [7:0] dq_ack,
+    output wire [`RFA_RID_W-1:0] dq_rid,
+    output wire [`RFA_SEQ_W-1:0] dq_seq,
+    output wire [`RFA_SEQ_W-1:0] dq_ack,
     output wire       dq_ack_only,
     output wire       dq_commit_new,
     output wire       dq_commit_replay,
-    input  wire [1:0] dd_class,
+    input  wire [DQ_CLASS_W-1:0] dd_class,
     input  wire       dd_pool_ok,
-    input  wire [7:0] dd_pool_idx,
+    input  wire [`RFA_POOL_W-1:0] dd_pool_idx,
     input  wire       dd_ack_err,
     input  wire       dd_rpl_room,
 
     // BARRIER OPERATIONS (I2)
     input  wire        sy_bar_ready,
     output reg         bo_valid,
-    output reg  [ 6:0] bo_rid,
-    output reg  [ 7:0] bo_seq,
-    output reg  [ 4:0] bo_opc,
-    output reg  [15:0] bo_opnd,
-    output reg  [ 7:0] bo_pool,
+    output reg  [`RFA_RID_W-1:0] bo_rid,
+    output reg  [`RFA_SEQ_W-1:0] bo_seq,
+    output reg  [`RFA_OPC_W-1:0] bo_opc,
+    output reg  [BAR_OPND_W-1:0] bo_opnd,
+    output reg  [`RFA_POOL_W-1:0] bo_pool,
 
     // IMMEDIATE RESPONSES
     output reg        ig_imm_valid,
-    output reg  [6:0] ig_imm_rid,
-    output reg  [7:0] ig_imm_seq,
-    output reg  [2:0] ig_imm_status,
+    output reg  [`RFA_RID_W-1:0] ig_imm_rid,
+    output reg  [`RFA_SEQ_W-1:0] ig_imm_seq,
+    output reg  [`RFA_STATUS_W-1:0] ig_imm_status,
     input  wire       rs_imm_ready,
 
     // ERROR PULSES
@@ -67,12 +70,18 @@ module rfa_ingress #(
 
   `include "rfa_defs.vh"
 
-  localparam [1:0] CLASS_NEW = 2'd0;
-  localparam [1:0] CLASS_REPLAY = 2'd2;
-  localparam [1:0] CLASS_OUTSIDE = 2'd3;
+  localparam [DQ_CLASS_W-1:0] CLASS_NEW = RFA_DQ_NEW;
+  localparam [DQ_CLASS_W-1:0] CLASS_REPLAY = RFA_DQ_REPLAY;
+  localparam [DQ_CLASS_W-1:0] CLASS_OUTSIDE = RFA_DQ_OUTSIDE;
 
   localparam integer BUF_W = RFA_REQ_W;
-  localparam integer BALANCE_W = 10;
+  localparam integer BALANCE_W = RFA_SEQ_W + 2;  // signed, room for a SYNC delta and a return
+  localparam integer FIFO_CNT_W = $clog2(RFA_REQ_CREDITS + 1);
+  localparam integer ALIGN_32_W = 2;  // address bits that must be zero
+  localparam integer ALIGN_64_W = 3;
+  localparam integer ALIGN_128_W = 4;
+  localparam [RFA_SEQ_W-1:0] COUNT_ONE = {{(RFA_SEQ_W - 1) {1'b0}}, 1'b1};
+  localparam [RFA_SEQ_W-1:0] COUNT_ZERO = {RFA_SEQ_W{1'b0}};
 
   // INPUT PARITY AND SYNC
   wire [RFA_REQ_PAR_W-1:0] in_par_expected;
@@ -103,9 +112,9 @@ module rfa_ingress #(
       sync_valid_reg <= s_req_valid && in_is_sync && !in_par_err;
       sync_count_reg <= s_req_flit[RFA_REQ_SEQ_LSB+:RFA_SEQ_W];
       if (sync_valid_reg) begin
-        rcv_count_reg <= sync_count_reg + {7'd0, credited_in};
+        rcv_count_reg <= sync_count_reg + (credited_in ? COUNT_ONE : COUNT_ZERO);
       end else begin
-        rcv_count_reg <= rcv_count_reg + {7'd0, credited_in};
+        rcv_count_reg <= rcv_count_reg + (credited_in ? COUNT_ONE : COUNT_ZERO);
       end
     end
   end
@@ -115,7 +124,7 @@ module rfa_ingress #(
   // withholds credits instead of returning 255 of them.
   wire head_fire;
   wire [RFA_SEQ_W-1:0] sync_diff = sync_count_reg - rcv_count_reg;
-  wire [BALANCE_W-1:0] sync_delta = sync_valid_reg ? {{(BALANCE_W - RFA_SEQ_W) {sync_diff[7]}}, sync_diff}
+  wire [BALANCE_W-1:0] sync_delta = sync_valid_reg ? {{(BALANCE_W - RFA_SEQ_W) {sync_diff[RFA_SEQ_W-1]}}, sync_diff}
                                                    : {BALANCE_W{1'b0}};
   reg [BALANCE_W-1:0] balance_reg;
   reg credit_reg;
@@ -138,7 +147,7 @@ module rfa_ingress #(
   wire [BUF_W-1:0] fifo_head;
   wire fifo_full;
   wire fifo_empty;
-  wire [3:0] fifo_count;
+  wire [FIFO_CNT_W-1:0] fifo_count;
   reg head_valid_reg;
   reg [BUF_W-1:0] head_reg;
 
@@ -198,9 +207,9 @@ module rfa_ingress #(
   reg align_ok;
   always @(*) begin
     case (size)
-      RFA_SIZE_32: align_ok = (addr[1:0] == 2'd0);
-      RFA_SIZE_64: align_ok = (addr[2:0] == 3'd0);
-      RFA_SIZE_128: align_ok = (addr[3:0] == 4'd0);
+      RFA_SIZE_32: align_ok = (addr[0+:ALIGN_32_W] == {ALIGN_32_W{1'b0}});
+      RFA_SIZE_64: align_ok = (addr[0+:ALIGN_64_W] == {ALIGN_64_W{1'b0}});
+      RFA_SIZE_128: align_ok = (addr[0+:ALIGN_128_W] == {ALIGN_128_W{1'b0}});
       default: align_ok = 1'b0;
     endcase
   end
@@ -264,7 +273,7 @@ module rfa_ingress #(
       bo_rid  <= rid;
       bo_seq  <= seq;
       bo_opc  <= opc;
-      bo_opnd <= opnd[15:0];
+      bo_opnd <= opnd[BAR_OPND_W-1:0];
       bo_pool <= dd_pool_idx;
     end
   end

@@ -5,7 +5,8 @@ module rfa_link_tx #(
     parameter integer CREDITS = 8,
     parameter integer IDLE_W = 16,
     parameter integer COUNT_W = `RFA_CNT_W,
-    parameter integer PAR_W = (FLIT_W + 31) / 32  // derived, leave at default
+    parameter integer SLICE_W = 32,  // link layer parity slice
+    parameter integer PAR_W = (FLIT_W + SLICE_W - 1) / SLICE_W  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,7 +66,8 @@ module rfa_link_tx #(
   wire [PAR_W-1:0] par_next;
 
   rfa_parity_gen #(
-      .W(FLIT_W)
+      .W      (FLIT_W),
+      .SLICE_W(SLICE_W)
   ) u_par (
       .data(flit_next),
       .par (par_next)

@@ -1,7 +1,9 @@
 // Even parity per 32-bit slice of a flit.
+`include "rfa_widths.vh"
 module rfa_parity_gen #(
     parameter integer W = 64,
-    parameter integer PAR_W = (W + 31) / 32  // derived, leave at default
+    parameter integer SLICE_W = 32,  // link layer parity slice
+    parameter integer PAR_W = (W + SLICE_W - 1) / SLICE_W  // derived, leave at default
 ) (
     input  wire [    W-1:0] data,
     output wire [PAR_W-1:0] par
@@ -9,7 +11,7 @@ module rfa_parity_gen #(
 
   `include "rfa_defs.vh"
 
-  localparam integer PADDED_W = PAR_W * 32;
+  localparam integer PADDED_W = PAR_W * SLICE_W;
 
   // The last slice is zero-extended.
   wire [PADDED_W-1:0] padded = {{(PADDED_W - W) {1'b0}}, data};
@@ -17,7 +19,7 @@ module rfa_parity_gen #(
   genvar i;
   generate
     for (i = 0; i < PAR_W; i = i + 1) begin : g_slice
-      assign par[i] = ^padded[32*i+:32];
+      assign par[i] = ^padded[SLICE_W*i+:SLICE_W];
     end
   endgenerate
 

@@ -1,4 +1,5 @@
 // RAM wrapper with one read port and one write port and a two-cycle registered read.
+`include "rfa_widths.vh"
 module rfa_ram_1r1w #(
     parameter integer DEPTH  = 64,
     parameter integer WIDTH  = 266,

@@ -1,4 +1,5 @@
 // Single-port RAM wrapper with a two-cycle registered read.
+`include "rfa_widths.vh"
 module rfa_ram_sp #(
     parameter integer DEPTH  = 256,
     parameter integer WIDTH  = 73,

@@ -1,8 +1,18 @@
 // APB4 register block for configuration and status.
+`include "rfa_widths.vh"
 module rfa_regs #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
-    parameter integer ENABLE_SYNC = 1
+    parameter integer ENABLE_SYNC = 1,
+    parameter integer NUM_IRQ = 6,
+    parameter integer NUM_COUNT = 6,
+    parameter integer SCRUB_INTERVAL_W = 16,
+    parameter integer MISS_TIMEOUT_W = 24,
+    parameter integer SYNC_IDLE_W = 16,
+    parameter integer LOG_ROW_W = 12,
+    parameter integer HOME_LOG_W = 16,
+    parameter integer MEMBER_W = `RFA_RID_W + 1,  // derived, leave at default
+    parameter integer QUARANTINE_COUNT_W = $clog2(`RFA_NUM_SET * `RFA_NUM_WAY + 1)  // derived
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,42 +21,42 @@ module rfa_regs #(
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
     input  wire        s_apb_pwrite,
-    input  wire [11:0] s_apb_paddr,
-    input  wire [31:0] s_apb_pwdata,
-    input  wire [ 3:0] s_apb_pstrb,
-    input  wire [ 2:0] s_apb_pprot,
-    output reg  [31:0] s_apb_prdata,
+    input  wire [`RFA_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`RFA_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`RFA_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [`RFA_APB_PROT_W-1:0] s_apb_pprot,
+    output reg  [`RFA_APB_DATA_W-1:0] s_apb_prdata,
     output reg         s_apb_pready,
     output reg         s_apb_pslverr,
 
     // CONFIGURATION
     output reg        cfg_scrub_en,
-    output reg [15:0] cfg_scrub_interval,
-    output reg [ 5:0] cfg_irq_enable,
-    output reg [23:0] cfg_miss_timeout,
-    output reg [15:0] cfg_sync_idle,
+    output reg [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval,
+    output reg [NUM_IRQ-1:0] cfg_irq_enable,
+    output reg [MISS_TIMEOUT_W-1:0] cfg_miss_timeout,
+    output reg [SYNC_IDLE_W-1:0] cfg_sync_idle,
     output reg        cfg_bar_stage_valid,
-    output reg [ 7:0] cfg_bar_stage_barrier,
-    output reg [ 7:0] cfg_bar_stage_members,
+    output reg [`RFA_BAR_W-1:0] cfg_bar_stage_barrier,
+    output reg [MEMBER_W-1:0] cfg_bar_stage_members,
 
     // STROBES TO RFA_ERR
-    output reg [5:0] rg_irq_clear,
-    output reg [5:0] rg_count_clear,
+    output reg [NUM_IRQ-1:0] rg_irq_clear,
+    output reg [NUM_COUNT-1:0] rg_count_clear,
     output reg       rg_err_log_clear,
     output reg       rg_home_log_clear,
 
     // STATUS FROM RFA_ERR
-    input wire [ 5:0] er_irq_status,
-    input wire [31:0] er_corr_count,
-    input wire [31:0] er_uncorr_count,
-    input wire [31:0] er_req_par_drops,
-    input wire [31:0] er_prot_err_count,
-    input wire [31:0] er_retry_count,
-    input wire [31:0] er_completion_count,
-    input wire [31:0] er_err_log,
-    input wire [11:0] er_err_log_row,
-    input wire [15:0] er_home_err_log,
-    input wire [ 8:0] er_quarantine_count,
+    input wire [NUM_IRQ-1:0] er_irq_status,
+    input wire [`RFA_APB_DATA_W-1:0] er_corr_count,
+    input wire [`RFA_APB_DATA_W-1:0] er_uncorr_count,
+    input wire [`RFA_APB_DATA_W-1:0] er_req_par_drops,
+    input wire [`RFA_APB_DATA_W-1:0] er_prot_err_count,
+    input wire [`RFA_APB_DATA_W-1:0] er_retry_count,
+    input wire [`RFA_APB_DATA_W-1:0] er_completion_count,
+    input wire [`RFA_APB_DATA_W-1:0] er_err_log,
+    input wire [LOG_ROW_W-1:0] er_err_log_row,
+    input wire [HOME_LOG_W-1:0] er_home_err_log,
+    input wire [QUARANTINE_COUNT_W-1:0] er_quarantine_count,
 
     // BARRIER TABLE STATUS FROM RFA_SYNC
     input wire sy_walk_done,
@@ -55,37 +65,53 @@ module rfa_regs #(
 
   `include "rfa_defs.vh"
 
+  localparam integer BYTE_OFFSET_W = $clog2(`RFA_APB_STRB_W);
+  localparam integer WORD_W = `RFA_APB_ADDR_W - BYTE_OFFSET_W;
+  localparam integer WDATA_W = MISS_TIMEOUT_W;  // widest writable field
+  localparam integer STAGE_MEMBERS_LSB = 8;
+  localparam integer BAR_STATUS_W = 2;
+  localparam [`RFA_APB_DATA_W-1:0] DATA_ZERO = {`RFA_APB_DATA_W{1'b0}};
+
+  // Counter clear bits, in the order of rg_count_clear.
+  localparam integer C_CORR = 0;
+  localparam integer C_UNCORR = 1;
+  localparam integer C_REQ_PAR = 2;
+  localparam integer C_PROT = 3;
+  localparam integer C_RETRY = 4;
+  localparam integer C_COMPLETION = 5;
+
   // REGISTER MAP
-  localparam [9:0] W_ID = 10'h000;
-  localparam [9:0] W_BUILD = 10'h001;
-  localparam [9:0] W_CTRL = 10'h002;
-  localparam [9:0] W_SCRUB_INTERVAL = 10'h003;
-  localparam [9:0] W_IRQ_STATUS = 10'h004;
-  localparam [9:0] W_IRQ_ENABLE = 10'h005;
-  localparam [9:0] W_MISS_TIMEOUT = 10'h006;
-  localparam [9:0] W_SYNC_IDLE = 10'h007;
-  localparam [9:0] W_CORR_COUNT = 10'h008;
-  localparam [9:0] W_UNCORR_COUNT = 10'h009;
-  localparam [9:0] W_REQ_PAR_DROPS = 10'h00A;
-  localparam [9:0] W_PROT_ERR_COUNT = 10'h00B;
-  localparam [9:0] W_RETRY_COUNT = 10'h00C;
-  localparam [9:0] W_COMPLETION_COUNT = 10'h00D;
-  localparam [9:0] W_ERR_LOG = 10'h010;
-  localparam [9:0] W_ERR_LOG_ROW = 10'h011;
-  localparam [9:0] W_HOME_ERR_LOG = 10'h012;
-  localparam [9:0] W_QUARANTINE_COUNT = 10'h013;
-  localparam [9:0] W_BAR_STAGE = 10'h014;
-  localparam [9:0] W_BAR_STATUS = 10'h015;
+  localparam [WORD_W-1:0] W_ID = 'h000;
+  localparam [WORD_W-1:0] W_BUILD = 'h001;
+  localparam [WORD_W-1:0] W_CTRL = 'h002;
+  localparam [WORD_W-1:0] W_SCRUB_INTERVAL = 'h003;
+  localparam [WORD_W-1:0] W_IRQ_STATUS = 'h004;
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = 'h005;
+  localparam [WORD_W-1:0] W_MISS_TIMEOUT = 'h006;
+  localparam [WORD_W-1:0] W_SYNC_IDLE = 'h007;
+  localparam [WORD_W-1:0] W_CORR_COUNT = 'h008;
+  localparam [WORD_W-1:0] W_UNCORR_COUNT = 'h009;
+  localparam [WORD_W-1:0] W_REQ_PAR_DROPS = 'h00A;
+  localparam [WORD_W-1:0] W_PROT_ERR_COUNT = 'h00B;
+  localparam [WORD_W-1:0] W_RETRY_COUNT = 'h00C;
+  localparam [WORD_W-1:0] W_COMPLETION_COUNT = 'h00D;
+  localparam [WORD_W-1:0] W_ERR_LOG = 'h010;
+  localparam [WORD_W-1:0] W_ERR_LOG_ROW = 'h011;
+  localparam [WORD_W-1:0] W_HOME_ERR_LOG = 'h012;
+  localparam [WORD_W-1:0] W_QUARANTINE_COUNT = 'h013;
+  localparam [WORD_W-1:0] W_BAR_STAGE = 'h014;
+  localparam [WORD_W-1:0] W_BAR_STATUS = 'h015;
 
   // RESET VALUES
-  localparam [31:0] ID_VALUE = 32'h5246_4101;
-  localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0400;
-  localparam [5:0] IRQ_ENABLE_RESET = 6'h0E;
-  localparam [23:0] MISS_TIMEOUT_RESET = 24'h00_4000;
-  localparam [15:0] SYNC_IDLE_RESET = 16'h0040;
+  localparam [`RFA_APB_DATA_W-1:0] ID_VALUE = 'h5246_4101;
+  localparam [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 'h0400;
+  localparam [NUM_IRQ-1:0] IRQ_ENABLE_RESET = 'h0E;
+  localparam [MISS_TIMEOUT_W-1:0] MISS_TIMEOUT_RESET = 'h00_4000;
+  localparam [SYNC_IDLE_W-1:0] SYNC_IDLE_RESET = 'h0040;
 
-  localparam [31:0] BUILD_VALUE = {
-    29'd0, (ENABLE_SYNC != 0), (ENABLE_CAS128 != 0), (ENABLE_FP != 0)
+  localparam integer BUILD_W = 3;
+  localparam [`RFA_APB_DATA_W-1:0] BUILD_VALUE = {
+    {(`RFA_APB_DATA_W - BUILD_W) {1'b0}}, (ENABLE_SYNC != 0), (ENABLE_CAS128 != 0), (ENABLE_FP != 0)
   };
   localparam SYNC_BUILT = (ENABLE_SYNC != 0);
 
@@ -95,23 +121,23 @@ module rfa_regs #(
   // of the second.
   wire        access = s_apb_psel && s_apb_penable;
   wire        first_cycle = access && !s_apb_pready;
-  wire [ 9:0] word = s_apb_paddr[11:2];
+  wire [WORD_W-1:0] word = s_apb_paddr[`RFA_APB_ADDR_W-1:BYTE_OFFSET_W];
 
   reg         mapped;
-  reg  [31:0] read_value;
+  reg  [`RFA_APB_DATA_W-1:0] read_value;
 
   always @(*) begin
     mapped     = 1'b1;
-    read_value = 32'd0;
+    read_value = DATA_ZERO;
     case (word)
       W_ID:               read_value = ID_VALUE;
       W_BUILD:            read_value = BUILD_VALUE;
-      W_CTRL:             read_value = {31'd0, cfg_scrub_en};
-      W_SCRUB_INTERVAL:   read_value = {16'd0, cfg_scrub_interval};
-      W_IRQ_STATUS:       read_value = {26'd0, er_irq_status};
-      W_IRQ_ENABLE:       read_value = {26'd0, cfg_irq_enable};
-      W_MISS_TIMEOUT:     read_value = {8'd0, cfg_miss_timeout};
-      W_SYNC_IDLE:        read_value = {16'd0, cfg_sync_idle};
+      W_CTRL:             read_value[0] = cfg_scrub_en;
+      W_SCRUB_INTERVAL:   read_value[SCRUB_INTERVAL_W-1:0] = cfg_scrub_interval;
+      W_IRQ_STATUS:       read_value[NUM_IRQ-1:0] = er_irq_status;
+      W_IRQ_ENABLE:       read_value[NUM_IRQ-1:0] = cfg_irq_enable;
+      W_MISS_TIMEOUT:     read_value[MISS_TIMEOUT_W-1:0] = cfg_miss_timeout;
+      W_SYNC_IDLE:        read_value[SYNC_IDLE_W-1:0] = cfg_sync_idle;
       W_CORR_COUNT:       read_value = er_corr_count;
       W_UNCORR_COUNT:     read_value = er_uncorr_count;
       W_REQ_PAR_DROPS:    read_value = er_req_par_drops;
@@ -119,11 +145,11 @@ module rfa_regs #(
       W_RETRY_COUNT:      read_value = er_retry_count;
       W_COMPLETION_COUNT: read_value = er_completion_count;
       W_ERR_LOG:          read_value = er_err_log;
-      W_ERR_LOG_ROW:      read_value = {20'd0, er_err_log_row};
-      W_HOME_ERR_LOG:     read_value = {16'd0, er_home_err_log};
-      W_QUARANTINE_COUNT: read_value = {23'd0, er_quarantine_count};
-      W_BAR_STAGE:        read_value = 32'd0;
-      W_BAR_STATUS:       read_value = SYNC_BUILT ? {30'd0, sy_stage_busy, sy_walk_done} : 32'd0;
+      W_ERR_LOG_ROW:      read_value[LOG_ROW_W-1:0] = er_err_log_row;
+      W_HOME_ERR_LOG:     read_value[HOME_LOG_W-1:0] = er_home_err_log;
+      W_QUARANTINE_COUNT: read_value[QUARANTINE_COUNT_W-1:0] = er_quarantine_count;
+      W_BAR_STAGE:        read_value = DATA_ZERO;
+      W_BAR_STATUS:       read_value[BAR_STATUS_W-1:0] = {SYNC_BUILT && sy_stage_busy, SYNC_BUILT && sy_walk_done};
       default:            mapped = 1'b0;
     endcase
   end
@@ -137,20 +163,20 @@ module rfa_regs #(
     if (!rst_n) begin
       s_apb_pready  <= 1'b0;
       s_apb_pslverr <= 1'b0;
-      s_apb_prdata  <= 32'd0;
+      s_apb_prdata  <= DATA_ZERO;
     end else begin
       s_apb_pready  <= first_cycle;
       s_apb_pslverr <= first_cycle && (!mapped || (s_apb_pwrite && stage_refused));
-      s_apb_prdata  <= (first_cycle && !s_apb_pwrite && mapped) ? read_value : 32'd0;
+      s_apb_prdata  <= (first_cycle && !s_apb_pwrite && mapped) ? read_value : DATA_ZERO;
     end
   end
 
   // WRITE STROBES
   // Registered from the first access cycle, so each one is high in the cycle the
   // transfer completes and takes effect at its end.
-  reg [23:0] wdata_reg;
-  reg        write_reg;
-  reg [ 9:0] write_word_reg;
+  reg [WDATA_W-1:0] wdata_reg;
+  reg write_reg;
+  reg [WORD_W-1:0] write_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,7 +188,7 @@ module rfa_regs #(
 
   always @(posedge clk) begin
     if (write_ok) begin
-      wdata_reg      <= s_apb_pwdata[23:0];
+      wdata_reg      <= s_apb_pwdata[WDATA_W-1:0];
       write_word_reg <= word;
     end
   end
@@ -178,10 +204,10 @@ module rfa_regs #(
     end else if (write_reg) begin
       case (write_word_reg)
         W_CTRL:           cfg_scrub_en <= wdata_reg[0];
-        W_SCRUB_INTERVAL: cfg_scrub_interval <= wdata_reg[15:0];
-        W_IRQ_ENABLE:     cfg_irq_enable <= wdata_reg[5:0];
-        W_MISS_TIMEOUT:   cfg_miss_timeout <= wdata_reg[23:0];
-        W_SYNC_IDLE:      cfg_sync_idle <= wdata_reg[15:0];
+        W_SCRUB_INTERVAL: cfg_scrub_interval <= wdata_reg[SCRUB_INTERVAL_W-1:0];
+        W_IRQ_ENABLE:     cfg_irq_enable <= wdata_reg[NUM_IRQ-1:0];
+        W_MISS_TIMEOUT:   cfg_miss_timeout <= wdata_reg[MISS_TIMEOUT_W-1:0];
+        W_SYNC_IDLE:      cfg_sync_idle <= wdata_reg[SYNC_IDLE_W-1:0];
         default:          ;
       endcase
     end
@@ -189,22 +215,22 @@ module rfa_regs #(
 
   // STROBES
   always @(*) begin
-    rg_irq_clear          = 6'd0;
-    rg_count_clear        = 6'd0;
+    rg_irq_clear          = {NUM_IRQ{1'b0}};
+    rg_count_clear        = {NUM_COUNT{1'b0}};
     rg_err_log_clear      = 1'b0;
     rg_home_log_clear     = 1'b0;
     cfg_bar_stage_valid   = 1'b0;
-    cfg_bar_stage_barrier = wdata_reg[7:0];
-    cfg_bar_stage_members = wdata_reg[15:8];
+    cfg_bar_stage_barrier = wdata_reg[0+:RFA_BAR_W];
+    cfg_bar_stage_members = wdata_reg[STAGE_MEMBERS_LSB+:MEMBER_W];
     if (write_reg) begin
       case (write_word_reg)
-        W_IRQ_STATUS:       rg_irq_clear = wdata_reg[5:0];
-        W_CORR_COUNT:       rg_count_clear[0] = 1'b1;
-        W_UNCORR_COUNT:     rg_count_clear[1] = 1'b1;
-        W_REQ_PAR_DROPS:    rg_count_clear[2] = 1'b1;
-        W_PROT_ERR_COUNT:   rg_count_clear[3] = 1'b1;
-        W_RETRY_COUNT:      rg_count_clear[4] = 1'b1;
-        W_COMPLETION_COUNT: rg_count_clear[5] = 1'b1;
+        W_IRQ_STATUS:       rg_irq_clear = wdata_reg[NUM_IRQ-1:0];
+        W_CORR_COUNT:       rg_count_clear[C_CORR] = 1'b1;
+        W_UNCORR_COUNT:     rg_count_clear[C_UNCORR] = 1'b1;
+        W_REQ_PAR_DROPS:    rg_count_clear[C_REQ_PAR] = 1'b1;
+        W_PROT_ERR_COUNT:   rg_count_clear[C_PROT] = 1'b1;
+        W_RETRY_COUNT:      rg_count_clear[C_RETRY] = 1'b1;
+        W_COMPLETION_COUNT: rg_count_clear[C_COMPLETION] = 1'b1;
         W_ERR_LOG:          rg_err_log_clear = wdata_reg[0];
         W_HOME_ERR_LOG:     rg_home_log_clear = wdata_reg[0];
         W_BAR_STAGE:        cfg_bar_stage_valid = SYNC_BUILT;
@@ -213,7 +239,9 @@ module rfa_regs #(
     end
   end
 
-  // PSTRB, PPROT and the byte offset are ignored, and no field reaches above bit 23.
-  wire unused_ok = &{1'b0, s_apb_pstrb, s_apb_pprot, s_apb_paddr[1:0], s_apb_pwdata[31:24]};
+  // PSTRB, PPROT and the byte offset are ignored, and no field reaches above WDATA_W.
+  wire unused_ok = &{
+    1'b0, s_apb_pstrb, s_apb_pprot, s_apb_paddr[BYTE_OFFSET_W-1:0], s_apb_pwdata[`RFA_APB_DATA_W-1:WDATA_W]
+  };
 
 endmodule

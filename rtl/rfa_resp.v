@@ -1,78 +1,81 @@
 // Completion queue, pool capture and the response link.
+`include "rfa_widths.vh"
 module rfa_resp #(
-    parameter integer RSP_CREDITS = 8
+    parameter integer RSP_CREDITS = 8,
+    parameter integer SYNC_IDLE_W = 16,
+    parameter integer CQ_FREE_W = $clog2(`RFA_NUM_TRK + 1)  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
     // COMPLETIONS FROM THE CACHE
     input  wire         cp_valid,
-    input  wire [  5:0] cp_entry,
-    input  wire [  6:0] cp_rid,
-    input  wire [  7:0] cp_seq,
-    input  wire [  7:0] cp_pool,
-    input  wire [  2:0] cp_status,
-    input  wire [127:0] cp_value,
-    output reg  [  6:0] rs_cq_free,
+    input  wire [`RFA_TRK_W-1:0] cp_entry,
+    input  wire [`RFA_RID_W-1:0] cp_rid,
+    input  wire [`RFA_SEQ_W-1:0] cp_seq,
+    input  wire [`RFA_POOL_W-1:0] cp_pool,
+    input  wire [`RFA_STATUS_W-1:0] cp_status,
+    input  wire [`RFA_VALUE_W-1:0] cp_value,
+    output reg  [CQ_FREE_W-1:0] rs_cq_free,
 
     // BARRIER COMPLETIONS
     input  wire         sy_cp_valid,
-    input  wire [  6:0] sy_cp_rid,
-    input  wire [  7:0] sy_cp_seq,
-    input  wire [  7:0] sy_cp_pool,
-    input  wire [  2:0] sy_cp_status,
-    input  wire [127:0] sy_cp_value,
+    input  wire [`RFA_RID_W-1:0] sy_cp_rid,
+    input  wire [`RFA_SEQ_W-1:0] sy_cp_seq,
+    input  wire [`RFA_POOL_W-1:0] sy_cp_pool,
+    input  wire [`RFA_STATUS_W-1:0] sy_cp_status,
+    input  wire [`RFA_VALUE_W-1:0] sy_cp_value,
     output wire         rs_sy_cp_ready,
 
     // TIMEOUT RETRIES FROM THE TRACKER
     input  wire       tr_tret_valid,
-    input  wire [5:0] tr_tret_entry,
-    input  wire [6:0] tr_tret_rid,
-    input  wire [7:0] tr_tret_seq,
-    input  wire [7:0] tr_tret_pool,
+    input  wire [`RFA_TRK_W-1:0] tr_tret_entry,
+    input  wire [`RFA_RID_W-1:0] tr_tret_rid,
+    input  wire [`RFA_SEQ_W-1:0] tr_tret_seq,
+    input  wire [`RFA_POOL_W-1:0] tr_tret_pool,
     output wire       rs_tret_ready,
 
     // REPLAYS
     input  wire         dd_rpl_valid,
-    input  wire [  6:0] dd_rpl_rid,
-    input  wire [  7:0] dd_rpl_seq,
-    input  wire [  2:0] dd_rpl_status,
-    input  wire [127:0] dd_rpl_value,
+    input  wire [`RFA_RID_W-1:0] dd_rpl_rid,
+    input  wire [`RFA_SEQ_W-1:0] dd_rpl_seq,
+    input  wire [`RFA_STATUS_W-1:0] dd_rpl_status,
+    input  wire [`RFA_VALUE_W-1:0] dd_rpl_value,
     output wire         rs_rpl_ready,
 
     // IMMEDIATE RESPONSES
     input  wire       ig_imm_valid,
-    input  wire [6:0] ig_imm_rid,
-    input  wire [7:0] ig_imm_seq,
-    input  wire [2:0] ig_imm_status,
+    input  wire [`RFA_RID_W-1:0] ig_imm_rid,
+    input  wire [`RFA_SEQ_W-1:0] ig_imm_seq,
+    input  wire [`RFA_STATUS_W-1:0] ig_imm_status,
     output wire       rs_imm_ready,
 
     // POOL CAPTURE AND CANCEL
     output wire         rs_cap_valid,
-    output wire [  6:0] rs_cap_rid,
-    output wire [  7:0] rs_cap_seq,
-    output wire [  7:0] rs_cap_pool,
-    output wire [  2:0] rs_cap_status,
-    output wire [127:0] rs_cap_value,
+    output wire [`RFA_RID_W-1:0] rs_cap_rid,
+    output wire [`RFA_SEQ_W-1:0] rs_cap_seq,
+    output wire [`RFA_POOL_W-1:0] rs_cap_pool,
+    output wire [`RFA_STATUS_W-1:0] rs_cap_status,
+    output wire [`RFA_VALUE_W-1:0] rs_cap_value,
     input  wire         dd_cap_ready,
     output reg          rs_cancel_valid,
-    output reg  [  6:0] rs_cancel_rid,
-    output reg  [  7:0] rs_cancel_seq,
-    output reg  [  7:0] rs_cancel_pool,
+    output reg  [`RFA_RID_W-1:0] rs_cancel_rid,
+    output reg  [`RFA_SEQ_W-1:0] rs_cancel_seq,
+    output reg  [`RFA_POOL_W-1:0] rs_cancel_pool,
 
     // TRACKER ENTRY RELEASE
     output reg       rs_free_valid,
-    output reg [5:0] rs_free_entry,
+    output reg [`RFA_TRK_W-1:0] rs_free_entry,
 
     // CONFIGURATION AND COUNTS
-    input  wire [15:0] cfg_sync_idle,
+    input  wire [SYNC_IDLE_W-1:0] cfg_sync_idle,
     output reg         rs_retry_sent,  // RETRY flit sent
     output reg         rs_cap_count,   // executed outcome captured
 
     // RESPONSE LINK
     output wire         m_rsp_valid,
-    output wire [145:0] m_rsp_flit,
-    output wire [  4:0] m_rsp_par,
+    output wire [`RFA_RSP_W-1:0] m_rsp_flit,
+    output wire [`RFA_RSP_PAR_W-1:0] m_rsp_par,
     input  wire         m_rsp_credit
 );
 
@@ -80,8 +83,11 @@ module rfa_resp #(
 
   localparam integer BAR_SLOTS = 4;
   localparam integer CQ_DEPTH = RFA_NUM_TRK + BAR_SLOTS;
-  localparam integer CQ_PTR_W = 7;
-  localparam integer CQ_CNT_W = 7;
+  localparam integer CQ_PTR_W = $clog2(CQ_DEPTH);
+  localparam integer CQ_CNT_W = CQ_FREE_W;
+  localparam integer BAR_CNT_W = $clog2(BAR_SLOTS + 1);
+  localparam integer SIDE_DEPTH = 2;  // timeout retry and immediate queues
+  localparam integer SIDE_CNT_W = $clog2(SIDE_DEPTH + 1);
   localparam integer CQ_W = 1 + RFA_TRK_W + RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + RFA_STATUS_W
                           + RFA_VALUE_W;
   localparam integer TRET_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W;
@@ -89,7 +95,8 @@ module rfa_resp #(
   localparam [CQ_PTR_W-1:0] CQ_LAST = CQ_DEPTH[CQ_PTR_W-1:0] - 1'b1;
   localparam [CQ_CNT_W-1:0] CQ_ONE = {{(CQ_CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CQ_CNT_W-1:0] TRK_ALL = RFA_NUM_TRK[CQ_CNT_W-1:0];
-  localparam [2:0] BAR_LIMIT = BAR_SLOTS[2:0];
+  localparam [BAR_CNT_W-1:0] BAR_LIMIT = BAR_SLOTS[BAR_CNT_W-1:0];
+  localparam [BAR_CNT_W-1:0] BAR_ONE = {{(BAR_CNT_W - 1) {1'b0}}, 1'b1};
 
   // CQ entry fields, from the top: barrier flag, entry, rid, seq, pool, status, value.
   localparam integer F_VALUE = 0;
@@ -110,7 +117,7 @@ module rfa_resp #(
   // BARRIER COMPLETION HOLD
   reg sy_hold_valid_reg;
   reg [CQ_W-1:0] sy_hold_reg;
-  reg [2:0] bar_count_reg;
+  reg [BAR_CNT_W-1:0] bar_count_reg;
   wire sy_insert = sy_hold_valid_reg && !cp_valid && (bar_count_reg < BAR_LIMIT);
 
   assign rs_sy_cp_ready = !sy_hold_valid_reg;
@@ -176,12 +183,12 @@ module rfa_resp #(
   wire [TRET_W-1:0] tret_head;
   wire tret_full;
   wire tret_empty;
-  wire [1:0] tret_count;
+  wire [SIDE_CNT_W-1:0] tret_count;
   reg tret_cancelled_reg;
   wire tret_grant;
 
   rfa_fifo #(
-      .DEPTH(2),
+      .DEPTH(SIDE_DEPTH),
       .WIDTH(TRET_W)
   ) u_tret_fifo (
       .clk      (clk),
@@ -211,11 +218,11 @@ module rfa_resp #(
   wire [IMM_W-1:0] imm_head;
   wire imm_full;
   wire imm_empty;
-  wire [1:0] imm_count;
+  wire [SIDE_CNT_W-1:0] imm_count;
   wire imm_grant;
 
   rfa_fifo #(
-      .DEPTH(2),
+      .DEPTH(SIDE_DEPTH),
       .WIDTH(IMM_W)
   ) u_imm_fifo (
       .clk      (clk),
@@ -271,6 +278,7 @@ module rfa_resp #(
   rfa_link_tx #(
       .FLIT_W (RFA_RSP_W),
       .CREDITS(RSP_CREDITS),
+      .IDLE_W (SYNC_IDLE_W),
       .COUNT_W(RFA_SEQ_W)
   ) u_link (
       .clk          (clk),
@@ -301,7 +309,7 @@ module rfa_resp #(
       uncap_count_reg <= {CQ_CNT_W{1'b0}};
       capd_count_reg  <= {CQ_CNT_W{1'b0}};
       atom_count_reg  <= {CQ_CNT_W{1'b0}};
-      bar_count_reg   <= 3'd0;
+      bar_count_reg   <= {BAR_CNT_W{1'b0}};
       rs_cq_free      <= TRK_ALL;
     end else begin
       if (cq_write) begin
@@ -318,7 +326,8 @@ module rfa_resp #(
       capd_count_reg <= capd_count_reg + (cap_fire ? CQ_ONE : {CQ_CNT_W{1'b0}})
                                        - (cq_grant ? CQ_ONE : {CQ_CNT_W{1'b0}});
       atom_count_reg <= atom_count_next;
-      bar_count_reg <= bar_count_reg + {2'd0, sy_insert} - {2'd0, cq_grant && snd_is_bar};
+      bar_count_reg <= bar_count_reg + (sy_insert ? BAR_ONE : {BAR_CNT_W{1'b0}})
+                                     - ((cq_grant && snd_is_bar) ? BAR_ONE : {BAR_CNT_W{1'b0}});
       rs_cq_free <= TRK_ALL - atom_count_next;
     end
   end

@@ -1,4 +1,5 @@
 // Extended Hamming SECDED decoder and corrector.
+`include "rfa_widths.vh"
 module rfa_secded_dec #(
     parameter integer DATA_W  = 64,
     parameter integer CHECK_W = 8

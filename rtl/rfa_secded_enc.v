@@ -1,4 +1,5 @@
 // Extended Hamming SECDED encoder.
+`include "rfa_widths.vh"
 module rfa_secded_enc #(
     parameter integer DATA_W  = 64,
     parameter integer CHECK_W = 8

@@ -1,6 +1,11 @@
 // Barrier table, monitors and the event link.
+`include "rfa_widths.vh"
 module rfa_sync #(
-    parameter integer EVT_CREDITS = 4
+    parameter integer EVT_CREDITS = 4,
+    parameter integer SYNC_IDLE_W = 16,
+    parameter integer NUM_EVENT = 3,  // FILL_DONE, LOST and WRITE, fixed
+    parameter integer BAR_OPND_W = `RFA_BAR_W + `RFA_GEN_W,  // derived, leave at default
+    parameter integer MEMBER_W = `RFA_RID_W + 1  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
@@ -8,73 +13,78 @@ module rfa_sync #(
     // BARRIER OPERATIONS FROM INGRESS (I2)
     output reg         sy_bar_ready,
     input  wire        bo_valid,
-    input  wire [ 6:0] bo_rid,
-    input  wire [ 7:0] bo_seq,
-    input  wire [ 4:0] bo_opc,
-    input  wire [15:0] bo_opnd,
-    input  wire [ 7:0] bo_pool,
+    input  wire [`RFA_RID_W-1:0] bo_rid,
+    input  wire [`RFA_SEQ_W-1:0] bo_seq,
+    input  wire [`RFA_OPC_W-1:0] bo_opc,
+    input  wire [BAR_OPND_W-1:0] bo_opnd,
+    input  wire [`RFA_POOL_W-1:0] bo_pool,
 
     // BARRIER COMPLETIONS TO RESP
     output wire         sy_cp_valid,
-    output wire [  6:0] sy_cp_rid,
-    output wire [  7:0] sy_cp_seq,
-    output wire [  7:0] sy_cp_pool,
-    output wire [  2:0] sy_cp_status,
-    output wire [127:0] sy_cp_value,
+    output wire [`RFA_RID_W-1:0] sy_cp_rid,
+    output wire [`RFA_SEQ_W-1:0] sy_cp_seq,
+    output wire [`RFA_POOL_W-1:0] sy_cp_pool,
+    output wire [`RFA_STATUS_W-1:0] sy_cp_status,
+    output wire [`RFA_VALUE_W-1:0] sy_cp_value,
     input  wire         rs_sy_cp_ready,
 
     // MEMBER COUNT STAGING
     input  wire       cfg_bar_stage_valid,
-    input  wire [7:0] cfg_bar_stage_barrier,
-    input  wire [7:0] cfg_bar_stage_members,
+    input  wire [`RFA_BAR_W-1:0] cfg_bar_stage_barrier,
+    input  wire [MEMBER_W-1:0] cfg_bar_stage_members,
     output wire       sy_walk_done,
     output wire       sy_stage_busy,
 
     // MONITORS
     input wire        ca_mon_valid,
-    input wire [ 6:0] ca_mon_rid,
-    input wire [ 5:0] ca_mon_set,
-    input wire [ 1:0] ca_mon_way,
-    input wire [ 2:0] ca_ev_valid,
-    input wire [17:0] ca_ev_set,
-    input wire [ 5:0] ca_ev_way,
+    input wire [`RFA_RID_W-1:0] ca_mon_rid,
+    input wire [`RFA_SET_W-1:0] ca_mon_set,
+    input wire [`RFA_WAY_W-1:0] ca_mon_way,
+    input wire [NUM_EVENT-1:0] ca_ev_valid,
+    input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,
+    input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
 
     // EVENT LINK
-    input  wire [15:0] cfg_sync_idle,
+    input  wire [SYNC_IDLE_W-1:0] cfg_sync_idle,
     output wire        m_evt_valid,
-    output wire [24:0] m_evt_flit,
-    output wire [ 0:0] m_evt_par,
+    output wire [`RFA_EVT_W-1:0] m_evt_flit,
+    output wire [`RFA_EVT_PAR_W-1:0] m_evt_par,
     input  wire        m_evt_credit,
 
     // BARRIER RAM ERRORS
     output reg       sy_ce,
     output reg       sy_ue,
-    output reg [6:0] sy_err_syndrome,
-    output reg [7:0] sy_err_row
+    output reg [`RFA_BAR_CHECK_W-1:0] sy_err_syndrome,
+    output reg [`RFA_BAR_W-1:0] sy_err_row
 );
 
   `include "rfa_defs.vh"
 
   // SIZES
   localparam integer OP_LIMIT = 8;  // barrier ops held from bo_valid to completion
-  localparam integer OP_CNT_W = 4;
+  localparam integer OP_CNT_W = $clog2(OP_LIMIT + 1);
+  localparam integer OP_UNCOUNTED = 2;  // ops decided in I1 and not yet in the count
   localparam integer REL_DEPTH = 4;
+  localparam integer REL_CNT_W = $clog2(REL_DEPTH + 1);
   localparam integer IN_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + 1 + RFA_BAR_W + RFA_GEN_W;
-  localparam integer WORD_W = 25;
+  localparam integer WORD_W = 1 + 2 * MEMBER_W + RFA_GEN_W;  // release, members, gen, arrived
   localparam integer CP_W = RFA_RID_W + RFA_SEQ_W + RFA_POOL_W + RFA_STATUS_W + WORD_W;
   localparam integer REL_W = RFA_BAR_W + RFA_GEN_W;
   localparam integer ROW_W = RFA_BAR_DATA_W + RFA_BAR_CHECK_W;
 
   localparam [OP_CNT_W-1:0] OP_ONE = {{(OP_CNT_W - 1) {1'b0}}, 1'b1};
-  localparam [OP_CNT_W-1:0] OP_READY_MAX = OP_LIMIT[OP_CNT_W-1:0] - 4'd2;
-  localparam [2:0] REL_ROOM = REL_DEPTH[2:0];
+  localparam [OP_CNT_W-1:0] OP_READY_MAX = OP_LIMIT[OP_CNT_W-1:0] - OP_UNCOUNTED[OP_CNT_W-1:0];
+  localparam [REL_CNT_W-1:0] REL_ROOM = REL_DEPTH[REL_CNT_W-1:0];
+  localparam [REL_CNT_W-1:0] REL_ONE = {{(REL_CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [MEMBER_W-1:0] MEMBER_ONE = {{(MEMBER_W - 1) {1'b0}}, 1'b1};
+  localparam [MEMBER_W-1:0] MEMBER_ZERO = {MEMBER_W{1'b0}};
 
   // Barrier row fields.
   localparam integer B_MEMBERS = 0;
-  localparam integer B_ARRIVED = 8;
-  localparam integer B_GEN = 16;
-  localparam integer B_STAGED = 24;
-  localparam integer B_STAGED_VALID = 32;
+  localparam integer B_ARRIVED = B_MEMBERS + MEMBER_W;
+  localparam integer B_GEN = B_ARRIVED + MEMBER_W;
+  localparam integer B_STAGED = B_GEN + RFA_GEN_W;
+  localparam integer B_STAGED_VALID = B_STAGED + MEMBER_W;
 
   // CLEARING WALK
   reg [RFA_BAR_W:0] walk_ptr_reg;
@@ -114,7 +124,7 @@ module rfa_sync #(
   wire [IN_W-1:0] in_head;
   wire in_full;
   wire in_empty;
-  wire [3:0] in_count;
+  wire [OP_CNT_W-1:0] in_count;
   wire issue_op;
 
   rfa_fifo #(
@@ -124,7 +134,7 @@ module rfa_sync #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (bo_valid),
-      .push_data({bo_rid, bo_seq, bo_pool, is_arrive, bo_opnd[7:0], bo_opnd[15:8]}),
+      .push_data({bo_rid, bo_seq, bo_pool, is_arrive, bo_opnd[0+:RFA_BAR_W], bo_opnd[RFA_BAR_W+:RFA_GEN_W]}),
       .pop      (issue_op),
       .head     (in_head),
       .full     (in_full),
@@ -142,7 +152,7 @@ module rfa_sync #(
   // STAGING REQUEST
   reg stage_pending_reg;
   reg [RFA_BAR_W-1:0] stage_bar_reg;
-  reg [7:0] stage_members_reg;
+  reg [MEMBER_W-1:0] stage_members_reg;
   wire issue_stage;
 
   always @(posedge clk) begin
@@ -192,8 +202,9 @@ module rfa_sync #(
   // ISSUE
   // The write of W owns the port. A read also needs release room for every op that
   // could still push a release.
-  wire [2:0] rel_count;
-  wire [2:0] rel_need = {2'd0, p1_valid_reg} + {2'd0, p2_valid_reg} + 3'd1;
+  wire [REL_CNT_W-1:0] rel_count;
+  wire [REL_CNT_W-1:0] rel_need = (p1_valid_reg ? REL_ONE : {REL_CNT_W{1'b0}})
+                                + (p2_valid_reg ? REL_ONE : {REL_CNT_W{1'b0}}) + REL_ONE;
   wire rel_room = ({1'b0, rel_count} + {1'b0, rel_need}) <= {1'b0, REL_ROOM};
   wire can_read = walk_done && !wr_valid_reg && rel_room;
 
@@ -287,15 +298,15 @@ module rfa_sync #(
   wire row_ue = ram_used && dec_double;
   wire [RFA_BAR_DATA_W-1:0] cur_row = fwd_wr ? wr_row_reg : (fwd_hist ? hist_row_reg : dec_row);
 
-  wire [7:0] cur_members = cur_row[B_MEMBERS+:8];
-  wire [7:0] cur_arrived = cur_row[B_ARRIVED+:8];
+  wire [MEMBER_W-1:0] cur_members = cur_row[B_MEMBERS+:MEMBER_W];
+  wire [MEMBER_W-1:0] cur_arrived = cur_row[B_ARRIVED+:MEMBER_W];
   wire [RFA_GEN_W-1:0] cur_gen = cur_row[B_GEN+:RFA_GEN_W];
-  wire [7:0] cur_staged = cur_row[B_STAGED+:8];
+  wire [MEMBER_W-1:0] cur_staged = cur_row[B_STAGED+:MEMBER_W];
   wire cur_staged_valid = cur_row[B_STAGED_VALID];
 
   // BARRIER UPDATE
-  wire gen_match = (p2_gen_reg == cur_gen) && (cur_members != 8'd0);
-  wire last_arrival = (cur_arrived + 8'd1) == cur_members;
+  wire gen_match = (p2_gen_reg == cur_gen) && (cur_members != MEMBER_ZERO);
+  wire last_arrival = (cur_arrived + MEMBER_ONE) == cur_members;
   wire counted = p2_arrive_reg && gen_match && !row_ue;
   wire release_now = counted && last_arrival;
 
@@ -310,9 +321,9 @@ module rfa_sync #(
     if (p2_stage_reg) begin
       row_write = 1'b1;
       if (row_ue) begin
-        new_row = {1'b0, 8'd0, {RFA_GEN_W{1'b0}}, 8'd0, p2_gen_reg};
-      end else if (cur_arrived == 8'd0) begin
-        new_row = {1'b0, 8'd0, cur_gen, 8'd0, p2_gen_reg};
+        new_row = {1'b0, MEMBER_ZERO, {RFA_GEN_W{1'b0}}, MEMBER_ZERO, p2_gen_reg};
+      end else if (cur_arrived == MEMBER_ZERO) begin
+        new_row = {1'b0, MEMBER_ZERO, cur_gen, MEMBER_ZERO, p2_gen_reg};
       end else begin
         new_row = {1'b1, p2_gen_reg, cur_gen, cur_arrived, cur_members};
       end
@@ -322,10 +333,10 @@ module rfa_sync #(
       op_status = RFA_ST_CMP_FAIL;
     end else if (release_now) begin
       row_write = 1'b1;
-      new_row   = {1'b0, 8'd0, cur_gen + 1'b1, 8'd0, cur_staged_valid ? cur_staged : cur_members};
+      new_row   = {1'b0, MEMBER_ZERO, cur_gen + 1'b1, MEMBER_ZERO, cur_staged_valid ? cur_staged : cur_members};
     end else if (counted) begin
       row_write = 1'b1;
-      new_row[B_ARRIVED+:8] = cur_arrived + 8'd1;
+      new_row[B_ARRIVED+:MEMBER_W] = cur_arrived + MEMBER_ONE;
     end
   end
 
@@ -374,7 +385,7 @@ module rfa_sync #(
   wire [CP_W-1:0] cp_head;
   wire cp_full;
   wire cp_empty;
-  wire [3:0] cp_count;
+  wire [OP_CNT_W-1:0] cp_count;
   wire cp_push = p2_valid_reg && !p2_stage_reg;
 
   rfa_fifo #(

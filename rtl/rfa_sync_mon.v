@@ -1,22 +1,25 @@
 // Address monitors, one per requester, and the pending wake vector.
-module rfa_sync_mon (
+`include "rfa_widths.vh"
+module rfa_sync_mon #(
+    parameter integer NUM_EVENT = 3  // FILL_DONE, LOST and WRITE, fixed
+) (
     input wire clk,
     input wire rst_n,
 
     // ARM FROM MON_ARM COMPLETIONS
     input wire       ca_mon_valid,
-    input wire [6:0] ca_mon_rid,
-    input wire [5:0] ca_mon_set,
-    input wire [1:0] ca_mon_way,
+    input wire [`RFA_RID_W-1:0] ca_mon_rid,
+    input wire [`RFA_SET_W-1:0] ca_mon_set,
+    input wire [`RFA_WAY_W-1:0] ca_mon_way,
 
     // LINE EVENTS, [1] LOST AND [2] WRITE
-    input wire [ 2:0] ca_ev_valid,
-    input wire [17:0] ca_ev_set,
-    input wire [ 5:0] ca_ev_way,
+    input wire [NUM_EVENT-1:0] ca_ev_valid,
+    input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,
+    input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
 
     // WAKE PICK
     output wire       wake_valid,
-    output wire [6:0] wake_rid,
+    output wire [`RFA_RID_W-1:0] wake_rid,
     input  wire       wake_take
 );
 

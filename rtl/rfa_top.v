@@ -1,4 +1,5 @@
 // Ribbonfish-AMO far-atomics unit for one home-node slice.
+`include "rfa_widths.vh"
 module rfa_top #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
@@ -13,55 +14,55 @@ module rfa_top #(
 
     // REQUESTS FROM THE MESH
     input  wire         s_req_valid,
-    input  wire [337:0] s_req_flit,
-    input  wire [ 10:0] s_req_par,
+    input  wire [`RFA_REQ_W-1:0] s_req_flit,
+    input  wire [`RFA_REQ_PAR_W-1:0] s_req_par,
     output wire         s_req_credit,
 
     // RESPONSES TO THE MESH
     output wire         m_rsp_valid,
-    output wire [145:0] m_rsp_flit,
-    output wire [  4:0] m_rsp_par,
+    output wire [`RFA_RSP_W-1:0] m_rsp_flit,
+    output wire [`RFA_RSP_PAR_W-1:0] m_rsp_par,
     input  wire         m_rsp_credit,
 
     // WAKE AND BARRIER EVENTS
     output wire        m_evt_valid,
-    output wire [24:0] m_evt_flit,
-    output wire [ 0:0] m_evt_par,
+    output wire [`RFA_EVT_W-1:0] m_evt_flit,
+    output wire [`RFA_EVT_PAR_W-1:0] m_evt_par,
     input  wire        m_evt_credit,
 
     // REQUESTS TO THE HOME NODE
     output wire         m_hreq_valid,
-    output wire [314:0] m_hreq_flit,
-    output wire [  9:0] m_hreq_par,
+    output wire [`RFA_HREQ_W-1:0] m_hreq_flit,
+    output wire [`RFA_HREQ_PAR_W-1:0] m_hreq_par,
     input  wire         m_hreq_credit,
 
     // GRANTS FROM THE HOME NODE
     input  wire         s_hgnt_valid,
-    input  wire [266:0] s_hgnt_flit,
-    input  wire [  8:0] s_hgnt_par,
+    input  wire [`RFA_HGNT_W-1:0] s_hgnt_flit,
+    input  wire [`RFA_HGNT_PAR_W-1:0] s_hgnt_par,
     output wire         s_hgnt_credit,
 
     // SNOOPS FROM THE HOME NODE
     input  wire        s_snp_valid,
-    input  wire [54:0] s_snp_flit,
-    input  wire [ 1:0] s_snp_par,
+    input  wire [`RFA_SNP_W-1:0] s_snp_flit,
+    input  wire [`RFA_SNP_PAR_W-1:0] s_snp_par,
     output wire        s_snp_credit,
 
     // SNOOP RESPONSES TO THE HOME NODE
     output wire         m_snprsp_valid,
-    output wire [270:0] m_snprsp_flit,
-    output wire [  8:0] m_snprsp_par,
+    output wire [`RFA_SNPRSP_W-1:0] m_snprsp_flit,
+    output wire [`RFA_SNPRSP_PAR_W-1:0] m_snprsp_par,
     input  wire         m_snprsp_credit,
 
     // APB4 CONFIGURATION
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
     input  wire        s_apb_pwrite,
-    input  wire [11:0] s_apb_paddr,
-    input  wire [31:0] s_apb_pwdata,
-    input  wire [ 3:0] s_apb_pstrb,
-    input  wire [ 2:0] s_apb_pprot,
-    output wire [31:0] s_apb_prdata,
+    input  wire [`RFA_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`RFA_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`RFA_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [`RFA_APB_PROT_W-1:0] s_apb_pprot,
+    output wire [`RFA_APB_DATA_W-1:0] s_apb_prdata,
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
 
@@ -69,6 +70,35 @@ module rfa_top #(
 );
 
   `include "rfa_defs.vh"
+
+  // LOCAL WIDTHS
+  localparam integer WAY_STATE_W = 3;
+  localparam integer DQ_CLASS_W = 2;
+  localparam integer BAR_OPND_W = RFA_BAR_W + RFA_GEN_W;  // barrier id and generation
+  localparam integer NUM_OP_GRAN = 2;  // granules one operation can touch
+  localparam integer LINE_OFFSET_W = $clog2(RFA_LINE_BYTES);
+  localparam integer OP_OFFSET_W = $clog2(NUM_OP_GRAN * RFA_GRAN_W / 8);
+  localparam integer GRAN_ID_W = RFA_SET_W + RFA_WAY_W + RFA_BANK_W;
+  localparam integer ALU_TAG_W = 40;  // carried through the ALU untouched
+  localparam integer CQ_FREE_W = $clog2(RFA_NUM_TRK + 1);
+  localparam integer BEAT_POISON_W = RFA_BEAT_W / RFA_GRAN_W;
+  localparam integer RDO_DEST_W = 1 + RFA_MB_W;  // snoop flag and slot
+  localparam integer NUM_EVENT = 3;
+  localparam integer NUM_HOLD = 2;
+  localparam integer SNP_KIND_W = 3;
+  localparam integer BANK_COUNT_W = $clog2(RFA_NUM_BANK + 1);
+  localparam integer NUM_POOL_COPY = 2;
+  localparam integer WB_ROW_ID_W = RFA_MB_W + 1;  // slot and beat
+  localparam integer HOME_TYPE_W = 2;
+  localparam integer MEMBER_W = RFA_RID_W + 1;  // barrier member count
+  localparam integer NUM_IRQ = 6;
+  localparam integer NUM_COUNT = 6;
+  localparam integer SCRUB_INTERVAL_W = 16;
+  localparam integer MISS_TIMEOUT_W = 24;
+  localparam integer SYNC_IDLE_W = 16;
+  localparam integer ERR_LOG_ROW_W = 12;
+  localparam integer HOME_ERR_LOG_W = 16;
+  localparam integer QUARANTINE_COUNT_W = $clog2(RFA_NUM_SET * RFA_NUM_WAY + 1);
 
   // REQUEST LOOKUP (I1)
   wire                               lk_valid;
@@ -78,7 +108,7 @@ module rfa_top #(
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
-  wire [                        2:0] ca_lk_state;
+  wire [WAY_STATE_W-1:0] ca_lk_state;
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
@@ -99,7 +129,7 @@ module rfa_top #(
   wire                               dq_ack_only;
   wire                               dq_commit_new;
   wire                               dq_commit_replay;
-  wire [                        1:0] dd_class;
+  wire [DQ_CLASS_W-1:0] dd_class;
   wire                               dd_pool_ok;
   wire [             RFA_POOL_W-1:0] dd_pool_idx;
   wire                               dd_ack_err;
@@ -111,7 +141,7 @@ module rfa_top #(
   wire [              RFA_RID_W-1:0] bo_rid;
   wire [              RFA_SEQ_W-1:0] bo_seq;
   wire [              RFA_OPC_W-1:0] bo_opc;
-  wire [                       15:0] bo_opnd;
+  wire [BAR_OPND_W-1:0] bo_opnd;
   wire [             RFA_POOL_W-1:0] bo_pool;
   wire                               sy_cp_valid;
   wire [              RFA_RID_W-1:0] sy_cp_rid;
@@ -134,10 +164,10 @@ module rfa_top #(
   wire [              RFA_SET_W-1:0] is_set;
   wire [              RFA_WAY_W-1:0] is_way;
   wire [             RFA_BANK_W-1:0] is_bank;
-  wire [                        1:0] is_skip_read;
+  wire [NUM_OP_GRAN-1:0] is_skip_read;
   wire [              RFA_OPC_W-1:0] is_opc;
   wire [             RFA_SIZE_W-1:0] is_size;
-  wire [                        5:0] is_offset;
+  wire [LINE_OFFSET_W-1:0] is_offset;
   wire [              RFA_RID_W-1:0] is_rid;
   wire [              RFA_SEQ_W-1:0] is_seq;
   wire [             RFA_POOL_W-1:0] is_pool;
@@ -151,23 +181,23 @@ module rfa_top #(
   wire                               ax_valid;
   wire [              RFA_OPC_W-1:0] ax_opc;
   wire [             RFA_SIZE_W-1:0] ax_size;
-  wire [                        3:0] ax_offset;
-  wire [                       21:0] ax_gran;
-  wire [           2*RFA_GRAN_W-1:0] ax_old_data;
-  wire [                        1:0] ax_old_poison;
+  wire [OP_OFFSET_W-1:0] ax_offset;
+  wire [NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran;
+  wire [NUM_OP_GRAN*RFA_GRAN_W-1:0] ax_old_data;
+  wire [NUM_OP_GRAN-1:0] ax_old_poison;
   wire [             RFA_OPND_W-1:0] ax_opnd;
   wire                               ax_opnd_dbe;
-  wire [                       39:0] ax_tag;
+  wire [ALU_TAG_W-1:0] ax_tag;
 
   // ALU RESULTS (S10, S12)
   wire                               xr_valid;
-  wire [                       21:0] xr_gran;
-  wire [                        1:0] xr_wr_en;
-  wire [           2*RFA_GRAN_W-1:0] xr_row;
-  wire [                        1:0] xr_row_poison;
+  wire [NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran;
+  wire [NUM_OP_GRAN-1:0] xr_wr_en;
+  wire [NUM_OP_GRAN*RFA_GRAN_W-1:0] xr_row;
+  wire [NUM_OP_GRAN-1:0] xr_row_poison;
   wire [           RFA_STATUS_W-1:0] xr_status;
   wire [            RFA_VALUE_W-1:0] xr_value;
-  wire [                       39:0] xr_tag;
+  wire [ALU_TAG_W-1:0] xr_tag;
 
   // COMPLETION
   wire                               cp_valid;
@@ -177,7 +207,7 @@ module rfa_top #(
   wire [             RFA_POOL_W-1:0] cp_pool;
   wire [           RFA_STATUS_W-1:0] cp_status;
   wire [            RFA_VALUE_W-1:0] cp_value;
-  wire [                        6:0] rs_cq_free;
+  wire [CQ_FREE_W-1:0] rs_cq_free;
   wire                               rs_free_valid;
   wire [              RFA_TRK_W-1:0] rs_free_entry;
 
@@ -230,28 +260,28 @@ module rfa_top #(
   wire [              RFA_WAY_W-1:0] co_fill_way;
   wire                               co_fill_beat;
   wire [             RFA_BEAT_W-1:0] co_fill_data;
-  wire [                        3:0] co_fill_poison;
+  wire [BEAT_POISON_W-1:0] co_fill_poison;
   wire                               ca_fill_ready;
   wire                               co_rdo_valid;
   wire [              RFA_SET_W-1:0] co_rdo_set;
   wire [              RFA_WAY_W-1:0] co_rdo_way;
-  wire [                        4:0] co_rdo_dest;
+  wire [RDO_DEST_W-1:0] co_rdo_dest;
   wire                               co_rdo_lose;
   wire                               ca_rdo_ready;
   wire                               ca_rdo_data_valid;
-  wire [                        4:0] ca_rdo_dest;
+  wire [RDO_DEST_W-1:0] ca_rdo_dest;
   wire [       8*RFA_LINE_BYTES-1:0] ca_rdo_data;
   wire [           RFA_NUM_BANK-1:0] ca_rdo_poison;
   wire                               ca_rdo_dirty;
 
   // CACHE EVENTS AND MONITORS
-  wire [                        2:0] ca_ev_valid;
-  wire [            3*RFA_SET_W-1:0] ca_ev_set;
-  wire [            3*RFA_WAY_W-1:0] ca_ev_way;
+  wire [NUM_EVENT-1:0] ca_ev_valid;
+  wire [NUM_EVENT*RFA_SET_W-1:0] ca_ev_set;
+  wire [NUM_EVENT*RFA_WAY_W-1:0] ca_ev_way;
   wire                               ca_ev_lost_yield;
-  wire [                        1:0] ca_hold_valid;
-  wire [            2*RFA_SET_W-1:0] ca_hold_set;
-  wire [            2*RFA_WAY_W-1:0] ca_hold_way;
+  wire [NUM_HOLD-1:0] ca_hold_valid;
+  wire [NUM_HOLD*RFA_SET_W-1:0] ca_hold_set;
+  wire [NUM_HOLD*RFA_WAY_W-1:0] ca_hold_way;
   wire                               ca_mon_valid;
   wire [              RFA_RID_W-1:0] ca_mon_rid;
   wire [              RFA_SET_W-1:0] ca_mon_set;
@@ -263,7 +293,7 @@ module rfa_top #(
   // SNOOPS, HOLDS AND YIELDS
   wire                               co_snp_valid;
   wire [             RFA_LINE_W-1:0] co_snp_line;
-  wire [                        2:0] ca_snp_kind;
+  wire [SNP_KIND_W-1:0] ca_snp_kind;
   wire [              RFA_SET_W-1:0] ca_snp_set;
   wire [              RFA_WAY_W-1:0] ca_snp_way;
   wire                               ca_snp_dirty;  // dirty flag comes with the read-out
@@ -297,23 +327,23 @@ module rfa_top #(
   // ERROR REPORTS
   wire                               ca_ce;
   wire                               ca_ue;
-  wire [                        3:0] ca_ce_count;
-  wire [                        3:0] ca_ue_count;
-  wire [                       10:0] ca_err_row;
+  wire [BANK_COUNT_W-1:0] ca_ce_count;
+  wire [BANK_COUNT_W-1:0] ca_ue_count;
+  wire [GRAN_ID_W-1:0] ca_err_row;
   wire [        RFA_ROW_CHECK_W-1:0] ca_err_syndrome;
   wire                               tr_ce;
   wire                               tr_ue;
   wire [       RFA_OPND_CHECK_W-1:0] tr_err_syndrome;
   wire [              RFA_TRK_W-1:0] tr_err_row;
-  wire [                        1:0] dd_ce;
-  wire [                        1:0] dd_ue;
+  wire [NUM_POOL_COPY-1:0] dd_ce;
+  wire [NUM_POOL_COPY-1:0] dd_ue;
   wire [       RFA_POOL_CHECK_W-1:0] dd_syndrome0;
   wire [       RFA_POOL_CHECK_W-1:0] dd_syndrome1;
   wire [             RFA_POOL_W-1:0] dd_err_row;
   wire                               co_ce;
   wire                               co_ue;
   wire [         RFA_WB_CHECK_W-1:0] co_err_syndrome;
-  wire [                        4:0] co_err_row;
+  wire [WB_ROW_ID_W-1:0] co_err_row;
   wire                               sy_ce;
   wire                               sy_ue;
   wire [        RFA_BAR_CHECK_W-1:0] sy_err_syndrome;
@@ -326,9 +356,9 @@ module rfa_top #(
   wire                               co_home_err;
   wire                               co_home_err_chan;
   wire                               co_home_err_kind;
-  wire [                        1:0] co_home_err_type;
+  wire [HOME_TYPE_W-1:0] co_home_err_type;
   wire                               co_home_err_beat;
-  wire [                        7:0] co_home_err_id;
+  wire [RFA_SNP_ID_W-1:0] co_home_err_id;
   wire                               ca_qrt_valid;
   wire [              RFA_SET_W-1:0] ca_qrt_set;
   wire [              RFA_WAY_W-1:0] ca_qrt_way;
@@ -336,30 +366,30 @@ module rfa_top #(
 
   // CONFIGURATION
   wire                               cfg_scrub_en;
-  wire [                       15:0] cfg_scrub_interval;
-  wire [                        5:0] cfg_irq_enable;
-  wire [                       23:0] cfg_miss_timeout;
-  wire [                       15:0] cfg_sync_idle;
+  wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+  wire [NUM_IRQ-1:0] cfg_irq_enable;
+  wire [MISS_TIMEOUT_W-1:0] cfg_miss_timeout;
+  wire [SYNC_IDLE_W-1:0] cfg_sync_idle;
   wire                               cfg_bar_stage_valid;
   wire [              RFA_BAR_W-1:0] cfg_bar_stage_barrier;
-  wire [                        7:0] cfg_bar_stage_members;
-  wire [                        5:0] rg_irq_clear;
-  wire [                        5:0] rg_count_clear;
+  wire [MEMBER_W-1:0] cfg_bar_stage_members;
+  wire [NUM_IRQ-1:0] rg_irq_clear;
+  wire [NUM_COUNT-1:0] rg_count_clear;
   wire                               rg_err_log_clear;
   wire                               rg_home_log_clear;
 
   // STATUS
-  wire [                        5:0] er_irq_status;
-  wire [                       31:0] er_corr_count;
-  wire [                       31:0] er_uncorr_count;
-  wire [                       31:0] er_req_par_drops;
-  wire [                       31:0] er_prot_err_count;
-  wire [                       31:0] er_retry_count;
-  wire [                       31:0] er_completion_count;
-  wire [                       31:0] er_err_log;
-  wire [                       11:0] er_err_log_row;
-  wire [                       15:0] er_home_err_log;
-  wire [                        8:0] er_quarantine_count;
+  wire [NUM_IRQ-1:0] er_irq_status;
+  wire [`RFA_APB_DATA_W-1:0] er_corr_count;
+  wire [`RFA_APB_DATA_W-1:0] er_uncorr_count;
+  wire [`RFA_APB_DATA_W-1:0] er_req_par_drops;
+  wire [`RFA_APB_DATA_W-1:0] er_prot_err_count;
+  wire [`RFA_APB_DATA_W-1:0] er_retry_count;
+  wire [`RFA_APB_DATA_W-1:0] er_completion_count;
+  wire [`RFA_APB_DATA_W-1:0] er_err_log;
+  wire [ERR_LOG_ROW_W-1:0] er_err_log_row;
+  wire [HOME_ERR_LOG_W-1:0] er_home_err_log;
+  wire [QUARANTINE_COUNT_W-1:0] er_quarantine_count;
   wire                               sy_walk_done;
   wire                               sy_stage_busy;
 
