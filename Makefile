@@ -4,6 +4,7 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
@@ -16,6 +17,9 @@ VLT       := rtl/lint/verilator.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --assert $(VLT)
 SLANG_LINT     := $(SLANG) -q -Wextra -Werror
 
+FORMAT_FLAGS := rtl/lint/verible.format
+FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv)
+
 export TMPDIR := /tmp
 
 # Synthesis and layout on ASAP7, outside CI.
@@ -27,7 +31,8 @@ include dv/coverage/coverage.mk
 # SymbiYosys proofs.
 include formal/formal.mk
 
-.PHONY: all ci late-checks lint lint-verilator lint-slang elab test model mutants clean
+.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format format elab test model \
+        mutants clean
 
 all: ci
 
@@ -37,7 +42,7 @@ ci: lint elab test
 
 late-checks: coverage formal mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 # The leaves are also linted as tops with their own checkers.
 lint-verilator:
@@ -59,6 +64,21 @@ lint-slang:
 	  echo "slang lint $$leaf"; \
 	  $(SLANG_LINT) --top $$leaf -f rtl/rfa.f -f rtl/rfa_sva.f; \
 	done
+
+# FORMAT
+# lint-format prints what Verible would change in every shipped RTL and checker file and
+# fails on any difference. format rewrites the files in place.
+lint-format:
+	mkdir -p $(BUILD)/format
+	@set -e; status=0; for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) $$file > $(BUILD)/format/formatted; \
+	  diff -u $$file $(BUILD)/format/formatted || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint-format: run make format"; fi; \
+	exit $$status
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
 
 # ELABORATION
 # Each run reads one build under SYNTHESIS, flattens it and fails on a latch, a logic

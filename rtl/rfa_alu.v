@@ -5,33 +5,35 @@ module rfa_alu #(
     parameter integer ENABLE_CAS128 = 1,
     parameter integer TAG_W = 40,  // carried to the result untouched
     parameter integer NUM_OP_GRAN = 2,  // granules one operation can touch, fixed
-    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived, leave at default
-    parameter integer OP_OFFSET_W = $clog2(NUM_OP_GRAN * `RFA_GRAN_W / 8)  // derived, leave at default
+    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived
+    parameter integer OP_OFFSET_W = $clog2(
+        NUM_OP_GRAN * `RFA_GRAN_W / 8
+    )  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
     // OPERATION FROM THE CACHE PIPELINE
-    input wire         ax_valid,
-    input wire [`RFA_OPC_W-1:0] ax_opc,
-    input wire [`RFA_SIZE_W-1:0] ax_size,
-    input wire [OP_OFFSET_W-1:0] ax_offset,
-    input wire [NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran,
+    input wire                               ax_valid,
+    input wire [             `RFA_OPC_W-1:0] ax_opc,
+    input wire [            `RFA_SIZE_W-1:0] ax_size,
+    input wire [            OP_OFFSET_W-1:0] ax_offset,
+    input wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran,
     input wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] ax_old_data,
-    input wire [NUM_OP_GRAN-1:0] ax_old_poison,
-    input wire [`RFA_OPND_W-1:0] ax_opnd,
-    input wire         ax_opnd_dbe,
-    input wire [TAG_W-1:0] ax_tag,
+    input wire [            NUM_OP_GRAN-1:0] ax_old_poison,
+    input wire [            `RFA_OPND_W-1:0] ax_opnd,
+    input wire                               ax_opnd_dbe,
+    input wire [                  TAG_W-1:0] ax_tag,
 
     // RESULT TO THE CACHE PIPELINE
-    output wire         xr_valid,
-    output wire [NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran,
-    output wire [NUM_OP_GRAN-1:0] xr_wr_en,
+    output wire                               xr_valid,
+    output wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran,
+    output wire [            NUM_OP_GRAN-1:0] xr_wr_en,
     output wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] xr_row,
-    output wire [NUM_OP_GRAN-1:0] xr_row_poison,
-    output wire [`RFA_STATUS_W-1:0] xr_status,
-    output wire [`RFA_VALUE_W-1:0] xr_value,
-    output wire [TAG_W-1:0] xr_tag
+    output wire [            NUM_OP_GRAN-1:0] xr_row_poison,
+    output wire [          `RFA_STATUS_W-1:0] xr_status,
+    output wire [           `RFA_VALUE_W-1:0] xr_value,
+    output wire [                  TAG_W-1:0] xr_tag
 );
 
   `include "rfa_defs.vh"
@@ -70,10 +72,12 @@ module rfa_alu #(
 
   // Lane operands. A is the compare or arithmetic operand, B the swap value.
   wire [HALF_W-1:0] s8_a_lo = ax_opnd[CMP_LSB+:HALF_W];
-  wire [HALF_W-1:0] s8_a_hi = s8_size32 ? ax_opnd[CMP_LSB+:HALF_W] : ax_opnd[CMP_LSB+HALF_W+:HALF_W];
+  wire [HALF_W-1:0] s8_a_hi = s8_size32 ? ax_opnd[CMP_LSB+:HALF_W]
+                            : ax_opnd[CMP_LSB+HALF_W+:HALF_W];
   wire [HALF_W-1:0] s8_b_lo = s8_cas128 ? ax_opnd[SWAP128_LSB+:HALF_W] : ax_opnd[SWAP_LSB+:HALF_W];
   wire [HALF_W-1:0] s8_b_hi = s8_cas128 ? ax_opnd[SWAP128_LSB+HALF_W+:HALF_W]
-                            : (s8_size32 ? ax_opnd[SWAP_LSB+:HALF_W] : ax_opnd[SWAP_LSB+HALF_W+:HALF_W]);
+                            : s8_size32 ? ax_opnd[SWAP_LSB+:HALF_W]
+                            : ax_opnd[SWAP_LSB+HALF_W+:HALF_W];
 
   // S9 AND RESULT REGISTERS
   reg s9_valid_reg;
@@ -121,7 +125,9 @@ module rfa_alu #(
   wire [NUM_OP_GRAN-1:0] xr_slot_live = {xr_valid_reg && xr_cas128_reg, xr_valid_reg};
 
   // High half of a row forwarded one ahead, read from the result register in S9.
-  wire [NUM_OP_GRAN*HALF_W-1:0] xr_hi_pair = {xr_row_reg[RFA_GRAN_W+HALF_W+:HALF_W], xr_row_reg[HALF_W+:HALF_W]};
+  wire [NUM_OP_GRAN*HALF_W-1:0] xr_hi_pair = {
+    xr_row_reg[RFA_GRAN_W+HALF_W+:HALF_W], xr_row_reg[HALF_W+:HALF_W]
+  };
 
   function [HALF_W-1:0] late_hi;
     input forwarded;
@@ -241,7 +247,7 @@ module rfa_alu #(
   // S9 HIGH LANE
   wire [HALF_W-1:0] s9_old_hi = late_hi(s9_hi_fwd_reg, s9_hi_slot_reg, s9_old_hi_reg, xr_hi_pair);
   wire [HALF_W-1:0] s9_sum_hi = s9_old_hi + s9_a_hi_reg + {{(HALF_W - 1) {1'b0}}, s9_carry_reg};
-  reg [HALF_W-1:0] s9_calc_hi;
+  reg  [HALF_W-1:0] s9_calc_hi;
 
   always @(*) begin
     case (s9_opc_reg)
@@ -296,7 +302,8 @@ module rfa_alu #(
   wire [RFA_STATUS_W-1:0] s9_status = s9_noop_reg ? RFA_ST_POISONED
                       : (s9_cas_fail ? RFA_ST_CMP_FAIL : RFA_ST_OK);
   wire s9_ok = !s9_noop_reg && !s9_cas_fail;
-  wire [NUM_OP_GRAN-1:0] s9_wr_en = {s9_cas128_reg && s9_ok, s9_ok && !s9_nowrite_reg} | s9_rewrite_reg;
+  wire [NUM_OP_GRAN-1:0] s9_wr_en = {s9_cas128_reg && s9_ok, s9_ok && !s9_nowrite_reg}
+                                  | s9_rewrite_reg;
   reg [RFA_VALUE_W-1:0] s9_value;
 
   always @(*) begin
@@ -359,8 +366,9 @@ module rfa_alu #(
       xr_wr_en_reg  <= {NUM_OP_GRAN{1'b0}};
       xr_cas128_reg <= 1'b0;
     end else begin
-      xr_valid_reg  <= s9_int_done || fp_valid;
-      xr_wr_en_reg  <= s9_int_done ? s9_wr_en : (fp_valid ? {1'b0, !fp_noop || fp_rewrite} : {NUM_OP_GRAN{1'b0}});
+      xr_valid_reg <= s9_int_done || fp_valid;
+      xr_wr_en_reg  <= s9_int_done ? s9_wr_en
+                     : fp_valid ? {1'b0, !fp_noop || fp_rewrite} : {NUM_OP_GRAN{1'b0}};
       xr_cas128_reg <= s9_int_done && s9_cas128_reg;
     end
   end
@@ -447,7 +455,9 @@ module rfa_alu #(
         end
       end
 
-      wire [HALF_W-1:0] old_hi1 = late_hi(s9_hi1_fwd_reg, s9_hi1_slot_reg, s9_old_hi1_reg, xr_hi_pair);
+      wire [HALF_W-1:0] old_hi1 = late_hi(
+          s9_hi1_fwd_reg, s9_hi1_slot_reg, s9_old_hi1_reg, xr_hi_pair
+      );
 
       // A poisoned CAS128 never compares equal, so the swap value is never taken.
       assign s9_eq1 = !s9_cas128_reg || (s9_lo1_eq_reg && (old_hi1 == s9_a1_hi_reg));
@@ -486,7 +496,8 @@ module rfa_alu #(
       wire [RFA_GRAN_W-1:0] old_row = {s9_old_hi, s9_old_lo_reg};
       wire [RFA_GRAN_W-1:0] fp_x = s9_size64_reg ? old_row
                                  : {{HALF_W{1'b0}}, s9_half_reg ? s9_old_hi : s9_old_lo_reg};
-      wire [RFA_GRAN_W-1:0] fp_y = s9_size64_reg ? {s9_a_hi_reg, s9_a_lo_reg} : {{HALF_W{1'b0}}, s9_a_lo_reg};
+      wire [RFA_GRAN_W-1:0] fp_y = s9_size64_reg ? {s9_a_hi_reg, s9_a_lo_reg}
+                                 : {{HALF_W{1'b0}}, s9_a_lo_reg};
       wire [FP_META_W-1:0] meta = {
         s9_gran_reg[GRAN_ID_W-1:0],
         s9_tag_reg,

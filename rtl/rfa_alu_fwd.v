@@ -25,7 +25,7 @@ module rfa_alu_fwd #(
     input wire             ram_poison,
 
     output reg  [HALF_W-1:0] old_lo,
-    output reg  [HALF_W-1:0] old_hi,   // zero on a hit one ahead
+    output reg  [HALF_W-1:0] old_hi,       // zero on a hit one ahead
     output reg               poison,
     output wire              hit_s9,
     output wire              hit_s9_slot,

@@ -9,7 +9,7 @@ module rfa_err #(
     parameter integer HOME_TYPE_W = 2,
     parameter integer NUM_POOL_COPY = 2,
     parameter integer BANK_COUNT_W = $clog2(`RFA_NUM_BANK + 1),  // derived, leave at default
-    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived, leave at default
+    parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived
     parameter integer WB_ROW_ID_W = `RFA_MB_W + 1,  // derived, leave at default
     parameter integer QUARANTINE_COUNT_W = $clog2(`RFA_NUM_SET * `RFA_NUM_WAY + 1)  // derived
 ) (
@@ -17,18 +17,18 @@ module rfa_err #(
     input wire rst_n,
 
     // CACHE DATA ERRORS
-    input wire        ca_ce,
-    input wire        ca_ue,
-    input wire [BANK_COUNT_W-1:0] ca_ce_count,
-    input wire [BANK_COUNT_W-1:0] ca_ue_count,
-    input wire [GRAN_ID_W-1:0] ca_err_row,
+    input wire                        ca_ce,
+    input wire                        ca_ue,
+    input wire [    BANK_COUNT_W-1:0] ca_ce_count,
+    input wire [    BANK_COUNT_W-1:0] ca_ue_count,
+    input wire [       GRAN_ID_W-1:0] ca_err_row,
     input wire [`RFA_ROW_CHECK_W-1:0] ca_err_syndrome,
 
     // OPERAND RAM ERRORS
-    input wire       tr_ce,
-    input wire       tr_ue,
+    input wire                         tr_ce,
+    input wire                         tr_ue,
     input wire [`RFA_OPND_CHECK_W-1:0] tr_err_syndrome,
-    input wire [`RFA_TRK_W-1:0] tr_err_row,
+    input wire [       `RFA_TRK_W-1:0] tr_err_row,
 
     // POOL ERRORS, ONE BIT PER COPY
     input wire [NUM_POOL_COPY-1:0] dd_ce,
@@ -38,16 +38,16 @@ module rfa_err #(
     input wire [`RFA_POOL_W-1:0] dd_err_row,
 
     // WRITEBACK RAM ERRORS
-    input wire       co_ce,
-    input wire       co_ue,
+    input wire                       co_ce,
+    input wire                       co_ue,
     input wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome,
-    input wire [WB_ROW_ID_W-1:0] co_err_row,
+    input wire [    WB_ROW_ID_W-1:0] co_err_row,
 
     // BARRIER RAM ERRORS
-    input wire       sy_ce,
-    input wire       sy_ue,
+    input wire                        sy_ce,
+    input wire                        sy_ue,
     input wire [`RFA_BAR_CHECK_W-1:0] sy_err_syndrome,
-    input wire [`RFA_BAR_W-1:0] sy_err_row,
+    input wire [      `RFA_BAR_W-1:0] sy_err_row,
 
     // REQUEST AND RESPONSE EVENTS
     input wire ig_par_err,
@@ -57,26 +57,26 @@ module rfa_err #(
     input wire rs_cap_count,
 
     // HOME CHANNEL
-    input wire       co_home_err,
-    input wire       co_home_err_chan,
-    input wire       co_home_err_kind,
-    input wire [HOME_TYPE_W-1:0] co_home_err_type,
-    input wire       co_home_err_beat,
+    input wire                     co_home_err,
+    input wire                     co_home_err_chan,
+    input wire                     co_home_err_kind,
+    input wire [  HOME_TYPE_W-1:0] co_home_err_type,
+    input wire                     co_home_err_beat,
     input wire [`RFA_SNP_ID_W-1:0] co_home_err_id,
-    input wire       co_tmo,
+    input wire                     co_tmo,
 
     // QUARANTINE
-    input  wire         ca_qrt_valid,
-    input  wire [`RFA_SET_W-1:0] ca_qrt_set,
-    input  wire [`RFA_WAY_W-1:0] ca_qrt_way,
+    input  wire                                 ca_qrt_valid,
+    input  wire [               `RFA_SET_W-1:0] ca_qrt_set,
+    input  wire [               `RFA_WAY_W-1:0] ca_qrt_way,
     output wire [`RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
 
     // REGISTER ACCESS
-    input  wire [NUM_IRQ-1:0] cfg_irq_enable,
-    input  wire [NUM_IRQ-1:0] rg_irq_clear,
-    input  wire [NUM_COUNT-1:0] rg_count_clear,       // CORR, UNCORR, REQ_PAR, PROT, RETRY, COMPLETION
-    input  wire        rg_err_log_clear,
-    input  wire        rg_home_log_clear,
+    input wire [NUM_IRQ-1:0] cfg_irq_enable,
+    input wire [NUM_IRQ-1:0] rg_irq_clear,
+    input wire [NUM_COUNT-1:0] rg_count_clear,  // CORR, UNCORR, REQ_PAR, PROT, RETRY, COMPLETION
+    input wire rg_err_log_clear,
+    input wire rg_home_log_clear,
     output wire [NUM_IRQ-1:0] er_irq_status,
     output wire [COUNT_W-1:0] er_corr_count,
     output wire [COUNT_W-1:0] er_uncorr_count,
@@ -84,9 +84,9 @@ module rfa_err #(
     output wire [COUNT_W-1:0] er_prot_err_count,
     output wire [COUNT_W-1:0] er_retry_count,
     output wire [COUNT_W-1:0] er_completion_count,
-    output wire [`RFA_APB_DATA_W-1:0] er_err_log,           // ERR_LOG register image
+    output wire [`RFA_APB_DATA_W-1:0] er_err_log,  // ERR_LOG register image
     output wire [LOG_ROW_W-1:0] er_err_log_row,
-    output wire [HOME_LOG_W-1:0] er_home_err_log,      // HOME_ERR_LOG register image
+    output wire [HOME_LOG_W-1:0] er_home_err_log,  // HOME_ERR_LOG register image
     output wire [QUARANTINE_COUNT_W-1:0] er_quarantine_count,
 
     output reg irq
@@ -140,10 +140,28 @@ module rfa_err #(
   endfunction
 
   // EVENT SUMS
-  wire [INC_W-1:0] corr_inc = (ca_ce ? {1'b0, ca_ce_count} : INC_ZERO)
-                            + inc(tr_ce) + inc(dd_ce[0]) + inc(dd_ce[1]) + inc(co_ce) + inc(sy_ce);
-  wire [INC_W-1:0] uncorr_inc = (ca_ue ? {1'b0, ca_ue_count} : INC_ZERO)
-                              + inc(tr_ue) + inc(dd_ue[0]) + inc(dd_ue[1]) + inc(co_ue) + inc(sy_ue);
+  wire [INC_W-1:0] corr_inc = (ca_ce ? {1'b0, ca_ce_count} : INC_ZERO) + inc(
+      tr_ce
+  ) + inc(
+      dd_ce[0]
+  ) + inc(
+      dd_ce[1]
+  ) + inc(
+      co_ce
+  ) + inc(
+      sy_ce
+  );
+  wire [INC_W-1:0] uncorr_inc = (ca_ue ? {1'b0, ca_ue_count} : INC_ZERO) + inc(
+      tr_ue
+  ) + inc(
+      dd_ue[0]
+  ) + inc(
+      dd_ue[1]
+  ) + inc(
+      co_ue
+  ) + inc(
+      sy_ue
+  );
   wire [INC_W-1:0] par_inc = inc(ig_par_err);
   wire [INC_W-1:0] prot_inc = inc(ig_prot_err) + inc(ig_ack_err);
   wire [INC_W-1:0] retry_inc = inc(rs_retry_sent);
@@ -226,14 +244,14 @@ module rfa_err #(
 
   // ERR_LOG
   // The clear lands first, so an error in the cycle of the clearing write is logged.
-  reg               log_valid_reg;
-  reg               log_uncorr_reg;
-  reg  [RAM_ID_W-1:0] log_ram_reg;
-  reg  [SYND_W-1:0] log_syndrome_reg;
+  reg                  log_valid_reg;
+  reg                  log_uncorr_reg;
+  reg  [ RAM_ID_W-1:0] log_ram_reg;
+  reg  [   SYND_W-1:0] log_syndrome_reg;
   reg  [LOG_ROW_W-1:0] log_row_reg;
 
-  wire              log_open = !log_valid_reg || rg_err_log_clear;
-  wire              log_take = (any_ue && (log_open || !log_uncorr_reg)) || (any_ce && log_open);
+  wire                 log_open = !log_valid_reg || rg_err_log_clear;
+  wire                 log_take = (any_ue && (log_open || !log_uncorr_reg)) || (any_ce && log_open);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,14 +283,14 @@ module rfa_err #(
   assign er_err_log_row = log_row_reg;
 
   // HOME_ERR_LOG
-  reg        home_valid_reg;
-  reg        home_chan_reg;
-  reg        home_kind_reg;
-  reg  [HOME_TYPE_W-1:0] home_type_reg;
-  reg        home_beat_reg;
+  reg                     home_valid_reg;
+  reg                     home_chan_reg;
+  reg                     home_kind_reg;
+  reg  [ HOME_TYPE_W-1:0] home_type_reg;
+  reg                     home_beat_reg;
   reg  [RFA_SNP_ID_W-1:0] home_id_reg;
 
-  wire       home_take = co_home_err && (!home_valid_reg || rg_home_log_clear);
+  wire                    home_take = co_home_err && (!home_valid_reg || rg_home_log_clear);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -311,7 +329,9 @@ module rfa_err #(
   reg [NUM_LOC-1:0] quarantine_reg;
   reg [QUARANTINE_COUNT_W-1:0] quarantine_count_reg;
 
-  wire [RFA_NUM_WAY-1:0] qrt_set_ways = quarantine_reg[{ca_qrt_set, {RFA_WAY_W{1'b0}}}+:RFA_NUM_WAY];
+  wire [RFA_NUM_WAY-1:0] qrt_set_ways = quarantine_reg[{
+    ca_qrt_set, {RFA_WAY_W{1'b0}}
+  }+:RFA_NUM_WAY];
   wire [RFA_NUM_WAY-1:0] qrt_way_bit = {{(RFA_NUM_WAY - 1) {1'b0}}, 1'b1} << ca_qrt_way;
   wire qrt_others_full = &(qrt_set_ways | qrt_way_bit);
   wire qrt_take = ca_qrt_valid && !(|(qrt_set_ways & qrt_way_bit)) && !qrt_others_full;

@@ -11,56 +11,56 @@ module rfa_ingress #(
     input wire rst_n,
 
     // REQUEST LINK
-    input  wire         s_req_valid,
-    input  wire [`RFA_REQ_W-1:0] s_req_flit,
+    input  wire                      s_req_valid,
+    input  wire [    `RFA_REQ_W-1:0] s_req_flit,
     input  wire [`RFA_REQ_PAR_W-1:0] s_req_par,
-    output wire         s_req_credit,
+    output wire                      s_req_credit,
 
     // LOOKUP (I1)
-    output wire        lk_valid,
+    output wire                   lk_valid,
     output wire [`RFA_LINE_W-1:0] lk_line,
-    output wire        lk_alloc,
+    output wire                   lk_alloc,
 
     // ALLOCATION (I2)
-    input  wire         tr_alloc_ok,
-    output reg          al_valid,
-    output reg  [`RFA_RID_W-1:0] al_rid,
-    output reg  [`RFA_SEQ_W-1:0] al_seq,
-    output reg  [`RFA_OPC_W-1:0] al_opc,
+    input  wire                   tr_alloc_ok,
+    output reg                    al_valid,
+    output reg  [ `RFA_RID_W-1:0] al_rid,
+    output reg  [ `RFA_SEQ_W-1:0] al_seq,
+    output reg  [ `RFA_OPC_W-1:0] al_opc,
     output reg  [`RFA_SIZE_W-1:0] al_size,
     output reg  [`RFA_ADDR_W-1:0] al_addr,
     output reg  [`RFA_OPND_W-1:0] al_opnd,
     output reg  [`RFA_POOL_W-1:0] al_pool,
 
     // DEDUPLICATION (I1)
-    output wire       dq_valid,
-    output wire [`RFA_RID_W-1:0] dq_rid,
-    output wire [`RFA_SEQ_W-1:0] dq_seq,
-    output wire [`RFA_SEQ_W-1:0] dq_ack,
-    output wire       dq_ack_only,
-    output wire       dq_commit_new,
-    output wire       dq_commit_replay,
-    input  wire [DQ_CLASS_W-1:0] dd_class,
-    input  wire       dd_pool_ok,
+    output wire                   dq_valid,
+    output wire [ `RFA_RID_W-1:0] dq_rid,
+    output wire [ `RFA_SEQ_W-1:0] dq_seq,
+    output wire [ `RFA_SEQ_W-1:0] dq_ack,
+    output wire                   dq_ack_only,
+    output wire                   dq_commit_new,
+    output wire                   dq_commit_replay,
+    input  wire [ DQ_CLASS_W-1:0] dd_class,
+    input  wire                   dd_pool_ok,
     input  wire [`RFA_POOL_W-1:0] dd_pool_idx,
-    input  wire       dd_ack_err,
-    input  wire       dd_rpl_room,
+    input  wire                   dd_ack_err,
+    input  wire                   dd_rpl_room,
 
     // BARRIER OPERATIONS (I2)
-    input  wire        sy_bar_ready,
-    output reg         bo_valid,
-    output reg  [`RFA_RID_W-1:0] bo_rid,
-    output reg  [`RFA_SEQ_W-1:0] bo_seq,
-    output reg  [`RFA_OPC_W-1:0] bo_opc,
-    output reg  [BAR_OPND_W-1:0] bo_opnd,
+    input  wire                   sy_bar_ready,
+    output reg                    bo_valid,
+    output reg  [ `RFA_RID_W-1:0] bo_rid,
+    output reg  [ `RFA_SEQ_W-1:0] bo_seq,
+    output reg  [ `RFA_OPC_W-1:0] bo_opc,
+    output reg  [ BAR_OPND_W-1:0] bo_opnd,
     output reg  [`RFA_POOL_W-1:0] bo_pool,
 
     // IMMEDIATE RESPONSES
-    output reg        ig_imm_valid,
-    output reg  [`RFA_RID_W-1:0] ig_imm_rid,
-    output reg  [`RFA_SEQ_W-1:0] ig_imm_seq,
+    output reg                      ig_imm_valid,
+    output reg  [   `RFA_RID_W-1:0] ig_imm_rid,
+    output reg  [   `RFA_SEQ_W-1:0] ig_imm_seq,
     output reg  [`RFA_STATUS_W-1:0] ig_imm_status,
-    input  wire       rs_imm_ready,
+    input  wire                     rs_imm_ready,
 
     // ERROR PULSES
     output reg ig_par_err,   // flit dropped for parity
@@ -124,8 +124,10 @@ module rfa_ingress #(
   // withholds credits instead of returning 255 of them.
   wire head_fire;
   wire [RFA_SEQ_W-1:0] sync_diff = sync_count_reg - rcv_count_reg;
-  wire [BALANCE_W-1:0] sync_delta = sync_valid_reg ? {{(BALANCE_W - RFA_SEQ_W) {sync_diff[RFA_SEQ_W-1]}}, sync_diff}
-                                                   : {BALANCE_W{1'b0}};
+  wire sync_negative = sync_diff[RFA_SEQ_W-1];
+  wire [BALANCE_W-1:0] sync_delta = sync_valid_reg
+                                  ? {{(BALANCE_W - RFA_SEQ_W) {sync_negative}}, sync_diff}
+                                  : {BALANCE_W{1'b0}};
   reg [BALANCE_W-1:0] balance_reg;
   reg credit_reg;
   wire [BALANCE_W-1:0] balance_sum = balance_reg + sync_delta + {{(BALANCE_W - 1) {1'b0}}, head_fire};

@@ -18,32 +18,32 @@ module rfa_regs #(
     input wire rst_n,
 
     // APB4
-    input  wire        s_apb_psel,
-    input  wire        s_apb_penable,
-    input  wire        s_apb_pwrite,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
     input  wire [`RFA_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [`RFA_APB_DATA_W-1:0] s_apb_pwdata,
     input  wire [`RFA_APB_STRB_W-1:0] s_apb_pstrb,
     input  wire [`RFA_APB_PROT_W-1:0] s_apb_pprot,
     output reg  [`RFA_APB_DATA_W-1:0] s_apb_prdata,
-    output reg         s_apb_pready,
-    output reg         s_apb_pslverr,
+    output reg                        s_apb_pready,
+    output reg                        s_apb_pslverr,
 
     // CONFIGURATION
-    output reg        cfg_scrub_en,
+    output reg                        cfg_scrub_en,
     output reg [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval,
-    output reg [NUM_IRQ-1:0] cfg_irq_enable,
-    output reg [MISS_TIMEOUT_W-1:0] cfg_miss_timeout,
-    output reg [SYNC_IDLE_W-1:0] cfg_sync_idle,
-    output reg        cfg_bar_stage_valid,
-    output reg [`RFA_BAR_W-1:0] cfg_bar_stage_barrier,
-    output reg [MEMBER_W-1:0] cfg_bar_stage_members,
+    output reg [         NUM_IRQ-1:0] cfg_irq_enable,
+    output reg [  MISS_TIMEOUT_W-1:0] cfg_miss_timeout,
+    output reg [     SYNC_IDLE_W-1:0] cfg_sync_idle,
+    output reg                        cfg_bar_stage_valid,
+    output reg [      `RFA_BAR_W-1:0] cfg_bar_stage_barrier,
+    output reg [        MEMBER_W-1:0] cfg_bar_stage_members,
 
     // STROBES TO RFA_ERR
-    output reg [NUM_IRQ-1:0] rg_irq_clear,
+    output reg [  NUM_IRQ-1:0] rg_irq_clear,
     output reg [NUM_COUNT-1:0] rg_count_clear,
-    output reg       rg_err_log_clear,
-    output reg       rg_home_log_clear,
+    output reg                 rg_err_log_clear,
+    output reg                 rg_home_log_clear,
 
     // STATUS FROM RFA_ERR
     input wire [NUM_IRQ-1:0] er_irq_status,
@@ -119,38 +119,39 @@ module rfa_regs #(
   // PREADY is low in the first access cycle and high in the second. The address is
   // decoded and the read data is sampled in the first cycle, and writes land at the end
   // of the second.
-  wire        access = s_apb_psel && s_apb_penable;
-  wire        first_cycle = access && !s_apb_pready;
-  wire [WORD_W-1:0] word = s_apb_paddr[`RFA_APB_ADDR_W-1:BYTE_OFFSET_W];
+  wire                       access = s_apb_psel && s_apb_penable;
+  wire                       first_cycle = access && !s_apb_pready;
+  wire [         WORD_W-1:0] word = s_apb_paddr[`RFA_APB_ADDR_W-1:BYTE_OFFSET_W];
 
-  reg         mapped;
+  reg                        mapped;
   reg  [`RFA_APB_DATA_W-1:0] read_value;
 
   always @(*) begin
     mapped     = 1'b1;
     read_value = DATA_ZERO;
     case (word)
-      W_ID:               read_value = ID_VALUE;
-      W_BUILD:            read_value = BUILD_VALUE;
-      W_CTRL:             read_value[0] = cfg_scrub_en;
-      W_SCRUB_INTERVAL:   read_value[SCRUB_INTERVAL_W-1:0] = cfg_scrub_interval;
-      W_IRQ_STATUS:       read_value[NUM_IRQ-1:0] = er_irq_status;
-      W_IRQ_ENABLE:       read_value[NUM_IRQ-1:0] = cfg_irq_enable;
-      W_MISS_TIMEOUT:     read_value[MISS_TIMEOUT_W-1:0] = cfg_miss_timeout;
-      W_SYNC_IDLE:        read_value[SYNC_IDLE_W-1:0] = cfg_sync_idle;
-      W_CORR_COUNT:       read_value = er_corr_count;
-      W_UNCORR_COUNT:     read_value = er_uncorr_count;
-      W_REQ_PAR_DROPS:    read_value = er_req_par_drops;
-      W_PROT_ERR_COUNT:   read_value = er_prot_err_count;
-      W_RETRY_COUNT:      read_value = er_retry_count;
+      W_ID: read_value = ID_VALUE;
+      W_BUILD: read_value = BUILD_VALUE;
+      W_CTRL: read_value[0] = cfg_scrub_en;
+      W_SCRUB_INTERVAL: read_value[SCRUB_INTERVAL_W-1:0] = cfg_scrub_interval;
+      W_IRQ_STATUS: read_value[NUM_IRQ-1:0] = er_irq_status;
+      W_IRQ_ENABLE: read_value[NUM_IRQ-1:0] = cfg_irq_enable;
+      W_MISS_TIMEOUT: read_value[MISS_TIMEOUT_W-1:0] = cfg_miss_timeout;
+      W_SYNC_IDLE: read_value[SYNC_IDLE_W-1:0] = cfg_sync_idle;
+      W_CORR_COUNT: read_value = er_corr_count;
+      W_UNCORR_COUNT: read_value = er_uncorr_count;
+      W_REQ_PAR_DROPS: read_value = er_req_par_drops;
+      W_PROT_ERR_COUNT: read_value = er_prot_err_count;
+      W_RETRY_COUNT: read_value = er_retry_count;
       W_COMPLETION_COUNT: read_value = er_completion_count;
-      W_ERR_LOG:          read_value = er_err_log;
-      W_ERR_LOG_ROW:      read_value[LOG_ROW_W-1:0] = er_err_log_row;
-      W_HOME_ERR_LOG:     read_value[HOME_LOG_W-1:0] = er_home_err_log;
+      W_ERR_LOG: read_value = er_err_log;
+      W_ERR_LOG_ROW: read_value[LOG_ROW_W-1:0] = er_err_log_row;
+      W_HOME_ERR_LOG: read_value[HOME_LOG_W-1:0] = er_home_err_log;
       W_QUARANTINE_COUNT: read_value[QUARANTINE_COUNT_W-1:0] = er_quarantine_count;
-      W_BAR_STAGE:        read_value = DATA_ZERO;
-      W_BAR_STATUS:       read_value[BAR_STATUS_W-1:0] = {SYNC_BUILT && sy_stage_busy, SYNC_BUILT && sy_walk_done};
-      default:            mapped = 1'b0;
+      W_BAR_STAGE: read_value = DATA_ZERO;
+      W_BAR_STATUS:
+      read_value[BAR_STATUS_W-1:0] = {SYNC_BUILT && sy_stage_busy, SYNC_BUILT && sy_walk_done};
+      default: mapped = 1'b0;
     endcase
   end
 
@@ -241,7 +242,11 @@ module rfa_regs #(
 
   // PSTRB, PPROT and the byte offset are ignored, and no field reaches above WDATA_W.
   wire unused_ok = &{
-    1'b0, s_apb_pstrb, s_apb_pprot, s_apb_paddr[BYTE_OFFSET_W-1:0], s_apb_pwdata[`RFA_APB_DATA_W-1:WDATA_W]
+    1'b0,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_paddr[BYTE_OFFSET_W-1:0],
+    s_apb_pwdata[`RFA_APB_DATA_W-1:WDATA_W]
   };
 
 endmodule

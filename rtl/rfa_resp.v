@@ -3,80 +3,80 @@
 module rfa_resp #(
     parameter integer RSP_CREDITS = 8,
     parameter integer SYNC_IDLE_W = 16,
-    parameter integer CQ_FREE_W = $clog2(`RFA_NUM_TRK + 1)  // derived, leave at default
+    parameter integer CQ_FREE_W   = $clog2(`RFA_NUM_TRK + 1)  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
     // COMPLETIONS FROM THE CACHE
-    input  wire         cp_valid,
-    input  wire [`RFA_TRK_W-1:0] cp_entry,
-    input  wire [`RFA_RID_W-1:0] cp_rid,
-    input  wire [`RFA_SEQ_W-1:0] cp_seq,
-    input  wire [`RFA_POOL_W-1:0] cp_pool,
+    input  wire                     cp_valid,
+    input  wire [   `RFA_TRK_W-1:0] cp_entry,
+    input  wire [   `RFA_RID_W-1:0] cp_rid,
+    input  wire [   `RFA_SEQ_W-1:0] cp_seq,
+    input  wire [  `RFA_POOL_W-1:0] cp_pool,
     input  wire [`RFA_STATUS_W-1:0] cp_status,
-    input  wire [`RFA_VALUE_W-1:0] cp_value,
-    output reg  [CQ_FREE_W-1:0] rs_cq_free,
+    input  wire [ `RFA_VALUE_W-1:0] cp_value,
+    output reg  [    CQ_FREE_W-1:0] rs_cq_free,
 
     // BARRIER COMPLETIONS
-    input  wire         sy_cp_valid,
-    input  wire [`RFA_RID_W-1:0] sy_cp_rid,
-    input  wire [`RFA_SEQ_W-1:0] sy_cp_seq,
-    input  wire [`RFA_POOL_W-1:0] sy_cp_pool,
+    input  wire                     sy_cp_valid,
+    input  wire [   `RFA_RID_W-1:0] sy_cp_rid,
+    input  wire [   `RFA_SEQ_W-1:0] sy_cp_seq,
+    input  wire [  `RFA_POOL_W-1:0] sy_cp_pool,
     input  wire [`RFA_STATUS_W-1:0] sy_cp_status,
-    input  wire [`RFA_VALUE_W-1:0] sy_cp_value,
-    output wire         rs_sy_cp_ready,
+    input  wire [ `RFA_VALUE_W-1:0] sy_cp_value,
+    output wire                     rs_sy_cp_ready,
 
     // TIMEOUT RETRIES FROM THE TRACKER
-    input  wire       tr_tret_valid,
-    input  wire [`RFA_TRK_W-1:0] tr_tret_entry,
-    input  wire [`RFA_RID_W-1:0] tr_tret_rid,
-    input  wire [`RFA_SEQ_W-1:0] tr_tret_seq,
+    input  wire                   tr_tret_valid,
+    input  wire [ `RFA_TRK_W-1:0] tr_tret_entry,
+    input  wire [ `RFA_RID_W-1:0] tr_tret_rid,
+    input  wire [ `RFA_SEQ_W-1:0] tr_tret_seq,
     input  wire [`RFA_POOL_W-1:0] tr_tret_pool,
-    output wire       rs_tret_ready,
+    output wire                   rs_tret_ready,
 
     // REPLAYS
-    input  wire         dd_rpl_valid,
-    input  wire [`RFA_RID_W-1:0] dd_rpl_rid,
-    input  wire [`RFA_SEQ_W-1:0] dd_rpl_seq,
+    input  wire                     dd_rpl_valid,
+    input  wire [   `RFA_RID_W-1:0] dd_rpl_rid,
+    input  wire [   `RFA_SEQ_W-1:0] dd_rpl_seq,
     input  wire [`RFA_STATUS_W-1:0] dd_rpl_status,
-    input  wire [`RFA_VALUE_W-1:0] dd_rpl_value,
-    output wire         rs_rpl_ready,
+    input  wire [ `RFA_VALUE_W-1:0] dd_rpl_value,
+    output wire                     rs_rpl_ready,
 
     // IMMEDIATE RESPONSES
-    input  wire       ig_imm_valid,
-    input  wire [`RFA_RID_W-1:0] ig_imm_rid,
-    input  wire [`RFA_SEQ_W-1:0] ig_imm_seq,
+    input  wire                     ig_imm_valid,
+    input  wire [   `RFA_RID_W-1:0] ig_imm_rid,
+    input  wire [   `RFA_SEQ_W-1:0] ig_imm_seq,
     input  wire [`RFA_STATUS_W-1:0] ig_imm_status,
-    output wire       rs_imm_ready,
+    output wire                     rs_imm_ready,
 
     // POOL CAPTURE AND CANCEL
-    output wire         rs_cap_valid,
-    output wire [`RFA_RID_W-1:0] rs_cap_rid,
-    output wire [`RFA_SEQ_W-1:0] rs_cap_seq,
-    output wire [`RFA_POOL_W-1:0] rs_cap_pool,
+    output wire                     rs_cap_valid,
+    output wire [   `RFA_RID_W-1:0] rs_cap_rid,
+    output wire [   `RFA_SEQ_W-1:0] rs_cap_seq,
+    output wire [  `RFA_POOL_W-1:0] rs_cap_pool,
     output wire [`RFA_STATUS_W-1:0] rs_cap_status,
-    output wire [`RFA_VALUE_W-1:0] rs_cap_value,
-    input  wire         dd_cap_ready,
-    output reg          rs_cancel_valid,
-    output reg  [`RFA_RID_W-1:0] rs_cancel_rid,
-    output reg  [`RFA_SEQ_W-1:0] rs_cancel_seq,
-    output reg  [`RFA_POOL_W-1:0] rs_cancel_pool,
+    output wire [ `RFA_VALUE_W-1:0] rs_cap_value,
+    input  wire                     dd_cap_ready,
+    output reg                      rs_cancel_valid,
+    output reg  [   `RFA_RID_W-1:0] rs_cancel_rid,
+    output reg  [   `RFA_SEQ_W-1:0] rs_cancel_seq,
+    output reg  [  `RFA_POOL_W-1:0] rs_cancel_pool,
 
     // TRACKER ENTRY RELEASE
-    output reg       rs_free_valid,
+    output reg                  rs_free_valid,
     output reg [`RFA_TRK_W-1:0] rs_free_entry,
 
     // CONFIGURATION AND COUNTS
     input  wire [SYNC_IDLE_W-1:0] cfg_sync_idle,
-    output reg         rs_retry_sent,  // RETRY flit sent
-    output reg         rs_cap_count,   // executed outcome captured
+    output reg                    rs_retry_sent,  // RETRY flit sent
+    output reg                    rs_cap_count,   // executed outcome captured
 
     // RESPONSE LINK
-    output wire         m_rsp_valid,
-    output wire [`RFA_RSP_W-1:0] m_rsp_flit,
+    output wire                      m_rsp_valid,
+    output wire [    `RFA_RSP_W-1:0] m_rsp_flit,
     output wire [`RFA_RSP_PAR_W-1:0] m_rsp_par,
-    input  wire         m_rsp_credit
+    input  wire                      m_rsp_credit
 );
 
   `include "rfa_defs.vh"
@@ -273,7 +273,9 @@ module rfa_resp #(
 
   // RESPONSE LINK
   wire [RFA_SEQ_W-1:0] sync_count;
-  wire [RFA_RSP_W-1:0] sync_flit = {{RFA_VALUE_W{1'b0}}, RFA_ST_SYNC, sync_count, {RFA_RID_W{1'b0}}};
+  wire [RFA_RSP_W-1:0] sync_flit = {
+    {RFA_VALUE_W{1'b0}}, RFA_ST_SYNC, sync_count, {RFA_RID_W{1'b0}}
+  };
 
   rfa_link_tx #(
       .FLIT_W (RFA_RSP_W),

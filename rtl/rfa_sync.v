@@ -11,51 +11,51 @@ module rfa_sync #(
     input wire rst_n,
 
     // BARRIER OPERATIONS FROM INGRESS (I2)
-    output reg         sy_bar_ready,
-    input  wire        bo_valid,
-    input  wire [`RFA_RID_W-1:0] bo_rid,
-    input  wire [`RFA_SEQ_W-1:0] bo_seq,
-    input  wire [`RFA_OPC_W-1:0] bo_opc,
-    input  wire [BAR_OPND_W-1:0] bo_opnd,
+    output reg                    sy_bar_ready,
+    input  wire                   bo_valid,
+    input  wire [ `RFA_RID_W-1:0] bo_rid,
+    input  wire [ `RFA_SEQ_W-1:0] bo_seq,
+    input  wire [ `RFA_OPC_W-1:0] bo_opc,
+    input  wire [ BAR_OPND_W-1:0] bo_opnd,
     input  wire [`RFA_POOL_W-1:0] bo_pool,
 
     // BARRIER COMPLETIONS TO RESP
-    output wire         sy_cp_valid,
-    output wire [`RFA_RID_W-1:0] sy_cp_rid,
-    output wire [`RFA_SEQ_W-1:0] sy_cp_seq,
-    output wire [`RFA_POOL_W-1:0] sy_cp_pool,
+    output wire                     sy_cp_valid,
+    output wire [   `RFA_RID_W-1:0] sy_cp_rid,
+    output wire [   `RFA_SEQ_W-1:0] sy_cp_seq,
+    output wire [  `RFA_POOL_W-1:0] sy_cp_pool,
     output wire [`RFA_STATUS_W-1:0] sy_cp_status,
-    output wire [`RFA_VALUE_W-1:0] sy_cp_value,
-    input  wire         rs_sy_cp_ready,
+    output wire [ `RFA_VALUE_W-1:0] sy_cp_value,
+    input  wire                     rs_sy_cp_ready,
 
     // MEMBER COUNT STAGING
-    input  wire       cfg_bar_stage_valid,
+    input  wire                  cfg_bar_stage_valid,
     input  wire [`RFA_BAR_W-1:0] cfg_bar_stage_barrier,
-    input  wire [MEMBER_W-1:0] cfg_bar_stage_members,
-    output wire       sy_walk_done,
-    output wire       sy_stage_busy,
+    input  wire [  MEMBER_W-1:0] cfg_bar_stage_members,
+    output wire                  sy_walk_done,
+    output wire                  sy_stage_busy,
 
     // MONITORS
-    input wire        ca_mon_valid,
-    input wire [`RFA_RID_W-1:0] ca_mon_rid,
-    input wire [`RFA_SET_W-1:0] ca_mon_set,
-    input wire [`RFA_WAY_W-1:0] ca_mon_way,
-    input wire [NUM_EVENT-1:0] ca_ev_valid,
+    input wire                            ca_mon_valid,
+    input wire [          `RFA_RID_W-1:0] ca_mon_rid,
+    input wire [          `RFA_SET_W-1:0] ca_mon_set,
+    input wire [          `RFA_WAY_W-1:0] ca_mon_way,
+    input wire [           NUM_EVENT-1:0] ca_ev_valid,
     input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,
     input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
 
     // EVENT LINK
-    input  wire [SYNC_IDLE_W-1:0] cfg_sync_idle,
-    output wire        m_evt_valid,
-    output wire [`RFA_EVT_W-1:0] m_evt_flit,
+    input  wire [   SYNC_IDLE_W-1:0] cfg_sync_idle,
+    output wire                      m_evt_valid,
+    output wire [    `RFA_EVT_W-1:0] m_evt_flit,
     output wire [`RFA_EVT_PAR_W-1:0] m_evt_par,
-    input  wire        m_evt_credit,
+    input  wire                      m_evt_credit,
 
     // BARRIER RAM ERRORS
-    output reg       sy_ce,
-    output reg       sy_ue,
+    output reg                        sy_ce,
+    output reg                        sy_ue,
     output reg [`RFA_BAR_CHECK_W-1:0] sy_err_syndrome,
-    output reg [`RFA_BAR_W-1:0] sy_err_row
+    output reg [      `RFA_BAR_W-1:0] sy_err_row
 );
 
   `include "rfa_defs.vh"
@@ -131,15 +131,17 @@ module rfa_sync #(
       .DEPTH(OP_LIMIT),
       .WIDTH(IN_W)
   ) u_in_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bo_valid),
-      .push_data({bo_rid, bo_seq, bo_pool, is_arrive, bo_opnd[0+:RFA_BAR_W], bo_opnd[RFA_BAR_W+:RFA_GEN_W]}),
-      .pop      (issue_op),
-      .head     (in_head),
-      .full     (in_full),
-      .empty    (in_empty),
-      .count    (in_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(bo_valid),
+      .push_data({
+        bo_rid, bo_seq, bo_pool, is_arrive, bo_opnd[0+:RFA_BAR_W], bo_opnd[RFA_BAR_W+:RFA_GEN_W]
+      }),
+      .pop(issue_op),
+      .head(in_head),
+      .full(in_full),
+      .empty(in_empty),
+      .count(in_count)
   );
 
   wire [RFA_GEN_W-1:0] in_gen = in_head[0+:RFA_GEN_W];
@@ -333,7 +335,9 @@ module rfa_sync #(
       op_status = RFA_ST_CMP_FAIL;
     end else if (release_now) begin
       row_write = 1'b1;
-      new_row   = {1'b0, MEMBER_ZERO, cur_gen + 1'b1, MEMBER_ZERO, cur_staged_valid ? cur_staged : cur_members};
+      new_row = {
+        1'b0, MEMBER_ZERO, cur_gen + 1'b1, MEMBER_ZERO, cur_staged_valid ? cur_staged : cur_members
+      };
     end else if (counted) begin
       row_write = 1'b1;
       new_row[B_ARRIVED+:MEMBER_W] = cur_arrived + MEMBER_ONE;
@@ -454,7 +458,7 @@ module rfa_sync #(
   // EVENT ARBITRATION
   // Releases go first, since their queue holds back the barrier pipeline.
   wire has_credit;
-  assign rel_pop = has_credit && !rel_empty;
+  assign rel_pop   = has_credit && !rel_empty;
   assign wake_take = has_credit && rel_empty && wake_valid;
   wire credited_send = rel_pop || wake_take;
 

@@ -7,7 +7,7 @@ module rfa_sync_mon #(
     input wire rst_n,
 
     // ARM FROM MON_ARM COMPLETIONS
-    input wire       ca_mon_valid,
+    input wire                  ca_mon_valid,
     input wire [`RFA_RID_W-1:0] ca_mon_rid,
     input wire [`RFA_SET_W-1:0] ca_mon_set,
     input wire [`RFA_WAY_W-1:0] ca_mon_way,
@@ -18,9 +18,9 @@ module rfa_sync_mon #(
     input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
 
     // WAKE PICK
-    output wire       wake_valid,
+    output wire                  wake_valid,
     output wire [`RFA_RID_W-1:0] wake_rid,
-    input  wire       wake_take
+    input  wire                  wake_take
 );
 
   `include "rfa_defs.vh"

@@ -13,58 +13,58 @@ module rfa_top #(
     input wire rst_n,
 
     // REQUESTS FROM THE MESH
-    input  wire         s_req_valid,
-    input  wire [`RFA_REQ_W-1:0] s_req_flit,
+    input  wire                      s_req_valid,
+    input  wire [    `RFA_REQ_W-1:0] s_req_flit,
     input  wire [`RFA_REQ_PAR_W-1:0] s_req_par,
-    output wire         s_req_credit,
+    output wire                      s_req_credit,
 
     // RESPONSES TO THE MESH
-    output wire         m_rsp_valid,
-    output wire [`RFA_RSP_W-1:0] m_rsp_flit,
+    output wire                      m_rsp_valid,
+    output wire [    `RFA_RSP_W-1:0] m_rsp_flit,
     output wire [`RFA_RSP_PAR_W-1:0] m_rsp_par,
-    input  wire         m_rsp_credit,
+    input  wire                      m_rsp_credit,
 
     // WAKE AND BARRIER EVENTS
-    output wire        m_evt_valid,
-    output wire [`RFA_EVT_W-1:0] m_evt_flit,
+    output wire                      m_evt_valid,
+    output wire [    `RFA_EVT_W-1:0] m_evt_flit,
     output wire [`RFA_EVT_PAR_W-1:0] m_evt_par,
-    input  wire        m_evt_credit,
+    input  wire                      m_evt_credit,
 
     // REQUESTS TO THE HOME NODE
-    output wire         m_hreq_valid,
-    output wire [`RFA_HREQ_W-1:0] m_hreq_flit,
+    output wire                       m_hreq_valid,
+    output wire [    `RFA_HREQ_W-1:0] m_hreq_flit,
     output wire [`RFA_HREQ_PAR_W-1:0] m_hreq_par,
-    input  wire         m_hreq_credit,
+    input  wire                       m_hreq_credit,
 
     // GRANTS FROM THE HOME NODE
-    input  wire         s_hgnt_valid,
-    input  wire [`RFA_HGNT_W-1:0] s_hgnt_flit,
+    input  wire                       s_hgnt_valid,
+    input  wire [    `RFA_HGNT_W-1:0] s_hgnt_flit,
     input  wire [`RFA_HGNT_PAR_W-1:0] s_hgnt_par,
-    output wire         s_hgnt_credit,
+    output wire                       s_hgnt_credit,
 
     // SNOOPS FROM THE HOME NODE
-    input  wire        s_snp_valid,
-    input  wire [`RFA_SNP_W-1:0] s_snp_flit,
+    input  wire                      s_snp_valid,
+    input  wire [    `RFA_SNP_W-1:0] s_snp_flit,
     input  wire [`RFA_SNP_PAR_W-1:0] s_snp_par,
-    output wire        s_snp_credit,
+    output wire                      s_snp_credit,
 
     // SNOOP RESPONSES TO THE HOME NODE
-    output wire         m_snprsp_valid,
-    output wire [`RFA_SNPRSP_W-1:0] m_snprsp_flit,
+    output wire                         m_snprsp_valid,
+    output wire [    `RFA_SNPRSP_W-1:0] m_snprsp_flit,
     output wire [`RFA_SNPRSP_PAR_W-1:0] m_snprsp_par,
-    input  wire         m_snprsp_credit,
+    input  wire                         m_snprsp_credit,
 
     // APB4 CONFIGURATION
-    input  wire        s_apb_psel,
-    input  wire        s_apb_penable,
-    input  wire        s_apb_pwrite,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
     input  wire [`RFA_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [`RFA_APB_DATA_W-1:0] s_apb_pwdata,
     input  wire [`RFA_APB_STRB_W-1:0] s_apb_pstrb,
     input  wire [`RFA_APB_PROT_W-1:0] s_apb_pprot,
     output wire [`RFA_APB_DATA_W-1:0] s_apb_prdata,
-    output wire        s_apb_pready,
-    output wire        s_apb_pslverr,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
 
     output wire irq
 );
@@ -108,7 +108,7 @@ module rfa_top #(
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
-  wire [WAY_STATE_W-1:0] ca_lk_state;
+  wire [            WAY_STATE_W-1:0] ca_lk_state;
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
@@ -129,7 +129,7 @@ module rfa_top #(
   wire                               dq_ack_only;
   wire                               dq_commit_new;
   wire                               dq_commit_replay;
-  wire [DQ_CLASS_W-1:0] dd_class;
+  wire [             DQ_CLASS_W-1:0] dd_class;
   wire                               dd_pool_ok;
   wire [             RFA_POOL_W-1:0] dd_pool_idx;
   wire                               dd_ack_err;
@@ -141,7 +141,7 @@ module rfa_top #(
   wire [              RFA_RID_W-1:0] bo_rid;
   wire [              RFA_SEQ_W-1:0] bo_seq;
   wire [              RFA_OPC_W-1:0] bo_opc;
-  wire [BAR_OPND_W-1:0] bo_opnd;
+  wire [             BAR_OPND_W-1:0] bo_opnd;
   wire [             RFA_POOL_W-1:0] bo_pool;
   wire                               sy_cp_valid;
   wire [              RFA_RID_W-1:0] sy_cp_rid;
@@ -164,10 +164,10 @@ module rfa_top #(
   wire [              RFA_SET_W-1:0] is_set;
   wire [              RFA_WAY_W-1:0] is_way;
   wire [             RFA_BANK_W-1:0] is_bank;
-  wire [NUM_OP_GRAN-1:0] is_skip_read;
+  wire [            NUM_OP_GRAN-1:0] is_skip_read;
   wire [              RFA_OPC_W-1:0] is_opc;
   wire [             RFA_SIZE_W-1:0] is_size;
-  wire [LINE_OFFSET_W-1:0] is_offset;
+  wire [          LINE_OFFSET_W-1:0] is_offset;
   wire [              RFA_RID_W-1:0] is_rid;
   wire [              RFA_SEQ_W-1:0] is_seq;
   wire [             RFA_POOL_W-1:0] is_pool;
@@ -181,23 +181,23 @@ module rfa_top #(
   wire                               ax_valid;
   wire [              RFA_OPC_W-1:0] ax_opc;
   wire [             RFA_SIZE_W-1:0] ax_size;
-  wire [OP_OFFSET_W-1:0] ax_offset;
-  wire [NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran;
-  wire [NUM_OP_GRAN*RFA_GRAN_W-1:0] ax_old_data;
-  wire [NUM_OP_GRAN-1:0] ax_old_poison;
+  wire [            OP_OFFSET_W-1:0] ax_offset;
+  wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] ax_gran;
+  wire [ NUM_OP_GRAN*RFA_GRAN_W-1:0] ax_old_data;
+  wire [            NUM_OP_GRAN-1:0] ax_old_poison;
   wire [             RFA_OPND_W-1:0] ax_opnd;
   wire                               ax_opnd_dbe;
-  wire [ALU_TAG_W-1:0] ax_tag;
+  wire [              ALU_TAG_W-1:0] ax_tag;
 
   // ALU RESULTS (S10, S12)
   wire                               xr_valid;
-  wire [NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran;
-  wire [NUM_OP_GRAN-1:0] xr_wr_en;
-  wire [NUM_OP_GRAN*RFA_GRAN_W-1:0] xr_row;
-  wire [NUM_OP_GRAN-1:0] xr_row_poison;
+  wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran;
+  wire [            NUM_OP_GRAN-1:0] xr_wr_en;
+  wire [ NUM_OP_GRAN*RFA_GRAN_W-1:0] xr_row;
+  wire [            NUM_OP_GRAN-1:0] xr_row_poison;
   wire [           RFA_STATUS_W-1:0] xr_status;
   wire [            RFA_VALUE_W-1:0] xr_value;
-  wire [ALU_TAG_W-1:0] xr_tag;
+  wire [              ALU_TAG_W-1:0] xr_tag;
 
   // COMPLETION
   wire                               cp_valid;
@@ -207,7 +207,7 @@ module rfa_top #(
   wire [             RFA_POOL_W-1:0] cp_pool;
   wire [           RFA_STATUS_W-1:0] cp_status;
   wire [            RFA_VALUE_W-1:0] cp_value;
-  wire [CQ_FREE_W-1:0] rs_cq_free;
+  wire [              CQ_FREE_W-1:0] rs_cq_free;
   wire                               rs_free_valid;
   wire [              RFA_TRK_W-1:0] rs_free_entry;
 
@@ -260,28 +260,28 @@ module rfa_top #(
   wire [              RFA_WAY_W-1:0] co_fill_way;
   wire                               co_fill_beat;
   wire [             RFA_BEAT_W-1:0] co_fill_data;
-  wire [BEAT_POISON_W-1:0] co_fill_poison;
+  wire [          BEAT_POISON_W-1:0] co_fill_poison;
   wire                               ca_fill_ready;
   wire                               co_rdo_valid;
   wire [              RFA_SET_W-1:0] co_rdo_set;
   wire [              RFA_WAY_W-1:0] co_rdo_way;
-  wire [RDO_DEST_W-1:0] co_rdo_dest;
+  wire [             RDO_DEST_W-1:0] co_rdo_dest;
   wire                               co_rdo_lose;
   wire                               ca_rdo_ready;
   wire                               ca_rdo_data_valid;
-  wire [RDO_DEST_W-1:0] ca_rdo_dest;
+  wire [             RDO_DEST_W-1:0] ca_rdo_dest;
   wire [       8*RFA_LINE_BYTES-1:0] ca_rdo_data;
   wire [           RFA_NUM_BANK-1:0] ca_rdo_poison;
   wire                               ca_rdo_dirty;
 
   // CACHE EVENTS AND MONITORS
-  wire [NUM_EVENT-1:0] ca_ev_valid;
-  wire [NUM_EVENT*RFA_SET_W-1:0] ca_ev_set;
-  wire [NUM_EVENT*RFA_WAY_W-1:0] ca_ev_way;
+  wire [              NUM_EVENT-1:0] ca_ev_valid;
+  wire [    NUM_EVENT*RFA_SET_W-1:0] ca_ev_set;
+  wire [    NUM_EVENT*RFA_WAY_W-1:0] ca_ev_way;
   wire                               ca_ev_lost_yield;
-  wire [NUM_HOLD-1:0] ca_hold_valid;
-  wire [NUM_HOLD*RFA_SET_W-1:0] ca_hold_set;
-  wire [NUM_HOLD*RFA_WAY_W-1:0] ca_hold_way;
+  wire [               NUM_HOLD-1:0] ca_hold_valid;
+  wire [     NUM_HOLD*RFA_SET_W-1:0] ca_hold_set;
+  wire [     NUM_HOLD*RFA_WAY_W-1:0] ca_hold_way;
   wire                               ca_mon_valid;
   wire [              RFA_RID_W-1:0] ca_mon_rid;
   wire [              RFA_SET_W-1:0] ca_mon_set;
@@ -293,7 +293,7 @@ module rfa_top #(
   // SNOOPS, HOLDS AND YIELDS
   wire                               co_snp_valid;
   wire [             RFA_LINE_W-1:0] co_snp_line;
-  wire [SNP_KIND_W-1:0] ca_snp_kind;
+  wire [             SNP_KIND_W-1:0] ca_snp_kind;
   wire [              RFA_SET_W-1:0] ca_snp_set;
   wire [              RFA_WAY_W-1:0] ca_snp_way;
   wire                               ca_snp_dirty;  // dirty flag comes with the read-out
@@ -327,23 +327,23 @@ module rfa_top #(
   // ERROR REPORTS
   wire                               ca_ce;
   wire                               ca_ue;
-  wire [BANK_COUNT_W-1:0] ca_ce_count;
-  wire [BANK_COUNT_W-1:0] ca_ue_count;
-  wire [GRAN_ID_W-1:0] ca_err_row;
+  wire [           BANK_COUNT_W-1:0] ca_ce_count;
+  wire [           BANK_COUNT_W-1:0] ca_ue_count;
+  wire [              GRAN_ID_W-1:0] ca_err_row;
   wire [        RFA_ROW_CHECK_W-1:0] ca_err_syndrome;
   wire                               tr_ce;
   wire                               tr_ue;
   wire [       RFA_OPND_CHECK_W-1:0] tr_err_syndrome;
   wire [              RFA_TRK_W-1:0] tr_err_row;
-  wire [NUM_POOL_COPY-1:0] dd_ce;
-  wire [NUM_POOL_COPY-1:0] dd_ue;
+  wire [          NUM_POOL_COPY-1:0] dd_ce;
+  wire [          NUM_POOL_COPY-1:0] dd_ue;
   wire [       RFA_POOL_CHECK_W-1:0] dd_syndrome0;
   wire [       RFA_POOL_CHECK_W-1:0] dd_syndrome1;
   wire [             RFA_POOL_W-1:0] dd_err_row;
   wire                               co_ce;
   wire                               co_ue;
   wire [         RFA_WB_CHECK_W-1:0] co_err_syndrome;
-  wire [WB_ROW_ID_W-1:0] co_err_row;
+  wire [            WB_ROW_ID_W-1:0] co_err_row;
   wire                               sy_ce;
   wire                               sy_ue;
   wire [        RFA_BAR_CHECK_W-1:0] sy_err_syndrome;
@@ -356,9 +356,9 @@ module rfa_top #(
   wire                               co_home_err;
   wire                               co_home_err_chan;
   wire                               co_home_err_kind;
-  wire [HOME_TYPE_W-1:0] co_home_err_type;
+  wire [            HOME_TYPE_W-1:0] co_home_err_type;
   wire                               co_home_err_beat;
-  wire [RFA_SNP_ID_W-1:0] co_home_err_id;
+  wire [           RFA_SNP_ID_W-1:0] co_home_err_id;
   wire                               ca_qrt_valid;
   wire [              RFA_SET_W-1:0] ca_qrt_set;
   wire [              RFA_WAY_W-1:0] ca_qrt_way;
@@ -366,30 +366,30 @@ module rfa_top #(
 
   // CONFIGURATION
   wire                               cfg_scrub_en;
-  wire [SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
-  wire [NUM_IRQ-1:0] cfg_irq_enable;
-  wire [MISS_TIMEOUT_W-1:0] cfg_miss_timeout;
-  wire [SYNC_IDLE_W-1:0] cfg_sync_idle;
+  wire [       SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
+  wire [                NUM_IRQ-1:0] cfg_irq_enable;
+  wire [         MISS_TIMEOUT_W-1:0] cfg_miss_timeout;
+  wire [            SYNC_IDLE_W-1:0] cfg_sync_idle;
   wire                               cfg_bar_stage_valid;
   wire [              RFA_BAR_W-1:0] cfg_bar_stage_barrier;
-  wire [MEMBER_W-1:0] cfg_bar_stage_members;
-  wire [NUM_IRQ-1:0] rg_irq_clear;
-  wire [NUM_COUNT-1:0] rg_count_clear;
+  wire [               MEMBER_W-1:0] cfg_bar_stage_members;
+  wire [                NUM_IRQ-1:0] rg_irq_clear;
+  wire [              NUM_COUNT-1:0] rg_count_clear;
   wire                               rg_err_log_clear;
   wire                               rg_home_log_clear;
 
   // STATUS
-  wire [NUM_IRQ-1:0] er_irq_status;
-  wire [`RFA_APB_DATA_W-1:0] er_corr_count;
-  wire [`RFA_APB_DATA_W-1:0] er_uncorr_count;
-  wire [`RFA_APB_DATA_W-1:0] er_req_par_drops;
-  wire [`RFA_APB_DATA_W-1:0] er_prot_err_count;
-  wire [`RFA_APB_DATA_W-1:0] er_retry_count;
-  wire [`RFA_APB_DATA_W-1:0] er_completion_count;
-  wire [`RFA_APB_DATA_W-1:0] er_err_log;
-  wire [ERR_LOG_ROW_W-1:0] er_err_log_row;
-  wire [HOME_ERR_LOG_W-1:0] er_home_err_log;
-  wire [QUARANTINE_COUNT_W-1:0] er_quarantine_count;
+  wire [                NUM_IRQ-1:0] er_irq_status;
+  wire [        `RFA_APB_DATA_W-1:0] er_corr_count;
+  wire [        `RFA_APB_DATA_W-1:0] er_uncorr_count;
+  wire [        `RFA_APB_DATA_W-1:0] er_req_par_drops;
+  wire [        `RFA_APB_DATA_W-1:0] er_prot_err_count;
+  wire [        `RFA_APB_DATA_W-1:0] er_retry_count;
+  wire [        `RFA_APB_DATA_W-1:0] er_completion_count;
+  wire [        `RFA_APB_DATA_W-1:0] er_err_log;
+  wire [          ERR_LOG_ROW_W-1:0] er_err_log_row;
+  wire [         HOME_ERR_LOG_W-1:0] er_home_err_log;
+  wire [     QUARANTINE_COUNT_W-1:0] er_quarantine_count;
   wire                               sy_walk_done;
   wire                               sy_stage_busy;
 

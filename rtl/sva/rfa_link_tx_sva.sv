@@ -39,17 +39,22 @@ module rfa_link_tx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(send && sync_send));
 
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    ##1 m_valid == $past(send || sync_send));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 m_valid == $past(
+      send || sync_send
+  ));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    ##1 sync_count == $past(sync_count) + COUNT_W'($past(send)));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 sync_count == $past(
+      sync_count
+  ) + COUNT_W'($past(
+      send
+  )));
 
   // SYNC FLITS
   // A SYNC needs a missing credit and an idle wire, so it never follows a flit directly.
   a_sync_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) sync_send |-> cfg_sync_idle != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    sync_send |-> cfg_sync_idle != '0);
 
   a_sync_missing_credit :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -60,7 +65,8 @@ module rfa_link_tx_sva #(
 
   // LINK
   a_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) m_valid |-> m_par == par_expected);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+    m_valid |-> m_par == par_expected);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> !m_valid);

@@ -44,7 +44,9 @@ module rfa_sync_sva (
 
   // BARRIER OP INTAKE
   a_bo_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) bo_valid |-> $past(sy_bar_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) bo_valid |-> $past(
+      sy_bar_ready
+  ));
 
   a_bo_opcode :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
