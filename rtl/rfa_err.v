@@ -104,6 +104,7 @@ module rfa_err #(
   // ERR_LOG fields
   localparam integer LOG_RAM_LSB = 4;
   localparam integer LOG_SYND_LSB = 16;
+  localparam integer LOG_FLAGS_W = 2;  // UNCORR and VALID
 
   // Counter indices, shared with rg_count_clear.
   localparam integer C_CORR = 0;
@@ -276,7 +277,7 @@ module rfa_err #(
     log_syndrome_reg,
     {(LOG_SYND_LSB - LOG_RAM_LSB - RAM_ID_W) {1'b0}},
     log_ram_reg,
-    {(LOG_RAM_LSB - 2) {1'b0}},
+    {(LOG_RAM_LSB - LOG_FLAGS_W) {1'b0}},
     log_uncorr_reg,
     log_valid_reg
   };

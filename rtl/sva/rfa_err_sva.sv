@@ -1,25 +1,34 @@
 // Assertions for rfa_err.
-module rfa_err_sva (
-    input wire         clk,
-    input wire         rst_n,
-    input wire [ 31:0] er_corr_count,
-    input wire [ 31:0] er_uncorr_count,
-    input wire [ 31:0] er_req_par_drops,
-    input wire [ 31:0] er_prot_err_count,
-    input wire [ 31:0] er_retry_count,
-    input wire [ 31:0] er_completion_count,
-    input wire [  5:0] rg_count_clear,
-    input wire [  5:0] irq_status_next,
-    input wire [  5:0] cfg_irq_enable,
-    input wire         irq,
-    input wire [255:0] er_quarantine,
-    input wire [  8:0] er_quarantine_count,
-    input wire         ca_qrt_valid,
-    input wire         qrt_take,
-    input wire [  1:0] log_flags,            // ERR_LOG UNCORR and VALID
-    input wire         rg_err_log_clear,
-    input wire         any_ue
+`include "rfa_widths.vh"
+module rfa_err_sva #(
+    parameter integer NUM_IRQ = 6,
+    parameter integer NUM_COUNT = 6,
+    parameter integer COUNT_W = 32,
+    parameter integer QUARANTINE_COUNT_W = 9,
+    parameter integer LOG_FLAGS_W = 2
+) (
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire [                  COUNT_W-1:0] er_corr_count,
+    input wire [                  COUNT_W-1:0] er_uncorr_count,
+    input wire [                  COUNT_W-1:0] er_req_par_drops,
+    input wire [                  COUNT_W-1:0] er_prot_err_count,
+    input wire [                  COUNT_W-1:0] er_retry_count,
+    input wire [                  COUNT_W-1:0] er_completion_count,
+    input wire [                NUM_COUNT-1:0] rg_count_clear,
+    input wire [                  NUM_IRQ-1:0] irq_status_next,
+    input wire [                  NUM_IRQ-1:0] cfg_irq_enable,
+    input wire                                 irq,
+    input wire [`RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
+    input wire [       QUARANTINE_COUNT_W-1:0] er_quarantine_count,
+    input wire                                 ca_qrt_valid,
+    input wire                                 qrt_take,
+    input wire [              LOG_FLAGS_W-1:0] log_flags,            // ERR_LOG UNCORR and VALID
+    input wire                                 rg_err_log_clear,
+    input wire                                 any_ue
 );
+
+  `include "rfa_defs.vh"
 
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
@@ -65,7 +74,7 @@ module rfa_err_sva (
 
   a_clear_zero :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    rg_count_clear[0] |=> er_corr_count == 32'd0);
+    rg_count_clear[0] |=> er_corr_count == '0);
 
   // INTERRUPT
   a_irq_level :
@@ -79,9 +88,9 @@ module rfa_err_sva (
   // QUARANTINE
   genvar s;
   generate
-    for (s = 0; s < 64; s = s + 1) begin : g_set
+    for (s = 0; s < RFA_NUM_SET; s = s + 1) begin : g_set
       a_set_keeps_way :
-      assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(&er_quarantine[4*s+:4]));
+      assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(&er_quarantine[RFA_NUM_WAY*s+:RFA_NUM_WAY]));
     end
   endgenerate
 
@@ -100,10 +109,10 @@ module rfa_err_sva (
   // ERROR LOG
   a_uncorr_kept :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    log_flags == 2'b11 && !rg_err_log_clear |=> log_flags == 2'b11);
+    log_flags == '1 && !rg_err_log_clear |=> log_flags == '1);
 
   a_uncorr_logged :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) any_ue |=> log_flags == 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) any_ue |=> log_flags == '1);
 
   // CORNERS
   c_quarantine_refused :
@@ -111,7 +120,13 @@ module rfa_err_sva (
 
 endmodule
 
-bind rfa_err rfa_err_sva u_rfa_err_sva (
+bind rfa_err rfa_err_sva #(
+    .NUM_IRQ           (NUM_IRQ),
+    .NUM_COUNT         (NUM_COUNT),
+    .COUNT_W           (COUNT_W),
+    .QUARANTINE_COUNT_W(QUARANTINE_COUNT_W),
+    .LOG_FLAGS_W       (LOG_FLAGS_W)
+) u_rfa_err_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .er_corr_count      (er_corr_count),
@@ -128,7 +143,7 @@ bind rfa_err rfa_err_sva u_rfa_err_sva (
     .er_quarantine_count(er_quarantine_count),
     .ca_qrt_valid       (ca_qrt_valid),
     .qrt_take           (qrt_take),
-    .log_flags          (er_err_log[1:0]),
+    .log_flags          (er_err_log[LOG_FLAGS_W-1:0]),
     .rg_err_log_clear   (rg_err_log_clear),
     .any_ue             (any_ue)
 );

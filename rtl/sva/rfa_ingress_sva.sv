@@ -1,46 +1,57 @@
 // Assertions for rfa_ingress.
-module rfa_ingress_sva (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       fifo_push,
-    input wire       fifo_full,
-    input wire [3:0] fifo_count,
-    input wire       head_valid_reg,
-    input wire       head_fire,
-    input wire       need_imm,
-    input wire [9:0] balance_reg,
-    input wire       lk_valid,
-    input wire       lk_alloc,
-    input wire       dq_valid,
-    input wire       dq_ack_only,
-    input wire       dq_commit_new,
-    input wire       dq_commit_replay,
-    input wire [1:0] dd_class,
-    input wire       dd_pool_ok,
-    input wire       dd_rpl_room,
-    input wire       al_valid,
-    input wire       bo_valid,
-    input wire       ig_imm_valid,
-    input wire [6:0] ig_imm_rid,
-    input wire [7:0] ig_imm_seq,
-    input wire [2:0] ig_imm_status,
-    input wire       rs_imm_ready,
-    input wire       s_req_credit
+`include "rfa_widths.vh"
+module rfa_ingress_sva #(
+    parameter integer FIFO_CNT_W = 4,
+    parameter integer BALANCE_W  = 10,
+    parameter integer DQ_CLASS_W = 2
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     fifo_push,
+    input wire                     fifo_full,
+    input wire [   FIFO_CNT_W-1:0] fifo_count,
+    input wire                     head_valid_reg,
+    input wire                     head_fire,
+    input wire                     need_imm,
+    input wire [    BALANCE_W-1:0] balance_reg,
+    input wire                     lk_valid,
+    input wire                     lk_alloc,
+    input wire                     dq_valid,
+    input wire                     dq_ack_only,
+    input wire                     dq_commit_new,
+    input wire                     dq_commit_replay,
+    input wire [   DQ_CLASS_W-1:0] dd_class,
+    input wire                     dd_pool_ok,
+    input wire                     dd_rpl_room,
+    input wire                     al_valid,
+    input wire                     bo_valid,
+    input wire                     ig_imm_valid,
+    input wire [   `RFA_RID_W-1:0] ig_imm_rid,
+    input wire [   `RFA_SEQ_W-1:0] ig_imm_seq,
+    input wire [`RFA_STATUS_W-1:0] ig_imm_status,
+    input wire                     rs_imm_ready,
+    input wire                     s_req_credit
 );
+
+  `include "rfa_defs.vh"
+
+  // Credit balance limits, well inside the signed range of the register
+  localparam integer BALANCE_LOW = 256;
+  localparam integer BALANCE_HIGH = 300;
 
   // INPUT BUFFER
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
 
   a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) + int'(head_valid_reg) <= 9);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) + int'(head_valid_reg) <= RFA_REQ_CREDITS + 1);
 
   a_credit_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n) (int'($signed(
       balance_reg
-  ) >= -10'sd256) && ($signed(
+  )) >= -BALANCE_LOW) && (int'($signed(
       balance_reg
-  ) <= 10'sd300));
+  )) <= BALANCE_HIGH));
 
   a_fire_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_fire |-> head_valid_reg);
@@ -48,11 +59,11 @@ module rfa_ingress_sva (
   // DEDUPE COMMITS
   a_commit_new_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dq_commit_new |-> dq_valid && !dq_ack_only && (dd_class == 2'd0) && dd_pool_ok);
+      dq_commit_new |-> dq_valid && !dq_ack_only && (dd_class == RFA_DQ_NEW) && dd_pool_ok);
 
   a_commit_replay_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dq_commit_replay |-> dq_valid && !dq_ack_only && (dd_class == 2'd2) && dd_rpl_room);
+      dq_commit_replay |-> dq_valid && !dq_ack_only && (dd_class == RFA_DQ_REPLAY) && dd_rpl_room);
 
   a_commit_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(dq_commit_new && dq_commit_replay));
@@ -83,7 +94,7 @@ module rfa_ingress_sva (
 
   a_imm_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ig_imm_valid |-> (ig_imm_status == 3'd3) || (ig_imm_status == 3'd4));
+      ig_imm_valid |-> (ig_imm_status == RFA_ST_RETRY) || (ig_imm_status == RFA_ST_PROT_ERR));
 
   // RESET
   a_quiet_in_reset :
@@ -101,7 +112,11 @@ module rfa_ingress_sva (
 
 endmodule
 
-bind rfa_ingress rfa_ingress_sva u_rfa_ingress_sva (
+bind rfa_ingress rfa_ingress_sva #(
+    .FIFO_CNT_W(FIFO_CNT_W),
+    .BALANCE_W (BALANCE_W),
+    .DQ_CLASS_W(DQ_CLASS_W)
+) u_rfa_ingress_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .fifo_push       (fifo_push),

@@ -1,11 +1,13 @@
 // Assertions for rfa_link_tx.
+`include "rfa_widths.vh"
 module rfa_link_tx_sva #(
-    parameter integer FLIT_W   = 146,
-    parameter integer PAR_W    = 5,
+    parameter integer FLIT_W   = `RFA_RSP_W,
+    parameter integer PAR_W    = `RFA_RSP_PAR_W,
     parameter integer CREDITS  = 8,
     parameter integer CREDIT_W = 4,
     parameter integer IDLE_W   = 16,
-    parameter integer COUNT_W  = 8
+    parameter integer COUNT_W  = `RFA_CNT_W,
+    parameter integer SLICE_W  = 32
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -27,7 +29,7 @@ module rfa_link_tx_sva #(
   always_comb begin
     par_expected = '0;
     for (int b = 0; b < FLIT_W; b++) begin
-      par_expected[b/32] ^= m_flit[b];
+      par_expected[b/SLICE_W] ^= m_flit[b];
     end
   end
 
@@ -86,7 +88,8 @@ bind rfa_link_tx rfa_link_tx_sva #(
     .CREDITS (CREDITS),
     .CREDIT_W(CREDIT_W),
     .IDLE_W  (IDLE_W),
-    .COUNT_W (COUNT_W)
+    .COUNT_W (COUNT_W),
+    .SLICE_W (SLICE_W)
 ) u_rfa_link_tx_sva (
     .clk          (clk),
     .rst_n        (rst_n),

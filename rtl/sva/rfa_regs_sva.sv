@@ -1,19 +1,24 @@
 // Assertions for rfa_regs.
-module rfa_regs_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        s_apb_psel,
-    input wire        s_apb_penable,
-    input wire        s_apb_pwrite,
-    input wire [11:0] s_apb_paddr,
-    input wire [31:0] s_apb_pwdata,
-    input wire [31:0] s_apb_prdata,
-    input wire        s_apb_pready,
-    input wire        s_apb_pslverr,
-    input wire [ 5:0] rg_count_clear,
-    input wire        cfg_bar_stage_valid,
-    input wire        write_reg
+`include "rfa_widths.vh"
+module rfa_regs_sva #(
+    parameter integer NUM_COUNT = 6
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_apb_psel,
+    input wire                       s_apb_penable,
+    input wire                       s_apb_pwrite,
+    input wire [`RFA_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire [`RFA_APB_DATA_W-1:0] s_apb_pwdata,
+    input wire [`RFA_APB_DATA_W-1:0] s_apb_prdata,
+    input wire                       s_apb_pready,
+    input wire                       s_apb_pslverr,
+    input wire [      NUM_COUNT-1:0] rg_count_clear,
+    input wire                       cfg_bar_stage_valid,
+    input wire                       write_reg
 );
+
+  `include "rfa_defs.vh"
 
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
@@ -50,7 +55,7 @@ module rfa_regs_sva (
 
   a_rdata_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    !(s_apb_pready && !s_apb_pwrite) |-> (s_apb_prdata == 32'd0));
+    !(s_apb_pready && !s_apb_pwrite) |-> (s_apb_prdata == '0));
 
   a_reset_not_ready :
   assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> !s_apb_pready);
@@ -75,7 +80,9 @@ module rfa_regs_sva (
 
 endmodule
 
-bind rfa_regs rfa_regs_sva u_rfa_regs_sva (
+bind rfa_regs rfa_regs_sva #(
+    .NUM_COUNT(NUM_COUNT)
+) u_rfa_regs_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .s_apb_psel         (s_apb_psel),

@@ -1,47 +1,57 @@
 // Assertions for rfa_resp.
-module rfa_resp_sva (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         cp_valid,
-    input wire [  6:0] atom_count_reg,
-    input wire [  2:0] bar_count_reg,
-    input wire [  6:0] uncap_count_reg,
-    input wire [  6:0] capd_count_reg,
-    input wire [  6:0] rs_cq_free,
-    input wire         cap_fire,
-    input wire         cq_grant,
-    input wire         credited_send,
-    input wire         rs_cap_valid,
-    input wire         dd_cap_ready,
-    input wire [  6:0] rs_cap_rid,
-    input wire [  7:0] rs_cap_seq,
-    input wire [  7:0] rs_cap_pool,
-    input wire         rs_rpl_ready,
-    input wire         dd_rpl_valid,
-    input wire         m_rsp_valid,
-    input wire [145:0] m_rsp_flit,
-    input wire [  7:0] sync_count,
-    input wire         sy_cp_valid,
-    input wire         rs_sy_cp_ready,
-    input wire         tr_tret_valid,
-    input wire         rs_tret_ready
+`include "rfa_widths.vh"
+module rfa_resp_sva #(
+    parameter integer CQ_CNT_W  = 7,
+    parameter integer BAR_CNT_W = 3
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   cp_valid,
+    input wire [   CQ_CNT_W-1:0] atom_count_reg,
+    input wire [  BAR_CNT_W-1:0] bar_count_reg,
+    input wire [   CQ_CNT_W-1:0] uncap_count_reg,
+    input wire [   CQ_CNT_W-1:0] capd_count_reg,
+    input wire [   CQ_CNT_W-1:0] rs_cq_free,
+    input wire                   cap_fire,
+    input wire                   cq_grant,
+    input wire                   credited_send,
+    input wire                   rs_cap_valid,
+    input wire                   dd_cap_ready,
+    input wire [ `RFA_RID_W-1:0] rs_cap_rid,
+    input wire [ `RFA_SEQ_W-1:0] rs_cap_seq,
+    input wire [`RFA_POOL_W-1:0] rs_cap_pool,
+    input wire                   rs_rpl_ready,
+    input wire                   dd_rpl_valid,
+    input wire                   m_rsp_valid,
+    input wire [ `RFA_RSP_W-1:0] m_rsp_flit,
+    input wire [ `RFA_SEQ_W-1:0] sync_count,
+    input wire                   sy_cp_valid,
+    input wire                   rs_sy_cp_ready,
+    input wire                   tr_tret_valid,
+    input wire                   rs_tret_ready
 );
+
+  `include "rfa_defs.vh"
+
+  localparam integer BAR_SLOTS = 4;
+  localparam integer RSP_STATUS = RFA_RSP_STATUS_LSB;
+  localparam integer RSP_VALUE = RFA_RSP_VALUE_LSB;
 
   // QUEUE ROOM
   a_completion_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |-> int'(atom_count_reg) < 64);
+  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |-> int'(atom_count_reg) < RFA_NUM_TRK);
 
   a_queue_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       (int'(uncap_count_reg) + int'(capd_count_reg) == int'(atom_count_reg) + int'(bar_count_reg))
-      && (int'(bar_count_reg) <= 4));
+      && (int'(bar_count_reg) <= BAR_SLOTS));
 
   a_free_report :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rs_cq_free) + int'(atom_count_reg) == 64);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rs_cq_free) + int'(atom_count_reg) == RFA_NUM_TRK);
 
   // CAPTURE BEFORE SEND
   a_send_captured :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_grant |-> (capd_count_reg != 7'd0) || cap_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_grant |-> (capd_count_reg != '0) || cap_fire);
 
   a_capture_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -56,12 +66,12 @@ module rfa_resp_sva (
   // LINK
   a_sync_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rsp_valid && (m_rsp_flit[17:15] == 3'd7) |-> (m_rsp_flit[145:18] == '0)
-      && (m_rsp_flit[6:0] == 7'd0));
+      m_rsp_valid && (m_rsp_flit[RSP_STATUS+:RFA_STATUS_W] == RFA_ST_SYNC) |-> (m_rsp_flit[RFA_RSP_W-1:RSP_VALUE] == '0)
+      && (m_rsp_flit[RFA_RSP_RID_LSB+:RFA_RID_W] == '0));
 
   a_sync_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rsp_valid && (m_rsp_flit[17:15] == 3'd7) |-> (m_rsp_flit[14:7] == sync_count));
+      m_rsp_valid && (m_rsp_flit[RSP_STATUS+:RFA_STATUS_W] == RFA_ST_SYNC) |-> (m_rsp_flit[RFA_RSP_SEQ_LSB+:RFA_SEQ_W] == sync_count));
 
   a_replay_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rs_rpl_ready && dd_rpl_valid |-> credited_send);
@@ -78,7 +88,10 @@ module rfa_resp_sva (
 
 endmodule
 
-bind rfa_resp rfa_resp_sva u_rfa_resp_sva (
+bind rfa_resp rfa_resp_sva #(
+    .CQ_CNT_W (CQ_CNT_W),
+    .BAR_CNT_W(BAR_CNT_W)
+) u_rfa_resp_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .cp_valid       (cp_valid),

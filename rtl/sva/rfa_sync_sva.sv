@@ -1,42 +1,50 @@
 // Assertions for rfa_sync.
-module rfa_sync_sva (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         sy_bar_ready,
-    input wire         bo_valid,
-    input wire [  4:0] bo_opc,
-    input wire         sy_cp_valid,
-    input wire [  6:0] sy_cp_rid,
-    input wire [  7:0] sy_cp_seq,
-    input wire [  7:0] sy_cp_pool,
-    input wire [  2:0] sy_cp_status,
-    input wire [127:0] sy_cp_value,
-    input wire         rs_sy_cp_ready,
-    input wire         cfg_bar_stage_valid,
-    input wire         sy_walk_done,
-    input wire         sy_stage_busy,
-    input wire         m_evt_valid,
-    input wire [ 24:0] m_evt_flit,
-    input wire [  7:0] sync_count,
-    input wire [  3:0] op_count_reg,
-    input wire         issue,
-    input wire         wr_valid_reg,
-    input wire         p2_valid_reg,
-    input wire         p2_stage_reg,
-    input wire         release_now,
-    input wire         counted,
-    input wire         fwd_wr,
-    input wire         fwd_hist,
-    input wire [  2:0] op_status,
-    input wire         rel_full,
-    input wire         rel_pop,
-    input wire         wake_take,
-    input wire         wake_valid
+`include "rfa_widths.vh"
+module rfa_sync_sva #(
+    parameter integer OP_CNT_W = 4,
+    parameter integer WORD_W   = 25
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     sy_bar_ready,
+    input wire                     bo_valid,
+    input wire [   `RFA_OPC_W-1:0] bo_opc,
+    input wire                     sy_cp_valid,
+    input wire [   `RFA_RID_W-1:0] sy_cp_rid,
+    input wire [   `RFA_SEQ_W-1:0] sy_cp_seq,
+    input wire [  `RFA_POOL_W-1:0] sy_cp_pool,
+    input wire [`RFA_STATUS_W-1:0] sy_cp_status,
+    input wire [ `RFA_VALUE_W-1:0] sy_cp_value,
+    input wire                     rs_sy_cp_ready,
+    input wire                     cfg_bar_stage_valid,
+    input wire                     sy_walk_done,
+    input wire                     sy_stage_busy,
+    input wire                     m_evt_valid,
+    input wire [   `RFA_EVT_W-1:0] m_evt_flit,
+    input wire [   `RFA_GEN_W-1:0] sync_count,
+    input wire [     OP_CNT_W-1:0] op_count_reg,
+    input wire                     issue,
+    input wire                     wr_valid_reg,
+    input wire                     p2_valid_reg,
+    input wire                     p2_stage_reg,
+    input wire                     release_now,
+    input wire                     counted,
+    input wire                     fwd_wr,
+    input wire                     fwd_hist,
+    input wire [`RFA_STATUS_W-1:0] op_status,
+    input wire                     rel_full,
+    input wire                     rel_pop,
+    input wire                     wake_take,
+    input wire                     wake_valid
 );
 
+  `include "rfa_defs.vh"
+
   localparam integer OP_LIMIT = 8;
-  localparam [2:0] ST_OK = 3'd0;
-  localparam [1:0] EVT_SYNC = 2'd2;
+  localparam [RFA_STATUS_W-1:0] ST_OK = RFA_ST_OK;
+  localparam [1:0] EVT_SYNC = RFA_EVT_SYNC;
+  localparam [1:0] EVT_UNUSED = 2'd3;
+  localparam integer EVT_KIND_W = RFA_EVT_RID_LSB - RFA_EVT_KIND_LSB;
 
   // STARTUP
   // The simulator can see the random initial clock as a rising edge at time zero, before
@@ -50,7 +58,7 @@ module rfa_sync_sva (
 
   a_bo_opcode :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    bo_valid |-> (bo_opc == 5'd14) || (bo_opc == 5'd15));
+    bo_valid |-> (bo_opc == RFA_OP_BAR_ARRIVE) || (bo_opc == RFA_OP_BAR_QUERY));
 
   a_op_limit :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(op_count_reg) <= OP_LIMIT);
@@ -77,11 +85,11 @@ module rfa_sync_sva (
 
   a_cp_status :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    sy_cp_valid |-> (sy_cp_status <= 3'd2));
+    sy_cp_valid |-> (sy_cp_status <= RFA_ST_POISONED));
 
   a_cp_value_width :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    sy_cp_valid |-> (sy_cp_value[127:25] == '0));
+    sy_cp_valid |-> (sy_cp_value[RFA_VALUE_W-1:WORD_W] == '0));
 
   a_release_ok :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -109,15 +117,15 @@ module rfa_sync_sva (
 
   a_evt_kind :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    m_evt_valid |-> (m_evt_flit[1:0] != 2'd3));
+    m_evt_valid |-> (m_evt_flit[RFA_EVT_KIND_LSB+:EVT_KIND_W] != EVT_UNUSED));
 
   a_evt_sync_fields :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    m_evt_valid && (m_evt_flit[1:0] == EVT_SYNC) |-> (m_evt_flit[16:2] == '0));
+    m_evt_valid && (m_evt_flit[RFA_EVT_KIND_LSB+:EVT_KIND_W] == EVT_SYNC) |-> (m_evt_flit[RFA_EVT_GEN_LSB-1:RFA_EVT_RID_LSB] == '0));
 
   a_evt_sync_count :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    m_evt_valid && (m_evt_flit[1:0] == EVT_SYNC) |-> (m_evt_flit[24:17] == sync_count));
+    m_evt_valid && (m_evt_flit[RFA_EVT_KIND_LSB+:EVT_KIND_W] == EVT_SYNC) |-> (m_evt_flit[RFA_EVT_GEN_LSB+:RFA_GEN_W] == sync_count));
 
   // CORNERS
   c_forward_write :
@@ -134,7 +142,10 @@ module rfa_sync_sva (
 
 endmodule
 
-bind rfa_sync rfa_sync_sva u_rfa_sync_sva (
+bind rfa_sync rfa_sync_sva #(
+    .OP_CNT_W(OP_CNT_W),
+    .WORD_W  (WORD_W)
+) u_rfa_sync_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .sy_bar_ready       (sy_bar_ready),
