@@ -84,18 +84,20 @@ module rfa_ingress #(
   localparam [RFA_SEQ_W-1:0] COUNT_ZERO = {RFA_SEQ_W{1'b0}};
 
   // INPUT PARITY AND SYNC
-  wire [RFA_REQ_PAR_W-1:0] in_par_expected;
+  wire [RFA_REQ_PAR_W-1:0] in_slice_err;
+  wire in_par_err;
 
-  rfa_parity_gen #(
+  rfa_parity_chk #(
       .W(RFA_REQ_W)
   ) u_in_par (
-      .data(s_req_flit),
-      .par (in_par_expected)
+      .data     (s_req_flit),
+      .par      (s_req_par),
+      .slice_err(in_slice_err),
+      .error    (in_par_err)
   );
 
   // A flit with a parity error is discarded here, uncounted and without a credit,
   // because its type field cannot be trusted. The next SYNC returns its credit.
-  wire in_par_err = |(in_par_expected ^ s_req_par);
   wire in_is_sync = (s_req_flit[RFA_REQ_OPC_LSB+:RFA_OPC_W] == RFA_OP_SYNC);
   wire credited_in = s_req_valid && !in_par_err && !in_is_sync;
 
@@ -311,6 +313,7 @@ module rfa_ingress #(
   end
 
   // The buffer holds one flit beyond the credits, so its full flag only feeds assertions.
-  wire unused_ok = &{1'b0, fifo_full, fifo_count};
+  // A parity error drops the whole flit, whichever slice it is in.
+  wire unused_ok = &{1'b0, fifo_full, fifo_count, in_slice_err};
 
 endmodule

@@ -473,6 +473,7 @@ module rfa_sync #(
   rfa_link_tx #(
       .FLIT_W (RFA_EVT_W),
       .CREDITS(EVT_CREDITS),
+      .IDLE_W (SYNC_IDLE_W),
       .COUNT_W(RFA_GEN_W)
   ) u_link (
       .clk          (clk),
