@@ -96,8 +96,8 @@ module rfa_top #(
   localparam integer SCRUB_INTERVAL_W = 16;
   localparam integer MISS_TIMEOUT_W = 24;
   localparam integer SYNC_IDLE_W = 16;
-  localparam integer ERR_LOG_ROW_W = 12;
-  localparam integer HOME_ERR_LOG_W = 16;
+  localparam integer LOG_ROW_W = 12;
+  localparam integer HOME_LOG_W = 16;
   localparam integer QUARANTINE_COUNT_W = $clog2(RFA_NUM_SET * RFA_NUM_WAY + 1);
 
   // REQUEST LOOKUP (I1)
@@ -387,8 +387,8 @@ module rfa_top #(
   wire [        `RFA_APB_DATA_W-1:0] er_retry_count;
   wire [        `RFA_APB_DATA_W-1:0] er_completion_count;
   wire [        `RFA_APB_DATA_W-1:0] er_err_log;
-  wire [          ERR_LOG_ROW_W-1:0] er_err_log_row;
-  wire [         HOME_ERR_LOG_W-1:0] er_home_err_log;
+  wire [              LOG_ROW_W-1:0] er_err_log_row;
+  wire [             HOME_LOG_W-1:0] er_home_err_log;
   wire [     QUARANTINE_COUNT_W-1:0] er_quarantine_count;
   wire                               sy_walk_done;
   wire                               sy_stage_busy;
