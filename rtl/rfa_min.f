@@ -7,6 +7,7 @@ rtl/rfa_parity_gen.v
 rtl/rfa_parity_chk.v
 rtl/rfa_credit_cnt.v
 rtl/rfa_fifo.v
+rtl/rfa_link_tx.v
 rtl/rfa_ingress.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
@@ -19,6 +20,7 @@ rtl/rfa_cache_correct.v
 rtl/rfa_cache_pseudo.v
 rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
+rtl/rfa_alu_fwd.v
 rtl/rfa_alu.v
 rtl/rfa_coh_snp.v
 rtl/rfa_coh_wb.v
