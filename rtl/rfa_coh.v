@@ -1,160 +1,187 @@
 // Coherence agent: miss buffers, writebacks, grants, snoops, holds and timeouts.
+`include "rfa_widths.vh"
 module rfa_coh #(
     parameter integer HREQ_CREDITS   = 4,
-    parameter integer SNPRSP_CREDITS = 4
+    parameter integer SNPRSP_CREDITS = 4,
+    parameter integer NUM_MB         = `RFA_NUM_MB,
+    parameter integer TIMEOUT_W      = 24,
+    parameter integer SNOOP_KIND_W   = 3,
+    parameter integer HOME_TYPE_W    = 2
 ) (
     input wire clk,
     input wire rst_n,
 
     // CONFIGURATION
-    input wire [23:0] cfg_miss_timeout,
+    input wire [TIMEOUT_W-1:0] cfg_miss_timeout,
 
     // REQUESTS TO THE HOME NODE
-    output wire         m_hreq_valid,
-    output wire [314:0] m_hreq_flit,
-    output wire [  9:0] m_hreq_par,
-    input  wire         m_hreq_credit,
+    output wire                       m_hreq_valid,
+    output wire [    `RFA_HREQ_W-1:0] m_hreq_flit,
+    output wire [`RFA_HREQ_PAR_W-1:0] m_hreq_par,
+    input  wire                       m_hreq_credit,
 
     // GRANTS FROM THE HOME NODE
-    input  wire         s_hgnt_valid,
-    input  wire [266:0] s_hgnt_flit,
-    input  wire [  8:0] s_hgnt_par,
-    output wire         s_hgnt_credit,
+    input  wire                       s_hgnt_valid,
+    input  wire [    `RFA_HGNT_W-1:0] s_hgnt_flit,
+    input  wire [`RFA_HGNT_PAR_W-1:0] s_hgnt_par,
+    output wire                       s_hgnt_credit,
 
     // SNOOPS FROM THE HOME NODE
-    input  wire        s_snp_valid,
-    input  wire [54:0] s_snp_flit,
-    input  wire [ 1:0] s_snp_par,
-    output wire        s_snp_credit,
+    input  wire                      s_snp_valid,
+    input  wire [    `RFA_SNP_W-1:0] s_snp_flit,
+    input  wire [`RFA_SNP_PAR_W-1:0] s_snp_par,
+    output wire                      s_snp_credit,
 
     // SNOOP RESPONSES TO THE HOME NODE
-    output wire         m_snprsp_valid,
-    output wire [270:0] m_snprsp_flit,
-    output wire [  8:0] m_snprsp_par,
-    input  wire         m_snprsp_credit,
+    output wire                         m_snprsp_valid,
+    output wire [    `RFA_SNPRSP_W-1:0] m_snprsp_flit,
+    output wire [`RFA_SNPRSP_PAR_W-1:0] m_snprsp_par,
+    input  wire                         m_snprsp_credit,
 
     // MISSES
-    input  wire [45:0] tr_miss_line,
-    output wire        co_mb_ok,
-    input  wire        ca_mb_alloc,
-    input  wire [ 5:0] ca_mb_set,
-    input  wire [ 1:0] ca_mb_way,
-    input  wire [45:0] ca_mb_line,
-    input  wire        ca_vic_valid,
-    input  wire [45:0] ca_vic_line,
+    input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    output wire                   co_mb_ok,
+    input  wire                   ca_mb_alloc,
+    input  wire [ `RFA_SET_W-1:0] ca_mb_set,
+    input  wire [ `RFA_WAY_W-1:0] ca_mb_way,
+    input  wire [`RFA_LINE_W-1:0] ca_mb_line,
+    input  wire                   ca_vic_valid,
+    input  wire [`RFA_LINE_W-1:0] ca_vic_line,
 
     // FILLS
-    output wire         co_fill_valid,
-    output wire [  5:0] co_fill_set,
-    output wire [  1:0] co_fill_way,
-    output wire         co_fill_beat,
-    output wire [255:0] co_fill_data,
-    output wire [  3:0] co_fill_poison,
-    input  wire         ca_fill_ready,
+    output wire                               co_fill_valid,
+    output wire [             `RFA_SET_W-1:0] co_fill_set,
+    output wire [             `RFA_WAY_W-1:0] co_fill_way,
+    output wire                               co_fill_beat,
+    output wire [            `RFA_BEAT_W-1:0] co_fill_data,
+    output wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
+    input  wire                               ca_fill_ready,
 
     // READ-OUTS
-    output wire         co_rdo_valid,
-    output wire [  5:0] co_rdo_set,
-    output wire [  1:0] co_rdo_way,
-    output wire [  4:0] co_rdo_dest,        // {snoop, slot}
-    output wire         co_rdo_lose,        // snoop or yield, the way leaves VALID
-    input  wire         ca_rdo_ready,
-    input  wire         ca_rdo_data_valid,
-    input  wire [  4:0] ca_rdo_dest,
-    input  wire [511:0] ca_rdo_data,
-    input  wire [  7:0] ca_rdo_poison,
-    input  wire         ca_rdo_dirty,
+    output wire                         co_rdo_valid,
+    output wire [       `RFA_SET_W-1:0] co_rdo_set,
+    output wire [       `RFA_WAY_W-1:0] co_rdo_way,
+    output wire [          `RFA_MB_W:0] co_rdo_dest,        // {snoop, slot}
+    output wire                         co_rdo_lose,        // snoop or yield, the way leaves VALID
+    input  wire                         ca_rdo_ready,
+    input  wire                         ca_rdo_data_valid,
+    input  wire [          `RFA_MB_W:0] ca_rdo_dest,
+    input  wire [`RFA_LINE_BYTES*8-1:0] ca_rdo_data,
+    input  wire [    `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    input  wire                         ca_rdo_dirty,
 
     // SNOOP LOOKUP
-    output wire        co_snp_valid,
-    output wire [45:0] co_snp_line,
-    input  wire [ 2:0] ca_snp_kind,
-    input  wire [ 5:0] ca_snp_set,
-    input  wire [ 1:0] ca_snp_way,
+    output wire                    co_snp_valid,
+    output wire [ `RFA_LINE_W-1:0] co_snp_line,
+    input  wire [SNOOP_KIND_W-1:0] ca_snp_kind,
+    input  wire [  `RFA_SET_W-1:0] ca_snp_set,
+    input  wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
     // SET-PRESSURE YIELD
-    input  wire        ca_yld_valid,
-    input  wire [ 5:0] ca_yld_set,
-    input  wire [ 1:0] ca_yld_way,
-    input  wire [45:0] ca_yld_line,
-    output wire        co_yld_ready,
+    input  wire                   ca_yld_valid,
+    input  wire [ `RFA_SET_W-1:0] ca_yld_set,
+    input  wire [ `RFA_WAY_W-1:0] ca_yld_way,
+    input  wire [`RFA_LINE_W-1:0] ca_yld_line,
+    output wire                   co_yld_ready,
 
     // HOLDS AND TIMEOUTS TO THE TRACKER
-    output wire       co_hold_valid,
-    output wire [5:0] co_hold_set,
-    output wire [1:0] co_hold_way,
-    input  wire       tr_hold_done_valid,
-    input  wire [5:0] tr_hold_done_set,
-    input  wire [1:0] tr_hold_done_way,
-    output wire       co_tmo_valid,
-    output wire [5:0] co_tmo_set,
-    output wire [1:0] co_tmo_way,
+    output wire                  co_hold_valid,
+    output wire [`RFA_SET_W-1:0] co_hold_set,
+    output wire [`RFA_WAY_W-1:0] co_hold_way,
+    input  wire                  tr_hold_done_valid,
+    input  wire [`RFA_SET_W-1:0] tr_hold_done_set,
+    input  wire [`RFA_WAY_W-1:0] tr_hold_done_way,
+    output wire                  co_tmo_valid,
+    output wire [`RFA_SET_W-1:0] co_tmo_set,
+    output wire [`RFA_WAY_W-1:0] co_tmo_way,
 
     // ERRORS
-    output wire       co_tmo,
-    output wire       co_home_err,
-    output wire       co_home_err_chan,
-    output wire       co_home_err_kind,
-    output wire [1:0] co_home_err_type,
-    output wire       co_home_err_beat,
-    output wire [7:0] co_home_err_id,
-    output wire       co_ce,
-    output wire       co_ue,
-    output wire [9:0] co_err_syndrome,
-    output wire [4:0] co_err_row
+    output wire                       co_tmo,
+    output wire                       co_home_err,
+    output wire                       co_home_err_chan,
+    output wire                       co_home_err_kind,
+    output wire [    HOME_TYPE_W-1:0] co_home_err_type,
+    output wire                       co_home_err_beat,
+    output wire [  `RFA_SNP_ID_W-1:0] co_home_err_id,
+    output wire                       co_ce,
+    output wire                       co_ue,
+    output wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome,
+    output wire [        `RFA_MB_W:0] co_err_row
 );
 
   `include "rfa_defs.vh"
 
-  localparam integer NUM_MB = RFA_NUM_MB;
+  localparam integer MB_INDEX_W = (NUM_MB > 1) ? $clog2(NUM_MB) : 1;
+  localparam integer MB_STATE_W = 3;
   localparam integer HGNT_FIFO_W = RFA_HGNT_W + RFA_HGNT_PAR_W;
-  localparam integer TIMER_W = 24;
+  localparam integer HGNT_COUNT_W = $clog2(RFA_HGNT_CREDITS + 1);
+  localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
+  localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
+  localparam integer NUM_SNP_SLOT = RFA_NUM_SNP_SLOT;
+  localparam integer SNP_SLOT_W = $clog2(NUM_SNP_SLOT);
+  localparam integer RDO_DEST_W = RFA_MB_W + 1;
+  localparam integer RDO_SNOOP_BIT = RFA_MB_W;
+  localparam integer WB_ROW_W = RFA_WB_DATA_W + RFA_WB_CHECK_W;
+  localparam integer WB_ADDR_W = MB_INDEX_W + 1;
+  localparam [NUM_MB-1:0] MB_ONE = 1;
+  localparam [NUM_SNP_SLOT-1:0] SNP_ONE = 1;
 
   // MISS BUFFER STATES
-  localparam [2:0] MB_FREE = 3'd0;
-  localparam [2:0] MB_ACQ = 3'd1;  // ACQUIRE_UNIQUE not yet sent
-  localparam [2:0] MB_WAIT = 3'd2;  // waiting for GRANT or RETRY
-  localparam [2:0] MB_BEAT1 = 3'd3;  // beat 0 taken
-  localparam [2:0] MB_FILL = 3'd4;  // beat 1 waiting for the cache
-  localparam [2:0] MB_PARK = 3'd5;  // RETRY taken, waiting for CREDIT_GRANT
-  localparam [2:0] MB_RESEND = 3'd6;  // resend with the credit flag not yet sent
+  localparam [MB_STATE_W-1:0] MB_FREE = 0;
+  localparam [MB_STATE_W-1:0] MB_ACQ = 1;  // ACQUIRE_UNIQUE not yet sent
+  localparam [MB_STATE_W-1:0] MB_WAIT = 2;  // waiting for GRANT or RETRY
+  localparam [MB_STATE_W-1:0] MB_BEAT1 = 3;  // beat 0 taken
+  localparam [MB_STATE_W-1:0] MB_FILL = 4;  // beat 1 waiting for the cache
+  localparam [MB_STATE_W-1:0] MB_PARK = 5;  // RETRY taken, waiting for CREDIT_GRANT
+  localparam [MB_STATE_W-1:0] MB_RESEND = 6;  // resend with the credit flag not yet sent
 
   // HOME ERROR LOG FIELDS
   localparam KIND_PARITY = 1'b0;
   localparam KIND_UNEXPECTED = 1'b1;
 
-  function [3:0] lowest16;
-    input [15:0] vector;
+  function [MB_INDEX_W-1:0] lowest_mb;
+    input [NUM_MB-1:0] vector;
     integer k;
     begin
-      lowest16 = 4'd0;
-      for (k = 15; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest16 = k[3:0];
+      lowest_mb = {MB_INDEX_W{1'b0}};
+      for (k = NUM_MB - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest_mb = k[MB_INDEX_W-1:0];
+      end
+    end
+  endfunction
+
+  function [SNP_SLOT_W-1:0] lowest_snp;
+    input [NUM_SNP_SLOT-1:0] vector;
+    integer k;
+    begin
+      lowest_snp = {SNP_SLOT_W{1'b0}};
+      for (k = NUM_SNP_SLOT - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest_snp = k[SNP_SLOT_W-1:0];
       end
     end
   endfunction
 
   // MISS BUFFERS
-  reg  [                  2:0] mb_state_reg                               [0:NUM_MB-1];
-  reg  [                  2:0] mb_state_next                              [0:NUM_MB-1];
+  reg  [       MB_STATE_W-1:0] mb_state_reg                               [0:NUM_MB-1];
+  reg  [       MB_STATE_W-1:0] mb_state_next                              [0:NUM_MB-1];
   reg  [       RFA_LINE_W-1:0] mb_line_reg                                [0:NUM_MB-1];
   reg  [        RFA_SET_W-1:0] mb_set_reg                                 [0:NUM_MB-1];
   reg  [        RFA_WAY_W-1:0] mb_way_reg                                 [0:NUM_MB-1];
-  reg  [          TIMER_W-1:0] mb_timer_reg                               [0:NUM_MB-1];
+  reg  [        TIMEOUT_W-1:0] mb_timer_reg                               [0:NUM_MB-1];
   reg                          mb_timed_out_reg                           [0:NUM_MB-1];
   reg                          mb_tmo_pend_reg                            [0:NUM_MB-1];
   reg                          mb_vic_pend_reg                            [0:NUM_MB-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         NUM_MB*3-1:0] mb_state_flat;  // read by the checker only
+  wire [NUM_MB*MB_STATE_W-1:0] mb_state_flat;  // read by the checker only
   wire [NUM_MB*RFA_LINE_W-1:0] mb_line_flat;  // read by the checker only
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
   generate
     for (g = 0; g < NUM_MB; g = g + 1) begin : g_flat
-      assign mb_state_flat[3*g+:3] = mb_state_reg[g];
-      assign mb_line_flat[RFA_LINE_W*g+:RFA_LINE_W] = mb_line_reg[g];
+      assign mb_state_flat[MB_STATE_W*g+:MB_STATE_W] = mb_state_reg[g];
+      assign mb_line_flat[RFA_LINE_W*g+:RFA_LINE_W]  = mb_line_reg[g];
     end
   endgenerate
 
@@ -172,26 +199,26 @@ module rfa_coh #(
   end
 
   // WRITEBACK SLOT STATUS
-  wire [NUM_MB-1:0] wb_free;
-  wire [NUM_MB-1:0] wb_sent;
-  wire [NUM_MB-1:0] wb_filled;
-  wire [NUM_MB-1:0] wb_dirty;
-  wire              miss_line_busy;
-  wire              snp_wb_hit;
-  wire [       3:0] snp_wb_slot;
+  wire [    NUM_MB-1:0] wb_free;
+  wire [    NUM_MB-1:0] wb_sent;
+  wire [    NUM_MB-1:0] wb_filled;
+  wire [    NUM_MB-1:0] wb_dirty;
+  wire                  miss_line_busy;
+  wire                  snp_wb_hit;
+  wire [MB_INDEX_W-1:0] snp_wb_slot;
 
   // ALLOCATION
   // ca_mb_alloc is the registered copy of the cache's miss acknowledge, so the buffer it
   // takes is still counted free here and co_mb_ok must leave it out.
-  wire [NUM_MB-1:0] avail = mb_free_vec & wb_free;
-  wire [       3:0] alloc_slot = lowest16(avail);
-  wire [NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - 16'd1)) : avail;
+  wire [    NUM_MB-1:0] avail = mb_free_vec & wb_free;
+  wire [MB_INDEX_W-1:0] alloc_slot = lowest_mb(avail);
+  wire [    NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - MB_ONE)) : avail;
 
-  reg               yield_busy_reg;
-  wire [       3:0] yield_slot = lowest16(avail_after_alloc);
+  reg                   yield_busy_reg;
+  wire [MB_INDEX_W-1:0] yield_slot = lowest_mb(avail_after_alloc);
   assign co_yld_ready = !yield_busy_reg && (|avail_after_alloc);
   wire yield_accept = ca_yld_valid && co_yld_ready;
-  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - 16'd1))
+  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - MB_ONE))
                                                    : avail_after_alloc;
 
   wire vic_alloc = ca_mb_alloc && ca_vic_valid;
@@ -201,13 +228,13 @@ module rfa_coh #(
   assign co_mb_ok = (|avail_after_yield) && !miss_line_busy && !miss_vic_match && !miss_yield_match;
 
   // S_HGNT INPUT QUEUE
-  wire [HGNT_FIFO_W-1:0] hgnt_head;
-  wire                   hgnt_empty;
+  wire [ HGNT_FIFO_W-1:0] hgnt_head;
+  wire                    hgnt_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   hgnt_full;  // read by the checker only, the home node holds credits
-  wire [            2:0] hgnt_count;  // not needed, the home node keeps the credit count
+  wire                    hgnt_full;  // read by the checker only, the home node holds credits
+  wire [HGNT_COUNT_W-1:0] hgnt_count;  // not needed, the home node keeps the credit count
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   hgnt_pop;
+  wire                    hgnt_pop;
 
   rfa_fifo #(
       .DEPTH(RFA_HGNT_CREDITS),
@@ -239,14 +266,18 @@ module rfa_coh #(
   );
 
   // GRANT CHANNEL HEAD
-  wire [1:0] head_type = head_flit[RFA_HGNT_TYPE_LSB+:2];
+  // A tag past the last miss buffer, possible only in a build with fewer buffers than the
+  // tag field can name, matches no buffer and is logged as unexpected.
+  wire [HOME_TYPE_W-1:0] head_type = head_flit[RFA_HGNT_TYPE_LSB+:HOME_TYPE_W];
   wire [RFA_MB_W-1:0] head_tag = head_flit[RFA_HGNT_TAG_LSB+:RFA_MB_W];
+  wire [MB_INDEX_W-1:0] head_slot = head_tag[MB_INDEX_W-1:0];
+  wire head_tag_known = ({{(32 - RFA_MB_W) {1'b0}}, head_tag} < NUM_MB);
   wire head_beat = head_flit[RFA_HGNT_BEAT_LSB];
   wire [RFA_BEAT_W-1:0] head_data = head_flit[RFA_HGNT_DATA_LSB+:RFA_BEAT_W];
-  wire [3:0] head_poison = head_flit[RFA_HGNT_POISON_LSB+:4];
+  wire [BEAT_GRAN-1:0] head_poison = head_flit[RFA_HGNT_POISON_LSB+:BEAT_GRAN];
   wire head_hdr_err = head_slice_err[0];
   wire head_data_err = |head_slice_err[RFA_HGNT_PAR_W-1:1];
-  wire [2:0] head_mb_state = mb_state_reg[head_tag];
+  wire [MB_STATE_W-1:0] head_mb_state = head_tag_known ? mb_state_reg[head_slot] : MB_FREE;
   wire head_valid = !hgnt_empty;
 
   wire head_is_grant = (head_type == RFA_HGNT_GRANT);
@@ -255,7 +286,7 @@ module rfa_coh #(
 
   // The fill of a way waits until its victim has been read out.
   reg fill_valid_reg;
-  wire grant_stall = grant_take && (mb_vic_pend_reg[head_tag] || fill_valid_reg);
+  wire grant_stall = grant_take && (mb_vic_pend_reg[head_slot] || fill_valid_reg);
   wire grant_fill = grant_take && !grant_stall;
   assign hgnt_pop = head_valid && !grant_stall;
 
@@ -264,7 +295,7 @@ module rfa_coh #(
   wire credit_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_CREDIT)
                   && (head_mb_state == MB_PARK);
   wire wb_ack_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_WB_ACK)
-                  && wb_sent[head_tag];
+                  && head_tag_known && wb_sent[head_slot];
 
   // A GRANT beat with bad data slices is still used, with every granule poisoned. Every
   // other parity error drops the flit.
@@ -289,8 +320,8 @@ module rfa_coh #(
   reg  [ RFA_WAY_W-1:0] fill_way_reg;
   reg                   fill_beat_reg;
   reg  [RFA_BEAT_W-1:0] fill_data_reg;
-  reg  [           3:0] fill_poison_reg;
-  reg  [  RFA_MB_W-1:0] fill_mb_reg;
+  reg  [ BEAT_GRAN-1:0] fill_poison_reg;
+  reg  [MB_INDEX_W-1:0] fill_mb_reg;
   wire                  fill_done = fill_valid_reg && ca_fill_ready;
 
   always @(posedge clk) begin
@@ -305,12 +336,12 @@ module rfa_coh #(
 
   always @(posedge clk) begin
     if (grant_fill) begin
-      fill_set_reg    <= mb_set_reg[head_tag];
-      fill_way_reg    <= mb_way_reg[head_tag];
+      fill_set_reg    <= mb_set_reg[head_slot];
+      fill_way_reg    <= mb_way_reg[head_slot];
       fill_beat_reg   <= head_beat;
       fill_data_reg   <= head_data;
-      fill_poison_reg <= head_poison | {4{head_data_err}};
-      fill_mb_reg     <= head_tag;
+      fill_poison_reg <= head_poison | {BEAT_GRAN{head_data_err}};
+      fill_mb_reg     <= head_slot;
     end
   end
 
@@ -324,33 +355,34 @@ module rfa_coh #(
   // ACQUIRES
   // A buffer taken this cycle sends its ACQUIRE_UNIQUE at once when no older one waits.
   wire acq_waiting = |mb_acq_vec;
-  wire [3:0] acq_waiting_tag = lowest16(mb_acq_vec);
+  wire [MB_INDEX_W-1:0] acq_waiting_tag = lowest_mb(mb_acq_vec);
   wire acq_valid = acq_waiting || ca_mb_alloc;
-  wire [3:0] acq_tag = acq_waiting ? acq_waiting_tag : alloc_slot;
+  wire [MB_INDEX_W-1:0] acq_tag = acq_waiting ? acq_waiting_tag : alloc_slot;
   wire [RFA_LINE_W-1:0] acq_line = acq_waiting ? mb_line_reg[acq_waiting_tag] : ca_mb_line;
   wire acq_credit_flag = acq_waiting && (mb_state_reg[acq_waiting_tag] == MB_RESEND);
   wire acq_commit;
   wire acq_at_alloc = acq_commit && !acq_waiting;
 
   // READ-OUT RETURN TO WRITEBACK SLOTS
-  wire rdo_wb_return = ca_rdo_data_valid && !ca_rdo_dest[4];
+  wire rdo_wb_return = ca_rdo_data_valid && !ca_rdo_dest[RDO_SNOOP_BIT];
+  wire [MB_INDEX_W-1:0] rdo_wb_return_slot = ca_rdo_dest[MB_INDEX_W-1:0];
 
   // MISS BUFFER UPDATE
   always @(*) begin : p_mb_next
     integer i;
     for (i = 0; i < NUM_MB; i = i + 1) begin
       mb_state_next[i] = mb_state_reg[i];
-      if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = acq_at_alloc ? MB_WAIT : MB_ACQ;
-      end else if (acq_commit && (acq_tag == i[3:0])) begin
+      end else if (acq_commit && (acq_tag == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_WAIT;
-      end else if (grant_fill && (head_tag == i[3:0])) begin
+      end else if (grant_fill && (head_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = head_beat ? MB_FILL : MB_BEAT1;
-      end else if (retry_take && (head_tag == i[3:0])) begin
+      end else if (retry_take && (head_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_PARK;
-      end else if (credit_take && (head_tag == i[3:0])) begin
+      end else if (credit_take && (head_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_RESEND;
-      end else if (fill_done && fill_beat_reg && (fill_mb_reg == i[3:0])) begin
+      end else if (fill_done && fill_beat_reg && (fill_mb_reg == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_FREE;
       end
     end
@@ -359,16 +391,16 @@ module rfa_coh #(
   // TIMEOUTS
   // The timer runs from the ACQUIRE_UNIQUE, restarts at the resend, and fires once per
   // buffer. The buffer stays until its late grant.
-  wire              tmo_any = |mb_tmo_vec;
-  wire [       3:0] tmo_slot = lowest16(mb_tmo_vec);
-  reg  [NUM_MB-1:0] tmo_fire;
+  wire                  tmo_any = |mb_tmo_vec;
+  wire [MB_INDEX_W-1:0] tmo_slot = lowest_mb(mb_tmo_vec);
+  reg  [    NUM_MB-1:0] tmo_fire;
 
   always @(*) begin : p_timeout_check
     integer i;
     for (i = 0; i < NUM_MB; i = i + 1) begin
       tmo_fire[i] = ((mb_state_reg[i] == MB_WAIT) || (mb_state_reg[i] == MB_PARK)
                   || (mb_state_reg[i] == MB_RESEND)) && !mb_timed_out_reg[i]
-                  && (cfg_miss_timeout != {TIMER_W{1'b0}})
+                  && (cfg_miss_timeout != {TIMEOUT_W{1'b0}})
                   && (mb_timer_reg[i] >= cfg_miss_timeout);
     end
   end
@@ -378,20 +410,21 @@ module rfa_coh #(
     for (i = 0; i < NUM_MB; i = i + 1) begin
       if (!rst_n) begin
         mb_state_reg[i]     <= MB_FREE;
-        mb_timer_reg[i]     <= {TIMER_W{1'b0}};
+        mb_timer_reg[i]     <= {TIMEOUT_W{1'b0}};
         mb_timed_out_reg[i] <= 1'b0;
         mb_tmo_pend_reg[i]  <= 1'b0;
         mb_vic_pend_reg[i]  <= 1'b0;
       end else begin
         mb_state_reg[i] <= mb_state_next[i];
 
-        if ((ca_mb_alloc && (alloc_slot == i[3:0])) || (acq_commit && (acq_tag == i[3:0]))) begin
-          mb_timer_reg[i] <= {TIMER_W{1'b0}};
-        end else if (mb_timer_reg[i] != {TIMER_W{1'b1}}) begin
+        if ((ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0]))
+            || (acq_commit && (acq_tag == i[MB_INDEX_W-1:0]))) begin
+          mb_timer_reg[i] <= {TIMEOUT_W{1'b0}};
+        end else if (mb_timer_reg[i] != {TIMEOUT_W{1'b1}}) begin
           mb_timer_reg[i] <= mb_timer_reg[i] + 1'b1;
         end
 
-        if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
           mb_timed_out_reg[i] <= 1'b0;
         end else if (tmo_fire[i]) begin
           mb_timed_out_reg[i] <= 1'b1;
@@ -399,13 +432,13 @@ module rfa_coh #(
 
         if (tmo_fire[i]) begin
           mb_tmo_pend_reg[i] <= 1'b1;
-        end else if (tmo_slot == i[3:0]) begin
+        end else if (tmo_slot == i[MB_INDEX_W-1:0]) begin
           mb_tmo_pend_reg[i] <= 1'b0;
         end
 
-        if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
           mb_vic_pend_reg[i] <= ca_vic_valid;
-        end else if (rdo_wb_return && (ca_rdo_dest[3:0] == i[3:0])) begin
+        end else if (rdo_wb_return && (rdo_wb_return_slot == i[MB_INDEX_W-1:0])) begin
           mb_vic_pend_reg[i] <= 1'b0;
         end
       end
@@ -415,7 +448,7 @@ module rfa_coh #(
   always @(posedge clk) begin : p_mb_fields
     integer i;
     for (i = 0; i < NUM_MB; i = i + 1) begin
-      if (ca_mb_alloc && (alloc_slot == i[3:0])) begin
+      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
         mb_line_reg[i] <= ca_mb_line;
         mb_set_reg[i]  <= ca_mb_set;
         mb_way_reg[i]  <= ca_mb_way;
@@ -450,7 +483,7 @@ module rfa_coh #(
   reg yield_hold_sent_reg;
   reg [RFA_SET_W-1:0] yield_set_reg;
   reg [RFA_WAY_W-1:0] yield_way_reg;
-  reg [RFA_MB_W-1:0] yield_wb_reg;
+  reg [MB_INDEX_W-1:0] yield_wb_reg;
   wire yield_hold_ack;
   wire yield_done = yield_busy_reg && yield_hold_sent_reg && tr_hold_done_valid && (tr_hold_done_set == yield_set_reg)
                && (tr_hold_done_way == yield_way_reg);
@@ -486,32 +519,35 @@ module rfa_coh #(
   end
 
   // SNOOP SLOTS
-  wire         lk_wb_vic = vic_alloc && (ca_vic_line == co_snp_line);
-  wire         lk_wb_yield = yield_accept && (ca_yld_line == co_snp_line);
-  wire         lk_wb_hit = snp_wb_hit || lk_wb_vic || lk_wb_yield;
-  wire [  3:0] lk_wb_slot = snp_wb_hit ? snp_wb_slot : (lk_wb_vic ? alloc_slot : yield_slot);
+  wire lk_wb_vic = vic_alloc && (ca_vic_line == co_snp_line);
+  wire lk_wb_yield = yield_accept && (ca_yld_line == co_snp_line);
+  wire lk_wb_hit = snp_wb_hit || lk_wb_vic || lk_wb_yield;
+  wire [            MB_INDEX_W-1:0] lk_wb_slot = snp_wb_hit ? snp_wb_slot : (lk_wb_vic ? alloc_slot : yield_slot);
 
-  wire         snp_rd_req;
-  wire [  3:0] snp_rd_wb;
-  wire [  1:0] snp_rd_slot;
-  wire         snp_rd_grant;
-  wire         dec_snp_valid;
-  wire [  1:0] dec_snp_slot;
-  wire         dec_beat;
-  wire [255:0] dec_data;
-  wire [  3:0] dec_poison;
-  wire [  3:0] snp_hold_req;
-  wire [ 31:0] snp_hold_set_way;
-  wire [  3:0] snp_hold_ack;
-  wire [  3:0] snp_rdo_req;
-  wire [  3:0] snp_rdo_ack;
-  reg  [  3:0] snp_fill_wait;
-  wire         snp_par_err;
-  wire [  1:0] snp_err_type;
-  wire [  7:0] snp_err_id;
+  wire snp_rd_req;
+  wire [MB_INDEX_W-1:0] snp_rd_wb;
+  wire [SNP_SLOT_W-1:0] snp_rd_slot;
+  wire snp_rd_grant;
+  wire dec_snp_valid;
+  wire [SNP_SLOT_W-1:0] dec_snp_slot;
+  wire dec_beat;
+  wire [RFA_BEAT_W-1:0] dec_data;
+  wire [BEAT_GRAN-1:0] dec_poison;
+  wire [NUM_SNP_SLOT-1:0] snp_hold_req;
+  wire [NUM_SNP_SLOT*SET_WAY_W-1:0] snp_hold_set_way;
+  wire [NUM_SNP_SLOT-1:0] snp_hold_ack;
+  wire [NUM_SNP_SLOT-1:0] snp_rdo_req;
+  wire [NUM_SNP_SLOT-1:0] snp_rdo_ack;
+  reg [NUM_SNP_SLOT-1:0] snp_fill_wait;
+  wire snp_par_err;
+  wire [HOME_TYPE_W-1:0] snp_err_type;
+  wire [RFA_SNP_ID_W-1:0] snp_err_id;
 
   rfa_coh_snp #(
-      .SNPRSP_CREDITS(SNPRSP_CREDITS)
+      .SNPRSP_CREDITS(SNPRSP_CREDITS),
+      .NUM_MB        (NUM_MB),
+      .SNOOP_KIND_W  (SNOOP_KIND_W),
+      .HOME_TYPE_W   (HOME_TYPE_W)
   ) u_snp (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -570,10 +606,11 @@ module rfa_coh #(
   always @(*) begin : p_fill_wait
     integer s;
     integer i;
-    for (s = 0; s < RFA_NUM_SNP_SLOT; s = s + 1) begin
+    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
       snp_fill_wait[s] = 1'b0;
       for (i = 0; i < NUM_MB; i = i + 1) begin
-        if (!mb_free_vec[i] && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[8*s+:8])) begin
+        if (!mb_free_vec[i]
+            && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W])) begin
           snp_fill_wait[s] = 1'b1;
         end
       end
@@ -581,16 +618,27 @@ module rfa_coh #(
   end
 
   // HOLD REQUESTS
-  // One hold per cycle goes to the tracker, the yield ahead of snoops.
+  // One hold per cycle goes to the tracker, the yield ahead of snoops. The slot's {set, way}
+  // is taken through its one-hot acknowledge.
   reg hold_valid_reg;
   reg [RFA_SET_W-1:0] hold_set_reg;
   reg [RFA_WAY_W-1:0] hold_way_reg;
   wire hold_snp_any = |snp_hold_req;
-  wire [1:0] hold_snp_slot = snp_hold_req[0] ? 2'd0 : snp_hold_req[1] ? 2'd1
-                           : snp_hold_req[2] ? 2'd2 : 2'd3;
+  wire [SNP_SLOT_W-1:0] hold_snp_slot = lowest_snp(snp_hold_req);
+  wire [NUM_SNP_SLOT-1:0] hold_snp_pick = hold_snp_any ? (SNP_ONE << hold_snp_slot) : {NUM_SNP_SLOT{1'b0}};
+  reg [SET_WAY_W-1:0] hold_snp_set_way;
+
   assign yield_hold_ack = yield_hold_pend_reg;
-  assign snp_hold_ack   = (!yield_hold_pend_reg && hold_snp_any) ? (4'd1 << hold_snp_slot) : 4'd0;
-  wire [7:0] hold_snp_set_way = snp_hold_set_way[8*hold_snp_slot+:8];
+  assign snp_hold_ack   = yield_hold_pend_reg ? {NUM_SNP_SLOT{1'b0}} : hold_snp_pick;
+
+  always @(*) begin : p_hold_select
+    integer s;
+    hold_snp_set_way = {SET_WAY_W{1'b0}};
+    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
+      hold_snp_set_way = hold_snp_set_way
+                       | (snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W] & {SET_WAY_W{hold_snp_pick[s]}});
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -605,8 +653,8 @@ module rfa_coh #(
       hold_set_reg <= yield_set_reg;
       hold_way_reg <= yield_way_reg;
     end else begin
-      hold_set_reg <= hold_snp_set_way[7:2];
-      hold_way_reg <= hold_snp_set_way[1:0];
+      hold_set_reg <= hold_snp_set_way[RFA_WAY_W+:RFA_SET_W];
+      hold_way_reg <= hold_snp_set_way[RFA_WAY_W-1:0];
     end
   end
 
@@ -616,33 +664,52 @@ module rfa_coh #(
 
   // READ-OUT REQUESTS
   // Snoop read-outs go first. A new request is loaded only into an empty register.
-  wire [15:0] wb_rdo_req;
-  wire [127:0] wb_rdo_set_way;
-  wire [15:0] wb_rdo_lose;
+  wire [NUM_MB-1:0] wb_rdo_req;
+  wire [NUM_MB*SET_WAY_W-1:0] wb_rdo_set_way;
+  wire [NUM_MB-1:0] wb_rdo_lose;
   wire wb_rdo_room;
 
   reg rdo_valid_reg;
   reg [RFA_SET_W-1:0] rdo_set_reg;
   reg [RFA_WAY_W-1:0] rdo_way_reg;
-  reg [4:0] rdo_dest_reg;
+  reg [RDO_DEST_W-1:0] rdo_dest_reg;
   reg rdo_lose_reg;
 
   wire rdo_snp_any = |snp_rdo_req;
-  wire [1:0]   rdo_snp_slot = snp_rdo_req[0] ? 2'd0 : snp_rdo_req[1] ? 2'd1
-                            : snp_rdo_req[2] ? 2'd2 : 2'd3;
+  wire [SNP_SLOT_W-1:0] rdo_snp_slot = lowest_snp(snp_rdo_req);
+  wire [    NUM_SNP_SLOT-1:0] rdo_snp_pick = rdo_snp_any ? (SNP_ONE << rdo_snp_slot) : {NUM_SNP_SLOT{1'b0}};
   wire rdo_wb_any = (|wb_rdo_req) && wb_rdo_room;
-  wire [3:0] rdo_wb_slot = lowest16(wb_rdo_req);
+  wire [MB_INDEX_W-1:0] rdo_wb_slot = lowest_mb(wb_rdo_req);
+  wire [NUM_MB-1:0] rdo_wb_pick = (|wb_rdo_req) ? (MB_ONE << rdo_wb_slot) : {NUM_MB{1'b0}};
   wire rdo_load_snp = !rdo_valid_reg && rdo_snp_any;
   wire rdo_load_wb = !rdo_valid_reg && !rdo_snp_any && rdo_wb_any;
   wire rdo_load_alloc = !rdo_valid_reg && !rdo_snp_any && !(|wb_rdo_req) && vic_alloc
                      && wb_rdo_room;
   wire rdo_issued = rdo_valid_reg && ca_rdo_ready;
-  wire wb_rdo_issued = rdo_issued && !rdo_dest_reg[4];
-  wire [7:0] rdo_snp_set_way = snp_hold_set_way[8*rdo_snp_slot+:8];
-  wire [7:0] rdo_wb_set_way = wb_rdo_set_way[8*rdo_wb_slot+:8];
+  wire wb_rdo_issued = rdo_issued && !rdo_dest_reg[RDO_SNOOP_BIT];
+  reg [SET_WAY_W-1:0] rdo_snp_set_way;
+  reg [SET_WAY_W-1:0] rdo_wb_set_way;
+  reg rdo_wb_lose;
 
-  assign snp_rdo_ack = rdo_load_snp ? (4'd1 << rdo_snp_slot) : 4'd0;
-  wire [15:0] wb_rdo_ack = rdo_load_wb ? (16'd1 << rdo_wb_slot) : 16'd0;
+  always @(*) begin : p_rdo_select
+    integer s;
+    integer i;
+    rdo_snp_set_way = {SET_WAY_W{1'b0}};
+    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
+      rdo_snp_set_way = rdo_snp_set_way
+                      | (snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W] & {SET_WAY_W{rdo_snp_pick[s]}});
+    end
+    rdo_wb_set_way = {SET_WAY_W{1'b0}};
+    rdo_wb_lose    = 1'b0;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      rdo_wb_set_way = rdo_wb_set_way
+                     | (wb_rdo_set_way[SET_WAY_W*i+:SET_WAY_W] & {SET_WAY_W{rdo_wb_pick[i]}});
+      rdo_wb_lose = rdo_wb_lose | (wb_rdo_lose[i] & rdo_wb_pick[i]);
+    end
+  end
+
+  assign snp_rdo_ack = rdo_load_snp ? rdo_snp_pick : {NUM_SNP_SLOT{1'b0}};
+  wire [NUM_MB-1:0] wb_rdo_ack = rdo_load_wb ? rdo_wb_pick : {NUM_MB{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -656,19 +723,19 @@ module rfa_coh #(
 
   always @(posedge clk) begin
     if (rdo_load_snp) begin
-      rdo_set_reg  <= rdo_snp_set_way[7:2];
-      rdo_way_reg  <= rdo_snp_set_way[1:0];
-      rdo_dest_reg <= {1'b1, 2'd0, rdo_snp_slot};
+      rdo_set_reg  <= rdo_snp_set_way[RFA_WAY_W+:RFA_SET_W];
+      rdo_way_reg  <= rdo_snp_set_way[RFA_WAY_W-1:0];
+      rdo_dest_reg <= {1'b1, {(RFA_MB_W - SNP_SLOT_W) {1'b0}}, rdo_snp_slot};
       rdo_lose_reg <= 1'b1;
     end else if (rdo_load_wb) begin
-      rdo_set_reg  <= rdo_wb_set_way[7:2];
-      rdo_way_reg  <= rdo_wb_set_way[1:0];
-      rdo_dest_reg <= {1'b0, rdo_wb_slot};
-      rdo_lose_reg <= wb_rdo_lose[rdo_wb_slot];
+      rdo_set_reg  <= rdo_wb_set_way[RFA_WAY_W+:RFA_SET_W];
+      rdo_way_reg  <= rdo_wb_set_way[RFA_WAY_W-1:0];
+      rdo_dest_reg <= {1'b0, {(RFA_MB_W - MB_INDEX_W) {1'b0}}, rdo_wb_slot};
+      rdo_lose_reg <= rdo_wb_lose;
     end else if (rdo_load_alloc) begin
       rdo_set_reg  <= ca_mb_set;
       rdo_way_reg  <= ca_mb_way;
-      rdo_dest_reg <= {1'b0, alloc_slot};
+      rdo_dest_reg <= {1'b0, {(RFA_MB_W - MB_INDEX_W) {1'b0}}, alloc_slot};
       rdo_lose_reg <= 1'b0;
     end
   end
@@ -680,17 +747,17 @@ module rfa_coh #(
   assign co_rdo_lose  = rdo_lose_reg;
 
   // WRITEBACK RAM
-  // Row {slot, beat}: one beat, its four poison bits and the check bits.
-  wire         wb_ram_wr_en;
-  wire [  4:0] wb_ram_wr_addr;
-  wire [269:0] wb_ram_wr_data;
-  wire         wb_ram_rd_en;
-  wire [  4:0] wb_ram_rd_addr;
-  wire [269:0] wb_ram_rd_data;
+  // Row {slot, beat}: one beat, its poison bits and the check bits.
+  wire                 wb_ram_wr_en;
+  wire [WB_ADDR_W-1:0] wb_ram_wr_addr;
+  wire [ WB_ROW_W-1:0] wb_ram_wr_data;
+  wire                 wb_ram_rd_en;
+  wire [WB_ADDR_W-1:0] wb_ram_rd_addr;
+  wire [ WB_ROW_W-1:0] wb_ram_rd_data;
 
   rfa_ram_1r1w #(
       .DEPTH(2 * NUM_MB),
-      .WIDTH(RFA_WB_DATA_W + RFA_WB_CHECK_W)
+      .WIDTH(WB_ROW_W)
   ) u_wb_ram (
       .clk    (clk),
       .wr_en  (wb_ram_wr_en),
@@ -703,7 +770,8 @@ module rfa_coh #(
 
   // WRITEBACK SLOTS AND M_HREQ
   rfa_coh_wb #(
-      .HREQ_CREDITS(HREQ_CREDITS)
+      .HREQ_CREDITS(HREQ_CREDITS),
+      .NUM_MB      (NUM_MB)
   ) u_wb (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -741,7 +809,7 @@ module rfa_coh #(
       .ca_rdo_poison    (ca_rdo_poison),
       .ca_rdo_dirty     (ca_rdo_dirty),
       .wb_ack           (wb_ack_take),
-      .wb_ack_slot      (head_tag),
+      .wb_ack_slot      (head_slot),
       .wb_free          (wb_free),
       .wb_sent          (wb_sent),
       .wb_filled        (wb_filled),
@@ -775,13 +843,13 @@ module rfa_coh #(
   // HOME-CHANNEL ERRORS
   // A grant-channel error and a snoop parity error in one cycle both raise the cause, and
   // the grant channel's is the one logged.
-  reg        home_err_reg;
-  reg        home_err_chan_reg;
-  reg        home_err_kind_reg;
-  reg  [1:0] home_err_type_reg;
-  reg        home_err_beat_reg;
-  reg  [7:0] home_err_id_reg;
-  wire       hgnt_err = head_par_err || head_unexpected;
+  reg                     home_err_reg;
+  reg                     home_err_chan_reg;
+  reg                     home_err_kind_reg;
+  reg  [ HOME_TYPE_W-1:0] home_err_type_reg;
+  reg                     home_err_beat_reg;
+  reg  [RFA_SNP_ID_W-1:0] home_err_id_reg;
+  wire                    hgnt_err = head_par_err || head_unexpected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -797,7 +865,7 @@ module rfa_coh #(
       home_err_kind_reg <= head_par_err ? KIND_PARITY : KIND_UNEXPECTED;
       home_err_type_reg <= head_type;
       home_err_beat_reg <= head_beat;
-      home_err_id_reg   <= {4'd0, head_tag};
+      home_err_id_reg   <= {{(RFA_SNP_ID_W - RFA_MB_W) {1'b0}}, head_tag};
     end else begin
       home_err_chan_reg <= 1'b1;
       home_err_kind_reg <= KIND_PARITY;

@@ -1,108 +1,121 @@
 // Snoop slots of the coherence agent and the m_snprsp sender.
+`include "rfa_widths.vh"
 module rfa_coh_snp #(
-    parameter integer SNPRSP_CREDITS = 4
+    parameter integer SNPRSP_CREDITS = 4,
+    parameter integer NUM_MB         = `RFA_NUM_MB,
+    parameter integer MB_INDEX_W     = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
+    parameter integer NUM_SLOT       = `RFA_NUM_SNP_SLOT,
+    parameter integer SLOT_W         = $clog2(NUM_SLOT),
+    parameter integer SNOOP_KIND_W   = 3,
+    parameter integer HOME_TYPE_W    = 2
 ) (
     input wire clk,
     input wire rst_n,
 
     // SNOOPS FROM THE HOME NODE
-    input  wire        s_snp_valid,
-    input  wire [54:0] s_snp_flit,
-    input  wire [ 1:0] s_snp_par,
-    output wire        s_snp_credit,
+    input  wire                      s_snp_valid,
+    input  wire [    `RFA_SNP_W-1:0] s_snp_flit,
+    input  wire [`RFA_SNP_PAR_W-1:0] s_snp_par,
+    output wire                      s_snp_credit,
 
     // SNOOP RESPONSES TO THE HOME NODE
-    output wire         m_snprsp_valid,
-    output wire [270:0] m_snprsp_flit,
-    output wire [  8:0] m_snprsp_par,
-    input  wire         m_snprsp_credit,
+    output wire                         m_snprsp_valid,
+    output wire [    `RFA_SNPRSP_W-1:0] m_snprsp_flit,
+    output wire [`RFA_SNPRSP_PAR_W-1:0] m_snprsp_par,
+    input  wire                         m_snprsp_credit,
 
     // TAG STAGE LOOKUP
-    output wire        co_snp_valid,
-    output wire [45:0] co_snp_line,
-    input  wire [ 2:0] ca_snp_kind,
-    input  wire [ 5:0] ca_snp_set,
-    input  wire [ 1:0] ca_snp_way,
+    output wire                    co_snp_valid,
+    output wire [ `RFA_LINE_W-1:0] co_snp_line,
+    input  wire [SNOOP_KIND_W-1:0] ca_snp_kind,
+    input  wire [  `RFA_SET_W-1:0] ca_snp_set,
+    input  wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
     // WRITEBACK SLOT MATCH AND STATE
-    input wire        lk_wb_hit,   // comb, for co_snp_line
-    input wire [ 3:0] lk_wb_slot,
-    input wire [15:0] wb_free,
-    input wire [15:0] wb_filled,
-    input wire [15:0] wb_dirty,
+    input wire                  lk_wb_hit,   // comb, for co_snp_line
+    input wire [MB_INDEX_W-1:0] lk_wb_slot,
+    input wire [    NUM_MB-1:0] wb_free,
+    input wire [    NUM_MB-1:0] wb_filled,
+    input wire [    NUM_MB-1:0] wb_dirty,
 
     // WRITEBACK RAM READS
-    output wire         snp_rd_req,
-    output wire [  3:0] snp_rd_wb,
-    output wire [  1:0] snp_rd_slot,
-    input  wire         snp_rd_grant,
-    input  wire         dec_snp_valid,
-    input  wire [  1:0] dec_snp_slot,
-    input  wire         dec_beat,
-    input  wire [255:0] dec_data,
-    input  wire [  3:0] dec_poison,
+    output wire                               snp_rd_req,
+    output wire [             MB_INDEX_W-1:0] snp_rd_wb,
+    output wire [                 SLOT_W-1:0] snp_rd_slot,
+    input  wire                               snp_rd_grant,
+    input  wire                               dec_snp_valid,
+    input  wire [                 SLOT_W-1:0] dec_snp_slot,
+    input  wire                               dec_beat,
+    input  wire [            `RFA_BEAT_W-1:0] dec_data,
+    input  wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] dec_poison,
 
     // HOLDS
-    output wire [ 3:0] snp_hold_req,
-    output wire [31:0] snp_hold_set_way,    // {set, way} per slot
-    input  wire [ 3:0] snp_hold_ack,
-    input  wire        tr_hold_done_valid,
-    input  wire [ 5:0] tr_hold_done_set,
-    input  wire [ 1:0] tr_hold_done_way,
+    output wire [                        NUM_SLOT-1:0] snp_hold_req,
+    output wire [NUM_SLOT*(`RFA_SET_W+`RFA_WAY_W)-1:0] snp_hold_set_way,    // {set, way} per slot
+    input  wire [                        NUM_SLOT-1:0] snp_hold_ack,
+    input  wire                                        tr_hold_done_valid,
+    input  wire [                      `RFA_SET_W-1:0] tr_hold_done_set,
+    input  wire [                      `RFA_WAY_W-1:0] tr_hold_done_way,
 
     // READ-OUTS
-    output wire [  3:0] snp_rdo_req,
-    input  wire [  3:0] snp_fill_wait,      // a miss buffer still fills the slot's way
-    input  wire [  3:0] snp_rdo_ack,
-    input  wire         ca_rdo_data_valid,
-    input  wire [  4:0] ca_rdo_dest,
-    input  wire [511:0] ca_rdo_data,
-    input  wire [  7:0] ca_rdo_poison,
-    input  wire         ca_rdo_dirty,
+    output wire [NUM_SLOT-1:0] snp_rdo_req,
+    input wire [NUM_SLOT-1:0] snp_fill_wait,  // a miss buffer still fills the slot's way
+    input wire [NUM_SLOT-1:0] snp_rdo_ack,
+    input wire ca_rdo_data_valid,
+    input wire [`RFA_MB_W:0] ca_rdo_dest,
+    input wire [`RFA_LINE_BYTES*8-1:0] ca_rdo_data,
+    input wire [`RFA_NUM_BANK-1:0] ca_rdo_poison,
+    input wire ca_rdo_dirty,
 
     // ERRORS
-    output wire       snp_par_err,
-    output wire [1:0] snp_err_type,
-    output wire [7:0] snp_err_id
+    output wire                     snp_par_err,
+    output wire [  HOME_TYPE_W-1:0] snp_err_type,
+    output wire [`RFA_SNP_ID_W-1:0] snp_err_id
 );
 
   `include "rfa_defs.vh"
 
+  localparam integer STATE_W = 3;
+  localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
+  localparam integer LINE_DATA_W = RFA_LINE_BYTES * 8;
+  localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
+  localparam integer RDO_SNOOP_BIT = RFA_MB_W;
+  localparam integer OWED_W = $clog2(NUM_SLOT + 2);
+
   // SNOOP SLOT STATES
-  localparam [2:0] SS_FREE = 3'd0;
-  localparam [2:0] SS_NEW = 3'd1;  // waiting for the tag stage
-  localparam [2:0] SS_LOOK = 3'd2;  // in the tag stage this cycle
-  localparam [2:0] SS_WB_WAIT = 3'd3;  // writeback slot hit, slot not yet filled
-  localparam [2:0] SS_WB_READ = 3'd4;  // reading the writeback slot
-  localparam [2:0] SS_HOLD = 3'd5;  // chain runs out its budget
-  localparam [2:0] SS_RDO = 3'd6;  // line read-out asked or in flight
-  localparam [2:0] SS_ANSWER = 3'd7;
+  localparam [STATE_W-1:0] SS_FREE = 0;
+  localparam [STATE_W-1:0] SS_NEW = 1;  // waiting for the tag stage
+  localparam [STATE_W-1:0] SS_LOOK = 2;  // in the tag stage this cycle
+  localparam [STATE_W-1:0] SS_WB_WAIT = 3;  // writeback slot hit, slot not yet filled
+  localparam [STATE_W-1:0] SS_WB_READ = 4;  // reading the writeback slot
+  localparam [STATE_W-1:0] SS_HOLD = 5;  // chain runs out its budget
+  localparam [STATE_W-1:0] SS_RDO = 6;  // line read-out asked or in flight
+  localparam [STATE_W-1:0] SS_ANSWER = 7;
 
   // TAG STAGE ANSWERS
-  // MISS (0) and GONE (4) are answered without data, as is any other code.
-  localparam [2:0] KIND_IDLE = 3'd1;
-  localparam [2:0] KIND_CHAIN = 3'd2;
-  localparam [2:0] KIND_PEND = 3'd3;
+  // MISS and GONE are answered without data, as is any other code.
+  localparam [SNOOP_KIND_W-1:0] KIND_IDLE = RFA_SK_IDLE;
+  localparam [SNOOP_KIND_W-1:0] KIND_CHAIN = RFA_SK_CHAIN;
+  localparam [SNOOP_KIND_W-1:0] KIND_PEND = RFA_SK_PEND;
 
-  localparam integer NUM_SLOT = RFA_NUM_SNP_SLOT;
   localparam integer SNPRSP_CNT_W = $clog2(SNPRSP_CREDITS + 1);
 
   // SLOT STATE
-  reg  [              2:0] state_reg                                      [0:NUM_SLOT-1];
-  reg  [              2:0] state_next                                     [0:NUM_SLOT-1];
+  reg  [      STATE_W-1:0] state_reg                                      [0:NUM_SLOT-1];
+  reg  [      STATE_W-1:0] state_next                                     [0:NUM_SLOT-1];
   reg                      type_reg                                       [0:NUM_SLOT-1];
   reg  [ RFA_SNP_ID_W-1:0] id_reg                                         [0:NUM_SLOT-1];
   reg  [   RFA_LINE_W-1:0] line_reg                                       [0:NUM_SLOT-1];
   reg  [    RFA_SET_W-1:0] set_reg                                        [0:NUM_SLOT-1];
   reg  [    RFA_WAY_W-1:0] way_reg                                        [0:NUM_SLOT-1];
-  reg  [     RFA_MB_W-1:0] wb_reg                                         [0:NUM_SLOT-1];
+  reg  [   MB_INDEX_W-1:0] wb_reg                                         [0:NUM_SLOT-1];
   reg                      hold_sent_reg                                  [0:NUM_SLOT-1];
   reg                      hold_pend_reg                                  [0:NUM_SLOT-1];
   reg                      rdo_pend_reg                                   [0:NUM_SLOT-1];
   reg                      data_flag_reg                                  [0:NUM_SLOT-1];
   reg                      dirty_reg                                      [0:NUM_SLOT-1];
-  reg  [            511:0] data_reg                                       [0:NUM_SLOT-1];
-  reg  [              7:0] poison_reg                                     [0:NUM_SLOT-1];
+  reg  [  LINE_DATA_W-1:0] data_reg                                       [0:NUM_SLOT-1];
+  reg  [ RFA_NUM_BANK-1:0] poison_reg                                     [0:NUM_SLOT-1];
 
   // ARRIVAL
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,31 +150,31 @@ module rfa_coh_snp #(
     end
   end
 
-  function [1:0] lowest4;
-    input [3:0] vector;
+  function [SLOT_W-1:0] lowest_slot;
+    input [NUM_SLOT-1:0] vector;
     integer k;
     begin
-      lowest4 = 2'd0;
-      for (k = 3; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest4 = k[1:0];
+      lowest_slot = {SLOT_W{1'b0}};
+      for (k = NUM_SLOT - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest_slot = k[SLOT_W-1:0];
       end
     end
   endfunction
 
-  wire [1:0] arrive_slot = lowest4(slot_free);
+  wire [SLOT_W-1:0] arrive_slot = lowest_slot(slot_free);
 
   // TAG STAGE LOOKUP
   // One snoop per cycle goes to the tag stage from a register, and its answer is taken
   // in that same cycle.
-  reg        look_valid_reg;
-  reg  [1:0] look_slot_reg;
-  wire       look_pick = |slot_new;
-  wire [1:0] look_pick_slot = lowest4(slot_new);
+  reg               look_valid_reg;
+  reg  [SLOT_W-1:0] look_slot_reg;
+  wire              look_pick = |slot_new;
+  wire [SLOT_W-1:0] look_pick_slot = lowest_slot(slot_new);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       look_valid_reg <= 1'b0;
-      look_slot_reg  <= 2'd0;
+      look_slot_reg  <= {SLOT_W{1'b0}};
     end else begin
       look_valid_reg <= look_pick;
       look_slot_reg  <= look_pick_slot;
@@ -182,18 +195,18 @@ module rfa_coh_snp #(
     end
   end
 
-  wire [1:0] rd_slot = lowest4(slot_rd_wanted);
+  wire [SLOT_W-1:0] rd_slot = lowest_slot(slot_rd_wanted);
   assign snp_rd_req  = |slot_rd_wanted;
   assign snp_rd_slot = rd_slot;
   assign snp_rd_wb   = wb_reg[rd_slot];
 
   // M_SNPRSP SENDER
   reg                     send_active_reg;
-  reg  [             1:0] send_slot_reg;
+  reg  [      SLOT_W-1:0] send_slot_reg;
   reg                     send_beat_reg;
   wire                    credit_ok;
-  wire [             1:0] send_pick = lowest4(slot_answer);
-  wire [             1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
+  wire [      SLOT_W-1:0] send_pick = lowest_slot(slot_answer);
+  wire [      SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
   wire                    send_beat = send_active_reg ? send_beat_reg : 1'b0;
   wire                    send_want = send_active_reg || (|slot_answer);
   wire                    send_commit = send_want && credit_ok;
@@ -218,7 +231,7 @@ module rfa_coh_snp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       send_active_reg <= 1'b0;
-      send_slot_reg   <= 2'd0;
+      send_slot_reg   <= {SLOT_W{1'b0}};
       send_beat_reg   <= 1'b0;
     end else if (send_commit) begin
       send_active_reg <= !send_last;
@@ -236,10 +249,10 @@ module rfa_coh_snp #(
       flit_next[RFA_SNPRSP_DATA_FLAG_LSB] = 1'b1;
       flit_next[RFA_SNPRSP_BEAT_LSB] = send_beat;
       flit_next[RFA_SNPRSP_DIRTY_LSB] = dirty_reg[send_slot];
-      flit_next[RFA_SNPRSP_DATA_LSB+:RFA_BEAT_W] = send_beat ? data_reg[send_slot][511:256]
-                                                             : data_reg[send_slot][255:0];
-      flit_next[RFA_SNPRSP_POISON_LSB+:4] = send_beat ? poison_reg[send_slot][7:4]
-                                                      : poison_reg[send_slot][3:0];
+      flit_next[RFA_SNPRSP_DATA_LSB+:RFA_BEAT_W] = send_beat ? data_reg[send_slot][RFA_BEAT_W+:RFA_BEAT_W]
+                                                             : data_reg[send_slot][0+:RFA_BEAT_W];
+      flit_next[RFA_SNPRSP_POISON_LSB+:BEAT_GRAN] = send_beat ? poison_reg[send_slot][BEAT_GRAN+:BEAT_GRAN]
+                                                              : poison_reg[send_slot][0+:BEAT_GRAN];
     end
   end
 
@@ -278,25 +291,27 @@ module rfa_coh_snp #(
   // SNOOP CREDIT RETURN
   // A freed slot and a dropped snoop can land in one cycle, so returns are counted and
   // paid out one per cycle.
-  reg  [2:0] credit_owed_reg;
-  reg        credit_out_reg;
-  wire [2:0] credit_total = credit_owed_reg + {2'd0, send_last} + {2'd0, arrive_drop};
+  reg [OWED_W-1:0] credit_owed_reg;
+  reg credit_out_reg;
+  wire [OWED_W-1:0] credit_total = credit_owed_reg + {{(OWED_W - 1) {1'b0}}, send_last}
+                                 + {{(OWED_W - 1) {1'b0}}, arrive_drop};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_owed_reg <= 3'd0;
+      credit_owed_reg <= {OWED_W{1'b0}};
       credit_out_reg  <= 1'b0;
     end else begin
-      credit_out_reg  <= (credit_total != 3'd0);
-      credit_owed_reg <= (credit_total != 3'd0) ? credit_total - 3'd1 : 3'd0;
+      credit_out_reg  <= (credit_total != {OWED_W{1'b0}});
+      credit_owed_reg <= (credit_total != {OWED_W{1'b0}}) ? credit_total - 1'b1 : {OWED_W{1'b0}};
     end
   end
 
   assign s_snp_credit = credit_out_reg;
 
   // READ-OUT RETURN
-  wire       rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[4] && (ca_rdo_dest[3:2] == 2'd0);
-  wire [1:0] rdo_slot = ca_rdo_dest[1:0];
+  wire              rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[RDO_SNOOP_BIT]
+                               && (ca_rdo_dest[RDO_SNOOP_BIT-1:SLOT_W] == {(RFA_MB_W - SLOT_W) {1'b0}});
+  wire [SLOT_W-1:0] rdo_slot = ca_rdo_dest[SLOT_W-1:0];
 
   // SLOT UPDATE
   always @(*) begin : p_slot_next
@@ -305,7 +320,7 @@ module rfa_coh_snp #(
       state_next[i] = state_reg[i];
       case (state_reg[i])
         SS_NEW: begin
-          if (look_pick && (look_pick_slot == i[1:0])) begin
+          if (look_pick && (look_pick_slot == i[SLOT_W-1:0])) begin
             state_next[i] = SS_LOOK;
           end
         end
@@ -334,7 +349,7 @@ module rfa_coh_snp #(
           end
         end
         SS_WB_READ: begin
-          if (dec_snp_valid && (dec_snp_slot == i[1:0]) && dec_beat) begin
+          if (dec_snp_valid && (dec_snp_slot == i[SLOT_W-1:0]) && dec_beat) begin
             state_next[i] = SS_ANSWER;
           end
         end
@@ -345,17 +360,17 @@ module rfa_coh_snp #(
           end
         end
         SS_RDO: begin
-          if (rdo_for_snoop && (rdo_slot == i[1:0])) begin
+          if (rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
             state_next[i] = SS_ANSWER;
           end
         end
         SS_ANSWER: begin
-          if (send_last && (send_slot == i[1:0])) begin
+          if (send_last && (send_slot == i[SLOT_W-1:0])) begin
             state_next[i] = SS_FREE;
           end
         end
         default: begin
-          if (arrive_good && (arrive_slot == i[1:0])) begin
+          if (arrive_good && (arrive_slot == i[SLOT_W-1:0])) begin
             state_next[i] = SS_NEW;
           end
         end
@@ -394,7 +409,7 @@ module rfa_coh_snp #(
         // Writeback slot read
         if (state_reg[i] != SS_WB_READ) begin
           rd_busy_reg[i] <= 1'b0;
-        end else if (snp_rd_grant && (rd_slot == i[1:0])) begin
+        end else if (snp_rd_grant && (rd_slot == i[SLOT_W-1:0])) begin
           rd_busy_reg[i] <= 1'b1;
         end
       end
@@ -405,7 +420,7 @@ module rfa_coh_snp #(
   always @(posedge clk) begin : p_slot_fields
     integer i;
     for (i = 0; i < NUM_SLOT; i = i + 1) begin
-      if ((state_reg[i] == SS_FREE) && arrive_good && (arrive_slot == i[1:0])) begin
+      if ((state_reg[i] == SS_FREE) && arrive_good && (arrive_slot == i[SLOT_W-1:0])) begin
         type_reg[i] <= s_snp_flit[RFA_SNP_TYPE_LSB];
         id_reg[i]   <= s_snp_flit[RFA_SNP_ID_LSB+:RFA_SNP_ID_W];
         line_reg[i] <= s_snp_flit[RFA_SNP_LINE_LSB+:RFA_LINE_W];
@@ -424,17 +439,17 @@ module rfa_coh_snp #(
         dirty_reg[i]     <= wb_dirty[wb_reg[i]];
       end
 
-      if ((state_reg[i] == SS_WB_READ) && dec_snp_valid && (dec_snp_slot == i[1:0])) begin
+      if ((state_reg[i] == SS_WB_READ) && dec_snp_valid && (dec_snp_slot == i[SLOT_W-1:0])) begin
         if (dec_beat) begin
-          data_reg[i][511:256] <= dec_data;
-          poison_reg[i][7:4]   <= dec_poison;
+          data_reg[i][RFA_BEAT_W+:RFA_BEAT_W] <= dec_data;
+          poison_reg[i][BEAT_GRAN+:BEAT_GRAN] <= dec_poison;
         end else begin
-          data_reg[i][255:0] <= dec_data;
-          poison_reg[i][3:0] <= dec_poison;
+          data_reg[i][0+:RFA_BEAT_W]  <= dec_data;
+          poison_reg[i][0+:BEAT_GRAN] <= dec_poison;
         end
       end
 
-      if ((state_reg[i] == SS_RDO) && rdo_for_snoop && (rdo_slot == i[1:0])) begin
+      if ((state_reg[i] == SS_RDO) && rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
         data_reg[i]      <= ca_rdo_data;
         poison_reg[i]    <= ca_rdo_poison;
         dirty_reg[i]     <= ca_rdo_dirty;
@@ -449,13 +464,13 @@ module rfa_coh_snp #(
     for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_req
       assign snp_hold_req[g] = hold_pend_reg[g];
       assign snp_rdo_req[g] = rdo_pend_reg[g] && !snp_fill_wait[g];
-      assign snp_hold_set_way[8*g+:8] = {set_reg[g], way_reg[g]};
+      assign snp_hold_set_way[SET_WAY_W*g+:SET_WAY_W] = {set_reg[g], way_reg[g]};
     end
   endgenerate
 
   // ERRORS
   assign snp_par_err  = arrive_drop;
-  assign snp_err_type = {1'b0, s_snp_flit[RFA_SNP_TYPE_LSB]};
+  assign snp_err_type = {{(HOME_TYPE_W - 1) {1'b0}}, s_snp_flit[RFA_SNP_TYPE_LSB]};
   assign snp_err_id   = s_snp_flit[RFA_SNP_ID_LSB+:RFA_SNP_ID_W];
 
 endmodule

@@ -1,109 +1,122 @@
 // Writeback slots of the coherence agent and the m_hreq sender.
+`include "rfa_widths.vh"
 module rfa_coh_wb #(
-    parameter integer HREQ_CREDITS = 4
+    parameter integer HREQ_CREDITS = 4,
+    parameter integer NUM_MB       = `RFA_NUM_MB,
+    parameter integer MB_INDEX_W   = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
+    parameter integer SNP_SLOT_W   = $clog2(`RFA_NUM_SNP_SLOT)
 ) (
     input wire clk,
     input wire rst_n,
 
     // REQUESTS TO THE HOME NODE
-    output wire         m_hreq_valid,
-    output wire [314:0] m_hreq_flit,
-    output wire [  9:0] m_hreq_par,
-    input  wire         m_hreq_credit,
+    output wire                       m_hreq_valid,
+    output wire [    `RFA_HREQ_W-1:0] m_hreq_flit,
+    output wire [`RFA_HREQ_PAR_W-1:0] m_hreq_par,
+    input  wire                       m_hreq_credit,
 
     // ACQUIRES FROM THE MISS BUFFERS
-    input  wire        acq_valid,
-    input  wire [ 3:0] acq_tag,
-    input  wire [45:0] acq_line,
-    input  wire        acq_credit_flag,
-    output wire        acq_commit,
+    input  wire                   acq_valid,
+    input  wire [ MB_INDEX_W-1:0] acq_tag,
+    input  wire [`RFA_LINE_W-1:0] acq_line,
+    input  wire                   acq_credit_flag,
+    output wire                   acq_commit,
 
     // SLOT ALLOCATION
-    input wire        wb_alloc,
-    input wire        wb_alloc_rdo_now,  // read-out request loaded in this cycle
-    input wire [ 3:0] wb_alloc_slot,
-    input wire [45:0] wb_alloc_line,
-    input wire [ 5:0] wb_alloc_set,
-    input wire [ 1:0] wb_alloc_way,
-    input wire        wb_yield_alloc,    // read-out asked later, after the hold
-    input wire [ 3:0] wb_yield_slot,
-    input wire [45:0] wb_yield_line,
-    input wire [ 5:0] wb_yield_set,
-    input wire [ 1:0] wb_yield_way,
-    input wire        wb_rdo_start,
-    input wire [ 3:0] wb_rdo_start_slot,
+    input wire                   wb_alloc,
+    input wire                   wb_alloc_rdo_now,  // read-out request loaded in this cycle
+    input wire [ MB_INDEX_W-1:0] wb_alloc_slot,
+    input wire [`RFA_LINE_W-1:0] wb_alloc_line,
+    input wire [ `RFA_SET_W-1:0] wb_alloc_set,
+    input wire [ `RFA_WAY_W-1:0] wb_alloc_way,
+    input wire                   wb_yield_alloc,    // read-out asked later, after the hold
+    input wire [ MB_INDEX_W-1:0] wb_yield_slot,
+    input wire [`RFA_LINE_W-1:0] wb_yield_line,
+    input wire [ `RFA_SET_W-1:0] wb_yield_set,
+    input wire [ `RFA_WAY_W-1:0] wb_yield_way,
+    input wire                   wb_rdo_start,
+    input wire [ MB_INDEX_W-1:0] wb_rdo_start_slot,
 
     // READ-OUT REQUESTS AND DATA
-    output wire [ 15:0] wb_rdo_req,
-    output wire [127:0] wb_rdo_set_way,     // {set, way} per slot
-    output wire [ 15:0] wb_rdo_lose,
-    output wire         wb_rdo_room,
-    input  wire [ 15:0] wb_rdo_ack,
-    input  wire         wb_rdo_issued,
-    input  wire         ca_rdo_data_valid,
-    input  wire [  4:0] ca_rdo_dest,
-    input  wire [511:0] ca_rdo_data,
-    input  wire [  7:0] ca_rdo_poison,
-    input  wire         ca_rdo_dirty,
+    output wire [                        NUM_MB-1:0] wb_rdo_req,
+    output wire [NUM_MB*(`RFA_SET_W+`RFA_WAY_W)-1:0] wb_rdo_set_way,     // {set, way} per slot
+    output wire [                        NUM_MB-1:0] wb_rdo_lose,
+    output wire                                      wb_rdo_room,
+    input  wire [                        NUM_MB-1:0] wb_rdo_ack,
+    input  wire                                      wb_rdo_issued,
+    input  wire                                      ca_rdo_data_valid,
+    input  wire [                       `RFA_MB_W:0] ca_rdo_dest,
+    input  wire [             `RFA_LINE_BYTES*8-1:0] ca_rdo_data,
+    input  wire [                 `RFA_NUM_BANK-1:0] ca_rdo_poison,
+    input  wire                                      ca_rdo_dirty,
 
     // WB_ACK
-    input wire       wb_ack,
-    input wire [3:0] wb_ack_slot,
+    input wire                  wb_ack,
+    input wire [MB_INDEX_W-1:0] wb_ack_slot,
 
     // SLOT STATUS
-    output wire [15:0] wb_free,
-    output wire [15:0] wb_sent,
-    output wire [15:0] wb_filled,
-    output wire [15:0] wb_dirty,
-    input  wire [45:0] miss_line,
-    output wire        miss_line_busy,
-    input  wire [45:0] snp_line,
-    output wire        snp_wb_hit,
-    output wire [ 3:0] snp_wb_slot,
+    output wire [     NUM_MB-1:0] wb_free,
+    output wire [     NUM_MB-1:0] wb_sent,
+    output wire [     NUM_MB-1:0] wb_filled,
+    output wire [     NUM_MB-1:0] wb_dirty,
+    input  wire [`RFA_LINE_W-1:0] miss_line,
+    output wire                   miss_line_busy,
+    input  wire [`RFA_LINE_W-1:0] snp_line,
+    output wire                   snp_wb_hit,
+    output wire [ MB_INDEX_W-1:0] snp_wb_slot,
 
     // SNOOP READS
-    input  wire         snp_rd_req,
-    input  wire [  3:0] snp_rd_wb,
-    input  wire [  1:0] snp_rd_slot,
-    output wire         snp_rd_grant,
-    output wire         dec_snp_valid,
-    output wire [  1:0] dec_snp_slot,
-    output wire         dec_beat,
-    output wire [255:0] dec_data,
-    output wire [  3:0] dec_poison,
+    input  wire                               snp_rd_req,
+    input  wire [             MB_INDEX_W-1:0] snp_rd_wb,
+    input  wire [             SNP_SLOT_W-1:0] snp_rd_slot,
+    output wire                               snp_rd_grant,
+    output wire                               dec_snp_valid,
+    output wire [             SNP_SLOT_W-1:0] dec_snp_slot,
+    output wire                               dec_beat,
+    output wire [            `RFA_BEAT_W-1:0] dec_data,
+    output wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] dec_poison,
 
     // WRITEBACK RAM, placed in rfa_coh
-    output wire         ram_wr_en,
-    output wire [  4:0] ram_wr_addr,
-    output wire [269:0] ram_wr_data,
-    output wire         ram_rd_en,
-    output wire [  4:0] ram_rd_addr,
-    input  wire [269:0] ram_rd_data,
+    output wire                                      ram_wr_en,
+    output wire [                      MB_INDEX_W:0] ram_wr_addr,
+    output wire [`RFA_WB_DATA_W+`RFA_WB_CHECK_W-1:0] ram_wr_data,
+    output wire                                      ram_rd_en,
+    output wire [                      MB_INDEX_W:0] ram_rd_addr,
+    input  wire [`RFA_WB_DATA_W+`RFA_WB_CHECK_W-1:0] ram_rd_data,
 
     // ECC ERRORS
-    output wire       co_ce,
-    output wire       co_ue,
-    output wire [9:0] co_err_syndrome,
-    output wire [4:0] co_err_row
+    output wire                       co_ce,
+    output wire                       co_ue,
+    output wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome,
+    output wire [        `RFA_MB_W:0] co_err_row
 );
 
   `include "rfa_defs.vh"
 
-  localparam integer NUM_SLOT = RFA_NUM_MB;
+  localparam integer NUM_SLOT = NUM_MB;
   localparam integer WB_ROW_W = RFA_WB_DATA_W + RFA_WB_CHECK_W;
-  localparam integer WB_ADDR_W = RFA_MB_W + 1;
-  localparam integer RDO_W = RFA_MB_W + 512 + 8 + 1;
+  localparam integer WB_ADDR_W = MB_INDEX_W + 1;
+  localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
+  localparam integer LINE_DATA_W = RFA_LINE_BYTES * 8;
+  localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
+  localparam integer RDO_SNOOP_BIT = RFA_MB_W;
+  localparam integer RDO_DEPTH = 2;
+  localparam integer RDO_COUNT_W = $clog2(RDO_DEPTH + 1);
+  localparam integer RDO_W = MB_INDEX_W + LINE_DATA_W + RFA_NUM_BANK + 1;
+  localparam integer HREQ_TYPE_W = 2;
   localparam integer HREQ_CNT_W = $clog2(HREQ_CREDITS + 1);
   localparam [HREQ_CNT_W-1:0] TWO_CREDITS = 2;
+  localparam [RDO_COUNT_W-1:0] RDO_ROOM = RDO_DEPTH[RDO_COUNT_W-1:0];
+  localparam integer WB_STATE_W = 3;
 
   // SLOT STATES
-  localparam [2:0] WB_FREE = 3'd0;
-  localparam [2:0] WB_RDO = 3'd1;  // waiting for the line read-out
-  localparam [2:0] WB_READY = 3'd2;  // both beats in the RAM
-  localparam [2:0] WB_SEND = 3'd3;  // beat reads started
-  localparam [2:0] WB_SENT = 3'd4;  // waiting for WB_ACK
+  localparam [WB_STATE_W-1:0] WB_FREE = 0;
+  localparam [WB_STATE_W-1:0] WB_RDO = 1;  // waiting for the line read-out
+  localparam [WB_STATE_W-1:0] WB_READY = 2;  // both beats in the RAM
+  localparam [WB_STATE_W-1:0] WB_SEND = 3;  // beat reads started
+  localparam [WB_STATE_W-1:0] WB_SENT = 4;  // waiting for WB_ACK
 
-  reg [           2:0] state_reg   [0:NUM_SLOT-1];
+  reg [WB_STATE_W-1:0] state_reg   [0:NUM_SLOT-1];
   reg [RFA_LINE_W-1:0] line_reg    [0:NUM_SLOT-1];
   reg [ RFA_SET_W-1:0] set_reg     [0:NUM_SLOT-1];
   reg [ RFA_WAY_W-1:0] way_reg     [0:NUM_SLOT-1];
@@ -111,13 +124,13 @@ module rfa_coh_wb #(
   reg                  rdo_pend_reg[0:NUM_SLOT-1];
   reg                  lose_reg    [0:NUM_SLOT-1];
 
-  function [3:0] lowest16;
-    input [15:0] vector;
+  function [MB_INDEX_W-1:0] lowest_slot;
+    input [NUM_SLOT-1:0] vector;
     integer k;
     begin
-      lowest16 = 4'd0;
-      for (k = 15; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest16 = k[3:0];
+      lowest_slot = {MB_INDEX_W{1'b0}};
+      for (k = NUM_SLOT - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest_slot = k[MB_INDEX_W-1:0];
       end
     end
   endfunction
@@ -157,12 +170,12 @@ module rfa_coh_wb #(
   assign wb_rdo_lose    = lose_vec;
   assign miss_line_busy = |miss_match;
   assign snp_wb_hit     = |snp_match;
-  assign snp_wb_slot    = lowest16(snp_match);
+  assign snp_wb_slot    = lowest_slot(snp_match);
 
   genvar g;
   generate
     for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_set_way
-      assign wb_rdo_set_way[8*g+:8] = {set_reg[g], way_reg[g]};
+      assign wb_rdo_set_way[SET_WAY_W*g+:SET_WAY_W] = {set_reg[g], way_reg[g]};
     end
   endgenerate
 
@@ -170,24 +183,24 @@ module rfa_coh_wb #(
   // Each read-out brings a whole line but the RAM takes one beat per cycle, so lines wait
   // here. Read-outs into writeback slots are issued only while this queue has room for
   // every one in flight.
-  wire             rdo_push = ca_rdo_data_valid && !ca_rdo_dest[4];
-  wire [RDO_W-1:0] rdo_head;
+  wire                   rdo_push = ca_rdo_data_valid && !ca_rdo_dest[RDO_SNOOP_BIT];
+  wire [      RDO_W-1:0] rdo_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             rdo_full;  // read by the checker only, issue is limited by wb_rdo_room
+  wire                   rdo_full;  // read by the checker only, issue is limited by wb_rdo_room
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             rdo_empty;
-  wire [      1:0] rdo_count;
-  reg              rdo_beat_reg;
-  wire             rdo_pop = !rdo_empty && rdo_beat_reg;
+  wire                   rdo_empty;
+  wire [RDO_COUNT_W-1:0] rdo_count;
+  reg                    rdo_beat_reg;
+  wire                   rdo_pop = !rdo_empty && rdo_beat_reg;
 
   rfa_fifo #(
-      .DEPTH(2),
+      .DEPTH(RDO_DEPTH),
       .WIDTH(RDO_W)
   ) u_rdo_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (rdo_push),
-      .push_data({ca_rdo_dirty, ca_rdo_poison, ca_rdo_data, ca_rdo_dest[3:0]}),
+      .push_data({ca_rdo_dirty, ca_rdo_poison, ca_rdo_data, ca_rdo_dest[MB_INDEX_W-1:0]}),
       .pop      (rdo_pop),
       .head     (rdo_head),
       .full     (rdo_full),
@@ -195,30 +208,31 @@ module rfa_coh_wb #(
       .count    (rdo_count)
   );
 
-  reg [1:0] rdo_inflight_reg;
+  reg [RDO_COUNT_W-1:0] rdo_inflight_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdo_inflight_reg <= 2'd0;
+      rdo_inflight_reg <= {RDO_COUNT_W{1'b0}};
       rdo_beat_reg     <= 1'b0;
     end else begin
-      rdo_inflight_reg <= rdo_inflight_reg + {1'b0, wb_rdo_issued} - {1'b0, rdo_push};
+      rdo_inflight_reg <= rdo_inflight_reg + {{(RDO_COUNT_W - 1) {1'b0}}, wb_rdo_issued}
+                        - {{(RDO_COUNT_W - 1) {1'b0}}, rdo_push};
       if (!rdo_empty) begin
         rdo_beat_reg <= !rdo_beat_reg;
       end
     end
   end
 
-  assign wb_rdo_room = ({1'b0, rdo_inflight_reg} + {1'b0, rdo_count}) < 3'd2;
+  assign wb_rdo_room = ({1'b0, rdo_inflight_reg} + {1'b0, rdo_count}) < {1'b0, RDO_ROOM};
 
-  wire [RFA_MB_W-1:0] rdo_head_slot = rdo_head[RFA_MB_W-1:0];
-  wire [511:0] rdo_head_data = rdo_head[RFA_MB_W+:512];
-  wire [7:0] rdo_head_poison = rdo_head[RFA_MB_W+512+:8];
+  wire [MB_INDEX_W-1:0] rdo_head_slot = rdo_head[MB_INDEX_W-1:0];
+  wire [LINE_DATA_W-1:0] rdo_head_data = rdo_head[MB_INDEX_W+:LINE_DATA_W];
+  wire [RFA_NUM_BANK-1:0] rdo_head_poison = rdo_head[MB_INDEX_W+LINE_DATA_W+:RFA_NUM_BANK];
   wire rdo_head_dirty = rdo_head[RDO_W-1];
 
   // RAM WRITE
-  wire [RFA_WB_DATA_W-1:0] wr_word = rdo_beat_reg ? {rdo_head_poison[7:4], rdo_head_data[511:256]}
-                                                  : {rdo_head_poison[3:0], rdo_head_data[255:0]};
+  wire [RFA_WB_DATA_W-1:0] wr_word = rdo_beat_reg ? {rdo_head_poison[BEAT_GRAN+:BEAT_GRAN], rdo_head_data[RFA_BEAT_W+:RFA_BEAT_W]}
+                                                  : {rdo_head_poison[0+:BEAT_GRAN], rdo_head_data[0+:RFA_BEAT_W]};
   wire [RFA_WB_CHECK_W-1:0] wr_check;
 
   rfa_secded_enc #(
@@ -233,10 +247,10 @@ module rfa_coh_wb #(
   // A writeback start takes two read cycles and two credits in a row, so it needs two
   // credits up front and the acquire path stays off the counter in its second cycle.
   reg wb_beat1_reg;
-  reg [RFA_MB_W-1:0] wb_send_slot_reg;
+  reg [MB_INDEX_W-1:0] wb_send_slot_reg;
   reg snp_beat1_reg;
-  reg [RFA_MB_W-1:0] snp_rd_wb_reg;
-  reg [1:0] snp_rd_slot_reg;
+  reg [MB_INDEX_W-1:0] snp_rd_wb_reg;
+  reg [SNP_SLOT_W-1:0] snp_rd_slot_reg;
   reg p3_valid_reg;
   reg p3_snoop_reg;
   wire credit_ok;
@@ -264,7 +278,7 @@ module rfa_coh_wb #(
   assign acq_commit = acq_valid && credit_ok && !out_busy;
 
   wire wb_any_ready = |ready_vec;
-  wire [RFA_MB_W-1:0] wb_start_slot = lowest16(ready_vec);
+  wire [MB_INDEX_W-1:0] wb_start_slot = lowest_slot(ready_vec);
   wire wb_start = wb_any_ready && port_free && !acq_commit && !direct_start && !direct_beat1_reg
                 && (credit_count >= TWO_CREDITS);
   assign snp_rd_grant = snp_rd_req && port_free && !wb_start;
@@ -305,17 +319,17 @@ module rfa_coh_wb #(
     end
   end
 
-  reg                 rd_en;
-  reg [WB_ADDR_W-1:0] rd_addr;
-  reg                 p0_snoop;
-  reg [ RFA_MB_W-1:0] p0_wb;
-  reg                 p0_beat;
+  reg                  rd_en;
+  reg [ WB_ADDR_W-1:0] rd_addr;
+  reg                  p0_snoop;
+  reg [MB_INDEX_W-1:0] p0_wb;
+  reg                  p0_beat;
 
   always @(*) begin
     rd_en    = 1'b0;
     rd_addr  = {WB_ADDR_W{1'b0}};
     p0_snoop = 1'b0;
-    p0_wb    = {RFA_MB_W{1'b0}};
+    p0_wb    = {MB_INDEX_W{1'b0}};
     p0_beat  = 1'b0;
     if (wb_start) begin
       rd_en   = 1'b1;
@@ -339,7 +353,7 @@ module rfa_coh_wb #(
     rd_addr = {p0_wb, p0_beat};
   end
 
-  wire [1:0] p0_slot = snp_rd_grant ? snp_rd_slot : snp_rd_slot_reg;
+  wire [SNP_SLOT_W-1:0] p0_slot = snp_rd_grant ? snp_rd_slot : snp_rd_slot_reg;
 
   // WRITEBACK RAM PORTS
   assign ram_wr_en   = !rdo_empty;
@@ -349,12 +363,12 @@ module rfa_coh_wb #(
   assign ram_rd_addr = rd_addr;
 
   // READ PIPELINE
-  reg [RFA_MB_W-1:0] p1_wb_reg;
-  reg                p1_beat_reg;
-  reg [         1:0] p1_slot_reg;
-  reg [RFA_MB_W-1:0] p2_wb_reg;
-  reg                p2_beat_reg;
-  reg [         1:0] p2_slot_reg;
+  reg [MB_INDEX_W-1:0] p1_wb_reg;
+  reg                  p1_beat_reg;
+  reg [SNP_SLOT_W-1:0] p1_slot_reg;
+  reg [MB_INDEX_W-1:0] p2_wb_reg;
+  reg                  p2_beat_reg;
+  reg [SNP_SLOT_W-1:0] p2_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -397,11 +411,11 @@ module rfa_coh_wb #(
       .double_err(rd_double)
   );
 
-  reg [      RFA_MB_W-1:0] p3_wb_reg;
+  reg [    MB_INDEX_W-1:0] p3_wb_reg;
   reg                      p3_beat_reg;
-  reg [               1:0] p3_slot_reg;
+  reg [    SNP_SLOT_W-1:0] p3_slot_reg;
   reg [    RFA_BEAT_W-1:0] p3_data_reg;
-  reg [               3:0] p3_poison_reg;
+  reg [     BEAT_GRAN-1:0] p3_poison_reg;
   reg                      p3_ce_reg;
   reg                      p3_ue_reg;
   reg [RFA_WB_CHECK_W-1:0] p3_syndrome_reg;
@@ -423,7 +437,7 @@ module rfa_coh_wb #(
     p3_beat_reg     <= p2_beat_reg;
     p3_slot_reg     <= p2_slot_reg;
     p3_data_reg     <= rd_fixed[RFA_BEAT_W-1:0];
-    p3_poison_reg   <= rd_fixed[RFA_BEAT_W+:4] | {4{rd_double}};
+    p3_poison_reg   <= rd_fixed[RFA_BEAT_W+:BEAT_GRAN] | {BEAT_GRAN{rd_double}};
     p3_syndrome_reg <= rd_syndrome;
   end
 
@@ -436,7 +450,7 @@ module rfa_coh_wb #(
   assign co_ce           = p3_ce_reg;
   assign co_ue           = p3_ue_reg;
   assign co_err_syndrome = p3_syndrome_reg;
-  assign co_err_row      = {p3_wb_reg, p3_beat_reg};
+  assign co_err_row      = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, p3_wb_reg, p3_beat_reg};
 
   // M_HREQ FLIT
   wire                  wb_beat_out = p3_valid_reg && !p3_snoop_reg;
@@ -445,26 +459,26 @@ module rfa_coh_wb #(
   always @(*) begin
     flit_next = {RFA_HREQ_W{1'b0}};
     if (direct_start || direct_beat1_reg) begin
-      flit_next[RFA_HREQ_TYPE_LSB+:2]          = RFA_HREQ_WRITEBACK;
-      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]    = rdo_head_slot;
-      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W] = line_reg[rdo_head_slot];
-      flit_next[RFA_HREQ_DIRTY_LSB]            = rdo_head_dirty;
-      flit_next[RFA_HREQ_BEAT_LSB]             = direct_beat1_reg;
-      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W] = wr_word[RFA_BEAT_W-1:0];
-      flit_next[RFA_HREQ_POISON_LSB+:4]        = wr_word[RFA_BEAT_W+:4];
+      flit_next[RFA_HREQ_TYPE_LSB+:HREQ_TYPE_W] = RFA_HREQ_WRITEBACK;
+      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, rdo_head_slot};
+      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W]  = line_reg[rdo_head_slot];
+      flit_next[RFA_HREQ_DIRTY_LSB]             = rdo_head_dirty;
+      flit_next[RFA_HREQ_BEAT_LSB]              = direct_beat1_reg;
+      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W]  = wr_word[RFA_BEAT_W-1:0];
+      flit_next[RFA_HREQ_POISON_LSB+:BEAT_GRAN] = wr_word[RFA_BEAT_W+:BEAT_GRAN];
     end else if (wb_beat_out) begin
-      flit_next[RFA_HREQ_TYPE_LSB+:2]          = RFA_HREQ_WRITEBACK;
-      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]    = p3_wb_reg;
-      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W] = line_reg[p3_wb_reg];
-      flit_next[RFA_HREQ_DIRTY_LSB]            = dirty_reg[p3_wb_reg];
-      flit_next[RFA_HREQ_BEAT_LSB]             = p3_beat_reg;
-      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W] = p3_data_reg;
-      flit_next[RFA_HREQ_POISON_LSB+:4]        = p3_poison_reg;
+      flit_next[RFA_HREQ_TYPE_LSB+:HREQ_TYPE_W] = RFA_HREQ_WRITEBACK;
+      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, p3_wb_reg};
+      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W]  = line_reg[p3_wb_reg];
+      flit_next[RFA_HREQ_DIRTY_LSB]             = dirty_reg[p3_wb_reg];
+      flit_next[RFA_HREQ_BEAT_LSB]              = p3_beat_reg;
+      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W]  = p3_data_reg;
+      flit_next[RFA_HREQ_POISON_LSB+:BEAT_GRAN] = p3_poison_reg;
     end else begin
-      flit_next[RFA_HREQ_TYPE_LSB+:2]          = RFA_HREQ_ACQUIRE;
-      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]    = acq_tag;
-      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W] = acq_line;
-      flit_next[RFA_HREQ_CREDIT_LSB]           = acq_credit_flag;
+      flit_next[RFA_HREQ_TYPE_LSB+:HREQ_TYPE_W] = RFA_HREQ_ACQUIRE;
+      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, acq_tag};
+      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W]  = acq_line;
+      flit_next[RFA_HREQ_CREDIT_LSB]            = acq_credit_flag;
     end
   end
 
@@ -511,31 +525,31 @@ module rfa_coh_wb #(
         lose_reg[i]     <= 1'b0;
         dirty_reg[i]    <= 1'b0;
       end else begin
-        if (wb_alloc && (wb_alloc_slot == i[3:0])) begin
+        if (wb_alloc && (wb_alloc_slot == i[MB_INDEX_W-1:0])) begin
           state_reg[i]    <= WB_RDO;
           rdo_pend_reg[i] <= !wb_alloc_rdo_now;
           lose_reg[i]     <= 1'b0;
           dirty_reg[i]    <= 1'b0;
-        end else if (wb_yield_alloc && (wb_yield_slot == i[3:0])) begin
+        end else if (wb_yield_alloc && (wb_yield_slot == i[MB_INDEX_W-1:0])) begin
           state_reg[i]    <= WB_RDO;
           rdo_pend_reg[i] <= 1'b0;
           lose_reg[i]     <= 1'b1;
           dirty_reg[i]    <= 1'b0;
         end else begin
-          if (wb_rdo_start && (wb_rdo_start_slot == i[3:0])) begin
+          if (wb_rdo_start && (wb_rdo_start_slot == i[MB_INDEX_W-1:0])) begin
             rdo_pend_reg[i] <= 1'b1;
           end else if (wb_rdo_ack[i]) begin
             rdo_pend_reg[i] <= 1'b0;
           end
 
-          if (rdo_pop && (rdo_head_slot == i[3:0])) begin
+          if (rdo_pop && (rdo_head_slot == i[MB_INDEX_W-1:0])) begin
             state_reg[i] <= direct_beat1_reg ? WB_SENT : WB_READY;
             dirty_reg[i] <= rdo_head_dirty;
-          end else if (wb_start && (wb_start_slot == i[3:0])) begin
+          end else if (wb_start && (wb_start_slot == i[MB_INDEX_W-1:0])) begin
             state_reg[i] <= WB_SEND;
-          end else if (wb_beat1_reg && (wb_send_slot_reg == i[3:0])) begin
+          end else if (wb_beat1_reg && (wb_send_slot_reg == i[MB_INDEX_W-1:0])) begin
             state_reg[i] <= WB_SENT;
-          end else if (wb_ack && (wb_ack_slot == i[3:0])) begin
+          end else if (wb_ack && (wb_ack_slot == i[MB_INDEX_W-1:0])) begin
             state_reg[i] <= WB_FREE;
           end
         end
@@ -546,11 +560,11 @@ module rfa_coh_wb #(
   always @(posedge clk) begin : p_slot_fields
     integer i;
     for (i = 0; i < NUM_SLOT; i = i + 1) begin
-      if (wb_alloc && (wb_alloc_slot == i[3:0])) begin
+      if (wb_alloc && (wb_alloc_slot == i[MB_INDEX_W-1:0])) begin
         line_reg[i] <= wb_alloc_line;
         set_reg[i]  <= wb_alloc_set;
         way_reg[i]  <= wb_alloc_way;
-      end else if (wb_yield_alloc && (wb_yield_slot == i[3:0])) begin
+      end else if (wb_yield_alloc && (wb_yield_slot == i[MB_INDEX_W-1:0])) begin
         line_reg[i] <= wb_yield_line;
         set_reg[i]  <= wb_yield_set;
         way_reg[i]  <= wb_yield_way;

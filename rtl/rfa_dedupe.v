@@ -1,126 +1,172 @@
 // Sequence windows of every requester, the response pool and replay.
-module rfa_dedupe (
+`include "rfa_widths.vh"
+module rfa_dedupe #(
+    parameter integer NUM_RID      = `RFA_NUM_RID,
+    parameter integer RID_W        = $clog2(NUM_RID),
+    parameter integer WINDOW       = `RFA_WINDOW,
+    parameter integer NUM_POOL     = `RFA_NUM_POOL,
+    parameter integer POOL_W       = $clog2(NUM_POOL),
+    parameter integer POOL_RESERVE = `RFA_POOL_RESERVE,
+    parameter integer CLASS_W      = 2
+) (
     input wire clk,
     input wire rst_n,
 
     // CLASSIFICATION FROM INGRESS
-    input  wire       dq_valid,          // flit leaves I1, apply its ack and commits
-    input  wire [6:0] dq_rid,
-    input  wire [7:0] dq_seq,
-    input  wire [7:0] dq_ack,
-    input  wire       dq_ack_only,
-    input  wire       dq_commit_new,
-    input  wire       dq_commit_replay,
-    output reg  [1:0] dd_class,
-    output wire       dd_pool_ok,
-    output wire [7:0] dd_pool_idx,
-    output wire       dd_ack_err,
-    output wire       dd_rpl_room,
+    input  wire                  dq_valid,          // flit leaves I1, apply its ack and commits
+    input  wire [     RID_W-1:0] dq_rid,
+    input  wire [`RFA_SEQ_W-1:0] dq_seq,
+    input  wire [`RFA_SEQ_W-1:0] dq_ack,
+    input  wire                  dq_ack_only,
+    input  wire                  dq_commit_new,
+    input  wire                  dq_commit_replay,
+    output reg  [   CLASS_W-1:0] dd_class,
+    output wire                  dd_pool_ok,
+    output wire [    POOL_W-1:0] dd_pool_idx,
+    output wire                  dd_ack_err,
+    output wire                  dd_rpl_room,
 
     // CAPTURE AND CANCEL FROM RESP
-    input  wire         rs_cap_valid,
-    input  wire [  6:0] rs_cap_rid,
-    input  wire [  7:0] rs_cap_seq,
-    input  wire [  7:0] rs_cap_pool,
-    input  wire [  2:0] rs_cap_status,
-    input  wire [127:0] rs_cap_value,
-    output wire         dd_cap_ready,
-    input  wire         rs_cancel_valid,
-    input  wire [  6:0] rs_cancel_rid,
-    input  wire [  7:0] rs_cancel_seq,
-    input  wire [  7:0] rs_cancel_pool,
+    input  wire                     rs_cap_valid,
+    input  wire [        RID_W-1:0] rs_cap_rid,
+    input  wire [   `RFA_SEQ_W-1:0] rs_cap_seq,
+    input  wire [       POOL_W-1:0] rs_cap_pool,
+    input  wire [`RFA_STATUS_W-1:0] rs_cap_status,
+    input  wire [ `RFA_VALUE_W-1:0] rs_cap_value,
+    output wire                     dd_cap_ready,
+    input  wire                     rs_cancel_valid,
+    input  wire [        RID_W-1:0] rs_cancel_rid,
+    input  wire [   `RFA_SEQ_W-1:0] rs_cancel_seq,
+    input  wire [       POOL_W-1:0] rs_cancel_pool,
 
     // REPLAY TO RESP
-    output wire         dd_rpl_valid,
-    output wire [  6:0] dd_rpl_rid,
-    output wire [  7:0] dd_rpl_seq,
-    output wire [  2:0] dd_rpl_status,
-    output wire [127:0] dd_rpl_value,
-    input  wire         rs_rpl_ready,
+    output wire                     dd_rpl_valid,
+    output wire [        RID_W-1:0] dd_rpl_rid,
+    output wire [   `RFA_SEQ_W-1:0] dd_rpl_seq,
+    output wire [`RFA_STATUS_W-1:0] dd_rpl_status,
+    output wire [ `RFA_VALUE_W-1:0] dd_rpl_value,
+    input  wire                     rs_rpl_ready,
 
     // ERROR REPORTS
-    output reg [1:0] dd_ce,         // per pool copy
-    output reg [1:0] dd_ue,
-    output reg [8:0] dd_syndrome0,
-    output reg [8:0] dd_syndrome1,
-    output reg [7:0] dd_err_row
+    output reg [                  1:0] dd_ce,         // per pool copy
+    output reg [                  1:0] dd_ue,
+    output reg [`RFA_POOL_CHECK_W-1:0] dd_syndrome0,
+    output reg [`RFA_POOL_CHECK_W-1:0] dd_syndrome1,
+    output reg [           POOL_W-1:0] dd_err_row
 );
 
   `include "rfa_defs.vh"
 
-  localparam [1:0] CLASS_NEW = 2'd0;
-  localparam [1:0] CLASS_MERGE = 2'd1;
-  localparam [1:0] CLASS_REPLAY = 2'd2;
-  localparam [1:0] CLASS_OUTSIDE = 2'd3;
+  localparam [CLASS_W-1:0] CLASS_NEW = 0;
+  localparam [CLASS_W-1:0] CLASS_MERGE = 1;
+  localparam [CLASS_W-1:0] CLASS_REPLAY = 2;
+  localparam [CLASS_W-1:0] CLASS_OUTSIDE = 3;
 
-  localparam [1:0] SLOT_FREE = 2'd0;
-  localparam [1:0] SLOT_IN_FLIGHT = 2'd1;
-  localparam [1:0] SLOT_DONE = 2'd2;
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] SLOT_FREE = 0;
+  localparam [STATE_W-1:0] SLOT_IN_FLIGHT = 1;
+  localparam [STATE_W-1:0] SLOT_DONE = 2;
 
-  localparam integer SLOTS_W = RFA_WINDOW * 2;
+  localparam integer SEQ_W = RFA_SEQ_W;
+  localparam integer SLOT_W = $clog2(WINDOW);
+  localparam integer SLOTS_W = WINDOW * STATE_W;
+  localparam integer COUNT_W = $clog2(WINDOW + 1);
+  localparam integer FREE_W = $clog2(NUM_POOL + 1);
   localparam integer POOL_WORD_W = RFA_POOL_DATA_W + RFA_POOL_CHECK_W;
-  localparam integer REPLAY_REQ_W = RFA_RID_W + RFA_SEQ_W;
-  localparam integer REPLAY_OUT_W = RFA_RID_W + RFA_SEQ_W + RFA_STATUS_W + RFA_VALUE_W;
+  localparam integer REPLAY_REQ_W = RID_W + SEQ_W;
+  localparam integer REPLAY_OUT_W = RID_W + SEQ_W + RFA_STATUS_W + RFA_VALUE_W;
   localparam integer REPLAY_DEPTH = 4;
   localparam integer REPLAY_OUT_DEPTH = 4;
-  localparam [8:0] POOL_RESERVE = RFA_POOL_RESERVE[8:0];
-  localparam [8:0] POOL_ALL = RFA_NUM_POOL[8:0];
+  localparam integer REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
+  localparam integer OUT_COUNT_W = $clog2(REPLAY_OUT_DEPTH + 1);
+  localparam [FREE_W-1:0] RESERVE_LIMIT = POOL_RESERVE[FREE_W-1:0];
+  localparam [FREE_W-1:0] POOL_ALL = NUM_POOL[FREE_W-1:0];
+  localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
+  localparam [OUT_COUNT_W:0] OUT_LIMIT = REPLAY_OUT_DEPTH[OUT_COUNT_W:0];
 
   // WINDOW STATE
-  reg     [  RFA_NUM_RID*RFA_SEQ_W-1:0] base_reg;
-  reg     [    RFA_NUM_RID*SLOTS_W-1:0] slot_state_reg;
-  reg     [  RFA_NUM_RID*RFA_SEQ_W-1:0] base_next;
-  reg     [    RFA_NUM_RID*SLOTS_W-1:0] slot_state_next;
+  reg [NUM_RID*SEQ_W-1:0] base_reg;
+  reg [NUM_RID*SLOTS_W-1:0] slot_state_reg;
+  reg [NUM_RID*SEQ_W-1:0] base_next;
+  reg [NUM_RID*SLOTS_W-1:0] slot_state_next;
 
   // POOL OWNERS
-  reg     [           RFA_NUM_POOL-1:0] pool_free_reg;
-  reg     [ RFA_NUM_POOL*RFA_RID_W-1:0] owner_rid_reg;
-  reg     [RFA_NUM_POOL*RFA_SLOT_W-1:0] owner_slot_reg;
-  reg     [           RFA_NUM_POOL-1:0] pool_free_next;
-  reg     [                        8:0] free_count_reg;
-  reg     [                        8:0] free_count_next;
-  reg     [                        7:0] pick_reg;
-  reg                                   pick_valid_reg;
+  reg [NUM_POOL-1:0] pool_free_reg;
+  reg [NUM_POOL*RID_W-1:0] owner_rid_reg;
+  reg [NUM_POOL*SLOT_W-1:0] owner_slot_reg;
+  reg [NUM_POOL-1:0] pool_free_next;
+  reg [FREE_W-1:0] free_count_reg;
+  reg [FREE_W-1:0] free_count_next;
+  reg [POOL_W-1:0] pick_reg;
+  reg pick_valid_reg;
 
-  // ACK RELEASE AND CLASSIFICATION
-  wire    [              RFA_SEQ_W-1:0] cur_base = base_reg[dq_rid*RFA_SEQ_W+:RFA_SEQ_W];
-  wire    [                SLOTS_W-1:0] cur_slots = slot_state_reg[dq_rid*SLOTS_W+:SLOTS_W];
-  wire    [              RFA_SEQ_W-1:0] ack_dist = dq_ack - cur_base;
-  wire                                  ack_live = (ack_dist != 8'd0) && !ack_dist[7];
+  // REQUESTER DECODE
+  // The requester's window is read through its one-hot select rather than an indexed
+  // part-select, which synthesizes as a shifter over every window.
+  reg [NUM_RID-1:0] rid_select;
+  reg [NUM_RID-1:0] cap_rid_select;
+  reg [NUM_RID-1:0] cancel_rid_select;
+  reg [SEQ_W-1:0] cur_base;
+  reg [SLOTS_W-1:0] cur_slots;
 
-  reg     [             RFA_WINDOW-1:0] release_mask;  // by slot index
-  reg     [                        3:0] release_count;
-  reg                                   release_run;
-  reg     [                        2:0] walk_slot;
-  reg     [                SLOTS_W-1:0] new_slots;
-  integer                               k;
-
-  always @(*) begin
-    release_mask  = {RFA_WINDOW{1'b0}};
-    release_count = 4'd0;
-    release_run   = ack_live;
-    walk_slot     = cur_base[2:0];
-    for (k = 0; k < RFA_WINDOW; k = k + 1) begin
-      walk_slot = cur_base[2:0] + k[2:0];
-      if (release_run && (ack_dist > k[7:0]) && (cur_slots[walk_slot*2+:2] == SLOT_DONE)) begin
-        release_mask[walk_slot] = 1'b1;
-        release_count = release_count + 4'd1;
-      end else begin
-        release_run = 1'b0;
-      end
+  always @(*) begin : p_rid_decode
+    integer r;
+    cur_base  = {SEQ_W{1'b0}};
+    cur_slots = {SLOTS_W{1'b0}};
+    for (r = 0; r < NUM_RID; r = r + 1) begin
+      rid_select[r] = (dq_rid == r[RID_W-1:0]);
+      cap_rid_select[r] = (rs_cap_rid == r[RID_W-1:0]);
+      cancel_rid_select[r] = (rs_cancel_rid == r[RID_W-1:0]);
+      cur_base = cur_base | (base_reg[r*SEQ_W+:SEQ_W] & {SEQ_W{rid_select[r]}});
+      cur_slots = cur_slots | (slot_state_reg[r*SLOTS_W+:SLOTS_W] & {SLOTS_W{rid_select[r]}});
     end
   end
 
-  assign dd_ack_err = ack_live && (ack_dist > {4'd0, release_count});
+  // ACK RELEASE AND CLASSIFICATION
+  wire    [  SEQ_W-1:0] ack_dist = dq_ack - cur_base;
+  wire                  ack_live = (ack_dist != {SEQ_W{1'b0}}) && !ack_dist[SEQ_W-1];
+  wire    [ SLOT_W-1:0] base_slot = cur_base[SLOT_W-1:0];
 
-  wire [RFA_SEQ_W-1:0] new_base = cur_base + {4'd0, release_count};
-  wire [RFA_SEQ_W-1:0] seq_dist = dq_seq - new_base;
-  wire [RFA_SLOT_W-1:0] seq_slot = dq_seq[RFA_SLOT_W-1:0];
-  wire seq_released = release_mask[seq_slot];
-  wire [1:0] seq_state = seq_released ? SLOT_FREE : cur_slots[seq_slot*2+:2];
+  reg     [ WINDOW-1:0] release_by_dist;  // by distance from the base
+  reg     [ WINDOW-1:0] release_mask;  // by slot index
+  reg     [COUNT_W-1:0] release_count;
+  reg                   release_run;
+  reg     [ SLOT_W-1:0] walk_slot;
+  reg     [SLOTS_W-1:0] new_slots;
+  integer               k;
 
   always @(*) begin
-    if (seq_dist >= RFA_WINDOW[7:0]) begin
+    release_by_dist = {WINDOW{1'b0}};
+    release_count   = {COUNT_W{1'b0}};
+    release_run     = ack_live;
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      walk_slot = base_slot + k[SLOT_W-1:0];
+      release_run = release_run && (ack_dist > k[SEQ_W-1:0])
+                 && (cur_slots[walk_slot*STATE_W+:STATE_W] == SLOT_DONE);
+      release_by_dist[k] = release_run;
+      release_count = release_count + {{(COUNT_W - 1) {1'b0}}, release_run};
+    end
+  end
+
+  always @(*) begin : p_release_mask
+    integer j;
+    reg [SLOT_W-1:0] distance;
+    for (j = 0; j < WINDOW; j = j + 1) begin
+      distance        = j[SLOT_W-1:0] - base_slot;
+      release_mask[j] = release_by_dist[distance];
+    end
+  end
+
+  assign dd_ack_err = ack_live && (ack_dist > {{(SEQ_W - COUNT_W) {1'b0}}, release_count});
+
+  wire [SEQ_W-1:0] new_base = cur_base + {{(SEQ_W - COUNT_W) {1'b0}}, release_count};
+  wire [SEQ_W-1:0] seq_dist = dq_seq - new_base;
+  wire [SLOT_W-1:0] seq_slot = dq_seq[SLOT_W-1:0];
+  wire seq_released = release_mask[seq_slot];
+  wire [STATE_W-1:0] seq_state = seq_released ? SLOT_FREE : cur_slots[seq_slot*STATE_W+:STATE_W];
+
+  always @(*) begin
+    if (seq_dist >= WINDOW_SEQ) begin
       dd_class = CLASS_OUTSIDE;
     end else begin
       case (seq_state)
@@ -133,52 +179,57 @@ module rfa_dedupe (
 
   // Entries released by this ack count toward the reserve, but the pick was made a cycle
   // ahead, so an empty pool admits again only one cycle after entries come back.
-  wire [8:0] free_after = free_count_reg + {5'd0, release_count};
-  wire       seq_is_base = (seq_dist == 8'd0);
+  wire [FREE_W-1:0] free_after = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_count};
+  wire              seq_is_base = (seq_dist == {SEQ_W{1'b0}});
 
-  assign dd_pool_ok  = pick_valid_reg && (seq_is_base || (free_after > POOL_RESERVE));
+  assign dd_pool_ok  = pick_valid_reg && (seq_is_base || (free_after > RESERVE_LIMIT));
   assign dd_pool_idx = pick_reg;
 
   integer s;
   always @(*) begin
     new_slots = cur_slots;
-    for (s = 0; s < RFA_WINDOW; s = s + 1) begin
+    for (s = 0; s < WINDOW; s = s + 1) begin
       if (release_mask[s]) begin
-        new_slots[s*2+:2] = SLOT_FREE;
+        new_slots[s*STATE_W+:STATE_W] = SLOT_FREE;
       end
-    end
-    if (dq_commit_new && !dq_ack_only) begin
-      new_slots[seq_slot*2+:2] = SLOT_IN_FLIGHT;
+      if (dq_commit_new && !dq_ack_only && (seq_slot == s[SLOT_W-1:0])) begin
+        new_slots[s*STATE_W+:STATE_W] = SLOT_IN_FLIGHT;
+      end
     end
   end
 
   // CAPTURE PORT
   wire cap_fire;
   wire replay_read;
+  wire [SLOT_W-1:0] cap_slot = rs_cap_seq[SLOT_W-1:0];
+  wire [SLOT_W-1:0] cancel_slot = rs_cancel_seq[SLOT_W-1:0];
 
   // WINDOW UPDATE
-  always @(*) begin
+  always @(*) begin : p_window_next
+    integer r;
+    integer w;
     base_next       = base_reg;
     slot_state_next = slot_state_reg;
-
-    if (dq_valid) begin
-      base_next[dq_rid*RFA_SEQ_W+:RFA_SEQ_W]   = new_base;
-      slot_state_next[dq_rid*SLOTS_W+:SLOTS_W] = new_slots;
-    end
-
-    if (cap_fire) begin
-      slot_state_next[rs_cap_rid*SLOTS_W+rs_cap_seq[2:0]*2+:2] = SLOT_DONE;
-    end
-
-    if (rs_cancel_valid) begin
-      slot_state_next[rs_cancel_rid*SLOTS_W+rs_cancel_seq[2:0]*2+:2] = SLOT_FREE;
+    for (r = 0; r < NUM_RID; r = r + 1) begin
+      if (dq_valid && rid_select[r]) begin
+        base_next[r*SEQ_W+:SEQ_W]           = new_base;
+        slot_state_next[r*SLOTS_W+:SLOTS_W] = new_slots;
+      end
+      for (w = 0; w < WINDOW; w = w + 1) begin
+        if (cap_fire && cap_rid_select[r] && (cap_slot == w[SLOT_W-1:0])) begin
+          slot_state_next[r*SLOTS_W+w*STATE_W+:STATE_W] = SLOT_DONE;
+        end
+        if (rs_cancel_valid && cancel_rid_select[r] && (cancel_slot == w[SLOT_W-1:0])) begin
+          slot_state_next[r*SLOTS_W+w*STATE_W+:STATE_W] = SLOT_FREE;
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      base_reg       <= {(RFA_NUM_RID * RFA_SEQ_W) {1'b0}};
-      slot_state_reg <= {(RFA_NUM_RID * SLOTS_W) {1'b0}};
+      base_reg       <= {(NUM_RID * SEQ_W) {1'b0}};
+      slot_state_reg <= {(NUM_RID * SLOTS_W) {1'b0}};
     end else begin
       base_reg       <= base_next;
       slot_state_reg <= slot_state_next;
@@ -186,78 +237,82 @@ module rfa_dedupe (
   end
 
   // POOL RELEASE, CANCEL AND RESERVE
-  wire    reserve = dq_commit_new;
-  integer e;
+  wire                   reserve = dq_commit_new;
+  reg     [NUM_POOL-1:0] pick_select;
+  integer                e;
 
   always @(*) begin
     pool_free_next = pool_free_reg;
-    for (e = 0; e < RFA_NUM_POOL; e = e + 1) begin
+    for (e = 0; e < NUM_POOL; e = e + 1) begin
+      pick_select[e] = (pick_reg == e[POOL_W-1:0]);
       if (dq_valid && !pool_free_reg[e]
-          && (owner_rid_reg[e*RFA_RID_W+:RFA_RID_W] == dq_rid)
-          && release_mask[owner_slot_reg[e*RFA_SLOT_W+:RFA_SLOT_W]]) begin
+          && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
+          && release_mask[owner_slot_reg[e*SLOT_W+:SLOT_W]]) begin
         pool_free_next[e] = 1'b1;
       end
-    end
-    if (rs_cancel_valid) begin
-      pool_free_next[rs_cancel_pool] = 1'b1;
-    end
-    if (reserve) begin
-      pool_free_next[pick_reg] = 1'b0;
+      if (rs_cancel_valid && (rs_cancel_pool == e[POOL_W-1:0])) begin
+        pool_free_next[e] = 1'b1;
+      end
+      if (reserve && pick_select[e]) begin
+        pool_free_next[e] = 1'b0;
+      end
     end
   end
 
   always @(*) begin
     free_count_next = free_count_reg;
     if (dq_valid) begin
-      free_count_next = free_count_next + {5'd0, release_count};
+      free_count_next = free_count_next + {{(FREE_W - COUNT_W) {1'b0}}, release_count};
     end
     if (rs_cancel_valid) begin
-      free_count_next = free_count_next + 9'd1;
+      free_count_next = free_count_next + 1'b1;
     end
     if (reserve) begin
-      free_count_next = free_count_next - 9'd1;
+      free_count_next = free_count_next - 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (reserve) begin
-      owner_rid_reg[pick_reg*RFA_RID_W+:RFA_RID_W]    <= dq_rid;
-      owner_slot_reg[pick_reg*RFA_SLOT_W+:RFA_SLOT_W] <= seq_slot;
+  always @(posedge clk) begin : p_owner_write
+    integer o;
+    for (o = 0; o < NUM_POOL; o = o + 1) begin
+      if (reserve && pick_select[o]) begin
+        owner_rid_reg[o*RID_W+:RID_W]    <= dq_rid;
+        owner_slot_reg[o*SLOT_W+:SLOT_W] <= seq_slot;
+      end
     end
   end
 
   // FREE-ENTRY PICK
   // The next pick excludes the current one, so it stays correct when the current one is
   // reserved this cycle, and it never waits on the late reserve decision.
-  function [8:0] first_set;  // {found, index}
-    input [RFA_NUM_POOL-1:0] vector;
+  function [POOL_W:0] first_set;  // {found, index}
+    input [NUM_POOL-1:0] vector;
     integer i;
     begin
-      first_set = 9'd0;
-      for (i = RFA_NUM_POOL - 1; i >= 0; i = i - 1) begin
+      first_set = {(POOL_W + 1) {1'b0}};
+      for (i = NUM_POOL - 1; i >= 0; i = i - 1) begin
         if (vector[i]) begin
-          first_set = {1'b1, i[7:0]};
+          first_set = {1'b1, i[POOL_W-1:0]};
         end
       end
     end
   endfunction
 
-  wire [RFA_NUM_POOL-1:0] pick_mask = pick_valid_reg ? ({{(RFA_NUM_POOL - 1) {1'b0}}, 1'b1} << pick_reg)
-                                                     : {RFA_NUM_POOL{1'b0}};
-  wire [8:0] candidate = first_set(pool_free_reg & ~pick_mask);
+  wire [NUM_POOL-1:0] pick_mask = pick_select & {NUM_POOL{pick_valid_reg}};
+  wire [POOL_W:0] candidate = first_set(pool_free_reg & ~pick_mask);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pool_free_reg  <= {RFA_NUM_POOL{1'b1}};
+      pool_free_reg  <= {NUM_POOL{1'b1}};
       free_count_reg <= POOL_ALL;
-      pick_reg       <= 8'd0;
+      pick_reg       <= {POOL_W{1'b0}};
       pick_valid_reg <= 1'b0;
     end else begin
       pool_free_reg  <= pool_free_next;
       free_count_reg <= free_count_next;
       if (reserve || !pick_valid_reg) begin
-        pick_reg       <= candidate[7:0];
-        pick_valid_reg <= candidate[8];
+        pick_reg       <= candidate[POOL_W-1:0];
+        pick_valid_reg <= candidate[POOL_W];
       end
     end
   end
@@ -266,7 +321,7 @@ module rfa_dedupe (
   wire [REPLAY_REQ_W-1:0] replay_head;
   wire replay_full;
   wire replay_empty;
-  wire [2:0] replay_count;
+  wire [REPLAY_COUNT_W-1:0] replay_count;
   wire replay_issue;
 
   rfa_fifo #(
@@ -289,37 +344,51 @@ module rfa_dedupe (
   // REPLAY READ (R0)
   // A replay whose slot was released or reused since it was queued is dropped, because the
   // requester has already acknowledged the response.
-  wire [RFA_RID_W-1:0] head_rid = replay_head[REPLAY_REQ_W-1:RFA_SEQ_W];
-  wire [RFA_SEQ_W-1:0] head_seq = replay_head[RFA_SEQ_W-1:0];
-  wire [RFA_SEQ_W-1:0] head_base = base_reg[head_rid*RFA_SEQ_W+:RFA_SEQ_W];
-  wire [SLOTS_W-1:0] head_slots = slot_state_reg[head_rid*SLOTS_W+:SLOTS_W];
-  wire [RFA_SEQ_W-1:0] head_dist = head_seq - head_base;
-  wire head_done = (head_dist < RFA_WINDOW[7:0]) && (head_slots[head_seq[2:0]*2+:2] == SLOT_DONE);
+  wire [  RID_W-1:0] head_rid = replay_head[REPLAY_REQ_W-1:SEQ_W];
+  wire [  SEQ_W-1:0] head_seq = replay_head[SEQ_W-1:0];
+  wire [ SLOT_W-1:0] head_slot = head_seq[SLOT_W-1:0];
+  reg  [  SEQ_W-1:0] head_base;
+  reg  [SLOTS_W-1:0] head_slots;
 
-  reg [RFA_NUM_POOL-1:0] owner_match;
-  integer m;
-  always @(*) begin
-    for (m = 0; m < RFA_NUM_POOL; m = m + 1) begin
-      owner_match[m] = !pool_free_reg[m]
-                    && (owner_rid_reg[m*RFA_RID_W+:RFA_RID_W] == head_rid)
-                    && (owner_slot_reg[m*RFA_SLOT_W+:RFA_SLOT_W] == head_seq[2:0]);
+  always @(*) begin : p_head_window
+    integer r;
+    reg head_select;
+    head_base  = {SEQ_W{1'b0}};
+    head_slots = {SLOTS_W{1'b0}};
+    for (r = 0; r < NUM_RID; r = r + 1) begin
+      head_select = (head_rid == r[RID_W-1:0]);
+      head_base   = head_base | (base_reg[r*SEQ_W+:SEQ_W] & {SEQ_W{head_select}});
+      head_slots  = head_slots | (slot_state_reg[r*SLOTS_W+:SLOTS_W] & {SLOTS_W{head_select}});
     end
   end
 
-  wire [8:0] match_entry = first_set(owner_match);
+  wire [SEQ_W-1:0] head_dist = head_seq - head_base;
+  wire head_done = (head_dist < WINDOW_SEQ) && (head_slots[head_slot*STATE_W+:STATE_W] == SLOT_DONE);
+
+  reg [NUM_POOL-1:0] owner_match;
+  integer m;
+  always @(*) begin
+    for (m = 0; m < NUM_POOL; m = m + 1) begin
+      owner_match[m] = !pool_free_reg[m]
+                    && (owner_rid_reg[m*RID_W+:RID_W] == head_rid)
+                    && (owner_slot_reg[m*SLOT_W+:SLOT_W] == head_slot);
+    end
+  end
+
+  wire [POOL_W:0] match_entry = first_set(owner_match);
 
   reg r1_valid_reg;
   reg r2_valid_reg;
   reg [REPLAY_REQ_W-1:0] r1_req_reg;
   reg [REPLAY_REQ_W-1:0] r2_req_reg;
-  reg [7:0] r1_row_reg;
-  reg [7:0] r2_row_reg;
-  wire [2:0] out_count;
+  reg [POOL_W-1:0] r1_row_reg;
+  reg [POOL_W-1:0] r2_row_reg;
+  wire [OUT_COUNT_W-1:0] out_count;
 
   assign replay_issue = !replay_empty
-                     && ({1'b0, out_count} + {3'd0, r1_valid_reg} + {3'd0, r2_valid_reg}
-                         < REPLAY_OUT_DEPTH[3:0]);
-  assign replay_read = replay_issue && head_done && match_entry[8];
+                     && ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, r1_valid_reg}
+                         + {{OUT_COUNT_W{1'b0}}, r2_valid_reg} < OUT_LIMIT);
+  assign replay_read = replay_issue && head_done && match_entry[POOL_W];
 
   // Replay reads take the port ahead of captures. The ready does not wait for the owner
   // match, so a dropped replay costs one capture slot.
@@ -339,13 +408,13 @@ module rfa_dedupe (
   );
 
   wire pool_en = cap_fire || replay_read;
-  wire [7:0] pool_addr = replay_read ? match_entry[7:0] : rs_cap_pool;
+  wire [POOL_W-1:0] pool_addr = replay_read ? match_entry[POOL_W-1:0] : rs_cap_pool;
   wire [POOL_WORD_W-1:0] pool_wdata = {cap_check, cap_word};
   wire [POOL_WORD_W-1:0] pool_rdata0;
   wire [POOL_WORD_W-1:0] pool_rdata1;
 
   rfa_ram_sp #(
-      .DEPTH(RFA_NUM_POOL),
+      .DEPTH(NUM_POOL),
       .WIDTH(POOL_WORD_W)
   ) u_pool_ram0 (
       .clk  (clk),
@@ -357,7 +426,7 @@ module rfa_dedupe (
   );
 
   rfa_ram_sp #(
-      .DEPTH(RFA_NUM_POOL),
+      .DEPTH(NUM_POOL),
       .WIDTH(POOL_WORD_W)
   ) u_pool_ram1 (
       .clk  (clk),
@@ -381,7 +450,7 @@ module rfa_dedupe (
 
   always @(posedge clk) begin
     r1_req_reg <= replay_head;
-    r1_row_reg <= match_entry[7:0];
+    r1_row_reg <= match_entry[POOL_W-1:0];
     r2_req_reg <= r1_req_reg;
     r2_row_reg <= r1_row_reg;
   end
@@ -433,8 +502,8 @@ module rfa_dedupe (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dd_ce <= 2'b00;
-      dd_ue <= 2'b00;
+      dd_ce <= {2{1'b0}};
+      dd_ue <= {2{1'b0}};
     end else begin
       dd_ce <= {r2_valid_reg && single1, r2_valid_reg && single0};
       dd_ue <= {r2_valid_reg && double1, r2_valid_reg && double0};
@@ -468,12 +537,12 @@ module rfa_dedupe (
   );
 
   assign dd_rpl_valid  = !out_empty;
-  assign dd_rpl_rid    = out_head[REPLAY_OUT_W-1-:RFA_RID_W];
-  assign dd_rpl_seq    = out_head[RFA_POOL_DATA_W+:RFA_SEQ_W];
+  assign dd_rpl_rid    = out_head[REPLAY_OUT_W-1-:RID_W];
+  assign dd_rpl_seq    = out_head[RFA_POOL_DATA_W+:SEQ_W];
   assign dd_rpl_status = out_head[RFA_VALUE_W+:RFA_STATUS_W];
   assign dd_rpl_value  = out_head[RFA_VALUE_W-1:0];
 
   // Counts and full flags are checked by the bound assertions only.
-  wire unused_ok = &{1'b0, replay_count, out_full, rs_cancel_seq[7:3], rs_cap_seq[7:3]};
+  wire unused_ok = &{1'b0, replay_count, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
 
 endmodule

@@ -1,25 +1,29 @@
 // Assertions for rfa_coh_snp.
-module rfa_coh_snp_sva (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       s_snp_valid,
-    input wire [3:0] slot_free,
-    input wire       send_commit,
-    input wire       credit_ok,
-    input wire       send_active_reg,
-    input wire [3:0] slot_answer,
-    input wire [1:0] send_slot_reg,
-    input wire [2:0] credit_owed_reg,
-    input wire       m_snprsp_valid,
-    input wire [1:0] m_snprsp_flags    // {beat, data flag}
+module rfa_coh_snp_sva #(
+    parameter integer NUM_SLOT = 4,
+    parameter integer SLOT_W   = 2,
+    parameter integer OWED_W   = 3
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                s_snp_valid,
+    input wire [NUM_SLOT-1:0] slot_free,
+    input wire                send_commit,
+    input wire                credit_ok,
+    input wire                send_active_reg,
+    input wire [NUM_SLOT-1:0] slot_answer,
+    input wire [  SLOT_W-1:0] send_slot_reg,
+    input wire [  OWED_W-1:0] credit_owed_reg,
+    input wire                m_snprsp_valid,
+    input wire [         1:0] m_snprsp_flags    // {beat, data flag}
 );
 
   // SNOOP CREDITS
   a_slot_for_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n) s_snp_valid |-> (slot_free != 4'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) s_snp_valid |-> (slot_free != '0));
 
   a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_owed_reg <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(credit_owed_reg) <= NUM_SLOT);
 
   // RESPONSE SENDER
   a_send_credit :
@@ -39,14 +43,18 @@ module rfa_coh_snp_sva (
 
   // CORNERS
   c_all_slots_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_free == 4'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) slot_free == '0);
 
   c_data_answer :
   cover property (@(posedge clk) disable iff (!rst_n) m_snprsp_valid && m_snprsp_flags[1]);
 
 endmodule
 
-bind rfa_coh_snp rfa_coh_snp_sva u_rfa_coh_snp_sva (
+bind rfa_coh_snp rfa_coh_snp_sva #(
+    .NUM_SLOT(NUM_SLOT),
+    .SLOT_W  (SLOT_W),
+    .OWED_W  (OWED_W)
+) u_rfa_coh_snp_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .s_snp_valid    (s_snp_valid),
@@ -58,5 +66,5 @@ bind rfa_coh_snp rfa_coh_snp_sva u_rfa_coh_snp_sva (
     .send_slot_reg  (send_slot_reg),
     .credit_owed_reg(credit_owed_reg),
     .m_snprsp_valid (m_snprsp_valid),
-    .m_snprsp_flags (m_snprsp_flit[9:8])
+    .m_snprsp_flags ({m_snprsp_flit[RFA_SNPRSP_BEAT_LSB], m_snprsp_flit[RFA_SNPRSP_DATA_FLAG_LSB]})
 );

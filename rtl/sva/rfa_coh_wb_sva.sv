@@ -1,21 +1,25 @@
 // Assertions for rfa_coh_wb.
-module rfa_coh_wb_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        rdo_push,
-    input wire        rdo_full,
-    input wire        wb_start,
-    input wire        wb_beat1_reg,
-    input wire        snp_rd_grant,
-    input wire        snp_beat1_reg,
-    input wire        acq_commit,
-    input wire        m_hreq_valid,
-    input wire [ 6:0] m_hreq_head,     // {beat, tag, type}
-    input wire [15:0] wb_free,
-    input wire        wb_alloc,
-    input wire [ 3:0] wb_alloc_slot,
-    input wire        wb_yield_alloc,
-    input wire [ 3:0] wb_yield_slot
+`include "rfa_widths.vh"
+module rfa_coh_wb_sva #(
+    parameter integer NUM_MB     = 16,
+    parameter integer MB_INDEX_W = 4
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  rdo_push,
+    input wire                  rdo_full,
+    input wire                  wb_start,
+    input wire                  wb_beat1_reg,
+    input wire                  snp_rd_grant,
+    input wire                  snp_beat1_reg,
+    input wire                  acq_commit,
+    input wire                  m_hreq_valid,
+    input wire [ `RFA_MB_W+2:0] m_hreq_head,     // {beat, tag, type}
+    input wire [    NUM_MB-1:0] wb_free,
+    input wire                  wb_alloc,
+    input wire [MB_INDEX_W-1:0] wb_alloc_slot,
+    input wire                  wb_yield_alloc,
+    input wire [MB_INDEX_W-1:0] wb_yield_slot
 );
 
   // READ-OUT QUEUE
@@ -46,10 +50,10 @@ module rfa_coh_wb_sva (
   // Beat 1 of a WRITEBACK is the flit right after beat 0, with the same tag.
   a_wb_beat1_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && !m_hreq_head[6])
-      |=> m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && m_hreq_head[6]
-      && (m_hreq_head[5:2] == $past(
-      m_hreq_head[5:2]
+      (m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && !m_hreq_head[`RFA_MB_W+2])
+      |=> m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && m_hreq_head[`RFA_MB_W+2]
+      && (m_hreq_head[`RFA_MB_W+1:2] == $past(
+      m_hreq_head[`RFA_MB_W+1:2]
   )));
 
   // CORNERS
@@ -61,7 +65,10 @@ module rfa_coh_wb_sva (
 
 endmodule
 
-bind rfa_coh_wb rfa_coh_wb_sva u_rfa_coh_wb_sva (
+bind rfa_coh_wb rfa_coh_wb_sva #(
+    .NUM_MB    (NUM_MB),
+    .MB_INDEX_W(MB_INDEX_W)
+) u_rfa_coh_wb_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .rdo_push      (rdo_push),
@@ -72,7 +79,7 @@ bind rfa_coh_wb rfa_coh_wb_sva u_rfa_coh_wb_sva (
     .snp_beat1_reg (snp_beat1_reg),
     .acq_commit    (acq_commit),
     .m_hreq_valid  (m_hreq_valid),
-    .m_hreq_head   ({m_hreq_flit[54], m_hreq_flit[5:0]}),
+    .m_hreq_head   ({m_hreq_flit[RFA_HREQ_BEAT_LSB], m_hreq_flit[RFA_HREQ_TAG_LSB+RFA_MB_W-1:0]}),
     .wb_free       (wb_free),
     .wb_alloc      (wb_alloc),
     .wb_alloc_slot (wb_alloc_slot),

@@ -1,43 +1,54 @@
 // Simulation twin of the rfa_dedupe proof: no sequence is admitted twice and every live
 // slot owns exactly one pool entry.
-module rfa_dedupe_formal_sva (
-    input wire          clk,
-    input wire          rst_n,
-    input wire [2047:0] slot_state_reg,
-    input wire [1023:0] base_reg,
-    input wire [ 255:0] pool_free_reg,
-    input wire [1791:0] owner_rid_reg,
-    input wire [ 767:0] owner_slot_reg,
-    input wire [   8:0] free_count_reg,
-    input wire [   7:0] pick_reg,
-    input wire          pick_valid_reg,
-    input wire [   7:0] release_mask,
-    input wire [   3:0] release_count,
-    input wire          dq_valid,
-    input wire [   6:0] dq_rid,
-    input wire [   7:0] dq_seq,
-    input wire          dq_commit_new,
-    input wire          rs_cancel_valid,
-    input wire [   6:0] rs_cancel_rid,
-    input wire [   2:0] rs_cancel_slot,
-    input wire [   7:0] rs_cancel_pool
+`include "rfa_widths.vh"
+module rfa_dedupe_formal_sva #(
+    parameter integer NUM_RID      = 128,
+    parameter integer RID_W        = 7,
+    parameter integer WINDOW       = 8,
+    parameter integer SLOT_W       = 3,
+    parameter integer NUM_POOL     = 256,
+    parameter integer POOL_W       = 8,
+    parameter integer FREE_W       = 9,
+    parameter integer COUNT_W      = 4,
+    parameter integer POOL_RESERVE = 64
+) (
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire [  NUM_RID*WINDOW*2-1:0] slot_state_reg,
+    input wire [NUM_RID*`RFA_SEQ_W-1:0] base_reg,
+    input wire [          NUM_POOL-1:0] pool_free_reg,
+    input wire [    NUM_POOL*RID_W-1:0] owner_rid_reg,
+    input wire [   NUM_POOL*SLOT_W-1:0] owner_slot_reg,
+    input wire [            FREE_W-1:0] free_count_reg,
+    input wire [            POOL_W-1:0] pick_reg,
+    input wire                          pick_valid_reg,
+    input wire [            WINDOW-1:0] release_mask,
+    input wire [           COUNT_W-1:0] release_count,
+    input wire                          dq_valid,
+    input wire [             RID_W-1:0] dq_rid,
+    input wire [        `RFA_SEQ_W-1:0] dq_seq,
+    input wire                          dq_commit_new,
+    input wire                          rs_cancel_valid,
+    input wire [             RID_W-1:0] rs_cancel_rid,
+    input wire [            SLOT_W-1:0] rs_cancel_slot,
+    input wire [            POOL_W-1:0] rs_cancel_pool
 );
 
   localparam [1:0] SLOT_FREE = 2'd0;
-  localparam integer NUM_PAIR = 1024;
-  localparam integer NUM_POOL = 256;
-  localparam integer RESERVE = 64;
+  localparam integer PAIR_W = RID_W + SLOT_W;
+  localparam integer NUM_PAIR = NUM_RID * WINDOW;
+  localparam integer SEQ_W = `RFA_SEQ_W;
 
   // SHADOW OF EVERY (RID, SLOT)
   // The proof follows one symbolic pair. Here every pair has its own live bit and the entry
   // reserved for it, taken from the commits, acks and cancels alone.
   reg     [NUM_PAIR-1:0] live_reg;
-  reg     [         7:0] entry_reg                                     [0:NUM_PAIR-1];
-  reg     [         9:0] walk_pair_reg;
-  reg     [         7:0] walk_entry_reg;
+  reg     [  POOL_W-1:0] entry_reg                                     [0:NUM_PAIR-1];
+  reg     [  PAIR_W-1:0] walk_pair_reg;
+  reg     [  POOL_W-1:0] walk_entry_reg;
 
-  wire    [         9:0] commit_pair = {dq_rid, dq_seq[2:0]};
-  wire    [         9:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
+  wire    [  PAIR_W-1:0] commit_pair = {dq_rid, dq_seq[SLOT_W-1:0]};
+  wire    [  PAIR_W-1:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
   integer                s;
 
   always @(posedge clk) begin
@@ -46,11 +57,11 @@ module rfa_dedupe_formal_sva (
       walk_pair_reg  <= '0;
       walk_entry_reg <= '0;
     end else begin
-      walk_pair_reg  <= walk_pair_reg + 10'd1;
-      walk_entry_reg <= walk_entry_reg + 8'd1;
+      walk_pair_reg  <= (int'(walk_pair_reg) == NUM_PAIR - 1) ? '0 : walk_pair_reg + 1'b1;
+      walk_entry_reg <= (int'(walk_entry_reg) == NUM_POOL - 1) ? '0 : walk_entry_reg + 1'b1;
       if (dq_valid) begin
-        for (s = 0; s < 8; s = s + 1) begin
-          if (release_mask[s]) live_reg[{dq_rid, s[2:0]}] <= 1'b0;
+        for (s = 0; s < WINDOW; s = s + 1) begin
+          if (release_mask[s]) live_reg[{dq_rid, s[SLOT_W-1:0]}] <= 1'b0;
         end
       end
       if (rs_cancel_valid) live_reg[cancel_pair] <= 1'b0;
@@ -64,14 +75,16 @@ module rfa_dedupe_formal_sva (
   // CHECKED PAIR AND ENTRY
   // One pair and one pool entry are checked each cycle, walking over all of them.
   wire [1:0] walk_state = slot_state_reg[{walk_pair_reg, 1'b0}+:2];
-  wire [7:0] walk_pair_entry = entry_reg[walk_pair_reg];
+  wire [POOL_W-1:0] walk_pair_entry = entry_reg[walk_pair_reg];
   wire walk_pair_owned = !pool_free_reg[walk_pair_entry]
-      && (owner_rid_reg[walk_pair_entry*7+:7] == walk_pair_reg[9:3])
-      && (owner_slot_reg[walk_pair_entry*3+:3] == walk_pair_reg[2:0]);
-  wire [9:0] walk_owner = {owner_rid_reg[walk_entry_reg*7+:7], owner_slot_reg[walk_entry_reg*3+:3]};
+      && (owner_rid_reg[walk_pair_entry*RID_W+:RID_W] == walk_pair_reg[PAIR_W-1:SLOT_W])
+      && (owner_slot_reg[walk_pair_entry*SLOT_W+:SLOT_W] == walk_pair_reg[SLOT_W-1:0]);
+  wire [PAIR_W-1:0] walk_owner = {
+    owner_rid_reg[walk_entry_reg*RID_W+:RID_W], owner_slot_reg[walk_entry_reg*SLOT_W+:SLOT_W]
+  };
 
-  wire commit_released = dq_valid && release_mask[dq_seq[2:0]];
-  wire [7:0] seq_dist = dq_seq - base_reg[dq_rid*8+:8] - {4'd0, release_count};
+  wire commit_released = dq_valid && release_mask[dq_seq[SLOT_W-1:0]];
+  wire [SEQ_W-1:0] seq_dist = dq_seq - base_reg[dq_rid*SEQ_W+:SEQ_W] - SEQ_W'(release_count);
 
   // PROPERTIES
   a_new_once :
@@ -99,7 +112,7 @@ module rfa_dedupe_formal_sva (
 
   a_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dq_commit_new && (seq_dist != 8'd0) |-> int'(free_count_reg) + int'(release_count) > RESERVE);
+      dq_commit_new && (seq_dist != '0) |-> int'(free_count_reg) + int'(release_count) > POOL_RESERVE);
 
   a_pick_free :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> pool_free_reg[pick_reg]);
@@ -116,7 +129,17 @@ module rfa_dedupe_formal_sva (
 
 endmodule
 
-bind rfa_dedupe rfa_dedupe_formal_sva u_rfa_dedupe_formal_sva (
+bind rfa_dedupe rfa_dedupe_formal_sva #(
+    .NUM_RID     (NUM_RID),
+    .RID_W       (RID_W),
+    .WINDOW      (WINDOW),
+    .SLOT_W      (SLOT_W),
+    .NUM_POOL    (NUM_POOL),
+    .POOL_W      (POOL_W),
+    .FREE_W      (FREE_W),
+    .COUNT_W     (COUNT_W),
+    .POOL_RESERVE(POOL_RESERVE)
+) u_rfa_dedupe_formal_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .slot_state_reg (slot_state_reg),
@@ -135,6 +158,6 @@ bind rfa_dedupe rfa_dedupe_formal_sva u_rfa_dedupe_formal_sva (
     .dq_commit_new  (dq_commit_new),
     .rs_cancel_valid(rs_cancel_valid),
     .rs_cancel_rid  (rs_cancel_rid),
-    .rs_cancel_slot (rs_cancel_seq[2:0]),
+    .rs_cancel_slot (cancel_slot),
     .rs_cancel_pool (rs_cancel_pool)
 );
