@@ -18,6 +18,7 @@ rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
 rtl/rfa_alu.v
 rtl/rfa_coh_snp.v
+rtl/rfa_coh_mb.v
 rtl/rfa_coh_wb.v
 rtl/rfa_coh.v
 rtl/rfa_sync_mon.v

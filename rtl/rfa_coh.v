@@ -112,7 +112,6 @@ module rfa_coh #(
   `include "rfa_defs.vh"
 
   localparam integer MB_INDEX_W = (NUM_MB > 1) ? $clog2(NUM_MB) : 1;
-  localparam integer MB_STATE_W = 3;
   localparam integer HGNT_FIFO_W = RFA_HGNT_W + RFA_HGNT_PAR_W;
   localparam integer HGNT_COUNT_W = $clog2(RFA_HGNT_CREDITS + 1);
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
@@ -125,15 +124,6 @@ module rfa_coh #(
   localparam integer WB_ADDR_W = MB_INDEX_W + 1;
   localparam [NUM_MB-1:0] MB_ONE = 1;
   localparam [NUM_SNP_SLOT-1:0] SNP_ONE = 1;
-
-  // MISS BUFFER STATES
-  localparam [MB_STATE_W-1:0] MB_FREE = 0;
-  localparam [MB_STATE_W-1:0] MB_ACQ = 1;  // ACQUIRE_UNIQUE not yet sent
-  localparam [MB_STATE_W-1:0] MB_WAIT = 2;  // waiting for GRANT or RETRY
-  localparam [MB_STATE_W-1:0] MB_BEAT1 = 3;  // beat 0 taken
-  localparam [MB_STATE_W-1:0] MB_FILL = 4;  // beat 1 waiting for the cache
-  localparam [MB_STATE_W-1:0] MB_PARK = 5;  // RETRY taken, waiting for CREDIT_GRANT
-  localparam [MB_STATE_W-1:0] MB_RESEND = 6;  // resend with the credit flag not yet sent
 
   // HOME ERROR LOG FIELDS
   localparam KIND_PARITY = 1'b0;
@@ -161,71 +151,38 @@ module rfa_coh #(
     end
   endfunction
 
-  // MISS BUFFERS
-  reg  [       MB_STATE_W-1:0] mb_state_reg                               [0:NUM_MB-1];
-  reg  [       MB_STATE_W-1:0] mb_state_next                              [0:NUM_MB-1];
-  reg  [       RFA_LINE_W-1:0] mb_line_reg                                [0:NUM_MB-1];
-  reg  [        RFA_SET_W-1:0] mb_set_reg                                 [0:NUM_MB-1];
-  reg  [        RFA_WAY_W-1:0] mb_way_reg                                 [0:NUM_MB-1];
-  reg  [        TIMEOUT_W-1:0] mb_timer_reg                               [0:NUM_MB-1];
-  reg                          mb_timed_out_reg                           [0:NUM_MB-1];
-  reg                          mb_tmo_pend_reg                            [0:NUM_MB-1];
-  reg                          mb_vic_pend_reg                            [0:NUM_MB-1];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_MB*MB_STATE_W-1:0] mb_state_flat;  // read by the checker only
-  wire [NUM_MB*RFA_LINE_W-1:0] mb_line_flat;  // read by the checker only
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar g;
-  generate
-    for (g = 0; g < NUM_MB; g = g + 1) begin : g_flat
-      assign mb_state_flat[MB_STATE_W*g+:MB_STATE_W] = mb_state_reg[g];
-      assign mb_line_flat[RFA_LINE_W*g+:RFA_LINE_W]  = mb_line_reg[g];
-    end
-  endgenerate
-
-  reg [NUM_MB-1:0] mb_free_vec;
-  reg [NUM_MB-1:0] mb_acq_vec;
-  reg [NUM_MB-1:0] mb_tmo_vec;
-
-  always @(*) begin : p_mb_vectors
-    integer i;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      mb_free_vec[i] = (mb_state_reg[i] == MB_FREE);
-      mb_acq_vec[i]  = (mb_state_reg[i] == MB_ACQ) || (mb_state_reg[i] == MB_RESEND);
-      mb_tmo_vec[i]  = mb_tmo_pend_reg[i];
-    end
-  end
-
   // WRITEBACK SLOT STATUS
-  wire [    NUM_MB-1:0] wb_free;
-  wire [    NUM_MB-1:0] wb_sent;
-  wire [    NUM_MB-1:0] wb_filled;
-  wire [    NUM_MB-1:0] wb_dirty;
-  wire                  miss_line_busy;
-  wire                  snp_wb_hit;
-  wire [MB_INDEX_W-1:0] snp_wb_slot;
+  wire [                NUM_MB-1:0] wb_free;
+  wire [                NUM_MB-1:0] wb_sent;
+  wire [                NUM_MB-1:0] wb_filled;
+  wire [                NUM_MB-1:0] wb_dirty;
+  wire                              miss_line_busy;
+  wire                              snp_wb_hit;
+  wire [            MB_INDEX_W-1:0] snp_wb_slot;
 
-  // ALLOCATION
-  // ca_mb_alloc is the registered copy of the cache's miss acknowledge, so the buffer it
-  // takes is still counted free here and co_mb_ok must leave it out.
-  wire [    NUM_MB-1:0] avail = mb_free_vec & wb_free;
-  wire [MB_INDEX_W-1:0] alloc_slot = lowest_mb(avail);
-  wire [    NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - MB_ONE)) : avail;
+  // MISS BUFFER PORTS
+  wire [            MB_INDEX_W-1:0] alloc_slot;
+  wire                              yield_room;
+  wire [            MB_INDEX_W-1:0] yield_slot;
+  wire                              acq_valid;
+  wire [            MB_INDEX_W-1:0] acq_tag;
+  wire [            RFA_LINE_W-1:0] acq_line;
+  wire                              acq_credit_flag;
+  wire                              acq_commit;
+  wire                              head_wait;
+  wire                              head_beat1;
+  wire                              head_park;
+  wire                              head_vic_pend;
+  wire [             RFA_SET_W-1:0] head_set;
+  wire [             RFA_WAY_W-1:0] head_way;
+  wire [NUM_SNP_SLOT*SET_WAY_W-1:0] snp_hold_set_way;
+  wire [          NUM_SNP_SLOT-1:0] snp_fill_wait;
 
-  reg                   yield_busy_reg;
-  wire [MB_INDEX_W-1:0] yield_slot = lowest_mb(avail_after_alloc);
-  assign co_yld_ready = !yield_busy_reg && (|avail_after_alloc);
-  wire yield_accept = ca_yld_valid && co_yld_ready;
-  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - MB_ONE))
-                                                   : avail_after_alloc;
-
-  wire vic_alloc = ca_mb_alloc && ca_vic_valid;
-  wire miss_vic_match = vic_alloc && (ca_vic_line == tr_miss_line);
-  wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
-
-  assign co_mb_ok = (|avail_after_yield) && !miss_line_busy && !miss_vic_match && !miss_yield_match;
+  // YIELD ACCEPT
+  reg                               yield_busy_reg;
+  assign co_yld_ready = !yield_busy_reg && yield_room;
+  wire                    yield_accept = ca_yld_valid && co_yld_ready;
+  wire                    vic_alloc = ca_mb_alloc && ca_vic_valid;
 
   // S_HGNT INPUT QUEUE
   wire [ HGNT_FIFO_W-1:0] hgnt_head;
@@ -277,23 +234,22 @@ module rfa_coh #(
   wire [BEAT_GRAN-1:0] head_poison = head_flit[RFA_HGNT_POISON_LSB+:BEAT_GRAN];
   wire head_hdr_err = head_slice_err[0];
   wire head_data_err = |head_slice_err[RFA_HGNT_PAR_W-1:1];
-  wire [MB_STATE_W-1:0] head_mb_state = head_tag_known ? mb_state_reg[head_slot] : MB_FREE;
   wire head_valid = !hgnt_empty;
 
   wire head_is_grant = (head_type == RFA_HGNT_GRANT);
-  wire grant_expected = head_beat ? (head_mb_state == MB_BEAT1) : (head_mb_state == MB_WAIT);
+  wire grant_expected = head_tag_known && (head_beat ? head_beat1 : head_wait);
   wire grant_take = head_valid && !head_hdr_err && head_is_grant && grant_expected;
 
   // The fill of a way waits until its victim has been read out.
   reg fill_valid_reg;
-  wire grant_stall = grant_take && (mb_vic_pend_reg[head_slot] || fill_valid_reg);
+  wire grant_stall = grant_take && (head_vic_pend || fill_valid_reg);
   wire grant_fill = grant_take && !grant_stall;
   assign hgnt_pop = head_valid && !grant_stall;
 
   wire retry_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_RETRY)
-                 && (head_mb_state == MB_WAIT);
+                 && head_tag_known && head_wait;
   wire credit_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_CREDIT)
-                  && (head_mb_state == MB_PARK);
+                  && head_tag_known && head_park;
   wire wb_ack_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_WB_ACK)
                   && head_tag_known && wb_sent[head_slot];
 
@@ -336,8 +292,8 @@ module rfa_coh #(
 
   always @(posedge clk) begin
     if (grant_fill) begin
-      fill_set_reg    <= mb_set_reg[head_slot];
-      fill_way_reg    <= mb_way_reg[head_slot];
+      fill_set_reg    <= head_set;
+      fill_way_reg    <= head_way;
       fill_beat_reg   <= head_beat;
       fill_data_reg   <= head_data;
       fill_poison_reg <= head_poison | {BEAT_GRAN{head_data_err}};
@@ -352,131 +308,63 @@ module rfa_coh #(
   assign co_fill_data   = fill_data_reg;
   assign co_fill_poison = fill_poison_reg;
 
-  // ACQUIRES
-  // A buffer taken this cycle sends its ACQUIRE_UNIQUE at once when no older one waits.
-  wire acq_waiting = |mb_acq_vec;
-  wire [MB_INDEX_W-1:0] acq_waiting_tag = lowest_mb(mb_acq_vec);
-  wire acq_valid = acq_waiting || ca_mb_alloc;
-  wire [MB_INDEX_W-1:0] acq_tag = acq_waiting ? acq_waiting_tag : alloc_slot;
-  wire [RFA_LINE_W-1:0] acq_line = acq_waiting ? mb_line_reg[acq_waiting_tag] : ca_mb_line;
-  wire acq_credit_flag = acq_waiting && (mb_state_reg[acq_waiting_tag] == MB_RESEND);
-  wire acq_commit;
-  wire acq_at_alloc = acq_commit && !acq_waiting;
-
   // READ-OUT RETURN TO WRITEBACK SLOTS
   wire rdo_wb_return = ca_rdo_data_valid && !ca_rdo_dest[RDO_SNOOP_BIT];
   wire [MB_INDEX_W-1:0] rdo_wb_return_slot = ca_rdo_dest[MB_INDEX_W-1:0];
 
-  // MISS BUFFER UPDATE
-  always @(*) begin : p_mb_next
-    integer i;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      mb_state_next[i] = mb_state_reg[i];
-      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = acq_at_alloc ? MB_WAIT : MB_ACQ;
-      end else if (acq_commit && (acq_tag == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = MB_WAIT;
-      end else if (grant_fill && (head_slot == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = head_beat ? MB_FILL : MB_BEAT1;
-      end else if (retry_take && (head_slot == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = MB_PARK;
-      end else if (credit_take && (head_slot == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = MB_RESEND;
-      end else if (fill_done && fill_beat_reg && (fill_mb_reg == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = MB_FREE;
-      end
-    end
-  end
+  // MISS BUFFERS
+  rfa_coh_mb #(
+      .NUM_MB      (NUM_MB),
+      .NUM_SNP_SLOT(NUM_SNP_SLOT),
+      .TIMEOUT_W   (TIMEOUT_W)
+  ) u_mb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_miss_timeout  (cfg_miss_timeout),
+      .tr_miss_line      (tr_miss_line),
+      .co_mb_ok          (co_mb_ok),
+      .ca_mb_alloc       (ca_mb_alloc),
+      .ca_mb_set         (ca_mb_set),
+      .ca_mb_way         (ca_mb_way),
+      .ca_mb_line        (ca_mb_line),
+      .ca_vic_valid      (ca_vic_valid),
+      .ca_vic_line       (ca_vic_line),
+      .wb_free           (wb_free),
+      .miss_line_busy    (miss_line_busy),
+      .alloc_slot        (alloc_slot),
+      .yield_room        (yield_room),
+      .yield_slot        (yield_slot),
+      .yield_accept      (yield_accept),
+      .ca_yld_line       (ca_yld_line),
+      .acq_valid         (acq_valid),
+      .acq_tag           (acq_tag),
+      .acq_line          (acq_line),
+      .acq_credit_flag   (acq_credit_flag),
+      .acq_commit        (acq_commit),
+      .head_slot         (head_slot),
+      .head_beat         (head_beat),
+      .head_wait         (head_wait),
+      .head_beat1        (head_beat1),
+      .head_park         (head_park),
+      .head_vic_pend     (head_vic_pend),
+      .head_set          (head_set),
+      .head_way          (head_way),
+      .grant_fill        (grant_fill),
+      .retry_take        (retry_take),
+      .credit_take       (credit_take),
+      .fill_done         (fill_done),
+      .fill_beat         (fill_beat_reg),
+      .fill_slot         (fill_mb_reg),
+      .rdo_wb_return     (rdo_wb_return),
+      .rdo_wb_return_slot(rdo_wb_return_slot),
+      .snp_hold_set_way  (snp_hold_set_way),
+      .snp_fill_wait     (snp_fill_wait),
+      .co_tmo_valid      (co_tmo_valid),
+      .co_tmo_set        (co_tmo_set),
+      .co_tmo_way        (co_tmo_way)
+  );
 
-  // TIMEOUTS
-  // The timer runs from the ACQUIRE_UNIQUE, restarts at the resend, and fires once per
-  // buffer. The buffer stays until its late grant.
-  wire                  tmo_any = |mb_tmo_vec;
-  wire [MB_INDEX_W-1:0] tmo_slot = lowest_mb(mb_tmo_vec);
-  reg  [    NUM_MB-1:0] tmo_fire;
-
-  always @(*) begin : p_timeout_check
-    integer i;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      tmo_fire[i] = ((mb_state_reg[i] == MB_WAIT) || (mb_state_reg[i] == MB_PARK)
-                  || (mb_state_reg[i] == MB_RESEND)) && !mb_timed_out_reg[i]
-                  && (cfg_miss_timeout != {TIMEOUT_W{1'b0}})
-                  && (mb_timer_reg[i] >= cfg_miss_timeout);
-    end
-  end
-
-  always @(posedge clk) begin : p_mb_update
-    integer i;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      if (!rst_n) begin
-        mb_state_reg[i]     <= MB_FREE;
-        mb_timer_reg[i]     <= {TIMEOUT_W{1'b0}};
-        mb_timed_out_reg[i] <= 1'b0;
-        mb_tmo_pend_reg[i]  <= 1'b0;
-        mb_vic_pend_reg[i]  <= 1'b0;
-      end else begin
-        mb_state_reg[i] <= mb_state_next[i];
-
-        if ((ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0]))
-            || (acq_commit && (acq_tag == i[MB_INDEX_W-1:0]))) begin
-          mb_timer_reg[i] <= {TIMEOUT_W{1'b0}};
-        end else if (mb_timer_reg[i] != {TIMEOUT_W{1'b1}}) begin
-          mb_timer_reg[i] <= mb_timer_reg[i] + 1'b1;
-        end
-
-        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
-          mb_timed_out_reg[i] <= 1'b0;
-        end else if (tmo_fire[i]) begin
-          mb_timed_out_reg[i] <= 1'b1;
-        end
-
-        if (tmo_fire[i]) begin
-          mb_tmo_pend_reg[i] <= 1'b1;
-        end else if (tmo_slot == i[MB_INDEX_W-1:0]) begin
-          mb_tmo_pend_reg[i] <= 1'b0;
-        end
-
-        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
-          mb_vic_pend_reg[i] <= ca_vic_valid;
-        end else if (rdo_wb_return && (rdo_wb_return_slot == i[MB_INDEX_W-1:0])) begin
-          mb_vic_pend_reg[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : p_mb_fields
-    integer i;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
-        mb_line_reg[i] <= ca_mb_line;
-        mb_set_reg[i]  <= ca_mb_set;
-        mb_way_reg[i]  <= ca_mb_way;
-      end
-    end
-  end
-
-  reg                 tmo_valid_reg;
-  reg [RFA_SET_W-1:0] tmo_set_reg;
-  reg [RFA_WAY_W-1:0] tmo_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tmo_valid_reg <= 1'b0;
-    end else begin
-      tmo_valid_reg <= tmo_any;
-    end
-  end
-
-  always @(posedge clk) begin
-    tmo_set_reg <= mb_set_reg[tmo_slot];
-    tmo_way_reg <= mb_way_reg[tmo_slot];
-  end
-
-  assign co_tmo_valid = tmo_valid_reg;
-  assign co_tmo_set   = tmo_set_reg;
-  assign co_tmo_way   = tmo_way_reg;
-  assign co_tmo       = tmo_valid_reg;
+  assign co_tmo = co_tmo_valid;
 
   // YIELD
   reg yield_hold_pend_reg;
@@ -534,11 +422,9 @@ module rfa_coh #(
   wire [RFA_BEAT_W-1:0] dec_data;
   wire [BEAT_GRAN-1:0] dec_poison;
   wire [NUM_SNP_SLOT-1:0] snp_hold_req;
-  wire [NUM_SNP_SLOT*SET_WAY_W-1:0] snp_hold_set_way;
   wire [NUM_SNP_SLOT-1:0] snp_hold_ack;
   wire [NUM_SNP_SLOT-1:0] snp_rdo_req;
   wire [NUM_SNP_SLOT-1:0] snp_rdo_ack;
-  reg [NUM_SNP_SLOT-1:0] snp_fill_wait;
   wire snp_par_err;
   wire [HOME_TYPE_W-1:0] snp_err_type;
   wire [RFA_SNP_ID_W-1:0] snp_err_id;
@@ -596,26 +482,6 @@ module rfa_coh #(
       .snp_err_type      (snp_err_type),
       .snp_err_id        (snp_err_id)
   );
-
-  // FILL WAIT
-  // A snoop held on an outstanding acquire asks for its read-out only after the fill has
-  // left the miss buffer. Asked earlier, it would sit in the read-out register while the
-  // cache waits for that fill, and victim read-outs that other grants wait for would queue
-  // behind it.
-
-  always @(*) begin : p_fill_wait
-    integer s;
-    integer i;
-    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
-      snp_fill_wait[s] = 1'b0;
-      for (i = 0; i < NUM_MB; i = i + 1) begin
-        if (!mb_free_vec[i]
-            && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W])) begin
-          snp_fill_wait[s] = 1'b1;
-        end
-      end
-    end
-  end
 
   // HOLD REQUESTS
   // One hold per cycle goes to the tracker, the yield ahead of snoops. The slot's {set, way}

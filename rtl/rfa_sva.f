@@ -13,6 +13,7 @@ rtl/sva/rfa_tracker_sva.sv
 rtl/sva/rfa_cache_sva.sv
 rtl/sva/rfa_alu_sva.sv
 rtl/sva/rfa_coh_snp_sva.sv
+rtl/sva/rfa_coh_mb_sva.sv
 rtl/sva/rfa_coh_wb_sva.sv
 rtl/sva/rfa_coh_sva.sv
 rtl/sva/rfa_sync_sva.sv

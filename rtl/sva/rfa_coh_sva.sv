@@ -1,40 +1,32 @@
 // Assertions for rfa_coh.
 `include "rfa_widths.vh"
-module rfa_coh_sva #(
-    parameter integer NUM_MB = 16
-) (
-    input wire                          clk,
-    input wire                          rst_n,
-    input wire                          co_mb_ok,
-    input wire                          ca_mb_alloc,
-    input wire [            NUM_MB-1:0] avail,
-    input wire [       `RFA_LINE_W-1:0] ca_mb_line,
-    input wire                          s_hgnt_valid,
-    input wire                          hgnt_full,
-    input wire                          grant_fill,
-    input wire                          grant_vic_pend,
-    input wire                          co_fill_valid,
-    input wire                          ca_fill_ready,
-    input wire [        `RFA_SET_W-1:0] co_fill_set,
-    input wire [        `RFA_WAY_W-1:0] co_fill_way,
-    input wire                          co_fill_beat,
-    input wire                          co_rdo_valid,
-    input wire                          ca_rdo_ready,
-    input wire [           `RFA_MB_W:0] co_rdo_dest,
-    input wire [        `RFA_SET_W-1:0] co_rdo_set,
-    input wire [        `RFA_WAY_W-1:0] co_rdo_way,
-    input wire                          ca_yld_valid,
-    input wire                          co_yld_ready,
-    input wire [          NUM_MB*3-1:0] mb_state_flat,
-    input wire [NUM_MB*`RFA_LINE_W-1:0] mb_line_flat
+module rfa_coh_sva (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   co_mb_ok,
+    input wire                   ca_mb_alloc,
+    input wire [`RFA_LINE_W-1:0] ca_mb_line,
+    input wire                   s_hgnt_valid,
+    input wire                   hgnt_full,
+    input wire                   grant_fill,
+    input wire                   grant_vic_pend,
+    input wire                   co_fill_valid,
+    input wire                   ca_fill_ready,
+    input wire [ `RFA_SET_W-1:0] co_fill_set,
+    input wire [ `RFA_WAY_W-1:0] co_fill_way,
+    input wire                   co_fill_beat,
+    input wire                   co_rdo_valid,
+    input wire                   ca_rdo_ready,
+    input wire [    `RFA_MB_W:0] co_rdo_dest,
+    input wire [ `RFA_SET_W-1:0] co_rdo_set,
+    input wire [ `RFA_WAY_W-1:0] co_rdo_way,
+    input wire                   ca_yld_valid,
+    input wire                   co_yld_ready
 );
 
   // MISS BUFFER ALLOCATION
   a_alloc_after_ok :
   assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> $past(co_mb_ok));
-
-  a_alloc_has_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> (avail != '0));
 
   // GRANT CHANNEL
   a_hgnt_credit_kept :
@@ -65,22 +57,6 @@ module rfa_coh_sva #(
       co_rdo_way
   ));
 
-  // ONE ACQUIRE PER LINE
-  genvar i;
-  genvar j;
-  generate
-    for (i = 0; i < NUM_MB; i = i + 1) begin : g_state
-      a_state_legal :
-      assert property (@(posedge clk) disable iff (!rst_n) mb_state_flat[3*i+:3] != 3'd7);
-      for (j = i + 1; j < NUM_MB; j = j + 1) begin : g_pair
-        a_one_acquire_per_line :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !((mb_state_flat[3*i+:3] != 3'd0) && (mb_state_flat[3*j+:3] != 3'd0)
-            && (mb_line_flat[`RFA_LINE_W*i+:`RFA_LINE_W] == mb_line_flat[`RFA_LINE_W*j+:`RFA_LINE_W])));
-      end
-    end
-  endgenerate
-
   // CORNERS
   c_yield_taken :
   cover property (@(posedge clk) disable iff (!rst_n) ca_yld_valid && co_yld_ready);
@@ -93,19 +69,16 @@ module rfa_coh_sva #(
 
 endmodule
 
-bind rfa_coh rfa_coh_sva #(
-    .NUM_MB(NUM_MB)
-) u_rfa_coh_sva (
+bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .co_mb_ok      (co_mb_ok),
     .ca_mb_alloc   (ca_mb_alloc),
-    .avail         (avail),
     .ca_mb_line    (ca_mb_line),
     .s_hgnt_valid  (s_hgnt_valid),
     .hgnt_full     (hgnt_full),
     .grant_fill    (grant_fill),
-    .grant_vic_pend(mb_vic_pend_reg[head_slot]),
+    .grant_vic_pend(head_vic_pend),
     .co_fill_valid (co_fill_valid),
     .ca_fill_ready (ca_fill_ready),
     .co_fill_set   (co_fill_set),
@@ -117,7 +90,5 @@ bind rfa_coh rfa_coh_sva #(
     .co_rdo_set    (co_rdo_set),
     .co_rdo_way    (co_rdo_way),
     .ca_yld_valid  (ca_yld_valid),
-    .co_yld_ready  (co_yld_ready),
-    .mb_state_flat (mb_state_flat),
-    .mb_line_flat  (mb_line_flat)
+    .co_yld_ready  (co_yld_ready)
 );

@@ -1,0 +1,302 @@
+// Miss buffers of the coherence agent, with their acquire order and timeouts.
+`include "rfa_widths.vh"
+module rfa_coh_mb #(
+    parameter integer NUM_MB       = `RFA_NUM_MB,
+    parameter integer MB_INDEX_W   = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
+    parameter integer NUM_SNP_SLOT = `RFA_NUM_SNP_SLOT,
+    parameter integer TIMEOUT_W    = 24
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    input wire [TIMEOUT_W-1:0] cfg_miss_timeout,
+
+    // ALLOCATION
+    input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    output wire                   co_mb_ok,
+    input  wire                   ca_mb_alloc,
+    input  wire [ `RFA_SET_W-1:0] ca_mb_set,
+    input  wire [ `RFA_WAY_W-1:0] ca_mb_way,
+    input  wire [`RFA_LINE_W-1:0] ca_mb_line,
+    input  wire                   ca_vic_valid,
+    input  wire [`RFA_LINE_W-1:0] ca_vic_line,
+    input  wire [     NUM_MB-1:0] wb_free,
+    input  wire                   miss_line_busy,
+    output wire [ MB_INDEX_W-1:0] alloc_slot,
+
+    // YIELD WRITEBACK SLOT
+    output wire                   yield_room,    // a slot is left after this allocation
+    output wire [ MB_INDEX_W-1:0] yield_slot,
+    input  wire                   yield_accept,
+    input  wire [`RFA_LINE_W-1:0] ca_yld_line,
+
+    // ACQUIRES
+    output wire                   acq_valid,
+    output wire [ MB_INDEX_W-1:0] acq_tag,
+    output wire [`RFA_LINE_W-1:0] acq_line,
+    output wire                   acq_credit_flag,
+    input  wire                   acq_commit,
+
+    // GRANT CHANNEL HEAD
+    input  wire [MB_INDEX_W-1:0] head_slot,
+    input  wire                  head_beat,
+    output wire                  head_wait,      // waiting for GRANT or RETRY
+    output wire                  head_beat1,     // beat 0 taken
+    output wire                  head_park,      // waiting for CREDIT_GRANT
+    output wire                  head_vic_pend,
+    output wire [`RFA_SET_W-1:0] head_set,
+    output wire [`RFA_WAY_W-1:0] head_way,
+    input  wire                  grant_fill,
+    input  wire                  retry_take,
+    input  wire                  credit_take,
+
+    // FILLS AND VICTIM READ-OUTS
+    input wire                  fill_done,
+    input wire                  fill_beat,
+    input wire [MB_INDEX_W-1:0] fill_slot,
+    input wire                  rdo_wb_return,
+    input wire [MB_INDEX_W-1:0] rdo_wb_return_slot,
+
+    // FILL WAIT OF HELD SNOOPS
+    input  wire [NUM_SNP_SLOT*(`RFA_SET_W+`RFA_WAY_W)-1:0] snp_hold_set_way,
+    output reg  [                        NUM_SNP_SLOT-1:0] snp_fill_wait,
+
+    // TIMEOUTS
+    output wire                  co_tmo_valid,
+    output wire [`RFA_SET_W-1:0] co_tmo_set,
+    output wire [`RFA_WAY_W-1:0] co_tmo_way
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer MB_STATE_W = 3;
+  localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
+  localparam [NUM_MB-1:0] MB_ONE = 1;
+
+  // MISS BUFFER STATES
+  localparam [MB_STATE_W-1:0] MB_FREE = 0;
+  localparam [MB_STATE_W-1:0] MB_ACQ = 1;  // ACQUIRE_UNIQUE not yet sent
+  localparam [MB_STATE_W-1:0] MB_WAIT = 2;  // waiting for GRANT or RETRY
+  localparam [MB_STATE_W-1:0] MB_BEAT1 = 3;  // beat 0 taken
+  localparam [MB_STATE_W-1:0] MB_FILL = 4;  // beat 1 waiting for the cache
+  localparam [MB_STATE_W-1:0] MB_PARK = 5;  // RETRY taken, waiting for CREDIT_GRANT
+  localparam [MB_STATE_W-1:0] MB_RESEND = 6;  // resend with the credit flag not yet sent
+
+  function [MB_INDEX_W-1:0] lowest_mb;
+    input [NUM_MB-1:0] vector;
+    integer k;
+    begin
+      lowest_mb = {MB_INDEX_W{1'b0}};
+      for (k = NUM_MB - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) lowest_mb = k[MB_INDEX_W-1:0];
+      end
+    end
+  endfunction
+
+  // MISS BUFFERS
+  reg  [       MB_STATE_W-1:0] mb_state_reg                               [0:NUM_MB-1];
+  reg  [       MB_STATE_W-1:0] mb_state_next                              [0:NUM_MB-1];
+  reg  [       RFA_LINE_W-1:0] mb_line_reg                                [0:NUM_MB-1];
+  reg  [        RFA_SET_W-1:0] mb_set_reg                                 [0:NUM_MB-1];
+  reg  [        RFA_WAY_W-1:0] mb_way_reg                                 [0:NUM_MB-1];
+  reg  [        TIMEOUT_W-1:0] mb_timer_reg                               [0:NUM_MB-1];
+  reg                          mb_timed_out_reg                           [0:NUM_MB-1];
+  reg                          mb_tmo_pend_reg                            [0:NUM_MB-1];
+  reg                          mb_vic_pend_reg                            [0:NUM_MB-1];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_MB*MB_STATE_W-1:0] mb_state_flat;  // read by the checker only
+  wire [NUM_MB*RFA_LINE_W-1:0] mb_line_flat;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_MB; g = g + 1) begin : g_flat
+      assign mb_state_flat[MB_STATE_W*g+:MB_STATE_W] = mb_state_reg[g];
+      assign mb_line_flat[RFA_LINE_W*g+:RFA_LINE_W]  = mb_line_reg[g];
+    end
+  endgenerate
+
+  reg [NUM_MB-1:0] mb_free_vec;
+  reg [NUM_MB-1:0] mb_acq_vec;
+  reg [NUM_MB-1:0] mb_tmo_vec;
+
+  always @(*) begin : p_mb_vectors
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      mb_free_vec[i] = (mb_state_reg[i] == MB_FREE);
+      mb_acq_vec[i]  = (mb_state_reg[i] == MB_ACQ) || (mb_state_reg[i] == MB_RESEND);
+      mb_tmo_vec[i]  = mb_tmo_pend_reg[i];
+    end
+  end
+
+  // ALLOCATION
+  // ca_mb_alloc is the registered copy of the cache's miss acknowledge, so the buffer it
+  // takes is still counted free here and co_mb_ok must leave it out.
+  wire [NUM_MB-1:0] avail = mb_free_vec & wb_free;
+  wire [NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - MB_ONE)) : avail;
+  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - MB_ONE))
+                                                   : avail_after_alloc;
+
+  assign alloc_slot = lowest_mb(avail);
+  assign yield_slot = lowest_mb(avail_after_alloc);
+  assign yield_room = |avail_after_alloc;
+
+  wire vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire miss_vic_match = vic_alloc && (ca_vic_line == tr_miss_line);
+  wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
+
+  assign co_mb_ok = (|avail_after_yield) && !miss_line_busy && !miss_vic_match && !miss_yield_match;
+
+  // GRANT CHANNEL HEAD
+  wire [MB_STATE_W-1:0] head_state = mb_state_reg[head_slot];
+
+  assign head_wait     = (head_state == MB_WAIT);
+  assign head_beat1    = (head_state == MB_BEAT1);
+  assign head_park     = (head_state == MB_PARK);
+  assign head_vic_pend = mb_vic_pend_reg[head_slot];
+  assign head_set      = mb_set_reg[head_slot];
+  assign head_way      = mb_way_reg[head_slot];
+
+  // ACQUIRES
+  // A buffer taken this cycle sends its ACQUIRE_UNIQUE at once when no older one waits.
+  wire acq_waiting = |mb_acq_vec;
+  wire [MB_INDEX_W-1:0] acq_waiting_tag = lowest_mb(mb_acq_vec);
+  wire acq_at_alloc = acq_commit && !acq_waiting;
+
+  assign acq_valid       = acq_waiting || ca_mb_alloc;
+  assign acq_tag         = acq_waiting ? acq_waiting_tag : alloc_slot;
+  assign acq_line        = acq_waiting ? mb_line_reg[acq_waiting_tag] : ca_mb_line;
+  assign acq_credit_flag = acq_waiting && (mb_state_reg[acq_waiting_tag] == MB_RESEND);
+
+  // MISS BUFFER UPDATE
+  always @(*) begin : p_mb_next
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      mb_state_next[i] = mb_state_reg[i];
+      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = acq_at_alloc ? MB_WAIT : MB_ACQ;
+      end else if (acq_commit && (acq_tag == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = MB_WAIT;
+      end else if (grant_fill && (head_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = head_beat ? MB_FILL : MB_BEAT1;
+      end else if (retry_take && (head_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = MB_PARK;
+      end else if (credit_take && (head_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = MB_RESEND;
+      end else if (fill_done && fill_beat && (fill_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = MB_FREE;
+      end
+    end
+  end
+
+  // TIMEOUTS
+  // The timer runs from the ACQUIRE_UNIQUE, restarts at the resend, and fires once per
+  // buffer. The buffer stays until its late grant.
+  wire                  tmo_any = |mb_tmo_vec;
+  wire [MB_INDEX_W-1:0] tmo_slot = lowest_mb(mb_tmo_vec);
+  reg  [    NUM_MB-1:0] tmo_fire;
+
+  always @(*) begin : p_timeout_check
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      tmo_fire[i] = ((mb_state_reg[i] == MB_WAIT) || (mb_state_reg[i] == MB_PARK)
+                  || (mb_state_reg[i] == MB_RESEND)) && !mb_timed_out_reg[i]
+                  && (cfg_miss_timeout != {TIMEOUT_W{1'b0}})
+                  && (mb_timer_reg[i] >= cfg_miss_timeout);
+    end
+  end
+
+  always @(posedge clk) begin : p_mb_update
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      if (!rst_n) begin
+        mb_state_reg[i]     <= MB_FREE;
+        mb_timer_reg[i]     <= {TIMEOUT_W{1'b0}};
+        mb_timed_out_reg[i] <= 1'b0;
+        mb_tmo_pend_reg[i]  <= 1'b0;
+        mb_vic_pend_reg[i]  <= 1'b0;
+      end else begin
+        mb_state_reg[i] <= mb_state_next[i];
+
+        if ((ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0]))
+            || (acq_commit && (acq_tag == i[MB_INDEX_W-1:0]))) begin
+          mb_timer_reg[i] <= {TIMEOUT_W{1'b0}};
+        end else if (mb_timer_reg[i] != {TIMEOUT_W{1'b1}}) begin
+          mb_timer_reg[i] <= mb_timer_reg[i] + 1'b1;
+        end
+
+        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
+          mb_timed_out_reg[i] <= 1'b0;
+        end else if (tmo_fire[i]) begin
+          mb_timed_out_reg[i] <= 1'b1;
+        end
+
+        if (tmo_fire[i]) begin
+          mb_tmo_pend_reg[i] <= 1'b1;
+        end else if (tmo_slot == i[MB_INDEX_W-1:0]) begin
+          mb_tmo_pend_reg[i] <= 1'b0;
+        end
+
+        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
+          mb_vic_pend_reg[i] <= ca_vic_valid;
+        end else if (rdo_wb_return && (rdo_wb_return_slot == i[MB_INDEX_W-1:0])) begin
+          mb_vic_pend_reg[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_mb_fields
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
+        mb_line_reg[i] <= ca_mb_line;
+        mb_set_reg[i]  <= ca_mb_set;
+        mb_way_reg[i]  <= ca_mb_way;
+      end
+    end
+  end
+
+  reg                 tmo_valid_reg;
+  reg [RFA_SET_W-1:0] tmo_set_reg;
+  reg [RFA_WAY_W-1:0] tmo_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmo_valid_reg <= 1'b0;
+    end else begin
+      tmo_valid_reg <= tmo_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    tmo_set_reg <= mb_set_reg[tmo_slot];
+    tmo_way_reg <= mb_way_reg[tmo_slot];
+  end
+
+  assign co_tmo_valid = tmo_valid_reg;
+  assign co_tmo_set   = tmo_set_reg;
+  assign co_tmo_way   = tmo_way_reg;
+
+  // FILL WAIT
+  // A snoop held on an outstanding acquire asks for its read-out only after the fill has
+  // left the miss buffer. Asked earlier, it would sit in the read-out register while the
+  // cache waits for that fill, and victim read-outs that other grants wait for would queue
+  // behind it.
+  always @(*) begin : p_fill_wait
+    integer s;
+    integer i;
+    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
+      snp_fill_wait[s] = 1'b0;
+      for (i = 0; i < NUM_MB; i = i + 1) begin
+        if (!mb_free_vec[i]
+            && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W])) begin
+          snp_fill_wait[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
