@@ -25,3 +25,4 @@ rtl/sva/rfa_credit_cnt_formal_sva.sv
 rtl/sva/rfa_dedupe_formal_sva.sv
 rtl/sva/rfa_tracker_formal_sva.sv
 rtl/sva/rfa_cache_tags_formal_sva.sv
+rtl/sva/rfa_coh_hold_sva.sv
