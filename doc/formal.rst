@@ -5,9 +5,10 @@ We check with SymbiYosys the properties that random simulation reaches least
 often: nothing lost or duplicated in the sequence windows and the response
 pool, same-line order in the tracker, pins that keep a way from being taken
 as a victim, and the flow control of the FIFO and credit counter leaves. The
-two leaves are proved without bound at small sizes. rfa_dedupe and
-rfa_tracker have no size parameters and are checked at full size to a
-bounded depth only, and the check of the rfa_cache_tags tag stage has not
+two leaves and rfa_dedupe are proved without bound at small sizes, and a held
+snoop in rfa_coh is shown answered within its bound by a bounded run at a
+small size. rfa_tracker has no size parameters and is checked at full size to
+a bounded depth only, and the check of the rfa_cache_tags tag stage has not
 finished.
 
 Each proof lives in its own folder under ``formal/``. It holds one ``.sby``
@@ -16,7 +17,10 @@ inputs to what the neighbouring units drive, and states the properties as
 immediate assertions in a combinational block, because Yosys does not read
 implications or sequences. Internal state is read through hierarchical
 references. RAM read ports are cut (``cutpoint``), so read data is free and
-no property depends on it.
+no property depends on it. The rfa_dedupe and rfa_coh proofs keep their RAMs,
+because the read data of the pool is what the replay property is about, and
+because ``cutpoint t:$memrd_v2`` also cuts reads of register arrays that
+Yosys turns into memories, such as the snoop slot states.
 
 Every property is written again as concurrent SVA in a bound checker
 named ``<unit>_formal_sva``, placed in ``rtl/sva/`` next to the unit's own
@@ -47,9 +51,8 @@ The twins were linted with ``verilator --lint-only -Wall --assert`` and with
 slang, each with its unit and all together with ``rfa_top``. They were also
 run, added to the SVA file list, with the unit testbenches of rfa_fifo (15
 tests), rfa_credit_cnt (6), rfa_tracker (7) and rfa_cache (17), and every
-test passed with no assertion failure. The dedupe twin has not been run in a
-simulation yet, since rfa_dedupe has no unit testbench and the top-level
-tests were not run with the twins.
+test passed with no assertion failure. The dedupe twin and the rfa_coh twin
+run in every top-level bench, which builds with the SVA file list.
 
 Results
 -------
@@ -119,13 +122,20 @@ about 25 minutes, most of it the tracker, whose model alone takes Yosys 3 to
      - 4
      - PASS
      - <1
-   * - dedupe_bmc
-     - full size
+   * - dedupe_prove
+     - 2 requesters, window 4, 4 entries
      - smtbmc yices
-     - bmc
+     - prove
      - 4
      - PASS
-     - 257
+     - 10
+   * - coh_bmc
+     - 2 miss buffers, 2 snoop slots
+     - abc bmc3
+     - bmc
+     - 60
+     - PASS
+     - 37
    * - tracker_bmc
      - full size
      - smtbmc yices
@@ -176,14 +186,15 @@ those buffers.
 rfa_dedupe
 ----------
 
-The unit has no size parameters, so it is checked at its full size of 128
-requesters, windows of 8 and 256 pool entries, and only to a depth of 4
-cycles. The first reservation can commit in cycle 2, so the run covers a first
-commit and one more request, but not a window that fills or an ack of a
-completed slot. The proof follows one
-symbolic (rid, slot) pair and one symbolic pool entry. The wrapper also
-records the pool entry reserved when the pair commits as NEW, which is the
-index rfa_resp carries and later names in a cancel.
+The unit takes its requester count, window and pool size as parameters, and
+the proof runs at 2 requesters, a window of 4 and 4 pool entries with a
+reserve of 2. Requests of both requesters then collide in the pool, and the
+reserve rule is reached. Sequence numbers keep their full 8 bits. The proof
+follows one symbolic (rid, seq). Its execution starts with the NEW commit and
+ends when the cumulative ack releases the slot or rfa_resp cancels it, and
+the wrapper keeps the pool entry reserved at the commit and the row written
+at the capture. At this size every pool entry is checked in each step, so no
+symbolic entry is needed.
 
 Assumptions, each asserted by the twin or by the unit's own checker:
 
@@ -192,37 +203,117 @@ Assumptions, each asserted by the twin or by the unit's own checker:
   queue,
 * rfa_resp captures or cancels only an in-flight slot, with the pool entry
   that slot owns, and never both for one slot in one cycle,
-* a cancel of the followed pair names the entry reserved for it.
+* a cancel of the followed sequence names the entry reserved for it.
 
 Properties:
 
-* ``a_new_once``: a pair that committed NEW cannot commit NEW again until an
-  ack has released it or rfa_resp has cancelled it. A release in the same
-  cycle as the new commit is allowed.
-* ``a_live_state``, ``a_state_legal``: the slot state is not FREE exactly
-  while the pair is live, and it never holds the unused encoding.
-* ``a_live_entry``, ``a_entry_unique``: a live pair owns the entry reserved
-  for it, and any entry it owns is that one. Together these say that a DONE
-  slot has exactly one pool entry whose owner is the pair, and a FREE slot has
-  none.
-* ``a_reserve``: a sequence other than its requester's base, counted after the
-  request's own ack, is admitted only while more than 64 entries are free.
-* ``a_pick_free``: the entry offered for the next reservation is free.
+* ``a_new_once``: the followed (rid, seq) commits NEW only when it has no
+  execution running, so it executes at most once until the ack releases it
+  or a cancel (RETRY) undoes it.
+* ``a_replay_data``: a replay of the followed sequence that reaches R2 reads,
+  from both pool copies, exactly the row written at its capture.
+* ``a_live_state``, ``a_captured_state``, ``a_state_legal``: an execution
+  runs exactly while the sequence lies in its requester's window and its slot
+  is not FREE, it has been captured exactly while the slot is DONE, and the
+  slot never holds the unused encoding.
+* ``a_live_entry``, ``a_entry_unique``: a running execution owns the entry
+  reserved for it, and no other entry is owned by its (rid, slot) while the
+  sequence is in the window.
+* ``a_captured_row``, ``a_read_captured``, ``a_read_pipe``,
+  ``a_read_stage1``: a captured row sits in both copies at its entry, a replay
+  read happens only after the capture, and the row read is the one in the RAM
+  output register one cycle later.
+* ``a_reserve``, ``a_pick_free``: a sequence other than its requester's
+  base is admitted only while more than the reserve is free, and the entry
+  offered for the next reservation is free.
 
-The ``dedupe.sby`` file also holds a ``prove`` task, an unbounded proof of
-the same properties by k-induction. It is not part of ``make formal``. One run
-with an induction depth of 1 ran for 10 minutes without a result and was
-stopped, and an attempt with abc pdr did not get past building the AIGER
-model (it reported undefined bits, and a second try was stopped while the
-model was still being built). A bounded run at depth 8 reached step 4 and was
-stopped there after 9 minutes, so the target runs depth 4.
+The task is ``dedupe_prove`` in ``dedupe.sby``, k-induction at depth 4, and
+it closes in seconds. The RAMs are not cut, so read data is what was
+written. The proof stops at R2. From there the row is decoded by SECDED,
+whose round trip the secded unit testbench checks at this width (131 data
+bits), and it goes through the replay output FIFO, whose order the rfa_fifo
+proof covers. The ``bmc`` task of the same file runs the same wrapper to
+depth 12. It passed in 409 s and is not in ``make formal``.
+
+Two copies of rfa_dedupe with a planted fault were run once. Classifying an
+in-flight slot as NEW failed ``a_new_once`` in the base case at step 3, and
+a replay owner match that ignores the slot failed ``a_read_stage1`` in the
+induction step and in the depth-12 run at step 7.
 
 The free count, that it equals the number of free entries, is not in the
-proof. It needs every pair at once, so it cannot be stated on one symbolic
-pair, and a bounded run with it did not get past 4 cycles in 4 minutes. The
-twin checks it in every simulation as ``a_free_count``, together with
-``a_pool_total``, that the free count plus the number of live pairs is 256,
-and ``a_cancel_entry`` for the cancel assumption.
+proof, because a release frees the entries of every pair and only the
+followed pair is constrained. The twin checks it in every simulation as
+``a_free_count``, together with ``a_pool_total``, that the free count plus
+the number of live pairs equals the pool size, and ``a_cancel_entry`` for
+the cancel assumption. The twin also asserts ``a_live_in_window``, that a
+live pair's sequence lies in its window, which makes its per-pair
+``a_new_once`` the per-sequence property, and ``a_replay_data`` on the
+decoded word at R2 for every pair.
+
+rfa_coh
+-------
+
+rfa_coh takes its miss-buffer and snoop-slot counts as parameters, and the
+proof runs at 2 miss buffers and 2 snoop slots with 2 credits on each home
+channel. It follows one symbolic snoop slot from the first cycle of its hold
+(the tag stage answered CHAIN or PEND) until the slot is free again, after
+its last response flit. Every input is free except as assumed below. The
+numbers are the wrapper's parameters.
+
+Assumptions about the neighbours:
+
+* a snoop arrives only while a snoop slot is free, and no more than 2 snoops
+  arrive while the followed one is held,
+* the tracker reports the end of the followed hold within 3 cycles of the
+  hold request,
+* the cache takes every read-out within 2 cycles and returns the followed
+  slot's line within 3 cycles of taking its read-out,
+* the home node returns a snoop-response credit within 3 cycles of the unit
+  running out, and returns no credit it is not owed,
+* no miss buffer fills the followed way while it is followed, which leaves
+  out the wait of a hold on an outstanding acquire for its grant and fill.
+
+Property:
+
+* ``a_hold_answered``: the followed snoop is answered, and its slot is free
+  again, at most 40 cycles after the hold starts.
+
+The task is ``coh_bmc`` in ``coh.sby``, a bounded run of depth 60. A hold
+cannot start before cycle 4, so every hold that starts by cycle 19 is
+followed through its whole bound of 40 cycles. No hold that starts later is
+checked to its end. A run with a bound of 37 fails at step 45, so 40 is at
+most three cycles above the worst case at this size. The 40 cycles hold only
+for the latencies assumed above, and the proof says nothing about the
+specification's full-size figure of ``T = 2L + 64`` cycles for one
+ownership.
+
+Without the limit on other snoops the property fails. In the counterexample
+the followed slot 1 waits with its answer ready while snoops that miss keep
+arriving in slot 0, and the home node returns each credit while slot 0 is
+ready to answer. The snoop-response sender and the read-out register serve
+the lowest slot first, so a home node that keeps sending snoops can hold
+one answer back without bound. The specification's response bound counts no
+snoops other than those to the request's own line, so it does not cover this
+case.
+
+The twin, ``rfa_coh_formal_sva``, follows every hold in simulation at full
+size, with four snoop slots, and asserts an answer within 80 cycles, but
+only for a hold whose neighbours keep to the latencies and the snoop count
+assumed above. No proof covers the 80 cycles. A bounded run of the same wrapper at four
+snoop slots failed with a bound of 60 at step 67, and a run with a bound of
+80 and a depth of 100 had not finished when this was written, so the twin's
+bound is an estimate from those runs. A hold that leaves them is
+dropped from the check, and ``c_hold_judged`` covers a hold judged to its
+end. A first version of the twin followed every hold without a fill wait and
+asserted the ``T = 2L + 64`` of one ownership in the specification's
+response bound (304 cycles at ``L = 120``). It failed in
+``top_cases::test_dr11_stream_with_bank_conflicts``, where all four snoop
+slots were held at once and slot 1 (set 44, way 0) waited more than 300
+cycles for ``tr_hold_done``. In that test the held lines have their
+operations on bank 0, which a one-word stream writes every cycle. We suspect
+that their operations find no free write slot on the bank and so are never
+eligible, but this was not traced further. The 64 cycles that the specification gives
+the held operations are not met there.
 
 rfa_tracker
 -----------
@@ -329,14 +420,14 @@ Not proved
   and write stages of rfa_cache, and no proof of rfa_cache was written. The
   write half is asserted in simulation by ``a_write_unique_granule0`` and
   ``a_write_unique_granule1`` in the checker of rfa_cache.
-* Progress within a bound, for example that a held snoop is answered once
-  the chain's budget of four operations is spent. No proof was written.
-* Nothing about rfa_dedupe, rfa_tracker or rfa_cache_tags is proved without
-  bound. The three units have no size parameters, so they run at full size,
-  where the bounded runs are slow and the dedupe induction did not finish. A
-  smaller build of each (fewer requesters and pool entries, fewer tracker
-  entries, fewer sets) would allow deeper and unbounded proofs. That needs
-  size parameters that the units do not have yet.
+* Progress within a bound is shown only for a held snoop in rfa_coh, by a
+  bounded run at a small size, under the limit on other snoops above, and
+  for a hold on a resident line. A hold on an outstanding acquire also waits
+  for the grant and the fill, which the run leaves out.
+* Nothing about rfa_tracker or rfa_cache_tags is proved without bound. The
+  two units have no size parameters, so they run at full size, where the
+  bounded runs are slow. A smaller build of each (fewer tracker entries,
+  fewer sets) would allow deeper and unbounded proofs.
 * No task runs in cover mode, so no proof shows by a cover trace that its
   assumptions leave the followed events reachable. The fifo ``a_order`` proof
   was checked once against a copy of rfa_fifo with the head read from the

@@ -390,7 +390,9 @@ the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
 min(4, entries queued and not yet issued) in that cycle, so an operation
 picked in the cycle of the match is charged to it. A chain still waiting for
 its fill is counted when FILL_DONE arrives. For CHAIN and PEND, rfa_coh also
-sends ``co_hold_valid`` with (set, way), which only says that it waits. The
+sends ``co_hold_valid`` with (set, way), which only says that it waits. A
+checker bound to ``rfa_top`` asserts that a ``co_hold_valid`` with the same
+(set, way) follows every arm within 8 cycles. The
 tracker answers ``tr_hold_done`` with (set, way) once the budget is spent (or
 the chain is empty) and ``co_hold_valid`` has arrived, and rfa_coh then asks
 for the read-out. Entries removed by a miss timeout come off the budget

@@ -7,8 +7,7 @@ SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 
 # proof folder, .sby file and task
-# The dedupe prove task and the cache_tags task are left out because neither finishes
-# within its time limit.
+# The cache_tags task is left out because it does not finish within its time limit.
 FORMAL_TASKS := \
   fifo/fifo.sby:depth2 \
   fifo/fifo.sby:depth3 \
@@ -17,7 +16,8 @@ FORMAL_TASKS := \
   credit_cnt/credit_cnt.sby:init4 \
   credit_cnt/credit_cnt.sby:init8 \
   credit_cnt/credit_cnt.sby:init2_max4 \
-  dedupe/dedupe.sby:bmc \
+  dedupe/dedupe.sby:prove \
+  coh/coh.sby:bmc \
   tracker/tracker.sby:bmc
 
 .PHONY: formal

@@ -4,6 +4,7 @@ module rfa_coh #(
     parameter integer HREQ_CREDITS   = 4,
     parameter integer SNPRSP_CREDITS = 4,
     parameter integer NUM_MB         = `RFA_NUM_MB,
+    parameter integer NUM_SNP_SLOT   = `RFA_NUM_SNP_SLOT,
     parameter integer TIMEOUT_W      = 24,
     parameter integer SNOOP_KIND_W   = 3,
     parameter integer HOME_TYPE_W    = 2
@@ -116,7 +117,6 @@ module rfa_coh #(
   localparam integer HGNT_COUNT_W = $clog2(RFA_HGNT_CREDITS + 1);
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
-  localparam integer NUM_SNP_SLOT = RFA_NUM_SNP_SLOT;
   localparam integer SNP_SLOT_W = $clog2(NUM_SNP_SLOT);
   localparam integer RDO_DEST_W = RFA_MB_W + 1;
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
@@ -432,6 +432,7 @@ module rfa_coh #(
   rfa_coh_snp #(
       .SNPRSP_CREDITS(SNPRSP_CREDITS),
       .NUM_MB        (NUM_MB),
+      .NUM_SLOT      (NUM_SNP_SLOT),
       .SNOOP_KIND_W  (SNOOP_KIND_W),
       .HOME_TYPE_W   (HOME_TYPE_W)
   ) u_snp (
@@ -637,7 +638,8 @@ module rfa_coh #(
   // WRITEBACK SLOTS AND M_HREQ
   rfa_coh_wb #(
       .HREQ_CREDITS(HREQ_CREDITS),
-      .NUM_MB      (NUM_MB)
+      .NUM_MB      (NUM_MB),
+      .SNP_SLOT_W  (SNP_SLOT_W)
   ) u_wb (
       .clk              (clk),
       .rst_n            (rst_n),

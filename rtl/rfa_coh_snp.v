@@ -459,9 +459,16 @@ module rfa_coh_snp #(
   end
 
   // REQUEST VECTORS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SLOT*STATE_W-1:0] state_flat;  // read by the checker only
+  wire [        NUM_SLOT-1:0] hold_sent_flat;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar g;
   generate
     for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_req
+      assign state_flat[STATE_W*g+:STATE_W] = state_reg[g];
+      assign hold_sent_flat[g] = hold_sent_reg[g];
       assign snp_hold_req[g] = hold_pend_reg[g];
       assign snp_rdo_req[g] = rdo_pend_reg[g] && !snp_fill_wait[g];
       assign snp_hold_set_way[SET_WAY_W*g+:SET_WAY_W] = {set_reg[g], way_reg[g]};

@@ -1,21 +1,19 @@
 [tasks]
-bmc
 prove
+bmc
 
 [options]
-bmc: mode bmc
-bmc: depth 4
 prove: mode prove
-prove: depth 1
+prove: depth 4
+bmc: mode bmc
+bmc: depth 12
 timeout 1200
 
 [engines]
 smtbmc yices
 
 [script]
-bmc: read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
-prove: read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
-cutpoint t:$memrd_v2
+read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
 prep -top rfa_dedupe_formal
 
 [files]

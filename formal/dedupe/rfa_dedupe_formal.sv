@@ -1,52 +1,76 @@
-// Formal wrapper for rfa_dedupe: no sequence executes twice and the pool is never lost.
-module rfa_dedupe_formal (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         dq_valid,
-    input wire [  6:0] dq_rid,
-    input wire [  7:0] dq_seq,
-    input wire [  7:0] dq_ack,
-    input wire         dq_ack_only,
-    input wire         dq_commit_new,
-    input wire         dq_commit_replay,
-    input wire         rs_cap_valid,
-    input wire [  6:0] rs_cap_rid,
-    input wire [  7:0] rs_cap_seq,
-    input wire [  7:0] rs_cap_pool,
-    input wire [  2:0] rs_cap_status,
-    input wire [127:0] rs_cap_value,
-    input wire         rs_cancel_valid,
-    input wire [  6:0] rs_cancel_rid,
-    input wire [  7:0] rs_cancel_seq,
-    input wire [  7:0] rs_cancel_pool,
-    input wire         rs_rpl_ready
+// Formal wrapper for rfa_dedupe: one execution per sequence, and replays return the capture.
+`include "rfa_widths.vh"
+module rfa_dedupe_formal #(
+    parameter integer NUM_RID      = 2,
+    parameter integer RID_W        = 1,
+    parameter integer WINDOW       = 4,
+    parameter integer SLOT_W       = 2,
+    parameter integer NUM_POOL     = 4,
+    parameter integer POOL_W       = 2,
+    parameter integer POOL_RESERVE = 2
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     dq_valid,
+    input wire [        RID_W-1:0] dq_rid,
+    input wire [   `RFA_SEQ_W-1:0] dq_seq,
+    input wire [   `RFA_SEQ_W-1:0] dq_ack,
+    input wire                     dq_ack_only,
+    input wire                     dq_commit_new,
+    input wire                     dq_commit_replay,
+    input wire                     rs_cap_valid,
+    input wire [        RID_W-1:0] rs_cap_rid,
+    input wire [   `RFA_SEQ_W-1:0] rs_cap_seq,
+    input wire [       POOL_W-1:0] rs_cap_pool,
+    input wire [`RFA_STATUS_W-1:0] rs_cap_status,
+    input wire [ `RFA_VALUE_W-1:0] rs_cap_value,
+    input wire                     rs_cancel_valid,
+    input wire [        RID_W-1:0] rs_cancel_rid,
+    input wire [   `RFA_SEQ_W-1:0] rs_cancel_seq,
+    input wire [       POOL_W-1:0] rs_cancel_pool,
+    input wire                     rs_rpl_ready
 );
 
-  localparam [1:0] CLASS_NEW = 2'd0;
-  localparam [1:0] CLASS_REPLAY = 2'd2;
-  localparam [1:0] SLOT_FREE = 2'd0;
-  localparam [1:0] SLOT_IN_FLIGHT = 2'd1;
-  localparam [1:0] SLOT_DONE = 2'd2;
-  localparam integer RESERVE = 64;
+  `include "rfa_defs.vh"
 
-  wire [  1:0] dd_class;
-  wire         dd_pool_ok;
-  wire [  7:0] dd_pool_idx;
-  wire         dd_ack_err;
-  wire         dd_rpl_room;
-  wire         dd_cap_ready;
-  wire         dd_rpl_valid;
-  wire [  6:0] dd_rpl_rid;
-  wire [  7:0] dd_rpl_seq;
-  wire [  2:0] dd_rpl_status;
-  wire [127:0] dd_rpl_value;
-  wire [  1:0] dd_ce;
-  wire [  1:0] dd_ue;
-  wire [  8:0] dd_syndrome0;
-  wire [  8:0] dd_syndrome1;
-  wire [  7:0] dd_err_row;
+  localparam integer SEQ_W = RFA_SEQ_W;
+  localparam integer STATE_W = 2;
+  localparam integer SLOTS_W = WINDOW * STATE_W;
+  localparam integer FREE_W = $clog2(NUM_POOL + 1);
+  localparam integer COUNT_W = $clog2(WINDOW + 1);
+  localparam integer CLASS_W = 2;
+  localparam integer POOL_WORD_W = RFA_POOL_DATA_W + RFA_POOL_CHECK_W;
+  localparam integer REQ_W = RID_W + SEQ_W;
+  localparam [CLASS_W-1:0] CLASS_NEW = 0;
+  localparam [CLASS_W-1:0] CLASS_REPLAY = 2;
+  localparam [STATE_W-1:0] SLOT_FREE = 0;
+  localparam [STATE_W-1:0] SLOT_IN_FLIGHT = 1;
+  localparam [STATE_W-1:0] SLOT_DONE = 2;
+  localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW;
 
-  rfa_dedupe u_dut (
+  wire [         CLASS_W-1:0] dd_class;
+  wire                        dd_pool_ok;
+  wire [          POOL_W-1:0] dd_pool_idx;
+  wire                        dd_ack_err;
+  wire                        dd_rpl_room;
+  wire                        dd_cap_ready;
+  wire                        dd_rpl_valid;
+  wire [           RID_W-1:0] dd_rpl_rid;
+  wire [           SEQ_W-1:0] dd_rpl_seq;
+  wire [    RFA_STATUS_W-1:0] dd_rpl_status;
+  wire [     RFA_VALUE_W-1:0] dd_rpl_value;
+  wire [                 1:0] dd_ce;
+  wire [                 1:0] dd_ue;
+  wire [RFA_POOL_CHECK_W-1:0] dd_syndrome0;
+  wire [RFA_POOL_CHECK_W-1:0] dd_syndrome1;
+  wire [          POOL_W-1:0] dd_err_row;
+
+  rfa_dedupe #(
+      .NUM_RID     (NUM_RID),
+      .WINDOW      (WINDOW),
+      .NUM_POOL    (NUM_POOL),
+      .POOL_RESERVE(POOL_RESERVE)
+  ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .dq_valid        (dq_valid),
@@ -93,43 +117,44 @@ module rfa_dedupe_formal (
   end
 
   // DUT STATE
-  wire [2047:0] slot_state = u_dut.slot_state_reg;
-  wire [1023:0] base = u_dut.base_reg;
-  wire [ 255:0] pool_free = u_dut.pool_free_reg;
-  wire [1791:0] owner_rid = u_dut.owner_rid_reg;
-  wire [ 767:0] owner_slot = u_dut.owner_slot_reg;
-  wire [   8:0] free_count = u_dut.free_count_reg;
-  wire [   7:0] release_mask = u_dut.release_mask;
-  wire [   3:0] release_count = u_dut.release_count;
-  wire [   7:0] pick = u_dut.pick_reg;
-  wire          pick_valid = u_dut.pick_valid_reg;
+  wire [NUM_RID*SLOTS_W-1:0] slot_state = u_dut.slot_state_reg;
+  wire [  NUM_RID*SEQ_W-1:0] base = u_dut.base_reg;
+  wire [       NUM_POOL-1:0] pool_free = u_dut.pool_free_reg;
+  wire [ NUM_POOL*RID_W-1:0] owner_rid = u_dut.owner_rid_reg;
+  wire [NUM_POOL*SLOT_W-1:0] owner_slot = u_dut.owner_slot_reg;
+  wire [         FREE_W-1:0] free_count = u_dut.free_count_reg;
+  wire [         WINDOW-1:0] release_mask = u_dut.release_mask;
+  wire [        COUNT_W-1:0] release_count = u_dut.release_count;
+  wire [         POOL_W-1:0] pick = u_dut.pick_reg;
+  wire                       pick_valid = u_dut.pick_valid_reg;
 
-  function automatic [1:0] state_of;
-    input [2047:0] states;
-    input [6:0] rid;
-    input [2:0] slot;
+  function automatic [STATE_W-1:0] state_of;
+    input [NUM_RID*SLOTS_W-1:0] states;
+    input [RID_W-1:0] rid;
+    input [SLOT_W-1:0] slot;
     begin
-      state_of = states[{rid, slot, 1'b0}+:2];
+      state_of = states[rid*SLOTS_W+slot*STATE_W+:STATE_W];
     end
   endfunction
 
   function automatic owned_by;
-    input [255:0] free;
-    input [1791:0] rids;
-    input [767:0] slots;
-    input [7:0] entry;
-    input [6:0] rid;
-    input [2:0] slot;
+    input [NUM_POOL-1:0] free;
+    input [NUM_POOL*RID_W-1:0] rids;
+    input [NUM_POOL*SLOT_W-1:0] slots;
+    input [POOL_W-1:0] entry;
+    input [RID_W-1:0] rid;
+    input [SLOT_W-1:0] slot;
     begin
-      owned_by = !free[entry] && (rids[entry*7+:7] == rid) && (slots[entry*3+:3] == slot);
+      owned_by = !free[entry] && (rids[entry*RID_W+:RID_W] == rid)
+          && (slots[entry*SLOT_W+:SLOT_W] == slot);
     end
   endfunction
 
   // ENVIRONMENT
   // Ingress commits only what the classification allows, and rfa_resp captures or cancels
   // only an in-flight slot with the pool entry that was reserved for it.
-  wire [2:0] cap_slot = rs_cap_seq[2:0];
-  wire [2:0] cancel_slot = rs_cancel_seq[2:0];
+  wire [SLOT_W-1:0] cap_slot = rs_cap_seq[SLOT_W-1:0];
+  wire [SLOT_W-1:0] cancel_slot = rs_cancel_seq[SLOT_W-1:0];
   wire cap_fire = rs_cap_valid && dd_cap_ready;
 
   always @(*) begin
@@ -152,34 +177,47 @@ module rfa_dedupe_formal (
     end
   end
 
-  // SYMBOLIC SEQUENCE SLOT AND POOL ENTRY
+  // FOLLOWED SEQUENCE AND POOL ENTRY
   // Registers without reset or initial value start anywhere and then hold, so the solver
   // chooses them.
-  reg [6:0] sym_rid;
-  reg [2:0] sym_slot;
-  reg [7:0] sym_any_entry;
+  reg [RID_W-1:0] sym_rid;
+  reg [SEQ_W-1:0] sym_seq;
   always @(posedge clk) begin
-    sym_rid       <= sym_rid;
-    sym_slot      <= sym_slot;
-    sym_any_entry <= sym_any_entry;
+    sym_rid <= sym_rid;
+    sym_seq <= sym_seq;
   end
 
-  wire [1:0] sym_state = state_of(slot_state, sym_rid, sym_slot);
-  wire sym_commit = dq_commit_new && (dq_rid == sym_rid) && (dq_seq[2:0] == sym_slot);
+  wire [SLOT_W-1:0] sym_slot = sym_seq[SLOT_W-1:0];
+  wire [STATE_W-1:0] sym_state = state_of(slot_state, sym_rid, sym_slot);
+  wire [SEQ_W-1:0] sym_dist = sym_seq - base[sym_rid*SEQ_W+:SEQ_W];
+  wire sym_in_window = (sym_dist < WINDOW_SEQ);
+  wire sym_commit = dq_commit_new && (dq_rid == sym_rid) && (dq_seq == sym_seq);
   wire sym_release = dq_valid && (dq_rid == sym_rid) && release_mask[sym_slot];
   wire sym_cancel = rs_cancel_valid && (rs_cancel_rid == sym_rid) && (cancel_slot == sym_slot);
+  wire sym_capture = cap_fire && (rs_cap_rid == sym_rid) && (cap_slot == sym_slot);
 
-  // The entry reserved at the commit is the one rfa_resp later names in a cancel.
+  // EXECUTIONS OF THE FOLLOWED SEQUENCE
+  // An execution starts with its NEW commit and ends when the cumulative ack releases it or
+  // rfa_resp cancels it. The row written at its capture is kept for the replay check.
   reg sym_live_reg;
-  reg [7:0] sym_entry_reg;
+  reg sym_captured_reg;
+  reg [POOL_W-1:0] sym_entry_reg;
+  reg [POOL_WORD_W-1:0] sym_row_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      sym_live_reg <= 1'b0;
+      sym_live_reg     <= 1'b0;
+      sym_captured_reg <= 1'b0;
     end else if (sym_commit) begin
-      sym_live_reg  <= 1'b1;
-      sym_entry_reg <= pick;
+      sym_live_reg     <= 1'b1;
+      sym_captured_reg <= 1'b0;
+      sym_entry_reg    <= pick;
     end else if (sym_release || sym_cancel) begin
-      sym_live_reg <= 1'b0;
+      sym_live_reg     <= 1'b0;
+      sym_captured_reg <= 1'b0;
+    end else if (sym_live_reg && sym_capture) begin
+      sym_captured_reg <= 1'b1;
+      sym_row_reg      <= u_dut.pool_wdata;
     end
   end
 
@@ -190,24 +228,74 @@ module rfa_dedupe_formal (
   end
 
   wire entry_owned = owned_by(pool_free, owner_rid, owner_slot, sym_entry_reg, sym_rid, sym_slot);
-  wire any_owned = owned_by(pool_free, owner_rid, owner_slot, sym_any_entry, sym_rid, sym_slot);
+
+  // At this size every pool entry is checked, so the induction needs no followed entry.
+  reg only_entry;
+  reg count_match;
+  integer e;
+  always @(*) begin
+    only_entry = 1'b1;
+    for (e = 0; e < NUM_POOL; e = e + 1) begin
+      if (sym_in_window && owned_by(
+              pool_free, owner_rid, owner_slot, e[POOL_W-1:0], sym_rid, sym_slot
+          ) && !(sym_live_reg && (e[POOL_W-1:0] == sym_entry_reg))) begin
+        only_entry = 1'b0;
+      end
+    end
+    count_match = ({{(32 - FREE_W) {1'b0}}, free_count} == $countones(pool_free));
+  end
+
+  // REPLAY READS OF THE FOLLOWED SEQUENCE
+  wire [REQ_W-1:0] sym_req = {sym_rid, sym_seq};
+  wire replay_read = u_dut.replay_read;
+  wire read_sym = replay_read && (u_dut.replay_head == sym_req);
+  wire r1_sym = u_dut.r1_valid_reg && (u_dut.r1_req_reg == sym_req);
+  wire r2_sym = u_dut.r2_valid_reg && (u_dut.r2_req_reg == sym_req);
+
+  reg [POOL_WORD_W-1:0] expect1_row_reg;
+  reg [POOL_WORD_W-1:0] expect2_row_reg;
+  always @(posedge clk) begin
+    expect1_row_reg <= sym_row_reg;
+    expect2_row_reg <= expect1_row_reg;
+  end
+
+  wire [POOL_WORD_W-1:0] ram0_entry = u_dut.u_pool_ram0.mem[sym_entry_reg];
+  wire [POOL_WORD_W-1:0] ram1_entry = u_dut.u_pool_ram1.mem[sym_entry_reg];
 
   // RESERVE RULE
   // The base is taken after this request's own ack has been applied.
-  wire [7:0] seq_dist = dq_seq - base[dq_rid*8+:8] - {4'd0, release_count};
-  wire non_base = (seq_dist != 8'd0);
+  wire [SEQ_W-1:0] seq_dist = dq_seq - base[dq_rid*SEQ_W+:SEQ_W] - {{(SEQ_W - COUNT_W) {1'b0}}, release_count};
+  wire non_base = (seq_dist != {SEQ_W{1'b0}});
 
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
-      a_new_once : assert (!sym_commit || !sym_live_reg || sym_release);
-      a_live_state : assert (sym_live_reg == (sym_state != SLOT_FREE));
-      a_live_entry : assert (!sym_live_reg || entry_owned);
-      a_entry_unique : assert (!any_owned || (sym_live_reg && (sym_any_entry == sym_entry_reg)));
-      a_reserve :
-      assert (!(dq_commit_new && non_base) || ({5'd0, release_count} + free_count > RESERVE));
-      a_pick_free : assert (!pick_valid || pool_free[pick]);
+      // at most one execution
+      a_new_once : assert (!sym_commit || !sym_live_reg);
+
+      // replay returns the capture
+      a_replay_data :
+      assert (!r2_sym || ((u_dut.u_pool_ram0.rdata_reg == expect2_row_reg)
+                          && (u_dut.u_pool_ram1.rdata_reg == expect2_row_reg)));
+
+      // strengthening
+      a_live_state : assert (sym_live_reg == (sym_in_window && (sym_state != SLOT_FREE)));
+      a_captured_state : assert (sym_captured_reg == (sym_live_reg && (sym_state == SLOT_DONE)));
       a_state_legal : assert (sym_state != 2'd3);
+      a_live_entry : assert (!sym_live_reg || entry_owned);
+      a_entry_unique : assert (only_entry);
+      a_captured_row :
+      assert (!sym_captured_reg || ((ram0_entry == sym_row_reg) && (ram1_entry == sym_row_reg)));
+      a_read_pipe : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram0.array_rvalid_reg);
+      a_read_pipe1 : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram1.array_rvalid_reg);
+      a_read_captured : assert (!read_sym || sym_captured_reg);
+      a_read_stage1 :
+      assert (!r1_sym || ((u_dut.u_pool_ram0.array_rdata_reg == expect1_row_reg)
+                          && (u_dut.u_pool_ram1.array_rdata_reg == expect1_row_reg)));
+      a_reserve :
+      assert (!(dq_commit_new && non_base)
+              || ({{(FREE_W - COUNT_W) {1'b0}}, release_count} + free_count > POOL_RESERVE));
+      a_pick_free : assert (!pick_valid || pool_free[pick]);
     end
   end
 

@@ -31,7 +31,16 @@ module rfa_dedupe_formal_sva #(
     input wire                          rs_cancel_valid,
     input wire [             RID_W-1:0] rs_cancel_rid,
     input wire [            SLOT_W-1:0] rs_cancel_slot,
-    input wire [            POOL_W-1:0] rs_cancel_pool
+    input wire [            POOL_W-1:0] rs_cancel_pool,
+    input wire                          cap_fire,
+    input wire [             RID_W-1:0] rs_cap_rid,
+    input wire [            SLOT_W-1:0] rs_cap_slot,
+    input wire [  `RFA_POOL_DATA_W-1:0] cap_word,
+    input wire                          r2_valid_reg,
+    input wire [      RID_W+SLOT_W-1:0] replay_pair,
+    input wire [  `RFA_POOL_DATA_W-1:0] chosen,
+    input wire                          double0,
+    input wire                          double1
 );
 
   localparam [1:0] SLOT_FREE = 2'd0;
@@ -42,14 +51,16 @@ module rfa_dedupe_formal_sva #(
   // SHADOW OF EVERY (RID, SLOT)
   // The proof follows one symbolic pair. Here every pair has its own live bit and the entry
   // reserved for it, taken from the commits, acks and cancels alone.
-  reg     [NUM_PAIR-1:0] live_reg;
-  reg     [  POOL_W-1:0] entry_reg                                     [0:NUM_PAIR-1];
-  reg     [  PAIR_W-1:0] walk_pair_reg;
-  reg     [  POOL_W-1:0] walk_entry_reg;
+  reg     [        NUM_PAIR-1:0] live_reg;
+  reg     [          POOL_W-1:0] entry_reg                                     [0:NUM_PAIR-1];
+  reg     [           SEQ_W-1:0] seq_reg                                       [0:NUM_PAIR-1];
+  reg     [`RFA_POOL_DATA_W-1:0] word_reg                                      [0:NUM_PAIR-1];
+  reg     [          PAIR_W-1:0] walk_pair_reg;
+  reg     [          POOL_W-1:0] walk_entry_reg;
 
-  wire    [  PAIR_W-1:0] commit_pair = {dq_rid, dq_seq[SLOT_W-1:0]};
-  wire    [  PAIR_W-1:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
-  integer                s;
+  wire    [          PAIR_W-1:0] commit_pair = {dq_rid, dq_seq[SLOT_W-1:0]};
+  wire    [          PAIR_W-1:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
+  integer                        s;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -65,9 +76,11 @@ module rfa_dedupe_formal_sva #(
         end
       end
       if (rs_cancel_valid) live_reg[cancel_pair] <= 1'b0;
+      if (cap_fire) word_reg[{rs_cap_rid, rs_cap_slot}] <= cap_word;
       if (dq_commit_new) begin
         live_reg[commit_pair]  <= 1'b1;
         entry_reg[commit_pair] <= pick_reg;
+        seq_reg[commit_pair]   <= dq_seq;
       end
     end
   end
@@ -86,10 +99,25 @@ module rfa_dedupe_formal_sva #(
   wire commit_released = dq_valid && release_mask[dq_seq[SLOT_W-1:0]];
   wire [SEQ_W-1:0] seq_dist = dq_seq - base_reg[dq_rid*SEQ_W+:SEQ_W] - SEQ_W'(release_count);
 
+  // A live pair holds the one sequence of its slot inside the window, so the check per
+  // pair is the check per (rid, seq).
+  wire [SEQ_W-1:0] walk_base = base_reg[walk_pair_reg[PAIR_W-1:SLOT_W]*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] walk_seq_dist = seq_reg[walk_pair_reg] - walk_base;
+
   // PROPERTIES
   a_new_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       dq_commit_new |-> !live_reg[commit_pair] || commit_released);
+
+  a_live_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_reg[walk_pair_reg] |-> int'(walk_seq_dist) < WINDOW);
+
+  // A replay leaves the pool at R2 with the row of the pair it names. It is checked on the
+  // decoded word, so a row that the pool copies correct still passes.
+  a_replay_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r2_valid_reg && !(double0 && double1) |-> chosen == word_reg[replay_pair]);
 
   a_live_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,5 +187,14 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .rs_cancel_valid(rs_cancel_valid),
     .rs_cancel_rid  (rs_cancel_rid),
     .rs_cancel_slot (cancel_slot),
-    .rs_cancel_pool (rs_cancel_pool)
+    .rs_cancel_pool (rs_cancel_pool),
+    .cap_fire       (cap_fire),
+    .rs_cap_rid     (rs_cap_rid),
+    .rs_cap_slot    (cap_slot),
+    .cap_word       (cap_word),
+    .r2_valid_reg   (r2_valid_reg),
+    .replay_pair    ({r2_req_reg[REPLAY_REQ_W-1:SEQ_W], r2_req_reg[SLOT_W-1:0]}),
+    .chosen         (chosen),
+    .double0        (double0),
+    .double1        (double1)
 );

@@ -1,0 +1,30 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 60
+timeout 600
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . -U SYNTHESIS --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
+prep -top rfa_coh_formal
+
+[files]
+../../rtl/rfa_defs.vh
+../../rtl/rfa_widths.vh
+../../rtl/rfa_ram_1r1w.v
+../../rtl/rfa_secded_enc.v
+../../rtl/rfa_secded_dec.v
+../../rtl/rfa_parity_gen.v
+../../rtl/rfa_parity_chk.v
+../../rtl/rfa_credit_cnt.v
+../../rtl/rfa_fifo.v
+../../rtl/rfa_coh_snp.v
+../../rtl/rfa_coh_mb.v
+../../rtl/rfa_coh_wb.v
+../../rtl/rfa_coh.v
+rfa_coh_formal.sv
