@@ -3,6 +3,7 @@
 module rfa_coh_formal_sva #(
     parameter integer NUM_SNP_SLOT = 4,
     parameter integer SLOT_W       = 2,
+    parameter integer STATE_W      = 3,  // snoop slot state of rfa_coh_snp
     parameter integer CREDIT_W     = 3,
     parameter integer HOLD_WAIT    = 3,
     parameter integer READY_WAIT   = 2,
@@ -13,7 +14,7 @@ module rfa_coh_formal_sva #(
 ) (
     input wire                                            clk,
     input wire                                            rst_n,
-    input wire [                      NUM_SNP_SLOT*3-1:0] state_flat,
+    input wire [                NUM_SNP_SLOT*STATE_W-1:0] state_flat,
     input wire [                        NUM_SNP_SLOT-1:0] hold_sent_flat,
     input wire [NUM_SNP_SLOT*(`RFA_SET_W+`RFA_WAY_W)-1:0] snp_hold_set_way,
     input wire [                        NUM_SNP_SLOT-1:0] snp_fill_wait,
@@ -31,9 +32,9 @@ module rfa_coh_formal_sva #(
 );
 
   localparam integer SET_WAY_W = `RFA_SET_W + `RFA_WAY_W;
-  localparam [2:0] SS_FREE = 3'd0;
-  localparam [2:0] SS_LOOK = 3'd2;
-  localparam [2:0] SS_HOLD = 3'd5;
+  localparam [STATE_W-1:0] SS_FREE = 0;
+  localparam [STATE_W-1:0] SS_LOOK = 2;
+  localparam [STATE_W-1:0] SS_HOLD = 5;
 
   // NEIGHBOUR WAITS SHARED BY EVERY SLOT
   int ready_wait;
@@ -58,11 +59,11 @@ module rfa_coh_formal_sva #(
   genvar s;
   generate
     for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin : g_hold
-      wire [2:0] state = state_flat[3*s+:3];
+      wire [STATE_W-1:0] state = state_flat[STATE_W*s+:STATE_W];
       wire [SET_WAY_W-1:0] set_way = snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W];
       wire [`RFA_MB_W:0] dest = {1'b1, {(`RFA_MB_W - SLOT_W) {1'b0}}, s[SLOT_W-1:0]};
       wire done_here = tr_hold_done_valid && ({tr_hold_done_set, tr_hold_done_way} == set_way);
-      reg [2:0] prev_state_reg;
+      reg [STATE_W-1:0] prev_state_reg;
       reg followed_reg;
       reg data_due_reg;
       int age;

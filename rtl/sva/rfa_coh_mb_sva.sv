@@ -1,13 +1,14 @@
 // Assertions for rfa_coh_mb.
 `include "rfa_widths.vh"
 module rfa_coh_mb_sva #(
-    parameter integer NUM_MB = 16
+    parameter integer NUM_MB  = 16,
+    parameter integer STATE_W = 3
 ) (
     input wire                          clk,
     input wire                          rst_n,
     input wire                          ca_mb_alloc,
     input wire [            NUM_MB-1:0] avail,
-    input wire [          NUM_MB*3-1:0] mb_state_flat,
+    input wire [    NUM_MB*STATE_W-1:0] mb_state_flat,
     input wire [NUM_MB*`RFA_LINE_W-1:0] mb_line_flat
 );
 
@@ -21,11 +22,11 @@ module rfa_coh_mb_sva #(
   generate
     for (i = 0; i < NUM_MB; i = i + 1) begin : g_state
       a_state_legal :
-      assert property (@(posedge clk) disable iff (!rst_n) mb_state_flat[3*i+:3] != 3'd7);
+      assert property (@(posedge clk) disable iff (!rst_n) mb_state_flat[STATE_W*i+:STATE_W] != '1);
       for (j = i + 1; j < NUM_MB; j = j + 1) begin : g_pair
         a_one_acquire_per_line :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !((mb_state_flat[3*i+:3] != 3'd0) && (mb_state_flat[3*j+:3] != 3'd0)
+            !((mb_state_flat[STATE_W*i+:STATE_W] != '0) && (mb_state_flat[STATE_W*j+:STATE_W] != '0)
             && (mb_line_flat[`RFA_LINE_W*i+:`RFA_LINE_W] == mb_line_flat[`RFA_LINE_W*j+:`RFA_LINE_W])));
       end
     end
@@ -34,7 +35,8 @@ module rfa_coh_mb_sva #(
 endmodule
 
 bind rfa_coh_mb rfa_coh_mb_sva #(
-    .NUM_MB(NUM_MB)
+    .NUM_MB (NUM_MB),
+    .STATE_W(MB_STATE_W)
 ) u_rfa_coh_mb_sva (
     .clk          (clk),
     .rst_n        (rst_n),
