@@ -188,8 +188,8 @@ rfa_dedupe
 
 The unit takes its requester count, window and pool size as parameters, and
 the proof runs at 2 requesters, a window of 4 and 4 pool entries with a
-reserve of 2. Requests of both requesters then collide in the pool, and the
-reserve rule is reached. Sequence numbers keep their full 8 bits. The proof
+reserve of 2, so the two requesters compete for the pool and the reserve
+rule applies. Sequence numbers keep their full 8 bits. The proof
 follows one symbolic (rid, seq). Its execution starts with the NEW commit and
 ends when the cumulative ack releases the slot or rfa_resp cancels it, and
 the wrapper keeps the pool entry reserved at the commit and the row written
