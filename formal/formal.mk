@@ -7,7 +7,6 @@ SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 
 # proof folder, .sby file and task
-# The dedupe prove task is left out because it does not finish within its time limit.
 FORMAL_TASKS := \
   fifo/fifo.sby:depth2 \
   fifo/fifo.sby:depth3 \
@@ -16,10 +15,11 @@ FORMAL_TASKS := \
   credit_cnt/credit_cnt.sby:init4 \
   credit_cnt/credit_cnt.sby:init8 \
   credit_cnt/credit_cnt.sby:init2_max4 \
-  dedupe/dedupe.sby:bmc \
-  tracker/tracker.sby:bmc \
+  dedupe/dedupe.sby:prove \
+  coh/coh.sby:bmc \
   cache_tags/cache_tags.sby:prove \
-  cache_tags/cache_tags.sby:cover
+  cache_tags/cache_tags.sby:cover \
+  tracker/tracker.sby:bmc
 
 .PHONY: formal
 

@@ -14,6 +14,7 @@ rtl/sva/rfa_tracker_sva.sv
 rtl/sva/rfa_cache_sva.sv
 rtl/sva/rfa_alu_sva.sv
 rtl/sva/rfa_coh_snp_sva.sv
+rtl/sva/rfa_coh_mb_sva.sv
 rtl/sva/rfa_coh_wb_sva.sv
 rtl/sva/rfa_coh_sva.sv
 rtl/sva/rfa_sync_sva.sv
@@ -26,3 +27,5 @@ rtl/sva/rfa_dedupe_formal_sva.sv
 rtl/sva/rfa_tracker_formal_sva.sv
 rtl/sva/rfa_cache_tags_formal_sva.sv
 rtl/sva/rfa_cache_env_sva.sv
+rtl/sva/rfa_coh_hold_sva.sv
+rtl/sva/rfa_coh_formal_sva.sv
