@@ -1,21 +1,25 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants/mutants.csv.
 
-Lines are drawn once with shuf from a fixed seed. Each drawn line takes the
-first operator of OPERATORS that matches it. Later draws only add rows: rows
-already in the table are kept as they are, and a file already drawn is not
-drawn again.
+Lines are drawn once with shuf from a seed that is recorded in
+dv/mutants/draws.txt. Each drawn line takes the first operator of OPERATORS
+that matches it. Later draws only add rows: rows already in the table are kept
+as they are, and a line already in the table is not drawn again.
 """
 import argparse
 import csv
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+DRAWS = ROOT / "dv" / "mutants" / "draws.txt"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
+UNITS = ["rfa_ingress", "rfa_dedupe", "rfa_tracker", "rfa_cache", "rfa_alu", "rfa_coh",
+         "rfa_sync", "rfa_resp", "rfa_err", "rfa_regs"]
 
 # Fixed operator list, tried in this order on each drawn line.
 OPERATORS = [
@@ -75,12 +79,32 @@ def shuf(items, count, seed):
     return [line for line in source.stdout.splitlines() if line]
 
 
+def unit_of(name):
+    stem = Path(name).stem
+    for unit in UNITS:
+        if stem == unit or stem.startswith(unit + "_"):
+            return unit
+    sys.exit(f"{name} belongs to no unit")
+
+
+def bench_of(unit, tests):
+    plain = [item for item in tests if "=" not in item]
+    named = dict(item.split("=", 1) for item in tests if "=" in item)
+    if unit in named:
+        return named[unit]
+    if plain:
+        return plain[0]
+    sys.exit(f"no test given for {unit}")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True, help="unit name, e.g. rfa_tracker")
-    parser.add_argument("--files", nargs="+", required=True, help="RTL files of the unit")
+    parser.add_argument("--unit", help="unit of every file, default from each file name")
+    parser.add_argument("--files", nargs="+", required=True, help="RTL files to draw from")
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
-    parser.add_argument("--test", required=True, help="bench::test that must catch them")
+    parser.add_argument("--control-only", action="store_true", help="draw control lines only")
+    parser.add_argument("--test", nargs="+", required=True,
+                        help="bench or bench::test that must catch them, or unit=bench")
     parser.add_argument("--seed", default="ribbonfish")
     args = parser.parse_args()
 
@@ -88,35 +112,40 @@ def main():
     if TABLE.exists():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle))
-    drawn_files = {row["file"] for row in rows}
-    for name in args.files:
-        if name in drawn_files:
-            sys.exit(f"{name} was drawn before; later draws only add rows for new files")
+    drawn = {(row["file"], row["old"]) for row in rows}
 
     control, data = [], []
     for name in args.files:
         for number, text in candidate_lines(ROOT / name):
+            if (name, text.strip()) in drawn:
+                continue
             key = f"{name}:{number}"
             (control if CONTROL_WORDS.search(text) else data).append(key)
 
-    want_control = (args.count + 1) // 2
+    want_control = args.count if args.control_only else (args.count + 1) // 2
     picks = [("control", key) for key in shuf(control, want_control, args.seed + "-c")]
-    picks += [("data", key) for key in shuf(data, args.count - len(picks), args.seed + "-d")]
+    if not args.control_only:
+        picks += [("data", key) for key in shuf(data, args.count - len(picks), args.seed + "-d")]
 
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    first_id = next_id
     for kind, key in picks:
         name, number = key.rsplit(":", 1)
+        unit = args.unit or unit_of(name)
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
         operator, new = mutate(text)
-        rows.append(dict(id=next_id, unit=args.unit, file=name, line=number, **{"class": kind},
-                         operator=operator, old=text.strip(), new=new.strip(), test=args.test,
-                         status="not run"))
+        rows.append(dict(id=next_id, unit=unit, file=name, line=number, **{"class": kind},
+                         operator=operator, old=text.strip(), new=new.strip(),
+                         test=bench_of(unit, args.test), status="not run"))
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
+    command = " ".join(shlex.quote(part) for part in ["dv/mutants/draw_mutants.py"] + sys.argv[1:])
+    with DRAWS.open("a") as handle:
+        handle.write(f"rows {first_id}-{next_id - 1}: {command}\n")
     print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
 
 
