@@ -332,6 +332,8 @@ def read_known_failures():
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--filter", default="", help="run only benches whose name contains this")
+    parser.add_argument("--bench", help="run only the benches of exactly these names, "
+                        "separated by commas")
     parser.add_argument("-j", type=int, default=int(os.environ.get("JOBS", "2")),
                         help="benches built and run in parallel")
     parser.add_argument("--build", help="build folder (default build, or build/coverage "
@@ -363,6 +365,8 @@ def main():
 
     benches, problems = discover()
     benches = [b for b in benches if args.filter in b["name"]]
+    if args.bench:
+        benches = [b for b in benches if b["name"] in args.bench.split(",")]
     listed, list_problems = read_known_failures()
 
     rows = []

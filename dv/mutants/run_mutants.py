@@ -2,8 +2,9 @@
 """Apply each mutant of dv/mutants/mutants.csv to a copy of the tree and run its test.
 
 A mutant is killed when its test fails in simulation, a cycle watchdog included. A
-build error or a wall-clock time-out is no kill. Only the units listed in
-dv/mutants/units_in_ci.txt are run unless --all is given.
+build error or a wall-clock time-out is no kill. A row whose test reads eqy::<name> is
+proved equivalent by eqy with dv/mutants/eqy/<name>.eqy instead. Only the units listed
+in dv/mutants/units_in_ci.txt are run unless --all is given.
 """
 import argparse
 import csv
@@ -12,6 +13,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -20,6 +22,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 UNITS = ROOT / "dv" / "mutants" / "units_in_ci.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQY_SETUPS = ROOT / "dv" / "mutants" / "eqy"
 MAX_WAIVED = 2
 
 
@@ -35,22 +38,29 @@ def read_list(path):
     return entries
 
 
-def make_copy(work, name):
+def make_copy(work, name, parts=("rtl", "dv")):
     copy = work / name
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for part in ("rtl", "dv"):
+    for part in parts:
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
     return copy
 
 
-def run_bench(copy, bench, test, timeout):
-    """Run one bench (or one test of it) in a copy. Returns (verdicts, note, output)."""
+def test_pattern(tests):
+    return rf"(^|\.)({'|'.join(sorted(tests))})$"
+
+
+def run_bench(copy, bench, tests, timeout):
+    """Run one bench, or only the named tests of it, in a copy.
+
+    Returns (verdicts, note, output)."""
     build = copy / "build"
-    command = [sys.executable, "dv/run_tests.py", "--filter", bench, "-j", "1", "--build", str(build)]
-    if test:
-        command += ["--test", rf"(^|\.){test}$"]
+    command = [sys.executable, "dv/run_tests.py", "--bench", bench, "-j", "1",
+               "--build", str(build)]
+    if tests:
+        command += ["--test", test_pattern(tests)]
     # The bench's own time-out ends its process group. This one is a last resort.
     process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                text=True, start_new_session=True)
@@ -65,38 +75,119 @@ def run_bench(copy, bench, test, timeout):
         if "timed out after" in output:
             return None, "no result (bench time-out, no kill)", output[-2000:]
         return None, "does not build", output[-2000:]
+    return read_verdicts(results), "", output
+
+
+def read_verdicts(results):
     verdicts = {}
     for case in ET.parse(results).getroot().iter("testcase"):
         failed = case.find("failure") is not None or case.find("error") is not None
         verdicts[case.get("name")] = failed
-    return verdicts, "", output
+    return verdicts
 
 
-def run_baseline(key, work, timeout):
-    bench, test = key
-    copy = make_copy(work, f"baseline_{bench}_{test or 'all'}")
-    verdicts, note, output = run_bench(copy, bench, test, timeout)
-    return key, verdicts, note
+def newest_source():
+    newest = 0.0
+    for part in ("rtl", "dv"):
+        for path in (ROOT / part).rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
 
 
-def run_one(row, work, timeout, baseline):
-    bench, _, test = row["test"].partition("::")
-    test = test or None
-    copy = make_copy(work, f"m{row['id']}")
+def reused_baseline(folder, bench, tests, newest):
+    """Verdicts of a test run of the unchanged tree, if it is newer than every source."""
+    if folder is None:
+        return None
+    results = Path(folder) / bench / "results.xml"
+    if not results.exists() or results.stat().st_mtime < newest:
+        return None
+    verdicts = read_verdicts(results)
+    if tests is not None and not set(tests) <= set(verdicts):
+        return None
+    return verdicts
+
+
+def run_baseline(wanted, work, timeout, jobs):
+    """Run the named tests of every bench in one copy of the unchanged tree, so that
+    benches with one model share its build. Returns {bench: verdicts} and a note."""
+    copy = make_copy(work, "baseline")
+    build = copy / "build"
+    command = [sys.executable, "dv/run_tests.py", "--bench", ",".join(sorted(wanted)),
+               "-j", str(jobs), "--build", str(build)]
+    if all(tests is not None for tests in wanted.values()):
+        command += ["--test", test_pattern(set().union(*wanted.values()))]
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout * len(wanted))
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return {}, "wall-clock time-out"
+    verdicts = {}
+    for bench in wanted:
+        results = build / bench / "results.xml"
+        if not results.exists():
+            return {}, f"{bench} has no results\n{output[-2000:]}"
+        verdicts[bench] = read_verdicts(results)
+    return verdicts, ""
+
+
+def run_eqy(row, work, timeout):
+    _, _, setup = row["test"].partition("::")
+    template = EQY_SETUPS / f"{setup}.eqy"
+    if not template.exists():
+        return row, f"eqy set-up {template.relative_to(ROOT)} is missing", ""
+    copy = make_copy(work, f"m{row['id']}", parts=("rtl",))
+    if not apply_mutant(copy, row):
+        return row, "line gone", ""
+    config = copy / f"{setup}.eqy"
+    config.write_text(template.read_text().replace("@GOLD@", str(ROOT / "rtl"))
+                      .replace("@GATE@", str(copy / "rtl")))
+    command = ["eqy", "-f", str(config), "-d", str(copy / "eqy"), "-j", "2"]
+    try:
+        process = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                 timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except FileNotFoundError:
+        return row, "not proved (eqy is not installed)", ""
+    except subprocess.TimeoutExpired:
+        return row, "not proved (eqy time-out)", ""
+    # eqy marks its result with an empty file named after it.
+    marks = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+             if (copy / "eqy" / name).exists()]
+    verdict = marks[0] if len(marks) == 1 else "MISSING"
+    if process.returncode == 0 and verdict == "PASS":
+        return row, f"proved equivalent by eqy::{setup}", ""
+    return row, f"not proved (eqy status {verdict})", process.stdout[-2000:]
+
+
+def apply_mutant(copy, row):
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = locate(lines, int(row["line"]), row["old"])
     if number is None:
-        return row, "line gone", ""
+        return False
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
 
-    verdicts, note, output = run_bench(copy, bench, test, timeout)
+
+def run_one(row, work, timeout, baseline):
+    bench, _, test = row["test"].partition("::")
+    if bench == "eqy":
+        return run_eqy(row, work, timeout)
+    test = test or None
+    copy = make_copy(work, f"m{row['id']}")
+    if not apply_mutant(copy, row):
+        return row, "line gone", ""
+
+    verdicts, note, output = run_bench(copy, bench, [test] if test else None, timeout)
     if verdicts is None:
         return row, note, output
     # Only a test that passes on the unchanged tree can kill.
-    clean = baseline.get((bench, test)) or {}
+    clean = baseline.get(bench) or {}
     failing = sorted(name for name, failed in verdicts.items()
                      if failed and clean.get(name) is False)
     if test is None:
@@ -104,6 +195,14 @@ def run_one(row, work, timeout, baseline):
     if test not in verdicts:
         return row, f"test {test} did not run", output[-2000:]
     return row, "killed" if failing else "survived", ""
+
+
+def timed(function):
+    def run(*args):
+        started = time.time()
+        row, verdict, detail = function(*args)
+        return row, verdict, detail, time.time() - started
+    return run
 
 
 def locate(lines, number, old):
@@ -123,6 +222,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--ids", default="", help="comma-separated row ids to run, default all")
+    parser.add_argument("--baseline", default=None,
+                        help="build folder of a test run to take the unchanged verdicts from")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -152,35 +253,70 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     bad = 0
     killed = 0
-    keys = sorted({(row["test"].partition("::")[0], row["test"].partition("::")[2] or None)
-                   for row in chosen}, key=str)
-    baseline = {}
-    with ThreadPoolExecutor(max_workers=args.j) as pool:
-        for key, verdicts, note in pool.map(lambda k: run_baseline(k, work, args.timeout), keys):
-            if verdicts is None:
-                print(f"baseline {key[0]} {key[1] or ''}: {note}")
-                return 1
-            broken = sorted(name for name, failed in verdicts.items() if failed)
-            print(f"baseline {key[0]} {key[1] or ''}: {len(verdicts)} tests, "
-                  f"{len(broken)} failing on the unchanged tree {broken if broken else ''}")
-            baseline[key] = verdicts
+    proved = 0
+    started = time.time()
 
+    # BASELINE
+    # One run per bench on the unchanged tree, with every test that a row names, or the
+    # results of a test run that is newer than every source.
+    wanted_tests = {}
+    for row in chosen:
+        bench, _, test = row["test"].partition("::")
+        if bench == "eqy":
+            continue
+        if not test:
+            wanted_tests[bench] = None
+        elif wanted_tests.get(bench, set()) is not None:
+            wanted_tests.setdefault(bench, set()).add(test)
+    baseline = {}
+    newest = newest_source()
+    to_run = []
+    for bench, tests in sorted(wanted_tests.items()):
+        verdicts = reused_baseline(args.baseline, bench, tests, newest)
+        if verdicts is None:
+            to_run.append((bench, tests))
+        else:
+            baseline[bench] = verdicts
+            print(f"baseline {bench}: taken from {Path(args.baseline) / bench / 'results.xml'}")
+    if to_run:
+        verdicts, note = run_baseline(dict(to_run), work, args.timeout, args.j)
+        if note:
+            print(f"baseline: {note}")
+            return 1
+        baseline.update(verdicts)
+    for bench, tests in sorted(wanted_tests.items()):
+        verdicts = baseline[bench]
+        broken = sorted(name for name, failed in verdicts.items()
+                        if failed and (tests is None or name in tests))
+        missing = sorted(set(tests or ()) - set(verdicts))
+        print(f"baseline {bench}: {len(tests) if tests else len(verdicts)} tests, "
+              f"{len(broken)} failing on the unchanged tree {broken if broken else ''}"
+              f"{' missing ' + str(missing) if missing else ''}")
+    print(f"baseline done after {time.time() - started:.0f} s", flush=True)
+
+    # MUTANTS
+    # Top-level rows go first, because their builds are the longest.
+    chosen.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
     with ThreadPoolExecutor(max_workers=args.j) as pool:
-        for row, verdict, detail in pool.map(lambda r: run_one(r, work, args.timeout, baseline),
-                                             chosen):
+        for row, verdict, detail, seconds in pool.map(
+                lambda r: timed(run_one)(r, work, args.timeout, baseline), chosen):
             note = ""
             if verdict.startswith("killed"):
                 killed += 1
+            elif verdict.startswith("proved"):
+                proved += 1
             elif verdict.startswith("survived") and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             else:
                 bad += 1
             print(f"m{row['id']:<4} {row['unit']:<12} {row['file']}:{row['line']:<5} "
-                  f"{row['operator']:<14} {verdict}{note}", flush=True)
+                  f"{row['operator']:<14} {row['test']:<48} {seconds:5.0f} s  {verdict}{note}",
+                  flush=True)
             if detail:
                 print(detail)
-    print(f"mutants: {killed} killed, {len(chosen) - killed} not killed, {waived} waived, "
-          f"{bad} unexplained")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, "
+          f"{len(chosen) - killed - proved} neither, {waived} waived, {bad} unexplained, "
+          f"{time.time() - started:.0f} s")
     return 1 if bad else 0
 
 
