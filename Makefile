@@ -31,8 +31,10 @@ include formal/formal.mk
 
 all: ci
 
-# The three late checks are independent and run side by side.
-ci: lint elab test
+# Lint and elaboration take one core each, so they run beside the tests. The three late
+# checks are independent and run side by side.
+ci:
+	$(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
 	$(MAKE) --no-print-directory -j3 --output-sync=target late-checks
 
 late-checks: coverage formal mutants
@@ -99,11 +101,14 @@ perf-distinct-miss:
 model:
 	BUILD_DIR=$(abspath $(BUILD))/murphi bash dv/murphi/run_models.sh
 
-# One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt.
+# One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt. Each row runs
+# only its own test, and the verdicts of the unchanged tree come from make test when its
+# results are newer than every source.
 MUTANT_JOBS ?= 3
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants \
+	  --baseline $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
