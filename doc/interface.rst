@@ -1086,25 +1086,93 @@ Crossing cases
 Response bound
 ~~~~~~~~~~~~~~
 
-Every admitted request gets a final response or RETRY. The bound assumes:
+Every admitted request gets a final response or RETRY within ``B`` cycles of
+its request flit on ``s_req``. The bound assumes:
 
-* ``L``: every ACQUIRE_UNIQUE is followed by its second GRANT beat within
-  ``L`` cycles, and every WRITEBACK by its WB_ACK within ``L`` cycles, with
-  no RETRY
+* ``L``: every ACQUIRE_UNIQUE is answered by its second GRANT beat, or by
+  RETRY, within ``L`` cycles, and every WRITEBACK by its WB_ACK within ``L``
+  cycles
+* ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
+  credited acquire is granted within ``L``
 * ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
 * the home node follows the snoop-rate rule above
-* no miss timeout and no home-channel error
+* ``MISS_TIMEOUT`` is zero or larger than ``L + D``, so no miss timeout
+  fires, and there is no home-channel error
 
-One ownership takes at most ``T = 2L + 64`` cycles: up to ``L`` for a miss
-buffer, writeback slot or way to free, ``L`` for the acquire, and 64 cycles for
-read-out, fill writes, the four held operations, pipeline and the snoop answer.
-The worst case is a request behind 63 others on one line with the line taken
-after every four, 16 ownerships. The bound from the request flit on ``s_req``
-to its response on ``m_rsp`` is::
+.. list-table:: Terms of the bound
+   :header-rows: 1
+   :widths: 12 58 30
 
-    B = 16 * (2L + 64) + 64 * (Cr + 1) + 14
+   * - Term
+     - Meaning
+     - Shipped value
+   * - ``N``
+     - tracker entries, the longest chain a request can sit at the end of
+     - 64
+   * - ``H``
+     - hold budget, the queued operations a held or yielding chain completes
+     - 4
+   * - ``K``
+     - ownerships of the line until the last entry of a full chain
+       completes, ``ceil(N / H)``
+     - 16
+   * - ``E``
+     - work on one ownership of a line: fill writes, the ``H`` held
+       operations, pipeline, read-out and snoop answer
+     - 64 cycles
+   * - ``A``
+     - acquire, ``L`` without RETRY and ``2L + D`` with it
+     - 120 or 320 cycles at ``L = 120``, ``D = 80``
 
-With ``L = 120`` and ``Cr = 1`` that is 5,006 cycles.
+A line is taken from its chain after every ``H`` operations at worst, by a
+snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
+costs the wait for a way, the acquire and the line work:
+
+* The wait for a way is at most ``L + E``. Under set pressure the way comes
+  from the oldest holder of the set, which may still wait up to ``L`` for its
+  own fill and then runs its own hold and read-out. The WB_ACK of the chain's
+  own WRITEBACK and a free miss buffer come within ``L`` and are waited for at
+  the same time.
+* The acquire takes ``A``.
+* The line work takes ``E``.
+
+A chain that yields becomes the oldest waiting chain as soon as its read-out
+is done, so it takes the next way of the set before any younger waiting
+chain. For the request at the end of that chain this costs the hold of
+another chain on every ownership, which is the ``E`` inside the wait term.
+For a request on a younger chain every ownership taken ahead of it completes
+at least ``min(H, q)`` older operations, so the older work ahead of it is
+finished within the same ``K`` ownerships. We have reasoned this through but
+not proved it. The responses of a full window then leave in at most
+``64 * (Cr + 1)`` cycles, plus the 14 cycles of the hit path::
+
+    B = K * (L + A + 2E) + 64 * (Cr + 1) + 14
+
+.. list-table:: Bound at the shipped sizes, ``L = 120``, ``Cr = 1``
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - ``B``
+     - Worst seen (``make test``, bench ``top_bound``)
+   * - no home RETRY
+     - 6,030 cycles
+     - 2,091 cycles (35%)
+   * - every first acquire answered RETRY, ``D = 80``
+     - 9,230 cycles
+     - 4,917 cycles (53%)
+
+The worst case seen comes from a 56-deep chain on one line, snooped after
+every GRANT, with four more hot lines in its set that yield to each other and
+WB_ACKs as late as ``L`` allows. A snooped line keeps its way (REACQ), so the
+deep chain never waits for a way there, and the set-pressure yield picks the
+holder with the oldest unissued operation, which is seldom a chain that is
+making progress. The wait term is therefore not reached, and we know of no
+stimulus that reaches it on every ownership.
+
+If the home node breaks ``L``, the miss timeout still answers every waiting
+entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no
+request waits forever on a lost grant, but ``B`` no longer holds.
 
 Miss timeout
 ~~~~~~~~~~~~

@@ -28,9 +28,18 @@ DISTINCT_MISS_TARGET = 0.12
 MISS_HOME_LATENCY = 120
 
 
-def response_bound(home_latency, mesh_credit_delay):
-    """B = 16 * (2L + 64) + 64 * (Cr + 1) + 14 (Response bound)."""
-    return 16 * (2 * home_latency + 64) + 64 * (mesh_credit_delay + 1) + 14
+BOUND_OWNERSHIPS = 16
+BOUND_LINE_WORK = 64
+
+
+def response_bound(home_latency, mesh_credit_delay, credit_grant_delay=None):
+    """B = K * (L + A + 2E) + 64 * (Cr + 1) + 14 (Response bound), where the acquire A
+    is L, or 2L + D when every first acquire is answered RETRY."""
+    acquire = home_latency
+    if credit_grant_delay is not None:
+        acquire = 2 * home_latency + credit_grant_delay
+    ownership = home_latency + acquire + 2 * BOUND_LINE_WORK
+    return BOUND_OWNERSHIPS * ownership + 64 * (mesh_credit_delay + 1) + 14
 
 
 # BARRIERS
