@@ -136,11 +136,12 @@ Unique responses
    flipped two bits in both copies of the response pool.
 
 Response bound
-   Every executed request is answered within
-   ``B = 16 * (2L + 64) + 64 * (Cr + 1) + 14`` cycles of its accepted copy.
-   The check is skipped, with a warning in the log, where the specification's
-   assumptions are broken on purpose: home RETRY, a provoked miss timeout,
-   stretched home latency and slow WB_ACK.
+   Every executed request is answered within the specification's response
+   bound ``B`` of its accepted copy, taken without home RETRY. The check is
+   skipped, with a warning in the log, where the specification's assumptions
+   are broken on purpose: home RETRY, a provoked miss timeout, stretched home
+   latency and slow WB_ACK. The bench ``top_bound`` checks the bound with
+   home RETRY, passing its CREDIT_GRANT delay.
 
 Double-bit errors in the cache make a granule poisoned at a moment the model
 cannot know. For the set and bank a test has flipped, a POISONED response is
@@ -179,6 +180,12 @@ five fault seeds. CI does not set it.
    * - ``top_min``
      - minimal
      - options left out
+   * - ``top_snoop``
+     - default
+     - snoops that find nothing in the unit
+   * - ``top_bound``
+     - default
+     - the response bound on its worst case
 
 .. list-table:: Test plan
    :header-rows: 1
@@ -293,6 +300,16 @@ five fault seeds. CI does not set it.
    * - test_home_retry_credit_grant
      - half the acquires refused, resent with the credit flag
      - Home-node protocol
+   * - test_snoop_miss_answered_without_data
+     - both snoop types on lines never held, taken back by a snoop, or
+       written back and acknowledged, alone and beside queued work, each
+       answered INV without data
+     - Snoop outcomes
+   * - test_response_bound_deep_chain, test_response_bound_deep_chain_home_retry
+     - a 56-deep chain on one line with four more hot lines in its set, a
+       snoop after every GRANT, and every first acquire refused in the second
+       test, against the response bound, printing the worst latency seen
+     - Response bound
    * - test_sr1_credit_recovery
      - response drops until the unit sends SYNC, request drops and flips,
        REQ_PAR_DROPS equal to the flips made
@@ -393,6 +410,77 @@ The corner bins are judged at the ports. A snoop between the read and the
 write of an atomic is counted when a snoop is sent while an accepted atomic on
 its line is unanswered. The other four are counted from the responses and
 from the test that set them up.
+
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` holds one-line RTL faults, each with its old and
+new text, the test that must catch it and its result. ``draw_mutants.py``
+draws the lines with shuf and picks each fault from a fixed list of
+operators. Each draw's command and seed are kept in ``dv/mutants/draws.txt``,
+and a new draw only adds rows and skips lines already in the table. The table
+is committed before its rows are run.
+
+``run_mutants.py`` applies each row to a copy of the tree and runs the one
+test the row names. A row is killed when that test fails in simulation, the
+cycle watchdog included, and passes on the unchanged tree. A build error or
+a wall-clock time-out is no kill. The unchanged verdicts come from the
+``make test`` results when they are newer than every source, and otherwise
+from one run of the named tests on an unchanged copy. A row whose test is ``eqy::<name>`` is instead proved
+equivalent by eqy with ``dv/mutants/eqy/<name>.eqy``, which compares the
+unchanged and the mutated file. ``make mutants`` runs the rows of the units
+listed in ``dv/mutants/units_in_ci.txt``.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Rows
+     - Units
+     - Result
+   * - 1 to 4, 31, 35, 36
+     - rfa_tracker
+     - killed by the unit bench ``rfa_tracker``
+   * - 5 to 7, 9
+     - rfa_cache
+     - killed by the unit bench ``rfa_cache``
+   * - 10 to 13, 15, 16, 18 to 20, 22, 24, 29, 32 to 34
+     - ingress, dedupe, resp, coh, alu, regs
+     - killed by ``top_basic``
+   * - 17
+     - rfa_resp
+     - killed by ``top_cases::test_dr7_timeout_late_grant``
+   * - 21
+     - rfa_coh
+     - killed by ``top_snoop::test_snoop_miss_answered_without_data``. With
+       the fault, a snoop that misses is answered with the data flag set and
+       two beats of stale data.
+   * - 23, 26
+     - rfa_alu, rfa_sync
+     - killed by ``top_sync``
+   * - 25
+     - rfa_alu
+     - proved equivalent by eqy (``eqy::rfa_alu_min``). In the build
+       without CAS128 the stage-9 CAS128 flag is loaded with zero whenever
+       stage 9 is valid, so the faulty constant never reaches a result.
+   * - 8, 14
+     - rfa_cache, rfa_dedupe
+     - waived, reasons in ``dv/mutants/waivers.txt``. Each fault makes a
+       loop that never ends and hangs the simulation at time zero.
+   * - 27, 28, 30
+     - rfa_sync, rfa_err, rfa_regs
+     - survive their benches, no catching test yet
+
+Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
+36 were drawn across the units from control logic only, so 18 of the 36 rows
+are control. A unit joins ``make mutants`` when every row of it is killed,
+proved or waived. rfa_sync, rfa_err and rfa_regs are not in yet, because of
+rows 27, 28 and 30.
+
+The eqy set-up for row 25 leaves the stage-9 valid and CAS128 registers and
+the nets derived from them unmatched, so that they fall into the partition of
+the result register, and starts ``s9_valid_reg`` at its reset value. The
+claim is therefore equivalence in every state reached after reset.
 
 Not covered yet
 ---------------
