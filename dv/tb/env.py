@@ -455,20 +455,21 @@ class Env:
         if not self.home.quiet() or self.home.owned:
             raise TestFailure(f"the unit kept lines after the sweep: {sorted(self.home.owned)}")
 
-    def executions(self):
+    def executions(self, errors):
         result = []
         for request in self.finals:
             candidates = request.candidates()
             if not candidates:
-                raise TestFailure(f"{request.describe()}: executed response but no copy "
-                                  f"reached the unit")
+                errors.append(f"{request.describe()}: executed response but no clean copy "
+                              f"before it ({request.history()})")
+                continue
             result.append(Execution(request, candidates, request.final[1], request.final[2],
                                     request.primary_candidate()))
         return result
 
     def check(self, bound=None):
         errors = []
-        executions = self.executions()
+        executions = self.executions(errors)
 
         # SERIAL REPLAY AND FINAL IMAGE
         result = replay(self.initial_memory, executions, self.tolerance)
@@ -526,8 +527,13 @@ class Env:
         late = 0
         for execution in executions:
             request = execution.request
-            accepted = max(cycle for index, cycle in request.deliveries
-                           if index <= execution.position)
+            copies = [cycle for index, cycle in request.deliveries
+                      if index <= execution.position]
+            if not copies:
+                errors.append(f"{request.describe()}: placed at arrival {execution.position}, "
+                              f"before any clean copy of it ({request.history()})")
+                continue
+            accepted = max(copies)
             latency = request.final[0] - accepted
             self.latencies.append(latency)
             if latency > bound:

@@ -331,7 +331,7 @@ def _search_order(initial, group, tolerance, budget):
             return []
         latest = sorted(e.candidates[-1] for e in remaining)
         found = []
-        for index, execution in enumerate(remaining):
+        for serial, execution in enumerate(remaining):
             after = [c for c in execution.candidates if c > position]
             if not after:
                 return []
@@ -339,8 +339,8 @@ def _search_order(initial, group, tolerance, budget):
                 else latest[0]
             if after[0] > limit and len(remaining) > 1:
                 continue
-            found.append((after[0], index))
-        found.sort()
+            found.append((after[0], serial, execution))
+        found.sort(key=lambda choice: choice[:2])
         return found
 
     choices.append(options(-1))
@@ -356,12 +356,12 @@ def _search_order(initial, group, tolerance, budget):
             positions.pop()
             remaining.append(order.pop())
             continue
-        position, index = choices[-1].pop(0)
-        execution = remaining[index]
+        # Choices hold the execution itself, because backtracking reorders remaining
+        position, _, execution = choices[-1].pop(0)
         image = images[-1].copy()
         if _step(image, execution, tolerance):
             continue
-        remaining.pop(index)
+        remaining.remove(execution)
         order.append(execution)
         positions.append(position)
         images.append(image)

@@ -49,6 +49,12 @@ class Request:
         return (f"rid {self.rid} seq {self.seq} ({self.abs_seq}) {op_name(self.opc)} "
                 f"size {self.size} addr {self.addr:#x} opnd {self.opnd:#x}")
 
+    def history(self):
+        responses = ", ".join(f"{status_name(status)} {value:#x} at {cycle}"
+                              for cycle, status, value in self.responses)
+        return (f"sent at {self.sends}, clean arrivals (index, cycle) {self.deliveries}, "
+                f"RETRY at {self.retries}, responses [{responses}]")
+
     def candidates(self):
         """Arrivals at which the unit may have accepted this request as NEW: every clean
         copy before the final response and after the last RETRY but one, because a

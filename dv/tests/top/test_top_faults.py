@@ -5,6 +5,8 @@ import cocotb
 
 from tb.defs import D
 from tb.links import TestFailure
+from tb.model import Execution, Memory, replay
+from tb.requester import Request
 from tb.scenarios import line_addr, make_env, random_int_op
 from tb import spec
 
@@ -111,3 +113,22 @@ async def test_fault_injection_seeds(dut, seed):
                                                          env.evt_faults)),
                  sum(f.flipped for f in (env.req_faults, env.rsp_faults, env.evt_faults)))
     await env.finish()
+
+
+@cocotb.test()
+async def test_replay_search_backtracks(dut):
+    """The order search keeps each execution at its own arrivals after backtracking."""
+    word = line_addr(5, 1)
+    add = Request(1, 0, D.OP_ADD, D.SIZE_64, word, 1, 0)
+    load = Request(2, 0, D.OP_LOAD, D.SIZE_64, word, 0, 0)
+
+    # ADD first at arrival 1 fits its own answer and leaves the LOAD wrong, so the
+    # search must back out of it and place the LOAD at 2 and the ADD at 4
+    executions = [Execution(add, [1, 4], D.ST_OK, 0, primary=1),
+                  Execution(load, [2], D.ST_OK, 0, primary=2)]
+    result = replay(Memory(fill=0), executions)
+    if result.errors:
+        raise TestFailure(f"no order found: {result.errors}")
+    placed = {e.request.rid: e.position for e in executions}
+    if placed != {1: 4, 2: 2}:
+        raise TestFailure(f"search placed the requests at {placed}, expected ADD 4, LOAD 2")
