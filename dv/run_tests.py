@@ -372,7 +372,11 @@ def main():
                 lambda b: launch(b, build_root, args.make_jobs, args.coverage, args.test), benches):
             for test, status in outcome["tests"]:
                 rows.append((bench["name"], test, status))
-            if outcome["error"]:
+            # An assertion stops the simulator, so a listed test that trips one is still known
+            stopped_on_listed = (outcome["error"] or "").startswith("simulator exited") and all(
+                status == "pass" or f"{bench['name']}::{test}" in listed
+                for test, status in outcome["tests"])
+            if outcome["error"] and not stopped_on_listed:
                 failed_benches.append((bench["name"], outcome["error"], outcome["log"]))
             print(f"  {bench['name']:<24} {len(outcome['tests']):3d} tests "
                   f"{outcome['seconds']:6.1f} s  {outcome['error'] or ''}", flush=True)

@@ -499,10 +499,16 @@ class Env:
                           if f["kind"] == D.EVT_RELEASE)
         if len(set(received)) != len(received):
             errors.append(f"a RELEASE event was sent twice: {received}")
-        if self.evt_faults.drop_rate or self.evt_faults.flip_rate:
+        # Rates are cleared before the drain, so the counts tell whether m_evt lost flits
+        lost = self.evt_faults.dropped + self.evt_faults.flipped
+        if lost:
+            missing = len(set(expected) - set(received))
             if not set(received) <= set(expected):
                 errors.append(f"RELEASE events {sorted(set(received) - set(expected))} "
                               f"match no release of the barrier model")
+            elif missing > lost:
+                errors.append(f"{missing} releases of the barrier model have no RELEASE "
+                              f"event, but only {lost} m_evt flits were lost")
         elif received != expected:
             errors.append(f"RELEASE events {received}, barrier model gives {expected}")
 
@@ -645,7 +651,7 @@ class Apb:
         return bool(self.pending or self.current)
 
     def queue(self, addr, data, strb):
-        if self.task is None:
+        if self.task is None or self.task.done():
             self.task = cocotb.start_soon(self._loop())
         transfer = ApbTransfer(addr, data, strb)
         self.pending.append(transfer)
@@ -683,8 +689,10 @@ class Apb:
                 self.phase = "setup"
                 continue
             else:
+                # the loop ends while idle, so it costs nothing in long runs
                 self.idle()
-                continue
+                self.phase = None
+                return
             await ReadOnly()
             self.access_cycles += 1
             if self.access_cycles > 32:

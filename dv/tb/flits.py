@@ -43,7 +43,7 @@ def parity(flit, parity_width):
     bits = 0
     for index in range(parity_width):
         chunk = (flit >> (index * PARITY_SLICE)) & 0xFFFFFFFF
-        bits |= (bin(chunk).count("1") & 1) << index
+        bits |= (chunk.bit_count() & 1) << index
     return bits
 
 

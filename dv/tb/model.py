@@ -1,3 +1,4 @@
+import bisect
 import random
 
 from .defs import D, OPCODE_NAMES, STATUS_NAMES
@@ -266,20 +267,24 @@ class Tolerance:
 
     def __init__(self):
         self.cache_dbe_sets = set()       # (set, bank) of injected cache double flips
+        self.cache_dbe_lines = set()      # (line, granule) resident when a bank row was flipped
         self.operand_dbe = False
         self.pool_dbe = False
 
-    def poison_allowed(self, request):
-        if self.operand_dbe:
-            return True
+    def granule_allowed(self, line, granule):
+        return ((line & (D.NUM_SET - 1), granule) in self.cache_dbe_sets
+                or (line, granule) in self.cache_dbe_lines)
+
+    def poisoned_granules(self, request):
         offset = request.addr % LINE_BYTES
-        for granule in range(offset // 8, (offset + request.nbytes - 1) // 8 + 1):
-            if (set_of(request.addr), granule) in self.cache_dbe_sets:
-                return True
-        return False
+        return [granule for granule in range(offset // 8, (offset + request.nbytes - 1) // 8 + 1)
+                if self.granule_allowed(line_of(request.addr), granule)]
+
+    def poison_allowed(self, request):
+        return self.operand_dbe or bool(self.poisoned_granules(request))
 
     def final_poison_allowed(self, line, granule):
-        return ((line & (D.NUM_SET - 1)), granule) in self.cache_dbe_sets
+        return self.granule_allowed(line, granule)
 
 
 def _step(image, execution, tolerance):
@@ -289,29 +294,27 @@ def _step(image, execution, tolerance):
     if (execution.status, execution.value) == (status, value):
         return None
     if execution.status == D.ST_POISONED and tolerance and tolerance.poison_allowed(request):
-        offset = request.addr % LINE_BYTES
-        if not tolerance.operand_dbe:
-            for granule in image.granules(offset, request.nbytes):
-                image.poison |= 1 << granule
+        # Where two flipped granules meet in one request, either may be the poisoned one
+        granules = tolerance.poisoned_granules(request)
+        if len(granules) == 1:
+            image.poison |= 1 << granules[0]
         return None
     return (f"{request.describe()}: response {status_name(execution.status)} "
             f"{execution.value:#x}, serial replay gives {status_name(status)} {value:#x}")
 
 
-def _replay_fixed(initial, order, tolerance):
-    image = initial.copy()
+def _replay_fixed(initial, order, step):
+    """Replay in the given order. A mismatch is reported and the model's result kept."""
+    state = initial.copy()
     errors = []
     for execution in order:
-        snapshot = image.copy()
-        error = _step(image, execution, tolerance)
+        error = step(state, execution)
         if error:
             errors.append(error)
-            image = snapshot
-            execute_memory_op(image, execution.request)
-    return image, errors
+    return state, errors
 
 
-def _search_order(initial, group, tolerance, budget):
+def _search_order(initial, group, step, budget):
     """Depth-first search for an acceptance order that every response agrees with.
 
     Each execution is placed at one of its candidate arrivals, later than the one
@@ -319,29 +322,44 @@ def _search_order(initial, group, tolerance, budget):
     candidate left after it."""
     for execution in group:
         execution.candidates = sorted(execution.candidates)
-    remaining = list(group)
+    # remaining is kept sorted by first candidate and lasts by last candidate, so a
+    # step looks only at the few executions that can go next
+    remaining = sorted(group, key=lambda e: (e.candidates[0], id(e)))
+    lasts = sorted(e.candidates[-1] for e in remaining)
     order = []
     positions = []
-    images = [initial.copy()]
+    states = [initial.copy()]
     choices = []
     steps = 0
 
     def options(position):
         if not remaining:
             return []
-        latest = sorted(e.candidates[-1] for e in remaining)
+        if lasts[0] <= position:
+            return []
+        widest = lasts[1] if len(lasts) > 1 else lasts[0]
         found = []
         for serial, execution in enumerate(remaining):
-            after = [c for c in execution.candidates if c > position]
-            if not after:
-                return []
-            limit = latest[1] if len(latest) > 1 and execution.candidates[-1] == latest[0] \
-                else latest[0]
-            if after[0] > limit and len(remaining) > 1:
+            candidates = execution.candidates
+            if candidates[0] > widest:
+                break
+            after = candidates[bisect.bisect_right(candidates, position)]
+            limit = widest if candidates[-1] == lasts[0] else lasts[0]
+            if after > limit and len(remaining) > 1:
                 continue
-            found.append((after[0], serial, execution))
+            found.append((after, serial, execution))
         found.sort(key=lambda choice: choice[:2])
         return found
+
+    def take(execution):
+        remaining.remove(execution)
+        del lasts[bisect.bisect_left(lasts, execution.candidates[-1])]
+
+    def give_back(execution):
+        keys = [(e.candidates[0], id(e)) for e in remaining]
+        remaining.insert(bisect.bisect_left(keys, (execution.candidates[0], id(execution))),
+                         execution)
+        bisect.insort(lasts, execution.candidates[-1])
 
     choices.append(options(-1))
     while remaining:
@@ -352,23 +370,40 @@ def _search_order(initial, group, tolerance, budget):
             if not order:
                 return None
             choices.pop()
-            images.pop()
+            states.pop()
             positions.pop()
-            remaining.append(order.pop())
+            give_back(order.pop())
             continue
         # Choices hold the execution itself, because backtracking reorders remaining
         position, _, execution = choices[-1].pop(0)
-        image = images[-1].copy()
-        if _step(image, execution, tolerance):
+        state = states[-1].copy()
+        execution.position = position
+        if step(state, execution):
             continue
-        remaining.remove(execution)
+        take(execution)
         order.append(execution)
         positions.append(position)
-        images.append(image)
+        states.append(state)
         choices.append(options(position))
     for execution, position in zip(order, positions):
         execution.position = position
-    return images[-1], order
+    return states[-1], order
+
+
+def _replay_group(initial, group, step, budget):
+    """Replay one line or barrier: the primary order first, then a search."""
+    order = sorted(group, key=lambda e: e.position)
+    state, errors = _replay_fixed(initial, order, step)
+    if not errors:
+        return state, order, []
+    found = _search_order(initial, group, step, budget)
+    if found is not None:
+        return found[0], found[1], []
+    order = sorted(group, key=lambda e: e.candidates[0])
+    for execution in order:
+        execution.position = execution.candidates[0]
+    state, errors = _replay_fixed(initial, order, step)
+    return state, order, errors or ["no acceptance order within the search budget"]
 
 
 def replay(initial_memory, executions, tolerance=None, budget=200000):
@@ -379,49 +414,74 @@ def replay(initial_memory, executions, tolerance=None, budget=200000):
     for execution in executions:
         if execution.request.opc in MEMORY_OPS:
             by_line.setdefault(line_of(execution.request.addr), []).append(execution)
+
+    def step(image, execution):
+        return _step(image, execution, tolerance)
+
     for line, group in sorted(by_line.items()):
-        initial = initial_memory.line(line)
-        order = sorted(group, key=lambda e: e.position)
-        image, errors = _replay_fixed(initial, order, tolerance)
-        if not errors:
-            result.final[line] = image
-            result.order[line] = order
-            continue
-        found = _search_order(initial, group, tolerance, budget)
-        if found is not None:
-            image, order = found
-            errors = []
-        else:
-            order = sorted(group, key=lambda e: e.candidates[0])
-            for execution in order:
-                execution.position = execution.candidates[0]
-            image, errors = _replay_fixed(initial, order, tolerance)
-            if not errors:
-                errors = ["no acceptance order within the search budget"]
+        image, order, errors = _replay_group(initial_memory.line(line), group, step, budget)
         result.final[line] = image
         result.order[line] = order
         result.errors.extend(f"line {line:#x}: {error}" for error in errors)
     return result
 
 
-def replay_barriers(barriers, executions, stages=()):
-    """Barrier operations replayed in acceptance order, with the member counts staged
-    over APB placed at the arrival count when each staging write was made."""
+class BarrierState:
+    """One barrier during replay, with the member counts staged over APB for it."""
+
+    __slots__ = ("table", "bar", "stages", "applied")
+
+    def __init__(self, table, bar, stages, applied=0):
+        self.table = table                # a Barriers holding this barrier only
+        self.bar = bar
+        self.stages = stages              # (arrival count + 0.5, member count), sorted
+        self.applied = applied
+
+    def copy(self):
+        table = Barriers()
+        for field in ("members", "staged", "arrivals", "generation"):
+            getattr(table, field)[self.bar] = getattr(self.table, field)[self.bar]
+        table.releases = list(self.table.releases)
+        return BarrierState(table, self.bar, self.stages, self.applied)
+
+    def stage_until(self, position):
+        while self.applied < len(self.stages) and self.stages[self.applied][0] < position:
+            self.table.stage(self.bar, self.stages[self.applied][1])
+            self.applied += 1
+
+
+def _barrier_step(state, execution):
+    state.stage_until(execution.position)
+    status, value = state.table.execute(execution.request)
+    if (execution.status, execution.value) == (status, value):
+        return None
+    if execution.status == D.ST_POISONED:
+        return f"{execution.request.describe()}: POISONED from the barrier table"
+    return (f"{execution.request.describe()}: response {status_name(execution.status)} "
+            f"{execution.value:#x}, barrier model gives {status_name(status)} {value:#x}")
+
+
+def replay_barriers(barriers, executions, stages=(), budget=200000):
+    """Barrier operations replayed per barrier in acceptance order, with the member
+    counts staged over APB placed at the arrival count when each staging write was
+    made. Where a copy's acceptance is not known, the orders are searched as for lines."""
     errors = []
     model = barriers.copy()
-    items = [(e.position, 1, e) for e in executions if e.request.opc in BARRIER_OPS]
-    items += [(position + 0.5, 0, (bar, count)) for position, bar, count in stages]
-    for _, kind, item in sorted(items, key=lambda entry: (entry[0], entry[1])):
-        if kind == 0:
-            model.stage(*item)
-            continue
-        status, value = model.execute(item.request)
-        if (item.status, item.value) == (status, value):
-            continue
-        if item.status == D.ST_POISONED:
-            errors.append(f"{item.request.describe()}: POISONED from the barrier table")
-            continue
-        errors.append(
-            f"{item.request.describe()}: response {status_name(item.status)} "
-            f"{item.value:#x}, barrier model gives {status_name(status)} {value:#x}")
+    by_bar = {}
+    for execution in executions:
+        if execution.request.opc in BARRIER_OPS:
+            bar = spec.barrier_fields(execution.request.opnd)[0]
+            by_bar.setdefault(bar, []).append(execution)
+    staged = {}
+    for position, bar, count in stages:
+        staged.setdefault(bar, []).append((position + 0.5, count))
+    for bar in sorted(set(by_bar) | set(staged)):
+        initial = BarrierState(barriers.copy(), bar, sorted(staged.get(bar, [])))
+        state, _, bar_errors = _replay_group(initial, by_bar.get(bar, []), _barrier_step,
+                                             budget)
+        state.stage_until(float("inf"))
+        errors.extend(bar_errors)
+        for field in ("members", "staged", "arrivals", "generation"):
+            getattr(model, field)[bar] = getattr(state.table, field)[bar]
+        model.releases.extend(state.table.releases)
     return model, errors

@@ -80,7 +80,7 @@ class Request:
 
 class Requester:
     def __init__(self, env, rid, seed, timeout=2000, backoff=(16, 64), window=D.WINDOW,
-                 ack_idle=32, echo=0.0):
+                 ack_idle=32, echo=0.0, late_copy=0.0):
         self.env = env
         self.rid = rid
         self.random = random.Random(seed)
@@ -89,6 +89,7 @@ class Requester:
         self.window = window
         self.ack_idle = ack_idle
         self.echo = echo
+        self.late_copy = late_copy        # share of completed requests sent once more
         self.reset()
 
     def reset(self):
@@ -120,6 +121,9 @@ class Requester:
             return self.send_queue[0]
         if self.pending and self.next_abs < self.ack_abs + self.window:
             opc, size, addr, opnd, tag = self.pending.popleft()
+            if callable(opnd):
+                # operand fixed when the sequence is given, from what the test knows by then
+                opnd = opnd()
             request = Request(self.rid, self.next_abs, opc, size, addr, opnd, self.ack_abs, tag)
             self.next_abs += 1
             self.outstanding[request.abs_seq] = request
@@ -199,6 +203,9 @@ class Requester:
             item for item in self.send_queue if item[0] is not request)
         while self.ack_abs < self.next_abs and self.ack_abs not in self.outstanding:
             self.ack_abs += 1
+        if self.late_copy and self.random.random() < self.late_copy:
+            # ahead of every flit that carries the new ack, so the unit replays it
+            self.send_queue.appendleft((request, "echo"))
         self.idle_since = cycle
         self.env.on_final(request, cycle)
 

@@ -3,6 +3,7 @@ import random
 from .defs import D
 from .env import Env
 from .model import INTEGER_OPS
+from . import spec
 
 LINE = D.LINE_BYTES
 
@@ -35,6 +36,24 @@ def random_int_op(rng, addresses, sizes=(D.SIZE_32, D.SIZE_64), ops=INTEGER_OPS)
     base = rng.choice(addresses) & ~(LINE - 1)
     offset = rng.choice(list(word_offsets(size)))
     return opc, size, base + offset, random_operand(rng, opc, size)
+
+
+def single_flip_rows(rng, reserved_sets):
+    """Every RAM row once, shuffled, so two flips never meet in one word."""
+    rows = []
+    for set_index in range(D.NUM_SET):
+        if set_index in reserved_sets:
+            continue
+        for way in range(D.NUM_WAY):
+            for bank in range(D.NUM_BANK):
+                rows.append(("cache_data", bank, spec.cache_row(set_index, way), D.ROW_W))
+    rows += [("operand", 0, row, D.OPND_W + D.OPND_CHECK_W) for row in range(D.NUM_TRK)]
+    for copy in range(2):
+        rows += [("pool", copy, row, D.POOL_DATA_W + D.POOL_CHECK_W)
+                 for row in range(D.NUM_POOL)]
+    rows += [("writeback", 0, row, D.WB_DATA_W + D.WB_CHECK_W) for row in range(2 * D.NUM_MB)]
+    rng.shuffle(rows)
+    return rows
 
 
 async def make_env(dut, bench, seed=1, options=None, **kwargs):

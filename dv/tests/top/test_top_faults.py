@@ -7,7 +7,7 @@ from tb.defs import D
 from tb.links import TestFailure
 from tb.model import Execution, Memory, replay
 from tb.requester import Request
-from tb.scenarios import line_addr, make_env, random_int_op
+from tb.scenarios import line_addr, make_env, random_int_op, single_flip_rows
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -17,24 +17,6 @@ NAME = "top_faults"
 OPTIONS = BENCH["parameters"]
 LONG = os.environ.get("RFA_LONG") == "1"
 SEEDS = [1, 2, 3, 4, 5, 6, 7, 8] if LONG else [1, 2, 3]
-
-
-def single_flip_rows(rng, reserved_sets):
-    """Every RAM row once, shuffled, so two flips never meet in one word."""
-    rows = []
-    for set_index in range(D.NUM_SET):
-        if set_index in reserved_sets:
-            continue
-        for way in range(D.NUM_WAY):
-            for bank in range(D.NUM_BANK):
-                rows.append(("cache_data", bank, spec.cache_row(set_index, way), D.ROW_W))
-    rows += [("operand", 0, row, D.OPND_W + D.OPND_CHECK_W) for row in range(D.NUM_TRK)]
-    for copy in range(2):
-        rows += [("pool", copy, row, D.POOL_DATA_W + D.POOL_CHECK_W)
-                 for row in range(D.NUM_POOL)]
-    rows += [("writeback", 0, row, D.WB_DATA_W + D.WB_CHECK_W) for row in range(2 * D.NUM_MB)]
-    rng.shuffle(rows)
-    return rows
 
 
 @cocotb.test()
@@ -132,3 +114,67 @@ async def test_replay_search_backtracks(dut):
     placed = {e.request.rid: e.position for e in executions}
     if placed != {1: 4, 2: 2}:
         raise TestFailure(f"search placed the requests at {placed}, expected ADD 4, LOAD 2")
+
+
+@cocotb.test()
+async def test_poisoned_grant_not_quarantined(dut):
+    """Poison that comes with a GRANT is no SRAM error and quarantines no way."""
+    env = await make_env(dut, NAME, seed=41, options=OPTIONS)
+    await env.apb_write(spec.REG["SCRUB_INTERVAL"], 4)
+    await env.apb_write(spec.REG["CTRL"], 1)
+    base = line_addr(40, 1)
+    env.poison(base + 8)
+    for _ in range(4):
+        poisoned = await env.do(1, D.OP_ADD, D.SIZE_64, base + 8, 1)
+        clean = await env.do(1, D.OP_ADD, D.SIZE_64, base, 1)
+        if poisoned.final[1] != D.ST_POISONED or clean.final[1] != D.ST_OK:
+            raise TestFailure(f"ADD on the poisoned granule answered {poisoned.final[1:]}, "
+                              f"beside it {clean.final[1:]}")
+
+        # a full scrub pass over the resident line, then take it back
+        await env.run(cycles=D.NUM_SET * D.NUM_WAY * 4 + 64)
+        env.home.snoop(env.cycle, base >> 6, D.SNP_INV_RET_DIRTY)
+        await env.run(until=lambda: env.home.quiet() and base >> 6 not in env.home.owned,
+                      max_cycles=2000, what="snoop of the poisoned line")
+    counts = {name: await env.read_reg(name)
+              for name in ("QUARANTINE_COUNT", "UNCORR_COUNT", "CORR_COUNT")}
+    env.log.info("after four grants of a poisoned line: %s", counts)
+    if counts["QUARANTINE_COUNT"] or counts["UNCORR_COUNT"]:
+        raise TestFailure(f"poison from the home node counted as an SRAM error: {counts}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_three_quarantined_ways(dut):
+    """Double flips on all four lines of a set quarantine three ways, and the set still
+    serves every line through the last one."""
+    env = await make_env(dut, NAME, seed=43, options=OPTIONS)
+    set_index = 44
+    resident = [line_addr(set_index, tag) for tag in range(1, 5)]
+    for rid, base in enumerate(resident):
+        await env.do(rid, D.OP_LOAD, D.SIZE_64, base + 8)
+
+    # one double flip in bank 0 of every way, read by an ADD on each line
+    env.tolerance.cache_dbe_sets.add((set_index, 0))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", 0, spec.cache_row(set_index, way), 0b101 << (7 * way))
+    await env.run(cycles=2)
+    for rid, base in enumerate(resident):
+        answer = await env.do(rid, D.OP_ADD, D.SIZE_64, base, 1)
+        if answer.final[1] != D.ST_POISONED:
+            raise TestFailure(f"ADD on a double-flipped granule answered {answer.final[1:]}")
+    await env.run(cycles=200)
+    quarantined = await env.read_reg("QUARANTINE_COUNT")
+    if quarantined != D.NUM_WAY - 1:
+        raise TestFailure(f"QUARANTINE_COUNT {quarantined} after double flips on every way "
+                          f"of one set, {D.NUM_WAY - 1} expected")
+
+    # six lines through the last way, with snoops
+    env.home.snoop_rate = 0.01
+    requesters = env.add_requesters(16, first=8, timeout=3000)
+    rng = random.Random(43)
+    lines = [line_addr(set_index, tag) for tag in range(1, 7)]
+    for requester in requesters:
+        for _ in range(20):
+            requester.push(D.OP_ADD, D.SIZE_64, rng.choice(lines) + 8, rng.randrange(1, 99))
+    await env.finish()
