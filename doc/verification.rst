@@ -74,9 +74,11 @@ its own window of 8, acks the first sequence without a final response on
 every request, and sends an ACK when idle. Each request has its own timer. A
 requester that times out resends the same flit bit for bit and keeps waiting,
 because the unit may still be executing it. After RETRY it backs off for 16 to
-64 cycles and resends. A requester fails the test on a response for a sequence
-it has not sent and on an executed response that differs from an earlier one
-for the same request. A late PROTOCOL_ERROR for a sequence that already has a
+64 cycles and resends. A test can also have a requester send a completed
+request once more, ahead of the flit that acknowledges it, so the unit answers
+it from the response pool. A requester fails the test on a response for a
+sequence it has not sent and on an executed response that differs from an
+earlier one for the same request. A late PROTOCOL_ERROR for a sequence that already has a
 final response is ignored, as the specification allows.
 
 Home-node model
@@ -122,9 +124,11 @@ Serial replay
    for another order that places every execution at one of its clean copies in
    increasing arrival order and agrees with every response. Every response and
    the final home image must match. Lines are checked separately, because their
-   order against each other is free. Barrier operations are replayed per
-   barrier in arrival order, with APB staging writes placed where they were
-   made, and the RELEASE events must match the model's releases.
+   order against each other is free. Barrier operations are replayed in the
+   same way, one barrier at a time, with APB staging writes placed where they
+   were made. The RELEASE events must match the model's releases. Where
+   ``m_evt`` lost flits, every RELEASE received must be one of the model's and
+   no more may be missing than flits were lost.
 
 Counter sums
    For every word a test names as a counter, the initial value plus the sum of
@@ -143,16 +147,23 @@ Response bound
    stretched home latency and slow WB_ACK.
 
 Double-bit errors in the cache make a granule poisoned at a moment the model
-cannot know. For the set and bank a test has flipped, a POISONED response is
-accepted in place of the replayed value, the granule stays poisoned in the
-replay from then on, and a poisoned granule in the final image is accepted.
+cannot know. A directed test names the set and bank it has flipped. The random
+injection names the granule of every line the home node records as owned in
+that set when the row is flipped, because no other line can be in the row. For
+those granules a POISONED response is accepted in place of the replayed value,
+the granule stays poisoned in the replay from then on, and a poisoned granule
+in the final image is accepted.
 
 Tests
 -----
 
 Benches are grouped so that each Verilator build serves many tests. Seeds are
 fixed in every test. ``RFA_LONG=1`` lengthens the target and fault runs and adds
-five fault seeds. CI does not set it.
+five seeds to ``test_fault_injection_seeds``. CI does not set it.
+
+The long fault runs are eight benches, ``top_faults_seed1`` to
+``top_faults_seed8``, one per seed, so that ``dv/run_tests.py`` runs them side
+by side on one model. They are part of CI.
 
 .. list-table:: Benches
    :header-rows: 1
@@ -172,7 +183,10 @@ five fault seeds. CI does not set it.
      - the three performance targets
    * - ``top_faults``
      - default
-     - fabric and SRAM fault injection over fixed seeds
+     - fabric and SRAM fault injection over fixed seeds, directed error cases
+   * - ``top_faults_seed1`` to ``top_faults_seed8``
+     - default
+     - one long fault run each
    * - ``top_sync``
      - default
      - FADD, monitors and barriers
@@ -333,6 +347,30 @@ five fault seeds. CI does not set it.
        directed single flip (CORR_COUNT) and one double flip (POISONED on its
        granule only, UNCORR_COUNT), on seeds 1 to 3
      - Targets
+   * - test_fault_seed
+     - per seed, 20,480 requests from 64 requesters: ADD on 16 counters,
+       integer operations, FADD, CAS128, BAR_ARRIVE and BAR_QUERY on four
+       barriers, with 1% drops and 1/1000 flips on the three fabric channels,
+       credit backpressure, snoops aimed at lines with queued work, home RETRY
+       on 5% of acquires, eight home-poisoned granules, scrub every 32 cycles,
+       5% of completed requests sent once more, and SRAM flips every 30 to 90
+       cycles (each row at most once): single flips in every RAM but the
+       barrier table, and at random double flips in cache rows of sets with
+       owned lines (counter sets excepted) and in one pool copy. The test
+       prints one table of what was injected and observed and checks
+       REQ_PAR_DROPS against the ``s_req`` flips, COMPLETION_COUNT against the
+       executed requests, RETRY_COUNT and PROT_ERR_COUNT against the responses
+       seen and lost, UNCORR_COUNT against the double flips that reached data
+       and the UNCORR irq cause, besides every end-of-test check
+     - Targets
+   * - test_replay_search_backtracks
+     - the order search keeps each execution at its own arrivals after it
+       backs out of a choice
+     - Checks
+   * - test_poisoned_grant_not_quarantined
+     - a line with a home-poisoned granule granted four times, with scrub,
+       leaves QUARANTINE_COUNT and UNCORR_COUNT at zero
+     - Errors and containment
    * - test_fadd_fp32, test_fadd_fp64
      - every pair of special values, random values and eight requesters on
        one word, against softfloat
@@ -401,9 +439,17 @@ Not covered yet
 * Home-channel parity errors and unexpected home messages (HOME_ERR_LOG) are
   not driven.
 * ERR_LOG and ERR_LOG_ROW contents are not compared with the injected row.
-* A barrier operation whose accepted copy is ambiguous (a RETRY lost on
-  ``m_rsp``) is placed at its first candidate only. No test drops flits while
-  barriers are in use.
+* The random double flips are judged only where they reached data (a
+  POISONED response or a poisoned granule in the home image). A flip in a row
+  that was rewritten, or in a clean line invalidated by CLEAN_INV, leaves no
+  trace, so UNCORR_COUNT is checked as at least that number, not equal to the
+  flips made. CORR_COUNT is only checked to be non-zero, because a single flip
+  can be read more than once before it is rewritten, or never.
+* No test makes double flips in the operand RAM, the writeback slots or the
+  barrier table. At random, the line or request they hit is not known at the
+  ports, and no directed test for them is written yet.
+* The response bound is not checked in ``top_faults_seed1`` to
+  ``top_faults_seed8``, because the home node answers RETRY there.
 * The SRAM injection port of the RAM wrappers has no written rule for a flip
   and a write to the same row in one cycle. The tests assume the write is
   kept.
