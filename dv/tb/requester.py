@@ -210,7 +210,9 @@ class Requester:
         self.env.on_final(request, cycle)
 
     def _match(self, seq):
-        for abs_seq in range(max(0, self.ack_abs - self.window), self.next_abs):
+        # two windows back, because the replay of a late copy can arrive after the ack
+        # has moved on by more than one window
+        for abs_seq in range(max(0, self.ack_abs - 2 * self.window), self.next_abs):
             if abs_seq % SEQ_MOD == seq:
                 request = self._request(abs_seq)
                 if request is not None:
