@@ -151,8 +151,9 @@ cannot know. A directed test names the set and bank it has flipped. The random
 injection names the granule of every line the home node records as owned in
 that set when the row is flipped, because no other line can be in the row. For
 those granules a POISONED response is accepted in place of the replayed value,
-the granule stays poisoned in the replay from then on, and a poisoned granule
-in the final image is accepted.
+and a poisoned granule in the final image is accepted. The granule stays
+poisoned in the replay from then on, unless the request covered two such
+granules (CAS128), because then either one may be the poisoned one.
 
 Tests
 -----
@@ -367,6 +368,16 @@ by side on one model. They are part of CI.
      - the order search keeps each execution at its own arrivals after it
        backs out of a choice
      - Checks
+   * - test_three_quarantined_ways
+     - double flips in bank 0 of all four ways of a set, POISONED on each
+       line, QUARANTINE_COUNT 3, then six lines of the set from 16 requesters
+       with snoops through the last way
+     - DR5
+   * - test_quarantine_keeps_last_way
+     - three ways lost to double flips, a poisoned grant into the last way,
+       then six lines of the set from 48 requesters with scrub, home RETRY,
+       snoops and backpressure, QUARANTINE_COUNT 3 before and after
+     - Errors and containment
    * - test_poisoned_grant_not_quarantined
      - a line with a home-poisoned granule granted four times, with scrub,
        leaves QUARANTINE_COUNT and UNCORR_COUNT at zero
@@ -435,7 +446,8 @@ from the test that set them up.
 Not covered yet
 ---------------
 
-* The DR5 variant with three quarantined ways is not written.
+* The DR5 variant with three quarantined ways runs six lines through the last
+  way, but no hot line holds that way while another waits.
 * Home-channel parity errors and unexpected home messages (HOME_ERR_LOG) are
   not driven.
 * ERR_LOG and ERR_LOG_ROW contents are not compared with the injected row.

@@ -178,3 +178,47 @@ async def test_three_quarantined_ways(dut):
         for _ in range(20):
             requester.push(D.OP_ADD, D.SIZE_64, rng.choice(lines) + 8, rng.randrange(1, 99))
     await env.finish()
+
+
+@cocotb.test()
+async def test_quarantine_keeps_last_way(dut):
+    """A poisoned grant into the last usable way of a set keeps that way, and traffic to
+    the set completes through it."""
+    env = await make_env(dut, NAME, seed=47, options=OPTIONS)
+    set_index = 46
+    lines = [line_addr(set_index, tag) for tag in range(1, 7)]
+    for rid, base in enumerate(lines[:4]):
+        await env.do(rid, D.OP_LOAD, D.SIZE_64, base + 8)
+
+    # three ways lost to double flips in bank 0
+    env.tolerance.cache_dbe_sets.add((set_index, 0))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", 0, spec.cache_row(set_index, way), 0b101 << (7 * way))
+    await env.run(cycles=2)
+    for rid, base in enumerate(lines[:4]):
+        await env.do(rid, D.OP_ADD, D.SIZE_64, base, 1)
+    await env.run(cycles=200)
+    before = await env.read_reg("QUARANTINE_COUNT")
+
+    # a poisoned line through the last way, then every line from 16 requesters
+    env.poison(lines[4] + 16)
+    await env.do(0, D.OP_ADD, D.SIZE_64, lines[4] + 24, 1)
+    await env.apb_write(spec.REG["SCRUB_INTERVAL"], 32)
+    await env.apb_write(spec.REG["CTRL"], 1)
+    env.home.snoop_rate = 0.01
+    env.home.retry_rate = 0.05
+    env.home.latency = (60, 160)
+    env.set_backpressure(0.1)
+    requesters = env.add_requesters(48, first=8, timeout=3000)
+    rng = random.Random(47)
+    for requester in requesters:
+        for _ in range(20):
+            requester.push(D.OP_ADD, D.SIZE_64, rng.choice(lines) + 8 * rng.randrange(1, 4),
+                           rng.randrange(1, 99))
+    await env.drain()
+    after = await env.read_reg("QUARANTINE_COUNT")
+    env.log.info("QUARANTINE_COUNT %d after the double flips, %d at the end", before, after)
+    if before != D.NUM_WAY - 1 or after != before:
+        raise TestFailure(f"QUARANTINE_COUNT {before} after double flips on every way, "
+                          f"{after} at the end, {D.NUM_WAY - 1} both times expected")
+    await env.finish()
