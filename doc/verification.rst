@@ -78,8 +78,8 @@ because the unit may still be executing it. After RETRY it backs off for 16 to
 request once more, ahead of the flit that acknowledges it, so the unit answers
 it from the response pool. A requester fails the test on a response for a
 sequence it has not sent and on an executed response that differs from an
-earlier one for the same request. A late PROTOCOL_ERROR for a sequence that already has a
-final response is ignored, as the specification allows.
+earlier one for the same request. A late PROTOCOL_ERROR for a sequence that
+already has a final response is ignored, as the specification allows.
 
 Home-node model
 ~~~~~~~~~~~~~~~
@@ -446,8 +446,9 @@ from the test that set them up.
 Not covered yet
 ---------------
 
-* The DR5 variant with three quarantined ways runs six lines through the last
-  way, but no hot line holds that way while another waits.
+* The DR5 variant with three quarantined ways runs in
+  test_three_quarantined_ways and test_quarantine_keeps_last_way, but the wait
+  of each line for the last way is not measured against a bound.
 * Home-channel parity errors and unexpected home messages (HOME_ERR_LOG) are
   not driven.
 * ERR_LOG and ERR_LOG_ROW contents are not compared with the injected row.
@@ -456,7 +457,8 @@ Not covered yet
   that was rewritten, or in a clean line invalidated by CLEAN_INV, leaves no
   trace, so UNCORR_COUNT is checked as at least that number, not equal to the
   flips made. CORR_COUNT is only checked to be non-zero, because a single flip
-  can be read more than once before it is rewritten, or never.
+  can be read more than once before it is rewritten, or never. That every
+  single flip was corrected is judged from the replay and the final image.
 * No test makes double flips in the operand RAM, the writeback slots or the
   barrier table. At random, the line or request they hit is not known at the
   ports, and no directed test for them is written yet.
