@@ -126,7 +126,7 @@ class Injector:
         self.used = set()
         self.pool_double_rows = set()
         self.singles = {}
-        self.cache_doubles = []           # (set, way, bank, lines owned in the set)
+        self.cache_doubles = []           # (cycle, set, way, bank, lines owned in the set)
         self.double_granules = set()      # (set, bank), one double flip each
         self.pool_doubles = 0
 
@@ -170,7 +170,7 @@ class Injector:
         for line in lines:
             self.env.tolerance.cache_dbe_lines.add((line, bank))
         self.inject("cache_data", bank, row, self.two_bits(D.ROW_W))
-        self.cache_doubles.append((set_index, way, bank, lines))
+        self.cache_doubles.append((self.env.cycle, set_index, way, bank, lines))
         self.env.log.info("cycle %d: double flip in cache set %d way %d bank %d, owned lines %s",
                           self.env.cycle, set_index, way, bank, [hex(line) for line in lines])
         return True
@@ -191,12 +191,17 @@ def double_flip_evidence(env, injector, poisoned_at_start):
     """Cache double flips that left a trace: a POISONED answer or a poisoned granule in
     the home image on a line resident when the row was flipped."""
     seen = 0
-    for _, _, bank, lines in injector.cache_doubles:
+    for cycle, _, _, bank, lines in injector.cache_doubles:
         for line in lines:
             if (line, bank) in poisoned_at_start:
                 continue
+            # an answer counts only if no other flipped or home-poisoned granule explains it
             answered = any(r.final[1] == D.ST_POISONED and line_of(r.addr) == line
-                           and (r.addr % 64) // 8 <= bank <= (r.addr % 64 + r.nbytes - 1) // 8
+                           and r.final[0] > cycle
+                           and env.tolerance.poisoned_granules(r) == [bank]
+                           and not any((line, g) in poisoned_at_start
+                                       for g in range((r.addr % 64) // 8,
+                                                      (r.addr % 64 + r.nbytes - 1) // 8 + 1))
                            for r in env.finals)
             if answered or env.home.memory.line(line).poison >> bank & 1:
                 seen += 1
