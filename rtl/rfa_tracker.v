@@ -1,154 +1,177 @@
 // Tracker entries, per-line chains and age-ordered issue to the cache pipeline.
-module rfa_tracker (
+`include "rfa_widths.vh"
+
+module rfa_tracker #(
+    parameter integer NUM_ENTRY   = `RFA_NUM_TRK,
+    parameter integer ENTRY_W     = $clog2(NUM_ENTRY),
+    parameter integer WAY_STATE_W = 3,
+    parameter integer NUM_EVENT   = 3,                     // FILL_DONE, LOST, WRITE
+    parameter integer NUM_HOLD    = 2,                     // snoop match, yield taken
+    parameter integer NUM_GRAN    = `RFA_VALUE_W / `RFA_GRAN_W,
+    parameter integer OFFSET_W    = `RFA_ADDR_W - `RFA_LINE_W
+) (
     input wire clk,
     input wire rst_n,
 
     // LINE LOOKUP (I1)
-    input  wire        lk_valid,
-    input  wire [45:0] lk_line,
-    input  wire        lk_alloc,
-    output wire        tr_lk_chain_hit,
-    input  wire        ca_lk_hit,
-    input  wire [ 5:0] ca_lk_set,
-    input  wire [ 1:0] ca_lk_way,
-    input  wire [ 2:0] ca_lk_state,
+    input  wire                         lk_valid,
+    input  wire [      `RFA_LINE_W-1:0] lk_line,
+    input  wire                         lk_alloc,
+    output wire                         tr_lk_chain_hit,
+    input  wire                         ca_lk_hit,
+    input  wire [       `RFA_SET_W-1:0] ca_lk_set,
+    input  wire [       `RFA_WAY_W-1:0] ca_lk_way,
+    input  wire [      WAY_STATE_W-1:0] ca_lk_state,
 
     // ALLOCATION (I2)
-    output wire         tr_alloc_ok,
-    input  wire         al_valid,
-    input  wire [  6:0] al_rid,
-    input  wire [  7:0] al_seq,
-    input  wire [  4:0] al_opc,
-    input  wire [  1:0] al_size,
+    output wire                         tr_alloc_ok,
+    input  wire                         al_valid,
+    input  wire [       `RFA_RID_W-1:0] al_rid,
+    input  wire [       `RFA_SEQ_W-1:0] al_seq,
+    input  wire [       `RFA_OPC_W-1:0] al_opc,
+    input  wire [      `RFA_SIZE_W-1:0] al_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 51:0] al_addr,      // only the offset is kept, the line comes from the lookup
+    input  wire [      `RFA_ADDR_W-1:0] al_addr,      // only the offset is kept, the line comes from the lookup
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [255:0] al_opnd,
-    input  wire [  7:0] al_pool,
+    input  wire [      `RFA_OPND_W-1:0] al_opnd,
+    input  wire [      `RFA_POOL_W-1:0] al_pool,
 
     // ISSUE LIMITS FROM THE CACHE (S3)
-    input wire [7:0] ca_rd_ok,
-    input wire [7:0] ca_wr_ok_int,
-    input wire [7:0] ca_wr_ok_fp,
-    input wire       ca_cmp_ok_int,
-    input wire       ca_cmp_ok_fp,
+    input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_int,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_fp,
+    input wire                     ca_cmp_ok_int,
+    input wire                     ca_cmp_ok_fp,
 
     // ISSUE REGISTER (S4)
-    output wire       is_valid,
-    output wire [5:0] is_entry,
-    output wire [5:0] is_set,
-    output wire [1:0] is_way,
-    output wire [2:0] is_bank,
-    output wire [1:0] is_skip_read,
-    output wire [4:0] is_opc,
-    output wire [1:0] is_size,
-    output wire [5:0] is_offset,
-    output wire [6:0] is_rid,
-    output wire [7:0] is_seq,
-    output wire [7:0] is_pool,
+    output wire                   is_valid,
+    output wire [    ENTRY_W-1:0] is_entry,
+    output wire [ `RFA_SET_W-1:0] is_set,
+    output wire [ `RFA_WAY_W-1:0] is_way,
+    output wire [`RFA_BANK_W-1:0] is_bank,
+    output wire [   NUM_GRAN-1:0] is_skip_read,
+    output wire [ `RFA_OPC_W-1:0] is_opc,
+    output wire [`RFA_SIZE_W-1:0] is_size,
+    output wire [   OFFSET_W-1:0] is_offset,
+    output wire [ `RFA_RID_W-1:0] is_rid,
+    output wire [ `RFA_SEQ_W-1:0] is_seq,
+    output wire [`RFA_POOL_W-1:0] is_pool,
 
     // OPERANDS (S7)
-    output wire         op_valid,
-    output wire [255:0] op_opnd,
-    output wire         op_dbe,
+    output wire                   op_valid,
+    output wire [`RFA_OPND_W-1:0] op_opnd,
+    output wire                   op_dbe,
 
     // ENTRY FREE
-    input wire       rs_free_valid,
-    input wire [5:0] rs_free_entry,
+    input wire               rs_free_valid,
+    input wire [ENTRY_W-1:0] rs_free_entry,
 
     // MISS REQUEST
-    output wire        tr_miss_valid,
-    output wire [ 5:0] tr_miss_entry,
-    output wire [45:0] tr_miss_line,
-    input  wire [63:0] ca_set_usable,
-    input  wire        ca_miss_ack,
-    input  wire [ 5:0] ca_miss_set,
-    input  wire [ 1:0] ca_miss_way,
+    output wire                    tr_miss_valid,
+    output wire [     ENTRY_W-1:0] tr_miss_entry,
+    output wire [ `RFA_LINE_W-1:0] tr_miss_line,
+    input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
+    input  wire                    ca_miss_ack,
+    input  wire [  `RFA_SET_W-1:0] ca_miss_set,
+    input  wire [  `RFA_WAY_W-1:0] ca_miss_way,
 
     // SET PRESSURE
-    output wire       tr_press_valid,
-    output wire [5:0] tr_press_set,
-    output wire [1:0] tr_press_way,
+    output wire                  tr_press_valid,
+    output wire [`RFA_SET_W-1:0] tr_press_set,
+    output wire [`RFA_WAY_W-1:0] tr_press_way,
 
     // CACHE EVENTS, ONE CHANNEL PER KIND
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 2:0] ca_ev_valid,
+    input wire [           NUM_EVENT-1:0] ca_ev_valid,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [17:0] ca_ev_set,        // the WRITE channel is for rfa_sync
-    input wire [ 5:0] ca_ev_way,
+    input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,        // the WRITE channel is for rfa_sync
+    input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire        ca_ev_lost_yield, // the LOST read-out was a yield, the way is gone
+    input wire                            ca_ev_lost_yield, // the LOST read-out was a yield, the way is gone
 
     // CHAIN END
-    output wire       tr_chain_end_valid,
-    output wire [5:0] tr_chain_end_set,
-    output wire [1:0] tr_chain_end_way,
+    output wire                  tr_chain_end_valid,
+    output wire [`RFA_SET_W-1:0] tr_chain_end_set,
+    output wire [`RFA_WAY_W-1:0] tr_chain_end_way,
 
     // SNOOP AND YIELD HOLD
-    input  wire [ 1:0] ca_hold_valid,       // [0] snoop match, [1] yield taken
-    input  wire [11:0] ca_hold_set,
-    input  wire [ 3:0] ca_hold_way,
-    input  wire        co_hold_valid,
-    input  wire [ 5:0] co_hold_set,
-    input  wire [ 1:0] co_hold_way,
-    output wire        tr_hold_done_valid,
-    output wire [ 5:0] tr_hold_done_set,
-    output wire [ 1:0] tr_hold_done_way,
+    input  wire [          NUM_HOLD-1:0] ca_hold_valid,       // [0] snoop match, [1] yield taken
+    input  wire [NUM_HOLD*`RFA_SET_W-1:0] ca_hold_set,
+    input  wire [NUM_HOLD*`RFA_WAY_W-1:0] ca_hold_way,
+    input  wire                           co_hold_valid,
+    input  wire [         `RFA_SET_W-1:0] co_hold_set,
+    input  wire [         `RFA_WAY_W-1:0] co_hold_way,
+    output wire                           tr_hold_done_valid,
+    output wire [         `RFA_SET_W-1:0] tr_hold_done_set,
+    output wire [         `RFA_WAY_W-1:0] tr_hold_done_way,
 
     // MISS TIMEOUT
-    input  wire       co_tmo_valid,
-    input  wire [5:0] co_tmo_set,
-    input  wire [1:0] co_tmo_way,
-    output wire       tr_tret_valid,
-    output wire [5:0] tr_tret_entry,
-    output wire [6:0] tr_tret_rid,
-    output wire [7:0] tr_tret_seq,
-    output wire [7:0] tr_tret_pool,
-    input  wire       rs_tret_ready,
+    input  wire                   co_tmo_valid,
+    input  wire [ `RFA_SET_W-1:0] co_tmo_set,
+    input  wire [ `RFA_WAY_W-1:0] co_tmo_way,
+    output wire                   tr_tret_valid,
+    output wire [    ENTRY_W-1:0] tr_tret_entry,
+    output wire [ `RFA_RID_W-1:0] tr_tret_rid,
+    output wire [ `RFA_SEQ_W-1:0] tr_tret_seq,
+    output wire [`RFA_POOL_W-1:0] tr_tret_pool,
+    input  wire                   rs_tret_ready,
 
     // OPERAND RAM ERRORS
-    output wire       tr_ce,
-    output wire       tr_ue,
-    output wire [9:0] tr_err_syndrome,
-    output wire [5:0] tr_err_row
+    output wire                         tr_ce,
+    output wire                         tr_ue,
+    output wire [`RFA_OPND_CHECK_W-1:0] tr_err_syndrome,
+    output wire [          ENTRY_W-1:0] tr_err_row
 );
 
   `include "rfa_defs.vh"
 
-  localparam integer N = RFA_NUM_TRK;
-  localparam integer IW = RFA_TRK_W;
+  localparam integer N = NUM_ENTRY;
+  localparam integer IW = ENTRY_W;
   localparam integer LW = RFA_LINE_W;
   localparam integer SW = RFA_SET_W;
   localparam integer WW = RFA_WAY_W;
-  localparam integer CNT_W = IW + 1;
+  localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
   localparam integer HIST = 5;  // issue history depth for the same-granule rules
 
-  // Tag states as the cache reports them
-  localparam [2:0] TAG_INV = 3'd0;
-  localparam [2:0] TAG_PEND = 3'd1;
-  localparam [2:0] TAG_VALID = 3'd2;
-  localparam [2:0] TAG_HELD = 3'd3;
-  localparam [2:0] TAG_SNOOPED = 3'd4;
-  localparam [2:0] TAG_REACQ = 3'd5;
+  // Operation fields
+  localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
+  localparam integer MASK_W = RFA_NUM_BANK;
+  localparam [MASK_W-1:0] MASK_ONE = {{(MASK_W - 1) {1'b0}}, 1'b1};
+  localparam integer GRAN_LO = 0;
+  localparam integer GRAN_HI = 1;
 
-  // Cache event channels
+  // Tag states as the cache reports them
+  localparam [WAY_STATE_W-1:0] TAG_INV = RFA_WS_INV;
+  localparam [WAY_STATE_W-1:0] TAG_PEND = RFA_WS_PEND;
+  localparam [WAY_STATE_W-1:0] TAG_VALID = RFA_WS_VALID;
+  localparam [WAY_STATE_W-1:0] TAG_HELD = RFA_WS_HELD;
+  localparam [WAY_STATE_W-1:0] TAG_SNOOPED = RFA_WS_SNOOPED;
+  localparam [WAY_STATE_W-1:0] TAG_REACQ = RFA_WS_REACQ;
+
+  // Cache event channels and hold sources
   localparam integer EV_FILL = 0;
   localparam integer EV_LOST = 1;
+  localparam integer HOLD_SNOOP = 0;
+  localparam integer HOLD_YIELD = 1;
 
   // Chain line states
-  localparam [1:0] LS_READY = 2'd0;  // line held, atomics may run
-  localparam [1:0] LS_FILL = 2'd1;  // waiting for FILL_DONE
-  localparam [1:0] LS_LOST = 2'd2;  // waiting for LOST
-  localparam [1:0] LS_NEED = 2'd3;  // asks for a line
+  localparam integer LS_W = 2;
+  localparam [LS_W-1:0] LS_READY = 2'd0;  // line held, atomics may run
+  localparam [LS_W-1:0] LS_FILL = 2'd1;  // waiting for FILL_DONE
+  localparam [LS_W-1:0] LS_LOST = 2'd2;  // waiting for LOST
+  localparam [LS_W-1:0] LS_NEED = 2'd3;  // asks for a line
 
   // Chain hold states
-  localparam [1:0] HOLD_NONE = 2'd0;
-  localparam [1:0] HOLD_PEND = 2'd1;  // budget counted at the fill
-  localparam [1:0] HOLD_RUN = 2'd2;
-  localparam [1:0] HOLD_DONE = 2'd3;
+  localparam integer HOLD_W = 2;
+  localparam [HOLD_W-1:0] HOLD_NONE = 2'd0;
+  localparam [HOLD_W-1:0] HOLD_PEND = 2'd1;  // budget counted at the fill
+  localparam [HOLD_W-1:0] HOLD_RUN = 2'd2;
+  localparam [HOLD_W-1:0] HOLD_DONE = 2'd3;
 
-  localparam [2:0] BUDGET_MAX = RFA_HOLD_OPS[2:0];
+  localparam integer BUDGET_W = $clog2(RFA_HOLD_OPS + 1);
+  localparam [BUDGET_W-1:0] BUDGET_MAX = RFA_HOLD_OPS[BUDGET_W-1:0];
+  localparam [BUDGET_W-1:0] BUDGET_ONE = {{(BUDGET_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
@@ -172,12 +195,12 @@ module rfa_tracker (
   reg [      N-1:0] en_tret_reg;
   reg [   N*IW-1:0] en_chain_reg;
   reg [   N*IW-1:0] en_next_reg;
-  reg [    N*7-1:0] en_rid_reg;
-  reg [    N*8-1:0] en_seq_reg;
-  reg [    N*8-1:0] en_pool_reg;
-  reg [    N*5-1:0] en_opc_reg;
-  reg [    N*2-1:0] en_size_reg;
-  reg [    N*6-1:0] en_offset_reg;
+  reg [N*RFA_RID_W-1:0] en_rid_reg;
+  reg [N*RFA_SEQ_W-1:0] en_seq_reg;
+  reg [N*RFA_POOL_W-1:0] en_pool_reg;
+  reg [N*RFA_OPC_W-1:0] en_opc_reg;
+  reg [N*RFA_SIZE_W-1:0] en_size_reg;
+  reg [N*OFFSET_W-1:0] en_offset_reg;
 
   reg [      N-1:0] en_valid_next;
   reg [      N-1:0] en_head_next;
@@ -192,9 +215,9 @@ module rfa_tracker (
   reg [   N*SW-1:0] ch_set_reg;
   reg [   N*WW-1:0] ch_way_reg;
   reg [      N-1:0] ch_has_way_reg;
-  reg [    N*2-1:0] ch_state_reg;
-  reg [    N*2-1:0] ch_hold_reg;
-  reg [    N*3-1:0] ch_budget_reg;
+  reg [N*LS_W-1:0] ch_state_reg;
+  reg [N*HOLD_W-1:0] ch_hold_reg;
+  reg [N*BUDGET_W-1:0] ch_budget_reg;
   reg [      N-1:0] ch_head_valid_reg;
   reg [   N*IW-1:0] ch_tail_reg;
   reg [N*CNT_W-1:0] ch_live_reg;
@@ -207,9 +230,9 @@ module rfa_tracker (
   reg [   N*SW-1:0] ch_set_next;
   reg [   N*WW-1:0] ch_way_next;
   reg [      N-1:0] ch_has_way_next;
-  reg [    N*2-1:0] ch_state_next;
-  reg [    N*2-1:0] ch_hold_next;
-  reg [    N*3-1:0] ch_budget_next;
+  reg [N*LS_W-1:0] ch_state_next;
+  reg [N*HOLD_W-1:0] ch_hold_next;
+  reg [N*BUDGET_W-1:0] ch_budget_next;
   reg [      N-1:0] ch_head_valid_next;
   reg [   N*IW-1:0] ch_tail_next;
   reg [N*CNT_W-1:0] ch_live_next;
@@ -225,8 +248,8 @@ module rfa_tracker (
   reg [     SW-1:0] i2_set_reg;
   reg [     WW-1:0] i2_way_reg;
   reg               i2_has_way_reg;
-  reg [        1:0] i2_state_reg;
-  reg [        1:0] i2_hold_reg;
+  reg [LS_W-1:0] i2_state_reg;
+  reg [HOLD_W-1:0] i2_hold_reg;
 
   reg [     IW-1:0] entry_pick_reg;  // entry for the next I1 request
   reg [     IW-1:0] chain_pick_reg;  // chain slot for the next I1 request
@@ -237,17 +260,17 @@ module rfa_tracker (
   reg [     IW-1:0] is_entry_reg;
   reg [     SW-1:0] is_set_reg;
   reg [     WW-1:0] is_way_reg;
-  reg [        1:0] is_skip_read_reg;
-  reg [        4:0] is_opc_reg;
-  reg [        1:0] is_size_reg;
-  reg [        5:0] is_offset_reg;
-  reg [        6:0] is_rid_reg;
-  reg [        7:0] is_seq_reg;
-  reg [        7:0] is_pool_reg;
+  reg [NUM_GRAN-1:0] is_skip_read_reg;
+  reg [RFA_OPC_W-1:0] is_opc_reg;
+  reg [RFA_SIZE_W-1:0] is_size_reg;
+  reg [OFFSET_W-1:0] is_offset_reg;
+  reg [RFA_RID_W-1:0] is_rid_reg;
+  reg [RFA_SEQ_W-1:0] is_seq_reg;
+  reg [RFA_POOL_W-1:0] is_pool_reg;
 
   reg [   HIST-1:0] hist_valid_reg;
   reg [HIST*IW-1:0] hist_chain_reg;
-  reg [ HIST*8-1:0] hist_mask_reg;
+  reg [HIST*MASK_W-1:0] hist_mask_reg;
   reg [   HIST-1:0] hist_fp_reg;
   reg [   HIST-1:0] hist_minmax_reg;
 
@@ -273,9 +296,9 @@ module rfa_tracker (
 
   reg               tret_valid_reg;
   reg [     IW-1:0] tret_entry_reg;
-  reg [        6:0] tret_rid_reg;
-  reg [        7:0] tret_seq_reg;
-  reg [        7:0] tret_pool_reg;
+  reg [RFA_RID_W-1:0] tret_rid_reg;
+  reg [RFA_SEQ_W-1:0] tret_seq_reg;
+  reg [RFA_POOL_W-1:0] tret_pool_reg;
 
 
   // LINE CAM WITH THE I2 BYPASS
@@ -299,8 +322,8 @@ module rfa_tracker (
 
   // LOOKUP STATE FOR A NEW CHAIN
   // Events of the I1 cycle are applied here, and those of the I2 cycle in the chain update.
-  reg [1:0] lk_state;
-  reg [1:0] lk_hold;
+  reg [LS_W-1:0] lk_state;
+  reg [HOLD_W-1:0] lk_hold;
   reg       lk_has_way;
 
   always @(*) begin
@@ -335,9 +358,9 @@ module rfa_tracker (
   end
 
   // PER-ENTRY OPERATION SHAPE
-  reg [N*8-1:0] en_mask;
-  reg [N*8-1:0] en_lo_mask;
-  reg [N*8-1:0] en_hi_mask;
+  reg [N*MASK_W-1:0] en_mask;
+  reg [N*MASK_W-1:0] en_lo_mask;
+  reg [N*MASK_W-1:0] en_hi_mask;
   reg [  N-1:0] en_wide;
   reg [  N-1:0] en_fp;
   reg [  N-1:0] en_minmax;
@@ -345,13 +368,14 @@ module rfa_tracker (
   always @(*) begin : operation_shape
     integer e;
     for (e = 0; e < N; e = e + 1) begin
-      en_wide[e] = (en_size_reg[e*2+:2] == RFA_SIZE_128);
-      en_fp[e] = (en_opc_reg[e*5+:5] == RFA_OP_FADD);
-      en_minmax[e] = (en_opc_reg[e*5+:5] == RFA_OP_SMIN) || (en_opc_reg[e*5+:5] == RFA_OP_SMAX)
-          || (en_opc_reg[e*5+:5] == RFA_OP_UMIN) || (en_opc_reg[e*5+:5] == RFA_OP_UMAX);
-      en_lo_mask[e*8+:8] = 8'd1 << en_offset_reg[e*6+3+:3];
-      en_hi_mask[e*8+:8] = en_wide[e] ? (8'd1 << {en_offset_reg[e*6+4+:2], 1'b1}) : 8'd0;
-      en_mask[e*8+:8] = en_lo_mask[e*8+:8] | en_hi_mask[e*8+:8];
+      en_wide[e] = (en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W] == RFA_SIZE_128);
+      en_fp[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_FADD);
+      en_minmax[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMAX)
+          || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMAX);
+      en_lo_mask[e*MASK_W+:MASK_W] = MASK_ONE << en_offset_reg[e*OFFSET_W+BANK_LSB+:RFA_BANK_W];
+      en_hi_mask[e*MASK_W+:MASK_W] = en_wide[e]
+          ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1}) : {MASK_W{1'b0}};
+      en_mask[e*MASK_W+:MASK_W] = en_lo_mask[e*MASK_W+:MASK_W] | en_hi_mask[e*MASK_W+:MASK_W];
     end
   end
 
@@ -380,16 +404,16 @@ module rfa_tracker (
     integer e;
     integer k;
     for (c = 0; c < N; c = c + 1) begin
-      chain_issue_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_READY)
-          && ((ch_hold_reg[c*2+:2] == HOLD_NONE) || (ch_hold_reg[c*2+:2] == HOLD_RUN));
-      chain_need_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_NEED)
+      chain_issue_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
+          && ((ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) || (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_RUN));
+      chain_need_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED)
           && ch_head_valid_reg[c] && (ca_set_usable[ch_set_reg[c*SW+:SW]] || ch_has_way_reg[c])
           && !(miss_ack && (miss_chain_reg == c[IW-1:0]));
-      chain_wait[c] = ch_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_NEED) && ch_head_valid_reg[c]
+      chain_wait[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED) && ch_head_valid_reg[c]
           && !ch_has_way_reg[c] && !ca_set_usable[ch_set_reg[c*SW+:SW]];
       chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
-          && ch_head_valid_reg[c] && (ch_state_reg[c*2+:2] == LS_READY)
-          && (ch_hold_reg[c*2+:2] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
+          && ch_head_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
+          && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
     end
 
     for (e = 0; e < N; e = e + 1) begin
@@ -398,9 +422,9 @@ module rfa_tracker (
       gap_block[e] = 1'b0;
       for (k = 0; k < HIST; k = k + 1) begin
         match_lo = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
-            && |(hist_mask_reg[k*8+:8] & en_lo_mask[e*8+:8]);
+            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_lo_mask[e*MASK_W+:MASK_W]);
         match_hi = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
-            && |(hist_mask_reg[k*8+:8] & en_hi_mask[e*8+:8]);
+            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_hi_mask[e*MASK_W+:MASK_W]);
         skip_lo[e] = skip_lo[e] || match_lo;
         skip_hi[e] = skip_hi[e] || match_hi;
         // FADD results forward only from four cycles on, min and max from two
@@ -412,9 +436,10 @@ module rfa_tracker (
         end
       end
 
-      read_ok = (skip_lo[e] || |(ca_rd_ok & en_lo_mask[e*8+:8]))
-          && (!en_wide[e] || skip_hi[e] || |(ca_rd_ok & en_hi_mask[e*8+:8]));
-      write_ok = en_fp[e] ? &(ca_wr_ok_fp | ~en_mask[e*8+:8]) : &(ca_wr_ok_int | ~en_mask[e*8+:8]);
+      read_ok = (skip_lo[e] || |(ca_rd_ok & en_lo_mask[e*MASK_W+:MASK_W]))
+          && (!en_wide[e] || skip_hi[e] || |(ca_rd_ok & en_hi_mask[e*MASK_W+:MASK_W]));
+      write_ok = en_fp[e] ? &(ca_wr_ok_fp | ~en_mask[e*MASK_W+:MASK_W])
+          : &(ca_wr_ok_int | ~en_mask[e*MASK_W+:MASK_W]);
       done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
 
       issue_request[e] = en_valid_reg[e] && en_head_reg[e]
@@ -433,7 +458,10 @@ module rfa_tracker (
   wire [N-1:0] wait_grant;
   wire [N-1:0] yield_grant;
 
-  rfa_tracker_age u_age (
+  rfa_tracker_age #(
+      .NUM_ENTRY(NUM_ENTRY),
+      .ENTRY_W  (ENTRY_W)
+  ) u_age (
       .clk          (clk),
       .rst_n        (rst_n),
       .alloc_valid  (alloc),
@@ -480,9 +508,9 @@ module rfa_tracker (
   reg  [   SW-1:0] cur_set;
   reg  [   WW-1:0] cur_way;
   reg              cur_has_way;
-  reg  [      1:0] cur_state;
-  reg  [      1:0] cur_hold;
-  reg  [      2:0] cur_budget;
+  reg  [LS_W-1:0] cur_state;
+  reg  [HOLD_W-1:0] cur_hold;
+  reg  [BUDGET_W-1:0] cur_budget;
   reg              cur_head_valid;
   reg  [CNT_W-1:0] cur_live;
   reg  [CNT_W-1:0] cur_queued;
@@ -537,9 +565,11 @@ module rfa_tracker (
       match_has_way = match_start ? i2_has_way_reg : ch_has_way_reg[c];
       hold_hit[c] = match_valid && match_has_way && co_hold_valid && (co_hold_set == match_set)
           && (co_hold_way == match_way);
-      arm_hit[c] = match_valid && match_has_way && ((ca_hold_valid[0] && (ca_hold_set[5:0] == match_set)
-          && (ca_hold_way[1:0] == match_way)) || (ca_hold_valid[1] && (ca_hold_set[11:6] == match_set)
-          && (ca_hold_way[3:2] == match_way)));
+      arm_hit[c] = match_valid && match_has_way
+          && ((ca_hold_valid[HOLD_SNOOP] && (ca_hold_set[HOLD_SNOOP*SW+:SW] == match_set)
+          && (ca_hold_way[HOLD_SNOOP*WW+:WW] == match_way)) || (ca_hold_valid[HOLD_YIELD]
+          && (ca_hold_set[HOLD_YIELD*SW+:SW] == match_set)
+          && (ca_hold_way[HOLD_YIELD*WW+:WW] == match_way)));
       tmo_hit[c] = match_valid && match_has_way && co_tmo_valid && (co_tmo_set == match_set)
           && (co_tmo_way == match_way);
 
@@ -548,7 +578,7 @@ module rfa_tracker (
       // resends link behind the hold and the snoop is answered after the fill.
       end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*CNT_W+:CNT_W] == {CNT_W{1'b0}})
           && !ch_done_req_reg[c] && !(alloc && (i2_chain_reg == c[IW-1:0])) && !i1_hold_chain[c]
-          && !hold_hit[c] && (ch_hold_reg[c*2+:2] != HOLD_PEND);
+          && !hold_hit[c] && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
     end
   end
 
@@ -580,14 +610,14 @@ module rfa_tracker (
       cur_set = start_here ? i2_set_reg : ch_set_reg[c*SW+:SW];
       cur_way = start_here ? i2_way_reg : ch_way_reg[c*WW+:WW];
       cur_has_way = start_here ? i2_has_way_reg : ch_has_way_reg[c];
-      cur_state = start_here ? i2_state_reg : ch_state_reg[c*2+:2];
-      cur_hold = start_here ? i2_hold_reg : ch_hold_reg[c*2+:2];
-      cur_budget = start_here ? 3'd0 : ch_budget_reg[c*3+:3];
+      cur_state = start_here ? i2_state_reg : ch_state_reg[c*LS_W+:LS_W];
+      cur_hold = start_here ? i2_hold_reg : ch_hold_reg[c*HOLD_W+:HOLD_W];
+      cur_budget = start_here ? {BUDGET_W{1'b0}} : ch_budget_reg[c*BUDGET_W+:BUDGET_W];
       cur_head_valid = start_here ? 1'b0 : ch_head_valid_reg[c];
       cur_live = start_here ? {CNT_W{1'b0}} : ch_live_reg[c*CNT_W+:CNT_W];
       cur_queued = start_here ? {CNT_W{1'b0}} : ch_queued_reg[c*CNT_W+:CNT_W];
       cur_ack = start_here ? 1'b0 : ch_hold_ack_reg[c];
-      done_before = !start_here && (ch_hold_reg[c*2+:2] == HOLD_DONE) && ch_hold_ack_reg[c];
+      done_before = !start_here && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_DONE) && ch_hold_ack_reg[c];
       done_set = 1'b0;
       count_budget = 1'b0;
 
@@ -614,7 +644,7 @@ module rfa_tracker (
       if (lost_match && ((cur_state == LS_READY) || (cur_state == LS_LOST))) begin
         cur_state  = LS_NEED;
         cur_hold   = HOLD_NONE;
-        cur_budget = 3'd0;
+        cur_budget = {BUDGET_W{1'b0}};
         cur_ack    = 1'b0;
         if (ca_ev_lost_yield) begin
           cur_has_way = 1'b0;
@@ -634,7 +664,7 @@ module rfa_tracker (
         end
       end
       if (count_budget) begin
-        cur_budget = (cur_queued > CNT_HOLD) ? BUDGET_MAX : cur_queued[2:0];
+        cur_budget = (cur_queued > CNT_HOLD) ? BUDGET_MAX : cur_queued[BUDGET_W-1:0];
         cur_hold   = (cur_queued == {CNT_W{1'b0}}) ? HOLD_DONE : HOLD_RUN;
       end
 
@@ -650,8 +680,8 @@ module rfa_tracker (
       queued_left = cur_queued - (issue_here ? CNT_ONE : {CNT_W{1'b0}});
       head_after  = issue_here ? !pick_is_tail : cur_head_valid;
       if (issue_here && (cur_hold == HOLD_RUN)) begin
-        cur_budget = cur_budget - 3'd1;
-        if (cur_budget == 3'd0) begin
+        cur_budget = cur_budget - BUDGET_ONE;
+        if (cur_budget == {BUDGET_W{1'b0}}) begin
           cur_hold = HOLD_DONE;
         end
       end
@@ -664,7 +694,7 @@ module rfa_tracker (
             cur_hold = HOLD_PEND;
           end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
             cur_hold   = HOLD_RUN;
-            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[2:0];
+            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
           end else begin
             cur_hold = HOLD_DONE;
           end
@@ -688,7 +718,7 @@ module rfa_tracker (
         queued_left = {CNT_W{1'b0}};
         if (cur_hold == HOLD_RUN) begin
           cur_hold   = HOLD_DONE;
-          cur_budget = 3'd0;
+          cur_budget = {BUDGET_W{1'b0}};
         end
       end
 
@@ -698,10 +728,10 @@ module rfa_tracker (
       ch_set_next[c*SW+:SW] = cur_set;
       ch_way_next[c*WW+:WW] = cur_way;
       ch_has_way_next[c] = cur_has_way;
-      ch_state_next[c*2+:2] = cur_state;
-      ch_hold_next[c*2+:2] = cur_hold;
+      ch_state_next[c*LS_W+:LS_W] = cur_state;
+      ch_hold_next[c*HOLD_W+:HOLD_W] = cur_hold;
       ch_hold_ack_next[c] = cur_ack;
-      ch_budget_next[c*3+:3] = cur_budget;
+      ch_budget_next[c*BUDGET_W+:BUDGET_W] = cur_budget;
       ch_head_valid_next[c] = head_after;
       ch_queued_next[c*CNT_W+:CNT_W] = queued_left;
       ch_live_next[c*CNT_W+:CNT_W] = cur_live + (link_here ? CNT_ONE : {CNT_W{1'b0}})
@@ -767,9 +797,9 @@ module rfa_tracker (
   end
 
   // FREE ENTRY AND CHAIN SLOT FOR THE NEXT REQUEST
-  wire [N-1:0] entry_avail = ~en_valid_next & ~(i1_take ? (64'd1 << entry_pick_reg) : {N{1'b0}});
+  wire [N-1:0] entry_avail = ~en_valid_next & ~(i1_take ? ({{(N - 1) {1'b0}}, 1'b1} << entry_pick_reg) : {N{1'b0}});
   wire [N-1:0] chain_avail = ~ch_valid_next
-      & ~((i1_take && !lk_hit) ? (64'd1 << chain_pick_reg) : {N{1'b0}});
+      & ~((i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}});
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -782,9 +812,9 @@ module rfa_tracker (
       en_next_reg <= {N * IW{1'b0}};
       ch_valid_reg <= {N{1'b0}};
       ch_has_way_reg <= {N{1'b0}};
-      ch_state_reg <= {N * 2{1'b0}};
-      ch_hold_reg <= {N * 2{1'b0}};
-      ch_budget_reg <= {N * 3{1'b0}};
+      ch_state_reg <= {N * LS_W{1'b0}};
+      ch_hold_reg <= {N * HOLD_W{1'b0}};
+      ch_budget_reg <= {N * BUDGET_W{1'b0}};
       ch_head_valid_reg <= {N{1'b0}};
       ch_tail_reg <= {N * IW{1'b0}};
       ch_live_reg <= {N * CNT_W{1'b0}};
@@ -863,27 +893,28 @@ module rfa_tracker (
     i2_way_reg  <= ca_lk_way;
 
     if (alloc) begin
-      en_rid_reg[i2_entry_reg*7+:7] <= al_rid;
-      en_seq_reg[i2_entry_reg*8+:8] <= al_seq;
-      en_pool_reg[i2_entry_reg*8+:8] <= al_pool;
-      en_opc_reg[i2_entry_reg*5+:5] <= al_opc;
-      en_size_reg[i2_entry_reg*2+:2] <= al_size;
-      en_offset_reg[i2_entry_reg*6+:6] <= al_addr[5:0];
+      en_rid_reg[i2_entry_reg*RFA_RID_W+:RFA_RID_W] <= al_rid;
+      en_seq_reg[i2_entry_reg*RFA_SEQ_W+:RFA_SEQ_W] <= al_seq;
+      en_pool_reg[i2_entry_reg*RFA_POOL_W+:RFA_POOL_W] <= al_pool;
+      en_opc_reg[i2_entry_reg*RFA_OPC_W+:RFA_OPC_W] <= al_opc;
+      en_size_reg[i2_entry_reg*RFA_SIZE_W+:RFA_SIZE_W] <= al_size;
+      en_offset_reg[i2_entry_reg*OFFSET_W+:OFFSET_W] <= al_addr[OFFSET_W-1:0];
     end
 
     is_entry_reg <= pick_entry;
     is_set_reg <= ch_set_reg[pick_chain*SW+:SW];
     is_way_reg <= ch_way_reg[pick_chain*WW+:WW];
-    is_skip_read_reg <= {skip_hi[pick_entry] && en_wide[pick_entry], skip_lo[pick_entry]};
-    is_opc_reg <= en_opc_reg[pick_entry*5+:5];
-    is_size_reg <= en_size_reg[pick_entry*2+:2];
-    is_offset_reg <= en_offset_reg[pick_entry*6+:6];
-    is_rid_reg <= en_rid_reg[pick_entry*7+:7];
-    is_seq_reg <= en_seq_reg[pick_entry*8+:8];
-    is_pool_reg <= en_pool_reg[pick_entry*8+:8];
+    is_skip_read_reg[GRAN_LO] <= skip_lo[pick_entry];
+    is_skip_read_reg[GRAN_HI] <= skip_hi[pick_entry] && en_wide[pick_entry];
+    is_opc_reg <= en_opc_reg[pick_entry*RFA_OPC_W+:RFA_OPC_W];
+    is_size_reg <= en_size_reg[pick_entry*RFA_SIZE_W+:RFA_SIZE_W];
+    is_offset_reg <= en_offset_reg[pick_entry*OFFSET_W+:OFFSET_W];
+    is_rid_reg <= en_rid_reg[pick_entry*RFA_RID_W+:RFA_RID_W];
+    is_seq_reg <= en_seq_reg[pick_entry*RFA_SEQ_W+:RFA_SEQ_W];
+    is_pool_reg <= en_pool_reg[pick_entry*RFA_POOL_W+:RFA_POOL_W];
 
     hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
-    hist_mask_reg <= {hist_mask_reg[(HIST-1)*8-1:0], en_mask[pick_entry*8+:8]};
+    hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], en_mask[pick_entry*MASK_W+:MASK_W]};
     hist_fp_reg <= {hist_fp_reg[HIST-2:0], en_fp[pick_entry]};
     hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], en_minmax[pick_entry]};
 
@@ -908,14 +939,17 @@ module rfa_tracker (
 
     if (tret_load) begin
       tret_entry_reg <= tret_pick;
-      tret_rid_reg   <= en_rid_reg[tret_pick*7+:7];
-      tret_seq_reg   <= en_seq_reg[tret_pick*8+:8];
-      tret_pool_reg  <= en_pool_reg[tret_pick*8+:8];
+      tret_rid_reg   <= en_rid_reg[tret_pick*RFA_RID_W+:RFA_RID_W];
+      tret_seq_reg   <= en_seq_reg[tret_pick*RFA_SEQ_W+:RFA_SEQ_W];
+      tret_pool_reg  <= en_pool_reg[tret_pick*RFA_POOL_W+:RFA_POOL_W];
     end
   end
 
   // OPERAND RAM
-  rfa_tracker_opnd u_opnd (
+  rfa_tracker_opnd #(
+      .NUM_ENTRY(NUM_ENTRY),
+      .ENTRY_W  (ENTRY_W)
+  ) u_opnd (
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_en      (alloc),
@@ -939,7 +973,7 @@ module rfa_tracker (
   assign is_entry = is_entry_reg;
   assign is_set = is_set_reg;
   assign is_way = is_way_reg;
-  assign is_bank = is_offset_reg[5:3];
+  assign is_bank = is_offset_reg[OFFSET_W-1:BANK_LSB];
   assign is_skip_read = is_skip_read_reg;
   assign is_opc = is_opc_reg;
   assign is_size = is_size_reg;

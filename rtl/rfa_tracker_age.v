@@ -1,44 +1,65 @@
 // Age matrix over the tracker entries with four oldest-first pickers.
-module rfa_tracker_age (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        alloc_valid,
-    input  wire [ 5:0] alloc_entry,
-    input  wire [63:0] entry_valid,
-    input  wire [63:0] issue_request,
-    input  wire [63:0] miss_request,
-    input  wire [63:0] wait_request,
-    input  wire [63:0] yield_request,
-    output wire [63:0] issue_grant,
-    output wire [63:0] miss_grant,
-    output wire [63:0] wait_grant,
-    output wire [63:0] yield_grant
+`include "rfa_widths.vh"
+
+module rfa_tracker_age #(
+    parameter integer NUM_ENTRY = `RFA_NUM_TRK,
+    parameter integer ENTRY_W   = $clog2(NUM_ENTRY)
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 alloc_valid,
+    input  wire [  ENTRY_W-1:0] alloc_entry,
+    input  wire [NUM_ENTRY-1:0] entry_valid,
+    input  wire [NUM_ENTRY-1:0] issue_request,
+    input  wire [NUM_ENTRY-1:0] miss_request,
+    input  wire [NUM_ENTRY-1:0] wait_request,
+    input  wire [NUM_ENTRY-1:0] yield_request,
+    output wire [NUM_ENTRY-1:0] issue_grant,
+    output wire [NUM_ENTRY-1:0] miss_grant,
+    output wire [NUM_ENTRY-1:0] wait_grant,
+    output wire [NUM_ENTRY-1:0] yield_grant
 );
 
   `include "rfa_defs.vh"
 
-  // Row i holds the entries that are older than entry i.
-  reg [RFA_NUM_TRK*RFA_NUM_TRK-1:0] older_reg;
-  reg [RFA_NUM_TRK*RFA_NUM_TRK-1:0] older_next;
+  localparam integer MATRIX_W = NUM_ENTRY * NUM_ENTRY;
 
-  integer row;
+  // Row i holds the entries that are older than entry i.
+  reg [MATRIX_W-1:0] older_reg;
+  reg [MATRIX_W-1:0] older_next;
 
   // MATRIX UPDATE
-  always @(*) begin
-    older_next = older_reg;
-    for (row = 0; row < RFA_NUM_TRK; row = row + 1) begin
-      if (alloc_valid) begin
-        older_next[row*RFA_NUM_TRK+{26'd0, alloc_entry}] = 1'b0;
-      end
-    end
-    if (alloc_valid) begin
-      older_next[alloc_entry*RFA_NUM_TRK+:RFA_NUM_TRK] = entry_valid & ~(64'd1 << alloc_entry);
+  // A new entry is younger than every valid entry and older than none.
+  reg [NUM_ENTRY-1:0] alloc_here;
+
+  always @(*) begin : alloc_decode
+    integer e;
+    for (e = 0; e < NUM_ENTRY; e = e + 1) begin
+      alloc_here[e] = alloc_valid && (alloc_entry == e[ENTRY_W-1:0]);
     end
   end
 
+  genvar r;
+  generate
+    for (r = 0; r < NUM_ENTRY; r = r + 1) begin : g_row
+      always @(*) begin : row_update
+        integer column;
+        for (column = 0; column < NUM_ENTRY; column = column + 1) begin
+          if (alloc_here[r]) begin
+            older_next[r*NUM_ENTRY+column] = entry_valid[column] && (column != r);
+          end else if (alloc_here[column]) begin
+            older_next[r*NUM_ENTRY+column] = 1'b0;
+          end else begin
+            older_next[r*NUM_ENTRY+column] = older_reg[r*NUM_ENTRY+column];
+          end
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      older_reg <= {RFA_NUM_TRK * RFA_NUM_TRK{1'b0}};
+      older_reg <= {MATRIX_W{1'b0}};
     end else begin
       older_reg <= older_next;
     end
@@ -47,8 +68,8 @@ module rfa_tracker_age (
   // OLDEST REQUEST
   genvar i;
   generate
-    for (i = 0; i < RFA_NUM_TRK; i = i + 1) begin : g_pick
-      wire [RFA_NUM_TRK-1:0] older_row = older_reg[i*RFA_NUM_TRK+:RFA_NUM_TRK];
+    for (i = 0; i < NUM_ENTRY; i = i + 1) begin : g_pick
+      wire [NUM_ENTRY-1:0] older_row = older_reg[i*NUM_ENTRY+:NUM_ENTRY];
       assign issue_grant[i] = issue_request[i] && !(|(issue_request & older_row));
       assign miss_grant[i]  = miss_request[i] && !(|(miss_request & older_row));
       assign wait_grant[i]  = wait_request[i] && !(|(wait_request & older_row));

@@ -1,19 +1,24 @@
 // Tracker operand RAM with SECDED, written in I2 and delivered in S7.
-module rfa_tracker_opnd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         wr_en,
-    input  wire [  5:0] wr_entry,
-    input  wire [255:0] wr_opnd,
-    input  wire         rd_en,
-    input  wire [  5:0] rd_entry,
-    output reg          op_valid,
-    output reg  [255:0] op_opnd,
-    output reg          op_dbe,
-    output reg          op_ce,
-    output reg          op_ue,
-    output reg  [  9:0] op_syndrome,
-    output reg  [  5:0] op_row
+`include "rfa_widths.vh"
+
+module rfa_tracker_opnd #(
+    parameter integer NUM_ENTRY = `RFA_NUM_TRK,
+    parameter integer ENTRY_W   = $clog2(NUM_ENTRY)
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         wr_en,
+    input  wire [          ENTRY_W-1:0] wr_entry,
+    input  wire [      `RFA_OPND_W-1:0] wr_opnd,
+    input  wire                         rd_en,
+    input  wire [          ENTRY_W-1:0] rd_entry,
+    output reg                          op_valid,
+    output reg  [      `RFA_OPND_W-1:0] op_opnd,
+    output reg                          op_dbe,
+    output reg                          op_ce,
+    output reg                          op_ue,
+    output reg  [`RFA_OPND_CHECK_W-1:0] op_syndrome,
+    output reg  [          ENTRY_W-1:0] op_row
 );
 
   `include "rfa_defs.vh"
@@ -34,7 +39,7 @@ module rfa_tracker_opnd (
   wire [WORD_W-1:0] rd_word;
 
   rfa_ram_1r1w #(
-      .DEPTH(RFA_NUM_TRK),
+      .DEPTH(NUM_ENTRY),
       .WIDTH(WORD_W)
   ) u_opnd_ram (
       .clk    (clk),
@@ -49,8 +54,8 @@ module rfa_tracker_opnd (
   // READ PIPELINE
   reg       s5_valid_reg;
   reg       s6_valid_reg;
-  reg [5:0] s5_row_reg;
-  reg [5:0] s6_row_reg;
+  reg [ENTRY_W-1:0] s5_row_reg;
+  reg [ENTRY_W-1:0] s6_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

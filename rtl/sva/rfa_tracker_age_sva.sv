@@ -1,14 +1,17 @@
 // Assertions for rfa_tracker_age.
-module rfa_tracker_age_sva (
+module rfa_tracker_age_sva #(
+    parameter integer NUM_ENTRY = 64,
+    parameter integer ENTRY_W   = 6
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        alloc_valid,
-    input wire [ 5:0] alloc_entry,
-    input wire [63:0] entry_valid,
-    input wire [63:0] issue_request,
-    input wire [63:0] issue_grant,
-    input wire [63:0] wait_grant,
-    input wire [63:0] yield_grant
+    input wire [ENTRY_W-1:0] alloc_entry,
+    input wire [NUM_ENTRY-1:0] entry_valid,
+    input wire [NUM_ENTRY-1:0] issue_request,
+    input wire [NUM_ENTRY-1:0] issue_grant,
+    input wire [NUM_ENTRY-1:0] wait_grant,
+    input wire [NUM_ENTRY-1:0] yield_grant
 );
 
   a_alloc_new_entry :
@@ -26,11 +29,14 @@ module rfa_tracker_age_sva (
   // The order among valid requesters is total, so some request always wins.
   a_grant_when_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((issue_request & entry_valid) != 64'd0) |-> (issue_grant != 64'd0));
+      ((issue_request & entry_valid) != '0) |-> (issue_grant != '0));
 
 endmodule
 
-bind rfa_tracker_age rfa_tracker_age_sva u_rfa_tracker_age_sva (
+bind rfa_tracker_age rfa_tracker_age_sva #(
+    .NUM_ENTRY(NUM_ENTRY),
+    .ENTRY_W  (ENTRY_W)
+) u_rfa_tracker_age_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .alloc_valid  (alloc_valid),

@@ -1,43 +1,50 @@
 // Assertions for rfa_tracker.
-module rfa_tracker_sva (
+`include "rfa_widths.vh"
+
+module rfa_tracker_sva #(
+    parameter integer NUM_ENTRY = 64,
+    parameter integer ENTRY_W   = 6
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        lk_valid,
     input wire        lk_alloc,
     input wire        tr_alloc_ok,
     input wire        al_valid,
-    input wire [ 5:0] i2_entry,
-    input wire [63:0] en_valid,
-    input wire [63:0] en_head,
-    input wire [63:0] en_queued,
-    input wire [63:0] cam_hit,
-    input wire [63:0] issue_request,
-    input wire [63:0] issue_grant,
-    input wire [63:0] miss_grant,
+    input wire [ENTRY_W-1:0] i2_entry,
+    input wire [NUM_ENTRY-1:0] en_valid,
+    input wire [NUM_ENTRY-1:0] en_head,
+    input wire [NUM_ENTRY-1:0] en_queued,
+    input wire [NUM_ENTRY-1:0] cam_hit,
+    input wire [NUM_ENTRY-1:0] issue_request,
+    input wire [NUM_ENTRY-1:0] issue_grant,
+    input wire [NUM_ENTRY-1:0] miss_grant,
     input wire        is_valid,
     input wire        op_valid,
     input wire        rs_free_valid,
-    input wire [ 5:0] rs_free_entry,
+    input wire [ENTRY_W-1:0] rs_free_entry,
     input wire        tr_miss_valid,
-    input wire [ 5:0] tr_miss_entry,
+    input wire [ENTRY_W-1:0] tr_miss_entry,
     input wire        ca_miss_ack,
     input wire        tr_tret_valid,
-    input wire [ 5:0] tr_tret_entry,
-    input wire [ 6:0] tr_tret_rid,
-    input wire [ 7:0] tr_tret_seq,
-    input wire [ 7:0] tr_tret_pool,
+    input wire [ENTRY_W-1:0] tr_tret_entry,
+    input wire [`RFA_RID_W-1:0] tr_tret_rid,
+    input wire [`RFA_SEQ_W-1:0] tr_tret_seq,
+    input wire [`RFA_POOL_W-1:0] tr_tret_pool,
     input wire        rs_tret_ready,
     input wire        is_skip_high,
-    input wire [ 1:0] is_size,
+    input wire [`RFA_SIZE_W-1:0] is_size,
     input wire        lost_valid,
-    input wire [ 7:0] lost_index,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] lost_index,
     input wire        ca_ev_lost_yield,
     input wire        tr_chain_end_valid,
-    input wire [ 7:0] chain_end_index,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
     input wire        tr_press_valid,
-    input wire [63:0] ch_valid,
-    input wire [63:0] ch_has_way
+    input wire [NUM_ENTRY-1:0] ch_valid,
+    input wire [NUM_ENTRY-1:0] ch_has_way
 );
+
+  `include "rfa_defs.vh"
 
   // ALLOCATION
   a_alloc_follows_lookup :
@@ -59,20 +66,20 @@ module rfa_tracker_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant));
 
   a_pick_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant & ~issue_request) == 64'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant & ~issue_request) == '0);
 
   a_pick_is_queued_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (issue_grant & ~(en_valid & en_head & en_queued)) == 64'd0);
+      (issue_grant & ~(en_valid & en_head & en_queued)) == '0);
 
   a_head_is_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) (en_head & ~(en_valid & en_queued)) == 64'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (en_head & ~(en_valid & en_queued)) == '0);
 
   a_issue_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant != 64'd0) |=> is_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_grant != '0) |=> is_valid);
 
   a_skip_high_only_wide :
-  assert property (@(posedge clk) disable iff (!rst_n) is_valid && (is_size != 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) is_valid && (is_size != RFA_SIZE_128)
       |-> !is_skip_high);
 
   a_operands_three_later :
@@ -127,7 +134,7 @@ module rfa_tracker_sva (
 
   a_press_needs_chains :
   assert property (@(posedge clk) disable iff (!rst_n) tr_press_valid |-> $past(
-      (ch_valid & ch_has_way) != 64'd0
+      (ch_valid & ch_has_way) != '0
   ));
 
   // CORNERS
@@ -145,7 +152,10 @@ module rfa_tracker_sva (
 
 endmodule
 
-bind rfa_tracker rfa_tracker_sva u_rfa_tracker_sva (
+bind rfa_tracker rfa_tracker_sva #(
+    .NUM_ENTRY(NUM_ENTRY),
+    .ENTRY_W  (ENTRY_W)
+) u_rfa_tracker_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .lk_valid          (lk_valid),
@@ -173,10 +183,10 @@ bind rfa_tracker rfa_tracker_sva u_rfa_tracker_sva (
     .tr_tret_seq       (tr_tret_seq),
     .tr_tret_pool      (tr_tret_pool),
     .rs_tret_ready     (rs_tret_ready),
-    .is_skip_high      (is_skip_read[1]),
+    .is_skip_high      (is_skip_read[GRAN_HI]),
     .is_size           (is_size),
-    .lost_valid        (ca_ev_valid[1]),
-    .lost_index        ({ca_ev_set[11:6], ca_ev_way[3:2]}),
+    .lost_valid        (ca_ev_valid[EV_LOST]),
+    .lost_index        ({ca_ev_set[EV_LOST*SW+:SW], ca_ev_way[EV_LOST*WW+:WW]}),
     .ca_ev_lost_yield  (ca_ev_lost_yield),
     .tr_chain_end_valid(tr_chain_end_valid),
     .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
