@@ -113,8 +113,6 @@ signal              width   from, kind  meaning
 lk_valid            1       ingress     a decoded request that needs a line (comb)
 lk_line             46      ingress     line address (comb)
 lk_alloc            1       ingress     the request is allocated in I2 (comb)
-tr_lk_chain_hit     1       tracker     a chain exists for the line, including the I2
-                                        allocation (comb)
 ca_lk_hit           1       cache       a way holds the tag (comb)
 ca_lk_set           6       cache       set (comb)
 ca_lk_way           2       cache       way when hit (comb)
@@ -333,7 +331,6 @@ signal            width   meaning
 ================  ======  ======================================================
 tr_miss_valid     1       tracker: oldest head that needs a line, on a set with a
                           usable way or with its own REACQ way
-tr_miss_entry     6
 tr_miss_line      46
 ca_set_usable     64      cache: the set has a victim candidate
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,

@@ -74,7 +74,6 @@ module rfa_top #(
   wire                               lk_valid;
   wire [             RFA_LINE_W-1:0] lk_line;
   wire                               lk_alloc;
-  wire                               tr_lk_chain_hit;
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
@@ -209,7 +208,6 @@ module rfa_top #(
 
   // MISSES
   wire                               tr_miss_valid;
-  wire [              RFA_TRK_W-1:0] tr_miss_entry;  // not taken by the cache
   wire [             RFA_LINE_W-1:0] tr_miss_line;
   wire [            RFA_NUM_SET-1:0] ca_set_usable;
   wire                               co_mb_ok;
@@ -463,7 +461,6 @@ module rfa_top #(
       .lk_valid(lk_valid),
       .lk_line(lk_line),
       .lk_alloc(lk_alloc),
-      .tr_lk_chain_hit(tr_lk_chain_hit),
       .ca_lk_hit(ca_lk_hit),
       .ca_lk_set(ca_lk_set),
       .ca_lk_way(ca_lk_way),
@@ -500,7 +497,6 @@ module rfa_top #(
       .rs_free_valid(rs_free_valid),
       .rs_free_entry(rs_free_entry),
       .tr_miss_valid(tr_miss_valid),
-      .tr_miss_entry(tr_miss_entry),
       .tr_miss_line(tr_miss_line),
       .ca_set_usable(ca_set_usable),
       .ca_miss_ack(ca_miss_ack),

@@ -17,7 +17,6 @@ module rfa_tracker #(
     input  wire                         lk_valid,
     input  wire [      `RFA_LINE_W-1:0] lk_line,
     input  wire                         lk_alloc,
-    output wire                         tr_lk_chain_hit,
     input  wire                         ca_lk_hit,
     input  wire [       `RFA_SET_W-1:0] ca_lk_set,
     input  wire [       `RFA_WAY_W-1:0] ca_lk_way,
@@ -68,7 +67,6 @@ module rfa_tracker #(
 
     // MISS REQUEST
     output wire                    tr_miss_valid,
-    output wire [     ENTRY_W-1:0] tr_miss_entry,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
     input  wire                    ca_miss_ack,
@@ -276,7 +274,6 @@ module rfa_tracker #(
 
   // OUTPUT REGISTERS
   reg               miss_valid_reg;
-  reg [     IW-1:0] miss_entry_reg;
   reg [     IW-1:0] miss_chain_reg;
   reg [     LW-1:0] miss_line_reg;
 
@@ -317,8 +314,6 @@ module rfa_tracker #(
   wire [IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
   wire          i1_take = lk_valid && lk_alloc;
   wire [ N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
-
-  assign tr_lk_chain_hit = lk_valid && lk_hit;
 
   // LOOKUP STATE FOR A NEW CHAIN
   // Events of the I1 cycle are applied here, and those of the I2 cycle in the chain update.
@@ -485,8 +480,7 @@ module rfa_tracker #(
   wire [   IW-1:0] pick_successor = en_next_reg[pick_entry*IW+:IW];
 
   wire             miss_pick_valid = |miss_grant;
-  wire [   IW-1:0] miss_pick_entry = lowest(miss_grant);
-  wire [   IW-1:0] miss_pick_chain = en_chain_reg[miss_pick_entry*IW+:IW];
+  wire [   IW-1:0] miss_pick_chain = en_chain_reg[lowest(miss_grant)*IW+:IW];
 
   // SET PRESSURE
   // The oldest head that waits for a way names its set in one cycle, and the oldest head
@@ -922,7 +916,6 @@ module rfa_tracker #(
     press_set_reg <= press_wait_set_reg;
     press_way_reg <= ch_way_reg[yield_pick_chain*WW+:WW];
 
-    miss_entry_reg <= miss_pick_entry;
     miss_chain_reg <= miss_pick_chain;
     miss_line_reg <= ch_line_reg[miss_pick_chain*LW+:LW];
 
@@ -983,7 +976,6 @@ module rfa_tracker #(
   assign is_pool = is_pool_reg;
 
   assign tr_miss_valid = miss_valid_reg;
-  assign tr_miss_entry = miss_entry_reg;
   assign tr_miss_line = miss_line_reg;
 
   assign tr_press_valid = press_valid_reg;

@@ -46,7 +46,6 @@ module rfa_tracker_formal (
 
   localparam integer N = 64;
 
-  wire         tr_lk_chain_hit;
   wire         tr_alloc_ok;
   wire         is_valid;
   wire [  5:0] is_entry;
@@ -64,7 +63,6 @@ module rfa_tracker_formal (
   wire [255:0] op_opnd;
   wire         op_dbe;
   wire         tr_miss_valid;
-  wire [  5:0] tr_miss_entry;
   wire [ 45:0] tr_miss_line;
   wire         tr_press_valid;
   wire [  5:0] tr_press_set;
@@ -94,7 +92,6 @@ module rfa_tracker_formal (
       .lk_valid          (lk_valid),
       .lk_line           (lk_line),
       .lk_alloc          (lk_alloc),
-      .tr_lk_chain_hit   (tr_lk_chain_hit),
       .ca_lk_hit         (ca_lk_hit),
       .ca_lk_set         (ca_lk_set),
       .ca_lk_way         (ca_lk_way),
@@ -131,7 +128,6 @@ module rfa_tracker_formal (
       .rs_free_valid     (rs_free_valid),
       .rs_free_entry     (rs_free_entry),
       .tr_miss_valid     (tr_miss_valid),
-      .tr_miss_entry     (tr_miss_entry),
       .tr_miss_line      (tr_miss_line),
       .ca_set_usable     (ca_set_usable),
       .ca_miss_ack       (ca_miss_ack),

@@ -4,10 +4,7 @@
 // message because a -file waiver covers only the first inclusion of a header.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'RFA_*"
 
-// Unit outputs of the contract that no other unit takes. The tracker applies its own
-// chain-hit result, the cache ignores the miss entry, and rfa_coh reads the dirty flag
+// Unit outputs of the contract that no other unit takes. rfa_coh reads the dirty flag
 // from the read-out data rather than from the victim pick or the snoop match.
-lint_off -rule UNUSEDSIGNAL -file "*/rfa_top.v" -match "Signal is not used: 'tr_lk_chain_hit'"
-lint_off -rule UNUSEDSIGNAL -file "*/rfa_top.v" -match "Signal is not used: 'tr_miss_entry'"
 lint_off -rule UNUSEDSIGNAL -file "*/rfa_top.v" -match "Signal is not used: 'ca_vic_dirty'"
 lint_off -rule UNUSEDSIGNAL -file "*/rfa_top.v" -match "Signal is not used: 'ca_snp_dirty'"

@@ -24,7 +24,7 @@ module rfa_tracker_sva #(
     input wire        rs_free_valid,
     input wire [ENTRY_W-1:0] rs_free_entry,
     input wire        tr_miss_valid,
-    input wire [ENTRY_W-1:0] tr_miss_entry,
+    input wire [ENTRY_W-1:0] miss_chain,
     input wire        ca_miss_ack,
     input wire        tr_tret_valid,
     input wire [ENTRY_W-1:0] tr_tret_entry,
@@ -41,7 +41,8 @@ module rfa_tracker_sva #(
     input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
     input wire        tr_press_valid,
     input wire [NUM_ENTRY-1:0] ch_valid,
-    input wire [NUM_ENTRY-1:0] ch_has_way
+    input wire [NUM_ENTRY-1:0] ch_has_way,
+    input wire [NUM_ENTRY-1:0] ch_head_valid
 );
 
   `include "rfa_defs.vh"
@@ -101,9 +102,9 @@ module rfa_tracker_sva #(
   a_miss_ack_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) ca_miss_ack |-> tr_miss_valid);
 
-  a_miss_entry_head :
+  a_miss_chain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_miss_valid |-> en_valid[tr_miss_entry] && en_head[tr_miss_entry]);
+      tr_miss_valid |-> ch_valid[miss_chain] && ch_head_valid[miss_chain]);
 
   // TIMEOUT RETRY HANDSHAKE
   a_tret_hold :
@@ -175,7 +176,7 @@ bind rfa_tracker rfa_tracker_sva #(
     .rs_free_valid     (rs_free_valid),
     .rs_free_entry     (rs_free_entry),
     .tr_miss_valid     (tr_miss_valid),
-    .tr_miss_entry     (tr_miss_entry),
+    .miss_chain        (miss_chain_reg),
     .ca_miss_ack       (ca_miss_ack),
     .tr_tret_valid     (tr_tret_valid),
     .tr_tret_entry     (tr_tret_entry),
@@ -192,5 +193,6 @@ bind rfa_tracker rfa_tracker_sva #(
     .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
     .tr_press_valid    (tr_press_valid),
     .ch_valid          (ch_valid_reg),
-    .ch_has_way        (ch_has_way_reg)
+    .ch_has_way        (ch_has_way_reg),
+    .ch_head_valid     (ch_head_valid_reg)
 );
