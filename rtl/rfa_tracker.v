@@ -473,27 +473,98 @@ module rfa_tracker #(
   );
 
   // PICK
+  // The grants are one-hot, so the picked fields are selected by AND-OR.
   wire             pick_valid = |issue_grant;
   wire [   IW-1:0] pick_entry = lowest(issue_grant);
-  wire [   IW-1:0] pick_chain = en_chain_reg[pick_entry*IW+:IW];
-  wire             pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
-  wire [   IW-1:0] pick_successor = en_next_reg[pick_entry*IW+:IW];
-
   wire             miss_pick_valid = |miss_grant;
-  wire [   IW-1:0] miss_pick_chain = en_chain_reg[lowest(miss_grant)*IW+:IW];
 
   // SET PRESSURE
   // The oldest head that waits for a way names its set in one cycle, and the oldest head
   // of a chain running on that set is named for the yield in the next.
   wire             wait_pick_valid = |wait_grant;
-  wire [   IW-1:0] wait_pick_chain = en_chain_reg[lowest(wait_grant)*IW+:IW];
   wire             yield_pick_valid = (|yield_grant) && !ca_set_usable[press_wait_set_reg];
-  wire [   IW-1:0] yield_pick_chain = en_chain_reg[lowest(yield_grant)*IW+:IW];
 
   // RELEASE HANDSHAKES
   wire             tret_handshake = tret_valid_reg && rs_tret_ready;
   wire             tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
   wire [   IW-1:0] tret_pick = lowest(en_tret_reg);
+  wire [    N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
+
+  // PICKED FIELDS
+  reg  [   IW-1:0] pick_chain;
+  reg  [   IW-1:0] pick_successor;
+  reg              pick_skip_lo;
+  reg              pick_skip_hi;
+  reg              pick_wide;
+  reg              pick_fp;
+  reg              pick_minmax;
+  reg  [MASK_W-1:0] pick_mask;
+  reg  [RFA_OPC_W-1:0] pick_opc;
+  reg  [RFA_SIZE_W-1:0] pick_size;
+  reg  [OFFSET_W-1:0] pick_offset;
+  reg  [RFA_RID_W-1:0] pick_rid;
+  reg  [RFA_SEQ_W-1:0] pick_seq;
+  reg  [RFA_POOL_W-1:0] pick_pool;
+  reg  [   IW-1:0] miss_pick_chain;
+  reg  [   IW-1:0] wait_pick_chain;
+  reg  [   IW-1:0] yield_pick_chain;
+  reg  [RFA_RID_W-1:0] tret_pick_rid;
+  reg  [RFA_SEQ_W-1:0] tret_pick_seq;
+  reg  [RFA_POOL_W-1:0] tret_pick_pool;
+
+  always @(*) begin : picked_fields
+    integer e;
+    pick_chain = {IW{1'b0}};
+    pick_successor = {IW{1'b0}};
+    pick_skip_lo = 1'b0;
+    pick_skip_hi = 1'b0;
+    pick_wide = 1'b0;
+    pick_fp = 1'b0;
+    pick_minmax = 1'b0;
+    pick_mask = {MASK_W{1'b0}};
+    pick_opc = {RFA_OPC_W{1'b0}};
+    pick_size = {RFA_SIZE_W{1'b0}};
+    pick_offset = {OFFSET_W{1'b0}};
+    pick_rid = {RFA_RID_W{1'b0}};
+    pick_seq = {RFA_SEQ_W{1'b0}};
+    pick_pool = {RFA_POOL_W{1'b0}};
+    miss_pick_chain = {IW{1'b0}};
+    wait_pick_chain = {IW{1'b0}};
+    yield_pick_chain = {IW{1'b0}};
+    tret_pick_rid = {RFA_RID_W{1'b0}};
+    tret_pick_seq = {RFA_SEQ_W{1'b0}};
+    tret_pick_pool = {RFA_POOL_W{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
+      pick_skip_lo = pick_skip_lo | (issue_grant[e] & skip_lo[e]);
+      pick_skip_hi = pick_skip_hi | (issue_grant[e] & skip_hi[e]);
+      pick_wide = pick_wide | (issue_grant[e] & en_wide[e]);
+      pick_fp = pick_fp | (issue_grant[e] & en_fp[e]);
+      pick_minmax = pick_minmax | (issue_grant[e] & en_minmax[e]);
+      pick_mask = pick_mask | ({MASK_W{issue_grant[e]}} & en_mask[e*MASK_W+:MASK_W]);
+      pick_opc = pick_opc | ({RFA_OPC_W{issue_grant[e]}} & en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W]);
+      pick_size = pick_size
+          | ({RFA_SIZE_W{issue_grant[e]}} & en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W]);
+      pick_offset = pick_offset
+          | ({OFFSET_W{issue_grant[e]}} & en_offset_reg[e*OFFSET_W+:OFFSET_W]);
+      pick_rid = pick_rid | ({RFA_RID_W{issue_grant[e]}} & en_rid_reg[e*RFA_RID_W+:RFA_RID_W]);
+      pick_seq = pick_seq | ({RFA_SEQ_W{issue_grant[e]}} & en_seq_reg[e*RFA_SEQ_W+:RFA_SEQ_W]);
+      pick_pool = pick_pool
+          | ({RFA_POOL_W{issue_grant[e]}} & en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W]);
+      miss_pick_chain = miss_pick_chain | ({IW{miss_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      wait_pick_chain = wait_pick_chain | ({IW{wait_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      yield_pick_chain = yield_pick_chain | ({IW{yield_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      tret_pick_rid = tret_pick_rid
+          | ({RFA_RID_W{tret_pick_onehot[e]}} & en_rid_reg[e*RFA_RID_W+:RFA_RID_W]);
+      tret_pick_seq = tret_pick_seq
+          | ({RFA_SEQ_W{tret_pick_onehot[e]}} & en_seq_reg[e*RFA_SEQ_W+:RFA_SEQ_W]);
+      tret_pick_pool = tret_pick_pool
+          | ({RFA_POOL_W{tret_pick_onehot[e]}} & en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W]);
+    end
+  end
+
+  wire             pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
   wire [   IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
   wire [   IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
 
@@ -529,11 +600,11 @@ module rfa_tracker #(
   reg  [    N-1:0] end_candidate;
   reg              new_is_head;
 
-  wire             end_pick_valid = |end_candidate;
-  wire [   IW-1:0] end_pick = lowest(end_candidate);
+  wire [    N-1:0] end_pick_onehot = end_candidate & (~end_candidate + {{(N - 1) {1'b0}}, 1'b1});
   wire             orphan_done = co_hold_valid && !(|hold_hit);
   wire             done_load = !orphan_done && (|ch_done_req_reg);
-  wire [   IW-1:0] done_pick = lowest(ch_done_req_reg);
+  wire [    N-1:0] done_pick_onehot = ch_done_req_reg
+      & (~ch_done_req_reg + {{(N - 1) {1'b0}}, 1'b1});
   wire             tmo_any = |tmo_hit;
   wire [   IW-1:0] tmo_chain = lowest(tmo_hit);
 
@@ -731,18 +802,42 @@ module rfa_tracker #(
       ch_live_next[c*CNT_W+:CNT_W] = cur_live + (link_here ? CNT_ONE : {CNT_W{1'b0}})
           - ((rs_free_valid && (free_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}})
           - ((tret_handshake && (tret_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}});
-      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && (done_pick == c[IW-1:0])))
+      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c]))
           || done_set;
+      if (end_pick_onehot[c]) begin
+        ch_valid_next[c] = 1'b0;
+      end
     end
+  end
 
-    if (end_pick_valid) begin
-      ch_valid_next[end_pick] = 1'b0;
+  // END AND DONE FIELDS
+  reg [SW-1:0] end_pick_set;
+  reg [WW-1:0] end_pick_way;
+  reg          end_keeps_way;
+  reg [SW-1:0] done_pick_set;
+  reg [WW-1:0] done_pick_way;
+
+  always @(*) begin : end_done_fields
+    integer c;
+    end_pick_set  = {SW{1'b0}};
+    end_pick_way  = {WW{1'b0}};
+    end_keeps_way = 1'b0;
+    done_pick_set = {SW{1'b0}};
+    done_pick_way = {WW{1'b0}};
+    for (c = 0; c < N; c = c + 1) begin
+      end_pick_set = end_pick_set | ({SW{end_pick_onehot[c]}} & ch_set_reg[c*SW+:SW]);
+      end_pick_way = end_pick_way | ({WW{end_pick_onehot[c]}} & ch_way_reg[c*WW+:WW]);
+      end_keeps_way = end_keeps_way | (end_pick_onehot[c] & ch_has_way_reg[c] & ch_has_way_next[c]);
+      done_pick_set = done_pick_set | ({SW{done_pick_onehot[c]}} & ch_set_reg[c*SW+:SW]);
+      done_pick_way = done_pick_way | ({WW{done_pick_onehot[c]}} & ch_way_reg[c*WW+:WW]);
     end
   end
 
   // ENTRY UPDATE
-  reg alloc_here;
-  reg removed;
+  reg [N-1:0] alloc_here;
+  reg         removed;
+  wire [IW-1:0] link_tail = ch_tail_reg[i2_chain_reg*IW+:IW];
+  wire          link_behind = alloc && !i2_start_reg && !new_is_head;
 
   always @(*) begin : entry_update
     integer e;
@@ -754,8 +849,8 @@ module rfa_tracker #(
     en_next_next   = en_next_reg;
 
     for (e = 0; e < N; e = e + 1) begin
-      alloc_here = alloc && (i2_entry_reg == e[IW-1:0]);
-      if (alloc_here) begin
+      alloc_here[e] = alloc && (i2_entry_reg == e[IW-1:0]);
+      if (alloc_here[e]) begin
         en_valid_next[e] = 1'b1;
         en_chain_next[e*IW+:IW] = i2_chain_reg;
         en_queued_next[e] = 1'b1;
@@ -774,19 +869,19 @@ module rfa_tracker #(
         en_head_next[e]   = 1'b0;
         en_tret_next[e]   = 1'b1;
       end
-      if (tret_load && (tret_pick == e[IW-1:0])) begin
+      if (tret_load && tret_pick_onehot[e]) begin
         en_tret_next[e] = 1'b0;
       end
       if ((rs_free_valid && (rs_free_entry == e[IW-1:0]))
           || (tret_handshake && (tret_entry_reg == e[IW-1:0]))) begin
         en_valid_next[e] = 1'b0;
       end
-    end
 
-    // The tail is written only while it is still queued, because an issued tail may already
-    // be freed and reused by another chain.
-    if (alloc && !i2_start_reg && !new_is_head) begin
-      en_next_next[ch_tail_reg[i2_chain_reg*IW+:IW]*IW+:IW] = i2_entry_reg;
+      // The tail is written only while it is still queued, because an issued tail may
+      // already be freed and reused by another chain.
+      if (link_behind && (link_tail == e[IW-1:0])) begin
+        en_next_next[e*IW+:IW] = i2_entry_reg;
+      end
     end
   end
 
@@ -867,7 +962,7 @@ module rfa_tracker #(
       hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
       miss_valid_reg <= miss_pick_valid;
       // no chain end for a way that a yield read-out took from the chain this cycle
-      end_valid_reg <= end_pick_valid && ch_has_way_reg[end_pick] && ch_has_way_next[end_pick];
+      end_valid_reg <= end_keeps_way;
       press_wait_valid_reg <= wait_pick_valid;
       press_valid_reg <= press_wait_valid_reg && yield_pick_valid;
       done_valid_reg <= orphan_done || done_load;
@@ -880,37 +975,40 @@ module rfa_tracker #(
   end
 
   // PAYLOAD REGISTERS
-  always @(posedge clk) begin
+  always @(posedge clk) begin : payload_registers
+    integer e;
     ch_line_reg <= ch_line_next;
     i2_line_reg <= lk_line;
     i2_set_reg  <= ca_lk_set;
     i2_way_reg  <= ca_lk_way;
 
-    if (alloc) begin
-      en_rid_reg[i2_entry_reg*RFA_RID_W+:RFA_RID_W] <= al_rid;
-      en_seq_reg[i2_entry_reg*RFA_SEQ_W+:RFA_SEQ_W] <= al_seq;
-      en_pool_reg[i2_entry_reg*RFA_POOL_W+:RFA_POOL_W] <= al_pool;
-      en_opc_reg[i2_entry_reg*RFA_OPC_W+:RFA_OPC_W] <= al_opc;
-      en_size_reg[i2_entry_reg*RFA_SIZE_W+:RFA_SIZE_W] <= al_size;
-      en_offset_reg[i2_entry_reg*OFFSET_W+:OFFSET_W] <= al_addr[OFFSET_W-1:0];
+    for (e = 0; e < N; e = e + 1) begin
+      if (alloc_here[e]) begin
+        en_rid_reg[e*RFA_RID_W+:RFA_RID_W] <= al_rid;
+        en_seq_reg[e*RFA_SEQ_W+:RFA_SEQ_W] <= al_seq;
+        en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W] <= al_pool;
+        en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] <= al_opc;
+        en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W] <= al_size;
+        en_offset_reg[e*OFFSET_W+:OFFSET_W] <= al_addr[OFFSET_W-1:0];
+      end
     end
 
     is_entry_reg <= pick_entry;
     is_set_reg <= ch_set_reg[pick_chain*SW+:SW];
     is_way_reg <= ch_way_reg[pick_chain*WW+:WW];
-    is_skip_read_reg[GRAN_LO] <= skip_lo[pick_entry];
-    is_skip_read_reg[GRAN_HI] <= skip_hi[pick_entry] && en_wide[pick_entry];
-    is_opc_reg <= en_opc_reg[pick_entry*RFA_OPC_W+:RFA_OPC_W];
-    is_size_reg <= en_size_reg[pick_entry*RFA_SIZE_W+:RFA_SIZE_W];
-    is_offset_reg <= en_offset_reg[pick_entry*OFFSET_W+:OFFSET_W];
-    is_rid_reg <= en_rid_reg[pick_entry*RFA_RID_W+:RFA_RID_W];
-    is_seq_reg <= en_seq_reg[pick_entry*RFA_SEQ_W+:RFA_SEQ_W];
-    is_pool_reg <= en_pool_reg[pick_entry*RFA_POOL_W+:RFA_POOL_W];
+    is_skip_read_reg[GRAN_LO] <= pick_skip_lo;
+    is_skip_read_reg[GRAN_HI] <= pick_skip_hi && pick_wide;
+    is_opc_reg <= pick_opc;
+    is_size_reg <= pick_size;
+    is_offset_reg <= pick_offset;
+    is_rid_reg <= pick_rid;
+    is_seq_reg <= pick_seq;
+    is_pool_reg <= pick_pool;
 
     hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
-    hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], en_mask[pick_entry*MASK_W+:MASK_W]};
-    hist_fp_reg <= {hist_fp_reg[HIST-2:0], en_fp[pick_entry]};
-    hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], en_minmax[pick_entry]};
+    hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], pick_mask};
+    hist_fp_reg <= {hist_fp_reg[HIST-2:0], pick_fp};
+    hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], pick_minmax};
 
     press_wait_set_reg <= ch_set_reg[wait_pick_chain*SW+:SW];
     press_set_reg <= press_wait_set_reg;
@@ -919,22 +1017,22 @@ module rfa_tracker #(
     miss_chain_reg <= miss_pick_chain;
     miss_line_reg <= ch_line_reg[miss_pick_chain*LW+:LW];
 
-    end_set_reg <= ch_set_reg[end_pick*SW+:SW];
-    end_way_reg <= ch_way_reg[end_pick*WW+:WW];
+    end_set_reg <= end_pick_set;
+    end_way_reg <= end_pick_way;
 
     if (orphan_done) begin
       done_set_reg <= co_hold_set;
       done_way_reg <= co_hold_way;
     end else begin
-      done_set_reg <= ch_set_reg[done_pick*SW+:SW];
-      done_way_reg <= ch_way_reg[done_pick*WW+:WW];
+      done_set_reg <= done_pick_set;
+      done_way_reg <= done_pick_way;
     end
 
     if (tret_load) begin
       tret_entry_reg <= tret_pick;
-      tret_rid_reg   <= en_rid_reg[tret_pick*RFA_RID_W+:RFA_RID_W];
-      tret_seq_reg   <= en_seq_reg[tret_pick*RFA_SEQ_W+:RFA_SEQ_W];
-      tret_pool_reg  <= en_pool_reg[tret_pick*RFA_POOL_W+:RFA_POOL_W];
+      tret_rid_reg   <= tret_pick_rid;
+      tret_seq_reg   <= tret_pick_seq;
+      tret_pool_reg  <= tret_pick_pool;
     end
   end
 
