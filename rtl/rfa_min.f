@@ -11,6 +11,8 @@ rtl/rfa_ingress.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
 rtl/rfa_tracker_opnd.v
+rtl/rfa_tracker_chain.v
+rtl/rfa_tracker_pick.v
 rtl/rfa_tracker.v
 rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v

@@ -126,52 +126,9 @@ module rfa_tracker #(
 
   localparam integer N = NUM_ENTRY;
   localparam integer IW = ENTRY_W;
-  localparam integer LW = RFA_LINE_W;
   localparam integer SW = RFA_SET_W;
   localparam integer WW = RFA_WAY_W;
-  localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
-  localparam integer HIST = 5;  // issue history depth for the same-granule rules
-
-  // Operation fields
   localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
-  localparam integer MASK_W = RFA_NUM_BANK;
-  localparam [MASK_W-1:0] MASK_ONE = {{(MASK_W - 1) {1'b0}}, 1'b1};
-  localparam integer GRAN_LO = 0;
-  localparam integer GRAN_HI = 1;
-
-  // Tag states as the cache reports them
-  localparam [WAY_STATE_W-1:0] TAG_INV = RFA_WS_INV;
-  localparam [WAY_STATE_W-1:0] TAG_PEND = RFA_WS_PEND;
-  localparam [WAY_STATE_W-1:0] TAG_VALID = RFA_WS_VALID;
-  localparam [WAY_STATE_W-1:0] TAG_HELD = RFA_WS_HELD;
-  localparam [WAY_STATE_W-1:0] TAG_SNOOPED = RFA_WS_SNOOPED;
-  localparam [WAY_STATE_W-1:0] TAG_REACQ = RFA_WS_REACQ;
-
-  // Cache event channels and hold sources
-  localparam integer EV_FILL = 0;
-  localparam integer EV_LOST = 1;
-  localparam integer HOLD_SNOOP = 0;
-  localparam integer HOLD_YIELD = 1;
-
-  // Chain line states
-  localparam integer LS_W = 2;
-  localparam [LS_W-1:0] LS_READY = 2'd0;  // line held, atomics may run
-  localparam [LS_W-1:0] LS_FILL = 2'd1;  // waiting for FILL_DONE
-  localparam [LS_W-1:0] LS_LOST = 2'd2;  // waiting for LOST
-  localparam [LS_W-1:0] LS_NEED = 2'd3;  // asks for a line
-
-  // Chain hold states
-  localparam integer HOLD_W = 2;
-  localparam [HOLD_W-1:0] HOLD_NONE = 2'd0;
-  localparam [HOLD_W-1:0] HOLD_PEND = 2'd1;  // budget counted at the fill
-  localparam [HOLD_W-1:0] HOLD_RUN = 2'd2;
-  localparam [HOLD_W-1:0] HOLD_DONE = 2'd3;
-
-  localparam integer BUDGET_W = $clog2(RFA_HOLD_OPS + 1);
-  localparam [BUDGET_W-1:0] BUDGET_MAX = RFA_HOLD_OPS[BUDGET_W-1:0];
-  localparam [BUDGET_W-1:0] BUDGET_ONE = {{(BUDGET_W - 1) {1'b0}}, 1'b1};
-  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
-  localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
   function [IW-1:0] lowest;
     input [N-1:0] vector;
@@ -207,53 +164,12 @@ module rfa_tracker #(
   reg [   N*IW-1:0] en_chain_next;
   reg [   N*IW-1:0] en_next_next;
 
-  // CHAIN STATE
-  reg [      N-1:0] ch_valid_reg;
-  reg [   N*LW-1:0] ch_line_reg;
-  reg [   N*SW-1:0] ch_set_reg;
-  reg [   N*WW-1:0] ch_way_reg;
-  reg [      N-1:0] ch_has_way_reg;
-  reg [N*LS_W-1:0] ch_state_reg;
-  reg [N*HOLD_W-1:0] ch_hold_reg;
-  reg [N*BUDGET_W-1:0] ch_budget_reg;
-  reg [      N-1:0] ch_head_valid_reg;
-  reg [   N*IW-1:0] ch_tail_reg;
-  reg [N*CNT_W-1:0] ch_live_reg;
-  reg [N*CNT_W-1:0] ch_queued_reg;
-  reg [      N-1:0] ch_done_req_reg;
-  reg [      N-1:0] ch_hold_ack_reg;  // rfa_coh has sent the hold, a done may go back
-
-  reg [      N-1:0] ch_valid_next;
-  reg [   N*LW-1:0] ch_line_next;
-  reg [   N*SW-1:0] ch_set_next;
-  reg [   N*WW-1:0] ch_way_next;
-  reg [      N-1:0] ch_has_way_next;
-  reg [N*LS_W-1:0] ch_state_next;
-  reg [N*HOLD_W-1:0] ch_hold_next;
-  reg [N*BUDGET_W-1:0] ch_budget_next;
-  reg [      N-1:0] ch_head_valid_next;
-  reg [   N*IW-1:0] ch_tail_next;
-  reg [N*CNT_W-1:0] ch_live_next;
-  reg [N*CNT_W-1:0] ch_queued_next;
-  reg [      N-1:0] ch_done_req_next;
-  reg [      N-1:0] ch_hold_ack_next;
-
   // I2 STAGE
-  reg               i2_start_reg;  // it starts a chain
-  reg [     IW-1:0] i2_chain_reg;
   reg [     IW-1:0] i2_entry_reg;
-  reg [     LW-1:0] i2_line_reg;
-  reg [     SW-1:0] i2_set_reg;
-  reg [     WW-1:0] i2_way_reg;
-  reg               i2_has_way_reg;
-  reg [LS_W-1:0] i2_state_reg;
-  reg [HOLD_W-1:0] i2_hold_reg;
-
   reg [     IW-1:0] entry_pick_reg;  // entry for the next I1 request
-  reg [     IW-1:0] chain_pick_reg;  // chain slot for the next I1 request
   reg               alloc_ok_reg;
 
-  // ISSUE REGISTER AND HISTORY
+  // ISSUE REGISTER
   reg               is_valid_reg;
   reg [     IW-1:0] is_entry_reg;
   reg [     SW-1:0] is_set_reg;
@@ -266,295 +182,191 @@ module rfa_tracker #(
   reg [RFA_SEQ_W-1:0] is_seq_reg;
   reg [RFA_POOL_W-1:0] is_pool_reg;
 
-  reg [   HIST-1:0] hist_valid_reg;
-  reg [HIST*IW-1:0] hist_chain_reg;
-  reg [HIST*MASK_W-1:0] hist_mask_reg;
-  reg [   HIST-1:0] hist_fp_reg;
-  reg [   HIST-1:0] hist_minmax_reg;
-
-  // OUTPUT REGISTERS
-  reg               miss_valid_reg;
-  reg [     IW-1:0] miss_chain_reg;
-  reg [     LW-1:0] miss_line_reg;
-
-  reg               end_valid_reg;
-  reg [     SW-1:0] end_set_reg;
-  reg [     WW-1:0] end_way_reg;
-
-  reg               done_valid_reg;
-  reg [     SW-1:0] done_set_reg;
-  reg [     WW-1:0] done_way_reg;
-
-  reg               press_wait_valid_reg;
-  reg [     SW-1:0] press_wait_set_reg;
-  reg               press_valid_reg;
-  reg [     SW-1:0] press_set_reg;
-  reg [     WW-1:0] press_way_reg;
-
+  // TIMEOUT RETRY REGISTER
   reg               tret_valid_reg;
   reg [     IW-1:0] tret_entry_reg;
   reg [RFA_RID_W-1:0] tret_rid_reg;
   reg [RFA_SEQ_W-1:0] tret_seq_reg;
   reg [RFA_POOL_W-1:0] tret_pool_reg;
 
+  wire              alloc = al_valid;
+  wire              i1_take = lk_valid && lk_alloc;
 
-  // LINE CAM WITH THE I2 BYPASS
-  reg [      N-1:0] cam_hit;
+  // CHAIN TABLE
+  wire              chain_avail_any;
+  wire [     IW-1:0] alloc_chain;
+  wire              alloc_is_head;
+  wire [     IW-1:0] link_tail;
+  wire              link_behind;
+  wire              pick_valid;
+  wire [     IW-1:0] pick_entry;
+  wire [     IW-1:0] pick_chain;
+  wire              pick_is_tail;
+  wire [     SW-1:0] pick_set;
+  wire [     WW-1:0] pick_way;
+  wire [      N-1:0] chain_issue_ok;
+  wire [      N-1:0] chain_need_ok;
+  wire [      N-1:0] chain_wait;
+  wire [      N-1:0] chain_yield_ok;
+  wire              miss_pick_valid;
+  wire [     IW-1:0] miss_pick_chain;
+  wire              wait_pick_valid;
+  wire [     IW-1:0] wait_pick_chain;
+  wire              yield_pick_any;
+  wire [     IW-1:0] yield_pick_chain;
+  wire              tmo_any;
+  wire [     IW-1:0] tmo_chain;
+  wire              tret_handshake = tret_valid_reg && rs_tret_ready;
+  wire [     IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
+  wire [     IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
 
-  always @(*) begin : cam_compare
-    integer c;
-    for (c = 0; c < N; c = c + 1) begin
-      cam_hit[c] = ch_valid_reg[c] && (ch_line_reg[c*LW+:LW] == lk_line);
-    end
-  end
-
-  wire          alloc = al_valid;
-  wire          bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
-  wire          lk_hit = (|cam_hit) || bypass_hit;
-  wire [IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
-  wire          i1_take = lk_valid && lk_alloc;
-  wire [ N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
-
-  // LOOKUP STATE FOR A NEW CHAIN
-  // Events of the I1 cycle are applied here, and those of the I2 cycle in the chain update.
-  reg [LS_W-1:0] lk_state;
-  reg [HOLD_W-1:0] lk_hold;
-  reg       lk_has_way;
-
-  always @(*) begin
-    lk_has_way = ca_lk_hit && (ca_lk_state != TAG_INV);
-    lk_hold = HOLD_NONE;
-    lk_state = LS_NEED;
-    if (ca_lk_hit) begin
-      case (ca_lk_state)
-        TAG_VALID: lk_state = LS_READY;
-        TAG_PEND:  lk_state = LS_FILL;
-        TAG_HELD, TAG_SNOOPED: begin
-          lk_state = LS_LOST;
-          lk_hold  = HOLD_DONE;
-        end
-        TAG_REACQ: lk_state = LS_NEED;
-        default:   lk_state = LS_NEED;
-      endcase
-    end
-    if (lk_has_way && ca_ev_valid[EV_FILL] && (ca_ev_set[EV_FILL*SW+:SW] == ca_lk_set)
-        && (ca_ev_way[EV_FILL*WW+:WW] == ca_lk_way) && (lk_state == LS_FILL)) begin
-      lk_state = LS_READY;
-    end
-    if (lk_has_way && ca_ev_valid[EV_LOST] && (ca_ev_set[EV_LOST*SW+:SW] == ca_lk_set)
-        && (ca_ev_way[EV_LOST*WW+:WW] == ca_lk_way)
-        && ((lk_state == LS_READY) || (lk_state == LS_LOST))) begin
-      lk_state = LS_NEED;
-      lk_hold  = HOLD_NONE;
-      if (ca_ev_lost_yield) begin
-        lk_has_way = 1'b0;
-      end
-    end
-  end
-
-  // PER-ENTRY OPERATION SHAPE
-  reg [N*MASK_W-1:0] en_mask;
-  reg [N*MASK_W-1:0] en_lo_mask;
-  reg [N*MASK_W-1:0] en_hi_mask;
-  reg [  N-1:0] en_wide;
-  reg [  N-1:0] en_fp;
-  reg [  N-1:0] en_minmax;
-
-  always @(*) begin : operation_shape
-    integer e;
-    for (e = 0; e < N; e = e + 1) begin
-      en_wide[e] = (en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W] == RFA_SIZE_128);
-      en_fp[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_FADD);
-      en_minmax[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMAX)
-          || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMAX);
-      en_lo_mask[e*MASK_W+:MASK_W] = MASK_ONE << en_offset_reg[e*OFFSET_W+BANK_LSB+:RFA_BANK_W];
-      en_hi_mask[e*MASK_W+:MASK_W] = en_wide[e]
-          ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1}) : {MASK_W{1'b0}};
-      en_mask[e*MASK_W+:MASK_W] = en_lo_mask[e*MASK_W+:MASK_W] | en_hi_mask[e*MASK_W+:MASK_W];
-    end
-  end
-
-  // ISSUE ELIGIBILITY
-  reg  [N-1:0] chain_issue_ok;
-  reg  [N-1:0] chain_need_ok;
-  reg  [N-1:0] issue_request;
-  reg  [N-1:0] miss_request;
-  reg  [N-1:0] chain_wait;
-  reg  [N-1:0] chain_yield_ok;
-  reg  [N-1:0] wait_request;
-  reg  [N-1:0] yield_request;
-  reg  [N-1:0] skip_lo;
-  reg  [N-1:0] skip_hi;
-  reg  [N-1:0] gap_block;
-  reg          match_lo;
-  reg          match_hi;
-  reg          read_ok;
-  reg          write_ok;
-  reg          done_ok;
-
-  wire         miss_ack = ca_miss_ack && miss_valid_reg;
-
-  always @(*) begin : issue_eligibility
-    integer c;
-    integer e;
-    integer k;
-    for (c = 0; c < N; c = c + 1) begin
-      chain_issue_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
-          && ((ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) || (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_RUN));
-      chain_need_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED)
-          && ch_head_valid_reg[c] && (ca_set_usable[ch_set_reg[c*SW+:SW]] || ch_has_way_reg[c])
-          && !(miss_ack && (miss_chain_reg == c[IW-1:0]));
-      chain_wait[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED) && ch_head_valid_reg[c]
-          && !ch_has_way_reg[c] && !ca_set_usable[ch_set_reg[c*SW+:SW]];
-      chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
-          && ch_head_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
-          && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
-    end
-
-    for (e = 0; e < N; e = e + 1) begin
-      skip_lo[e]   = 1'b0;
-      skip_hi[e]   = 1'b0;
-      gap_block[e] = 1'b0;
-      for (k = 0; k < HIST; k = k + 1) begin
-        match_lo = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
-            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_lo_mask[e*MASK_W+:MASK_W]);
-        match_hi = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
-            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_hi_mask[e*MASK_W+:MASK_W]);
-        skip_lo[e] = skip_lo[e] || match_lo;
-        skip_hi[e] = skip_hi[e] || match_hi;
-        // FADD results forward only from four cycles on, min and max from two
-        if ((match_lo || match_hi) && (k < 3) && hist_fp_reg[k]) begin
-          gap_block[e] = 1'b1;
-        end
-        if ((match_lo || match_hi) && (k == 0) && hist_minmax_reg[k]) begin
-          gap_block[e] = 1'b1;
-        end
-      end
-
-      read_ok = (skip_lo[e] || |(ca_rd_ok & en_lo_mask[e*MASK_W+:MASK_W]))
-          && (!en_wide[e] || skip_hi[e] || |(ca_rd_ok & en_hi_mask[e*MASK_W+:MASK_W]));
-      write_ok = en_fp[e] ? &(ca_wr_ok_fp | ~en_mask[e*MASK_W+:MASK_W])
-          : &(ca_wr_ok_int | ~en_mask[e*MASK_W+:MASK_W]);
-      done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
-
-      issue_request[e] = en_valid_reg[e] && en_head_reg[e]
-          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && read_ok && write_ok
-          && done_ok;
-      miss_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_need_ok[en_chain_reg[e*IW+:IW]];
-      wait_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_wait[en_chain_reg[e*IW+:IW]];
-      yield_request[e] = en_valid_reg[e] && en_head_reg[e]
-          && chain_yield_ok[en_chain_reg[e*IW+:IW]];
-    end
-  end
-
-  // AGE MATRIX
-  wire [N-1:0] issue_grant;
-  wire [N-1:0] miss_grant;
-  wire [N-1:0] wait_grant;
-  wire [N-1:0] yield_grant;
-
-  rfa_tracker_age #(
-      .NUM_ENTRY(NUM_ENTRY),
-      .ENTRY_W  (ENTRY_W)
-  ) u_age (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_valid  (alloc),
-      .alloc_entry  (i2_entry_reg),
-      .entry_valid  (en_valid_reg),
-      .issue_request(issue_request),
-      .miss_request (miss_request),
-      .wait_request (wait_request),
-      .yield_request(yield_request),
-      .issue_grant  (issue_grant),
-      .miss_grant   (miss_grant),
-      .wait_grant   (wait_grant),
-      .yield_grant  (yield_grant)
+  rfa_tracker_chain #(
+      .NUM_ENTRY  (NUM_ENTRY),
+      .ENTRY_W    (ENTRY_W),
+      .WAY_STATE_W(WAY_STATE_W),
+      .NUM_EVENT  (NUM_EVENT),
+      .NUM_HOLD   (NUM_HOLD)
+  ) u_chain (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lk_valid          (lk_valid),
+      .lk_line           (lk_line),
+      .lk_alloc          (lk_alloc),
+      .ca_lk_hit         (ca_lk_hit),
+      .ca_lk_set         (ca_lk_set),
+      .ca_lk_way         (ca_lk_way),
+      .ca_lk_state       (ca_lk_state),
+      .chain_avail_any   (chain_avail_any),
+      .alloc_valid       (alloc),
+      .alloc_entry       (i2_entry_reg),
+      .alloc_chain       (alloc_chain),
+      .alloc_is_head     (alloc_is_head),
+      .link_tail         (link_tail),
+      .link_behind       (link_behind),
+      .pick_valid        (pick_valid),
+      .pick_entry        (pick_entry),
+      .pick_chain        (pick_chain),
+      .pick_is_tail      (pick_is_tail),
+      .pick_set          (pick_set),
+      .pick_way          (pick_way),
+      .chain_issue_ok    (chain_issue_ok),
+      .chain_need_ok     (chain_need_ok),
+      .chain_wait        (chain_wait),
+      .chain_yield_ok    (chain_yield_ok),
+      .miss_pick_valid   (miss_pick_valid),
+      .miss_pick_chain   (miss_pick_chain),
+      .tr_miss_valid     (tr_miss_valid),
+      .tr_miss_line      (tr_miss_line),
+      .ca_set_usable     (ca_set_usable),
+      .ca_miss_ack       (ca_miss_ack),
+      .ca_miss_set       (ca_miss_set),
+      .ca_miss_way       (ca_miss_way),
+      .wait_pick_valid   (wait_pick_valid),
+      .wait_pick_chain   (wait_pick_chain),
+      .yield_pick_any    (yield_pick_any),
+      .yield_pick_chain  (yield_pick_chain),
+      .tr_press_valid    (tr_press_valid),
+      .tr_press_set      (tr_press_set),
+      .tr_press_way      (tr_press_way),
+      .rs_free_valid     (rs_free_valid),
+      .free_chain        (free_chain),
+      .tret_handshake    (tret_handshake),
+      .tret_chain        (tret_chain),
+      .ca_ev_valid       (ca_ev_valid),
+      .ca_ev_set         (ca_ev_set),
+      .ca_ev_way         (ca_ev_way),
+      .ca_ev_lost_yield  (ca_ev_lost_yield),
+      .tr_chain_end_valid(tr_chain_end_valid),
+      .tr_chain_end_set  (tr_chain_end_set),
+      .tr_chain_end_way  (tr_chain_end_way),
+      .ca_hold_valid     (ca_hold_valid),
+      .ca_hold_set       (ca_hold_set),
+      .ca_hold_way       (ca_hold_way),
+      .co_hold_valid     (co_hold_valid),
+      .co_hold_set       (co_hold_set),
+      .co_hold_way       (co_hold_way),
+      .tr_hold_done_valid(tr_hold_done_valid),
+      .tr_hold_done_set  (tr_hold_done_set),
+      .tr_hold_done_way  (tr_hold_done_way),
+      .co_tmo_valid      (co_tmo_valid),
+      .co_tmo_set        (co_tmo_set),
+      .co_tmo_way        (co_tmo_way),
+      .tmo_any           (tmo_any),
+      .tmo_chain         (tmo_chain)
   );
 
-  // PICK
-  // The grants are one-hot, so the picked fields are selected by AND-OR.
-  wire             pick_valid = |issue_grant;
-  wire [   IW-1:0] pick_entry = lowest(issue_grant);
-  wire             miss_pick_valid = |miss_grant;
+  // ISSUE PICK
+  wire [     IW-1:0] pick_successor;
+  wire [NUM_GRAN-1:0] pick_skip_read;
+  wire [RFA_OPC_W-1:0] pick_opc;
+  wire [RFA_SIZE_W-1:0] pick_size;
+  wire [OFFSET_W-1:0] pick_offset;
+  wire [RFA_RID_W-1:0] pick_rid;
+  wire [RFA_SEQ_W-1:0] pick_seq;
+  wire [RFA_POOL_W-1:0] pick_pool;
 
-  // SET PRESSURE
-  // The oldest head that waits for a way names its set in one cycle, and the oldest head
-  // of a chain running on that set is named for the yield in the next.
-  wire             wait_pick_valid = |wait_grant;
-  wire             yield_pick_valid = (|yield_grant) && !ca_set_usable[press_wait_set_reg];
+  rfa_tracker_pick #(
+      .NUM_ENTRY(NUM_ENTRY),
+      .ENTRY_W  (ENTRY_W),
+      .NUM_GRAN (NUM_GRAN),
+      .OFFSET_W (OFFSET_W)
+  ) u_pick (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc),
+      .alloc_entry     (i2_entry_reg),
+      .en_valid_reg    (en_valid_reg),
+      .en_head_reg     (en_head_reg),
+      .en_chain_reg    (en_chain_reg),
+      .en_next_reg     (en_next_reg),
+      .en_opc_reg      (en_opc_reg),
+      .en_size_reg     (en_size_reg),
+      .en_offset_reg   (en_offset_reg),
+      .en_rid_reg      (en_rid_reg),
+      .en_seq_reg      (en_seq_reg),
+      .en_pool_reg     (en_pool_reg),
+      .chain_issue_ok  (chain_issue_ok),
+      .chain_need_ok   (chain_need_ok),
+      .chain_wait      (chain_wait),
+      .chain_yield_ok  (chain_yield_ok),
+      .ca_rd_ok        (ca_rd_ok),
+      .ca_wr_ok_int    (ca_wr_ok_int),
+      .ca_wr_ok_fp     (ca_wr_ok_fp),
+      .ca_cmp_ok_int   (ca_cmp_ok_int),
+      .ca_cmp_ok_fp    (ca_cmp_ok_fp),
+      .pick_valid      (pick_valid),
+      .pick_entry      (pick_entry),
+      .pick_chain      (pick_chain),
+      .pick_successor  (pick_successor),
+      .pick_skip_read  (pick_skip_read),
+      .pick_opc        (pick_opc),
+      .pick_size       (pick_size),
+      .pick_offset     (pick_offset),
+      .pick_rid        (pick_rid),
+      .pick_seq        (pick_seq),
+      .pick_pool       (pick_pool),
+      .miss_pick_valid (miss_pick_valid),
+      .miss_pick_chain (miss_pick_chain),
+      .wait_pick_valid (wait_pick_valid),
+      .wait_pick_chain (wait_pick_chain),
+      .yield_pick_any  (yield_pick_any),
+      .yield_pick_chain(yield_pick_chain)
+  );
 
-  // RELEASE HANDSHAKES
-  wire             tret_handshake = tret_valid_reg && rs_tret_ready;
-  wire             tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
-  wire [   IW-1:0] tret_pick = lowest(en_tret_reg);
-  wire [    N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
-
-  // PICKED FIELDS
-  reg  [   IW-1:0] pick_chain;
-  reg  [   IW-1:0] pick_successor;
-  reg              pick_skip_lo;
-  reg              pick_skip_hi;
-  reg              pick_wide;
-  reg              pick_fp;
-  reg              pick_minmax;
-  reg  [MASK_W-1:0] pick_mask;
-  reg  [RFA_OPC_W-1:0] pick_opc;
-  reg  [RFA_SIZE_W-1:0] pick_size;
-  reg  [OFFSET_W-1:0] pick_offset;
-  reg  [RFA_RID_W-1:0] pick_rid;
-  reg  [RFA_SEQ_W-1:0] pick_seq;
-  reg  [RFA_POOL_W-1:0] pick_pool;
-  reg  [   IW-1:0] miss_pick_chain;
-  reg  [   IW-1:0] wait_pick_chain;
-  reg  [   IW-1:0] yield_pick_chain;
+  // TIMEOUT RETRY PICK
+  wire              tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
+  wire [     IW-1:0] tret_pick = lowest(en_tret_reg);
+  wire [      N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
   reg  [RFA_RID_W-1:0] tret_pick_rid;
   reg  [RFA_SEQ_W-1:0] tret_pick_seq;
   reg  [RFA_POOL_W-1:0] tret_pick_pool;
 
-  always @(*) begin : picked_fields
+  always @(*) begin : tret_fields
     integer e;
-    pick_chain = {IW{1'b0}};
-    pick_successor = {IW{1'b0}};
-    pick_skip_lo = 1'b0;
-    pick_skip_hi = 1'b0;
-    pick_wide = 1'b0;
-    pick_fp = 1'b0;
-    pick_minmax = 1'b0;
-    pick_mask = {MASK_W{1'b0}};
-    pick_opc = {RFA_OPC_W{1'b0}};
-    pick_size = {RFA_SIZE_W{1'b0}};
-    pick_offset = {OFFSET_W{1'b0}};
-    pick_rid = {RFA_RID_W{1'b0}};
-    pick_seq = {RFA_SEQ_W{1'b0}};
-    pick_pool = {RFA_POOL_W{1'b0}};
-    miss_pick_chain = {IW{1'b0}};
-    wait_pick_chain = {IW{1'b0}};
-    yield_pick_chain = {IW{1'b0}};
     tret_pick_rid = {RFA_RID_W{1'b0}};
     tret_pick_seq = {RFA_SEQ_W{1'b0}};
     tret_pick_pool = {RFA_POOL_W{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
-      pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
-      pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
-      pick_skip_lo = pick_skip_lo | (issue_grant[e] & skip_lo[e]);
-      pick_skip_hi = pick_skip_hi | (issue_grant[e] & skip_hi[e]);
-      pick_wide = pick_wide | (issue_grant[e] & en_wide[e]);
-      pick_fp = pick_fp | (issue_grant[e] & en_fp[e]);
-      pick_minmax = pick_minmax | (issue_grant[e] & en_minmax[e]);
-      pick_mask = pick_mask | ({MASK_W{issue_grant[e]}} & en_mask[e*MASK_W+:MASK_W]);
-      pick_opc = pick_opc | ({RFA_OPC_W{issue_grant[e]}} & en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W]);
-      pick_size = pick_size
-          | ({RFA_SIZE_W{issue_grant[e]}} & en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W]);
-      pick_offset = pick_offset
-          | ({OFFSET_W{issue_grant[e]}} & en_offset_reg[e*OFFSET_W+:OFFSET_W]);
-      pick_rid = pick_rid | ({RFA_RID_W{issue_grant[e]}} & en_rid_reg[e*RFA_RID_W+:RFA_RID_W]);
-      pick_seq = pick_seq | ({RFA_SEQ_W{issue_grant[e]}} & en_seq_reg[e*RFA_SEQ_W+:RFA_SEQ_W]);
-      pick_pool = pick_pool
-          | ({RFA_POOL_W{issue_grant[e]}} & en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W]);
-      miss_pick_chain = miss_pick_chain | ({IW{miss_grant[e]}} & en_chain_reg[e*IW+:IW]);
-      wait_pick_chain = wait_pick_chain | ({IW{wait_grant[e]}} & en_chain_reg[e*IW+:IW]);
-      yield_pick_chain = yield_pick_chain | ({IW{yield_grant[e]}} & en_chain_reg[e*IW+:IW]);
       tret_pick_rid = tret_pick_rid
           | ({RFA_RID_W{tret_pick_onehot[e]}} & en_rid_reg[e*RFA_RID_W+:RFA_RID_W]);
       tret_pick_seq = tret_pick_seq
@@ -564,280 +376,9 @@ module rfa_tracker #(
     end
   end
 
-  wire             pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
-  wire [   IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
-  wire [   IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
-
-  // CHAIN UPDATE
-  reg              cur_valid;
-  reg  [   SW-1:0] cur_set;
-  reg  [   WW-1:0] cur_way;
-  reg              cur_has_way;
-  reg  [LS_W-1:0] cur_state;
-  reg  [HOLD_W-1:0] cur_hold;
-  reg  [BUDGET_W-1:0] cur_budget;
-  reg              cur_head_valid;
-  reg  [CNT_W-1:0] cur_live;
-  reg  [CNT_W-1:0] cur_queued;
-  reg  [CNT_W-1:0] queued_left;
-  reg              start_here;
-  reg              link_here;
-  reg              issue_here;
-  reg              fill_match;
-  reg              lost_match;
-  reg              hold_match;
-  reg              arm_match;
-  reg              cur_ack;
-  reg              done_before;
-  reg              tmo_match;
-  reg              count_budget;
-  reg              done_set;
-  reg              head_after;
-
-  reg  [    N-1:0] hold_hit;
-  reg  [    N-1:0] arm_hit;
-  reg  [    N-1:0] tmo_hit;
-  reg  [    N-1:0] end_candidate;
-  reg              new_is_head;
-
-  wire [    N-1:0] end_pick_onehot = end_candidate & (~end_candidate + {{(N - 1) {1'b0}}, 1'b1});
-  wire             orphan_done = co_hold_valid && !(|hold_hit);
-  wire             done_load = !orphan_done && (|ch_done_req_reg);
-  wire [    N-1:0] done_pick_onehot = ch_done_req_reg
-      & (~ch_done_req_reg + {{(N - 1) {1'b0}}, 1'b1});
-  wire             tmo_any = |tmo_hit;
-  wire [   IW-1:0] tmo_chain = lowest(tmo_hit);
-
-  // CHAIN MATCHES
-  // Kept apart from the chain update because the release and done picks depend on them.
-  reg              match_start;
-  reg              match_valid;
-  reg  [   SW-1:0] match_set;
-  reg  [   WW-1:0] match_way;
-  reg              match_has_way;
-
-  always @(*) begin : chain_match
-    integer c;
-    hold_hit = {N{1'b0}};
-    arm_hit = {N{1'b0}};
-    tmo_hit = {N{1'b0}};
-    end_candidate = {N{1'b0}};
-    for (c = 0; c < N; c = c + 1) begin
-      match_start = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
-      match_valid = ch_valid_reg[c] || match_start;
-      match_set = match_start ? i2_set_reg : ch_set_reg[c*SW+:SW];
-      match_way = match_start ? i2_way_reg : ch_way_reg[c*WW+:WW];
-      match_has_way = match_start ? i2_has_way_reg : ch_has_way_reg[c];
-      hold_hit[c] = match_valid && match_has_way && co_hold_valid && (co_hold_set == match_set)
-          && (co_hold_way == match_way);
-      arm_hit[c] = match_valid && match_has_way
-          && ((ca_hold_valid[HOLD_SNOOP] && (ca_hold_set[HOLD_SNOOP*SW+:SW] == match_set)
-          && (ca_hold_way[HOLD_SNOOP*WW+:WW] == match_way)) || (ca_hold_valid[HOLD_YIELD]
-          && (ca_hold_set[HOLD_YIELD*SW+:SW] == match_set)
-          && (ca_hold_way[HOLD_YIELD*WW+:WW] == match_way)));
-      tmo_hit[c] = match_valid && match_has_way && co_tmo_valid && (co_tmo_set == match_set)
-          && (co_tmo_way == match_way);
-
-      // a chain with no entries left is released unless a request joins it now
-      // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
-      // resends link behind the hold and the snoop is answered after the fill.
-      end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*CNT_W+:CNT_W] == {CNT_W{1'b0}})
-          && !ch_done_req_reg[c] && !(alloc && (i2_chain_reg == c[IW-1:0])) && !i1_hold_chain[c]
-          && !hold_hit[c] && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
-    end
-  end
-
-  always @(*) begin : chain_update
-    integer c;
-    ch_valid_next = ch_valid_reg;
-    ch_line_next = ch_line_reg;
-    ch_set_next = ch_set_reg;
-    ch_way_next = ch_way_reg;
-    ch_has_way_next = ch_has_way_reg;
-    ch_state_next = ch_state_reg;
-    ch_hold_next = ch_hold_reg;
-    ch_budget_next = ch_budget_reg;
-    ch_head_valid_next = ch_head_valid_reg;
-    ch_tail_next = ch_tail_reg;
-    ch_live_next = ch_live_reg;
-    ch_queued_next = ch_queued_reg;
-    ch_done_req_next = ch_done_req_reg;
-    ch_hold_ack_next = ch_hold_ack_reg;
-    new_is_head = 1'b0;
-
-    for (c = 0; c < N; c = c + 1) begin
-      start_here = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
-      link_here = alloc && (i2_chain_reg == c[IW-1:0]);
-      issue_here = pick_valid && (pick_chain == c[IW-1:0]);
-
-      // current values, a chain started in I2 taking its lookup result
-      cur_valid = ch_valid_reg[c] || start_here;
-      cur_set = start_here ? i2_set_reg : ch_set_reg[c*SW+:SW];
-      cur_way = start_here ? i2_way_reg : ch_way_reg[c*WW+:WW];
-      cur_has_way = start_here ? i2_has_way_reg : ch_has_way_reg[c];
-      cur_state = start_here ? i2_state_reg : ch_state_reg[c*LS_W+:LS_W];
-      cur_hold = start_here ? i2_hold_reg : ch_hold_reg[c*HOLD_W+:HOLD_W];
-      cur_budget = start_here ? {BUDGET_W{1'b0}} : ch_budget_reg[c*BUDGET_W+:BUDGET_W];
-      cur_head_valid = start_here ? 1'b0 : ch_head_valid_reg[c];
-      cur_live = start_here ? {CNT_W{1'b0}} : ch_live_reg[c*CNT_W+:CNT_W];
-      cur_queued = start_here ? {CNT_W{1'b0}} : ch_queued_reg[c*CNT_W+:CNT_W];
-      cur_ack = start_here ? 1'b0 : ch_hold_ack_reg[c];
-      done_before = !start_here && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_DONE) && ch_hold_ack_reg[c];
-      done_set = 1'b0;
-      count_budget = 1'b0;
-
-      fill_match = cur_valid && cur_has_way && ca_ev_valid[EV_FILL]
-          && (ca_ev_set[EV_FILL*SW+:SW] == cur_set) && (ca_ev_way[EV_FILL*WW+:WW] == cur_way);
-      lost_match = cur_valid && cur_has_way && ca_ev_valid[EV_LOST]
-          && (ca_ev_set[EV_LOST*SW+:SW] == cur_set) && (ca_ev_way[EV_LOST*WW+:WW] == cur_way);
-      hold_match = hold_hit[c];
-      arm_match = arm_hit[c];
-      tmo_match = tmo_hit[c];
-
-      if (start_here) begin
-        ch_valid_next[c] = 1'b1;
-        ch_line_next[c*LW+:LW] = i2_line_reg;
-      end
-
-      // cache events
-      if (fill_match && (cur_state == LS_FILL)) begin
-        cur_state = LS_READY;
-        if (cur_hold == HOLD_PEND) begin
-          count_budget = 1'b1;
-        end
-      end
-      if (lost_match && ((cur_state == LS_READY) || (cur_state == LS_LOST))) begin
-        cur_state  = LS_NEED;
-        cur_hold   = HOLD_NONE;
-        cur_budget = {BUDGET_W{1'b0}};
-        cur_ack    = 1'b0;
-        if (ca_ev_lost_yield) begin
-          cur_has_way = 1'b0;
-        end
-      end
-
-      // hold armed by the tag stage one cycle after the match
-      // The budget counts the entries queued when the way turned HELD, so the op picked in
-      // this cycle is charged to it below.
-      if (arm_match && (cur_hold == HOLD_NONE)) begin
-        if (cur_state == LS_FILL) begin
-          cur_hold = HOLD_PEND;
-        end else if (cur_state == LS_READY) begin
-          count_budget = 1'b1;
-        end else begin
-          cur_hold = HOLD_DONE;
-        end
-      end
-      if (count_budget) begin
-        cur_budget = (cur_queued > CNT_HOLD) ? BUDGET_MAX : cur_queued[BUDGET_W-1:0];
-        cur_hold   = (cur_queued == {CNT_W{1'b0}}) ? HOLD_DONE : HOLD_RUN;
-      end
-
-      // miss acknowledged
-      if (miss_ack && (miss_chain_reg == c[IW-1:0])) begin
-        cur_state = LS_FILL;
-        cur_set = ca_miss_set;
-        cur_way = ca_miss_way;
-        cur_has_way = 1'b1;
-      end
-
-      // issue of the head
-      queued_left = cur_queued - (issue_here ? CNT_ONE : {CNT_W{1'b0}});
-      head_after  = issue_here ? !pick_is_tail : cur_head_valid;
-      if (issue_here && (cur_hold == HOLD_RUN)) begin
-        cur_budget = cur_budget - BUDGET_ONE;
-        if (cur_budget == {BUDGET_W{1'b0}}) begin
-          cur_hold = HOLD_DONE;
-        end
-      end
-
-      // hold request from rfa_coh
-      // A hold that was not armed is counted when it arrives.
-      if (hold_match) begin
-        if (cur_hold == HOLD_NONE) begin
-          if (cur_state == LS_FILL) begin
-            cur_hold = HOLD_PEND;
-          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
-            cur_hold   = HOLD_RUN;
-            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
-          end else begin
-            cur_hold = HOLD_DONE;
-          end
-        end
-        cur_ack = 1'b1;
-      end
-
-      // link of the I2 allocation
-      if (link_here) begin
-        if (!head_after) begin
-          new_is_head = 1'b1;
-        end
-        head_after = 1'b1;
-        queued_left = queued_left + CNT_ONE;
-        ch_tail_next[c*IW+:IW] = i2_entry_reg;
-      end
-
-      // timeout answers every waiting entry RETRY
-      if (tmo_match) begin
-        head_after  = 1'b0;
-        queued_left = {CNT_W{1'b0}};
-        if (cur_hold == HOLD_RUN) begin
-          cur_hold   = HOLD_DONE;
-          cur_budget = {BUDGET_W{1'b0}};
-        end
-      end
-
-      // done goes back once the budget is spent and rfa_coh has sent its hold
-      done_set = (cur_hold == HOLD_DONE) && cur_ack && !done_before;
-
-      ch_set_next[c*SW+:SW] = cur_set;
-      ch_way_next[c*WW+:WW] = cur_way;
-      ch_has_way_next[c] = cur_has_way;
-      ch_state_next[c*LS_W+:LS_W] = cur_state;
-      ch_hold_next[c*HOLD_W+:HOLD_W] = cur_hold;
-      ch_hold_ack_next[c] = cur_ack;
-      ch_budget_next[c*BUDGET_W+:BUDGET_W] = cur_budget;
-      ch_head_valid_next[c] = head_after;
-      ch_queued_next[c*CNT_W+:CNT_W] = queued_left;
-      ch_live_next[c*CNT_W+:CNT_W] = cur_live + (link_here ? CNT_ONE : {CNT_W{1'b0}})
-          - ((rs_free_valid && (free_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}})
-          - ((tret_handshake && (tret_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}});
-      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c]))
-          || done_set;
-      if (end_pick_onehot[c]) begin
-        ch_valid_next[c] = 1'b0;
-      end
-    end
-  end
-
-  // END AND DONE FIELDS
-  reg [SW-1:0] end_pick_set;
-  reg [WW-1:0] end_pick_way;
-  reg          end_keeps_way;
-  reg [SW-1:0] done_pick_set;
-  reg [WW-1:0] done_pick_way;
-
-  always @(*) begin : end_done_fields
-    integer c;
-    end_pick_set  = {SW{1'b0}};
-    end_pick_way  = {WW{1'b0}};
-    end_keeps_way = 1'b0;
-    done_pick_set = {SW{1'b0}};
-    done_pick_way = {WW{1'b0}};
-    for (c = 0; c < N; c = c + 1) begin
-      end_pick_set = end_pick_set | ({SW{end_pick_onehot[c]}} & ch_set_reg[c*SW+:SW]);
-      end_pick_way = end_pick_way | ({WW{end_pick_onehot[c]}} & ch_way_reg[c*WW+:WW]);
-      end_keeps_way = end_keeps_way | (end_pick_onehot[c] & ch_has_way_reg[c] & ch_has_way_next[c]);
-      done_pick_set = done_pick_set | ({SW{done_pick_onehot[c]}} & ch_set_reg[c*SW+:SW]);
-      done_pick_way = done_pick_way | ({WW{done_pick_onehot[c]}} & ch_way_reg[c*WW+:WW]);
-    end
-  end
-
   // ENTRY UPDATE
   reg [N-1:0] alloc_here;
   reg         removed;
-  wire [IW-1:0] link_tail = ch_tail_reg[i2_chain_reg*IW+:IW];
-  wire          link_behind = alloc && !i2_start_reg && !new_is_head;
 
   always @(*) begin : entry_update
     integer e;
@@ -852,9 +393,9 @@ module rfa_tracker #(
       alloc_here[e] = alloc && (i2_entry_reg == e[IW-1:0]);
       if (alloc_here[e]) begin
         en_valid_next[e] = 1'b1;
-        en_chain_next[e*IW+:IW] = i2_chain_reg;
+        en_chain_next[e*IW+:IW] = alloc_chain;
         en_queued_next[e] = 1'b1;
-        en_head_next[e] = new_is_head;
+        en_head_next[e] = alloc_is_head;
       end
       if (pick_valid && (pick_entry == e[IW-1:0])) begin
         en_queued_next[e] = 1'b0;
@@ -885,10 +426,8 @@ module rfa_tracker #(
     end
   end
 
-  // FREE ENTRY AND CHAIN SLOT FOR THE NEXT REQUEST
+  // FREE ENTRY FOR THE NEXT REQUEST
   wire [N-1:0] entry_avail = ~en_valid_next & ~(i1_take ? ({{(N - 1) {1'b0}}, 1'b1} << entry_pick_reg) : {N{1'b0}});
-  wire [N-1:0] chain_avail = ~ch_valid_next
-      & ~((i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}});
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -899,36 +438,11 @@ module rfa_tracker #(
       en_tret_reg <= {N{1'b0}};
       en_chain_reg <= {N * IW{1'b0}};
       en_next_reg <= {N * IW{1'b0}};
-      ch_valid_reg <= {N{1'b0}};
-      ch_has_way_reg <= {N{1'b0}};
-      ch_state_reg <= {N * LS_W{1'b0}};
-      ch_hold_reg <= {N * HOLD_W{1'b0}};
-      ch_budget_reg <= {N * BUDGET_W{1'b0}};
-      ch_head_valid_reg <= {N{1'b0}};
-      ch_tail_reg <= {N * IW{1'b0}};
-      ch_live_reg <= {N * CNT_W{1'b0}};
-      ch_queued_reg <= {N * CNT_W{1'b0}};
-      ch_done_req_reg <= {N{1'b0}};
-      ch_hold_ack_reg <= {N{1'b0}};
-      ch_set_reg <= {N * SW{1'b0}};
-      ch_way_reg <= {N * WW{1'b0}};
-      i2_start_reg <= 1'b0;
-      i2_chain_reg <= {IW{1'b0}};
       i2_entry_reg <= {IW{1'b0}};
-      i2_has_way_reg <= 1'b0;
-      i2_state_reg <= LS_NEED;
-      i2_hold_reg <= HOLD_NONE;
       entry_pick_reg <= {IW{1'b0}};
-      chain_pick_reg <= {IW{1'b0}};
       alloc_ok_reg <= 1'b1;  // every entry and chain slot is free after reset
       is_valid_reg <= 1'b0;
-      hist_valid_reg <= {HIST{1'b0}};
-      miss_valid_reg <= 1'b0;
-      end_valid_reg <= 1'b0;
-      done_valid_reg <= 1'b0;
       tret_valid_reg <= 1'b0;
-      press_wait_valid_reg <= 1'b0;
-      press_valid_reg <= 1'b0;
     end else begin
       en_valid_reg <= en_valid_next;
       en_head_reg <= en_head_next;
@@ -936,36 +450,10 @@ module rfa_tracker #(
       en_tret_reg <= en_tret_next;
       en_chain_reg <= en_chain_next;
       en_next_reg <= en_next_next;
-      ch_valid_reg <= ch_valid_next;
-      ch_has_way_reg <= ch_has_way_next;
-      ch_state_reg <= ch_state_next;
-      ch_hold_reg <= ch_hold_next;
-      ch_budget_reg <= ch_budget_next;
-      ch_head_valid_reg <= ch_head_valid_next;
-      ch_tail_reg <= ch_tail_next;
-      ch_live_reg <= ch_live_next;
-      ch_queued_reg <= ch_queued_next;
-      ch_done_req_reg <= ch_done_req_next;
-      ch_hold_ack_reg <= ch_hold_ack_next;
-      ch_set_reg <= ch_set_next;
-      ch_way_reg <= ch_way_next;
-      i2_start_reg <= !lk_hit;
-      i2_chain_reg <= lk_hit ? lk_chain : chain_pick_reg;
       i2_entry_reg <= entry_pick_reg;
-      i2_has_way_reg <= lk_has_way;
-      i2_state_reg <= lk_state;
-      i2_hold_reg <= lk_hold;
       entry_pick_reg <= lowest(entry_avail);
-      chain_pick_reg <= lowest(chain_avail);
-      alloc_ok_reg <= (|entry_avail) && (|chain_avail);
+      alloc_ok_reg <= (|entry_avail) && chain_avail_any;
       is_valid_reg <= pick_valid;
-      hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
-      miss_valid_reg <= miss_pick_valid;
-      // no chain end for a way that a yield read-out took from the chain this cycle
-      end_valid_reg <= end_keeps_way;
-      press_wait_valid_reg <= wait_pick_valid;
-      press_valid_reg <= press_wait_valid_reg && yield_pick_valid;
-      done_valid_reg <= orphan_done || done_load;
       if (tret_load) begin
         tret_valid_reg <= 1'b1;
       end else if (tret_handshake) begin
@@ -977,11 +465,6 @@ module rfa_tracker #(
   // PAYLOAD REGISTERS
   always @(posedge clk) begin : payload_registers
     integer e;
-    ch_line_reg <= ch_line_next;
-    i2_line_reg <= lk_line;
-    i2_set_reg  <= ca_lk_set;
-    i2_way_reg  <= ca_lk_way;
-
     for (e = 0; e < N; e = e + 1) begin
       if (alloc_here[e]) begin
         en_rid_reg[e*RFA_RID_W+:RFA_RID_W] <= al_rid;
@@ -994,39 +477,15 @@ module rfa_tracker #(
     end
 
     is_entry_reg <= pick_entry;
-    is_set_reg <= ch_set_reg[pick_chain*SW+:SW];
-    is_way_reg <= ch_way_reg[pick_chain*WW+:WW];
-    is_skip_read_reg[GRAN_LO] <= pick_skip_lo;
-    is_skip_read_reg[GRAN_HI] <= pick_skip_hi && pick_wide;
+    is_set_reg <= pick_set;
+    is_way_reg <= pick_way;
+    is_skip_read_reg <= pick_skip_read;
     is_opc_reg <= pick_opc;
     is_size_reg <= pick_size;
     is_offset_reg <= pick_offset;
     is_rid_reg <= pick_rid;
     is_seq_reg <= pick_seq;
     is_pool_reg <= pick_pool;
-
-    hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
-    hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], pick_mask};
-    hist_fp_reg <= {hist_fp_reg[HIST-2:0], pick_fp};
-    hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], pick_minmax};
-
-    press_wait_set_reg <= ch_set_reg[wait_pick_chain*SW+:SW];
-    press_set_reg <= press_wait_set_reg;
-    press_way_reg <= ch_way_reg[yield_pick_chain*WW+:WW];
-
-    miss_chain_reg <= miss_pick_chain;
-    miss_line_reg <= ch_line_reg[miss_pick_chain*LW+:LW];
-
-    end_set_reg <= end_pick_set;
-    end_way_reg <= end_pick_way;
-
-    if (orphan_done) begin
-      done_set_reg <= co_hold_set;
-      done_way_reg <= co_hold_way;
-    end else begin
-      done_set_reg <= done_pick_set;
-      done_way_reg <= done_pick_way;
-    end
 
     if (tret_load) begin
       tret_entry_reg <= tret_pick;
@@ -1072,21 +531,6 @@ module rfa_tracker #(
   assign is_rid = is_rid_reg;
   assign is_seq = is_seq_reg;
   assign is_pool = is_pool_reg;
-
-  assign tr_miss_valid = miss_valid_reg;
-  assign tr_miss_line = miss_line_reg;
-
-  assign tr_press_valid = press_valid_reg;
-  assign tr_press_set = press_set_reg;
-  assign tr_press_way = press_way_reg;
-
-  assign tr_chain_end_valid = end_valid_reg;
-  assign tr_chain_end_set = end_set_reg;
-  assign tr_chain_end_way = end_way_reg;
-
-  assign tr_hold_done_valid = done_valid_reg;
-  assign tr_hold_done_set = done_set_reg;
-  assign tr_hold_done_way = done_way_reg;
 
   assign tr_tret_valid = tret_valid_reg;
   assign tr_tret_entry = tret_entry_reg;

@@ -32,10 +32,13 @@ module rfa_tracker_sva #(
     input wire [`RFA_SEQ_W-1:0] tr_tret_seq,
     input wire [`RFA_POOL_W-1:0] tr_tret_pool,
     input wire        rs_tret_ready,
-    input wire        is_skip_high,
+    input wire [`RFA_VALUE_W/`RFA_GRAN_W-1:0] is_skip_read,
     input wire [`RFA_SIZE_W-1:0] is_size,
-    input wire        lost_valid,
-    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] lost_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2:0] ca_ev_valid,                  // only the LOST channel is checked
+    input wire [3*`RFA_SET_W-1:0] ca_ev_set,
+    input wire [3*`RFA_WAY_W-1:0] ca_ev_way,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire        ca_ev_lost_yield,
     input wire        tr_chain_end_valid,
     input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
@@ -46,6 +49,14 @@ module rfa_tracker_sva #(
 );
 
   `include "rfa_defs.vh"
+
+  localparam integer EV_LOST = 1;
+  localparam integer GRAN_HI = 1;
+
+  wire is_skip_high = is_skip_read[GRAN_HI];
+  wire lost_valid = ca_ev_valid[EV_LOST];
+  wire [RFA_SET_W+RFA_WAY_W-1:0] lost_index = {ca_ev_set[EV_LOST*RFA_SET_W+:RFA_SET_W],
+                                                ca_ev_way[EV_LOST*RFA_WAY_W+:RFA_WAY_W]};
 
   // ALLOCATION
   a_alloc_follows_lookup :
@@ -167,16 +178,16 @@ bind rfa_tracker rfa_tracker_sva #(
     .en_valid          (en_valid_reg),
     .en_head           (en_head_reg),
     .en_queued         (en_queued_reg),
-    .cam_hit           (cam_hit),
-    .issue_request     (issue_request),
-    .issue_grant       (issue_grant),
-    .miss_grant        (miss_grant),
+    .cam_hit           (u_chain.cam_hit),
+    .issue_request     (u_pick.issue_request),
+    .issue_grant       (u_pick.issue_grant),
+    .miss_grant        (u_pick.miss_grant),
     .is_valid          (is_valid),
     .op_valid          (op_valid),
     .rs_free_valid     (rs_free_valid),
     .rs_free_entry     (rs_free_entry),
     .tr_miss_valid     (tr_miss_valid),
-    .miss_chain        (miss_chain_reg),
+    .miss_chain        (u_chain.miss_chain_reg),
     .ca_miss_ack       (ca_miss_ack),
     .tr_tret_valid     (tr_tret_valid),
     .tr_tret_entry     (tr_tret_entry),
@@ -184,15 +195,16 @@ bind rfa_tracker rfa_tracker_sva #(
     .tr_tret_seq       (tr_tret_seq),
     .tr_tret_pool      (tr_tret_pool),
     .rs_tret_ready     (rs_tret_ready),
-    .is_skip_high      (is_skip_read[GRAN_HI]),
+    .is_skip_read      (is_skip_read),
     .is_size           (is_size),
-    .lost_valid        (ca_ev_valid[EV_LOST]),
-    .lost_index        ({ca_ev_set[EV_LOST*SW+:SW], ca_ev_way[EV_LOST*WW+:WW]}),
+    .ca_ev_valid       (ca_ev_valid),
+    .ca_ev_set         (ca_ev_set),
+    .ca_ev_way         (ca_ev_way),
     .ca_ev_lost_yield  (ca_ev_lost_yield),
     .tr_chain_end_valid(tr_chain_end_valid),
     .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
     .tr_press_valid    (tr_press_valid),
-    .ch_valid          (ch_valid_reg),
-    .ch_has_way        (ch_has_way_reg),
-    .ch_head_valid     (ch_head_valid_reg)
+    .ch_valid          (u_chain.ch_valid_reg),
+    .ch_has_way        (u_chain.ch_has_way_reg),
+    .ch_head_valid     (u_chain.ch_head_valid_reg)
 );

@@ -1,0 +1,270 @@
+// Issue eligibility, same-granule history and the age-ordered picks of the tracker.
+`include "rfa_widths.vh"
+
+module rfa_tracker_pick #(
+    parameter integer NUM_ENTRY = `RFA_NUM_TRK,
+    parameter integer ENTRY_W   = $clog2(NUM_ENTRY),
+    parameter integer NUM_GRAN  = `RFA_VALUE_W / `RFA_GRAN_W,
+    parameter integer OFFSET_W  = `RFA_ADDR_W - `RFA_LINE_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ENTRIES
+    input wire                            alloc_valid,
+    input wire [             ENTRY_W-1:0] alloc_entry,
+    input wire [           NUM_ENTRY-1:0] en_valid_reg,
+    input wire [           NUM_ENTRY-1:0] en_head_reg,
+    input wire [   NUM_ENTRY*ENTRY_W-1:0] en_chain_reg,
+    input wire [   NUM_ENTRY*ENTRY_W-1:0] en_next_reg,
+    input wire [NUM_ENTRY*`RFA_OPC_W-1:0] en_opc_reg,
+    input wire [NUM_ENTRY*`RFA_SIZE_W-1:0] en_size_reg,
+    input wire [  NUM_ENTRY*OFFSET_W-1:0] en_offset_reg,
+    input wire [NUM_ENTRY*`RFA_RID_W-1:0] en_rid_reg,
+    input wire [NUM_ENTRY*`RFA_SEQ_W-1:0] en_seq_reg,
+    input wire [NUM_ENTRY*`RFA_POOL_W-1:0] en_pool_reg,
+
+    // CHAINS
+    input wire [NUM_ENTRY-1:0] chain_issue_ok,
+    input wire [NUM_ENTRY-1:0] chain_need_ok,
+    input wire [NUM_ENTRY-1:0] chain_wait,
+    input wire [NUM_ENTRY-1:0] chain_yield_ok,
+
+    // ISSUE LIMITS FROM THE CACHE (S3)
+    input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_int,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_fp,
+    input wire                     ca_cmp_ok_int,
+    input wire                     ca_cmp_ok_fp,
+
+    // ISSUE PICK
+    output wire                   pick_valid,
+    output wire [    ENTRY_W-1:0] pick_entry,
+    output reg  [    ENTRY_W-1:0] pick_chain,
+    output reg  [    ENTRY_W-1:0] pick_successor,
+    output wire [   NUM_GRAN-1:0] pick_skip_read,
+    output reg  [ `RFA_OPC_W-1:0] pick_opc,
+    output reg  [`RFA_SIZE_W-1:0] pick_size,
+    output reg  [   OFFSET_W-1:0] pick_offset,
+    output reg  [ `RFA_RID_W-1:0] pick_rid,
+    output reg  [ `RFA_SEQ_W-1:0] pick_seq,
+    output reg  [`RFA_POOL_W-1:0] pick_pool,
+
+    // MISS AND SET PRESSURE PICKS
+    output wire               miss_pick_valid,
+    output reg  [ENTRY_W-1:0] miss_pick_chain,
+    output wire               wait_pick_valid,
+    output reg  [ENTRY_W-1:0] wait_pick_chain,
+    output wire               yield_pick_any,
+    output reg  [ENTRY_W-1:0] yield_pick_chain
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer N = NUM_ENTRY;
+  localparam integer IW = ENTRY_W;
+  localparam integer HIST = 5;  // issue history depth for the same-granule rules
+
+  // Operation fields
+  localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
+  localparam integer MASK_W = RFA_NUM_BANK;
+  localparam [MASK_W-1:0] MASK_ONE = {{(MASK_W - 1) {1'b0}}, 1'b1};
+  localparam integer GRAN_LO = 0;
+  localparam integer GRAN_HI = 1;
+
+  function [IW-1:0] lowest;
+    input [N-1:0] vector;
+    integer bit_index;
+    begin
+      lowest = {IW{1'b0}};
+      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vector[bit_index]) begin
+          lowest = bit_index[IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ISSUE HISTORY
+  reg [   HIST-1:0] hist_valid_reg;
+  reg [HIST*IW-1:0] hist_chain_reg;
+  reg [HIST*MASK_W-1:0] hist_mask_reg;
+  reg [   HIST-1:0] hist_fp_reg;
+  reg [   HIST-1:0] hist_minmax_reg;
+
+  // PER-ENTRY OPERATION SHAPE
+  reg [N*MASK_W-1:0] en_mask;
+  reg [N*MASK_W-1:0] en_lo_mask;
+  reg [N*MASK_W-1:0] en_hi_mask;
+  reg [  N-1:0] en_wide;
+  reg [  N-1:0] en_fp;
+  reg [  N-1:0] en_minmax;
+
+  always @(*) begin : operation_shape
+    integer e;
+    for (e = 0; e < N; e = e + 1) begin
+      en_wide[e] = (en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W] == RFA_SIZE_128);
+      en_fp[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_FADD);
+      en_minmax[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMAX)
+          || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMAX);
+      en_lo_mask[e*MASK_W+:MASK_W] = MASK_ONE << en_offset_reg[e*OFFSET_W+BANK_LSB+:RFA_BANK_W];
+      en_hi_mask[e*MASK_W+:MASK_W] = en_wide[e]
+          ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1}) : {MASK_W{1'b0}};
+      en_mask[e*MASK_W+:MASK_W] = en_lo_mask[e*MASK_W+:MASK_W] | en_hi_mask[e*MASK_W+:MASK_W];
+    end
+  end
+
+  // ISSUE ELIGIBILITY
+  reg  [N-1:0] issue_request;
+  reg  [N-1:0] miss_request;
+  reg  [N-1:0] wait_request;
+  reg  [N-1:0] yield_request;
+  reg  [N-1:0] skip_lo;
+  reg  [N-1:0] skip_hi;
+  reg  [N-1:0] gap_block;
+  reg          match_lo;
+  reg          match_hi;
+  reg          read_ok;
+  reg          write_ok;
+  reg          done_ok;
+
+  always @(*) begin : issue_eligibility
+    integer e;
+    integer k;
+    for (e = 0; e < N; e = e + 1) begin
+      skip_lo[e]   = 1'b0;
+      skip_hi[e]   = 1'b0;
+      gap_block[e] = 1'b0;
+      for (k = 0; k < HIST; k = k + 1) begin
+        match_lo = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
+            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_lo_mask[e*MASK_W+:MASK_W]);
+        match_hi = hist_valid_reg[k] && (hist_chain_reg[k*IW+:IW] == en_chain_reg[e*IW+:IW])
+            && |(hist_mask_reg[k*MASK_W+:MASK_W] & en_hi_mask[e*MASK_W+:MASK_W]);
+        skip_lo[e] = skip_lo[e] || match_lo;
+        skip_hi[e] = skip_hi[e] || match_hi;
+        // FADD results forward only from four cycles on, min and max from two
+        if ((match_lo || match_hi) && (k < 3) && hist_fp_reg[k]) begin
+          gap_block[e] = 1'b1;
+        end
+        if ((match_lo || match_hi) && (k == 0) && hist_minmax_reg[k]) begin
+          gap_block[e] = 1'b1;
+        end
+      end
+
+      read_ok = (skip_lo[e] || |(ca_rd_ok & en_lo_mask[e*MASK_W+:MASK_W]))
+          && (!en_wide[e] || skip_hi[e] || |(ca_rd_ok & en_hi_mask[e*MASK_W+:MASK_W]));
+      write_ok = en_fp[e] ? &(ca_wr_ok_fp | ~en_mask[e*MASK_W+:MASK_W])
+          : &(ca_wr_ok_int | ~en_mask[e*MASK_W+:MASK_W]);
+      done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
+
+      issue_request[e] = en_valid_reg[e] && en_head_reg[e]
+          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && read_ok && write_ok
+          && done_ok;
+      miss_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_need_ok[en_chain_reg[e*IW+:IW]];
+      wait_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_wait[en_chain_reg[e*IW+:IW]];
+      yield_request[e] = en_valid_reg[e] && en_head_reg[e]
+          && chain_yield_ok[en_chain_reg[e*IW+:IW]];
+    end
+  end
+
+  // AGE MATRIX
+  wire [N-1:0] issue_grant;
+  wire [N-1:0] miss_grant;
+  wire [N-1:0] wait_grant;
+  wire [N-1:0] yield_grant;
+
+  rfa_tracker_age #(
+      .NUM_ENTRY(NUM_ENTRY),
+      .ENTRY_W  (ENTRY_W)
+  ) u_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc_valid),
+      .alloc_entry  (alloc_entry),
+      .entry_valid  (en_valid_reg),
+      .issue_request(issue_request),
+      .miss_request (miss_request),
+      .wait_request (wait_request),
+      .yield_request(yield_request),
+      .issue_grant  (issue_grant),
+      .miss_grant   (miss_grant),
+      .wait_grant   (wait_grant),
+      .yield_grant  (yield_grant)
+  );
+
+  // PICK
+  assign pick_valid = |issue_grant;
+  assign pick_entry = lowest(issue_grant);
+  assign miss_pick_valid = |miss_grant;
+  assign wait_pick_valid = |wait_grant;
+  assign yield_pick_any = |yield_grant;
+
+  // PICKED FIELDS
+  // The grants are one-hot, so the picked fields are selected by AND-OR.
+  reg pick_skip_lo;
+  reg pick_skip_hi;
+  reg pick_wide;
+  reg              pick_fp;
+  reg              pick_minmax;
+  reg  [MASK_W-1:0] pick_mask;
+
+  always @(*) begin : picked_fields
+    integer e;
+    pick_chain = {IW{1'b0}};
+    pick_successor = {IW{1'b0}};
+    pick_skip_lo = 1'b0;
+    pick_skip_hi = 1'b0;
+    pick_wide = 1'b0;
+    pick_fp = 1'b0;
+    pick_minmax = 1'b0;
+    pick_mask = {MASK_W{1'b0}};
+    pick_opc = {RFA_OPC_W{1'b0}};
+    pick_size = {RFA_SIZE_W{1'b0}};
+    pick_offset = {OFFSET_W{1'b0}};
+    pick_rid = {RFA_RID_W{1'b0}};
+    pick_seq = {RFA_SEQ_W{1'b0}};
+    pick_pool = {RFA_POOL_W{1'b0}};
+    miss_pick_chain = {IW{1'b0}};
+    wait_pick_chain = {IW{1'b0}};
+    yield_pick_chain = {IW{1'b0}};
+    for (e = 0; e < N; e = e + 1) begin
+      pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
+      pick_skip_lo = pick_skip_lo | (issue_grant[e] & skip_lo[e]);
+      pick_skip_hi = pick_skip_hi | (issue_grant[e] & skip_hi[e]);
+      pick_wide = pick_wide | (issue_grant[e] & en_wide[e]);
+      pick_fp = pick_fp | (issue_grant[e] & en_fp[e]);
+      pick_minmax = pick_minmax | (issue_grant[e] & en_minmax[e]);
+      pick_mask = pick_mask | ({MASK_W{issue_grant[e]}} & en_mask[e*MASK_W+:MASK_W]);
+      pick_opc = pick_opc | ({RFA_OPC_W{issue_grant[e]}} & en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W]);
+      pick_size = pick_size
+          | ({RFA_SIZE_W{issue_grant[e]}} & en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W]);
+      pick_offset = pick_offset
+          | ({OFFSET_W{issue_grant[e]}} & en_offset_reg[e*OFFSET_W+:OFFSET_W]);
+      pick_rid = pick_rid | ({RFA_RID_W{issue_grant[e]}} & en_rid_reg[e*RFA_RID_W+:RFA_RID_W]);
+      pick_seq = pick_seq | ({RFA_SEQ_W{issue_grant[e]}} & en_seq_reg[e*RFA_SEQ_W+:RFA_SEQ_W]);
+      pick_pool = pick_pool
+          | ({RFA_POOL_W{issue_grant[e]}} & en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W]);
+      miss_pick_chain = miss_pick_chain | ({IW{miss_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      wait_pick_chain = wait_pick_chain | ({IW{wait_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      yield_pick_chain = yield_pick_chain | ({IW{yield_grant[e]}} & en_chain_reg[e*IW+:IW]);
+    end
+  end
+
+  assign pick_skip_read[GRAN_LO] = pick_skip_lo;
+  assign pick_skip_read[GRAN_HI] = pick_skip_hi && pick_wide;
+
+  // HISTORY REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hist_valid_reg <= {HIST{1'b0}};
+    end else begin
+      hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
+    end
+    hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
+    hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], pick_mask};
+    hist_fp_reg <= {hist_fp_reg[HIST-2:0], pick_fp};
+    hist_minmax_reg <= {hist_minmax_reg[HIST-2:0], pick_minmax};
+  end
+
+endmodule
