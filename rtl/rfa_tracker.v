@@ -5,8 +5,8 @@ module rfa_tracker #(
     parameter integer NUM_ENTRY   = `RFA_NUM_TRK,
     parameter integer ENTRY_W     = $clog2(NUM_ENTRY),
     parameter integer WAY_STATE_W = 3,
-    parameter integer NUM_EVENT   = 3,                     // FILL_DONE, LOST, WRITE
-    parameter integer NUM_HOLD    = 2,                     // snoop match, yield taken
+    parameter integer NUM_EVENT   = 3,                           // FILL_DONE, LOST, WRITE
+    parameter integer NUM_HOLD    = 2,                           // snoop match, yield taken
     parameter integer NUM_GRAN    = `RFA_VALUE_W / `RFA_GRAN_W,
     parameter integer OFFSET_W    = `RFA_ADDR_W - `RFA_LINE_W
 ) (
@@ -14,26 +14,26 @@ module rfa_tracker #(
     input wire rst_n,
 
     // LINE LOOKUP (I1)
-    input  wire                         lk_valid,
-    input  wire [      `RFA_LINE_W-1:0] lk_line,
-    input  wire                         lk_alloc,
-    input  wire                         ca_lk_hit,
-    input  wire [       `RFA_SET_W-1:0] ca_lk_set,
-    input  wire [       `RFA_WAY_W-1:0] ca_lk_way,
-    input  wire [      WAY_STATE_W-1:0] ca_lk_state,
+    input wire                   lk_valid,
+    input wire [`RFA_LINE_W-1:0] lk_line,
+    input wire                   lk_alloc,
+    input wire                   ca_lk_hit,
+    input wire [ `RFA_SET_W-1:0] ca_lk_set,
+    input wire [ `RFA_WAY_W-1:0] ca_lk_way,
+    input wire [WAY_STATE_W-1:0] ca_lk_state,
 
     // ALLOCATION (I2)
-    output wire                         tr_alloc_ok,
-    input  wire                         al_valid,
-    input  wire [       `RFA_RID_W-1:0] al_rid,
-    input  wire [       `RFA_SEQ_W-1:0] al_seq,
-    input  wire [       `RFA_OPC_W-1:0] al_opc,
-    input  wire [      `RFA_SIZE_W-1:0] al_size,
+    output wire tr_alloc_ok,
+    input wire al_valid,
+    input wire [`RFA_RID_W-1:0] al_rid,
+    input wire [`RFA_SEQ_W-1:0] al_seq,
+    input wire [`RFA_OPC_W-1:0] al_opc,
+    input wire [`RFA_SIZE_W-1:0] al_size,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `RFA_ADDR_W-1:0] al_addr,      // only the offset is kept, the line comes from the lookup
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [      `RFA_OPND_W-1:0] al_opnd,
-    input  wire [      `RFA_POOL_W-1:0] al_pool,
+    input wire [`RFA_OPND_W-1:0] al_opnd,
+    input wire [`RFA_POOL_W-1:0] al_pool,
 
     // ISSUE LIMITS FROM THE CACHE (S3)
     input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
@@ -80,13 +80,13 @@ module rfa_tracker #(
 
     // CACHE EVENTS, ONE CHANNEL PER KIND
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [           NUM_EVENT-1:0] ca_ev_valid,
+    input wire [NUM_EVENT-1:0] ca_ev_valid,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,        // the WRITE channel is for rfa_sync
+    input wire [NUM_EVENT*`RFA_SET_W-1:0] ca_ev_set,  // the WRITE channel is for rfa_sync
     input wire [NUM_EVENT*`RFA_WAY_W-1:0] ca_ev_way,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                            ca_ev_lost_yield, // the LOST read-out was a yield, the way is gone
+    input wire ca_ev_lost_yield,  // the LOST read-out was a yield, the way is gone
 
     // CHAIN END
     output wire                  tr_chain_end_valid,
@@ -94,7 +94,7 @@ module rfa_tracker #(
     output wire [`RFA_WAY_W-1:0] tr_chain_end_way,
 
     // SNOOP AND YIELD HOLD
-    input  wire [          NUM_HOLD-1:0] ca_hold_valid,       // [0] snoop match, [1] yield taken
+    input  wire [           NUM_HOLD-1:0] ca_hold_valid,       // [0] snoop match, [1] yield taken
     input  wire [NUM_HOLD*`RFA_SET_W-1:0] ca_hold_set,
     input  wire [NUM_HOLD*`RFA_WAY_W-1:0] ca_hold_way,
     input  wire                           co_hold_valid,
@@ -144,81 +144,81 @@ module rfa_tracker #(
   endfunction
 
   // ENTRY STATE
-  reg [      N-1:0] en_valid_reg;
-  reg [      N-1:0] en_head_reg;
-  reg [      N-1:0] en_queued_reg;
-  reg [      N-1:0] en_tret_reg;
-  reg [   N*IW-1:0] en_chain_reg;
-  reg [   N*IW-1:0] en_next_reg;
-  reg [N*RFA_RID_W-1:0] en_rid_reg;
-  reg [N*RFA_SEQ_W-1:0] en_seq_reg;
-  reg [N*RFA_POOL_W-1:0] en_pool_reg;
-  reg [N*RFA_OPC_W-1:0] en_opc_reg;
-  reg [N*RFA_SIZE_W-1:0] en_size_reg;
-  reg [N*OFFSET_W-1:0] en_offset_reg;
+  reg  [           N-1:0] en_valid_reg;
+  reg  [           N-1:0] en_head_reg;
+  reg  [           N-1:0] en_queued_reg;
+  reg  [           N-1:0] en_tret_reg;
+  reg  [        N*IW-1:0] en_chain_reg;
+  reg  [        N*IW-1:0] en_next_reg;
+  reg  [ N*RFA_RID_W-1:0] en_rid_reg;
+  reg  [ N*RFA_SEQ_W-1:0] en_seq_reg;
+  reg  [N*RFA_POOL_W-1:0] en_pool_reg;
+  reg  [ N*RFA_OPC_W-1:0] en_opc_reg;
+  reg  [N*RFA_SIZE_W-1:0] en_size_reg;
+  reg  [  N*OFFSET_W-1:0] en_offset_reg;
 
-  reg [      N-1:0] en_valid_next;
-  reg [      N-1:0] en_head_next;
-  reg [      N-1:0] en_queued_next;
-  reg [      N-1:0] en_tret_next;
-  reg [   N*IW-1:0] en_chain_next;
-  reg [   N*IW-1:0] en_next_next;
+  reg  [           N-1:0] en_valid_next;
+  reg  [           N-1:0] en_head_next;
+  reg  [           N-1:0] en_queued_next;
+  reg  [           N-1:0] en_tret_next;
+  reg  [        N*IW-1:0] en_chain_next;
+  reg  [        N*IW-1:0] en_next_next;
 
   // I2 STAGE
-  reg [     IW-1:0] i2_entry_reg;
-  reg [     IW-1:0] entry_pick_reg;  // entry for the next I1 request
-  reg               alloc_ok_reg;
+  reg  [          IW-1:0] i2_entry_reg;
+  reg  [          IW-1:0] entry_pick_reg;  // entry for the next I1 request
+  reg                     alloc_ok_reg;
 
   // ISSUE REGISTER
-  reg               is_valid_reg;
-  reg [     IW-1:0] is_entry_reg;
-  reg [     SW-1:0] is_set_reg;
-  reg [     WW-1:0] is_way_reg;
-  reg [NUM_GRAN-1:0] is_skip_read_reg;
-  reg [RFA_OPC_W-1:0] is_opc_reg;
-  reg [RFA_SIZE_W-1:0] is_size_reg;
-  reg [OFFSET_W-1:0] is_offset_reg;
-  reg [RFA_RID_W-1:0] is_rid_reg;
-  reg [RFA_SEQ_W-1:0] is_seq_reg;
-  reg [RFA_POOL_W-1:0] is_pool_reg;
+  reg                     is_valid_reg;
+  reg  [          IW-1:0] is_entry_reg;
+  reg  [          SW-1:0] is_set_reg;
+  reg  [          WW-1:0] is_way_reg;
+  reg  [    NUM_GRAN-1:0] is_skip_read_reg;
+  reg  [   RFA_OPC_W-1:0] is_opc_reg;
+  reg  [  RFA_SIZE_W-1:0] is_size_reg;
+  reg  [    OFFSET_W-1:0] is_offset_reg;
+  reg  [   RFA_RID_W-1:0] is_rid_reg;
+  reg  [   RFA_SEQ_W-1:0] is_seq_reg;
+  reg  [  RFA_POOL_W-1:0] is_pool_reg;
 
   // TIMEOUT RETRY REGISTER
-  reg               tret_valid_reg;
-  reg [     IW-1:0] tret_entry_reg;
-  reg [RFA_RID_W-1:0] tret_rid_reg;
-  reg [RFA_SEQ_W-1:0] tret_seq_reg;
-  reg [RFA_POOL_W-1:0] tret_pool_reg;
+  reg                     tret_valid_reg;
+  reg  [          IW-1:0] tret_entry_reg;
+  reg  [   RFA_RID_W-1:0] tret_rid_reg;
+  reg  [   RFA_SEQ_W-1:0] tret_seq_reg;
+  reg  [  RFA_POOL_W-1:0] tret_pool_reg;
 
-  wire              alloc = al_valid;
-  wire              i1_take = lk_valid && lk_alloc;
+  wire                    alloc = al_valid;
+  wire                    i1_take = lk_valid && lk_alloc;
 
   // CHAIN TABLE
-  wire              chain_avail_any;
-  wire [     IW-1:0] alloc_chain;
-  wire              alloc_is_head;
-  wire [     IW-1:0] link_tail;
-  wire              link_behind;
-  wire              pick_valid;
-  wire [     IW-1:0] pick_entry;
-  wire [     IW-1:0] pick_chain;
-  wire              pick_is_tail;
-  wire [     SW-1:0] pick_set;
-  wire [     WW-1:0] pick_way;
-  wire [      N-1:0] chain_issue_ok;
-  wire [      N-1:0] chain_need_ok;
-  wire [      N-1:0] chain_wait;
-  wire [      N-1:0] chain_yield_ok;
-  wire              miss_pick_valid;
-  wire [     IW-1:0] miss_pick_chain;
-  wire              wait_pick_valid;
-  wire [     IW-1:0] wait_pick_chain;
-  wire              yield_pick_any;
-  wire [     IW-1:0] yield_pick_chain;
-  wire              tmo_any;
-  wire [     IW-1:0] tmo_chain;
-  wire              tret_handshake = tret_valid_reg && rs_tret_ready;
-  wire [     IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
-  wire [     IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
+  wire                    chain_avail_any;
+  wire [          IW-1:0] alloc_chain;
+  wire                    alloc_is_head;
+  wire [          IW-1:0] link_tail;
+  wire                    link_behind;
+  wire                    pick_valid;
+  wire [          IW-1:0] pick_entry;
+  wire [          IW-1:0] pick_chain;
+  wire                    pick_is_tail;
+  wire [          SW-1:0] pick_set;
+  wire [          WW-1:0] pick_way;
+  wire [           N-1:0] chain_issue_ok;
+  wire [           N-1:0] chain_need_ok;
+  wire [           N-1:0] chain_wait;
+  wire [           N-1:0] chain_yield_ok;
+  wire                    miss_pick_valid;
+  wire [          IW-1:0] miss_pick_chain;
+  wire                    wait_pick_valid;
+  wire [          IW-1:0] wait_pick_chain;
+  wire                    yield_pick_any;
+  wire [          IW-1:0] yield_pick_chain;
+  wire                    tmo_any;
+  wire [          IW-1:0] tmo_chain;
+  wire                    tret_handshake = tret_valid_reg && rs_tret_ready;
+  wire [          IW-1:0] free_chain = en_chain_reg[rs_free_entry*IW+:IW];
+  wire [          IW-1:0] tret_chain = en_chain_reg[tret_entry_reg*IW+:IW];
 
   rfa_tracker_chain #(
       .NUM_ENTRY  (NUM_ENTRY),
@@ -296,13 +296,13 @@ module rfa_tracker #(
   );
 
   // ISSUE PICK
-  wire [     IW-1:0] pick_successor;
-  wire [NUM_GRAN-1:0] pick_skip_read;
-  wire [RFA_OPC_W-1:0] pick_opc;
+  wire [        IW-1:0] pick_successor;
+  wire [  NUM_GRAN-1:0] pick_skip_read;
+  wire [ RFA_OPC_W-1:0] pick_opc;
   wire [RFA_SIZE_W-1:0] pick_size;
-  wire [OFFSET_W-1:0] pick_offset;
-  wire [RFA_RID_W-1:0] pick_rid;
-  wire [RFA_SEQ_W-1:0] pick_seq;
+  wire [  OFFSET_W-1:0] pick_offset;
+  wire [ RFA_RID_W-1:0] pick_rid;
+  wire [ RFA_SEQ_W-1:0] pick_seq;
   wire [RFA_POOL_W-1:0] pick_pool;
 
   rfa_tracker_pick #(
@@ -354,17 +354,17 @@ module rfa_tracker #(
   );
 
   // TIMEOUT RETRY PICK
-  wire              tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
-  wire [     IW-1:0] tret_pick = lowest(en_tret_reg);
-  wire [      N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
-  reg  [RFA_RID_W-1:0] tret_pick_rid;
-  reg  [RFA_SEQ_W-1:0] tret_pick_seq;
+  wire                  tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
+  wire [        IW-1:0] tret_pick = lowest(en_tret_reg);
+  wire [         N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
+  reg  [ RFA_RID_W-1:0] tret_pick_rid;
+  reg  [ RFA_SEQ_W-1:0] tret_pick_seq;
   reg  [RFA_POOL_W-1:0] tret_pick_pool;
 
   always @(*) begin : tret_fields
     integer e;
-    tret_pick_rid = {RFA_RID_W{1'b0}};
-    tret_pick_seq = {RFA_SEQ_W{1'b0}};
+    tret_pick_rid  = {RFA_RID_W{1'b0}};
+    tret_pick_seq  = {RFA_SEQ_W{1'b0}};
     tret_pick_pool = {RFA_POOL_W{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       tret_pick_rid = tret_pick_rid

@@ -25,8 +25,8 @@ module rfa_tracker_age #(
   localparam integer MATRIX_W = NUM_ENTRY * NUM_ENTRY;
 
   // Row i holds the entries that are older than entry i.
-  reg [MATRIX_W-1:0] older_reg;
-  reg [MATRIX_W-1:0] older_next;
+  reg [ MATRIX_W-1:0] older_reg;
+  reg [ MATRIX_W-1:0] older_next;
 
   // MATRIX UPDATE
   // A new entry is younger than every valid entry and older than none.

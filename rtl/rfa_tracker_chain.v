@@ -12,34 +12,34 @@ module rfa_tracker_chain #(
     input wire rst_n,
 
     // LINE LOOKUP (I1)
-    input  wire                    lk_valid,
-    input  wire [`RFA_LINE_W-1:0]  lk_line,
-    input  wire                    lk_alloc,
-    input  wire                    ca_lk_hit,
-    input  wire [ `RFA_SET_W-1:0]  ca_lk_set,
-    input  wire [ `RFA_WAY_W-1:0]  ca_lk_way,
-    input  wire [WAY_STATE_W-1:0]  ca_lk_state,
-    output wire                    chain_avail_any,  // a chain slot is free for the next request
+    input  wire                   lk_valid,
+    input  wire [`RFA_LINE_W-1:0] lk_line,
+    input  wire                   lk_alloc,
+    input  wire                   ca_lk_hit,
+    input  wire [ `RFA_SET_W-1:0] ca_lk_set,
+    input  wire [ `RFA_WAY_W-1:0] ca_lk_way,
+    input  wire [WAY_STATE_W-1:0] ca_lk_state,
+    output wire                   chain_avail_any, // a chain slot is free for the next request
 
     // ALLOCATION (I2)
     input  wire               alloc_valid,
     input  wire [ENTRY_W-1:0] alloc_entry,
     output wire [ENTRY_W-1:0] alloc_chain,
     output reg                alloc_is_head,
-    output wire [ENTRY_W-1:0] link_tail,        // tail the new entry links behind
-    output wire               link_behind,      // while it is still queued
+    output wire [ENTRY_W-1:0] link_tail,      // tail the new entry links behind
+    output wire               link_behind,    // while it is still queued
 
     // ISSUE
-    input  wire                   pick_valid,
-    input  wire [    ENTRY_W-1:0] pick_entry,
-    input  wire [    ENTRY_W-1:0] pick_chain,
-    output wire                   pick_is_tail,
-    output wire [ `RFA_SET_W-1:0] pick_set,
-    output wire [ `RFA_WAY_W-1:0] pick_way,
-    output reg  [  NUM_ENTRY-1:0] chain_issue_ok,
-    output reg  [  NUM_ENTRY-1:0] chain_need_ok,
-    output reg  [  NUM_ENTRY-1:0] chain_wait,
-    output reg  [  NUM_ENTRY-1:0] chain_yield_ok,
+    input  wire                  pick_valid,
+    input  wire [   ENTRY_W-1:0] pick_entry,
+    input  wire [   ENTRY_W-1:0] pick_chain,
+    output wire                  pick_is_tail,
+    output wire [`RFA_SET_W-1:0] pick_set,
+    output wire [`RFA_WAY_W-1:0] pick_way,
+    output reg  [ NUM_ENTRY-1:0] chain_issue_ok,
+    output reg  [ NUM_ENTRY-1:0] chain_need_ok,
+    output reg  [ NUM_ENTRY-1:0] chain_wait,
+    output reg  [ NUM_ENTRY-1:0] chain_yield_ok,
 
     // MISS REQUEST
     input  wire                    miss_pick_valid,
@@ -94,8 +94,8 @@ module rfa_tracker_chain #(
     input  wire                  co_tmo_valid,
     input  wire [`RFA_SET_W-1:0] co_tmo_set,
     input  wire [`RFA_WAY_W-1:0] co_tmo_way,
-    output wire                  tmo_any,          // a timeout removes the queued entries
-    output wire [   ENTRY_W-1:0] tmo_chain         // of this chain
+    output wire                  tmo_any,       // a timeout removes the queued entries
+    output wire [   ENTRY_W-1:0] tmo_chain      // of this chain
 );
 
   `include "rfa_defs.vh"
@@ -155,71 +155,71 @@ module rfa_tracker_chain #(
   endfunction
 
   // CHAIN STATE
-  reg [      N-1:0] ch_valid_reg;
-  reg [   N*LW-1:0] ch_line_reg;
-  reg [   N*SW-1:0] ch_set_reg;
-  reg [   N*WW-1:0] ch_way_reg;
-  reg [      N-1:0] ch_has_way_reg;
-  reg [N*LS_W-1:0] ch_state_reg;
-  reg [N*HOLD_W-1:0] ch_hold_reg;
-  reg [N*BUDGET_W-1:0] ch_budget_reg;
-  reg [      N-1:0] ch_head_valid_reg;
-  reg [   N*IW-1:0] ch_tail_reg;
-  reg [N*CNT_W-1:0] ch_live_reg;
-  reg [N*CNT_W-1:0] ch_queued_reg;
-  reg [      N-1:0] ch_done_req_reg;
-  reg [      N-1:0] ch_hold_ack_reg;  // rfa_coh has sent the hold, a done may go back
+  reg  [         N-1:0] ch_valid_reg;
+  reg  [      N*LW-1:0] ch_line_reg;
+  reg  [      N*SW-1:0] ch_set_reg;
+  reg  [      N*WW-1:0] ch_way_reg;
+  reg  [         N-1:0] ch_has_way_reg;
+  reg  [    N*LS_W-1:0] ch_state_reg;
+  reg  [  N*HOLD_W-1:0] ch_hold_reg;
+  reg  [N*BUDGET_W-1:0] ch_budget_reg;
+  reg  [         N-1:0] ch_head_valid_reg;
+  reg  [      N*IW-1:0] ch_tail_reg;
+  reg  [   N*CNT_W-1:0] ch_live_reg;
+  reg  [   N*CNT_W-1:0] ch_queued_reg;
+  reg  [         N-1:0] ch_done_req_reg;
+  reg  [         N-1:0] ch_hold_ack_reg;  // rfa_coh has sent the hold, a done may go back
 
-  reg [      N-1:0] ch_valid_next;
-  reg [   N*LW-1:0] ch_line_next;
-  reg [   N*SW-1:0] ch_set_next;
-  reg [   N*WW-1:0] ch_way_next;
-  reg [      N-1:0] ch_has_way_next;
-  reg [N*LS_W-1:0] ch_state_next;
-  reg [N*HOLD_W-1:0] ch_hold_next;
-  reg [N*BUDGET_W-1:0] ch_budget_next;
-  reg [      N-1:0] ch_head_valid_next;
-  reg [   N*IW-1:0] ch_tail_next;
-  reg [N*CNT_W-1:0] ch_live_next;
-  reg [N*CNT_W-1:0] ch_queued_next;
-  reg [      N-1:0] ch_done_req_next;
-  reg [      N-1:0] ch_hold_ack_next;
+  reg  [         N-1:0] ch_valid_next;
+  reg  [      N*LW-1:0] ch_line_next;
+  reg  [      N*SW-1:0] ch_set_next;
+  reg  [      N*WW-1:0] ch_way_next;
+  reg  [         N-1:0] ch_has_way_next;
+  reg  [    N*LS_W-1:0] ch_state_next;
+  reg  [  N*HOLD_W-1:0] ch_hold_next;
+  reg  [N*BUDGET_W-1:0] ch_budget_next;
+  reg  [         N-1:0] ch_head_valid_next;
+  reg  [      N*IW-1:0] ch_tail_next;
+  reg  [   N*CNT_W-1:0] ch_live_next;
+  reg  [   N*CNT_W-1:0] ch_queued_next;
+  reg  [         N-1:0] ch_done_req_next;
+  reg  [         N-1:0] ch_hold_ack_next;
 
   // I2 STAGE
-  reg               i2_start_reg;  // it starts a chain
-  reg [     IW-1:0] i2_chain_reg;
-  reg [     LW-1:0] i2_line_reg;
-  reg [     SW-1:0] i2_set_reg;
-  reg [     WW-1:0] i2_way_reg;
-  reg               i2_has_way_reg;
-  reg [LS_W-1:0] i2_state_reg;
-  reg [HOLD_W-1:0] i2_hold_reg;
+  reg                   i2_start_reg;  // it starts a chain
+  reg  [        IW-1:0] i2_chain_reg;
+  reg  [        LW-1:0] i2_line_reg;
+  reg  [        SW-1:0] i2_set_reg;
+  reg  [        WW-1:0] i2_way_reg;
+  reg                   i2_has_way_reg;
+  reg  [      LS_W-1:0] i2_state_reg;
+  reg  [    HOLD_W-1:0] i2_hold_reg;
 
-  reg [     IW-1:0] chain_pick_reg;  // chain slot for the next I1 request
+  reg  [        IW-1:0] chain_pick_reg;  // chain slot for the next I1 request
 
   // OUTPUT REGISTERS
-  reg               miss_valid_reg;
-  reg [     IW-1:0] miss_chain_reg;
-  reg [     LW-1:0] miss_line_reg;
+  reg                   miss_valid_reg;
+  reg  [        IW-1:0] miss_chain_reg;
+  reg  [        LW-1:0] miss_line_reg;
 
-  reg               end_valid_reg;
-  reg [     SW-1:0] end_set_reg;
-  reg [     WW-1:0] end_way_reg;
+  reg                   end_valid_reg;
+  reg  [        SW-1:0] end_set_reg;
+  reg  [        WW-1:0] end_way_reg;
 
-  reg               done_valid_reg;
-  reg [     SW-1:0] done_set_reg;
-  reg [     WW-1:0] done_way_reg;
+  reg                   done_valid_reg;
+  reg  [        SW-1:0] done_set_reg;
+  reg  [        WW-1:0] done_way_reg;
 
-  reg               press_wait_valid_reg;
-  reg [     SW-1:0] press_wait_set_reg;
-  reg               press_valid_reg;
-  reg [     SW-1:0] press_set_reg;
-  reg [     WW-1:0] press_way_reg;
+  reg                   press_wait_valid_reg;
+  reg  [        SW-1:0] press_wait_set_reg;
+  reg                   press_valid_reg;
+  reg  [        SW-1:0] press_set_reg;
+  reg  [        WW-1:0] press_way_reg;
 
-  wire              alloc = alloc_valid;
+  wire                  alloc = alloc_valid;
 
   // LINE CAM WITH THE I2 BYPASS
-  reg [      N-1:0] cam_hit;
+  reg  [         N-1:0] cam_hit;
 
   always @(*) begin : cam_compare
     integer c;
@@ -228,17 +228,17 @@ module rfa_tracker_chain #(
     end
   end
 
-  wire          bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
-  wire          lk_hit = (|cam_hit) || bypass_hit;
-  wire [IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
-  wire          i1_take = lk_valid && lk_alloc;
-  wire [ N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
+  wire              bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
+  wire              lk_hit = (|cam_hit) || bypass_hit;
+  wire [    IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
+  wire              i1_take = lk_valid && lk_alloc;
+  wire [     N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
 
   // LOOKUP STATE FOR A NEW CHAIN
   // Events of the I1 cycle are applied here, and those of the I2 cycle in the chain update.
-  reg [LS_W-1:0] lk_state;
-  reg [HOLD_W-1:0] lk_hold;
-  reg       lk_has_way;
+  reg  [  LS_W-1:0] lk_state;
+  reg  [HOLD_W-1:0] lk_hold;
+  reg               lk_has_way;
 
   always @(*) begin
     lk_has_way = ca_lk_hit && (ca_lk_state != TAG_INV);
@@ -302,51 +302,50 @@ module rfa_tracker_chain #(
   wire yield_pick_valid = yield_pick_any && !ca_set_usable[press_wait_set_reg];
 
   // CHAIN UPDATE
-  reg              cur_valid;
-  reg  [   SW-1:0] cur_set;
-  reg  [   WW-1:0] cur_way;
-  reg              cur_has_way;
-  reg  [LS_W-1:0] cur_state;
-  reg  [HOLD_W-1:0] cur_hold;
-  reg  [BUDGET_W-1:0] cur_budget;
-  reg              cur_head_valid;
-  reg  [CNT_W-1:0] cur_live;
-  reg  [CNT_W-1:0] cur_queued;
-  reg  [CNT_W-1:0] queued_left;
-  reg              start_here;
-  reg              link_here;
-  reg              issue_here;
-  reg              fill_match;
-  reg              lost_match;
-  reg              hold_match;
-  reg              arm_match;
-  reg              cur_ack;
-  reg              done_before;
-  reg              tmo_match;
-  reg              count_budget;
-  reg              done_set;
-  reg              head_after;
+  reg cur_valid;
+  reg [SW-1:0] cur_set;
+  reg [WW-1:0] cur_way;
+  reg cur_has_way;
+  reg [LS_W-1:0] cur_state;
+  reg [HOLD_W-1:0] cur_hold;
+  reg [BUDGET_W-1:0] cur_budget;
+  reg cur_head_valid;
+  reg [CNT_W-1:0] cur_live;
+  reg [CNT_W-1:0] cur_queued;
+  reg [CNT_W-1:0] queued_left;
+  reg start_here;
+  reg link_here;
+  reg issue_here;
+  reg fill_match;
+  reg lost_match;
+  reg hold_match;
+  reg arm_match;
+  reg cur_ack;
+  reg done_before;
+  reg tmo_match;
+  reg count_budget;
+  reg done_set;
+  reg head_after;
 
-  reg  [    N-1:0] hold_hit;
-  reg  [    N-1:0] arm_hit;
-  reg  [    N-1:0] tmo_hit;
-  reg  [    N-1:0] end_candidate;
+  reg [N-1:0] hold_hit;
+  reg [N-1:0] arm_hit;
+  reg [N-1:0] tmo_hit;
+  reg [N-1:0] end_candidate;
 
-  wire [    N-1:0] end_pick_onehot = end_candidate & (~end_candidate + {{(N - 1) {1'b0}}, 1'b1});
-  wire             orphan_done = co_hold_valid && !(|hold_hit);
-  wire             done_load = !orphan_done && (|ch_done_req_reg);
-  wire [    N-1:0] done_pick_onehot = ch_done_req_reg
-      & (~ch_done_req_reg + {{(N - 1) {1'b0}}, 1'b1});
-  assign           tmo_any = |tmo_hit;
-  assign           tmo_chain = lowest(tmo_hit);
+  wire [N-1:0] end_pick_onehot = end_candidate & (~end_candidate + {{(N - 1) {1'b0}}, 1'b1});
+  wire orphan_done = co_hold_valid && !(|hold_hit);
+  wire done_load = !orphan_done && (|ch_done_req_reg);
+  wire [N-1:0] done_pick_onehot = ch_done_req_reg & (~ch_done_req_reg + {{(N - 1) {1'b0}}, 1'b1});
+  assign tmo_any   = |tmo_hit;
+  assign tmo_chain = lowest(tmo_hit);
 
   // CHAIN MATCHES
   // Kept apart from the chain update because the release and done picks depend on them.
-  reg              match_start;
-  reg              match_valid;
-  reg  [   SW-1:0] match_set;
-  reg  [   WW-1:0] match_way;
-  reg              match_has_way;
+  reg          match_start;
+  reg          match_valid;
+  reg [SW-1:0] match_set;
+  reg [WW-1:0] match_way;
+  reg          match_has_way;
 
   always @(*) begin : chain_match
     integer c;
@@ -534,8 +533,7 @@ module rfa_tracker_chain #(
       ch_live_next[c*CNT_W+:CNT_W] = cur_live + (link_here ? CNT_ONE : {CNT_W{1'b0}})
           - ((rs_free_valid && (free_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}})
           - ((tret_handshake && (tret_chain == c[IW-1:0])) ? CNT_ONE : {CNT_W{1'b0}});
-      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c]))
-          || done_set;
+      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c])) || done_set;
       if (end_pick_onehot[c]) begin
         ch_valid_next[c] = 1'b0;
       end
@@ -631,8 +629,8 @@ module rfa_tracker_chain #(
   always @(posedge clk) begin
     ch_line_reg <= ch_line_next;
     i2_line_reg <= lk_line;
-    i2_set_reg  <= ca_lk_set;
-    i2_way_reg  <= ca_lk_way;
+    i2_set_reg <= ca_lk_set;
+    i2_way_reg <= ca_lk_way;
 
     press_wait_set_reg <= ch_set_reg[wait_pick_chain*SW+:SW];
     press_set_reg <= press_wait_set_reg;

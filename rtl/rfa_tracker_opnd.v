@@ -52,8 +52,8 @@ module rfa_tracker_opnd #(
   );
 
   // READ PIPELINE
-  reg       s5_valid_reg;
-  reg       s6_valid_reg;
+  reg               s5_valid_reg;
+  reg               s6_valid_reg;
   reg [ENTRY_W-1:0] s5_row_reg;
   reg [ENTRY_W-1:0] s6_row_reg;
 

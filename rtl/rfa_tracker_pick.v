@@ -11,17 +11,17 @@ module rfa_tracker_pick #(
     input wire rst_n,
 
     // ENTRIES
-    input wire                            alloc_valid,
-    input wire [             ENTRY_W-1:0] alloc_entry,
-    input wire [           NUM_ENTRY-1:0] en_valid_reg,
-    input wire [           NUM_ENTRY-1:0] en_head_reg,
-    input wire [   NUM_ENTRY*ENTRY_W-1:0] en_chain_reg,
-    input wire [   NUM_ENTRY*ENTRY_W-1:0] en_next_reg,
-    input wire [NUM_ENTRY*`RFA_OPC_W-1:0] en_opc_reg,
+    input wire                             alloc_valid,
+    input wire [              ENTRY_W-1:0] alloc_entry,
+    input wire [            NUM_ENTRY-1:0] en_valid_reg,
+    input wire [            NUM_ENTRY-1:0] en_head_reg,
+    input wire [    NUM_ENTRY*ENTRY_W-1:0] en_chain_reg,
+    input wire [    NUM_ENTRY*ENTRY_W-1:0] en_next_reg,
+    input wire [ NUM_ENTRY*`RFA_OPC_W-1:0] en_opc_reg,
     input wire [NUM_ENTRY*`RFA_SIZE_W-1:0] en_size_reg,
-    input wire [  NUM_ENTRY*OFFSET_W-1:0] en_offset_reg,
-    input wire [NUM_ENTRY*`RFA_RID_W-1:0] en_rid_reg,
-    input wire [NUM_ENTRY*`RFA_SEQ_W-1:0] en_seq_reg,
+    input wire [   NUM_ENTRY*OFFSET_W-1:0] en_offset_reg,
+    input wire [ NUM_ENTRY*`RFA_RID_W-1:0] en_rid_reg,
+    input wire [ NUM_ENTRY*`RFA_SEQ_W-1:0] en_seq_reg,
     input wire [NUM_ENTRY*`RFA_POOL_W-1:0] en_pool_reg,
 
     // CHAINS
@@ -102,11 +102,13 @@ module rfa_tracker_pick #(
 
   always @(*) begin : operation_shape
     integer e;
+    reg [RFA_OPC_W-1:0] entry_opc;
     for (e = 0; e < N; e = e + 1) begin
       en_wide[e] = (en_size_reg[e*RFA_SIZE_W+:RFA_SIZE_W] == RFA_SIZE_128);
-      en_fp[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_FADD);
-      en_minmax[e] = (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_SMAX)
-          || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMIN) || (en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W] == RFA_OP_UMAX);
+      entry_opc = en_opc_reg[e*RFA_OPC_W+:RFA_OPC_W];
+      en_fp[e] = (entry_opc == RFA_OP_FADD);
+      en_minmax[e] = (entry_opc == RFA_OP_SMIN) || (entry_opc == RFA_OP_SMAX)
+          || (entry_opc == RFA_OP_UMIN) || (entry_opc == RFA_OP_UMAX);
       en_lo_mask[e*MASK_W+:MASK_W] = MASK_ONE << en_offset_reg[e*OFFSET_W+BANK_LSB+:RFA_BANK_W];
       en_hi_mask[e*MASK_W+:MASK_W] = en_wide[e]
           ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1}) : {MASK_W{1'b0}};
@@ -115,18 +117,18 @@ module rfa_tracker_pick #(
   end
 
   // ISSUE ELIGIBILITY
-  reg  [N-1:0] issue_request;
-  reg  [N-1:0] miss_request;
-  reg  [N-1:0] wait_request;
-  reg  [N-1:0] yield_request;
-  reg  [N-1:0] skip_lo;
-  reg  [N-1:0] skip_hi;
-  reg  [N-1:0] gap_block;
-  reg          match_lo;
-  reg          match_hi;
-  reg          read_ok;
-  reg          write_ok;
-  reg          done_ok;
+  reg [N-1:0] issue_request;
+  reg [N-1:0] miss_request;
+  reg [N-1:0] wait_request;
+  reg [N-1:0] yield_request;
+  reg [N-1:0] skip_lo;
+  reg [N-1:0] skip_hi;
+  reg [N-1:0] gap_block;
+  reg         match_lo;
+  reg         match_hi;
+  reg         read_ok;
+  reg         write_ok;
+  reg         done_ok;
 
   always @(*) begin : issue_eligibility
     integer e;
@@ -201,12 +203,12 @@ module rfa_tracker_pick #(
 
   // PICKED FIELDS
   // The grants are one-hot, so the picked fields are selected by AND-OR.
-  reg pick_skip_lo;
-  reg pick_skip_hi;
-  reg pick_wide;
+  reg              pick_skip_lo;
+  reg              pick_skip_hi;
+  reg              pick_wide;
   reg              pick_fp;
   reg              pick_minmax;
-  reg  [MASK_W-1:0] pick_mask;
+  reg [MASK_W-1:0] pick_mask;
 
   always @(*) begin : picked_fields
     integer e;
