@@ -5,10 +5,9 @@ We check with SymbiYosys the properties that random simulation reaches least
 often: nothing lost or duplicated in the sequence windows and the response
 pool, same-line order in the tracker, pins that keep a way from being taken
 as a victim, and the flow control of the FIFO and credit counter leaves. The
-two leaves are proved without bound at small sizes. rfa_dedupe and
-rfa_tracker have no size parameters and are checked at full size to a
-bounded depth only, and the check of the rfa_cache_tags tag stage has not
-finished.
+two leaves and rfa_tracker are proved without bound at small sizes.
+rfa_dedupe has no size parameters and is checked at full size to a bounded
+depth only, and the check of the rfa_cache_tags tag stage has not finished.
 
 Each proof lives in its own folder under ``formal/``. It holds one ``.sby``
 file and one wrapper module, which instantiates the unit, constrains its
@@ -30,7 +29,7 @@ Running
 
 ``make formal`` runs every task below except ``cache_tags_bmc`` one after the
 other, each under the
-time limit of its ``.sby`` file. The tracker task has a limit of 4,000 s, because it takes about 1,100 s of process time and runs beside coverage and mutants in ``make ci``, where one run under load reached its earlier 1,500 s wall-clock limit after 605 s of process time. Work folders go to ``$(BUILD)/formal``. The
+time limit of its ``.sby`` file. Work folders go to ``$(BUILD)/formal``. The
 target prints one line per task with its status and wall time, and it fails
 unless every status file reads PASS. A failed assertion, a time-out, an
 induction that does not close, a missing tool or a missing status file all
@@ -55,9 +54,8 @@ Results
 -------
 
 The times are wall-clock seconds of one run on the 8-core build machine
-shared with other jobs, so they vary between runs. The whole target takes
-about 25 minutes, most of it the tracker, whose model alone takes Yosys 3 to
-8 minutes to build.
+shared with other jobs, so they vary between runs. The whole target has not
+been timed since the tracker task changed to its 4-entry proof.
 
 .. list-table:: Proof tasks
    :header-rows: 1
@@ -126,13 +124,13 @@ about 25 minutes, most of it the tracker, whose model alone takes Yosys 3 to
      - 4
      - PASS
      - 257
-   * - tracker_bmc
-     - full size
+   * - tracker_prove
+     - 4 entries, 2 lines
      - smtbmc yices
-     - bmc
-     - 8
+     - prove
+     - 1
      - PASS
-     - 1187
+     - 269
    * - cache_tags_bmc
      - full size
      - smtbmc yices
@@ -227,50 +225,89 @@ and ``a_cancel_entry`` for the cancel assumption.
 rfa_tracker
 -----------
 
-The tracker is proved at its full size of 64 entries and 64 chains, with one
-symbolic line address. Cache lookups, cache events, holds, timeouts and issue
-limits are free inputs, with these assumptions, each asserted by the twin:
+The tracker takes its entry count as the parameter ``NUM_ENTRY``, and the
+chain slots, the age matrix and every entry index follow it. We prove it with
+4 entries, and the wrapper lets a lookup name only two lines. That is the
+smallest build in which requests to one line queue behind each other while
+another line runs beside them. The task ``prove`` is unbounded, by
+k-induction of depth 1, and takes about 70 s of process time.
+
+The wrapper keeps its own record of every entry: whether it still waits to
+issue, the line it was allocated for, and the allocation order of all
+entries as a 4 x 4 matrix (``prior_reg``). Cache lookups, cache events,
+holds, timeouts and frees are free inputs, with these assumptions, each
+asserted by the twin:
 
 * ingress allocates in I2 exactly the request that was looked up with
   ``lk_alloc`` in I1, and only with ``tr_alloc_ok``,
 * rfa_resp frees an entry through ``rs_free`` only once, after it has issued,
   and never in the cycle its timeout RETRY is taken,
-* no two valid chains that hold a way hold the same (set, way),
-* a lookup hit names a way that no chain of another line holds, including a
-  chain being started in I2, and the lookup and miss sets are taken from the
-  line.
+* no two valid chains that hold a way hold the same (set, way), and a chain
+  being started in I2 holds none that a valid chain holds,
+* a lookup hit names a way that no chain of another line holds, and the
+  lookup and miss sets are taken from the line.
 
-A free input picks two allocations to the line to follow, the older and the
-younger.
+The script cuts the issue requests of the pick (``cutpoint``), and the
+wrapper only assumes that an entry asks to issue while it is a valid chain
+head. Any head can then issue in any cycle, whatever the cache limits, the
+same-granule history and the line and hold state of its chain. The proof
+covers every such choice, so it also covers the choices the real eligibility
+logic makes, and the induction no longer has to carry that logic.
 
-The last two assumptions were added after counterexamples with free cache
-inputs. Without them two chains can hold one (set, way), and a miss-buffer
-timeout on that way clears the head of both chains but removes only the
-entries of the lower-numbered one. The other chain is left with queued
-entries and no head, and a request that then links behind it becomes a second
-head and issues ahead of the older entry. The real tag stage gives a way to
-one line at a time, but a chain that loses its way keeps its (set, way) until
-the next miss is acknowledged. The RTL now drops the way on a LOST event from
-a yield read-out, which was the case we suspected. The twin asserts
-``a_chain_way_unique`` and ``a_lookup_way_free``, so simulation will show it
-if another path leads there.
+The way assumptions come from counterexamples with free cache inputs.
+Without them two chains can hold one (set, way), and a miss-buffer timeout on
+that way clears the head of both chains but removes only the entries of the
+lower-numbered one. The other chain is left with queued entries and no head,
+and a request that then links behind it becomes a second head and issues
+ahead of the older entry. The real tag stage gives a way to one line at a
+time, and the RTL drops a chain's way on a LOST event from a yield read-out.
+The twin asserts ``a_chain_way_unique``, ``a_start_way_unique`` and
+``a_lookup_way_free``, so simulation will show it if another path leads
+there.
 
-* ``a_line_order``: the younger entry never issues while the older one is
-  still queued. An older entry removed by a miss-buffer timeout no longer
-  counts, including one removed in the cycle it was allocated.
+Properties:
+
+* ``a_line_order``: an entry is never picked while an older entry of its line
+  still waits. An entry removed by a miss-buffer timeout no longer waits,
+  including one removed in the cycle it was allocated.
 * ``a_head_issue``: only a valid, queued chain head issues.
-* ``a_one_chain``: at most one valid chain holds the line.
-* ``a_tail_youngest``: the tail of that chain is the youngest entry allocated
-  to the line.
-* ``a_alloc_free_entry``: allocation takes only an invalid entry.
-* ``a_tret_once``, ``a_free_live``: an entry answered RETRY after a timeout
-  is freed once, never after it issued, and no entry is freed twice.
+* ``a_release_once``: an entry answered RETRY after a timeout is released
+  once and never after it issued, and no entry is freed twice.
+* ``a_one_chain_per_line``: no two valid chains hold the same line.
+* ``a_entry_on_line_chain``: every valid entry is on a valid chain, and a
+  waiting entry is on the chain of its own line.
+* ``a_chain_head``: a chain has a head exactly while it has waiting entries,
+  and the head is the oldest of them, so there is only one.
+* ``a_chain_tail``: the tail of a chain with waiting entries is the youngest
+  of them.
+* ``a_chain_links``: every waiting entry other than the tail links to the
+  next younger waiting entry of its chain. With the head and tail rules, the
+  links form one list without cycles from the head to the tail, and the list
+  holds every waiting entry of the chain.
+* ``a_chain_counts``: the queued and live counts of a chain equal its waiting
+  and valid entries.
+* ``a_entry_flags``, ``a_i2_alloc``, ``a_age_order``, ``a_prior_order``: the
+  lemmas that make the induction close. The wrapper's record of waiting
+  entries equals ``en_queued``, and the head, timeout-RETRY and issued flags
+  agree. The entry allocated in I2 is free, a chain it joins is valid and holds
+  its line, and a chain it starts is free while no valid chain holds the
+  line. The entry and chain slot offered to the next request are free. The
+  age matrix orders every two valid entries as they were allocated, and the
+  wrapper's own order is a strict total order.
 
-The proof is bounded at 8 cycles. That reaches allocation of both followed
-entries, their issue and a timeout between them, but not a chain that has
-been held and refilled. In the twin every entry records the youngest older
-entry of its line that it must wait for, so the order check covers every line
-and every pair of entries.
+Two more tasks run the same wrapper to a depth of 8 and are not part of
+``make formal``. The task ``cover`` shows that the assumptions leave the
+interesting cases reachable: an issue while a younger entry of the same line
+waits (step 4), a timeout that removes a waiting entry (step 2) and all four
+entries valid (step 6). It takes a few seconds. The task ``bmc`` was used to
+check that the proof sees planted faults. A copy whose chain tail is never
+updated fails ``a_chain_tail`` at step 4, and a copy whose age matrix records
+no older entry fails ``a_age_order`` at step 4.
+
+Every property above is also written as concurrent SVA in the checker of the
+unit, ``rfa_tracker_sva``, which keeps an allocation stamp per entry instead
+of the matrix and checks all 64 entries. The environment assertions stay in
+the twin ``rfa_tracker_formal_sva``.
 
 rfa_cache_tags
 --------------
@@ -331,13 +368,19 @@ Not proved
   ``a_write_unique_granule1`` in the checker of rfa_cache.
 * Progress within a bound, for example that a held snoop is answered once
   the chain's budget of four operations is spent. No proof was written.
-* Nothing about rfa_dedupe, rfa_tracker or rfa_cache_tags is proved without
-  bound. The three units have no size parameters, so they run at full size,
-  where the bounded runs are slow and the dedupe induction did not finish. A
-  smaller build of each (fewer requesters and pool entries, fewer tracker
-  entries, fewer sets) would allow deeper and unbounded proofs. That needs
-  size parameters that the units do not have yet.
-* No task runs in cover mode, so no proof shows by a cover trace that its
+* Nothing about rfa_dedupe or rfa_cache_tags is proved without bound. The
+  two units have no size parameters, so they run at full size, where the
+  bounded runs are slow and the dedupe induction did not finish. A smaller
+  build of each (fewer requesters and pool entries, fewer sets) would allow
+  deeper and unbounded proofs. That needs size parameters that the units do
+  not have yet.
+* The tracker at its shipped size of 64 entries. The proof at 4 entries and
+  two lines runs the same RTL with narrower indices, and the full size is
+  checked only by the checker in simulation. The tracker's issue eligibility
+  (cache limits, same-granule history, line and hold state) is free in the
+  proof, so no property about it is proved.
+* No task in ``make formal`` runs in cover mode. Only the tracker has a cover
+  task, run by hand, so no other proof shows by a cover trace that its
   assumptions leave the followed events reachable. The fifo ``a_order`` proof
   was checked once against a copy of rfa_fifo with the head read from the
   write pointer, and it failed as it should.

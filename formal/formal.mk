@@ -18,7 +18,7 @@ FORMAL_TASKS := \
   credit_cnt/credit_cnt.sby:init8 \
   credit_cnt/credit_cnt.sby:init2_max4 \
   dedupe/dedupe.sby:bmc \
-  tracker/tracker.sby:bmc
+  tracker/tracker.sby:prove
 
 .PHONY: formal
 

@@ -1,92 +1,106 @@
-// Formal wrapper for rfa_tracker: same-line order on a symbolic line, and entries freed once.
-module rfa_tracker_formal (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         lk_valid,
-    input wire [ 45:0] lk_line,
-    input wire         lk_alloc,
-    input wire         ca_lk_hit,
-    input wire [  5:0] ca_lk_set,
-    input wire [  1:0] ca_lk_way,
-    input wire [  2:0] ca_lk_state,
-    input wire [  6:0] al_rid,
-    input wire [  7:0] al_seq,
-    input wire [  4:0] al_opc,
-    input wire [  1:0] al_size,
-    input wire [ 51:0] al_addr,
-    input wire [255:0] al_opnd,
-    input wire [  7:0] al_pool,
-    input wire [  7:0] ca_rd_ok,
-    input wire [  7:0] ca_wr_ok_int,
-    input wire [  7:0] ca_wr_ok_fp,
-    input wire         ca_cmp_ok_int,
-    input wire         ca_cmp_ok_fp,
-    input wire         rs_free_valid,
-    input wire [  5:0] rs_free_entry,
-    input wire [ 63:0] ca_set_usable,
-    input wire         ca_miss_ack,
-    input wire [  5:0] ca_miss_set,
-    input wire [  1:0] ca_miss_way,
-    input wire [  2:0] ca_ev_valid,
-    input wire [ 17:0] ca_ev_set,
-    input wire [  5:0] ca_ev_way,
-    input wire         co_hold_valid,
-    input wire [  5:0] co_hold_set,
-    input wire [  1:0] co_hold_way,
-    input wire         co_tmo_valid,
-    input wire [  5:0] co_tmo_set,
-    input wire [  1:0] co_tmo_way,
-    input wire         rs_tret_ready,
-    input wire         ca_ev_lost_yield,
-    input wire [  1:0] ca_hold_valid,
-    input wire [ 11:0] ca_hold_set,
-    input wire [  3:0] ca_hold_way,
-    input wire         follow             // picks the allocations to follow
+// Formal wrapper for rfa_tracker: same-line order and chain integrity at a small size.
+`include "rfa_widths.vh"
+
+module rfa_tracker_formal #(
+    parameter integer NUM_ENTRY  = 4,
+    parameter integer ENTRY_W    = $clog2(NUM_ENTRY),
+    parameter integer LINE_SEL_W = 1                   // lines 0 and 1 only
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     lk_valid,
+    input wire [  `RFA_LINE_W-1:0] lk_line,
+    input wire                     lk_alloc,
+    input wire                     ca_lk_hit,
+    input wire [   `RFA_SET_W-1:0] ca_lk_set,
+    input wire [   `RFA_WAY_W-1:0] ca_lk_way,
+    input wire [              2:0] ca_lk_state,
+    input wire [   `RFA_RID_W-1:0] al_rid,
+    input wire [   `RFA_SEQ_W-1:0] al_seq,
+    input wire [   `RFA_OPC_W-1:0] al_opc,
+    input wire [  `RFA_SIZE_W-1:0] al_size,
+    input wire [  `RFA_ADDR_W-1:0] al_addr,
+    input wire [  `RFA_OPND_W-1:0] al_opnd,
+    input wire [  `RFA_POOL_W-1:0] al_pool,
+    input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_int,
+    input wire [`RFA_NUM_BANK-1:0] ca_wr_ok_fp,
+    input wire                     ca_cmp_ok_int,
+    input wire                     ca_cmp_ok_fp,
+    input wire                     rs_free_valid,
+    input wire [      ENTRY_W-1:0] rs_free_entry,
+    input wire [ `RFA_NUM_SET-1:0] ca_set_usable,
+    input wire                     ca_miss_ack,
+    input wire [   `RFA_SET_W-1:0] ca_miss_set,
+    input wire [   `RFA_WAY_W-1:0] ca_miss_way,
+    input wire [              2:0] ca_ev_valid,
+    input wire [ 3*`RFA_SET_W-1:0] ca_ev_set,
+    input wire [ 3*`RFA_WAY_W-1:0] ca_ev_way,
+    input wire                     co_hold_valid,
+    input wire [   `RFA_SET_W-1:0] co_hold_set,
+    input wire [   `RFA_WAY_W-1:0] co_hold_way,
+    input wire                     co_tmo_valid,
+    input wire [   `RFA_SET_W-1:0] co_tmo_set,
+    input wire [   `RFA_WAY_W-1:0] co_tmo_way,
+    input wire                     rs_tret_ready,
+    input wire                     ca_ev_lost_yield,
+    input wire [              1:0] ca_hold_valid,
+    input wire [ 2*`RFA_SET_W-1:0] ca_hold_set,
+    input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way
 );
 
-  localparam integer N = 64;
+  `include "rfa_defs.vh"
 
-  wire         tr_alloc_ok;
-  wire         is_valid;
-  wire [  5:0] is_entry;
-  wire [  5:0] is_set;
-  wire [  1:0] is_way;
-  wire [  2:0] is_bank;
-  wire [  1:0] is_skip_read;
-  wire [  4:0] is_opc;
-  wire [  1:0] is_size;
-  wire [  5:0] is_offset;
-  wire [  6:0] is_rid;
-  wire [  7:0] is_seq;
-  wire [  7:0] is_pool;
-  wire         op_valid;
-  wire [255:0] op_opnd;
-  wire         op_dbe;
-  wire         tr_miss_valid;
-  wire [ 45:0] tr_miss_line;
-  wire         tr_press_valid;
-  wire [  5:0] tr_press_set;
-  wire [  1:0] tr_press_way;
-  wire         tr_chain_end_valid;
-  wire [  5:0] tr_chain_end_set;
-  wire [  1:0] tr_chain_end_way;
-  wire         tr_hold_done_valid;
-  wire [  5:0] tr_hold_done_set;
-  wire [  1:0] tr_hold_done_way;
-  wire         tr_tret_valid;
-  wire [  5:0] tr_tret_entry;
-  wire [  6:0] tr_tret_rid;
-  wire [  7:0] tr_tret_seq;
-  wire [  7:0] tr_tret_pool;
-  wire         tr_ce;
-  wire         tr_ue;
-  wire [  9:0] tr_err_syndrome;
-  wire [  5:0] tr_err_row;
+  localparam integer N = NUM_ENTRY;
+  localparam integer IW = ENTRY_W;
+  localparam integer LW = RFA_LINE_W;
+  localparam integer SW = RFA_SET_W;
+  localparam integer WW = RFA_WAY_W;
+  localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
+
+  wire                        tr_alloc_ok;
+  wire                        is_valid;
+  wire [              IW-1:0] is_entry;
+  wire [              SW-1:0] is_set;
+  wire [              WW-1:0] is_way;
+  wire [      RFA_BANK_W-1:0] is_bank;
+  wire [                 1:0] is_skip_read;
+  wire [       RFA_OPC_W-1:0] is_opc;
+  wire [      RFA_SIZE_W-1:0] is_size;
+  wire [                 5:0] is_offset;
+  wire [       RFA_RID_W-1:0] is_rid;
+  wire [       RFA_SEQ_W-1:0] is_seq;
+  wire [      RFA_POOL_W-1:0] is_pool;
+  wire                        op_valid;
+  wire [      RFA_OPND_W-1:0] op_opnd;
+  wire                        op_dbe;
+  wire                        tr_miss_valid;
+  wire [              LW-1:0] tr_miss_line;
+  wire                        tr_press_valid;
+  wire [              SW-1:0] tr_press_set;
+  wire [              WW-1:0] tr_press_way;
+  wire                        tr_chain_end_valid;
+  wire [              SW-1:0] tr_chain_end_set;
+  wire [              WW-1:0] tr_chain_end_way;
+  wire                        tr_hold_done_valid;
+  wire [              SW-1:0] tr_hold_done_set;
+  wire [              WW-1:0] tr_hold_done_way;
+  wire                        tr_tret_valid;
+  wire [              IW-1:0] tr_tret_entry;
+  wire [       RFA_RID_W-1:0] tr_tret_rid;
+  wire [       RFA_SEQ_W-1:0] tr_tret_seq;
+  wire [      RFA_POOL_W-1:0] tr_tret_pool;
+  wire                        tr_ce;
+  wire                        tr_ue;
+  wire [RFA_OPND_CHECK_W-1:0] tr_err_syndrome;
+  wire [              IW-1:0] tr_err_row;
 
   // I2 VALID
-  reg          al_valid;
+  reg                         al_valid;
 
-  rfa_tracker u_dut (
+  rfa_tracker #(
+      .NUM_ENTRY(NUM_ENTRY)
+  ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .lk_valid          (lk_valid),
@@ -175,24 +189,46 @@ module rfa_tracker_formal (
   end
 
   // DUT STATE
-  wire [   N-1:0] en_valid = u_dut.en_valid_reg;
-  wire [   N-1:0] en_head = u_dut.en_head_reg;
-  wire [   N-1:0] en_queued = u_dut.en_queued_reg;
-  wire [   N-1:0] ch_valid = u_dut.ch_valid_reg;
-  wire [N*46-1:0] ch_line = u_dut.ch_line_reg;
-  wire [ N*6-1:0] ch_tail = u_dut.ch_tail_reg;
-  wire [   N-1:0] removed_next = u_dut.en_tret_next & ~u_dut.en_tret_reg;
-  wire            alloc = al_valid;
-  wire [     5:0] alloc_entry = u_dut.i2_entry_reg;
-  wire [    45:0] alloc_line = u_dut.i2_line_reg;
-  wire            pick_valid = u_dut.pick_valid;
-  wire [     5:0] pick_entry = u_dut.pick_entry;
-  wire            tret_free = tr_tret_valid && rs_tret_ready;
+  wire [      N-1:0] en_valid = u_dut.en_valid_reg;
+  wire [      N-1:0] en_head = u_dut.en_head_reg;
+  wire [      N-1:0] en_queued = u_dut.en_queued_reg;
+  wire [      N-1:0] en_tret = u_dut.en_tret_reg;
+  wire [   N*IW-1:0] en_chain = u_dut.en_chain_reg;
+  wire [   N*IW-1:0] en_next = u_dut.en_next_reg;
+  wire [      N-1:0] ch_valid = u_dut.u_chain.ch_valid_reg;
+  wire [   N*LW-1:0] ch_line = u_dut.u_chain.ch_line_reg;
+  wire [      N-1:0] ch_head_valid = u_dut.u_chain.ch_head_valid_reg;
+  wire [   N*IW-1:0] ch_tail = u_dut.u_chain.ch_tail_reg;
+  wire [N*CNT_W-1:0] ch_live = u_dut.u_chain.ch_live_reg;
+  wire [N*CNT_W-1:0] ch_queued = u_dut.u_chain.ch_queued_reg;
+  wire [      N-1:0] ch_has_way = u_dut.u_chain.ch_has_way_reg;
+  wire [   N*SW-1:0] ch_set = u_dut.u_chain.ch_set_reg;
+  wire [   N*WW-1:0] ch_way = u_dut.u_chain.ch_way_reg;
+  wire               i2_start = u_dut.u_chain.i2_start_reg;
+  wire [     IW-1:0] i2_chain = u_dut.u_chain.i2_chain_reg;
+  wire [     LW-1:0] i2_line = u_dut.u_chain.i2_line_reg;
+  wire               i2_has_way = u_dut.u_chain.i2_has_way_reg;
+  wire [     SW-1:0] i2_set = u_dut.u_chain.i2_set_reg;
+  wire [     WW-1:0] i2_way = u_dut.u_chain.i2_way_reg;
+  wire [     IW-1:0] chain_pick = u_dut.u_chain.chain_pick_reg;
+  wire [     IW-1:0] alloc_entry = u_dut.i2_entry_reg;
+  wire [     IW-1:0] entry_pick = u_dut.entry_pick_reg;
+  wire               alloc_ok = u_dut.alloc_ok_reg;
+  wire               tret_valid = u_dut.tret_valid_reg;
+  wire [     IW-1:0] tret_entry = u_dut.tret_entry_reg;
+  wire [      N-1:0] removed_next = u_dut.en_tret_next & ~u_dut.en_tret_reg;
+  wire [    N*N-1:0] older = u_dut.u_pick.u_age.older_reg;
+  wire               pick_valid = u_dut.pick_valid;
+  wire [     IW-1:0] pick_entry = u_dut.pick_entry;
+  wire               tret_free = tr_tret_valid && rs_tret_ready;
+
+  // The script cuts the issue requests, so every valid head may ask to issue in any cycle.
+  wire [      N-1:0] issue_request = u_dut.u_pick.issue_request;
 
   // ENVIRONMENT
   // Ingress allocates in I2 exactly the request it looked up with lk_alloc in I1, and only
   // with tr_alloc_ok. rfa_resp frees an entry once, after it has issued.
-  reg  [   N-1:0] issued_reg;
+  reg  [      N-1:0] issued_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,34 +247,34 @@ module rfa_tracker_formal (
     end
   end
 
-  // The cache never hands one way to two live chains. The counterexample without this
-  // assumption is two chains on one (set, way), where one timeout or hold matches both.
+  // The cache never hands one way to two live chains, including a chain started in I2, and
+  // a lookup hit names a way that no chain of another line holds. Without these, one
+  // timeout or hold matches two chains.
   reg     ways_unique;
+  reg     lookup_way_free;
   integer a;
   integer b;
   always @(*) begin
     ways_unique = 1'b1;
     for (a = 0; a < N; a = a + 1) begin
       for (b = a + 1; b < N; b = b + 1) begin
-        if (ch_valid[a] && ch_valid[b] && u_dut.ch_has_way_reg[a] && u_dut.ch_has_way_reg[b]
-            && (u_dut.ch_set_reg[a*6+:6] == u_dut.ch_set_reg[b*6+:6])
-            && (u_dut.ch_way_reg[a*2+:2] == u_dut.ch_way_reg[b*2+:2])) begin
+        if (ch_valid[a] && ch_valid[b] && ch_has_way[a] && ch_has_way[b]
+            && (ch_set[a*SW+:SW] == ch_set[b*SW+:SW]) && (ch_way[a*WW+:WW] == ch_way[b*WW+:WW])) begin
           ways_unique = 1'b0;
         end
       end
     end
-  end
-
-  // A lookup hit names a way that no chain of another line holds, and the set comes from
-  // the line, as the tag stage does.
-  reg lookup_way_free;
-  always @(*) begin
-    lookup_way_free = !(u_dut.i2_start_reg && u_dut.i2_has_way_reg
-                        && (u_dut.i2_set_reg == ca_lk_set) && (u_dut.i2_way_reg == ca_lk_way)
-                        && (alloc_line != lk_line));
     for (a = 0; a < N; a = a + 1) begin
-      if (ch_valid[a] && u_dut.ch_has_way_reg[a] && (u_dut.ch_set_reg[a*6+:6] == ca_lk_set)
-          && (u_dut.ch_way_reg[a*2+:2] == ca_lk_way) && (ch_line[a*46+:46] != lk_line)) begin
+      if (al_valid && i2_start && i2_has_way && ch_valid[a] && ch_has_way[a]
+          && (ch_set[a*SW+:SW] == i2_set) && (ch_way[a*WW+:WW] == i2_way)) begin
+        ways_unique = 1'b0;
+      end
+    end
+    lookup_way_free = !(al_valid && i2_start && i2_has_way && (i2_set == ca_lk_set)
+                        && (i2_way == ca_lk_way) && (i2_line != lk_line));
+    for (a = 0; a < N; a = a + 1) begin
+      if (ch_valid[a] && ch_has_way[a] && (ch_set[a*SW+:SW] == ca_lk_set)
+          && (ch_way[a*WW+:WW] == ca_lk_way) && (ch_line[a*LW+:LW] != lk_line)) begin
         lookup_way_free = 1'b0;
       end
     end
@@ -247,78 +283,48 @@ module rfa_tracker_formal (
   always @(*) begin
     if (rst_n) begin
       assume (ways_unique);
-      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != 3'd0)) || lookup_way_free);
-      assume (!lk_valid || (ca_lk_set == lk_line[5:0]));
-      assume (!ca_miss_ack || (ca_miss_set == tr_miss_line[5:0]));
+      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free);
+      assume (lk_line[LW-1:LINE_SEL_W] == {(LW - LINE_SEL_W) {1'b0}});
+      assume (!lk_valid || (ca_lk_set == lk_line[SW-1:0]));
+      assume (!ca_miss_ack || (ca_miss_set == tr_miss_line[SW-1:0]));
       assume (!lk_alloc || (lk_valid && tr_alloc_ok));
       assume (!rs_free_valid || issued_reg[rs_free_entry]);
       assume (!(rs_free_valid && tret_free && (rs_free_entry == tr_tret_entry)));
+      assume ((issue_request & ~(en_valid & en_head)) == {N{1'b0}});
     end
   end
 
-  // SYMBOLIC LINE
-  // A register without reset or initial value starts anywhere and then holds.
-  reg [45:0] sym_line;
-  always @(posedge clk) sym_line <= sym_line;
-
-  wire sym_alloc = alloc && (alloc_line == sym_line);
-
-  // FOLLOWED PAIR
-  // The first followed allocation to the line is older, the second younger.
-  reg older_live_reg;
-  reg [5:0] older_entry_reg;
-  reg younger_live_reg;
-  reg [5:0] younger_entry_reg;
-  reg younger_taken_reg;
-
-  wire older_gone = (pick_valid && (pick_entry == older_entry_reg))
-                    || removed_next[older_entry_reg];
-  wire younger_gone = (pick_valid && (pick_entry == younger_entry_reg))
-                      || removed_next[younger_entry_reg];
+  // ALLOCATION ORDER AND LINE OF EVERY ENTRY
+  // prior_reg[e*N+f] is set when entry f was allocated before entry e. Reset starts from an
+  // arbitrary total order, and every allocation makes its entry the youngest.
+  reg     [ N*N-1:0] prior_reg;
+  reg     [N*LW-1:0] line_reg;
+  reg     [   N-1:0] waiting_reg;
+  integer            e;
+  integer            f;
+  integer            g;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      older_live_reg    <= 1'b0;
-      younger_live_reg  <= 1'b0;
-      younger_taken_reg <= 1'b0;
-    end else begin
-      if (older_live_reg && older_gone) older_live_reg <= 1'b0;
-      if (younger_live_reg && younger_gone) younger_live_reg <= 1'b0;
-      // a timeout can remove an entry in the cycle it is allocated
-      if (sym_alloc && follow && !older_live_reg && !younger_taken_reg) begin
-        older_live_reg  <= !removed_next[alloc_entry];
-        older_entry_reg <= alloc_entry;
-      end else if (sym_alloc && follow && older_live_reg && !younger_taken_reg) begin
-        younger_live_reg  <= !removed_next[alloc_entry];
-        younger_taken_reg <= 1'b1;
-        younger_entry_reg <= alloc_entry;
+      for (e = 0; e < N; e = e + 1) begin
+        for (f = 0; f < N; f = f + 1) begin
+          prior_reg[e*N+f] <= (f < e);
+        end
       end
-    end
-  end
-
-  // YOUNGEST ENTRY OF THE LINE
-  reg       last_valid_reg;
-  reg [5:0] last_entry_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid_reg <= 1'b0;
-    end else if (sym_alloc) begin
-      last_valid_reg <= 1'b1;
-      last_entry_reg <= alloc_entry;
-    end
-  end
-
-  // CHAINS OF THE LINE
-  reg     [6:0] sym_chains;
-  reg           tail_ok;
-  integer       c;
-  always @(*) begin
-    sym_chains = 7'd0;
-    tail_ok    = 1'b1;
-    for (c = 0; c < N; c = c + 1) begin
-      if (ch_valid[c] && (ch_line[c*46+:46] == sym_line)) begin
-        sym_chains = sym_chains + 7'd1;
-        if (!last_valid_reg || (ch_tail[c*6+:6] != last_entry_reg)) tail_ok = 1'b0;
+      waiting_reg <= {N{1'b0}};
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if ((pick_valid && (pick_entry == e[IW-1:0])) || removed_next[e]) begin
+          waiting_reg[e] <= 1'b0;
+        end
+        if (al_valid && (alloc_entry == e[IW-1:0])) begin
+          waiting_reg[e] <= !removed_next[e];
+          line_reg[e*LW+:LW] <= i2_line;
+          for (f = 0; f < N; f = f + 1) begin
+            prior_reg[e*N+f] <= (f != e);
+            prior_reg[f*N+e] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -329,28 +335,228 @@ module rfa_tracker_formal (
     if (!rst_n) begin
       freed_reg <= {N{1'b0}};
     end else begin
-      if (alloc) freed_reg[alloc_entry] <= 1'b0;
+      if (al_valid) freed_reg[alloc_entry] <= 1'b0;
       if (rs_free_valid) freed_reg[rs_free_entry] <= 1'b1;
       if (tret_free) freed_reg[tr_tret_entry] <= 1'b1;
     end
   end
 
+  // INVARIANTS
+  reg             order_ok;
+  reg             prior_ok;
+  reg             entry_ok;
+  reg             line_ok;
+  reg             cam_ok;
+  reg             head_ok;
+  reg             tail_ok;
+  reg             link_ok;
+  reg             count_ok;
+  reg             i2_ok;
+  reg             pick_ok;
+  reg             release_ok;
+  reg             age_ok;
+  reg [   IW-1:0] chain_e;
+  reg [   IW-1:0] next_e;
+  reg [   IW-1:0] tail_c;
+  reg             found;
+  reg [CNT_W-1:0] queued_count;
+  reg [CNT_W-1:0] live_count;
+
+  always @(*) begin
+    order_ok = 1'b1;
+    prior_ok = 1'b1;
+    entry_ok = 1'b1;
+    line_ok = 1'b1;
+    cam_ok = 1'b1;
+    head_ok = 1'b1;
+    tail_ok = 1'b1;
+    link_ok = 1'b1;
+    count_ok = 1'b1;
+    i2_ok = 1'b1;
+    pick_ok = 1'b1;
+    release_ok = 1'b1;
+    age_ok = 1'b1;
+
+    for (e = 0; e < N; e = e + 1) begin
+      chain_e = en_chain[e*IW+:IW];
+      next_e  = en_next[e*IW+:IW];
+      tail_c  = ch_tail[chain_e*IW+:IW];
+
+      // allocation order is a strict total order
+      for (f = 0; f < N; f = f + 1) begin
+        if ((f != e) && (prior_reg[e*N+f] == prior_reg[f*N+e])) prior_ok = 1'b0;
+        if ((f == e) && prior_reg[e*N+f]) prior_ok = 1'b0;
+        for (g = 0; g < N; g = g + 1) begin
+          if (prior_reg[e*N+f] && prior_reg[f*N+g] && !prior_reg[e*N+g]) prior_ok = 1'b0;
+        end
+      end
+
+      // the age matrix orders valid entries as they were allocated
+      for (f = 0; f < N; f = f + 1) begin
+        if (en_valid[e] && en_valid[f] && (f != e) && (older[e*N+f] != prior_reg[e*N+f])) begin
+          age_ok = 1'b0;
+        end
+      end
+
+      // lines stay among the few the lookup can name
+      if (en_valid[e] && (line_reg[e*LW+LINE_SEL_W+:LW-LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}})) begin
+        line_ok = 1'b0;
+      end
+      if (ch_valid[e] && (ch_line[e*LW+LINE_SEL_W+:LW-LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}})) begin
+        line_ok = 1'b0;
+      end
+
+      // entry flags
+      if (waiting_reg[e] != en_queued[e]) entry_ok = 1'b0;
+      if (en_queued[e] && !en_valid[e]) entry_ok = 1'b0;
+      if (en_head[e] && !en_queued[e]) entry_ok = 1'b0;
+      if (en_tret[e] && (!en_valid[e] || en_queued[e] || issued_reg[e])) entry_ok = 1'b0;
+      if (issued_reg[e] && (!en_valid[e] || en_queued[e])) entry_ok = 1'b0;
+      if (tret_valid && (tret_entry == e[IW-1:0])
+          && (!en_valid[e] || en_queued[e] || en_tret[e] || issued_reg[e])) begin
+        entry_ok = 1'b0;
+      end
+      if (freed_reg[e] && en_valid[e]) entry_ok = 1'b0;
+
+      // every valid entry is on a valid chain, a queued one on the chain of its line
+      if (en_valid[e] && !ch_valid[chain_e]) line_ok = 1'b0;
+      if (en_queued[e] && (ch_line[chain_e*LW+:LW] != line_reg[e*LW+:LW])) line_ok = 1'b0;
+
+      // the tail of a chain is its youngest queued entry
+      if (en_queued[e] && ch_head_valid[chain_e]) begin
+        if (!en_queued[tail_c] || (en_chain[tail_c*IW+:IW] != chain_e)) tail_ok = 1'b0;
+        if ((tail_c != e[IW-1:0]) && !prior_reg[tail_c*N+e]) tail_ok = 1'b0;
+      end
+      if (en_queued[e] && !ch_head_valid[chain_e]) tail_ok = 1'b0;
+
+      // a queued entry that is not the tail links to the next younger entry of its chain
+      if (en_queued[e] && (tail_c != e[IW-1:0])) begin
+        if (!en_queued[next_e] || (en_chain[next_e*IW+:IW] != chain_e)
+            || !prior_reg[next_e*N+e]) begin
+          link_ok = 1'b0;
+        end
+        for (g = 0; g < N; g = g + 1) begin
+          if (en_queued[g] && (en_chain[g*IW+:IW] == chain_e) && prior_reg[g*N+e]
+              && prior_reg[next_e*N+g]) begin
+            link_ok = 1'b0;
+          end
+        end
+      end
+
+      // the head of a chain is its oldest queued entry, and there is only one
+      for (f = 0; f < N; f = f + 1) begin
+        if (en_head[e] && en_queued[f] && (f != e) && (en_chain[f*IW+:IW] == chain_e)
+            && !prior_reg[f*N+e]) begin
+          head_ok = 1'b0;
+        end
+      end
+
+      // no older entry of the same line is still waiting
+      for (f = 0; f < N; f = f + 1) begin
+        if (pick_valid && (pick_entry == e[IW-1:0]) && waiting_reg[f] && (f != e)
+            && (line_reg[f*LW+:LW] == line_reg[e*LW+:LW]) && prior_reg[e*N+f]) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+
+    for (a = 0; a < N; a = a + 1) begin
+      // one chain per line
+      for (b = a + 1; b < N; b = b + 1) begin
+        if (ch_valid[a] && ch_valid[b] && (ch_line[a*LW+:LW] == ch_line[b*LW+:LW])) begin
+          cam_ok = 1'b0;
+        end
+      end
+
+      // counts and the head flag agree with the entries
+      queued_count = {CNT_W{1'b0}};
+      live_count = {CNT_W{1'b0}};
+      found = 1'b0;
+      for (e = 0; e < N; e = e + 1) begin
+        if (en_chain[e*IW+:IW] == a[IW-1:0]) begin
+          if (en_queued[e]) queued_count = queued_count + 1'b1;
+          if (en_valid[e]) live_count = live_count + 1'b1;
+          if (en_head[e]) found = 1'b1;
+        end
+      end
+      if (ch_valid[a]) begin
+        if (ch_queued[a*CNT_W+:CNT_W] != queued_count) count_ok = 1'b0;
+        if (ch_live[a*CNT_W+:CNT_W] != live_count) count_ok = 1'b0;
+        if (ch_head_valid[a] != found) head_ok = 1'b0;
+        if (ch_head_valid[a] != (queued_count != {CNT_W{1'b0}})) head_ok = 1'b0;
+      end
+    end
+
+    // I2 allocation and the next free entry and chain slot
+    if (al_valid) begin
+      if (i2_line[LW-1:LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}}) i2_ok = 1'b0;
+      if (en_valid[alloc_entry]) i2_ok = 1'b0;
+      if (!i2_start && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) begin
+        i2_ok = 1'b0;
+      end
+      if (i2_start && ch_valid[i2_chain]) i2_ok = 1'b0;
+      for (a = 0; a < N; a = a + 1) begin
+        if (i2_start && ch_valid[a] && (ch_line[a*LW+:LW] == i2_line)) i2_ok = 1'b0;
+      end
+    end
+    if (alloc_ok) begin
+      if (en_valid[entry_pick] || (al_valid && (alloc_entry == entry_pick))) i2_ok = 1'b0;
+      if (ch_valid[chain_pick] || (al_valid && i2_start && (i2_chain == chain_pick))) begin
+        i2_ok = 1'b0;
+      end
+    end
+
+    // only a queued chain head issues
+    if (pick_valid && !(en_valid[pick_entry] && en_head[pick_entry] && en_queued[pick_entry])) begin
+      pick_ok = 1'b0;
+    end
+
+    // an entry is released once, by exactly one path
+    if (tret_free && (!en_valid[tr_tret_entry] || freed_reg[tr_tret_entry]
+                      || issued_reg[tr_tret_entry])) begin
+      release_ok = 1'b0;
+    end
+    if (rs_free_valid && freed_reg[rs_free_entry]) release_ok = 1'b0;
+  end
+
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
-      a_line_order :
-      assert (!(pick_valid && younger_live_reg && (pick_entry == younger_entry_reg))
-                             || !older_live_reg);
-      a_head_issue :
-      assert (!pick_valid || (en_valid[pick_entry] && en_head[pick_entry]
-                                             && en_queued[pick_entry]));
-      a_one_chain : assert (sym_chains <= 7'd1);
-      a_tail_youngest : assert (tail_ok);
-      a_alloc_free_entry : assert (!alloc || !en_valid[alloc_entry]);
-      a_tret_once :
-      assert (!tret_free || (en_valid[tr_tret_entry] && !freed_reg[tr_tret_entry]
-                                           && !issued_reg[tr_tret_entry]));
-      a_free_live : assert (!rs_free_valid || !freed_reg[rs_free_entry]);
+      a_line_order : assert (order_ok);
+      a_head_issue : assert (pick_ok);
+      a_release_once : assert (release_ok);
+      a_one_chain_per_line : assert (cam_ok);
+      a_entry_flags : assert (entry_ok);
+      a_entry_on_line_chain : assert (line_ok);
+      a_chain_head : assert (head_ok);
+      a_chain_tail : assert (tail_ok);
+      a_chain_links : assert (link_ok);
+      a_chain_counts : assert (count_ok);
+      a_i2_alloc : assert (i2_ok);
+      a_prior_order : assert (prior_ok);
+      a_age_order : assert (age_ok);
+    end
+  end
+
+  // REACHABILITY
+  // An issue with a younger entry of its line waiting behind it, and a timeout that removes
+  // a waiting entry.
+  reg behind_waits;
+  always @(*) begin
+    behind_waits = 1'b0;
+    for (e = 0; e < N; e = e + 1) begin
+      if (pick_valid && waiting_reg[e] && (pick_entry != e[IW-1:0])
+          && (line_reg[e*LW+:LW] == line_reg[pick_entry*LW+:LW])) begin
+        behind_waits = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      c_issue_with_younger_waiting : cover (behind_waits);
+      c_timeout_removal : cover (removed_next != {N{1'b0}});
+      c_tracker_full : cover (en_valid == {N{1'b1}});
     end
   end
 

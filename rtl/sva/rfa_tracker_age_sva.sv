@@ -3,10 +3,10 @@ module rfa_tracker_age_sva #(
     parameter integer NUM_ENTRY = 64,
     parameter integer ENTRY_W   = 6
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        alloc_valid,
-    input wire [ENTRY_W-1:0] alloc_entry,
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 alloc_valid,
+    input wire [  ENTRY_W-1:0] alloc_entry,
     input wire [NUM_ENTRY-1:0] entry_valid,
     input wire [NUM_ENTRY-1:0] issue_request,
     input wire [NUM_ENTRY-1:0] issue_grant,

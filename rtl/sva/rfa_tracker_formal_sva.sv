@@ -1,77 +1,88 @@
 // Simulation twin of the rfa_tracker proof: same-line order, chain tails and single frees.
-module rfa_tracker_formal_sva (
-    input wire          clk,
-    input wire          rst_n,
-    input wire          lk_valid,
-    input wire [  45:0] lk_line,
-    input wire          ca_lk_hit,
-    input wire [   5:0] ca_lk_set,
-    input wire [   1:0] ca_lk_way,
-    input wire [   2:0] ca_lk_state,
-    input wire          i2_start_reg,
-    input wire          i2_has_way_reg,
-    input wire [   5:0] i2_set_reg,
-    input wire [   1:0] i2_way_reg,
-    input wire          ca_miss_ack,
-    input wire [   5:0] ca_miss_set,
-    input wire [   5:0] miss_line_set,
-    input wire          lk_alloc,
-    input wire          tr_alloc_ok,
-    input wire          al_valid,
-    input wire [   5:0] i2_entry_reg,
-    input wire [  45:0] i2_line_reg,
-    input wire          pick_valid,
-    input wire [   5:0] pick_entry,
-    input wire [  63:0] en_valid_reg,
-    input wire [  63:0] en_head_reg,
-    input wire [  63:0] en_queued_reg,
-    input wire [  63:0] en_tret_reg,
-    input wire [  63:0] en_tret_next,
-    input wire [  63:0] ch_valid_reg,
-    input wire [2943:0] ch_line_reg,
-    input wire [ 383:0] ch_tail_reg,
-    input wire [  63:0] ch_has_way_reg,
-    input wire [ 383:0] ch_set_reg,
-    input wire [ 127:0] ch_way_reg,
-    input wire          rs_free_valid,
-    input wire [   5:0] rs_free_entry,
-    input wire          tr_tret_valid,
-    input wire [   5:0] tr_tret_entry,
-    input wire          rs_tret_ready
+`include "rfa_widths.vh"
+
+module rfa_tracker_formal_sva #(
+    parameter integer NUM_ENTRY = 64,
+    parameter integer ENTRY_W   = 6
+) (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             lk_valid,
+    input wire [          `RFA_LINE_W-1:0] lk_line,
+    input wire                             ca_lk_hit,
+    input wire [           `RFA_SET_W-1:0] ca_lk_set,
+    input wire [           `RFA_WAY_W-1:0] ca_lk_way,
+    input wire [                      2:0] ca_lk_state,
+    input wire                             i2_start_reg,
+    input wire                             i2_has_way_reg,
+    input wire [           `RFA_SET_W-1:0] i2_set_reg,
+    input wire [           `RFA_WAY_W-1:0] i2_way_reg,
+    input wire                             ca_miss_ack,
+    input wire [           `RFA_SET_W-1:0] ca_miss_set,
+    input wire [           `RFA_SET_W-1:0] miss_line_set,
+    input wire                             lk_alloc,
+    input wire                             tr_alloc_ok,
+    input wire                             al_valid,
+    input wire [              ENTRY_W-1:0] i2_entry_reg,
+    input wire [          `RFA_LINE_W-1:0] i2_line_reg,
+    input wire                             pick_valid,
+    input wire [              ENTRY_W-1:0] pick_entry,
+    input wire [            NUM_ENTRY-1:0] en_valid_reg,
+    input wire [            NUM_ENTRY-1:0] en_head_reg,
+    input wire [            NUM_ENTRY-1:0] en_queued_reg,
+    input wire [            NUM_ENTRY-1:0] en_tret_reg,
+    input wire [            NUM_ENTRY-1:0] en_tret_next,
+    input wire [            NUM_ENTRY-1:0] ch_valid_reg,
+    input wire [NUM_ENTRY*`RFA_LINE_W-1:0] ch_line_reg,
+    input wire [    NUM_ENTRY*ENTRY_W-1:0] ch_tail_reg,
+    input wire [            NUM_ENTRY-1:0] ch_has_way_reg,
+    input wire [ NUM_ENTRY*`RFA_SET_W-1:0] ch_set_reg,
+    input wire [ NUM_ENTRY*`RFA_WAY_W-1:0] ch_way_reg,
+    input wire                             rs_free_valid,
+    input wire [              ENTRY_W-1:0] rs_free_entry,
+    input wire                             tr_tret_valid,
+    input wire [              ENTRY_W-1:0] tr_tret_entry,
+    input wire                             rs_tret_ready
 );
 
-  localparam integer N = 64;
+  `include "rfa_defs.vh"
+
+  localparam integer N = NUM_ENTRY;
+  localparam integer IW = ENTRY_W;
+  localparam integer LW = RFA_LINE_W;
+  localparam integer SW = RFA_SET_W;
+  localparam integer WW = RFA_WAY_W;
 
   // SHADOW OF EVERY ENTRY
   // The proof follows two allocations to one symbolic line. Here each entry keeps the line
   // and age it was allocated with, and the older entry of its line it must wait for.
-  reg     [N-1:0] pending_reg;
-  reg     [N-1:0] issued_reg;
-  reg     [N-1:0] freed_reg;
-  reg     [N-1:0] pred_valid_reg;
-  reg     [  5:0] pred_reg                                   [0:N-1];
-  reg     [ 45:0] line_reg                                   [0:N-1];
-  reg     [ 31:0] stamp_reg                                  [0:N-1];
-  reg     [ 31:0] age_reg;
-  reg             lookup_alloc_reg;
+  reg     [ N-1:0] pending_reg;
+  reg     [ N-1:0] issued_reg;
+  reg     [ N-1:0] freed_reg;
+  reg     [ N-1:0] pred_valid_reg;
+  reg     [IW-1:0] pred_reg                                   [0:N-1];
+  reg     [LW-1:0] line_reg                                   [0:N-1];
+  reg     [  31:0] stamp_reg                                  [0:N-1];
+  reg     [  31:0] age_reg;
+  reg              lookup_alloc_reg;
 
-  wire    [N-1:0] removed = en_tret_next & ~en_tret_reg;
-  wire            tret_free = tr_tret_valid && rs_tret_ready;
-  reg     [N-1:0] gone;
-  reg             older_found;
-  reg     [  5:0] older_entry;
-  integer         e;
+  wire    [ N-1:0] removed = en_tret_next & ~en_tret_reg;
+  wire             tret_free = tr_tret_valid && rs_tret_ready;
+  reg     [ N-1:0] gone;
+  reg              older_found;
+  reg     [IW-1:0] older_entry;
+  integer          e;
 
   always @(*) begin
     gone = removed;
     if (pick_valid) gone[pick_entry] = 1'b1;
     older_found = 1'b0;
-    older_entry = 6'd0;
+    older_entry = {IW{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       if (pending_reg[e] && !gone[e] && (line_reg[e] == i2_line_reg)
           && (!older_found || (stamp_reg[e] > stamp_reg[older_entry]))) begin
         older_found = 1'b1;
-        older_entry = e[5:0];
+        older_entry = e[IW-1:0];
       end
     end
   end
@@ -114,7 +125,7 @@ module rfa_tracker_formal_sva (
   reg chains_unique;
   reg ways_unique;
   reg tails_ok;
-  reg [5:0] tail;
+  reg [IW-1:0] tail;
   integer c;
   integer d;
 
@@ -124,19 +135,19 @@ module rfa_tracker_formal_sva (
     tails_ok = 1'b1;
     for (c = 0; c < N; c = c + 1) begin
       for (d = c + 1; d < N; d = d + 1) begin
-        if (ch_valid_reg[c] && ch_valid_reg[d] && (ch_line_reg[c*46+:46] == ch_line_reg[d*46+:46])) begin
+        if (ch_valid_reg[c] && ch_valid_reg[d] && (ch_line_reg[c*LW+:LW] == ch_line_reg[d*LW+:LW])) begin
           chains_unique = 1'b0;
         end
         if (ch_valid_reg[c] && ch_valid_reg[d] && ch_has_way_reg[c] && ch_has_way_reg[d]
-            && (ch_set_reg[c*6+:6] == ch_set_reg[d*6+:6]) && (ch_way_reg[c*2+:2] == ch_way_reg[d*2+:2])) begin
+            && (ch_set_reg[c*SW+:SW] == ch_set_reg[d*SW+:SW]) && (ch_way_reg[c*WW+:WW] == ch_way_reg[d*WW+:WW])) begin
           ways_unique = 1'b0;
         end
       end
-      tail = ch_tail_reg[c*6+:6];
+      tail = ch_tail_reg[c*IW+:IW];
       if (ch_valid_reg[c]) begin
         for (e = 0; e < N; e = e + 1) begin
-          if (en_valid_reg[e] && (line_reg[e] == ch_line_reg[c*46+:46])) begin
-            if (en_valid_reg[tail] && (line_reg[tail] == ch_line_reg[c*46+:46])) begin
+          if (en_valid_reg[e] && (line_reg[e] == ch_line_reg[c*LW+:LW])) begin
+            if (en_valid_reg[tail] && (line_reg[tail] == ch_line_reg[c*LW+:LW])) begin
               if (stamp_reg[e] > stamp_reg[tail]) tails_ok = 1'b0;
             end else if (en_queued_reg[e]) begin
               tails_ok = 1'b0;
@@ -148,13 +159,24 @@ module rfa_tracker_formal_sva (
   end
 
   // LOOKUP WAY
+  reg start_way_free;
+  always @(*) begin
+    start_way_free = 1'b1;
+    for (c = 0; c < N; c = c + 1) begin
+      if (al_valid && i2_start_reg && i2_has_way_reg && ch_valid_reg[c] && ch_has_way_reg[c]
+          && (ch_set_reg[c*SW+:SW] == i2_set_reg) && (ch_way_reg[c*WW+:WW] == i2_way_reg)) begin
+        start_way_free = 1'b0;
+      end
+    end
+  end
+
   reg lookup_way_free;
   always @(*) begin
     lookup_way_free = !(i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
                         && (i2_way_reg == ca_lk_way) && (i2_line_reg != lk_line));
     for (c = 0; c < N; c = c + 1) begin
-      if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*6+:6] == ca_lk_set)
-          && (ch_way_reg[c*2+:2] == ca_lk_way) && (ch_line_reg[c*46+:46] != lk_line)) begin
+      if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == ca_lk_set)
+          && (ch_way_reg[c*WW+:WW] == ca_lk_way) && (ch_line_reg[c*LW+:LW] != lk_line)) begin
         lookup_way_free = 1'b0;
       end
     end
@@ -206,13 +228,16 @@ module rfa_tracker_formal_sva (
   a_chain_way_unique :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ways_unique);
 
+  a_start_way_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) start_way_free);
+
   a_lookup_way_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) |-> lookup_way_free);
 
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_valid |-> ca_lk_set == lk_line[5:0]);
+      lk_valid |-> ca_lk_set == lk_line[SW-1:0]);
 
   a_miss_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -224,7 +249,10 @@ module rfa_tracker_formal_sva (
 
 endmodule
 
-bind rfa_tracker rfa_tracker_formal_sva u_rfa_tracker_formal_sva (
+bind rfa_tracker rfa_tracker_formal_sva #(
+    .NUM_ENTRY(NUM_ENTRY),
+    .ENTRY_W  (ENTRY_W)
+) u_rfa_tracker_formal_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .lk_valid      (lk_valid),

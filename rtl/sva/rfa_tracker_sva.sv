@@ -5,12 +5,12 @@ module rfa_tracker_sva #(
     parameter integer NUM_ENTRY = 64,
     parameter integer ENTRY_W   = 6
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        lk_valid,
-    input wire        lk_alloc,
-    input wire        tr_alloc_ok,
-    input wire        al_valid,
+    input wire clk,
+    input wire rst_n,
+    input wire lk_valid,
+    input wire lk_alloc,
+    input wire tr_alloc_ok,
+    input wire al_valid,
     input wire [ENTRY_W-1:0] i2_entry,
     input wire [NUM_ENTRY-1:0] en_valid,
     input wire [NUM_ENTRY-1:0] en_head,
@@ -19,33 +19,51 @@ module rfa_tracker_sva #(
     input wire [NUM_ENTRY-1:0] issue_request,
     input wire [NUM_ENTRY-1:0] issue_grant,
     input wire [NUM_ENTRY-1:0] miss_grant,
-    input wire        is_valid,
-    input wire        op_valid,
-    input wire        rs_free_valid,
+    input wire is_valid,
+    input wire op_valid,
+    input wire rs_free_valid,
     input wire [ENTRY_W-1:0] rs_free_entry,
-    input wire        tr_miss_valid,
+    input wire tr_miss_valid,
     input wire [ENTRY_W-1:0] miss_chain,
-    input wire        ca_miss_ack,
-    input wire        tr_tret_valid,
+    input wire ca_miss_ack,
+    input wire tr_tret_valid,
     input wire [ENTRY_W-1:0] tr_tret_entry,
     input wire [`RFA_RID_W-1:0] tr_tret_rid,
     input wire [`RFA_SEQ_W-1:0] tr_tret_seq,
     input wire [`RFA_POOL_W-1:0] tr_tret_pool,
-    input wire        rs_tret_ready,
+    input wire rs_tret_ready,
     input wire [`RFA_VALUE_W/`RFA_GRAN_W-1:0] is_skip_read,
     input wire [`RFA_SIZE_W-1:0] is_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [2:0] ca_ev_valid,                  // only the LOST channel is checked
+    input wire [2:0] ca_ev_valid,  // only the LOST channel is checked
     input wire [3*`RFA_SET_W-1:0] ca_ev_set,
     input wire [3*`RFA_WAY_W-1:0] ca_ev_way,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire        ca_ev_lost_yield,
-    input wire        tr_chain_end_valid,
+    input wire ca_ev_lost_yield,
+    input wire tr_chain_end_valid,
     input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
-    input wire        tr_press_valid,
+    input wire tr_press_valid,
     input wire [NUM_ENTRY-1:0] ch_valid,
     input wire [NUM_ENTRY-1:0] ch_has_way,
-    input wire [NUM_ENTRY-1:0] ch_head_valid
+    input wire [NUM_ENTRY-1:0] ch_head_valid,
+
+    // CHAIN INTEGRITY
+    input wire                                     pick_valid,
+    input wire [                      ENTRY_W-1:0] pick_entry,
+    input wire [                    NUM_ENTRY-1:0] en_tret,
+    input wire [                    NUM_ENTRY-1:0] en_tret_next,
+    input wire [            NUM_ENTRY*ENTRY_W-1:0] en_chain,
+    input wire [            NUM_ENTRY*ENTRY_W-1:0] en_next,
+    input wire [        NUM_ENTRY*`RFA_LINE_W-1:0] ch_line,
+    input wire [            NUM_ENTRY*ENTRY_W-1:0] ch_tail,
+    input wire [NUM_ENTRY*$clog2(NUM_ENTRY+1)-1:0] ch_live,
+    input wire [NUM_ENTRY*$clog2(NUM_ENTRY+1)-1:0] ch_queued,
+    input wire                                     i2_start,
+    input wire [                      ENTRY_W-1:0] i2_chain,
+    input wire [                  `RFA_LINE_W-1:0] i2_line,
+    input wire [                      ENTRY_W-1:0] entry_pick,
+    input wire [                      ENTRY_W-1:0] chain_pick,
+    input wire [          NUM_ENTRY*NUM_ENTRY-1:0] older
 );
 
   `include "rfa_defs.vh"
@@ -55,8 +73,9 @@ module rfa_tracker_sva #(
 
   wire is_skip_high = is_skip_read[GRAN_HI];
   wire lost_valid = ca_ev_valid[EV_LOST];
-  wire [RFA_SET_W+RFA_WAY_W-1:0] lost_index = {ca_ev_set[EV_LOST*RFA_SET_W+:RFA_SET_W],
-                                                ca_ev_way[EV_LOST*RFA_WAY_W+:RFA_WAY_W]};
+  wire [RFA_SET_W+RFA_WAY_W-1:0] lost_index = {
+    ca_ev_set[EV_LOST*RFA_SET_W+:RFA_SET_W], ca_ev_way[EV_LOST*RFA_WAY_W+:RFA_WAY_W]
+  };
 
   // ALLOCATION
   a_alloc_follows_lookup :
@@ -149,6 +168,219 @@ module rfa_tracker_sva #(
       (ch_valid & ch_has_way) != '0
   ));
 
+  // CHAIN INTEGRITY
+  // Every entry keeps the line and a stamp of its allocation, so the allocation order of
+  // any two entries is known without the age matrix.
+  localparam integer N = NUM_ENTRY;
+  localparam integer IW = ENTRY_W;
+  localparam integer LW = RFA_LINE_W;
+  localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
+
+  reg     [ N-1:0] waiting_reg;
+  reg     [ N-1:0] issued_reg;
+  reg     [ N-1:0] freed_reg;
+  reg     [LW-1:0] line_reg                                   [0:N-1];
+  reg     [  31:0] stamp_reg                                  [0:N-1];
+  reg     [  31:0] count_reg;
+
+  wire    [ N-1:0] removed = en_tret_next & ~en_tret;
+  wire             tret_free = tr_tret_valid && rs_tret_ready;
+  integer          e;
+  integer          f;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= '0;
+      issued_reg  <= '0;
+      freed_reg   <= '0;
+      count_reg   <= '0;
+    end else begin
+      for (e = 0; e < N; e = e + 1) begin
+        if (removed[e] || (pick_valid && (pick_entry == e[IW-1:0]))) waiting_reg[e] <= 1'b0;
+      end
+      if (pick_valid) issued_reg[pick_entry] <= 1'b1;
+      if (rs_free_valid) begin
+        issued_reg[rs_free_entry] <= 1'b0;
+        freed_reg[rs_free_entry]  <= 1'b1;
+      end
+      if (tret_free) freed_reg[tr_tret_entry] <= 1'b1;
+      if (al_valid) begin
+        waiting_reg[i2_entry] <= !removed[i2_entry];
+        freed_reg[i2_entry]   <= 1'b0;
+        line_reg[i2_entry]    <= i2_line;
+        stamp_reg[i2_entry]   <= count_reg;
+        count_reg             <= count_reg + 32'd1;
+      end
+    end
+  end
+
+  reg [CNT_W-1:0] queued_count[0:N-1];
+  reg [CNT_W-1:0] live_count  [0:N-1];
+  reg [CNT_W-1:0] head_count  [0:N-1];
+  reg [   IW-1:0] chain_e;
+  reg [   IW-1:0] next_e;
+  reg [   IW-1:0] tail_e;
+  reg             order_ok;
+  reg             entry_ok;
+  reg             line_ok;
+  reg             cam_ok;
+  reg             head_ok;
+  reg             tail_ok;
+  reg             link_ok;
+  reg             count_ok;
+  reg             i2_ok;
+  reg             age_ok;
+  reg             release_ok;
+
+  always @(*) begin
+    order_ok = 1'b1;
+    entry_ok = 1'b1;
+    line_ok = 1'b1;
+    cam_ok = 1'b1;
+    head_ok = 1'b1;
+    tail_ok = 1'b1;
+    link_ok = 1'b1;
+    count_ok = 1'b1;
+    i2_ok = 1'b1;
+    age_ok = 1'b1;
+    release_ok = 1'b1;
+    for (e = 0; e < N; e = e + 1) begin
+      queued_count[e] = '0;
+      live_count[e]   = '0;
+      head_count[e]   = '0;
+    end
+
+    for (e = 0; e < N; e = e + 1) begin
+      chain_e = en_chain[e*IW+:IW];
+      next_e  = en_next[e*IW+:IW];
+      tail_e  = ch_tail[chain_e*IW+:IW];
+      if (en_queued[e]) queued_count[chain_e] = queued_count[chain_e] + 1'b1;
+      if (en_valid[e]) live_count[chain_e] = live_count[chain_e] + 1'b1;
+      if (en_head[e]) head_count[chain_e] = head_count[chain_e] + 1'b1;
+
+      // entry flags
+      if (waiting_reg[e] != en_queued[e]) entry_ok = 1'b0;
+      if (en_queued[e] && !en_valid[e]) entry_ok = 1'b0;
+      if (en_head[e] && !en_queued[e]) entry_ok = 1'b0;
+      if (en_tret[e] && (!en_valid[e] || en_queued[e] || issued_reg[e])) entry_ok = 1'b0;
+      if (issued_reg[e] && (!en_valid[e] || en_queued[e])) entry_ok = 1'b0;
+      if (tr_tret_valid && (tr_tret_entry == e[IW-1:0])
+          && (!en_valid[e] || en_queued[e] || en_tret[e] || issued_reg[e])) begin
+        entry_ok = 1'b0;
+      end
+      if (freed_reg[e] && en_valid[e]) entry_ok = 1'b0;
+
+      // chain of the entry and of its line
+      if (en_valid[e] && !ch_valid[chain_e]) line_ok = 1'b0;
+      if (en_queued[e] && (ch_line[chain_e*LW+:LW] != line_reg[e])) line_ok = 1'b0;
+
+      // tail and links
+      if (en_queued[e]) begin
+        if (!ch_head_valid[chain_e] || !en_queued[tail_e] || (en_chain[tail_e*IW+:IW] != chain_e)) begin
+          tail_ok = 1'b0;
+        end
+        if ((tail_e != e[IW-1:0]) && (stamp_reg[tail_e] < stamp_reg[e])) tail_ok = 1'b0;
+      end
+      if (en_queued[e] && (tail_e != e[IW-1:0])) begin
+        if (!en_queued[next_e] || (en_chain[next_e*IW+:IW] != chain_e)
+            || (stamp_reg[next_e] <= stamp_reg[e])) begin
+          link_ok = 1'b0;
+        end
+      end
+
+      for (f = 0; f < N; f = f + 1) begin
+        if (en_head[e] && en_queued[f] && (f != e) && (en_chain[f*IW+:IW] == chain_e)
+            && (stamp_reg[f] < stamp_reg[e])) begin
+          head_ok = 1'b0;
+        end
+        if (en_queued[e] && (tail_e != e[IW-1:0]) && en_queued[f]
+            && (en_chain[f*IW+:IW] == chain_e) && (stamp_reg[f] > stamp_reg[e])
+            && (stamp_reg[f] < stamp_reg[next_e])) begin
+          link_ok = 1'b0;
+        end
+        if (en_valid[e] && en_valid[f] && (f != e)
+            && (older[e*N+f] != (stamp_reg[f] < stamp_reg[e]))) begin
+          age_ok = 1'b0;
+        end
+        if (ch_valid[e] && ch_valid[f] && (f > e) && (ch_line[e*LW+:LW] == ch_line[f*LW+:LW])) begin
+          cam_ok = 1'b0;
+        end
+      end
+
+      // no older entry of the picked line still waits
+      if (pick_valid && waiting_reg[e] && (pick_entry != e[IW-1:0])
+          && (line_reg[e] == line_reg[pick_entry]) && (stamp_reg[e] < stamp_reg[pick_entry])) begin
+        order_ok = 1'b0;
+      end
+    end
+
+    for (e = 0; e < N; e = e + 1) begin
+      if (ch_valid[e]) begin
+        if (ch_queued[e*CNT_W+:CNT_W] != queued_count[e]) count_ok = 1'b0;
+        if (ch_live[e*CNT_W+:CNT_W] != live_count[e]) count_ok = 1'b0;
+        if (head_count[e] != (ch_head_valid[e] ? 1 : 0)) head_ok = 1'b0;
+        if (ch_head_valid[e] != (queued_count[e] != '0)) head_ok = 1'b0;
+      end
+    end
+
+    // I2 allocation and the next free entry and chain slot
+    if (al_valid) begin
+      if (!i2_start && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) i2_ok = 1'b0;
+      if (i2_start && ch_valid[i2_chain]) i2_ok = 1'b0;
+      for (e = 0; e < N; e = e + 1) begin
+        if (i2_start && ch_valid[e] && (ch_line[e*LW+:LW] == i2_line)) i2_ok = 1'b0;
+      end
+    end
+    if (tr_alloc_ok) begin
+      if (en_valid[entry_pick] || (al_valid && (i2_entry == entry_pick))) i2_ok = 1'b0;
+      if (ch_valid[chain_pick] || (al_valid && i2_start && (i2_chain == chain_pick))) i2_ok = 1'b0;
+    end
+
+    // released once, by one path
+    if (tret_free && (!en_valid[tr_tret_entry] || freed_reg[tr_tret_entry] || issued_reg[tr_tret_entry])) begin
+      release_ok = 1'b0;
+    end
+    if (rs_free_valid && freed_reg[rs_free_entry]) release_ok = 1'b0;
+  end
+
+  // The simulator can see the random initial clock as a rising edge at time zero, so that
+  // edge is not checked.
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) order_ok);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) release_ok);
+
+  a_one_chain_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) cam_ok);
+
+  a_entry_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) entry_ok);
+
+  a_entry_on_line_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) line_ok);
+
+  a_chain_head :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) head_ok);
+
+  a_chain_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tail_ok);
+
+  a_chain_links :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) link_ok);
+
+  a_chain_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count_ok);
+
+  a_i2_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) i2_ok);
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) age_ok);
+
+  a_request_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_request & ~(en_valid & en_head)) == '0);
+
   // CORNERS
   c_yield_lost :
   cover property (@(posedge clk) disable iff (!rst_n) lost_valid && ca_ev_lost_yield);
@@ -206,5 +438,21 @@ bind rfa_tracker rfa_tracker_sva #(
     .tr_press_valid    (tr_press_valid),
     .ch_valid          (u_chain.ch_valid_reg),
     .ch_has_way        (u_chain.ch_has_way_reg),
-    .ch_head_valid     (u_chain.ch_head_valid_reg)
+    .ch_head_valid     (u_chain.ch_head_valid_reg),
+    .pick_valid        (pick_valid),
+    .pick_entry        (pick_entry),
+    .en_tret           (en_tret_reg),
+    .en_tret_next      (en_tret_next),
+    .en_chain          (en_chain_reg),
+    .en_next           (en_next_reg),
+    .ch_line           (u_chain.ch_line_reg),
+    .ch_tail           (u_chain.ch_tail_reg),
+    .ch_live           (u_chain.ch_live_reg),
+    .ch_queued         (u_chain.ch_queued_reg),
+    .i2_start          (u_chain.i2_start_reg),
+    .i2_chain          (u_chain.i2_chain_reg),
+    .i2_line           (u_chain.i2_line_reg),
+    .entry_pick        (entry_pick_reg),
+    .chain_pick        (u_chain.chain_pick_reg),
+    .older             (u_pick.u_age.older_reg)
 );
