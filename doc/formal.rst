@@ -130,7 +130,7 @@ been timed since the tracker task changed to its 4-entry proof.
      - prove
      - 1
      - PASS
-     - 269
+     - 56
    * - cache_tags_bmc
      - full size
      - smtbmc yices
@@ -230,7 +230,7 @@ chain slots, the age matrix and every entry index follow it. We prove it with
 4 entries, and the wrapper lets a lookup name only two lines. That is the
 smallest build in which requests to one line queue behind each other while
 another line runs beside them. The task ``prove`` is unbounded, by
-k-induction of depth 1, and takes about 70 s of process time.
+k-induction of depth 1, and takes 50 to 70 s of process time.
 
 The wrapper keeps its own record of every entry: whether it still waits to
 issue, the line it was allocated for, and the allocation order of all
