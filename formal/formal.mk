@@ -19,7 +19,7 @@ FORMAL_TASKS := \
   coh/coh.sby:bmc \
   cache_tags/cache_tags.sby:prove \
   cache_tags/cache_tags.sby:cover \
-  tracker/tracker.sby:bmc
+  tracker/tracker.sby:prove
 
 .PHONY: formal
 
