@@ -151,6 +151,20 @@ module rfa_coh #(
     end
   endfunction
 
+  // Round-robin pick, starting after the slot served last.
+  function [SNP_SLOT_W-1:0] next_snp;
+    input [NUM_SNP_SLOT-1:0] vector;
+    input [SNP_SLOT_W-1:0] last;
+    reg [NUM_SNP_SLOT-1:0] after;
+    integer k;
+    begin
+      for (k = 0; k < NUM_SNP_SLOT; k = k + 1) begin
+        after[k] = vector[k] && (k[SNP_SLOT_W-1:0] > last);
+      end
+      next_snp = (|after) ? lowest_snp(after) : lowest_snp(vector);
+    end
+  endfunction
+
   // WRITEBACK SLOT STATUS
   wire [                NUM_MB-1:0] wb_free;
   wire [                NUM_MB-1:0] wb_sent;
@@ -530,7 +544,9 @@ module rfa_coh #(
   assign co_hold_way   = hold_way_reg;
 
   // READ-OUT REQUESTS
-  // Snoop read-outs go first. A new request is loaded only into an empty register.
+  // Snoop read-outs go first, round-robin among the slots, so a stream of snoops through
+  // one slot cannot starve the read-out of another. A new request is loaded only into an
+  // empty register.
   wire [NUM_MB-1:0] wb_rdo_req;
   wire [NUM_MB*SET_WAY_W-1:0] wb_rdo_set_way;
   wire [NUM_MB-1:0] wb_rdo_lose;
@@ -542,8 +558,9 @@ module rfa_coh #(
   reg [RDO_DEST_W-1:0] rdo_dest_reg;
   reg rdo_lose_reg;
 
+  reg [SNP_SLOT_W-1:0] rdo_snp_last_reg;
   wire rdo_snp_any = |snp_rdo_req;
-  wire [SNP_SLOT_W-1:0] rdo_snp_slot = lowest_snp(snp_rdo_req);
+  wire [SNP_SLOT_W-1:0] rdo_snp_slot = next_snp(snp_rdo_req, rdo_snp_last_reg);
   wire [    NUM_SNP_SLOT-1:0] rdo_snp_pick = rdo_snp_any ? (SNP_ONE << rdo_snp_slot) : {NUM_SNP_SLOT{1'b0}};
   wire rdo_wb_any = (|wb_rdo_req) && wb_rdo_room;
   wire [MB_INDEX_W-1:0] rdo_wb_slot = lowest_mb(wb_rdo_req);
@@ -577,6 +594,14 @@ module rfa_coh #(
 
   assign snp_rdo_ack = rdo_load_snp ? rdo_snp_pick : {NUM_SNP_SLOT{1'b0}};
   wire [NUM_MB-1:0] wb_rdo_ack = rdo_load_wb ? rdo_wb_pick : {NUM_MB{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdo_snp_last_reg <= {SNP_SLOT_W{1'b0}};
+    end else if (rdo_load_snp) begin
+      rdo_snp_last_reg <= rdo_snp_slot;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -161,6 +161,20 @@ module rfa_coh_snp #(
     end
   endfunction
 
+  // Round-robin pick, starting after the slot served last.
+  function [SLOT_W-1:0] next_slot;
+    input [NUM_SLOT-1:0] vector;
+    input [SLOT_W-1:0] last;
+    reg [NUM_SLOT-1:0] after;
+    integer k;
+    begin
+      for (k = 0; k < NUM_SLOT; k = k + 1) begin
+        after[k] = vector[k] && (k[SLOT_W-1:0] > last);
+      end
+      next_slot = (|after) ? lowest_slot(after) : lowest_slot(vector);
+    end
+  endfunction
+
   wire [SLOT_W-1:0] arrive_slot = lowest_slot(slot_free);
 
   // TAG STAGE LOOKUP
@@ -195,17 +209,29 @@ module rfa_coh_snp #(
     end
   end
 
-  wire [SLOT_W-1:0] rd_slot = lowest_slot(slot_rd_wanted);
+  reg  [SLOT_W-1:0] rd_last_reg;
+  wire [SLOT_W-1:0] rd_slot = next_slot(slot_rd_wanted, rd_last_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_last_reg <= {SLOT_W{1'b0}};
+    end else if (snp_rd_req && snp_rd_grant) begin
+      rd_last_reg <= rd_slot;
+    end
+  end
+
   assign snp_rd_req  = |slot_rd_wanted;
   assign snp_rd_slot = rd_slot;
   assign snp_rd_wb   = wb_reg[rd_slot];
 
   // M_SNPRSP SENDER
+  // Answers are served round-robin. A lowest-slot pick lets a stream of snoops through one
+  // slot hold back the answer of a held snoop in another without bound.
   reg                     send_active_reg;
   reg  [      SLOT_W-1:0] send_slot_reg;
   reg                     send_beat_reg;
   wire                    credit_ok;
-  wire [      SLOT_W-1:0] send_pick = lowest_slot(slot_answer);
+  wire [      SLOT_W-1:0] send_pick = next_slot(slot_answer, send_slot_reg);
   wire [      SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
   wire                    send_beat = send_active_reg ? send_beat_reg : 1'b0;
   wire                    send_want = send_active_reg || (|slot_answer);
