@@ -133,7 +133,7 @@ about 25 minutes, most of it the tracker, whose model alone takes Yosys 3 to
      - bmc
      - 60
      - PASS
-     - 37
+     - 21
    * - tracker_bmc
      - full size
      - smtbmc yices
@@ -267,8 +267,8 @@ numbers are the wrapper's parameters.
 
 Assumptions about the neighbours:
 
-* a snoop arrives only while a snoop slot is free, and no more than 2 snoops
-  arrive while the followed one is held,
+* a snoop arrives only while a snoop slot is free, and other snoops may
+  arrive in every such cycle while the followed one is held,
 * the tracker reports the end of the followed hold within 3 cycles of the
   hold request,
 * the cache takes every read-out within 2 cycles and returns the followed
@@ -281,43 +281,54 @@ Assumptions about the neighbours:
 Property:
 
 * ``a_hold_answered``: the followed snoop is answered, and its slot is free
-  again, at most 40 cycles after the hold starts.
+  again, at most 29 cycles after the hold starts.
 
 The task is ``coh_bmc`` in ``coh.sby``, a bounded run of depth 60. A hold
-cannot start before cycle 4, so every hold that starts by cycle 19 is
-followed through its whole bound of 40 cycles. No hold that starts later is
-checked to its end. A run with a bound of 37 fails at step 45, so 40 is at
-most three cycles above the worst case at this size. The 40 cycles hold only
-for the latencies assumed above, and the proof says nothing about the
+cannot start before cycle 4, so every hold that starts by cycle 30 is
+followed through its whole bound of 29 cycles. No hold that starts later is
+checked to its end. A run with a bound of 28 fails at step 39, so 29 is the
+worst case at this size within that depth. The 29 cycles hold only for the
+latencies assumed above, and the proof says nothing about the
 specification's full-size figure of ``T = 2L + 64`` cycles for one
 ownership.
 
-Without the limit on other snoops the property fails. In the counterexample
-the followed slot 1 waits with its answer ready while snoops that miss keep
-arriving in slot 0, and the home node returns each credit while slot 0 is
-ready to answer. The snoop-response sender and the read-out register serve
-the lowest slot first, so a home node that keeps sending snoops can hold
-one answer back without bound. The specification's response bound counts no
-snoops other than those to the request's own line, so it does not cover this
-case.
+The snoop-response sender, the read-out register and the writeback-slot read
+pick among the snoop slots round-robin, starting after the slot served last.
+With the earlier lowest-slot pick the property held only while the wrapper
+allowed at most 2 other snoops during the hold. Without that limit, the
+followed slot 1 waited with its answer ready while snoops that miss kept
+arriving in slot 0 and the home node returned each credit while slot 0 was
+ready to answer, and the current wrapper run against that RTL fails with a
+bound of 40 at step 46.
+``top_snoop::test_held_snoop_beside_miss_stream`` drives that stimulus at full
+size and checks the held answer against ``T``.
 
 The twin, ``rfa_coh_formal_sva``, follows every hold in simulation at full
 size, with four snoop slots, and asserts an answer within 80 cycles, but
-only for a hold whose neighbours keep to the latencies and the snoop count
-assumed above. No proof covers the 80 cycles. A bounded run of the same wrapper at four
-snoop slots failed with a bound of 60 at step 67, and a run with a bound of
-80 and a depth of 100 had not finished when this was written, so the twin's
-bound is an estimate from those runs. A hold that leaves them is
-dropped from the check, and ``c_hold_judged`` covers a hold judged to its
-end. A first version of the twin followed every hold without a fill wait and
+only for a hold whose neighbours keep to the latencies assumed above. No
+proof covers the 80 cycles. Bounded runs of the same wrapper at four snoop
+slots, with no limit on other snoops, were made once outside ``make formal``.
+With bounds of 40 and 50, abc reported failures at steps 45 and 58 (we
+stopped the trace replay). With bounds of 60 and 80 the runs passed to depth
+90, which follows a hold to its end only if it starts by cycle 29 or by
+cycle 9. A hold that leaves the assumed latencies is dropped from the check,
+and ``c_hold_judged`` covers a hold judged to its end.
+
+A first version of the twin followed every hold without a fill wait and
 asserted the ``T = 2L + 64`` of one ownership in the specification's
 response bound (304 cycles at ``L = 120``). It failed in
 ``top_cases::test_dr11_stream_with_bank_conflicts``, where all four snoop
 slots were held at once and slot 1 (set 44, way 0) waited more than 300
-cycles for ``tr_hold_done``. In that test the held lines have their
-operations on bank 0, which a one-word stream writes every cycle. We suspect
-that their operations find no free write slot on the bank and so are never
-eligible, but this was not traced further. The 64 cycles that the specification gives
+cycles for ``tr_hold_done``. We logged the tracker and the issue stage in
+that test. Each held chain has one operation left, a 64-bit ADD on bank 0 of
+its line and the first operation on its granule, so it needs a read of bank 0
+two cycles after issue. The one-word stream writes bank 0 in every cycle, and
+its operations skip the read, so the reservation register holds a bank 0
+write in every slot and ``ca_rd_ok[0]`` stays low for as long as the stream
+runs (about 1,280 cycles in that test). The held heads never raise an issue
+request, and the stream is picked in nearly every cycle. The bank claim of a
+blocked access covers fills and read-outs only, so the oldest blocked
+atomic never gets its read slot. The 64 cycles that the specification gives
 the held operations are not met there.
 
 rfa_tracker
@@ -449,9 +460,9 @@ Not proved
   is asserted in simulation only (``a_write_unique_granule0`` and
   ``a_write_unique_granule1`` in the checker of rfa_cache).
 * Progress within a bound is shown only for a held snoop in rfa_coh, by a
-  bounded run at a small size, under the limit on other snoops above, and
-  for a hold on a resident line. A hold on an outstanding acquire also waits
-  for the grant and the fill, which the run leaves out.
+  bounded run at a small size, and for a hold on a resident line. A hold on
+  an outstanding acquire also waits for the grant and the fill, which the run
+  leaves out.
 * Nothing about rfa_tracker is proved without bound. It runs at full size,
   where the bounded run is slow.
 * Only the cache_tags proof has a cover task. No other proof shows by a cover

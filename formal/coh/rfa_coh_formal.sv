@@ -12,8 +12,7 @@ module rfa_coh_formal #(
     parameter integer READY_WAIT   = 2,
     parameter integer DATA_WAIT    = 3,
     parameter integer CREDIT_WAIT  = 3,
-    parameter integer OTHER_SNOOPS = 2,
-    parameter integer ANSWER_BOUND = 40
+    parameter integer ANSWER_BOUND = 29
 ) (
     input wire clk,
     input wire rst_n,
@@ -229,15 +228,12 @@ module rfa_coh_formal #(
   // READY_WAIT cycles and returns the followed slot's line within DATA_WAIT cycles, and
   // the home node returns a snoop-response credit within CREDIT_WAIT cycles of the unit
   // running out. The followed hold is on a resident line, so no miss buffer fills its way.
-  // At most OTHER_SNOOPS snoops arrive while it is followed, because the snoop-response
-  // sender and the read-out register serve the lowest slot first, and a stream of snoops
-  // into a lower slot can hold the followed answer back without bound.
+  // Other snoops may arrive in every cycle that has a free slot.
   reg  [  WAIT_W-1:0] done_wait_reg;
   reg  [  WAIT_W-1:0] ready_wait_reg;
   reg  [  WAIT_W-1:0] data_wait_reg;
   reg                 data_due_reg;
   reg  [  WAIT_W-1:0] credit_wait_reg;
-  reg  [  WAIT_W-1:0] arrivals_reg;
   wire [CREDIT_W-1:0] credit_count = u_dut.u_snp.u_snprsp_credit.count;
   wire                sym_rdo_issue = co_rdo_valid && ca_rdo_ready && (co_rdo_dest == sym_dest);
 
@@ -248,13 +244,7 @@ module rfa_coh_formal #(
       data_wait_reg   <= {WAIT_W{1'b0}};
       data_due_reg    <= 1'b0;
       credit_wait_reg <= {WAIT_W{1'b0}};
-      arrivals_reg    <= {WAIT_W{1'b0}};
     end else begin
-      if (!followed_reg) begin
-        arrivals_reg <= {WAIT_W{1'b0}};
-      end else if (s_snp_valid) begin
-        arrivals_reg <= arrivals_reg + 1'b1;
-      end
       done_wait_reg   <= (followed_reg && (sym_state == SS_HOLD) && sym_hold_sent) ? done_wait_reg + 1'b1 : {WAIT_W{1'b0}};
       ready_wait_reg <= (co_rdo_valid && !ca_rdo_ready) ? ready_wait_reg + 1'b1 : {WAIT_W{1'b0}};
       credit_wait_reg <= ((credit_count == {CREDIT_W{1'b0}}) && !m_snprsp_credit) ? credit_wait_reg + 1'b1
@@ -281,7 +271,6 @@ module rfa_coh_formal #(
               || (ca_rdo_data_valid && (ca_rdo_dest == sym_dest)));
       assume (!(credit_wait_reg >= CREDIT_WAIT - 1) || m_snprsp_credit);
       assume (!followed_reg || !u_dut.snp_fill_wait[sym_slot]);
-      assume (!(followed_reg && s_snp_valid) || (arrivals_reg < OTHER_SNOOPS));
     end
   end
 

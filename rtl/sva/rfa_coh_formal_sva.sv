@@ -9,7 +9,6 @@ module rfa_coh_formal_sva #(
     parameter integer READY_WAIT   = 2,
     parameter integer DATA_WAIT    = 3,
     parameter integer CREDIT_WAIT  = 3,
-    parameter integer OTHER_SNOOPS = 2,
     parameter integer ANSWER_BOUND = 80
 ) (
     input wire                                            clk,
@@ -27,8 +26,7 @@ module rfa_coh_formal_sva #(
     input wire                                            ca_rdo_data_valid,
     input wire [                             `RFA_MB_W:0] ca_rdo_dest,
     input wire [                            CREDIT_W-1:0] credit_count,
-    input wire                                            m_snprsp_credit,
-    input wire                                            s_snp_valid
+    input wire                                            m_snprsp_credit
 );
 
   localparam integer SET_WAY_W = `RFA_SET_W + `RFA_WAY_W;
@@ -54,8 +52,8 @@ module rfa_coh_formal_sva #(
   wire late_credit = (credit_wait >= CREDIT_WAIT - 1) && !m_snprsp_credit;
 
   // FOLLOWED HOLDS
-  // A hold is judged only while its neighbours keep to the latencies and the snoop count
-  // that the proof assumes. Any hold that leaves them is dropped from the check.
+  // A hold is judged only while its neighbours keep to the latencies that the proof
+  // assumes. Any hold that leaves them is dropped from the check.
   genvar s;
   generate
     for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin : g_hold
@@ -69,15 +67,12 @@ module rfa_coh_formal_sva #(
       int age;
       int done_wait;
       int data_wait;
-      int arrivals;
 
       wire late_done = (state == SS_HOLD) && hold_sent_flat[s] && (done_wait >= HOLD_WAIT - 1)
           && !done_here;
       wire late_data = data_due_reg && (data_wait >= DATA_WAIT - 1)
           && !(ca_rdo_data_valid && (ca_rdo_dest == dest));
-      wire too_many = s_snp_valid && (arrivals >= OTHER_SNOOPS);
-      wire dropped = late_done || late_data || too_many || late_ready || late_credit
-          || snp_fill_wait[s];
+      wire dropped = late_done || late_data || late_ready || late_credit || snp_fill_wait[s];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -87,7 +82,6 @@ module rfa_coh_formal_sva #(
           age            <= 0;
           done_wait      <= 0;
           data_wait      <= 0;
-          arrivals       <= 0;
         end else begin
           prev_state_reg <= state;
           done_wait <= ((state == SS_HOLD) && hold_sent_flat[s]) ? done_wait + 1 : 0;
@@ -102,12 +96,10 @@ module rfa_coh_formal_sva #(
           if ((prev_state_reg == SS_LOOK) && (state == SS_HOLD)) begin
             followed_reg <= !snp_fill_wait[s];
             age          <= 1;
-            arrivals     <= 0;
           end else if ((state == SS_FREE) || dropped) begin
             followed_reg <= 1'b0;
           end else if (followed_reg) begin
-            age      <= age + 1;
-            arrivals <= arrivals + (s_snp_valid ? 1 : 0);
+            age <= age + 1;
           end
         end
       end
@@ -142,6 +134,5 @@ bind rfa_coh rfa_coh_formal_sva #(
     .ca_rdo_data_valid (ca_rdo_data_valid),
     .ca_rdo_dest       (ca_rdo_dest),
     .credit_count      (u_snp.snprsp_count),
-    .m_snprsp_credit   (m_snprsp_credit),
-    .s_snp_valid       (s_snp_valid)
+    .m_snprsp_credit   (m_snprsp_credit)
 );
