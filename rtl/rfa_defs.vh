@@ -59,7 +59,7 @@ localparam [4:0] RFA_OP_MON_ARM = 5'd13;
 localparam [4:0] RFA_OP_BAR_ARRIVE = 5'd14;
 localparam [4:0] RFA_OP_BAR_QUERY = 5'd15;
 localparam [4:0] RFA_OP_ACK = 5'd16;
-localparam [4:0] RFA_OP_SYNC = 5'd17;          // credit sync, takes no credit
+localparam [4:0] RFA_OP_SYNC = 5'd17;  // credit sync, takes no credit
 
 // OPERAND SIZES
 localparam [1:0] RFA_SIZE_32 = 2'd0;
@@ -72,7 +72,7 @@ localparam [2:0] RFA_ST_CMP_FAIL = 3'd1;
 localparam [2:0] RFA_ST_POISONED = 3'd2;
 localparam [2:0] RFA_ST_RETRY = 3'd3;
 localparam [2:0] RFA_ST_PROT_ERR = 3'd4;
-localparam [2:0] RFA_ST_SYNC = 3'd7;           // credit sync, takes no credit
+localparam [2:0] RFA_ST_SYNC = 3'd7;  // credit sync, takes no credit
 
 // S_REQ FLIT
 localparam integer RFA_REQ_RID_LSB = 0;
@@ -102,7 +102,7 @@ localparam integer RFA_EVT_W = `RFA_EVT_W;
 localparam integer RFA_EVT_PAR_W = `RFA_EVT_PAR_W;
 localparam [1:0] RFA_EVT_WAKE = 2'd0;
 localparam [1:0] RFA_EVT_RELEASE = 2'd1;
-localparam [1:0] RFA_EVT_SYNC = 2'd2;          // count in the generation field
+localparam [1:0] RFA_EVT_SYNC = 2'd2;  // count in the generation field
 
 // M_HREQ FLIT
 localparam integer RFA_HREQ_TYPE_LSB = 0;

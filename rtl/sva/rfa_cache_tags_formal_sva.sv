@@ -47,7 +47,7 @@ module rfa_cache_tags_formal_sva #(
     input wire [  NUM_WAYS_ALL-1:0] fill_pin_reg,
     input wire [  NUM_WAYS_ALL-1:0] scrub_pin_reg,
     input wire [  NUM_WAYS_ALL-1:0] way_pinned,
-    input wire [         TAG_W-1:0] tag_reg           [0:NUM_WAYS_ALL-1]
+    input wire [         TAG_W-1:0] tag_reg              [0:NUM_WAYS_ALL-1]
 );
 
   localparam [2:0] WS_INV = 3'd0;
@@ -113,7 +113,9 @@ module rfa_cache_tags_formal_sva #(
   always @(*) begin
     lines_unique = 1'b1;
     for (way = 0; way < NUM_WAYS_ALL; way = way + 1) begin
-      for (other = way - (way % NUM_WAY); other < way - (way % NUM_WAY) + NUM_WAY; other = other + 1) begin
+      for (
+          other = way - (way % NUM_WAY); other < way - (way % NUM_WAY) + NUM_WAY; other = other + 1
+      ) begin
         if ((other != way) && (state_reg[way*3+:3] != WS_INV) && (state_reg[other*3+:3] != WS_INV)
             && line_known_reg[way] && line_known_reg[other] && (line_reg[way] == line_reg[other])) begin
           lines_unique = 1'b0;
@@ -158,20 +160,20 @@ module rfa_cache_tags_formal_sva #(
   // VALID and HELD are the states that hold the line Unique. A take is a snoop that finds
   // no chain, an accepted read-out of a way that is not PEND, a snoop or yield read-out, or
   // a victim pick.
-  reg [NUM_WAYS_ALL-1:0] owned_now;
-  reg [NUM_WAYS_ALL-1:0] owned_after;
-  reg [NUM_WAYS_ALL-1:0] take;
-  reg [NUM_WAYS_ALL-1:0] accept;
-  reg [NUM_WAYS_ALL-1:0] fill;
-  reg [NUM_WAYS_ALL-1:0] taken_reg;
-  reg [NUM_WAYS_ALL-1:0] pend_ways;
-  reg [NUM_WAYS_ALL-1:0] inv_ways;
-  reg                    states_legal;
-  reg                    lines_match;
-  integer                e;
+  reg     [NUM_WAYS_ALL-1:0] owned_now;
+  reg     [NUM_WAYS_ALL-1:0] owned_after;
+  reg     [NUM_WAYS_ALL-1:0] take;
+  reg     [NUM_WAYS_ALL-1:0] accept;
+  reg     [NUM_WAYS_ALL-1:0] fill;
+  reg     [NUM_WAYS_ALL-1:0] taken_reg;
+  reg     [NUM_WAYS_ALL-1:0] pend_ways;
+  reg     [NUM_WAYS_ALL-1:0] inv_ways;
+  reg                        states_legal;
+  reg                        lines_match;
+  integer                    e;
   always @(*) begin
     states_legal = 1'b1;
-    lines_match = 1'b1;
+    lines_match  = 1'b1;
     for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
       owned_now[e] = (state_reg[e*3+:3] == WS_VALID) || (state_reg[e*3+:3] == WS_HELD);
       owned_after[e] = (state_next[e*3+:3] == WS_VALID) || (state_next[e*3+:3] == WS_HELD);
@@ -226,8 +228,7 @@ module rfa_cache_tags_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) lines_match);
 
   a_fill_pin_pend :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      fill_held_reg == pend_ways);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) fill_held_reg == pend_ways);
 
   a_scrub_pin_owned :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
