@@ -92,6 +92,22 @@ foreach corner {WC BC} {
   }
 }
 
+# WORST HOLD PATHS
+foreach corner {WC BC} {
+  set hold_paths [find_timing_paths -path_delay min -corner $corner -group_path_count 3 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $hold_paths] == 0} {
+    puts stderr "sta_synth: no hold path at $corner"
+    exit 1
+  }
+  puts $metrics [format "hold_slack_ps %s %.1f" $corner \
+    [get_property [lindex $hold_paths 0] slack]]
+  foreach path $hold_paths {
+    puts $metrics [format "hold_path %s %.1f %s" $corner [get_property $path slack] \
+      [path_line $path]]
+  }
+}
+
 close $metrics
 
 # PATH REPORTS
@@ -102,6 +118,8 @@ foreach corner {WC BC} {
     -fields {fanout slew cap} -digits 1
   report_checks -path_delay max -corner $corner -from $registers_from -to $registers_to \
     -group_path_count 3 -endpoint_path_count 1 -fields {fanout slew cap} -digits 1
+  report_checks -path_delay min -corner $corner -group_path_count 3 -endpoint_path_count 1 \
+    -fields {fanout slew cap} -digits 1
 }
 sta::redirect_file_end
 exit 0

@@ -13,11 +13,12 @@ PATTERNS = {
     "reset_setup_slack_ps": re.compile(rf"^reset_setup_slack_ps (WC|BC) ({NUMBER})$"),
     "setup_path": re.compile(rf"^setup_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
     "register_path": re.compile(rf"^register_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
+    "hold_path": re.compile(rf"^hold_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "drc_violations": re.compile(r"^drc_violations (\d+)$"),
 }
 REQUIRED = {
-    "synth": ["cells", "macros", "area_um2", "setup_slack_ps"],
+    "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
     "pnr": ["cells", "area_um2", "setup_slack_ps", "hold_slack_ps", "unrouted_nets",
             "drc_violations"],
 }
@@ -88,7 +89,8 @@ def main():
                 line += f" (rst_n {float(reset):.1f} ps, unbuffered)"
         print(line)
     for key, title in (("setup_path", "worst paths"),
-                       ("register_path", "worst register-to-register paths")):
+                       ("register_path", "worst register-to-register paths"),
+                       ("hold_path", "worst hold paths")):
         if key in found:
             print(f"  {title}:")
         for corner, slack, start, end in found.get(key, []):

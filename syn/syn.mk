@@ -17,7 +17,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 SYN_WC_LIBS = $(shell $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYN_BC_LIBS = $(shell $(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-.PHONY: synth pnr
+.PHONY: synth pnr netlist-check
 
 # SYNTHESIS
 synth:
@@ -49,3 +49,11 @@ pnr:
 	  || { cat $(SYN_RUN)/pnr_check.log; exit 1; }
 	$(PYTHON) syn/summary.py --target pnr --design $(SYN_DESIGN) \
 	  --log $(SYN_RUN)/pnr_check.log $(SYN_RUN)/pnr_metrics.txt
+
+# NETLIST CHECK
+# Runs outside CI on the netlist that make synth left for rfa_top, or on NETLIST.
+NETLIST ?= $(SYN_WORK)/rfa_top/results/asap7/rfa_top/base/1_2_yosys.v
+
+netlist-check:
+	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth first"; exit 1; }
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --build $(SYN_WORK)/gate $(NETLIST)
