@@ -1,7 +1,8 @@
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # DESIGN
-# syn/syn.mk passes SYN_DESIGN, and SYN_FILES for a single unit.
+# syn/syn.mk passes SYN_DESIGN. A single unit is read from the whole file list with
+# itself as top, so it gets the same sources and the same SDC as rfa_top.
 SYN_DESIGN ?= rfa_top
 SYN_FILE_LIST ?= $(SYN_ROOT)/rtl/rfa.f
 SYN_FILES ?= $(addprefix $(SYN_ROOT)/,$(filter-out +incdir+%,$(shell cat $(SYN_FILE_LIST))))

@@ -27,17 +27,34 @@ read_sdc $sdc
 set metrics [open $metrics_file w]
 
 # SIZE
+# A netlist kept in hierarchy is counted by its leaf cells, in total and for each instance
+# of the top module.
 set cell_count 0
 set macro_count 0
 set area 0.0
-foreach inst [get_cells *] {
+array set unit_cells {}
+array set unit_area {}
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
   set lib_cell [get_lib_cells -of_objects $inst]
-  set name [get_name $lib_cell]
+  set cell_area [get_property $lib_cell area]
   incr cell_count
-  if {[string match fake* $name]} {
+  if {[string match fake* [get_name $lib_cell]]} {
     incr macro_count
   }
-  set area [expr {$area + [get_property $lib_cell area]}]
+  set area [expr {$area + $cell_area}]
+  set path [split [get_full_name $inst] /]
+  if {[llength $path] > 1} {
+    set unit [lindex $path 0]
+    if {![info exists unit_cells($unit)]} {
+      set unit_cells($unit) 0
+      set unit_area($unit) 0.0
+    }
+    incr unit_cells($unit)
+    set unit_area($unit) [expr {$unit_area($unit) + $cell_area}]
+  }
 }
 puts $metrics "cells $cell_count"
 puts $metrics "macros $macro_count"
@@ -90,6 +107,29 @@ foreach corner {WC BC} {
     puts $metrics [format "register_path %s %.1f %s" $corner [get_property $path slack] \
       [path_line $path]]
   }
+}
+
+# UNITS
+# Worst setup slack at WC and hold slack at BC over the register inputs of each unit.
+set register_pins [all_registers -data_pins]
+foreach unit [lsort [array names unit_cells]] {
+  set unit_pins {}
+  foreach pin $register_pins {
+    if {[string match "$unit/*" [get_full_name $pin]]} {
+      lappend unit_pins $pin
+    }
+  }
+  set slacks {}
+  foreach {corner delay} {WC max BC min} {
+    set paths {}
+    if {[llength $unit_pins] > 0} {
+      set paths [find_timing_paths -path_delay $delay -corner $corner -to $unit_pins \
+        -group_path_count 1]
+    }
+    lappend slacks [expr {[llength $paths] ? [format %.1f [get_property $paths slack]] : "none"}]
+  }
+  puts $metrics [format "unit %s %d %.1f %s %s" $unit $unit_cells($unit) $unit_area($unit) \
+    {*}$slacks]
 }
 
 # WORST HOLD PATHS

@@ -14,6 +14,7 @@ PATTERNS = {
     "setup_path": re.compile(rf"^setup_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
     "register_path": re.compile(rf"^register_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
     "hold_path": re.compile(rf"^hold_path (WC|BC) ({NUMBER}) (\S+) (\S+)$"),
+    "unit": re.compile(rf"^unit (\S+) (\d+) ({NUMBER}) ({NUMBER}|none) ({NUMBER}|none)$"),
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "drc_violations": re.compile(r"^drc_violations (\d+)$"),
 }
@@ -88,6 +89,10 @@ def main():
             if reset is not None:
                 line += f" (rst_n {float(reset):.1f} ps, unbuffered)"
         print(line)
+    if "unit" in found:
+        print("  unit              cells    area um2  WC setup ps  BC hold ps")
+    for unit, cells, area, setup, hold in found.get("unit", []):
+        print(f"  {unit:16s} {int(cells):7d} {float(area):10.1f} {setup:>12s} {hold:>11s}")
     for key, title in (("setup_path", "worst paths"),
                        ("register_path", "worst register-to-register paths"),
                        ("hold_path", "worst hold paths")):

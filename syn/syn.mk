@@ -17,7 +17,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 SYN_WC_LIBS = $(shell $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYN_BC_LIBS = $(shell $(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-.PHONY: synth pnr netlist-check
+.PHONY: synth pnr pnr-unit netlist-check
 
 # SYNTHESIS
 synth:
@@ -35,8 +35,20 @@ synth:
 	  --log $(SYN_RUN)/synth_sta.log $(SYN_RUN)/synth_metrics.txt
 
 # LAYOUT
-# Runs outside CI. The flow's finish target runs every stage up to the final report.
+# Runs outside CI. The whole block is past 40,000 cells, so make pnr lays out the units
+# one after another, each in its own run folder from the same config.mk and SDC.
+# SYN_DESIGN=<unit> on the command line lays out that unit alone. The flow's finish
+# target runs every stage up to the final report.
+PNR_ALL_UNITS = rfa_ingress rfa_regs rfa_err rfa_alu rfa_sync rfa_dedupe rfa_coh rfa_tracker \
+                rfa_cache rfa_resp
+PNR_UNITS ?= $(if $(filter command line,$(origin SYN_DESIGN)),$(SYN_DESIGN),$(PNR_ALL_UNITS))
+
 pnr:
+	set -e; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit SYN_DESIGN=$$unit; \
+	done
+
+pnr-unit:
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "make pnr: no ASAP7 platform in $(FLOW_HOME)"; exit 1; }
 	mkdir -p $(SYN_RUN)
 	rm -f $(SYN_RUN)/pnr_metrics.txt

@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
@@ -19,6 +21,14 @@ INPUTS = (
 )
 RESET_CYCLES = 10
 CLEARING_WALK = 256
+
+# UNIT NETLISTS
+# A unit has no specified reset behaviour at its ports, so its control outputs are only
+# checked to be known.
+if "RFA_GATE_OUTPUTS" in os.environ:
+    CONTROL_OUTPUTS = tuple(os.environ["RFA_GATE_OUTPUTS"].split())
+    QUIET_IN_RESET = ()
+    INPUTS = tuple(os.environ["RFA_GATE_INPUTS"].split())
 
 
 def unknown(dut, names):
