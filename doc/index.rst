@@ -14,3 +14,5 @@ home-node slice. The documents are:
 * `Model checking <model_checking.rst>`_: the rumur models and their findings
 * `Coverage <coverage.rst>`_: how code and functional coverage are taken
 * `Formal proofs <formal.rst>`_: what SymbiYosys proves, at which sizes and depths
+* `Implementation <implementation.rst>`_: synthesis and layout constraints, unit
+  by unit layout and the netlist check

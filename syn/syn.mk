@@ -63,9 +63,11 @@ pnr-unit:
 	  --log $(SYN_RUN)/pnr_check.log $(SYN_RUN)/pnr_metrics.txt
 
 # NETLIST CHECK
-# Runs outside CI on the netlist that make synth left for rfa_top, or on NETLIST.
-NETLIST ?= $(SYN_WORK)/rfa_top/results/asap7/rfa_top/base/1_2_yosys.v
+# Runs outside CI on the netlist that make synth left, or on NETLIST. A unit named by
+# SYN_DESIGN gets the reset check alone.
+NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 
 netlist-check:
 	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth first"; exit 1; }
-	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --build $(SYN_WORK)/gate $(NETLIST)
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top $(SYN_DESIGN) \
+	  --build $(SYN_RUN)/gate $(NETLIST)
