@@ -434,7 +434,7 @@ class BarrierState:
     def __init__(self, table, bar, stages, applied=0):
         self.table = table                # a Barriers holding this barrier only
         self.bar = bar
-        self.stages = stages              # (arrival count + 0.5, member count), sorted
+        self.stages = stages              # (arrival count + 0.5, member count), in write order
         self.applied = applied
 
     def copy(self):
@@ -476,7 +476,10 @@ def replay_barriers(barriers, executions, stages=(), budget=200000):
     for position, bar, count in stages:
         staged.setdefault(bar, []).append((position + 0.5, count))
     for bar in sorted(set(by_bar) | set(staged)):
-        initial = BarrierState(barriers.copy(), bar, sorted(staged.get(bar, [])))
+        # Sort on the arrival count alone, because two writes at one count must keep
+        # their APB order for the later one to win
+        stages_in_order = sorted(staged.get(bar, []), key=lambda stage: stage[0])
+        initial = BarrierState(barriers.copy(), bar, stages_in_order)
         state, _, bar_errors = _replay_group(initial, by_bar.get(bar, []), _barrier_step,
                                              budget)
         state.stage_until(float("inf"))
