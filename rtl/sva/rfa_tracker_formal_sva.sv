@@ -170,9 +170,11 @@ module rfa_tracker_formal_sva #(
     end
   end
 
+  // The I2 lookup counts only when it allocates, because a lookup without lk_alloc pins
+  // nothing and its way can be taken as a victim for the next lookup's line.
   reg lookup_way_free;
   always @(*) begin
-    lookup_way_free = !(i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
+    lookup_way_free = !(al_valid && i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
                         && (i2_way_reg == ca_lk_way) && (i2_line_reg != lk_line));
     for (c = 0; c < N; c = c + 1) begin
       if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == ca_lk_set)
