@@ -362,6 +362,18 @@ The twin asserts ``a_chain_way_unique``, ``a_start_way_unique`` and
 ``a_lookup_way_free``, so simulation will show it if another path leads
 there.
 
+The chain being started in I2 counts for the lookup assumption only while
+``al_valid`` is high, as in the wrapper. A lookup without ``lk_alloc`` sets no
+chain pin, so in the next cycle a miss can take that unpinned way as its
+victim, and a lookup of the missing line then hits it as PEND through the
+victim tag. The I2 register still names the old line in that cycle, but no
+entry is allocated for it and no chain will hold the way. A first version of
+the twin left ``al_valid`` out of this term and failed in
+``top_faults_seed1``, ``top_faults_seed3`` and ``top_faults_seed8``. In the
+trace of seed 3 (cycle 24,580), quarantine had left one usable way in set 16,
+a lookup of line 0x90 without ``lk_alloc`` hit it, and in the next cycle the
+miss of line 0xd0 took it while a lookup of 0xd0 hit it as PEND.
+
 Properties:
 
 * ``a_line_order``: an entry is never picked while an older entry of its line
