@@ -246,8 +246,6 @@ module rfa_cache #(
 
   wire                               fill_done_valid;
   wire    [             INDEX_W-1:0] fill_done_index;
-  wire                               fill_poison;
-  wire    [             INDEX_W-1:0] fill_poison_index;
   wire                               rdo_accept_valid;
   wire    [             INDEX_W-1:0] rdo_accept_index;
   wire                               rdo_read_valid;
@@ -312,8 +310,6 @@ module rfa_cache #(
       .ca_hold_way          (ca_hold_way),
       .fill_done_valid      (fill_done_valid),
       .fill_done_index      (fill_done_index),
-      .fill_poison          (fill_poison),
-      .fill_poison_index    (fill_poison_index),
       .rdo_accept_valid     (rdo_accept_valid),
       .rdo_accept_index     (rdo_accept_index),
       .rdo_read_valid       (rdo_read_valid),
@@ -585,8 +581,6 @@ module rfa_cache #(
       .rdo_read_kind        (rdo_read_kind),
       .fill_done_valid      (fill_done_valid),
       .fill_done_index      (fill_done_index),
-      .fill_poison          (fill_poison),
-      .fill_poison_index    (fill_poison_index),
       .scrub_pin_set        (scrub_pin_set),
       .scrub_pin_set_index  (scrub_pin_set_index),
       .scrub_pin_clear      (scrub_pin_clear),
@@ -796,11 +790,13 @@ module rfa_cache #(
   // S10 AND S12: WRITE, COMPLETION, EVENTS
   assign write_valid = xr_need[0];
   assign write_index = xr_index0;
-  assign write_poison = xr_row_poison[0] || xr_ue[0];
+  // Only an uncorrectable read marks the way for quarantine. Poison that came with the
+  // grant is kept in the row but is no SRAM error.
+  assign write_poison = xr_ue[0];
   assign write_dirty = (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
   assign write1_valid = xr_need[1];
   assign write1_index = xr_index1;
-  assign write1_poison = xr_row_poison[1] || xr_ue[1];
+  assign write1_poison = xr_ue[1];
 
   assign cp_valid = xr_valid;
   assign cp_pool = xr_tag[TAG_ID_LSB+ID_POOL_LSB+:RFA_POOL_W];

@@ -56,8 +56,6 @@ module rfa_cache_pseudo #(
     output wire [READ_KIND_W-1:0] rdo_read_kind,
     output wire                   fill_done_valid,
     output wire [    INDEX_W-1:0] fill_done_index,
-    output wire                   fill_poison,
-    output wire [    INDEX_W-1:0] fill_poison_index,
     output wire                   scrub_pin_set,
     output wire [    INDEX_W-1:0] scrub_pin_set_index,
     output wire                   scrub_pin_clear,
@@ -211,8 +209,6 @@ module rfa_cache_pseudo #(
   assign rdo_read_kind = q5_rkind_reg;
   assign fill_done_valid = (q5_kind_reg == PS_FILL) && q5_beat_reg;
   assign fill_done_index = q5_index_reg;
-  assign fill_poison = (q5_kind_reg == PS_FILL) && (q5_poison_reg != {BEAT_BANKS{1'b0}});
-  assign fill_poison_index = q5_index_reg;
   assign scrub_pin_set = (sel_kind == PS_SCRUB);
   assign scrub_pin_set_index = scrub_ptr;
   assign scrub_pin_clear = (q8_kind_reg == PS_SCRUB);

@@ -69,8 +69,6 @@ module rfa_cache_tags #(
     // PIPELINE UPDATES
     input wire fill_done_valid,
     input wire [INDEX_W-1:0] fill_done_index,
-    input wire fill_poison,  // a poisoned granule was written by a fill beat
-    input wire [INDEX_W-1:0] fill_poison_index,
     input wire rdo_accept_valid,
     input wire [INDEX_W-1:0] rdo_accept_index,
     input wire rdo_read_valid,
@@ -139,7 +137,7 @@ module rfa_cache_tags #(
   reg  [        NUM_WAYS_ALL-1:0] dirty_reg;
   reg  [        NUM_WAYS_ALL-1:0] victim_dirty_reg;
   reg  [        NUM_WAYS_ALL-1:0] rdo_due_reg;
-  reg  [        NUM_WAYS_ALL-1:0] poison_reg;
+  reg  [        NUM_WAYS_ALL-1:0] poison_reg;  // uncorrectable read, quarantine due
   reg  [        NUM_WAYS_ALL-1:0] yield_reg;
   reg  [        NUM_WAYS_ALL-1:0] snp_wait_reg;
   reg  [      NUM_SET*PLRU_W-1:0] plru_reg;
@@ -355,9 +353,6 @@ module rfa_cache_tags #(
         if (scrub_poison) begin
           poison_next[e] = 1'b1;
         end
-      end
-      if (fill_poison && (fill_poison_index == e[INDEX_W-1:0])) begin
-        poison_next[e] = 1'b1;
       end
       if (rdo_accept_valid && (rdo_accept_index == e[INDEX_W-1:0])) begin
         if (state_next[e*STATE_W+:STATE_W] == WS_PEND) begin
