@@ -948,11 +948,25 @@ async def yield_dropped_by_snoop(dut):
 
 @cocotb.test()
 async def poisoned_line_quarantine(dut):
-    """A poisoned line asks for quarantine when its chain drains, then is written back."""
+    """A double flip asks for quarantine when its chain drains, then is written back.
+
+    Poison that arrives with the grant is no SRAM error, so a poisoned fill alone
+    must not ask for quarantine.
+    """
     bench = await new_bench(dut)
     set_index = 60
-    index = await bench.acquire(line_of(set_index, 0x44), poison=1 << 6)
+    granted = await bench.acquire(line_of(set_index + 1, 0x45), poison=1 << 3)
+    bench.atomic(granted, 3, OP["ADD"], opnd=3, gap=1)
+    await bench.drain()
+    bench.check_completions()
+    await bench.chain_end(granted)
+    await bench.cycles(300)
+    assert not bench.qrt, f"quarantine asked for poison from the grant: {bench.qrt}"
+
+    index = await bench.acquire(line_of(set_index, 0x44))
+    await bench.inject(6, index, (1 << 3) | (1 << 40))
     bench.atomic(index, 6, OP["ADD"], opnd=3, gap=1)
+    bench.model.rows[index][1][6] = 1
     bench.atomic(index, 2, OP["ADD"], opnd=3, gap=1)
     await bench.drain()
     bench.check_completions()
