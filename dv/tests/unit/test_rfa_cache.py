@@ -964,7 +964,8 @@ async def poisoned_line_quarantine(dut):
     assert not bench.qrt, f"quarantine asked for poison from the grant: {bench.qrt}"
 
     index = await bench.acquire(line_of(set_index, 0x44))
-    await bench.inject(6, index, (1 << 3) | (1 << 40))
+    # two check bits, so the data of the granule stays as the model has it
+    await bench.inject(6, index, (1 << 66) | (1 << 70))
     bench.atomic(index, 6, OP["ADD"], opnd=3, gap=1)
     bench.model.rows[index][1][6] = 1
     bench.atomic(index, 2, OP["ADD"], opnd=3, gap=1)
