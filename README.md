@@ -19,6 +19,10 @@ value.
    home node ──► s_hgnt, s_snp ─────┘        rfa_err ──► irq     rfa_regs ◄──► APB4
 ```
 
+This is not release 1.0. The RTL, the testbench and the sign-off checks in CI
+are complete, but the full block has not been synthesized and no unit has
+been through layout yet (see the known issues).
+
 ## Features
 
 All ten units are built and connected in `rfa_top`, and every feature below
@@ -36,7 +40,8 @@ runs in the top-level tests through the ports.
   arrives while its original is in flight, bit-exact replay from a response
   pool kept in two copies, and credit recovery for dropped flits.
 - 16 miss buffers with their own writeback slots, home RETRY and
-  CREDIT_GRANT, four snoop slots, the bounded snoop hold and miss timeouts.
+  CREDIT_GRANT, four snoop slots served round-robin, the bounded snoop hold
+  and miss timeouts.
 - 256 hardware barriers with generations and staged member counts, 128
   address monitors with WAKE events, error counters and logs, line
   quarantine, the interrupt, and the APB4 register block (`sw/rfa_regs.h`).
@@ -47,10 +52,10 @@ runs in the top-level tests through the ports.
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, file lists `rfa.f` (default build) and `rfa_min.f` (no FP, CAS128 or sync), `rfa_sva.f` (bound checkers in `rtl/sva/`) |
-| `dv/` | cocotb testbench (`dv/tb`), benches (`dv/tests`), test inputs (`dv/tests/cases`), Murphi models (`dv/murphi`), mutants (`dv/mutants`), coverage scripts (`dv/coverage`) |
+| `rtl/` | RTL, file lists `rfa.f` (default build) and `rfa_min.f` (no FP, CAS128 or sync), `rfa_sva.f` (bound checkers in `rtl/sva/`), shared widths `rfa_widths.vh` and localparams `rfa_defs.vh` |
+| `dv/` | cocotb testbench (`dv/tb`), benches (`dv/tests`), test inputs (`dv/tests/cases`), gate-level runner (`dv/gate`), Murphi models (`dv/murphi`), mutants (`dv/mutants`), coverage scripts (`dv/coverage`) |
 | `formal/` | SymbiYosys proofs |
-| `doc/` | specification (`interface.rst`), microarchitecture, design review, verification plan, model checking, formal, coverage |
+| `doc/` | specification (`interface.rst`), microarchitecture, design review, verification plan, model checking, formal, coverage, implementation |
 | `sw/` | C register header |
 | `syn/` | ASAP7 synthesis and layout set-up for the OpenROAD flow |
 
@@ -63,106 +68,109 @@ make ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on the default and the minimal
-build), `make elab` (Yosys reads both builds and fails on a latch, a
-combinational loop, an undriven or a multiply driven net), `make test` (every
-cocotb bench under `dv/tests` on Verilator with assertions on), `make
-coverage`, `make formal` and `make mutants`. CI runs `.ci/run`, which installs
+build, and a Verible format check of every RTL and checker file), `make elab`
+(Yosys reads both builds and fails on a latch, a combinational loop, an
+undriven or a multiply driven net), `make test` (every cocotb bench under
+`dv/tests` on Verilator with assertions on), then `make coverage`, `make
+formal` and `make mutants` side by side. CI runs `.ci/run`, which installs
 the Python packages and calls `make ci`. The tools expected on PATH are
-Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys.
+Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys and eqy.
 
-Other targets: `make perf-hit-latency`, `make perf-contended-add` and `make
-perf-distinct-miss` run one target each, `make model` runs the rumur models
-(outside CI), `make synth` and `make pnr` run the OpenROAD flow on ASAP7
-(outside CI).
+Other targets, all outside CI: `make perf-hit-latency`, `make
+perf-contended-add` and `make perf-distinct-miss` run one performance target
+each, `make model` runs the rumur models (it needs the `rumur` package),
+`make synth` synthesizes `rfa_top` (or one unit with `SYN_DESIGN=<unit>`),
+`make pnr` lays out the units one after another, and `make netlist-check`
+simulates the synthesized netlist in Icarus Verilog (see
+`doc/implementation.rst`). `make format` formats the RTL with Verible.
 
 ## Measured results
 
-Figures are in clock cycles, from the cocotb benches on Verilator. Each
-performance target has its own make target, and `make test` runs all three in
-the bench `top_targets`.
+Cycle figures are from the cocotb benches on Verilator. Each performance
+target has its own make target, and `make test` runs all three in the bench
+`top_targets`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 12 cycles | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
-| 1% flit drops, 1 in 1000 flits with a bit flip, SRAM flips, three fixed seeds | no lost or duplicated update, every error corrected or contained | all three seeds pass | `make test` (bench `top_faults`) |
-| tests | all pass | 154 passed, 0 failed | `make test` |
-| line coverage of the RTL units | 90% | 98.5% | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 97.8% | `make coverage` |
-| SystemVerilog cover properties | every one | 43 of 46, the three misses listed in `dv/coverage/known_misses.txt` | `make coverage` |
-| functional cover points of the test plan | every bin | every bin but one, listed in `dv/coverage/known_misses.txt` | `make coverage` |
-| formal proofs | pass | FIFO and credit counter proved without bound, rfa_dedupe to depth 4, rfa_tracker to depth 8 | `make formal` |
-| rumur models | pass | 6 passing runs, and each of the 12 counterexamples found again with its fix off | `make model` |
+| 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
+| tests | all pass | TESTS_FIGURE | `make test` |
+| line coverage of the RTL units | 90% | LINE_FIGURE | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | BRANCH_FIGURE | `make coverage` |
+| SystemVerilog cover properties | every one | SVA_FIGURE | `make coverage` |
+| functional cover points of the test plan | every bin | BIN_FIGURE | `make coverage` |
+| formal proofs | pass | 12 tasks pass: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, rfa_coh held-snoop answer to depth 60 (2 miss buffers, 2 snoop slots), one cover task | `make formal` |
+| mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 33 killed, 1 proved equivalent by eqy, 2 waived; all ten units in CI | `make mutants` |
+| rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
+| CI time on the 8-core machine | about 30 minutes | CI_FIGURE | `make ci` |
 
-Mutants (`make mutants`) are 30 one-line faults in `dv/mutants/mutants.csv`,
-each run on a copy of the tree against the bench named in its row, after the
-same bench has passed on the unchanged tree.
-Of the 30 rows, 23 are killed, two are waived (rows 8 and 14, whose faults
-make a loop that never ends and hang the simulation at time zero), and five
-survive (rows 21, 25, 27, 28 and 30, see the known issues). CI runs the rows
-of the units that have no open survivor: rfa_tracker, rfa_cache, rfa_ingress,
-rfa_dedupe and rfa_resp. The result of each row is in the table's status
-column.
+Synthesis and layout figures on ASAP7 at 2.35 ns, before placement, data pins
+only. Only the units below have been synthesized on their own; every unit
+port then gets the 700 ps link delays, so paths between units are not timed.
 
-Synthesis has been run on rfa_alu alone (`make synth SYN_DESIGN=rfa_alu`): 11,487 cells,
-1,445 um2 and +143 ps of setup slack at the slow corner at 2.35 ns, before
-placement. A run of `make synth` on the full rfa_top got through
-elaboration, the flow's memory check and coarse synthesis but had not finished
-technology mapping when this figure table was written, so the full design has
-no cell count or timing yet. Layout (`make pnr`) has not been run.
+| design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
+|---|---|---|---|---|---|
+| rfa_ingress | 18,003 | 2,523 um2 | +616 ps | +23 ps | `make synth SYN_DESIGN=rfa_ingress` |
+| rfa_resp (earlier revision, before the shared link sender) | 81,184 | 10,235 um2 | +784 ps | +23 ps | `make synth SYN_DESIGN=rfa_resp` |
+| rfa_alu | 11,726 | not recorded | +448 ps | not recorded | `make synth SYN_DESIGN=rfa_alu` |
+| rfa_top | not finished | | | | `make synth` |
+
+PNR_LINE
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- CI time: on the 8-core build machine, lint, elab and test took about 13
-  minutes and the late checks (coverage, formal and mutants, side by side)
-  30 minutes or more, past the half-hour aim. The tracker proof alone needs
-  about 20 minutes of process time and slows further beside the other late
-  checks, so its time limit is 4,000 s.
-- Cover points not reached: three SystemVerilog cover properties and one
-  functional bin, each with its reason in `dv/coverage/known_misses.txt`.
-- Formal: rfa_dedupe and rfa_tracker are checked only to a bounded depth (4
-  and 8 cycles), and the tracker proof needs assumptions about the cache's
-  ways that are checked only in simulation. The rfa_cache_tags check never
-  finishes and is left out of `make formal`, so exclusive ownership at the
-  issue and write stages and progress within a bound are checked only by the
-  bound SVA in simulation.
-- Mutants: rows 21 (rfa_coh_snp), 25 (rfa_alu, in the branch built without
-  CAS128, probably equivalent but not proved), 27 (rfa_sync, a barrier row
-  repaired by a staging write), 28 (rfa_err, the ERR_LOG syndrome) and 30
-  (rfa_regs, the home-error log clear) survive their benches, so the rows of
-  rfa_coh, rfa_alu, rfa_sync, rfa_err and rfa_regs are not in `make mutants`
-  yet. The drawn rows are 12 in control logic and 18 in data logic, not half
-  and half, because each unit's share was rounded down for control. Rows 8
-  and 14 are waived: each fault makes a loop that never ends, so the
-  simulation hangs at time zero.
-- Synthesis of the full rfa_top has not finished (see above), and `make pnr`
-  has not been run. Timing at 425 MHz is known only for rfa_alu alone, where
-  the low-half add and the FADD rounding stage have little margin.
-- The response-time bound in the specification is a paper estimate, and the
-  effect of a yielded chain taking its way back before younger waiters on
-  that bound has not been worked out.
-- The snoop hold relies on rfa_coh sending its hold request for every hold
-  the cache arms. By our reading it always does, but no assertion covers it.
+- Synthesis of the full block does not finish. Two runs of `make synth` with
+  the flow's hierarchical option (one with the area script) sat in ABC on
+  `rfa_cache_tags` for over 90 minutes (about 108,000 to 135,000 generic
+  gates in that one module) and were stopped. A run of rfa_tracker alone sat
+  in ABC for 47 minutes. The tag stage's read-modify-write of the way-state
+  vector and the tracker's per-entry chain muxes are the likely causes and
+  are not rewritten yet. So there is no cell count, area or timing for
+  `rfa_top`, and timing at 425 MHz is known only for the units in the table.
+- Layout: PNR_ISSUE `make pnr` has not completed for any other unit, and
+  `make netlist-check` has not run on an `rfa_top` netlist. The reset check
+  from X passed on the unit netlists of rfa_ingress and rfa_resp.
+- The issue pick of rfa_tracker (history match, chain-state mux, 64-entry age
+  matrix, encoder and chain update in one cycle) has no timing figure yet,
+  nor do the cache tag stage, the dedupe classification and the FADD rounding
+  stage inside the full block.
+- STARVE_ISSUE
+- The response bound of the specification is derived from the pipeline, but
+  the worst-case test `top_bound` reaches only about half of it (2,091 of
+  6,030 cycles without RETRY), because the yield seldom picks a chain that is
+  making progress.
+- The four-slot bound of the held-snoop answer in the bound checker (80
+  cycles) has no full proof. The proof covers two snoop slots.
+- The quarantine scan counts usable ways from the logged quarantine state,
+  which may lag a request by a cycle, so two ways of one set quarantined close
+  together might leave a set with no usable way. This is reasoned, not
+  tested.
+- Cover points not reached: `c_buffer_full` and `c_withheld` in the ingress
+  checker, each with its reason in `dv/coverage/known_misses.txt`.
+  `c_buffer_full` asks for nine flits held while eight s_req credits allow
+  only eight, so either the cover or the buffer depth is one too large.
 - The hold count is checked exactly only by the white-box bench `top_hold`,
   because every count up to four gives a legal order at the ports.
 - Three or more SRAM flips piling up in one row between rewrites are beyond
   SECDED and can be miscorrected silently. The fault tests keep at most one
-  flip pending per row.
+  flip pending per row. No test makes double flips in the operand RAM, the
+  writeback slots or the barrier table at random.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
 - A monitor armed in the same cycle as an event on its line may send one
   extra WAKE.
 - When the pool is completely empty, admission resumes one cycle after
   entries are freed, so a request in that cycle gets RETRY.
-- Not tested yet: home-channel parity errors and unexpected home messages,
-  the contents of ERR_LOG against the injected row, barrier operations under
-  flit drops, and the quarantine refusal of the last usable way of a set.
-- `rtl/rfa_cache.v` and `rtl/rfa_tracker.v` are near or past the 600-line
-  guide (about half of rfa_cache.v is ports and declarations).
-- Verible lint (`verible-verilog-lint`) reports style rules and is not run in
-  CI.
-- The m_rsp and m_evt senders carry the same credit, parity and SYNC logic,
-  written twice (in rfa_resp and rfa_sync) rather than as one shared module.
+- The s_req, s_hgnt and s_snp receivers repeat the parity check and credit
+  return logic in rfa_ingress, rfa_coh and rfa_coh_snp instead of sharing one
+  receiver module. The m_rsp and m_evt senders share `rfa_link_tx`.
+- `rtl/rfa_cache.v` (about 740 lines of code, 350 of them ports and
+  connections) and `rtl/rfa_tracker_chain.v` (about 550) are near or past
+  the 600-line guide.
+- Some header parameters repeat the same default in several units (for
+  example the ALU tag width and the log widths), where a shared macro would
+  catch a mismatch at elaboration rather than as a lint width warning.
