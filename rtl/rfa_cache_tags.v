@@ -129,39 +129,39 @@ module rfa_cache_tags #(
   localparam integer HOLD_YIELD = 1;
 
   // TAG AND WAY STATE
-  reg  [               TAG_W-1:0] tag_reg                                 [0:NUM_WAYS_ALL-1];
-  reg  [NUM_WAYS_ALL*STATE_W-1:0] state_reg;
-  reg  [        NUM_WAYS_ALL-1:0] chain_pin_reg;
-  reg  [        NUM_WAYS_ALL-1:0] fill_pin_reg;
-  reg  [        NUM_WAYS_ALL-1:0] scrub_pin_reg;
-  reg  [        NUM_WAYS_ALL-1:0] dirty_reg;
-  reg  [        NUM_WAYS_ALL-1:0] victim_dirty_reg;
-  reg  [        NUM_WAYS_ALL-1:0] rdo_due_reg;
-  reg  [        NUM_WAYS_ALL-1:0] poison_reg;  // uncorrectable read, quarantine due
-  reg  [        NUM_WAYS_ALL-1:0] yield_reg;
-  reg  [        NUM_WAYS_ALL-1:0] snp_wait_reg;
-  reg  [      NUM_SET*PLRU_W-1:0] plru_reg;
-  reg  [             NUM_SET-1:0] usable_reg;
+  reg [TAG_W-1:0] tag_reg[0:NUM_WAYS_ALL-1];
+  reg [NUM_WAYS_ALL*STATE_W-1:0] state_reg;
+  reg [NUM_WAYS_ALL-1:0] chain_pin_reg;
+  reg [NUM_WAYS_ALL-1:0] fill_pin_reg;
+  reg [NUM_WAYS_ALL-1:0] scrub_pin_reg;
+  reg [NUM_WAYS_ALL-1:0] dirty_reg;
+  reg [NUM_WAYS_ALL-1:0] victim_dirty_reg;
+  reg [NUM_WAYS_ALL-1:0] rdo_due_reg;
+  reg [NUM_WAYS_ALL-1:0] poison_reg;  // uncorrectable read, quarantine due
+  reg [NUM_WAYS_ALL-1:0] yield_reg;
+  reg [NUM_WAYS_ALL-1:0] snp_wait_reg;
+  reg [NUM_SET*PLRU_W-1:0] plru_reg;
+  reg [NUM_SET-1:0] usable_reg;
 
-  reg  [NUM_WAYS_ALL*STATE_W-1:0] state_next;
-  reg  [        NUM_WAYS_ALL-1:0] chain_pin_next;
-  reg  [        NUM_WAYS_ALL-1:0] fill_pin_next;
-  reg  [        NUM_WAYS_ALL-1:0] scrub_pin_next;
-  reg  [        NUM_WAYS_ALL-1:0] dirty_next;
-  reg  [        NUM_WAYS_ALL-1:0] victim_dirty_next;
-  reg  [        NUM_WAYS_ALL-1:0] rdo_due_next;
-  reg  [        NUM_WAYS_ALL-1:0] poison_next;
-  reg  [        NUM_WAYS_ALL-1:0] yield_next;
-  reg  [        NUM_WAYS_ALL-1:0] snp_wait_next;
-  reg  [      NUM_SET*PLRU_W-1:0] plru_next;
+  reg [NUM_WAYS_ALL*STATE_W-1:0] state_next;
+  reg [NUM_WAYS_ALL-1:0] chain_pin_next;
+  reg [NUM_WAYS_ALL-1:0] fill_pin_next;
+  reg [NUM_WAYS_ALL-1:0] scrub_pin_next;
+  reg [NUM_WAYS_ALL-1:0] dirty_next;
+  reg [NUM_WAYS_ALL-1:0] victim_dirty_next;
+  reg [NUM_WAYS_ALL-1:0] rdo_due_next;
+  reg [NUM_WAYS_ALL-1:0] poison_next;
+  reg [NUM_WAYS_ALL-1:0] yield_next;
+  reg [NUM_WAYS_ALL-1:0] snp_wait_next;
+  reg [NUM_SET*PLRU_W-1:0] plru_next;
 
   // LINE FIELDS
-  wire [               SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
-  wire [               TAG_W-1:0] snp_tag = co_snp_line[LINE_W-1:SET_W];
-  wire [               SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
-  wire [               TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
-  wire [               SET_W-1:0] lk_set = lk_line[SET_W-1:0];
-  wire [               TAG_W-1:0] lk_tag = lk_line[LINE_W-1:SET_W];
+  wire [SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
+  wire [TAG_W-1:0] snp_tag = co_snp_line[LINE_W-1:SET_W];
+  wire [SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
+  wire [TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
+  wire [SET_W-1:0] lk_set = lk_line[SET_W-1:0];
+  wire [TAG_W-1:0] lk_tag = lk_line[LINE_W-1:SET_W];
 
   assign ca_lk_set   = lk_set;
   assign ca_snp_set  = snp_set;
