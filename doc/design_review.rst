@@ -272,3 +272,51 @@ reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
 The pipeline model was first written with a request ordered ahead of a
 snoop that meets it in the same cycle. It now runs in the RTL's order (snoop
 first), and the old order is kept as a second run. Both pass.
+
+Findings after the RTL
+----------------------
+
+The small-size proofs, the long fault seeds and the directed tests found the
+faults below in the RTL. The first is a gap between the plan and the RTL of
+DR11, the others are new. The last column gives the result of the last
+``make test`` run before this table was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RT1
+     - Missing snoops keep arriving in snoop slot 0 and the home node
+       returns each m_snprsp credit while slot 0 is ready. A held snoop in
+       slot 1 waits for as long as the stream runs, because the sender and
+       the read-out register always served the lowest slot.
+     - snoop bound exceeded, hang
+     - round-robin pick across the snoop slots for the sender, the read-out
+       register and the writeback RAM read
+     - coh_bmc (``make formal``, passes), test_held_snoop_beside_miss_stream (top_snoop_fair, passes)
+   * - RT2
+     - A GRANT carries poison bits. The tag stage marks the way as having
+       seen an uncorrectable error, and the way is quarantined when its
+       chain ends, although poison from the home node is no SRAM error.
+     - lost capacity, counters wrong
+     - the way is marked only by an uncorrectable read, the poison bit is
+       still stored and written back with the line
+     - test_poisoned_grant_not_quarantined (top_faults, passes), poisoned_line_quarantine (rfa_cache, passes)
+   * - RT3
+     - A one-word ADD stream writes its bank every cycle with its reads
+       skipped by forwarding. A chain head that needs a read of the same
+       bank (for example the last operations of a held snoop) never finds a
+       free slot, because only blocked fills and read-outs reserve their
+       bank slot (the DR11 fix covers atomics in the plan but not in the
+       RTL). The snoop is answered only when the stream ends.
+     - snoop and response bound exceeded, hang under a stream that never ends
+     - not fixed. A guard that lets only the oldest bank-blocked head issue
+       after 16 blocked cycles bounds the wait, but brings the mixed stream
+       of test_dr11_stream_with_bank_conflicts to 0.895 per cycle, under its
+       0.9 check, so it has not landed.
+     - test_held_snoops_beside_bank_stream (top_starve, fails, listed as a known failure)

@@ -134,8 +134,9 @@ The following arrays stay in flops rather than behind the RAM wrappers:
 * tags (256 x 40 bits), because a lookup, a snoop match and a victim pick
   compare every way of three sets in one cycle, and the hit path has no room
   for the two-cycle read of the wrapper,
-* way states and the per-way pin, dirty, victim-dirty, read-out-due, poison,
-  yield and snoop-wait bits (256 x 12 bits) and the replacement trees (64 x 3
+* way states and the per-way pin, dirty, victim-dirty, read-out-due,
+  uncorrectable-seen (``poison_reg``, set only by an uncorrectable read, never
+  by poison from the grant), yield and snoop-wait bits (256 x 12 bits) and the replacement trees (64 x 3
   bits), because the usable-set flags, the victim pick, the scrub and the
   yield checks read many ways in every cycle,
 * the fill beat in the pseudo pipeline (three stages of 256 bits), the scrub
@@ -449,6 +450,13 @@ withdrawing it if the way leaves VALID. The yield read-out makes the way INV,
 clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
+
+The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
+request register and the writeback RAM read. Each of the three picks is
+round-robin, starting after the slot it served last. With a fixed pick, a
+stream of missing snoops in slot 0 kept a held snoop in slot 1 from being
+answered for as long as the stream ran (found by the small-size rfa_coh
+proof).
 
 Timeouts go from rfa_coh to the tracker on ``co_tmo_valid`` with (set, way).
 The tracker answers every waiting entry of that chain RETRY through rfa_resp
