@@ -138,7 +138,16 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   matrix, encoder and chain update in one cycle) has no timing figure yet,
   nor do the cache tag stage, the dedupe classification and the FADD rounding
   stage inside the full block.
-- STARVE_ISSUE
+- Known hang (design review RT3): a chain head that needs a read of a bank
+  that a one-word ADD stream writes every cycle waits until the stream ends,
+  so a snoop held on its line can wait without bound under a stream that
+  never ends. The test `top_starve::test_held_snoops_beside_bank_stream`
+  fails (worst snoop answered after 3,920 cycles) and is listed in
+  `dv/known_failures.txt`. A guard that lets only the oldest blocked head
+  issue after 16 blocked cycles passed that test and every other bench but
+  brought `top_cases::test_dr11_stream_with_bank_conflicts` to 0.895 per
+  cycle, under its 0.9 check, so it has not landed. A release cannot
+  carry this hang.
 - The response bound of the specification is derived from the pipeline, but
   the worst-case test `top_bound` reaches only about half of it (2,091 of
   6,030 cycles without RETRY), because the yield seldom picks a chain that is
