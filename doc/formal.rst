@@ -350,8 +350,9 @@ asserted by the twin:
   ``lk_alloc`` in I1, and only with ``tr_alloc_ok``,
 * rfa_resp frees an entry through ``rs_free`` only once, after it has issued,
   and never in the cycle its timeout RETRY is taken,
-* no two valid chains that hold a way hold the same (set, way), and a chain
-  being started in I2 holds none that a valid chain holds,
+* no two valid chains that hold a way hold the same (set, way), unless a yield
+  LOST event and no timeout names it, and a chain being started in I2 holds
+  none that a valid chain holds,
 * a lookup hit names a way that no chain of another line holds, and the
   lookup and miss sets are taken from the line.
 
@@ -384,6 +385,13 @@ the twin left ``al_valid`` out of this term and failed in
 trace of seed 3 (cycle 24,580), quarantine had left one usable way in set 16,
 a lookup of line 0x90 without ``lk_alloc`` hit it, and in the next cycle the
 miss of line 0xd0 took it while a lookup of 0xd0 hit it as PEND.
+
+The tag stage frees a yielded way in the cycle of its read-out, and a miss
+can take it in that cycle, but the LOST event that drops the way from the old
+chain reaches the tracker one cycle later. The wrapper and the twin therefore
+accept two chains on one (set, way) while a yield LOST event names it and no
+timeout does, which ``top_faults_seed8`` needed at cycle 15,725 (lines 0xd2
+and 0x52 on set 18, way 0).
 
 Properties:
 

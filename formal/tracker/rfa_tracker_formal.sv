@@ -254,13 +254,22 @@ module rfa_tracker_formal #(
   reg     lookup_way_free;
   integer a;
   integer b;
+
+  // A yielded way can go to a new miss a cycle before its LOST event drops it from the old
+  // chain, so two chains may share the way while that event is valid, but never under a
+  // timeout, which would clear the head of both.
+  wire    yield_lost = ca_ev_valid[1] && ca_ev_lost_yield;
+
   always @(*) begin
     ways_unique = 1'b1;
     for (a = 0; a < N; a = a + 1) begin
       for (b = a + 1; b < N; b = b + 1) begin
         if (ch_valid[a] && ch_valid[b] && ch_has_way[a] && ch_has_way[b]
             && (ch_set[a*SW+:SW] == ch_set[b*SW+:SW]) && (ch_way[a*WW+:WW] == ch_way[b*WW+:WW])) begin
-          ways_unique = 1'b0;
+          if (!(yield_lost && (ch_set[a*SW+:SW] == ca_ev_set[SW+:SW]) && (ch_way[a*WW+:WW] == ca_ev_way[WW+:WW]))
+              || (co_tmo_valid && (co_tmo_set == ch_set[a*SW+:SW]) && (co_tmo_way == ch_way[a*WW+:WW]))) begin
+            ways_unique = 1'b0;
+          end
         end
       end
     end

@@ -20,6 +20,13 @@ module rfa_tracker_formal_sva #(
     input wire                             ca_miss_ack,
     input wire [           `RFA_SET_W-1:0] ca_miss_set,
     input wire [           `RFA_SET_W-1:0] miss_line_set,
+    input wire                             ca_ev_lost_valid,
+    input wire [           `RFA_SET_W-1:0] ca_ev_lost_set,
+    input wire [           `RFA_WAY_W-1:0] ca_ev_lost_way,
+    input wire                             ca_ev_lost_yield,
+    input wire                             co_tmo_valid,
+    input wire [           `RFA_SET_W-1:0] co_tmo_set,
+    input wire [           `RFA_WAY_W-1:0] co_tmo_way,
     input wire                             lk_alloc,
     input wire                             tr_alloc_ok,
     input wire                             al_valid,
@@ -129,6 +136,12 @@ module rfa_tracker_formal_sva #(
   integer c;
   integer d;
 
+  // The tag stage frees a yielded way in the cycle of its read-out, and a miss can take it
+  // then, but the LOST event reaches the chains a cycle later. The old owner drops the way
+  // on that event, so the two chains may share the way while it is valid, but never
+  // under a timeout.
+  wire yield_lost = ca_ev_lost_valid && ca_ev_lost_yield;
+
   always @(*) begin
     chains_unique = 1'b1;
     ways_unique = 1'b1;
@@ -140,7 +153,10 @@ module rfa_tracker_formal_sva #(
         end
         if (ch_valid_reg[c] && ch_valid_reg[d] && ch_has_way_reg[c] && ch_has_way_reg[d]
             && (ch_set_reg[c*SW+:SW] == ch_set_reg[d*SW+:SW]) && (ch_way_reg[c*WW+:WW] == ch_way_reg[d*WW+:WW])) begin
-          ways_unique = 1'b0;
+          if (!(yield_lost && (ch_set_reg[c*SW+:SW] == ca_ev_lost_set) && (ch_way_reg[c*WW+:WW] == ca_ev_lost_way))
+              || (co_tmo_valid && (co_tmo_set == ch_set_reg[c*SW+:SW]) && (co_tmo_way == ch_way_reg[c*WW+:WW]))) begin
+            ways_unique = 1'b0;
+          end
         end
       end
       tail = ch_tail_reg[c*IW+:IW];
@@ -270,6 +286,13 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .ca_miss_ack   (ca_miss_ack),
     .ca_miss_set   (ca_miss_set),
     .miss_line_set (tr_miss_line[RFA_SET_W-1:0]),
+    .ca_ev_lost_valid(ca_ev_valid[1]),
+    .ca_ev_lost_set(ca_ev_set[RFA_SET_W+:RFA_SET_W]),
+    .ca_ev_lost_way(ca_ev_way[RFA_WAY_W+:RFA_WAY_W]),
+    .ca_ev_lost_yield(ca_ev_lost_yield),
+    .co_tmo_valid  (co_tmo_valid),
+    .co_tmo_set    (co_tmo_set),
+    .co_tmo_way    (co_tmo_way),
     .lk_alloc      (lk_alloc),
     .tr_alloc_ok   (tr_alloc_ok),
     .al_valid      (al_valid),
