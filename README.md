@@ -96,11 +96,11 @@ target has its own make target, and `make test` runs all three in the bench
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | TESTS_FIGURE | `make test` |
-| line coverage of the RTL units | 90% | LINE_FIGURE | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | BRANCH_FIGURE | `make coverage` |
-| SystemVerilog cover properties | every one | SVA_FIGURE | `make coverage` |
-| functional cover points of the test plan | every bin | BIN_FIGURE | `make coverage` |
+| tests | all pass | 178 of 179 pass; the one failure is the listed `top_starve` test (see the known issues) | `make test` |
+| line coverage of the RTL units | 90% | 99.7% | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.2% | `make coverage` |
+| SystemVerilog cover properties | every one | 45 of 49, the four misses listed in `dv/coverage/known_misses.txt` | `make coverage` |
+| functional cover points of the test plan | every bin | every bin | `make coverage` |
 | formal proofs | pass | 12 tasks pass: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, rfa_coh held-snoop answer to depth 60 (2 miss buffers, 2 snoop slots), one cover task | `make formal` |
 | mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 33 killed, 1 proved equivalent by eqy, 2 waived; all ten units in CI | `make mutants` |
 | rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
@@ -159,7 +159,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   together might leave a set with no usable way. This is reasoned, not
   tested.
 - Cover points not reached: `c_buffer_full` and `c_withheld` in the ingress
-  checker, each with its reason in `dv/coverage/known_misses.txt`.
+  checker, `c_hold_judged` in the rfa_coh proof twin and `c_request_waits` in
+  the hold-request checker, each with its reason in
+  `dv/coverage/known_misses.txt`. Because `c_hold_judged` is never reached,
+  the simulation twin of the held-snoop bound has judged no hold, and the
+  bound is shown only by the small-size proof.
   `c_buffer_full` asks for nine flits held while eight s_req credits allow
   only eight, so either the cover or the buffer depth is one too large.
 - The hold count is checked exactly only by the white-box bench `top_hold`,
