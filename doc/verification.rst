@@ -559,24 +559,25 @@ listed in ``dv/mutants/units_in_ci.txt``.
      - killed by ``top_sync``
    * - 25
      - rfa_alu
-     - proved equivalent by eqy (``eqy::rfa_alu_min``). In the build
-       without CAS128 the stage-9 CAS128 flag is loaded with zero whenever
-       stage 9 is valid, so the faulty constant never reaches a result.
+     - not proved. The eqy set-up ``eqy::rfa_alu_min`` proved it before the
+       forwarding pick moved into rfa_alu_fwd. On the current RTL it fails
+       on the partition of the result register, so rfa_alu is out of
+       ``make mutants`` until the row is proved or killed.
    * - 8, 14
      - rfa_cache, rfa_dedupe
      - waived, reasons in ``dv/mutants/waivers.txt``. Each fault makes a
        loop that never ends and hangs the simulation at time zero.
    * - 27, 28, 30
      - rfa_sync, rfa_err, rfa_regs
-     - survive their benches, no catching test yet
+     - killed by ``top_edges`` (``test_err_log_every_ram`` for 27 and 28,
+       ``test_home_channel_errors`` for 30)
 
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 36 were drawn across the units from control logic only, so 18 of the 36 rows
 are control. A unit joins ``make mutants`` when every row of it is killed,
-proved or waived. rfa_sync, rfa_err and rfa_regs are not in yet, because of
-rows 27, 28 and 30.
+proved or waived. Nine units are in. rfa_alu is not, because of row 25.
 
-The eqy set-up for row 25 leaves the stage-9 valid and CAS128 registers and
+The eqy set-up for row 25 (written before the forwarding split) leaves the stage-9 valid and CAS128 registers and
 the nets derived from them unmatched, so that they fall into the partition of
 the result register, and starts ``s9_valid_reg`` at its reset value. The
 claim is therefore equivalence in every state reached after reset.

@@ -5,12 +5,12 @@
 # result register can load from random stage-9 state, so equivalence is
 # claimed only for states reached after reset.
 [gold]
-read_slang --top rfa_alu -G ENABLE_FP=0 -G ENABLE_CAS128=0 -I @GOLD@ @GOLD@/rfa_alu.v
+read_slang --top rfa_alu -G ENABLE_FP=0 -G ENABLE_CAS128=0 -I @GOLD@ @GOLD@/rfa_alu.v @GOLD@/rfa_alu_fwd.v
 prep -top rfa_alu
 setattr -set init 1'b0 w:s9_valid_reg
 
 [gate]
-read_slang --top rfa_alu -G ENABLE_FP=0 -G ENABLE_CAS128=0 -I @GATE@ @GATE@/rfa_alu.v
+read_slang --top rfa_alu -G ENABLE_FP=0 -G ENABLE_CAS128=0 -I @GATE@ @GATE@/rfa_alu.v @GATE@/rfa_alu_fwd.v
 prep -top rfa_alu
 setattr -set init 1'b0 w:s9_valid_reg
 
