@@ -20,8 +20,9 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the sign-off checks in CI
-are complete, but the full block has not been synthesized and no unit has
-been through layout yet (see the known issues).
+are complete, but one known hang remains, the full block has not been
+synthesized, and only rfa_ingress has been through layout (see the known
+issues).
 
 ## Features
 
@@ -104,7 +105,7 @@ target has its own make target, and `make test` runs all three in the bench
 | formal proofs | pass | 12 tasks pass: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, rfa_coh held-snoop answer to depth 60 (2 miss buffers, 2 snoop slots), one cover task | `make formal` |
 | mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 33 killed, 2 waived, row 25 open (see the known issues); nine units in CI, all but rfa_alu | `make mutants` |
 | rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | CI_FIGURE | `make ci` |
+| CI time on the 8-core machine | about 30 minutes | 1,796 s (30 minutes) for `.ci/run` on a clean clone, with a layout run on three cores beside it | `make ci` |
 
 Synthesis and layout figures on ASAP7 at 2.35 ns, before placement, data pins
 only. Only the units below have been synthesized on their own; every unit
@@ -117,7 +118,12 @@ port then gets the 700 ps link delays, so paths between units are not timed.
 | rfa_alu | 11,726 | not recorded | +448 ps | not recorded | `make synth SYN_DESIGN=rfa_alu` |
 | rfa_top | not finished | | | | `make synth` |
 
-PNR_LINE
+Layout (`make pnr SYN_DESIGN=rfa_ingress`, unit by unit as the requirements
+allow past 40,000 cells) has been completed for rfa_ingress alone: 20,596
+cells and 2,811 um2 after layout, every net routed, no router DRC violation,
+worst setup slack +373 ps (slow corner) and +734 ps (fast corner), worst hold
+slack +62 ps (slow) and +33 ps (fast). The reset check from X of `make
+netlist-check SYN_DESIGN=rfa_ingress` passes on its synthesized netlist.
 
 ## Known issues
 
@@ -131,9 +137,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   vector and the tracker's per-entry chain muxes are the likely causes and
   are not rewritten yet. So there is no cell count, area or timing for
   `rfa_top`, and timing at 425 MHz is known only for the units in the table.
-- Layout: PNR_ISSUE `make pnr` has not completed for any other unit, and
-  `make netlist-check` has not run on an `rfa_top` netlist. The reset check
-  from X passed on the unit netlists of rfa_ingress and rfa_resp.
+- Layout: `make pnr` has completed for rfa_ingress alone. The other nine
+  units have not been laid out, and `make netlist-check` has not run on an
+  `rfa_top` netlist, so the smoke bench has not run on a netlist. The reset
+  check from X passed on the unit netlists of rfa_ingress and rfa_resp.
 - The issue pick of rfa_tracker (history match, chain-state mux, 64-entry age
   matrix, encoder and chain update in one cycle) has no timing figure yet,
   nor do the cache tag stage, the dedupe classification and the FADD rounding
