@@ -177,6 +177,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   bound is shown only by the small-size proof.
   `c_buffer_full` asks for nine flits held while eight s_req credits allow
   only eight, so either the cover or the buffer depth is one too large.
+- The cache hands a yielded way to a new miss one cycle before the tracker
+  hears that the old chain lost it, so two chains name the way for one cycle.
+  The tracker proof's assumption allows that overlap only when no miss
+  timeout names the way in the same cycle, and that condition is asserted in
+  simulation, not proved.
 - The hold count is checked exactly only by the white-box bench `top_hold`,
   because every count up to four gives a legal order at the ports.
 - Three or more SRAM flips piling up in one row between rewrites are beyond
