@@ -103,7 +103,7 @@ target has its own make target, and `make test` runs all three in the bench
 | SystemVerilog cover properties | every one | 45 of 49, the four misses listed in `dv/coverage/known_misses.txt` | `make coverage` |
 | functional cover points of the test plan | every bin | every bin | `make coverage` |
 | formal proofs | pass | 12 tasks pass: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, rfa_coh held-snoop answer to depth 60 (2 miss buffers, 2 snoop slots), one cover task | `make formal` |
-| mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 33 killed, 2 waived, row 25 open (see the known issues); nine units in CI, all but rfa_alu | `make mutants` |
+| mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 32 killed, 2 waived, rows 13 and 25 open (see the known issues); eight units in CI, all but rfa_alu and rfa_dedupe | `make mutants` |
 | rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
 | CI time on the 8-core machine | about 30 minutes | 1,796 s (30 minutes) for `.ci/run` on a clean clone, with a layout run on three cores beside it | `make ci` |
 
@@ -159,6 +159,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the worst-case test `top_bound` reaches only about half of it (2,091 of
   6,030 cycles without RETRY), because the yield seldom picks a chain that is
   making progress.
+- Mutant row 13 (rfa_dedupe, the replay push) survived its test in the last
+  CI run, after the tracker checker was relaxed for the one-cycle way
+  overlap, where it was killed in the run before. No catching test is known,
+  so rfa_dedupe is out of `make mutants`.
 - Mutant row 25 (rfa_alu, a constant in the branch built without CAS128) is
   no longer proved: its eqy set-up passed before the forwarding pick moved
   into `rfa_alu_fwd` and now fails on the result register's partition. So
