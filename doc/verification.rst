@@ -575,7 +575,7 @@ listed in ``dv/mutants/units_in_ci.txt``.
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 36 were drawn across the units from control logic only, so 18 of the 36 rows
 are control. A unit joins ``make mutants`` when every row of it is killed,
-proved or waived. Nine units are in. rfa_alu is not, because of row 25.
+proved or waived. Eight units are in. rfa_alu is not, because of row 25, and rfa_dedupe is not, because row 13 survived its test in the last run.
 
 The eqy set-up for row 25 (written before the forwarding split) leaves the stage-9 valid and CAS128 registers and
 the nets derived from them unmatched, so that they fall into the partition of
