@@ -4,9 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Every fault below was shown with a
 failing case, and the plan was fixed before RTL started. A second review, of
-the link and home-node protocol, added the SR rows. The last column names the
-tests that show the fix works, with their bench and the result of the last
-``make test`` run before this table was written.
+the link and home-node protocol, added the SR rows.
+
+The last column of every table names the test (bench::test) or the run that
+covers the finding. We ran the named tests with ``dv/run_tests.py --test``
+and the coh_bmc task with sby on the revision of this table, and the result
+of each is given beside it.
 
 Plan review
 -----------
@@ -28,7 +31,7 @@ Plan review
      - data corruption, hang
      - allocation-stage bypass into the classification stage for the line and
        for (rid, seq)
-     - test_dr1_back_to_back_same_line (top_cases, passes), test_dr1_original_plus_copy (top_cases, passes)
+     - ``top_cases::test_dr1_back_to_back_same_line`` (pass), ``top_cases::test_dr1_original_plus_copy`` (pass)
    * - DR2
      - A request hits an idle line while a snoop or a victim pick takes the
        same way in the same cycle. The request then writes a line the unit no
@@ -36,7 +39,7 @@ Plan review
      - data corruption, Unique lost
      - every tag decision in one stage, a hit pins the way in that cycle,
        fixed priority within a set
-     - test_dr2_snoop_same_cycle_as_hit (top_cases, passes)
+     - ``top_cases::test_dr2_snoop_same_cycle_as_hit`` (pass)
    * - DR3
      - 32-bit ADDs to line+0 and line+4 issue back to back. They share one
        73-bit row, so the second reads a stale row and its write erases the
@@ -44,7 +47,7 @@ Plan review
      - data corruption
      - hazards, read skip and forwarding per granule, with the whole row
        forwarded and merged
-     - test_dr3_packed_32bit_counters (top_cases, passes), test_dr3_cas128_beside_64bit (top_cases, passes)
+     - ``top_cases::test_dr3_packed_32bit_counters`` (pass), ``top_cases::test_dr3_cas128_beside_64bit`` (pass)
    * - DR4
      - An op issued one cycle after an FADD on the same granule gets no
        forwarded value and writes before the FADD, which then overwrites it.
@@ -52,7 +55,7 @@ Plan review
      - data corruption
      - ops behind an FADD wait until its result can be forwarded, and bank
        reservation checks writes against writes
-     - test_dr4_fadd_then_op_every_gap (top_sync, passes)
+     - ``top_sync::test_dr4_fadd_then_op_every_gap`` (pass)
    * - DR5
      - Four hot lines pin every way of a set and their chains never empty,
        so a fifth line in the set waits forever. With three ways quarantined
@@ -60,14 +63,14 @@ Plan review
      - hang
      - set-pressure yield under the snoop hold rule, way to the oldest
        waiter
-     - test_dr5_five_hot_lines_one_set (top_cases, passes), test_dr5_yield_under_snoops (top_hold, passes)
+     - ``top_cases::test_dr5_five_hot_lines_one_set`` (pass), ``top_hold::test_dr5_yield_under_snoops`` (pass)
    * - DR6
      - Sixteen misses to a fully pinned set take every miss buffer before a
        victim, and the pinned chains then cannot re-acquire after snoops.
      - hang
      - victim and miss buffer taken together in age order, a waiting chain
        holds neither
-     - test_dr6_misses_to_pinned_set (top_cases, passes)
+     - ``top_cases::test_dr6_misses_to_pinned_set`` (pass)
    * - DR7
      - After a miss timeout frees its entries the way is unpinned. Another
        line takes it and the late grant writes the old line into it. Keeping
@@ -75,14 +78,14 @@ Plan review
      - data corruption, duplicated update
      - fill pin held until the fill, entries answered RETRY, resends chain
        behind the same fill
-     - test_dr7_timeout_late_grant (top_cases, passes), test_mc9_timeout_pin (top_model_cases, passes)
+     - ``top_cases::test_dr7_timeout_late_grant`` (pass), ``top_model_cases::test_mc9_timeout_pin`` (pass)
    * - DR8
      - Scrub reads a flipped granule while an ADD to it is in flight and
        writes the corrected old value after the ADD.
      - data corruption
      - scrub only on lines with an empty chain and nothing in flight, and the
        line stays pinned while scrub runs
-     - test_dr8_scrub_under_traffic (top_cases, passes), test_dr8_repeated_single_flips (top_cases, passes)
+     - ``top_cases::test_dr8_scrub_under_traffic`` (pass), ``top_cases::test_dr8_repeated_single_flips`` (pass)
    * - DR9
      - Reset does not clear the barrier SRAM, so after a reset in mid-traffic
        a barrier keeps a stale generation or count and releases early or
@@ -90,7 +93,7 @@ Plan review
      - hang
      - clearing walk after reset with barrier ops answered RETRY, staged
        count applied at once while the arrival count is zero
-     - test_dr9_reset_mid_barrier (top_sync, passes)
+     - ``top_sync::test_dr9_reset_mid_barrier`` (pass)
    * - DR10
      - With 64 requesters and windows of 8, bases get RETRY while later
        sequences complete and hold pool entries no ack can free. After about
@@ -98,20 +101,20 @@ Plan review
      - hang, target missed
      - a sequence other than the base is admitted only while more than 64
        pool entries are free
-     - test_dr10_full_windows (top_cases, passes), test_target_contended_add (top_targets, passes)
+     - ``top_cases::test_dr10_full_windows`` (pass), ``top_targets::test_target_contended_add`` (pass)
    * - DR11
      - A one-word ADD stream writes its bank every cycle. Issue always picks
        the stream, so fills, read-outs and snoops on that bank never get in.
      - hang
      - fills, then read-outs, then the oldest atomic, with a blocked
        higher-priority access reserving its bank slot
-     - test_dr11_stream_with_bank_conflicts (top_cases, passes)
+     - ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass)
    * - DR12
      - One queued op per ownership after a fill lets a request behind 63
        others wait 64 ownerships, four times the stated bound.
      - requirement missed
      - a held snoop is answered after min(4, queued) ops, so 16 ownerships
-     - test_dr12_snoop_every_fill (top_cases, passes)
+     - ``top_cases::test_dr12_snoop_every_fill`` (pass)
 
 Protocol review
 ---------------
@@ -131,7 +134,7 @@ Protocol review
      - hang
      - SYNC flits carry the sender's running count and the receiver returns
        the difference
-     - test_sr1_credit_recovery (top_cases, passes), test_sr1_credit_sync_under_drops (top_model_cases, passes)
+     - ``top_cases::test_sr1_credit_recovery`` (pass), ``top_model_cases::test_sr1_credit_sync_under_drops`` (pass)
    * - SR2
      - A fill is written into a way whose dirty victim has not yet been read
        out, so the victim's data is lost.
@@ -139,14 +142,14 @@ Protocol review
      - for a valid victim a miss buffer is taken only when its writeback
        slot is free, and the fill of the way waits until the read-out has
        read every bank
-     - test_sr2_fill_vs_unread_victim (top_cases, passes), test_sr2_fast_grant_dirty_victim (top_model_cases, passes)
+     - ``top_cases::test_sr2_fill_vs_unread_victim`` (pass), ``top_model_cases::test_sr2_fast_grant_dirty_victim`` (pass)
    * - SR3
      - A WRITEBACK arrives at the home node after a snoop answer moved the
        line on, and its stale data overwrites newer data.
      - data corruption
      - the home node discards WRITEBACK data when the unit is no longer the
        recorded owner, and still returns WB_ACK
-     - test_sr3_late_writeback (top_cases, passes), test_mc1_wb_discard (top_model_cases, passes)
+     - ``top_cases::test_sr3_late_writeback`` (pass), ``top_model_cases::test_mc1_wb_discard`` (pass)
    * - SR4
      - A double-bit error in the response pool turns the replay of an
        executed atomic into POISONED, so a retransmission gets a different
@@ -154,7 +157,7 @@ Protocol review
      - wrong response
      - two pool copies in separate RAMs, replay from the other copy, POISONED
        only when both are uncorrectable
-     - test_sr4_pool_double_error_replay (top_cases, passes)
+     - ``top_cases::test_sr4_pool_double_error_replay`` (pass)
    * - SR5
      - WB_ACK overtakes a snoop for the same line. The unit acquires the line
        again and holds the snoop on the new acquire, while the home node
@@ -162,7 +165,7 @@ Protocol review
      - hang
      - the home node withholds WB_ACK until every snoop it sent for the line
        before the WRITEBACK arrived has been answered
-     - test_sr5_snoop_overtaken_by_wb_ack (top_cases, passes), test_mc2_wb_ack_hold (top_model_cases, passes)
+     - ``top_cases::test_sr5_snoop_overtaken_by_wb_ack`` (pass), ``top_model_cases::test_mc2_wb_ack_hold`` (pass)
    * - SR6
      - A miss timeout answers the waiting entries RETRY while a snoop is held
        for operations among them, so the snoop waits for operations that no
@@ -170,19 +173,21 @@ Protocol review
      - hang
      - the removed entries are subtracted from the held count, and the snoop
        is answered right after the fill once the count is zero
-     - test_sr6_timeout_under_held_snoop (top_cases, passes)
+     - ``top_cases::test_sr6_timeout_under_held_snoop`` (pass)
 
-Not a fault but close to a limit: the distinct-miss target has about 2%
-margin (126 to 131 cycles of miss-buffer occupancy against 133 allowed), and
-forwarding a CAS result into a following ADD takes about 2.0 ns of the 2.35 ns
-cycle.
+Two cases are not faults but sit close to a limit. The distinct-miss target
+has about 2% margin (126 to 131 cycles of miss-buffer occupancy against 133
+allowed), and ``make perf-distinct-miss`` measures the resulting rate. Forwarding a CAS result
+into a following ADD takes about 2.0 ns of the 2.35 ns cycle, and no timing
+run of the full block has checked it yet.
 
 Model-checking findings
 -----------------------
 
 The rumur models of the protocol and of the pipeline produced the
-counterexamples below, each with its fix turned off. The models and their
-sizes are described in the model-checking notes. MC1, MC2 and MC4 to MC9
+counterexamples below, each with its fix turned off, and ``make model``
+finds every one of them again. The models and their sizes are described in
+the model-checking notes. MC1, MC2 and MC4 to MC9
 reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
 
 .. list-table::
@@ -199,67 +204,67 @@ reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
        writeback slot, overwrites the next owner's update (same as SR3).
      - data corruption
      - the home node discards the data and still returns WB_ACK
-     - test_mc1_wb_discard (top_model_cases, passes)
+     - ``top_model_cases::test_mc1_wb_discard`` (pass)
    * - MC2
      - WB_ACK overtakes a snoop and the snoop is held on the re-acquire
        (same as SR5).
      - hang
      - the home node withholds WB_ACK behind earlier snoops
-     - test_mc2_wb_ack_hold (top_model_cases, passes)
+     - ``top_model_cases::test_mc2_wb_ack_hold`` (pass)
    * - MC3
      - A resent copy overtaken by a later flit that acknowledges its
        sequence falls below the window and is answered PROTOCOL_ERROR after
        the original's OK.
      - two different responses
      - the mesh delivers one requester's flits in order
-     - test_mc3_req_order (top_model_cases, passes)
+     - ``top_model_cases::test_mc3_req_order`` (pass)
    * - MC4
      - A timed-out miss buffer is released, and its late GRANT is an
        unexpected message.
      - hang
      - the miss buffer stays until the late grant
-     - test_mc4_timeout_keeps_buffer (top_model_cases, passes)
+     - ``top_model_cases::test_mc4_timeout_keeps_buffer`` (pass)
    * - MC5
      - Back-to-back requests for one line both start chains (same as DR1).
      - data corruption
      - line bypass from allocation into lookup
-     - test_mc5_alloc_bypass (top_model_cases, passes)
+     - ``top_model_cases::test_mc5_alloc_bypass`` (pass)
    * - MC6
      - A copy one cycle behind its original is allocated again (same as
        DR1).
      - duplicated update
      - (rid, seq) handled in one cycle, so the copy sees IN_FLIGHT
-     - test_mc6_seq_bypass (top_model_cases, passes)
+     - ``top_model_cases::test_mc6_seq_bypass`` (pass)
    * - MC7
      - A victim pick takes a way that a same-cycle hit relies on (same as
        DR2).
      - data corruption
      - a hit pins the way in its lookup cycle
-     - test_mc7_same_cycle_pin (top_model_cases, passes)
+     - ``top_model_cases::test_mc7_same_cycle_pin`` (pass)
    * - MC8
      - Back-to-back ADDs on one granule, the second reads stale data (same
        as DR3).
      - data corruption
      - read skip and forwarding per granule
-     - test_mc8_forward (top_model_cases, passes)
+     - ``top_model_cases::test_mc8_forward`` (pass)
    * - MC9
      - A timeout drops the fill pin, and the late fill writes a way no
        longer reserved for its line (same as DR7).
      - data corruption
      - fill pin kept until the late grant
-     - test_mc9_timeout_pin (top_model_cases, passes)
+     - ``top_model_cases::test_mc9_timeout_pin`` (pass)
    * - MC10
      - A victim pick takes a way whose snoop read-out is pending, so the
        line is read out twice and written back after it was given up.
      - data corruption
      - a way held or read out for a snoop counts as pinned
-     - test_mc10_snoop_pin (top_model_cases, passes)
+     - ``top_model_cases::test_mc10_snoop_pin`` (pass)
    * - MC11
      - A strict age-order miss arbiter waits on a head that cannot get a
        way while the chain pinning that way waits to re-acquire it.
      - hang
      - the miss arbiter takes the oldest head that can get a way now
-     - test_mc11_miss_skip (top_model_cases, passes)
+     - ``top_model_cases::test_mc11_miss_skip`` (pass)
    * - MC12
      - The hold budget was counted two registers after the snoop match, and
        operations picked meanwhile were not charged, so up to six ran after
@@ -267,7 +272,7 @@ reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
      - snoop bound exceeded
      - the cache arms the budget one cycle after the match and an operation
        picked in the match cycle is charged
-     - test_mc12_hold_count_late (top_hold, passes)
+     - ``top_hold::test_mc12_hold_count_late`` (pass)
 
 The pipeline model was first written with a request ordered ahead of a
 snoop that meets it in the same cycle. It now runs in the RTL's order (snoop
@@ -277,9 +282,8 @@ Findings after the RTL
 ----------------------
 
 The small-size proofs, the long fault seeds and the directed tests found the
-faults below in the RTL. The first is a gap between the plan and the RTL of
-DR11, the others are new. The last column gives the result of the last
-``make test`` run before this table was written.
+faults below in the RTL. RT3 is a gap between the plan and the RTL of DR11,
+and the others are new.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +302,7 @@ DR11, the others are new. The last column gives the result of the last
      - snoop bound exceeded, hang
      - round-robin pick across the snoop slots for the sender, the read-out
        register and the writeback RAM read
-     - coh_bmc (``make formal``, passes), test_held_snoop_beside_miss_stream (top_snoop_fair, passes)
+     - ``make formal`` task coh_bmc (pass), ``top_snoop_fair::test_held_snoop_beside_miss_stream`` (pass)
    * - RT2
      - A GRANT carries poison bits. The tag stage marks the way as having
        seen an uncorrectable error, and the way is quarantined when its
@@ -306,7 +310,7 @@ DR11, the others are new. The last column gives the result of the last
      - lost capacity, counters wrong
      - the way is marked only by an uncorrectable read, the poison bit is
        still stored and written back with the line
-     - test_poisoned_grant_not_quarantined (top_faults, passes), poisoned_line_quarantine (rfa_cache, passes)
+     - ``top_faults::test_poisoned_grant_not_quarantined`` (pass), ``rfa_cache::poisoned_line_quarantine`` (pass)
    * - RT3
      - A one-word ADD stream writes its bank every cycle with its reads
        skipped by forwarding. A chain head that needs a read of the same
