@@ -121,6 +121,19 @@ Left out
 - More than one copy of a sequence waiting in s_req at a time.
 - More than one fault per run in the passing runs. Two faults with the
   agent ran past five minutes.
+- Opcodes and values. Every execution adds one to the line's version, so
+  CMP_FAIL and POISONED never occur, and a failed atomic leaving memory
+  unchanged is not checked.
+- Bad acks and decode errors. A requester acks only sequences it holds a
+  final response for, and an ack past a slot that is not DONE is a model
+  error, so PROT_ERR_COUNT acks and PROTOCOL_ERROR for a malformed request
+  are not reached. PROTOCOL_ERROR arises only outside the window.
+- The pipeline. An atomic executes in one rule at its chain head, so every
+  same-cycle race of the RTL is left to the pipeline model.
+- Timer values. A miss timeout may fire at any point while the acquire is
+  outstanding, and no latency bound is checked.
+- Reset, home-channel parity errors (an unexpected home message is a model
+  error) and ``m_evt``.
 
 Properties
 ~~~~~~~~~~
@@ -238,6 +251,18 @@ Left out
   it at these sizes.
 - The hold count of four, cut to two so that it bites with three entries.
 - A second beat. The miss buffer is released when its fill issues.
+- The pipeline depth. The model has three stages (read, execute, write) and
+  a one-cycle SRAM read, where the RTL issues in S4, reads over S5 and S6 and
+  writes in S10, or S12 for FADD. Forwarding and the read skip are checked
+  only at the model's distances.
+- Responses and the deduplication window. A request that finds no free
+  tracker entry is dropped without an answer, and a copy is only ever of the
+  last request, so replay, RETRY and the pool are not modeled.
+- The home-node messages. The home never answers RETRY, and a read-out writes
+  memory at once with no WRITEBACK or WB_ACK.
+- Snoop types and the dirty flag. Every snoop that holds or hits a line reads
+  it out.
+- Poison, SRAM errors, quarantine and reset.
 
 Properties
 ~~~~~~~~~~
@@ -279,58 +304,119 @@ Choices where the plan is silent
 Results
 -------
 
-Measured with ``dv/murphi/run_models.sh`` on one core of a shared machine.
-States are the verifier's count, and seconds are the wall time of the
-verifier alone.
+The figures below are from one run of ``make model`` on a shared machine.
+Every run gave its expected result, and the whole target took about eight
+minutes, most of it in generating and compiling the 18 verifiers. States are
+the verifier's own count, and seconds are the wall time of the verifier
+alone. For a counterexample run the states are those explored until the
+violation was reported, and the last column is the message the script
+requires.
 
 .. list-table::
    :header-rows: 1
+   :widths: 26 22 14 8 30
 
    * - run
      - fixes
      - states
      - seconds
-     - result
+     - verifier reports
    * - msg
      - all on
      - 2,328,467
-     - 116
-     - pass
+     - 121.1
+     - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 26
-     - pass
+     - 33.9
+     - no property violated
    * - pipe_2way
      - all on
      - 466,061
-     - 31
-     - pass
+     - 32.1
+     - no property violated
    * - pipe_1way
      - all on
      - 232,195
-     - 17
-     - pass
+     - 17.6
+     - no property violated
    * - pipe_2way_hold1
      - all on
      - 456,811
-     - 33
-     - pass
+     - 32.9
+     - no property violated
    * - pipe_1way_lookup_first
      - all on
      - 229,623
+     - 15.8
+     - no property violated
+   * - mc1_wb_discard
+     - ``FIX_WB_DISCARD`` off
+     - 474,811
+     - 11.5
+     - latest value kept at quiescence
+   * - mc2_wb_ack_hold
+     - ``FIX_WB_ACK_HOLD`` off
+     - 1,992,092
+     - 41.4
+     - deadlock
+   * - mc3_req_order
+     - ``FIX_REQ_ORDER`` off
+     - 29,960
+     - 0.6
+     - second response differs from the first
+   * - mc4_msg_timeout_pin
+     - ``FIX_TIMEOUT_PIN`` off
+     - 809
+     - 0.0
+     - GRANT without a waiting miss buffer
+   * - mc5_alloc_bypass
+     - ``FIX_ALLOC_BYPASS`` off
      - 15
-     - pass
+     - 0.0
+     - one chain head per line
+   * - mc6_seq_bypass
+     - ``FIX_SEQ_BYPASS`` off
+     - 80,343
+     - 3.2
+     - sequence executed twice
+   * - mc7_same_cycle_pin
+     - ``FIX_SAME_CYCLE_PIN`` off
+     - 88,199
+     - 3.0
+     - write to a way not held Unique
+   * - mc8_forward
+     - ``FIX_FORWARD`` off
+     - 60,122
+     - 2.1
+     - write differs from the serial replay
+   * - mc9_pipe_timeout_pin
+     - ``FIX_TIMEOUT_PIN`` off
+     - 13,189
+     - 0.5
+     - fill into a way reserved for another line
+   * - mc10_snoop_pin
+     - ``FIX_SNOOP_PIN`` off
+     - 49,557
+     - 1.7
+     - read-out of a line not held
+   * - mc11_miss_skip
+     - ``FIX_MISS_SKIP_BLOCKED`` off
+     - 202,337
+     - 17.2
+     - liveness property
+   * - mc12_hold_count_late
+     - all on, ``HOLD_DELAY = 2``
+     - 26,947
+     - 1.0
+     - more operations after the snoop than the hold count
 
 The pipeline runs use the RTL's tag-stage order except
 ``pipe_1way_lookup_first``. Their state counts include the ghost count of
 operations after a snoop match. The cover for a chain that acquires its own
 way again is not reached in the lookup-first order at one way, so that run
 leaves it out.
-
-Every counterexample run reports its expected violation in under a minute.
-MC2 is reported as a state with no enabled rule after about two million
-states, the others within a few thousand to a few hundred thousand.
 
 Findings
 --------
