@@ -443,6 +443,34 @@ from the positions.
      - 128
      - Old value, zero-extended, or a barrier word
 
+.. list-table:: Response status codes
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - executed
+   * - 1
+     - CMP_FAIL
+     - executed, compare failed or barrier generation mismatch, no write
+   * - 2
+     - POISONED
+     - executed on poisoned or uncorrectable data, no write
+   * - 3
+     - RETRY
+     - not executed, may be sent again
+   * - 4
+     - PROTOCOL_ERROR
+     - not executed, malformed or outside the window
+   * - 7
+     - SYNC
+     - credit recovery, not a response
+
+Codes 5 and 6 are never sent.
+
 .. list-table:: m_evt flit (25 bits)
    :header-rows: 1
    :widths: 20 15 10 55
@@ -868,10 +896,10 @@ Execution
 
 An atomic executes only while the unit holds its line Unique, exactly once per
 admitted request. Poisoned or uncorrectable data is never returned as a value
-and never written back without its poison bit. An atomic that reads a poisoned
-or uncorrectable granule (either granule for CAS128) does not write and is
-answered POISONED. Poison on a granule is cleared only by the home node, with
-a new grant of the line.
+and never written back without its poison bit. An operation that reads a
+poisoned or uncorrectable granule (either granule for CAS128) does not write
+and is answered POISONED. This includes LOAD and MON_ARM. Poison on a granule
+is cleared only by the home node, with a new grant of the line.
 
 Ordering
 ~~~~~~~~
@@ -1095,7 +1123,8 @@ its request flit on ``s_req``. The bound assumes:
 * ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
   credited acquire is granted within ``L``
 * ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
-* the home node follows the snoop-rate rule above
+* the home node sends at most one snoop per line per GRANT, as required
+  under Home-node protocol
 * ``MISS_TIMEOUT`` is zero or larger than ``L + D``, so no miss timeout
   fires, and there is no home-channel error
 
@@ -1219,8 +1248,10 @@ lines involved, and a reset is the way to recover.
 Errors and containment
 ----------------------
 
-SRAM words carry SECDED. Every corrected error is counted in CORR_COUNT and
-every uncorrectable one in UNCORR_COUNT, and both are logged in ERR_LOG.
+SRAM words carry SECDED. Every read that finds a correctable error counts
+once in CORR_COUNT, and every read that finds an uncorrectable one counts
+once in UNCORR_COUNT. A flipped word that is read twice before it is
+rewritten therefore counts twice. Both kinds are logged in ERR_LOG.
 
 .. list-table:: Error outcomes
    :header-rows: 1
@@ -1282,6 +1313,17 @@ A failed CAS or CAS128 and every error case leave memory unchanged. A
 quarantined way is never used again until reset, and its line is written back
 with its poison bits. The response pool is kept in two copies in separate
 RAMs, written together.
+
+Scrub
+~~~~~
+
+While CTRL.SCRUB_EN is set and SCRUB_INTERVAL is not zero, the scrub reads
+one resident line every SCRUB_INTERVAL cycles. It reads only a line whose
+chain is empty and that has nothing in flight, and the line stays pinned
+while it is read. An error found by the scrub is counted, logged and
+contained like one found by any other read. A single-bit error is written
+back corrected, and a double-bit error leaves the granule poisoned. The scrub
+sends nothing on the ports and changes no data.
 
 Reset
 -----
@@ -1355,7 +1397,8 @@ read zero.
      - [5:0] causes
      - RW
      - 0x0E
-     - ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE bits
+     - ``irq`` is high while a cause is set in both IRQ_STATUS and
+       IRQ_ENABLE
    * - 0x018
      - MISS_TIMEOUT
      - [23:0] CYCLES
@@ -1473,13 +1516,19 @@ IRQ causes, one bit each in IRQ_STATUS and IRQ_ENABLE:
      - REQ_PARITY
      - an ``s_req`` parity drop
 
+A cause that is set in the same cycle as a W1C write to its IRQ_STATUS bit
+stays set, so no event is lost to a clear.
+
 ERR_LOG holds the first SRAM error after VALID was cleared, except that an
 uncorrectable error replaces a logged correctable one. The RAM field is 0 for
 cache data, 1 for tracker operands, 2 for pool copy 0, 3 for pool copy 1, 4
 for writeback slots and 5 for the barrier table. ROW is the row within that
-RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits) and
-for writeback slots ``{slot[3:0], beat}``. SYNDROME is the check-bit
-syndrome, zero-extended.
+RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits), for
+writeback slots ``{slot[3:0], beat}`` and for the barrier table the barrier
+ID. For tracker operands and the pool copies it is the entry, which is not
+seen at the ports. SYNDROME is the check-bit syndrome, zero-extended. This
+document does not fix the SECDED code, so the syndrome of a flip in a data
+bit is not given here.
 
 HOME_ERR_LOG holds the first home-channel error after VALID was cleared.
 CHANNEL is 0 for ``s_hgnt`` and 1 for ``s_snp``. KIND is 0 for a parity error
