@@ -21,8 +21,7 @@ value.
 
 This is not release 1.0. The RTL, the testbench and the sign-off checks in CI
 are complete, but one known hang remains, the full block has not been
-synthesized, and only rfa_ingress has been through layout (see the known
-issues).
+synthesized, and only rfa_ingress has been through layout.
 
 ## Features
 
@@ -34,9 +33,9 @@ runs in the top-level tests through the ports.
   canonical NaN), and CAS128.
 - 64 tracker entries with a line CAM, one chain per line and age-ordered
   issue, so same-line atomics take effect in arrival order.
-- A 16 KB, 4-way cache of 64-byte lines in eight single-port banks, SECDED
-  per 64 bits, a poison bit per granule, same-granule forwarding so one word
-  completes an atomic per cycle, and a background scrub.
+- A 16 KB, 4-way cache of 64-byte lines in eight single-port banks, with
+  SECDED per 64 bits, a poison bit per granule, same-granule forwarding for
+  one completion per cycle on one word, and a background scrub.
 - A window of 8 sequences for each of 128 requesters, merge of a copy that
   arrives while its original is in flight, bit-exact replay from a response
   pool kept in two copies, and credit recovery for dropped flits.
@@ -46,50 +45,46 @@ runs in the top-level tests through the ports.
 - 256 hardware barriers with generations and staged member counts, 128
   address monitors with WAKE events, error counters and logs, line
   quarantine, the interrupt, and the APB4 register block (`sw/rfa_regs.h`).
-- Build options `ENABLE_FP`, `ENABLE_CAS128` and `ENABLE_SYNC` (all on by
-  default).
+- Build options `ENABLE_FP`, `ENABLE_CAS128` and `ENABLE_SYNC`, all on by
+  default.
 
-## Layout
-
-| folder | contents |
-|---|---|
-| `rtl/` | RTL, file lists `rfa.f` (default build) and `rfa_min.f` (no FP, CAS128 or sync), `rfa_sva.f` (bound checkers in `rtl/sva/`), shared widths `rfa_widths.vh` and localparams `rfa_defs.vh` |
-| `dv/` | cocotb testbench (`dv/tb`), benches (`dv/tests`), test inputs (`dv/tests/cases`), gate-level runner (`dv/gate`), Murphi models (`dv/murphi`), mutants (`dv/mutants`), coverage scripts (`dv/coverage`) |
-| `formal/` | SymbiYosys proofs |
-| `doc/` | specification (`interface.rst`), microarchitecture, design review, verification plan, model checking, formal, coverage, implementation |
-| `sw/` | C register header |
-| `syn/` | ASAP7 synthesis and layout set-up for the OpenROAD flow |
+The RTL is in `rtl/`, with the file lists `rfa.f` (default build), `rfa_min.f`
+(no FP, CAS128 or sync) and `rfa_sva.f` (the bound checkers in `rtl/sva/`).
+The interface specification is `doc/interface.rst`, and `doc/index.rst` lists
+the other engineering notes.
 
 ## Build and test
 
-The test command is:
+CI runs `.ci/run`, which installs the Python packages (cocotb 2.1.0,
+cocotb-coverage 2.0, softfloatpy) and calls `make ci`. The tools must be on
+PATH: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
+with `yosys-smtbmc` and `yices-smt2`, and eqy. Every target takes
+`BUILD=<folder>` (default `build`), and `make test` runs `JOBS` benches at
+once (default the number of cores).
 
-```
-make ci
-```
+| target | what it runs | in `make ci` |
+|---|---|---|
+| `make lint` | Verilator -Wall and slang on the default and the minimal build, with and without the checkers, and on each leaf module, and a Verible format check of every RTL and checker file | yes |
+| `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
+| `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on | yes |
+| `make coverage` | line, branch, cover-property and functional coverage | yes |
+| `make formal` | the SymbiYosys proofs in `formal/` | yes |
+| `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt` | yes |
+| `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
+| `make model` | the 18 rumur runs of the two models in `dv/murphi`, about eight minutes on one core. It needs the `rumur` package and a C compiler. | no |
+| `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`). | no |
+| `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>` | no |
+| `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist. | no |
+| `make format` | Verible formatting of the RTL in place | no |
 
-It runs `make lint` (Verilator -Wall and slang on the default and the minimal
-build, and a Verible format check of every RTL and checker file), `make elab`
-(Yosys reads both builds and fails on a latch, a combinational loop, an
-undriven or a multiply driven net), `make test` (every cocotb bench under
-`dv/tests` on Verilator with assertions on), then `make coverage`, `make
-formal` and `make mutants` side by side. CI runs `.ci/run`, which installs
-the Python packages and calls `make ci`. The tools expected on PATH are
-Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys and eqy.
-
-Other targets, all outside CI: `make perf-hit-latency`, `make
-perf-contended-add` and `make perf-distinct-miss` run one performance target
-each, `make model` runs the rumur models (it needs the `rumur` package),
-`make synth` synthesizes `rfa_top` (or one unit with `SYN_DESIGN=<unit>`),
-`make pnr` lays out the units one after another, and `make netlist-check`
-simulates the synthesized netlist in Icarus Verilog (see
-`doc/implementation.rst`). `make format` formats the RTL with Verible.
+`make lint`, `make elab` and `make test` run side by side in `make ci`, and
+then coverage, formal and mutants do. A test listed in `dv/known_failures.txt`
+is reported but does not fail `make test`.
 
 ## Measured results
 
-Cycle figures are from the cocotb benches on Verilator. Each performance
-target has its own make target, and `make test` runs all three in the bench
-`top_targets`.
+Cycle figures are from the cocotb benches on Verilator. `make test` also runs
+the three performance tests of the bench `top_targets`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -97,19 +92,19 @@ target has its own make target, and `make test` runs all three in the bench
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 178 of 179 pass; the one failure is the listed `top_starve` test (see the known issues) | `make test` |
+| tests | all pass | 178 of 179 pass, and the failure is the listed `top_starve` test | `make test` |
 | line coverage of the RTL units | 90% | 99.7% | `make coverage` |
 | branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.2% | `make coverage` |
 | SystemVerilog cover properties | every one | 45 of 49, the four misses listed in `dv/coverage/known_misses.txt` | `make coverage` |
 | functional cover points of the test plan | every bin | every bin | `make coverage` |
 | formal proofs | pass | 12 tasks pass: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, rfa_coh held-snoop answer to depth 60 (2 miss buffers, 2 snoop slots), one cover task | `make formal` |
-| mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data): 32 killed, 2 waived, rows 13 and 25 open (see the known issues); eight units in CI, all but rfa_alu and rfa_dedupe | `make mutants` |
+| mutants | every row killed or proved, at most two waived | 36 rows (18 control, 18 data), of which 32 are killed, 2 waived, and rows 13 and 25 open. Eight units are in CI, all but rfa_alu and rfa_dedupe | `make mutants` |
 | rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
 | CI time on the 8-core machine | about 30 minutes | 1,796 s (30 minutes) for `.ci/run` on a clean clone, with a layout run on three cores beside it | `make ci` |
 
-Synthesis and layout figures on ASAP7 at 2.35 ns, before placement, data pins
-only. Only the units below have been synthesized on their own; every unit
-port then gets the 700 ps link delays, so paths between units are not timed.
+Synthesis figures are on ASAP7 at 2.35 ns, timed before placement on data pins
+only. Each unit below was synthesized on its own, with the 700 ps link delays
+on every unit port, so the paths between units are not timed.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
@@ -118,12 +113,28 @@ port then gets the 700 ps link delays, so paths between units are not timed.
 | rfa_alu | 11,726 | not recorded | +448 ps | not recorded | `make synth SYN_DESIGN=rfa_alu` |
 | rfa_top | not finished | | | | `make synth` |
 
-Layout (`make pnr SYN_DESIGN=rfa_ingress`, unit by unit as the requirements
-allow past 40,000 cells) has been completed for rfa_ingress alone: 20,596
-cells and 2,811 um2 after layout, every net routed, no router DRC violation,
-worst setup slack +373 ps (slow corner) and +734 ps (fast corner), worst hold
-slack +62 ps (slow) and +33 ps (fast). The reset check from X of `make
-netlist-check SYN_DESIGN=rfa_ingress` passes on its synthesized netlist.
+The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit.
+Layout has been completed for rfa_ingress alone (`make pnr
+SYN_DESIGN=rfa_ingress`).
+
+| design | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
+|---|---|---|---|---|---|
+| rfa_ingress | 20,596 | 2,811 um2 | +373 ps, +734 ps | +62 ps, +33 ps | `make pnr SYN_DESIGN=rfa_ingress` |
+
+Every net of rfa_ingress is routed with no router DRC violation. The reset
+check from X of `make netlist-check SYN_DESIGN=rfa_ingress` passes on its
+synthesized netlist.
+
+## What was run for this release
+
+- `make ci` passed in CI on the previous revision, with the figures above.
+  The one failing test is listed in `dv/known_failures.txt`.
+- `make model` passes, with all 18 runs as expected.
+- `make synth` of the full block was not run to completion (see the known
+  issues), so there is no timing for `rfa_top`.
+- `make pnr` was not run to completion beyond rfa_ingress, and `make
+  netlist-check` has not run on an `rfa_top` netlist, so the smoke test has
+  not run on a netlist.
 
 ## Known issues
 
@@ -131,54 +142,54 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 
 - Synthesis of the full block does not finish. Two runs of `make synth` with
   the flow's hierarchical option (one with the area script) sat in ABC on
-  `rfa_cache_tags` for over 90 minutes (about 108,000 to 135,000 generic
-  gates in that one module) and were stopped. A run of rfa_tracker alone sat
-  in ABC for 47 minutes. The tag stage's read-modify-write of the way-state
-  vector and the tracker's per-entry chain muxes are the likely causes and
-  are not rewritten yet. So there is no cell count, area or timing for
-  `rfa_top`, and timing at 425 MHz is known only for the units in the table.
-- Layout: `make pnr` has completed for rfa_ingress alone. The other nine
-  units have not been laid out, and `make netlist-check` has not run on an
-  `rfa_top` netlist, so the smoke bench has not run on a netlist. The reset
-  check from X passed on the unit netlists of rfa_ingress and rfa_resp.
-- The issue pick of rfa_tracker (history match, chain-state mux, 64-entry age
-  matrix, encoder and chain update in one cycle) has no timing figure yet,
-  nor do the cache tag stage, the dedupe classification and the FADD rounding
-  stage inside the full block.
-- Known hang (design review RT3): a chain head that needs a read of a bank
+  `rfa_cache_tags` for over 90 minutes, at about 108,000 to 135,000 generic
+  gates in that one module, and were stopped. A run of rfa_tracker alone sat
+  in ABC for 47 minutes. The likely causes are the tag stage's
+  read-modify-write of the way-state vector and the tracker's per-entry chain
+  muxes, which are not rewritten yet. There is therefore no cell count, area
+  or timing for `rfa_top`, and timing at 425 MHz is known only for the units
+  in the table.
+- Only rfa_ingress has been laid out. The other nine units have not, and
+  `make netlist-check` has not run on an `rfa_top` netlist, so the smoke
+  bench has not run on a netlist. The reset check from X passed on the unit
+  netlists of rfa_ingress and rfa_resp.
+- There is no timing figure yet for the issue pick of rfa_tracker (history
+  match, chain-state mux, 64-entry age matrix, encoder and chain update in
+  one cycle), nor for the cache tag stage, the dedupe classification and the
+  FADD rounding stage inside the full block.
+- Known hang (design review RT3). A chain head that needs a read of a bank
   that a one-word ADD stream writes every cycle waits until the stream ends,
-  so a snoop held on its line can wait without bound under a stream that
-  never ends. The test `top_starve::test_held_snoops_beside_bank_stream`
-  fails (worst snoop answered after 3,920 cycles) and is listed in
+  so a snoop held on its line can wait without bound under an endless
+  stream. `top_starve::test_held_snoops_beside_bank_stream` fails (worst
+  snoop answered after 3,920 cycles) and is listed in
   `dv/known_failures.txt`. A guard that lets only the oldest blocked head
-  issue after 16 blocked cycles passed that test and every other bench but
+  issue after 16 blocked cycles passed that test and every other bench, but
   brought `top_cases::test_dr11_stream_with_bank_conflicts` to 0.895 per
-  cycle, under its 0.9 check, so it has not landed. A release cannot
-  carry this hang.
-- The response bound of the specification is derived from the pipeline, but
-  the worst-case test `top_bound` reaches only about half of it (2,091 of
-  6,030 cycles without RETRY), because the yield seldom picks a chain that is
-  making progress.
+  cycle, under its 0.9 check, so it has not landed. A release cannot carry
+  this hang.
+- The worst-case test `top_bound` reaches only about half of the
+  specification's response bound (2,091 of 6,030 cycles without RETRY),
+  because the yield seldom picks a chain that is making progress.
 - Mutant row 13 (rfa_dedupe, the replay push) survived its test in the last
   CI run, after the tracker checker was relaxed for the one-cycle way
-  overlap, where it was killed in the run before. No catching test is known,
-  so rfa_dedupe is out of `make mutants`.
+  overlap. It was killed in the run before. No catching test is known, so
+  rfa_dedupe is out of `make mutants`.
 - Mutant row 25 (rfa_alu, a constant in the branch built without CAS128) is
-  no longer proved: its eqy set-up passed before the forwarding pick moved
+  no longer proved. Its eqy set-up passed before the forwarding pick moved
   into `rfa_alu_fwd` and now fails on the result register's partition. So
   rfa_alu is out of `make mutants`, and the row has no catching test.
 - The four-slot bound of the held-snoop answer in the bound checker (80
   cycles) has no full proof. The proof covers two snoop slots.
 - The quarantine scan counts usable ways from the logged quarantine state,
-  which may lag a request by a cycle, so two ways of one set quarantined close
-  together might leave a set with no usable way. This is reasoned, not
-  tested.
-- Cover points not reached: `c_buffer_full` and `c_withheld` in the ingress
-  checker, `c_hold_judged` in the rfa_coh proof twin and `c_request_waits` in
-  the hold-request checker, each with its reason in
-  `dv/coverage/known_misses.txt`. Because `c_hold_judged` is never reached,
-  the simulation twin of the held-snoop bound has judged no hold, and the
-  bound is shown only by the small-size proof.
+  which may lag a request by a cycle, so two ways of one set quarantined
+  close together might leave the set with no usable way. This is reasoned,
+  not tested.
+- Four cover points are not reached, each with its reason in
+  `dv/coverage/known_misses.txt`: `c_buffer_full` and `c_withheld` in the
+  ingress checker, `c_hold_judged` in the rfa_coh proof twin and
+  `c_request_waits` in the hold-request checker. Because `c_hold_judged` is
+  never reached, the simulation twin of the held-snoop bound has judged no
+  hold, and the bound is shown only by the small-size proof.
   `c_buffer_full` asks for nine flits held while eight s_req credits allow
   only eight, so either the cover or the buffer depth is one too large.
 - The cache hands a yielded way to a new miss one cycle before the tracker
@@ -190,8 +201,8 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   because every count up to four gives a legal order at the ports.
 - Three or more SRAM flips piling up in one row between rewrites are beyond
   SECDED and can be miscorrected silently. The fault tests keep at most one
-  flip pending per row. No test makes double flips in the operand RAM, the
-  writeback slots or the barrier table at random.
+  flip pending per row. No test makes double flips at random in the operand
+  RAM, the writeback slots or the barrier table.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
 - A monitor armed in the same cycle as an event on its line may send one
