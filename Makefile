@@ -1,5 +1,3 @@
-# Lint, elaboration and tests of the Ribbonfish-AMO RTL.
-
 PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
