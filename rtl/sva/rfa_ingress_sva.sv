@@ -44,7 +44,7 @@ module rfa_ingress_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
 
   a_buffer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) + int'(head_valid_reg) <= RFA_REQ_CREDITS + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) + int'(head_valid_reg) <= RFA_REQ_CREDITS);
 
   a_credit_balance :
   assert property (@(posedge clk) disable iff (!rst_n) (int'($signed(
@@ -101,8 +101,10 @@ module rfa_ingress_sva #(
   assert property (@(posedge clk) !rst_n |=> !s_req_credit || $past(rst_n));
 
   // CORNERS
+  // Every s_req credit in use. The FIFO never fills, because the head register holds one of
+  // the flits.
   c_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) fifo_full && head_valid_reg);
+  cover property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) + int'(head_valid_reg) == RFA_REQ_CREDITS);
 
   c_imm_stall :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid_reg && !head_fire);
