@@ -205,6 +205,11 @@ by side on one model. They are part of CI.
    * - ``top_bound``
      - default
      - the response bound on its worst case
+   * - ``top_reach``
+     - default
+     - cover points and error cases that the other benches do not reach: the
+       full input buffer, ways quarantined close together, random double flips
+       outside the cache
 
 .. list-table:: Test plan
    :header-rows: 1
@@ -473,6 +478,45 @@ Each target test prints one line in the form
 ``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
 is missed. The targets are those of the requirements.
 
+Bench top_reach
+~~~~~~~~~~~~~~~
+
+test_buffer_full_behind_retry fills the tracker with 64 misses that the home
+node holds for 1,500 cycles and withholds the ``m_rsp`` credits while eight
+more requesters send. Their RETRY answers use up the response credits, so the
+head of the input buffer stalls and all eight ``s_req`` credits stay in the
+buffer for 150 cycles, which reaches ``c_buffer_full``. Once the credits
+return, every request must complete, and RETRY_COUNT, PROT_ERR_COUNT and
+COMPLETION_COUNT must match what the requesters saw.
+
+test_quarantine_ways_together makes one double flip in bank 0 of every way of
+a full set, one way per cycle. ADDs on the flipped granules then arrive one to
+three cycles apart, on all four lines or on the last two after two ways were
+quarantined one at a time. Every ADD must be answered POISONED, and
+QUARANTINE_COUNT must read 3 because the last usable way is refused, with
+UNCORR_COUNT 4, CORR_COUNT 0, ERR_LOG and ERR_LOG_ROW on the first flip and
+COMPLETION_COUNT exact. 48 ADDs on eight lines of the set must then complete
+through the one usable way. In two more cases misses to new lines of the set
+arrive with the reads. A line can then be taken as a victim before its chain
+drains, so these cases check only that at most three ways are quarantined.
+
+test_random_double_flips runs 6,400 requests from 32 requesters (counter ADDs,
+integer operations and CAS128 on sets with six lines on four ways, FADD, and
+barrier operations on six barriers) with snoops and credit backpressure. Every
+40 to 120 cycles two random bits of a row not flipped before are inverted in
+the operand RAM, a writeback slot or the barrier table. A barrier row is
+flipped only while no operation on it is in flight, so every later operation
+on that barrier must be answered POISONED. A slot is flipped while the
+``m_hreq`` credits are held back for 80 cycles, so that victims wait in their
+slots. Every other POISONED atomic must be explained by its own operand flip
+made while it was in the unit, or by poison that a flipped slot put in the
+home image before it was answered. The rest of the traffic must match the
+model, the counter sums and the final image. UNCORR_COUNT must equal the
+errors seen at the ports, plus at most the flipped slot beats that left
+already poisoned. CORR_COUNT and QUARANTINE_COUNT must stay zero, every
+ERR_LOG entry polled during the run must name a flipped row, and a flip in
+each of the three RAMs must reach data.
+
 Cover points
 ------------
 
@@ -613,9 +657,11 @@ Not covered yet
   flips made. CORR_COUNT is only checked to be non-zero, because a single flip
   can be read more than once before it is rewritten, or never. That every
   single flip was corrected is judged from the replay and the final image.
-* No test makes double flips in the operand RAM, the writeback slots or the
-  barrier table. At random, the line or request they hit is not known at the
-  ports, and no directed test for them is written yet.
+* A double flip in a writeback slot whose beat already carried poison leaves
+  no trace at the ports, so test_random_double_flips bounds UNCORR_COUNT from
+  above by those beats instead of checking it exactly. Operand and slot flips
+  that a write covered before any read are not seen at all, and the operand
+  rows are picked without knowing which entry a request holds.
 * The response bound is not checked in ``top_faults_seed1`` to
   ``top_faults_seed8``, because the home node answers RETRY there.
 * The SRAM injection port of the RAM wrappers has no written rule for a flip
