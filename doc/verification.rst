@@ -207,9 +207,9 @@ by side on one model. They are part of CI.
      - the response bound on its worst case
    * - ``top_reach``
      - default
-     - cover points and error cases that the other benches do not reach: the
-       full input buffer, ways quarantined close together, random double flips
-       outside the cache
+     - cases that the other benches do not reach: the full input buffer, ways
+       quarantined close together, random double flips outside the cache, and
+       the response bound with every usable way of a set held by snooped chains
 
 .. list-table:: Test plan
    :header-rows: 1
@@ -516,6 +516,21 @@ errors seen at the ports, plus at most the flipped slot beats that left
 already poisoned. CORR_COUNT and QUARANTINE_COUNT must stay zero, every
 ERR_LOG entry polled during the run must name a flipped row, and a flip in
 each of the three RAMs must reach data.
+
+test_bound_four_snooped_ways and test_bound_one_usable_way aim at the wait for
+a way in the response bound, with the home latency at 120 cycles, WB_ACK 112
+cycles after its WRITEBACK and the mesh returning credits at once. Seven
+requesters keep ADDs queued on the hot lines of one set, which the home node
+snoops one cycle after every GRANT, as its snoop rule allows. A side line of
+the same set gets 40 ADDs from one requester. The first test has four hot
+lines and all four ways usable. The second quarantines three ways first (as
+in test_quarantine_ways_together) and has one hot line. Each test prints the
+worst latency on the hot and the side lines and checks every request against
+the bound without RETRY, ``B`` = 6,030 cycles. Both fail, because a snooped
+line keeps its way (REACQ) and always has a hold running, so it is never the
+oldest pinned chain that the set-pressure yield takes. The side line waits
+until the hot traffic ends, 8,536 and 16,712 cycles in ``make test`` (bench
+``top_reach``).
 
 Cover points
 ------------

@@ -555,3 +555,86 @@ async def test_random_double_flips(dut):
     env.log.info("%s", text)
     print(text, flush=True)
     raise_errors(env, errors)
+
+
+# RESPONSE BOUND WITH ONE USABLE WAY
+
+BOUND_LATENCY = 120
+BOUND_SET = 50
+BOUND_POISON_BANK = 7
+
+
+async def quarantine_three_ways(env, set_index, bank):
+    """Double flips in one bank of a full set, each read once, leave one usable way."""
+    residents = [line_addr(set_index, tag) for tag in range(1, D.NUM_WAY + 1)]
+    for resident in residents:
+        await env.do(0, D.OP_LOAD, D.SIZE_64, resident)
+    mask, _ = double_flip("cache_data")
+    env.tolerance.cache_dbe_sets.add((set_index, bank))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", bank, spec.cache_row(set_index, way), mask)
+    await env.run(cycles=D.NUM_WAY + 2)
+    for resident in residents:
+        answer = await env.do(0, D.OP_LOAD, D.SIZE_64, resident + 8 * bank)
+        require(answer.final[1] == D.ST_POISONED,
+                f"LOAD on a double flip answered {answer.final[1:]}")
+    for _ in range(200):
+        if await env.read_reg("QUARANTINE_COUNT") == D.NUM_WAY - 1:
+            return
+    raise TestFailure("three ways of the set were never quarantined")
+
+
+async def starved_side_line(dut, seed, quarantine, deep_ops):
+    """Hot lines snooped after every grant hold every usable way of a set, while a side
+    line of the set waits for one."""
+    env = await make_env(dut, NAME, seed=seed, options=OPTIONS,
+                         home_latency=(BOUND_LATENCY, BOUND_LATENCY))
+    bound = spec.response_bound(BOUND_LATENCY, 1)
+    usable = D.NUM_WAY
+    if quarantine:
+        await quarantine_three_ways(env, BOUND_SET, BOUND_POISON_BANK)
+        usable = 1
+    env.home.wb_ack_delay = (BOUND_LATENCY - 8, BOUND_LATENCY - 8)
+    hot = [line_addr(BOUND_SET, 10 + index) for index in range(usable)]
+    side = line_addr(BOUND_SET, 20)
+    for addr in hot + [side]:
+        env.counter(addr)
+
+    def snoop_next_grant(cycle, line):
+        if line in {line_of(addr) for addr in hot}:
+            env.home.snoop_next_grant[line] = (D.SNP_INV_RET_DIRTY, 1)
+
+    env.home.acquire_hooks.append(snoop_next_grant)
+    start = len(env.finals)
+    for index, requester in enumerate(env.add_requesters(7, first=1, timeout=100000)):
+        for step in range(deep_ops):
+            requester.push(D.OP_ADD, D.SIZE_64, hot[(index + step) % usable], 1 + step)
+    side_requester = env.requester(8, timeout=100000)
+    for step in range(40):
+        side_requester.push(D.OP_ADD, D.SIZE_64, side, 1)
+    try:
+        await env.finish(bound=bound)
+    finally:
+        latencies = {}
+        for request in env.finals[start:]:
+            accepted = max(cycle for _, cycle in request.deliveries if cycle < request.final[0])
+            kind = "side" if request.addr == side else "hot"
+            latencies[kind] = max(latencies.get(kind, 0), request.final[0] - accepted)
+        text = (f"BOUND response with {usable} usable way{'s' if usable > 1 else ''} held "
+                f"by snooped chains: worst {latencies.get('hot', 0)} cycles on a hot line, "
+                f"{latencies.get('side', 0)} on the side line, bound {bound} cycles, "
+                f"{env.home.grants} grants, {env.home.snoop_count} snoops")
+        env.log.info("%s", text)
+        print(text, flush=True)
+
+
+@cocotb.test()
+async def test_bound_one_usable_way(dut):
+    """One usable way held by a chain snooped after every grant."""
+    await starved_side_line(dut, seed=94, quarantine=True, deep_ops=64)
+
+
+@cocotb.test()
+async def test_bound_four_snooped_ways(dut):
+    """Four usable ways held by chains snooped after every grant."""
+    await starved_side_line(dut, seed=95, quarantine=False, deep_ops=128)
