@@ -557,7 +557,7 @@ async def test_random_double_flips(dut):
     raise_errors(env, errors)
 
 
-# RESPONSE BOUND WITH ONE USABLE WAY
+# RESPONSE BOUND WITH SNOOPED WAYS
 
 BOUND_LATENCY = 120
 BOUND_SET = 50
