@@ -41,6 +41,24 @@ localparam integer RFA_BAR_W = `RFA_BAR_W;
 localparam integer RFA_GEN_W = `RFA_GEN_W;
 localparam integer RFA_CNT_W = `RFA_CNT_W;
 
+// UNIT SIZES
+localparam integer RFA_WAY_STATE_W = `RFA_WAY_STATE_W;
+localparam integer RFA_SNOOP_KIND_W = `RFA_SNOOP_KIND_W;
+localparam integer RFA_DQ_CLASS_W = `RFA_DQ_CLASS_W;
+localparam integer RFA_HOME_TYPE_W = `RFA_HOME_TYPE_W;
+localparam integer RFA_ALU_TAG_W = `RFA_ALU_TAG_W;
+localparam integer RFA_NUM_OP_GRAN = `RFA_NUM_OP_GRAN;
+localparam integer RFA_NUM_EVENT = `RFA_NUM_EVENT;
+localparam integer RFA_NUM_HOLD = `RFA_NUM_HOLD;
+localparam integer RFA_NUM_POOL_COPY = `RFA_NUM_POOL_COPY;
+localparam integer RFA_NUM_IRQ = `RFA_NUM_IRQ;
+localparam integer RFA_NUM_COUNT = `RFA_NUM_COUNT;
+localparam integer RFA_LOG_ROW_W = `RFA_LOG_ROW_W;
+localparam integer RFA_HOME_LOG_W = `RFA_HOME_LOG_W;
+localparam integer RFA_SCRUB_INTERVAL_W = `RFA_SCRUB_INTERVAL_W;
+localparam integer RFA_MISS_TIMEOUT_W = `RFA_MISS_TIMEOUT_W;
+localparam integer RFA_SYNC_IDLE_W = `RFA_SYNC_IDLE_W;
+
 // OPCODES
 localparam [4:0] RFA_OP_ADD = 5'd0;
 localparam [4:0] RFA_OP_AND = 5'd1;
@@ -151,9 +169,13 @@ localparam integer RFA_SNPRSP_W = `RFA_SNPRSP_W;
 localparam integer RFA_SNPRSP_PAR_W = `RFA_SNPRSP_PAR_W;
 
 // LINK CREDITS AT RESET
-localparam integer RFA_REQ_CREDITS = 8;
-localparam integer RFA_HGNT_CREDITS = 4;
-localparam integer RFA_SNP_CREDITS = 4;
+localparam integer RFA_REQ_CREDITS = `RFA_REQ_CREDITS;
+localparam integer RFA_HGNT_CREDITS = `RFA_HGNT_CREDITS;
+localparam integer RFA_SNP_CREDITS = `RFA_SNP_CREDITS;
+localparam integer RFA_RSP_CREDITS = `RFA_RSP_CREDITS;
+localparam integer RFA_EVT_CREDITS = `RFA_EVT_CREDITS;
+localparam integer RFA_HREQ_CREDITS = `RFA_HREQ_CREDITS;
+localparam integer RFA_SNPRSP_CREDITS = `RFA_SNPRSP_CREDITS;
 
 // SECDED WORDS
 localparam integer RFA_ROW_DATA_W = `RFA_ROW_DATA_W;

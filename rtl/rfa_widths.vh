@@ -63,6 +63,33 @@
 `define RFA_BAR_DATA_W 33
 `define RFA_BAR_CHECK_W 7
 
+// UNIT SIZES
+`define RFA_WAY_STATE_W 3
+`define RFA_SNOOP_KIND_W 3
+`define RFA_DQ_CLASS_W 2
+`define RFA_HOME_TYPE_W 2
+`define RFA_ALU_TAG_W 40         // carried through the ALU untouched
+`define RFA_NUM_OP_GRAN 2        // granules one operation can touch
+`define RFA_NUM_EVENT 3          // FILL_DONE, LOST and WRITE
+`define RFA_NUM_HOLD 2           // snoop match and yield taken
+`define RFA_NUM_POOL_COPY 2
+`define RFA_NUM_IRQ 6
+`define RFA_NUM_COUNT 6
+`define RFA_LOG_ROW_W 12
+`define RFA_HOME_LOG_W 16
+`define RFA_SCRUB_INTERVAL_W 16
+`define RFA_MISS_TIMEOUT_W 24
+`define RFA_SYNC_IDLE_W 16
+
+// LINK CREDITS AT RESET
+`define RFA_REQ_CREDITS 8
+`define RFA_HGNT_CREDITS 4
+`define RFA_SNP_CREDITS 4
+`define RFA_RSP_CREDITS 8
+`define RFA_EVT_CREDITS 4
+`define RFA_HREQ_CREDITS 4
+`define RFA_SNPRSP_CREDITS 4
+
 // APB
 `define RFA_APB_ADDR_W 12
 `define RFA_APB_DATA_W 32
