@@ -10,7 +10,7 @@ JOBS      ?= $(shell nproc)
 
 TOP       := rfa_top
 LEAVES    := rfa_ram_sp rfa_ram_1r1w rfa_secded_enc rfa_secded_dec rfa_parity_gen \
-             rfa_parity_chk rfa_credit_cnt rfa_fifo rfa_link_tx
+             rfa_parity_chk rfa_credit_cnt rfa_fifo rfa_link_tx rfa_link_rx
 MIN_PARAMS := -GENABLE_FP=0 -GENABLE_CAS128=0 -GENABLE_SYNC=0
 VLT       := rtl/lint/verilator.vlt
 

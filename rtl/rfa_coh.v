@@ -195,17 +195,40 @@ module rfa_coh #(
   // YIELD ACCEPT
   reg                               yield_busy_reg;
   assign co_yld_ready = !yield_busy_reg && yield_room;
-  wire                    yield_accept = ca_yld_valid && co_yld_ready;
-  wire                    vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire                      yield_accept = ca_yld_valid && co_yld_ready;
+  wire                      vic_alloc = ca_mb_alloc && ca_vic_valid;
 
-  // S_HGNT INPUT QUEUE
-  wire [ HGNT_FIFO_W-1:0] hgnt_head;
-  wire                    hgnt_empty;
+  // S_HGNT RECEIVER AND INPUT QUEUE
+  // A flit with a parity error is queued with its slice errors and judged at the head,
+  // because a GRANT beat with bad data slices is still used.
+  wire                      hgnt_push;
+  wire [RFA_HGNT_PAR_W-1:0] hgnt_slice_err;
+  wire [   HGNT_FIFO_W-1:0] hgnt_head;
+  wire                      hgnt_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    hgnt_full;  // read by the checker only, the home node holds credits
-  wire [HGNT_COUNT_W-1:0] hgnt_count;  // not needed, the home node keeps the credit count
+  wire                      hgnt_drop;  // never set, nothing is dropped on arrival
+  wire                      hgnt_full;  // read by the checker only, the home node holds credits
+  wire [  HGNT_COUNT_W-1:0] hgnt_count;  // not needed, the home node keeps the credit count
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                    hgnt_pop;
+  wire                      hgnt_pop;
+
+  rfa_link_rx #(
+      .FLIT_W     (RFA_HGNT_W),
+      .CREDITS    (RFA_HGNT_CREDITS),
+      .DROP_BAD   (0),
+      .DROP_CREDIT(0)
+  ) u_hgnt_rx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_hgnt_valid),
+      .s_flit      (s_hgnt_flit),
+      .s_par       (s_hgnt_par),
+      .s_credit    (s_hgnt_credit),
+      .rx_valid    (hgnt_push),
+      .rx_slice_err(hgnt_slice_err),
+      .rx_drop     (hgnt_drop),
+      .rx_free     (hgnt_pop)
+  );
 
   rfa_fifo #(
       .DEPTH(RFA_HGNT_CREDITS),
@@ -213,8 +236,8 @@ module rfa_coh #(
   ) u_hgnt_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (s_hgnt_valid),
-      .push_data({s_hgnt_par, s_hgnt_flit}),
+      .push     (hgnt_push),
+      .push_data({hgnt_slice_err, s_hgnt_flit}),
       .pop      (hgnt_pop),
       .head     (hgnt_head),
       .full     (hgnt_full),
@@ -222,19 +245,9 @@ module rfa_coh #(
       .count    (hgnt_count)
   );
 
-  wire [    RFA_HGNT_W-1:0] head_flit = hgnt_head[RFA_HGNT_W-1:0];
-  wire [RFA_HGNT_PAR_W-1:0] head_par = hgnt_head[HGNT_FIFO_W-1:RFA_HGNT_W];
-  wire [RFA_HGNT_PAR_W-1:0] head_slice_err;
-  wire                      head_any_err;
-
-  rfa_parity_chk #(
-      .W(RFA_HGNT_W)
-  ) u_hgnt_par (
-      .data     (head_flit),
-      .par      (head_par),
-      .slice_err(head_slice_err),
-      .error    (head_any_err)
-  );
+  wire [RFA_HGNT_W-1:0] head_flit = hgnt_head[RFA_HGNT_W-1:0];
+  wire [RFA_HGNT_PAR_W-1:0] head_slice_err = hgnt_head[HGNT_FIFO_W-1:RFA_HGNT_W];
+  wire head_any_err = |head_slice_err;
 
   // GRANT CHANNEL HEAD
   // A tag past the last miss buffer, possible only in a build with fewer buffers than the
@@ -273,26 +286,14 @@ module rfa_coh #(
   wire head_unexpected = hgnt_pop && !head_any_err && !grant_fill && !retry_take
                       && !credit_take && !wb_ack_take;
 
-  reg hgnt_credit_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hgnt_credit_reg <= 1'b0;
-    end else begin
-      hgnt_credit_reg <= hgnt_pop;
-    end
-  end
-
-  assign s_hgnt_credit = hgnt_credit_reg;
-
   // FILLS
-  reg  [ RFA_SET_W-1:0] fill_set_reg;
-  reg  [ RFA_WAY_W-1:0] fill_way_reg;
-  reg                   fill_beat_reg;
-  reg  [RFA_BEAT_W-1:0] fill_data_reg;
-  reg  [ BEAT_GRAN-1:0] fill_poison_reg;
-  reg  [MB_INDEX_W-1:0] fill_mb_reg;
-  wire                  fill_done = fill_valid_reg && ca_fill_ready;
+  reg [RFA_SET_W-1:0] fill_set_reg;
+  reg [RFA_WAY_W-1:0] fill_way_reg;
+  reg fill_beat_reg;
+  reg [RFA_BEAT_W-1:0] fill_data_reg;
+  reg [BEAT_GRAN-1:0] fill_poison_reg;
+  reg [MB_INDEX_W-1:0] fill_mb_reg;
+  wire fill_done = fill_valid_reg && ca_fill_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -80,7 +80,6 @@ module rfa_coh_snp #(
   localparam integer LINE_DATA_W = RFA_LINE_BYTES * 8;
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
-  localparam integer OWED_W = $clog2(NUM_SLOT + 2);
 
   // SNOOP SLOT STATES
   localparam [STATE_W-1:0] SS_FREE = 0;
@@ -101,44 +100,27 @@ module rfa_coh_snp #(
   localparam integer SNPRSP_CNT_W = $clog2(SNPRSP_CREDITS + 1);
 
   // SLOT STATE
-  reg  [      STATE_W-1:0] state_reg                                      [0:NUM_SLOT-1];
-  reg  [      STATE_W-1:0] state_next                                     [0:NUM_SLOT-1];
-  reg                      type_reg                                       [0:NUM_SLOT-1];
-  reg  [ RFA_SNP_ID_W-1:0] id_reg                                         [0:NUM_SLOT-1];
-  reg  [   RFA_LINE_W-1:0] line_reg                                       [0:NUM_SLOT-1];
-  reg  [    RFA_SET_W-1:0] set_reg                                        [0:NUM_SLOT-1];
-  reg  [    RFA_WAY_W-1:0] way_reg                                        [0:NUM_SLOT-1];
-  reg  [   MB_INDEX_W-1:0] wb_reg                                         [0:NUM_SLOT-1];
-  reg                      hold_sent_reg                                  [0:NUM_SLOT-1];
-  reg                      hold_pend_reg                                  [0:NUM_SLOT-1];
-  reg                      rdo_pend_reg                                   [0:NUM_SLOT-1];
-  reg                      data_flag_reg                                  [0:NUM_SLOT-1];
-  reg                      dirty_reg                                      [0:NUM_SLOT-1];
-  reg  [  LINE_DATA_W-1:0] data_reg                                       [0:NUM_SLOT-1];
-  reg  [ RFA_NUM_BANK-1:0] poison_reg                                     [0:NUM_SLOT-1];
+  reg [     STATE_W-1:0] state_reg    [0:NUM_SLOT-1];
+  reg [     STATE_W-1:0] state_next   [0:NUM_SLOT-1];
+  reg                    type_reg     [0:NUM_SLOT-1];
+  reg [RFA_SNP_ID_W-1:0] id_reg       [0:NUM_SLOT-1];
+  reg [  RFA_LINE_W-1:0] line_reg     [0:NUM_SLOT-1];
+  reg [   RFA_SET_W-1:0] set_reg      [0:NUM_SLOT-1];
+  reg [   RFA_WAY_W-1:0] way_reg      [0:NUM_SLOT-1];
+  reg [  MB_INDEX_W-1:0] wb_reg       [0:NUM_SLOT-1];
+  reg                    hold_sent_reg[0:NUM_SLOT-1];
+  reg                    hold_pend_reg[0:NUM_SLOT-1];
+  reg                    rdo_pend_reg [0:NUM_SLOT-1];
+  reg                    data_flag_reg[0:NUM_SLOT-1];
+  reg                    dirty_reg    [0:NUM_SLOT-1];
+  reg [ LINE_DATA_W-1:0] data_reg     [0:NUM_SLOT-1];
+  reg [RFA_NUM_BANK-1:0] poison_reg   [0:NUM_SLOT-1];
 
-  // ARRIVAL
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RFA_SNP_PAR_W-1:0] arrive_slice_err;  // any slice drops the snoop
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                     arrive_par_err;
-
-  rfa_parity_chk #(
-      .W(RFA_SNP_W)
-  ) u_snp_par (
-      .data     (s_snp_flit),
-      .par      (s_snp_par),
-      .slice_err(arrive_slice_err),
-      .error    (arrive_par_err)
-  );
-
-  wire arrive_good = s_snp_valid && !arrive_par_err;
-  wire arrive_drop = s_snp_valid && arrive_par_err;
-
-  reg [NUM_SLOT-1:0] slot_free;
-  reg [NUM_SLOT-1:0] slot_new;
-  reg [NUM_SLOT-1:0] slot_answer;
-  reg [NUM_SLOT-1:0] slot_wb_read;
+  // SLOT VECTORS
+  reg [    NUM_SLOT-1:0] slot_free;
+  reg [    NUM_SLOT-1:0] slot_new;
+  reg [    NUM_SLOT-1:0] slot_answer;
+  reg [    NUM_SLOT-1:0] slot_wb_read;
 
   always @(*) begin : p_slot_vectors
     integer i;
@@ -314,25 +296,31 @@ module rfa_coh_snp #(
   assign m_snprsp_flit  = out_flit_reg;
   assign m_snprsp_par   = out_par_reg;
 
-  // SNOOP CREDIT RETURN
-  // A freed slot and a dropped snoop can land in one cycle, so returns are counted and
-  // paid out one per cycle.
-  reg [OWED_W-1:0] credit_owed_reg;
-  reg credit_out_reg;
-  wire [OWED_W-1:0] credit_total = credit_owed_reg + {{(OWED_W - 1) {1'b0}}, send_last}
-                                 + {{(OWED_W - 1) {1'b0}}, arrive_drop};
+  // SNOOP LINK
+  // A snoop's credit goes back when its slot frees, and at once when it is dropped.
+  wire arrive_good;
+  wire arrive_drop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFA_SNP_PAR_W-1:0] arrive_slice_err;  // any slice drops the snoop
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_owed_reg <= {OWED_W{1'b0}};
-      credit_out_reg  <= 1'b0;
-    end else begin
-      credit_out_reg  <= (credit_total != {OWED_W{1'b0}});
-      credit_owed_reg <= (credit_total != {OWED_W{1'b0}}) ? credit_total - 1'b1 : {OWED_W{1'b0}};
-    end
-  end
-
-  assign s_snp_credit = credit_out_reg;
+  rfa_link_rx #(
+      .FLIT_W     (RFA_SNP_W),
+      .CREDITS    (NUM_SLOT),
+      .DROP_BAD   (1),
+      .DROP_CREDIT(1)
+  ) u_snp_rx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_snp_valid),
+      .s_flit      (s_snp_flit),
+      .s_par       (s_snp_par),
+      .s_credit    (s_snp_credit),
+      .rx_valid    (arrive_good),
+      .rx_slice_err(arrive_slice_err),
+      .rx_drop     (arrive_drop),
+      .rx_free     (send_last)
+  );
 
   // READ-OUT RETURN
   wire              rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[RDO_SNOOP_BIT]

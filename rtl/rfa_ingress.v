@@ -80,72 +80,37 @@ module rfa_ingress #(
   localparam integer ALIGN_32_W = 2;  // address bits that must be zero
   localparam integer ALIGN_64_W = 3;
   localparam integer ALIGN_128_W = 4;
-  localparam [RFA_SEQ_W-1:0] COUNT_ONE = {{(RFA_SEQ_W - 1) {1'b0}}, 1'b1};
-  localparam [RFA_SEQ_W-1:0] COUNT_ZERO = {RFA_SEQ_W{1'b0}};
 
-  // INPUT PARITY AND SYNC
+  // REQUEST LINK
+  wire credited_in;
   wire [RFA_REQ_PAR_W-1:0] in_slice_err;
-  wire in_par_err;
-
-  rfa_parity_chk #(
-      .W(RFA_REQ_W)
-  ) u_in_par (
-      .data     (s_req_flit),
-      .par      (s_req_par),
-      .slice_err(in_slice_err),
-      .error    (in_par_err)
-  );
-
-  // A flit with a parity error is discarded here, uncounted and without a credit,
-  // because its type field cannot be trusted. The next SYNC returns its credit.
-  wire in_is_sync = (s_req_flit[RFA_REQ_OPC_LSB+:RFA_OPC_W] == RFA_OP_SYNC);
-  wire credited_in = s_req_valid && !in_par_err && !in_is_sync;
-
-  reg sync_valid_reg;
-  reg [RFA_SEQ_W-1:0] sync_count_reg;
-  reg [RFA_SEQ_W-1:0] rcv_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sync_valid_reg <= 1'b0;
-      sync_count_reg <= {RFA_SEQ_W{1'b0}};
-      rcv_count_reg  <= {RFA_SEQ_W{1'b0}};
-    end else begin
-      sync_valid_reg <= s_req_valid && in_is_sync && !in_par_err;
-      sync_count_reg <= s_req_flit[RFA_REQ_SEQ_LSB+:RFA_SEQ_W];
-      if (sync_valid_reg) begin
-        rcv_count_reg <= sync_count_reg + (credited_in ? COUNT_ONE : COUNT_ZERO);
-      end else begin
-        rcv_count_reg <= rcv_count_reg + (credited_in ? COUNT_ONE : COUNT_ZERO);
-      end
-    end
-  end
-
-  // CREDIT RETURN
-  // The SYNC difference is taken as signed so that a count that is somehow ahead
-  // withholds credits instead of returning 255 of them.
+  wire in_par_drop;
   wire head_fire;
-  wire [RFA_SEQ_W-1:0] sync_diff = sync_count_reg - rcv_count_reg;
-  wire sync_negative = sync_diff[RFA_SEQ_W-1];
-  wire [BALANCE_W-1:0] sync_delta = sync_valid_reg
-                                  ? {{(BALANCE_W - RFA_SEQ_W) {sync_negative}}, sync_diff}
-                                  : {BALANCE_W{1'b0}};
-  reg [BALANCE_W-1:0] balance_reg;
-  reg credit_reg;
-  wire [BALANCE_W-1:0] balance_sum = balance_reg + sync_delta + {{(BALANCE_W - 1) {1'b0}}, head_fire};
-  wire credit_next = !balance_sum[BALANCE_W-1] && (balance_sum != {BALANCE_W{1'b0}});
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      balance_reg <= {BALANCE_W{1'b0}};
-      credit_reg  <= 1'b0;
-    end else begin
-      balance_reg <= balance_sum - {{(BALANCE_W - 1) {1'b0}}, credit_next};
-      credit_reg  <= credit_next;
-    end
-  end
-
-  assign s_req_credit = credit_reg;
+  rfa_link_rx #(
+      .FLIT_W        (RFA_REQ_W),
+      .CREDITS       (RFA_REQ_CREDITS),
+      .DROP_BAD      (1),
+      .DROP_CREDIT   (0),
+      .CREDIT_SYNC   (1),
+      .SYNC_TYPE_LSB (RFA_REQ_OPC_LSB),
+      .SYNC_TYPE_W   (RFA_OPC_W),
+      .SYNC_TYPE     (RFA_OP_SYNC),
+      .SYNC_COUNT_LSB(RFA_REQ_SEQ_LSB),
+      .COUNT_W       (RFA_SEQ_W),
+      .BALANCE_W     (BALANCE_W)
+  ) u_link_rx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_req_valid),
+      .s_flit      (s_req_flit),
+      .s_par       (s_req_par),
+      .s_credit    (s_req_credit),
+      .rx_valid    (credited_in),
+      .rx_slice_err(in_slice_err),
+      .rx_drop     (in_par_drop),
+      .rx_free     (head_fire)
+  );
 
   // INPUT BUFFER
   wire [BUF_W-1:0] fifo_head;
@@ -306,7 +271,7 @@ module rfa_ingress #(
       ig_prot_err <= 1'b0;
       ig_ack_err  <= 1'b0;
     end else begin
-      ig_par_err  <= s_req_valid && in_par_err;
+      ig_par_err  <= in_par_drop;
       ig_prot_err <= head_fire && send_prot_err;
       ig_ack_err  <= dq_valid && dd_ack_err;
     end

@@ -8,6 +8,7 @@ rtl/rfa_parity_chk.v
 rtl/rfa_credit_cnt.v
 rtl/rfa_fifo.v
 rtl/rfa_link_tx.v
+rtl/rfa_link_rx.v
 rtl/rfa_ingress.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v

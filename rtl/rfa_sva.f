@@ -7,6 +7,7 @@ rtl/sva/rfa_parity_chk_sva.sv
 rtl/sva/rfa_credit_cnt_sva.sv
 rtl/sva/rfa_fifo_sva.sv
 rtl/sva/rfa_link_tx_sva.sv
+rtl/sva/rfa_link_rx_sva.sv
 rtl/sva/rfa_ingress_sva.sv
 rtl/sva/rfa_dedupe_sva.sv
 rtl/sva/rfa_tracker_age_sva.sv

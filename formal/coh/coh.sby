@@ -10,7 +10,7 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -I . -U SYNTHESIS --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
+read_slang -I . -U SYNTHESIS --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_link_rx.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
 prep -top rfa_coh_formal
 
 [files]
@@ -23,6 +23,7 @@ prep -top rfa_coh_formal
 ../../rtl/rfa_parity_chk.v
 ../../rtl/rfa_credit_cnt.v
 ../../rtl/rfa_fifo.v
+../../rtl/rfa_link_rx.v
 ../../rtl/rfa_coh_snp.v
 ../../rtl/rfa_coh_mb.v
 ../../rtl/rfa_coh_wb.v

@@ -1,8 +1,7 @@
 // Assertions for rfa_coh_snp.
 module rfa_coh_snp_sva #(
     parameter integer NUM_SLOT = 4,
-    parameter integer SLOT_W   = 2,
-    parameter integer OWED_W   = 3
+    parameter integer SLOT_W   = 2
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -13,7 +12,6 @@ module rfa_coh_snp_sva #(
     input wire                send_active_reg,
     input wire [NUM_SLOT-1:0] slot_answer,
     input wire [  SLOT_W-1:0] send_slot_reg,
-    input wire [  OWED_W-1:0] credit_owed_reg,
     input wire                m_snprsp_valid,
     input wire [         1:0] m_snprsp_flags    // {beat, data flag}
 );
@@ -21,9 +19,6 @@ module rfa_coh_snp_sva #(
   // SNOOP CREDITS
   a_slot_for_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) s_snp_valid |-> (slot_free != '0));
-
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(credit_owed_reg) <= NUM_SLOT);
 
   // RESPONSE SENDER
   a_send_credit :
@@ -52,8 +47,7 @@ endmodule
 
 bind rfa_coh_snp rfa_coh_snp_sva #(
     .NUM_SLOT(NUM_SLOT),
-    .SLOT_W  (SLOT_W),
-    .OWED_W  (OWED_W)
+    .SLOT_W  (SLOT_W)
 ) u_rfa_coh_snp_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -64,7 +58,6 @@ bind rfa_coh_snp rfa_coh_snp_sva #(
     .send_active_reg(send_active_reg),
     .slot_answer    (slot_answer),
     .send_slot_reg  (send_slot_reg),
-    .credit_owed_reg(credit_owed_reg),
     .m_snprsp_valid (m_snprsp_valid),
     .m_snprsp_flags ({m_snprsp_flit[RFA_SNPRSP_BEAT_LSB], m_snprsp_flit[RFA_SNPRSP_DATA_FLAG_LSB]})
 );

@@ -125,7 +125,7 @@ bind rfa_ingress rfa_ingress_sva #(
     .head_valid_reg  (head_valid_reg),
     .head_fire       (head_fire),
     .need_imm        (need_imm),
-    .balance_reg     (balance_reg),
+    .balance_reg     (u_link_rx.balance_reg),
     .lk_valid        (lk_valid),
     .lk_alloc        (lk_alloc),
     .dq_valid        (dq_valid),
