@@ -3,8 +3,8 @@
 module rfa_alu #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
-    parameter integer TAG_W = 40,  // carried to the result untouched
-    parameter integer NUM_OP_GRAN = 2,  // granules one operation can touch, fixed
+    parameter integer TAG_W = `RFA_ALU_TAG_W,  // carried to the result untouched
+    parameter integer NUM_OP_GRAN = `RFA_NUM_OP_GRAN,  // fixed
     parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived
     parameter integer OP_OFFSET_W = $clog2(
         NUM_OP_GRAN * `RFA_GRAN_W / 8

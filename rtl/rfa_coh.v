@@ -1,13 +1,13 @@
 // Coherence agent: miss buffers, writebacks, grants, snoops, holds and timeouts.
 `include "rfa_widths.vh"
 module rfa_coh #(
-    parameter integer HREQ_CREDITS   = 4,
-    parameter integer SNPRSP_CREDITS = 4,
+    parameter integer HREQ_CREDITS   = `RFA_HREQ_CREDITS,
+    parameter integer SNPRSP_CREDITS = `RFA_SNPRSP_CREDITS,
     parameter integer NUM_MB         = `RFA_NUM_MB,
     parameter integer NUM_SNP_SLOT   = `RFA_NUM_SNP_SLOT,
-    parameter integer TIMEOUT_W      = 24,
-    parameter integer SNOOP_KIND_W   = 3,
-    parameter integer HOME_TYPE_W    = 2
+    parameter integer TIMEOUT_W      = `RFA_MISS_TIMEOUT_W,
+    parameter integer SNOOP_KIND_W   = `RFA_SNOOP_KIND_W,
+    parameter integer HOME_TYPE_W    = `RFA_HOME_TYPE_W
 ) (
     input wire clk,
     input wire rst_n,

@@ -4,7 +4,7 @@ module rfa_coh_mb #(
     parameter integer NUM_MB       = `RFA_NUM_MB,
     parameter integer MB_INDEX_W   = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
     parameter integer NUM_SNP_SLOT = `RFA_NUM_SNP_SLOT,
-    parameter integer TIMEOUT_W    = 24
+    parameter integer TIMEOUT_W    = `RFA_MISS_TIMEOUT_W
 ) (
     input wire clk,
     input wire rst_n,

@@ -1,13 +1,13 @@
 // Snoop slots of the coherence agent and the m_snprsp sender.
 `include "rfa_widths.vh"
 module rfa_coh_snp #(
-    parameter integer SNPRSP_CREDITS = 4,
+    parameter integer SNPRSP_CREDITS = `RFA_SNPRSP_CREDITS,
     parameter integer NUM_MB         = `RFA_NUM_MB,
     parameter integer MB_INDEX_W     = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
     parameter integer NUM_SLOT       = `RFA_NUM_SNP_SLOT,
     parameter integer SLOT_W         = $clog2(NUM_SLOT),
-    parameter integer SNOOP_KIND_W   = 3,
-    parameter integer HOME_TYPE_W    = 2
+    parameter integer SNOOP_KIND_W   = `RFA_SNOOP_KIND_W,
+    parameter integer HOME_TYPE_W    = `RFA_HOME_TYPE_W
 ) (
     input wire clk,
     input wire rst_n,

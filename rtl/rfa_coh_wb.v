@@ -1,7 +1,7 @@
 // Writeback slots of the coherence agent and the m_hreq sender.
 `include "rfa_widths.vh"
 module rfa_coh_wb #(
-    parameter integer HREQ_CREDITS = 4,
+    parameter integer HREQ_CREDITS = `RFA_HREQ_CREDITS,
     parameter integer NUM_MB       = `RFA_NUM_MB,
     parameter integer MB_INDEX_W   = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
     parameter integer SNP_SLOT_W   = $clog2(`RFA_NUM_SNP_SLOT)

@@ -7,7 +7,7 @@ module rfa_dedupe #(
     parameter integer NUM_POOL     = `RFA_NUM_POOL,
     parameter integer POOL_W       = $clog2(NUM_POOL),
     parameter integer POOL_RESERVE = `RFA_POOL_RESERVE,
-    parameter integer CLASS_W      = 2
+    parameter integer CLASS_W      = `RFA_DQ_CLASS_W
 ) (
     input wire clk,
     input wire rst_n,

@@ -1,13 +1,13 @@
 // Error counters, first-error logs, the quarantine map and the interrupt.
 `include "rfa_widths.vh"
 module rfa_err #(
-    parameter integer NUM_IRQ = 6,
-    parameter integer NUM_COUNT = 6,
+    parameter integer NUM_IRQ = `RFA_NUM_IRQ,
+    parameter integer NUM_COUNT = `RFA_NUM_COUNT,
     parameter integer COUNT_W = `RFA_APB_DATA_W,
-    parameter integer LOG_ROW_W = 12,
-    parameter integer HOME_LOG_W = 16,
-    parameter integer HOME_TYPE_W = 2,
-    parameter integer NUM_POOL_COPY = 2,
+    parameter integer LOG_ROW_W = `RFA_LOG_ROW_W,
+    parameter integer HOME_LOG_W = `RFA_HOME_LOG_W,
+    parameter integer HOME_TYPE_W = `RFA_HOME_TYPE_W,
+    parameter integer NUM_POOL_COPY = `RFA_NUM_POOL_COPY,
     parameter integer BANK_COUNT_W = $clog2(`RFA_NUM_BANK + 1),  // derived, leave at default
     parameter integer GRAN_ID_W = `RFA_SET_W + `RFA_WAY_W + `RFA_BANK_W,  // derived
     parameter integer WB_ROW_ID_W = `RFA_MB_W + 1,  // derived, leave at default

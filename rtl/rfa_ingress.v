@@ -4,7 +4,7 @@ module rfa_ingress #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
     parameter integer ENABLE_SYNC = 1,
-    parameter integer DQ_CLASS_W = 2,
+    parameter integer DQ_CLASS_W = `RFA_DQ_CLASS_W,
     parameter integer BAR_OPND_W = `RFA_BAR_W + `RFA_GEN_W  // derived, leave at default
 ) (
     input wire clk,

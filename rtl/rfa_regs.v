@@ -4,13 +4,13 @@ module rfa_regs #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
     parameter integer ENABLE_SYNC = 1,
-    parameter integer NUM_IRQ = 6,
-    parameter integer NUM_COUNT = 6,
-    parameter integer SCRUB_INTERVAL_W = 16,
-    parameter integer MISS_TIMEOUT_W = 24,
-    parameter integer SYNC_IDLE_W = 16,
-    parameter integer LOG_ROW_W = 12,
-    parameter integer HOME_LOG_W = 16,
+    parameter integer NUM_IRQ = `RFA_NUM_IRQ,
+    parameter integer NUM_COUNT = `RFA_NUM_COUNT,
+    parameter integer SCRUB_INTERVAL_W = `RFA_SCRUB_INTERVAL_W,
+    parameter integer MISS_TIMEOUT_W = `RFA_MISS_TIMEOUT_W,
+    parameter integer SYNC_IDLE_W = `RFA_SYNC_IDLE_W,
+    parameter integer LOG_ROW_W = `RFA_LOG_ROW_W,
+    parameter integer HOME_LOG_W = `RFA_HOME_LOG_W,
     parameter integer MEMBER_W = `RFA_RID_W + 1,  // derived, leave at default
     parameter integer QUARANTINE_COUNT_W = $clog2(`RFA_NUM_SET * `RFA_NUM_WAY + 1)  // derived
 ) (

@@ -1,8 +1,8 @@
 // Completion queue, pool capture and the response link.
 `include "rfa_widths.vh"
 module rfa_resp #(
-    parameter integer RSP_CREDITS = 8,
-    parameter integer SYNC_IDLE_W = 16,
+    parameter integer RSP_CREDITS = `RFA_RSP_CREDITS,
+    parameter integer SYNC_IDLE_W = `RFA_SYNC_IDLE_W,
     parameter integer CQ_FREE_W   = $clog2(`RFA_NUM_TRK + 1)  // derived, leave at default
 ) (
     input wire clk,

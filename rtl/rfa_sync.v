@@ -1,9 +1,9 @@
 // Barrier table, monitors and the event link.
 `include "rfa_widths.vh"
 module rfa_sync #(
-    parameter integer EVT_CREDITS = 4,
-    parameter integer SYNC_IDLE_W = 16,
-    parameter integer NUM_EVENT = 3,  // FILL_DONE, LOST and WRITE, fixed
+    parameter integer EVT_CREDITS = `RFA_EVT_CREDITS,
+    parameter integer SYNC_IDLE_W = `RFA_SYNC_IDLE_W,
+    parameter integer NUM_EVENT = `RFA_NUM_EVENT,  // fixed
     parameter integer BAR_OPND_W = `RFA_BAR_W + `RFA_GEN_W,  // derived, leave at default
     parameter integer MEMBER_W = `RFA_RID_W + 1  // derived, leave at default
 ) (

@@ -1,7 +1,7 @@
 // Address monitors, one per requester, and the pending wake vector.
 `include "rfa_widths.vh"
 module rfa_sync_mon #(
-    parameter integer NUM_EVENT = 3  // FILL_DONE, LOST and WRITE, fixed
+    parameter integer NUM_EVENT = `RFA_NUM_EVENT  // fixed
 ) (
     input wire clk,
     input wire rst_n,

@@ -4,10 +4,10 @@ module rfa_top #(
     parameter integer ENABLE_FP = 1,
     parameter integer ENABLE_CAS128 = 1,
     parameter integer ENABLE_SYNC = 1,
-    parameter integer RSP_CREDITS = 8,
-    parameter integer EVT_CREDITS = 4,
-    parameter integer HREQ_CREDITS = 4,
-    parameter integer SNPRSP_CREDITS = 4
+    parameter integer RSP_CREDITS = `RFA_RSP_CREDITS,
+    parameter integer EVT_CREDITS = `RFA_EVT_CREDITS,
+    parameter integer HREQ_CREDITS = `RFA_HREQ_CREDITS,
+    parameter integer SNPRSP_CREDITS = `RFA_SNPRSP_CREDITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -72,32 +72,32 @@ module rfa_top #(
   `include "rfa_defs.vh"
 
   // LOCAL WIDTHS
-  localparam integer WAY_STATE_W = 3;
-  localparam integer DQ_CLASS_W = 2;
+  localparam integer WAY_STATE_W = RFA_WAY_STATE_W;
+  localparam integer DQ_CLASS_W = RFA_DQ_CLASS_W;
   localparam integer BAR_OPND_W = RFA_BAR_W + RFA_GEN_W;  // barrier id and generation
-  localparam integer NUM_OP_GRAN = 2;  // granules one operation can touch
+  localparam integer NUM_OP_GRAN = RFA_NUM_OP_GRAN;
   localparam integer LINE_OFFSET_W = $clog2(RFA_LINE_BYTES);
   localparam integer OP_OFFSET_W = $clog2(NUM_OP_GRAN * RFA_GRAN_W / 8);
   localparam integer GRAN_ID_W = RFA_SET_W + RFA_WAY_W + RFA_BANK_W;
-  localparam integer ALU_TAG_W = 40;  // carried through the ALU untouched
+  localparam integer ALU_TAG_W = RFA_ALU_TAG_W;
   localparam integer CQ_FREE_W = $clog2(RFA_NUM_TRK + 1);
   localparam integer BEAT_POISON_W = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer RDO_DEST_W = 1 + RFA_MB_W;  // snoop flag and slot
-  localparam integer NUM_EVENT = 3;
-  localparam integer NUM_HOLD = 2;
-  localparam integer SNP_KIND_W = 3;
+  localparam integer NUM_EVENT = RFA_NUM_EVENT;
+  localparam integer NUM_HOLD = RFA_NUM_HOLD;
+  localparam integer SNP_KIND_W = RFA_SNOOP_KIND_W;
   localparam integer BANK_COUNT_W = $clog2(RFA_NUM_BANK + 1);
-  localparam integer NUM_POOL_COPY = 2;
+  localparam integer NUM_POOL_COPY = RFA_NUM_POOL_COPY;
   localparam integer WB_ROW_ID_W = RFA_MB_W + 1;  // slot and beat
-  localparam integer HOME_TYPE_W = 2;
+  localparam integer HOME_TYPE_W = RFA_HOME_TYPE_W;
   localparam integer MEMBER_W = RFA_RID_W + 1;  // barrier member count
-  localparam integer NUM_IRQ = 6;
-  localparam integer NUM_COUNT = 6;
-  localparam integer SCRUB_INTERVAL_W = 16;
-  localparam integer MISS_TIMEOUT_W = 24;
-  localparam integer SYNC_IDLE_W = 16;
-  localparam integer LOG_ROW_W = 12;
-  localparam integer HOME_LOG_W = 16;
+  localparam integer NUM_IRQ = RFA_NUM_IRQ;
+  localparam integer NUM_COUNT = RFA_NUM_COUNT;
+  localparam integer SCRUB_INTERVAL_W = RFA_SCRUB_INTERVAL_W;
+  localparam integer MISS_TIMEOUT_W = RFA_MISS_TIMEOUT_W;
+  localparam integer SYNC_IDLE_W = RFA_SYNC_IDLE_W;
+  localparam integer LOG_ROW_W = RFA_LOG_ROW_W;
+  localparam integer HOME_LOG_W = RFA_HOME_LOG_W;
   localparam integer QUARANTINE_COUNT_W = $clog2(RFA_NUM_SET * RFA_NUM_WAY + 1);
 
   // REQUEST LOOKUP (I1)
