@@ -473,6 +473,22 @@ sender, rfa_link_tx, which keeps the channel's credit counter, SYNC timer and
 running count and registers the flit with its parity. Each unit picks its own
 credited flit and builds its SYNC flit from the running count.
 
+The three input channels share one receiver, rfa_link_rx, which checks parity
+as the flit arrives and keeps a balance of credits owed, paying one back per
+cycle. The units differ only in its parameters:
+
+- ``s_req`` (rfa_ingress) drops a flit with a parity error without returning
+  its credit, and keeps the SYNC count. The balance is signed, so a SYNC count
+  that is behind withholds credits.
+- ``s_hgnt`` (rfa_coh) drops nothing. The slice errors are queued with the
+  flit, and the head logic judges them, because a GRANT beat with bad data
+  slices is still filled, with every granule poisoned.
+- ``s_snp`` (rfa_coh) drops a flit with a parity error and returns its credit
+  at once.
+
+In every case a credit also goes back when the unit frees the buffer (the
+input FIFO head, the grant queue head or the snoop slot).
+
 Errors and configuration
 ------------------------
 
