@@ -4,7 +4,7 @@ module rfa_link_rx #(
     parameter integer FLIT_W = `RFA_SNP_W,
     parameter integer CREDITS = `RFA_SNP_CREDITS,
     parameter integer DROP_BAD = 1,  // drop a flit with a parity error
-    parameter integer DROP_CREDIT = 1,  // return the credit of a dropped flit at once
+    parameter integer DROP_CREDIT = 1,  // return a dropped flit's credit at once, never with SYNC
     parameter integer CREDIT_SYNC = 0,  // the sender also sends SYNC flits
     parameter integer SYNC_TYPE_LSB = 0,
     parameter integer SYNC_TYPE_W = 1,
@@ -52,8 +52,8 @@ module rfa_link_rx #(
       .error    (par_err)
   );
 
-  // A flit with a parity error is discarded here, uncounted, because its type field
-  // cannot be trusted. On a SYNC channel the next SYNC returns its credit.
+  // A dropped flit is not counted, because its type field cannot be trusted. On a SYNC
+  // channel the next SYNC returns its credit.
   wire is_sync = (CREDIT_SYNC != 0) && (s_flit[SYNC_TYPE_LSB+:SYNC_TYPE_W] == SYNC_TYPE);
 
   assign rx_drop  = (DROP_BAD != 0) && s_valid && par_err;

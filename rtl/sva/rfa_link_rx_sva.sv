@@ -2,6 +2,7 @@
 module rfa_link_rx_sva #(
     parameter integer CREDITS     = 4,
     parameter integer DROP_BAD    = 1,
+    parameter integer DROP_CREDIT = 1,
     parameter integer CREDIT_SYNC = 0,
     parameter integer BALANCE_W   = 3,
     parameter integer PAR_W       = 2
@@ -31,6 +32,11 @@ module rfa_link_rx_sva #(
       (rx_valid && (DROP_BAD != 0)) |-> rx_slice_err == '0);
 
   // CREDIT RETURN
+  // A SYNC already returns the credit of a dropped flit, and a second return would let the
+  // sender overfill the buffer.
+  a_one_return_path :
+  assert property (@(posedge clk) (CREDIT_SYNC == 0) || (DROP_CREDIT == 0));
+
   // Without SYNC flits no more credits can be owed than the sender holds.
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,6 +50,7 @@ endmodule
 bind rfa_link_rx rfa_link_rx_sva #(
     .CREDITS    (CREDITS),
     .DROP_BAD   (DROP_BAD),
+    .DROP_CREDIT(DROP_CREDIT),
     .CREDIT_SYNC(CREDIT_SYNC),
     .BALANCE_W  (BALANCE_W),
     .PAR_W      (PAR_W)
