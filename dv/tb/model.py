@@ -488,3 +488,46 @@ def replay_barriers(barriers, executions, stages=(), budget=200000):
             getattr(model, field)[bar] = getattr(state.table, field)[bar]
         model.releases.extend(state.table.releases)
     return model, errors
+
+
+# MONITORS
+
+def monitor_wakes(orders, losses, grants):
+    """WAKE causes by requester, as (earliest cycle, cause) in the order they must be sent.
+
+    orders maps a line to its executed requests in serial order. losses are the
+    (cycle, line) of snoops sent to the unit, grants the (cycle, line) of GRANTs.
+    Nothing executes between a loss and the next grant of the line, so a request
+    answered after that grant is ordered after the loss and every other one before it.
+    Across lines the answers set the order, which the specification leaves free, so a
+    test must not race two lines against one monitor."""
+    timeline = []
+    for line, order in orders.items():
+        key = -1
+        for serial, request in enumerate(order):
+            key = max(key, request.final[0])
+            timeline.append((key, 0, line, serial, request))
+    for cycle, line in losses:
+        later = [grant for grant, granted in grants if granted == line and grant > cycle]
+        timeline.append((min(later) if later else float("inf"), 1, line, cycle, None))
+    timeline.sort(key=lambda item: item[:4])
+
+    armed = {}
+    wakes = {}
+    for key, kind, line, detail, request in timeline:
+        if kind == 0:
+            status = request.final[1]
+            if request.opc == D.OP_MON_ARM:
+                if status == D.ST_OK:
+                    armed[request.rid] = line
+                continue
+            if status != D.ST_OK or request.opc == D.OP_LOAD:
+                continue
+            arrivals = [cycle for _, cycle in request.deliveries] or [request.final[0]]
+            cause = (min(arrivals), request.describe())
+        else:
+            cause = (detail, f"loss of line {line:#x}")
+        for rid in [rid for rid, armed_line in armed.items() if armed_line == line]:
+            del armed[rid]
+            wakes.setdefault(rid, []).append(cause)
+    return wakes
