@@ -806,15 +806,23 @@ module rfa_cache #(
   assign cp_status = xr_status;
   assign cp_value = xr_value;
 
+  // An FADD in S11 was issued ahead of the MON_ARM in S10 but writes one cycle later. Hold
+  // the arm back a cycle so that it meets that WRITE event, which the monitors take as
+  // ordered before the arm.
+  wire mon_done = xr_valid && xr_tag[TAG_ID_LSB+ID_MON] && (xr_status == RFA_ST_OK);
+  reg  mon_held_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ca_ev_valid  <= {(EV_WRITE + 1) {1'b0}};
       ca_mon_valid <= 1'b0;
+      mon_held_reg <= 1'b0;
     end else begin
       ca_ev_valid[EV_FILL_DONE] <= fill_done_valid;
       ca_ev_valid[EV_LOST] <= rdo_read_valid;
       ca_ev_valid[EV_WRITE] <= xr_valid && (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
-      ca_mon_valid <= xr_valid && xr_tag[TAG_ID_LSB+ID_MON] && (xr_status == RFA_ST_OK);
+      ca_mon_valid <= (mon_done && !late_valid_reg[11]) || mon_held_reg;
+      mon_held_reg <= mon_done && late_valid_reg[11];
     end
   end
 
@@ -826,9 +834,11 @@ module rfa_cache #(
     ca_ev_lost_yield                             <= (rdo_read_kind == RK_YIELD);
     ca_ev_set[EV_WRITE*RFA_SET_W+:RFA_SET_W]     <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
     ca_ev_way[EV_WRITE*WAY_W+:WAY_W]             <= xr_gran[GRAN_WAY_LSB+:WAY_W];
-    ca_mon_rid                                   <= xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
-    ca_mon_set                                   <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
-    ca_mon_way                                   <= xr_gran[GRAN_WAY_LSB+:WAY_W];
+    if (!mon_held_reg) begin
+      ca_mon_rid <= xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
+      ca_mon_set <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
+      ca_mon_way <= xr_gran[GRAN_WAY_LSB+:WAY_W];
+    end
   end
 
 endmodule

@@ -38,12 +38,6 @@ module rfa_sync_mon #(
   };
   wire [LOC_W-1:0] arm_loc = {ca_mon_set, ca_mon_way};
 
-  // An event in the cycle of an arm wakes the requester when it hits either the old or
-  // the new line. A spare wake is harmless, while a missed one would leave the requester
-  // waiting for its own timer.
-  wire arm_hit = (ca_ev_valid[EV_LOST] && (lost_loc == arm_loc))
-              || (ca_ev_valid[EV_WRITE] && (write_loc == arm_loc));
-
   // ROUND-ROBIN PICK
   reg [RFA_NUM_RID-1:0] pending_reg;
   reg [RFA_RID_W-1:0] last_rid_reg;
@@ -79,6 +73,8 @@ module rfa_sync_mon #(
   end
 
   // MONITOR TABLE
+  // The cache orders every event in the cycle of an arm before the MON_ARM. Such an
+  // event can wake the monitor being replaced but never the new one.
   reg [RFA_NUM_RID-1:0] armed_reg;
   reg [LOC_W-1:0] loc_reg[0:RFA_NUM_RID-1];
 
@@ -88,7 +84,7 @@ module rfa_sync_mon #(
       wire arm = ca_mon_valid && (ca_mon_rid == r[RFA_RID_W-1:0]);
       wire hit = (ca_ev_valid[EV_LOST] && (lost_loc == loc_reg[r]))
               || (ca_ev_valid[EV_WRITE] && (write_loc == loc_reg[r]));
-      wire wake = (armed_reg[r] && hit) || (arm && arm_hit);
+      wire wake = armed_reg[r] && hit;
       wire sent = wake_take && (pick_rid == r[RFA_RID_W-1:0]);
 
       always @(posedge clk) begin
@@ -96,7 +92,7 @@ module rfa_sync_mon #(
           armed_reg[r]   <= 1'b0;
           pending_reg[r] <= 1'b0;
         end else begin
-          armed_reg[r]   <= arm ? !arm_hit : (armed_reg[r] && !hit);
+          armed_reg[r]   <= arm || (armed_reg[r] && !hit);
           pending_reg[r] <= (pending_reg[r] && !sent) || wake;
         end
       end
