@@ -413,8 +413,18 @@ rfa_tracker, rfa_coh and rfa_sync: FILL_DONE, LOST and WRITE. At the top they
 are packed as ``ca_ev_valid`` (3 bits), ``ca_ev_set`` (18) and ``ca_ev_way``
 (6), with FILL_DONE in the low slice, then LOST, then WRITE. FILL_DONE follows the second fill beat's
 write. LOST follows a snoop or yield read-out and an eviction read-out. WRITE
-marks a completed write by an atomic and carries the rid of a MON_ARM
-completion on a separate ``ca_mon_*`` group.
+marks a completed write by an atomic. A MON_ARM answered OK arms its
+requester's monitor through the separate ``ca_mon_*`` group (rid, set and way),
+one cycle after its S10.
+
+rfa_sync takes an event in the cycle of an arm as ordered before the MON_ARM,
+and every later event as ordered after it. That event can still wake the
+monitor that the arm replaces. Integer writes (S10) and read-outs, which wait
+for every atomic on the line, fall on the right side without help. An FADD
+issued one cycle ahead of a MON_ARM on the same line writes in S12, one cycle
+after the MON_ARM completes, so rfa_cache holds the arm back one cycle whenever
+an FADD is in S11. No integer operation completes in that cycle, because the
+FADD holds the completion slot.
 
 Snoops and holds
 ----------------

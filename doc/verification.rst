@@ -206,6 +206,16 @@ by side on one model. They are part of CI.
      - default
      - the response bound on its worst case
 
+The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
+Each case has a line and an arming requester of its own. A write (FADD, ADD,
+SWAP, a passing CAS) or a read (LOAD, a failing CAS) arrives one to six cycles
+before or after the MON_ARM, on the same word or the other one, and snoops of
+both kinds arrive up to eight cycles either side of it. The requester then arms
+again on the line, so a missed WAKE or one for an earlier write changes its
+count. The WAKEs of every requester must match the monitor model in number,
+and none may arrive before its cause was sent. The model orders a loss ahead of
+a request only when the request is answered after the line's next GRANT.
+
 .. list-table:: Test plan
    :header-rows: 1
    :widths: 30 45 25
