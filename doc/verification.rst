@@ -210,6 +210,10 @@ by side on one model. They are part of CI.
      - cases that the other benches do not reach: the full input buffer, ways
        quarantined close together, random double flips outside the cache, and
        the response bound with every usable way of a set held by snooped chains
+   * - ``top_monitor``
+     - default
+     - writes and snoops placed a few cycles before and after a MON_ARM on
+       the same line
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
