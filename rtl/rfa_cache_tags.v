@@ -167,56 +167,46 @@ module rfa_cache_tags #(
   assign ca_snp_set  = snp_set;
   assign ca_miss_set = miss_set;
 
-  // Victim pick writes the new tag in the same cycle, so the lookup behind it compares
-  // against that tag.
-  reg [INDEX_W-1:0] victim_tag_index;
-  reg               victim_tag_write;
+  // WAY RECORD
+  // The fields of one way side by side, so that one function can step a way through the
+  // updates of a cycle.
+  localparam integer REC_STATE = 0;
+  localparam integer REC_CHAIN = REC_STATE + STATE_W;
+  localparam integer REC_FILL = REC_CHAIN + 1;
+  localparam integer REC_SCRUB = REC_FILL + 1;
+  localparam integer REC_DIRTY = REC_SCRUB + 1;
+  localparam integer REC_VICTIM_DIRTY = REC_DIRTY + 1;
+  localparam integer REC_RDO_DUE = REC_VICTIM_DIRTY + 1;
+  localparam integer REC_POISON = REC_RDO_DUE + 1;
+  localparam integer REC_YIELD = REC_POISON + 1;
+  localparam integer REC_SNP_WAIT = REC_YIELD + 1;
+  localparam integer REC_W = REC_SNP_WAIT + 1;
 
-  function automatic pinned_of;
-    input [NUM_WAYS_ALL*STATE_W-1:0] states;
-    input [NUM_WAYS_ALL-1:0] chain;
-    input [NUM_WAYS_ALL-1:0] fill;
-    input [NUM_WAYS_ALL-1:0] scrub;
-    input [INDEX_W-1:0] way_index;
-    begin
-      pinned_of = chain[way_index] || fill[way_index] || scrub[way_index]
-                  || (states[way_index*STATE_W+:STATE_W] == WS_SNOOPED);
-    end
-  endfunction
+  // BACKGROUND UPDATE PORTS, IN PRIORITY ORDER
+  localparam integer PORT_CHAIN_END = 0;
+  localparam integer PORT_WRITE = 1;
+  localparam integer PORT_WRITE1 = 2;
+  localparam integer PORT_SCRUB_SET = 3;
+  localparam integer PORT_SCRUB_CLEAR = 4;
+  localparam integer PORT_RDO_ACCEPT = 5;
+  localparam integer PORT_RDO_READ = 6;
+  localparam integer PORT_YIELD = 7;
+  localparam integer PORT_FILL = 8;
+  localparam integer NUM_PORT = 9;
 
-  // Allowed victim ways. INV and REACQ without a chain carry no line, so they go first.
-  function automatic [NUM_WAY-1:0] empty_mask;
-    input [NUM_WAYS_ALL*STATE_W-1:0] states;
-    input [SET_W-1:0] set_index;
+  // An empty mask gives way NUM_WAY-2, which no caller uses.
+  function automatic [WAY_W-1:0] lowest;
+    input [NUM_WAY-1:0] mask;
     integer fw;
-    reg [INDEX_W-1:0] way_index;
     begin
-      empty_mask = {NUM_WAY{1'b0}};
-      for (fw = 0; fw < NUM_WAY; fw = fw + 1) begin
-        way_index = {set_index, fw[WAY_W-1:0]};
-        empty_mask[fw] = (states[way_index*STATE_W+:STATE_W] == WS_INV)
-                        || (states[way_index*STATE_W+:STATE_W] == WS_REACQ);
+      lowest = NO_MATCH_WAY[WAY_W-1:0];
+      if (mask != {NUM_WAY{1'b0}}) begin
+        lowest = LAST_WAY[WAY_W-1:0];
       end
-    end
-  endfunction
-
-  function automatic [NUM_WAY-1:0] allowed_mask;
-    input [NUM_WAYS_ALL*STATE_W-1:0] states;
-    input [NUM_WAYS_ALL-1:0] chain;
-    input [NUM_WAYS_ALL-1:0] fill;
-    input [NUM_WAYS_ALL-1:0] scrub;
-    input [NUM_WAYS_ALL-1:0] quarantine;
-    input [SET_W-1:0] set_index;
-    integer fw;
-    reg [INDEX_W-1:0] way_index;
-    reg [STATE_W-1:0] way_st;
-    begin
-      allowed_mask = {NUM_WAY{1'b0}};
-      for (fw = 0; fw < NUM_WAY; fw = fw + 1) begin
-        way_index = {set_index, fw[WAY_W-1:0]};
-        way_st = states[way_index*STATE_W+:STATE_W];
-        allowed_mask[fw] = !pinned_of(states, chain, fill, scrub, way_index) && !quarantine[
-            way_index] && ((way_st == WS_INV) || (way_st == WS_VALID) || (way_st == WS_REACQ));
+      for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
+        if (mask[fw]) begin
+          lowest = fw[WAY_W-1:0];
+        end
       end
     end
   endfunction
@@ -269,141 +259,261 @@ module rfa_cache_tags #(
     end
   endfunction
 
-  // An empty mask gives way NUM_WAY-2, which no caller uses.
-  function automatic [WAY_W-1:0] lowest;
-    input [NUM_WAY-1:0] mask;
-    integer fw;
+  // Ports of the background group that name this way
+  function automatic [NUM_PORT-1:0] port_hits;
+    input [NUM_PORT-1:0] valid;
+    input [NUM_PORT*INDEX_W-1:0] indices;
+    input [INDEX_W-1:0] way_index;
+    integer port;
     begin
-      lowest = NO_MATCH_WAY[WAY_W-1:0];
-      if (mask != {NUM_WAY{1'b0}}) begin
-        lowest = LAST_WAY[WAY_W-1:0];
-      end
-      for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
-        if (mask[fw]) begin
-          lowest = fw[WAY_W-1:0];
-        end
+      for (port = 0; port < NUM_PORT; port = port + 1) begin
+        port_hits[port] = valid[port] && (indices[port*INDEX_W+:INDEX_W] == way_index);
       end
     end
   endfunction
 
-  // TAG STAGE
-  // Every write into the flattened way vectors goes through a per-way decode, and the
-  // steps below keep their order within each way.
-  reg     [NUM_WAY-1:0] snp_match;
-  reg     [NUM_WAY-1:0] miss_own;
-  reg     [NUM_WAY-1:0] miss_allowed;
-  reg     [NUM_WAY-1:0] miss_empty;
-  reg     [NUM_WAY-1:0] lk_match;
-  reg     [  WAY_W-1:0] pick_way;
-  reg     [  WAY_W-1:0] plru_way;
-  reg     [  WAY_W-1:0] own_way;
-  reg     [  WAY_W-1:0] empty_way;
-  reg     [ PLRU_W-1:0] miss_touch;
-  reg     [ PLRU_W-1:0] lk_touch;
-  reg     [INDEX_W-1:0] index;
-  reg     [INDEX_W-1:0] snp_index;
-  reg     [INDEX_W-1:0] lk_index;
-  reg     [STATE_W-1:0] st;
-  reg     [STATE_W-1:0] snp_state;
-  reg                   snp_state_write;
-  reg                   snp_wait_write;
-  reg                   lk_pin;
-  reg                   yield_fire;
-  reg                   snp_arm;
-  wire    [INDEX_W-1:0] chain_end_index = {tr_chain_end_set, tr_chain_end_way};
-  wire    [INDEX_W-1:0] yield_index;
-  integer               w;
-  integer               e;
-  integer               set;
-
-  always @(*) begin
-    state_next        = state_reg;
-    chain_pin_next    = chain_pin_reg;
-    fill_pin_next     = fill_pin_reg;
-    scrub_pin_next    = scrub_pin_reg;
-    dirty_next        = dirty_reg;
-    victim_dirty_next = victim_dirty_reg;
-    rdo_due_next      = rdo_due_reg;
-    poison_next       = poison_reg;
-    yield_next        = yield_reg;
-    snp_wait_next     = snp_wait_reg;
-    plru_next         = plru_reg;
-    yield_fire        = ca_yld_valid && co_yld_ready;
-
-    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
-      // Background updates from the pipeline
-      if (tr_chain_end_valid && (chain_end_index == e[INDEX_W-1:0])) begin
-        chain_pin_next[e] = 1'b0;
+  // Background updates from the pipeline, applied in port order
+  function automatic [REC_W-1:0] background_next;
+    input [REC_W-1:0] current;
+    input [NUM_PORT-1:0] hits;
+    input new_dirty;
+    input new_poison;
+    input new_poison1;
+    input scrub_ue;
+    input yield_kind;
+    begin
+      background_next = current;
+      if (hits[PORT_CHAIN_END]) begin
+        background_next[REC_CHAIN] = 1'b0;
       end
       // Only an atomic write with status OK makes the line dirty. A corrected rewrite or a
       // poison mark leaves the home node's copy the newest one.
-      if (write_valid && (write_index == e[INDEX_W-1:0])) begin
-        dirty_next[e]  = dirty_next[e] || write_dirty;
-        poison_next[e] = poison_next[e] || write_poison;
+      if (hits[PORT_WRITE]) begin
+        background_next[REC_DIRTY]  = background_next[REC_DIRTY] || new_dirty;
+        background_next[REC_POISON] = background_next[REC_POISON] || new_poison;
       end
-      if (write1_valid && (write1_index == e[INDEX_W-1:0])) begin
-        dirty_next[e]  = dirty_next[e] || write_dirty;
-        poison_next[e] = poison_next[e] || write1_poison;
+      if (hits[PORT_WRITE1]) begin
+        background_next[REC_DIRTY]  = background_next[REC_DIRTY] || new_dirty;
+        background_next[REC_POISON] = background_next[REC_POISON] || new_poison1;
       end
-      if (scrub_pin_set && (scrub_pin_set_index == e[INDEX_W-1:0])) begin
-        scrub_pin_next[e] = 1'b1;
+      if (hits[PORT_SCRUB_SET]) begin
+        background_next[REC_SCRUB] = 1'b1;
       end
-      if (scrub_pin_clear && (scrub_pin_clear_index == e[INDEX_W-1:0])) begin
-        scrub_pin_next[e] = 1'b0;
-        if (scrub_poison) begin
-          poison_next[e] = 1'b1;
+      if (hits[PORT_SCRUB_CLEAR]) begin
+        background_next[REC_SCRUB] = 1'b0;
+        if (scrub_ue) begin
+          background_next[REC_POISON] = 1'b1;
         end
       end
-      if (rdo_accept_valid && (rdo_accept_index == e[INDEX_W-1:0])) begin
-        if (state_next[e*STATE_W+:STATE_W] == WS_PEND) begin
-          rdo_due_next[e] = 1'b0;
+      if (hits[PORT_RDO_ACCEPT]) begin
+        if (current[REC_STATE+:STATE_W] == WS_PEND) begin
+          background_next[REC_RDO_DUE] = 1'b0;
         end else begin
-          state_next[e*STATE_W+:STATE_W] = WS_SNOOPED;
+          background_next[REC_STATE+:STATE_W] = WS_SNOOPED;
         end
       end
-      if (rdo_read_valid && (rdo_read_kind != RK_VICTIM) && (rdo_read_index == e[INDEX_W-1:0]))
-      begin
-        if (rdo_read_kind == RK_YIELD) begin
-          state_next[e*STATE_W+:STATE_W] = WS_INV;
-          chain_pin_next[e] = 1'b0;
+      if (hits[PORT_RDO_READ]) begin
+        if (yield_kind) begin
+          background_next[REC_STATE+:STATE_W] = WS_INV;
+          background_next[REC_CHAIN] = 1'b0;
         end else begin
-          state_next[e*STATE_W+:STATE_W] = chain_pin_next[e] ? WS_REACQ : WS_INV;
+          background_next[REC_STATE+:STATE_W] = background_next[REC_CHAIN] ? WS_REACQ : WS_INV;
         end
-        dirty_next[e] = 1'b0;
-        yield_next[e] = 1'b0;
+        background_next[REC_DIRTY] = 1'b0;
+        background_next[REC_YIELD] = 1'b0;
       end
 
-      // Yield: a VALID way goes under the hold once rfa_coh takes the request
-      if (yield_fire && (yield_index == e[INDEX_W-1:0])) begin
-        state_next[e*STATE_W+:STATE_W] = WS_HELD;
-        yield_next[e] = 1'b1;
+      // A VALID way goes under the hold once rfa_coh takes the yield
+      if (hits[PORT_YIELD]) begin
+        background_next[REC_STATE+:STATE_W] = WS_HELD;
+        background_next[REC_YIELD] = 1'b1;
       end
 
-      // 1. Fill completion
       // A snoop that matched the acquire keeps the filled line HELD, so that the way
       // cannot be picked as a victim after the hold budget runs out and before the read-out.
-      if (fill_done_valid && (fill_done_index == e[INDEX_W-1:0])) begin
-        state_next[e*STATE_W+:STATE_W] = snp_wait_next[e] ? WS_HELD : WS_VALID;
-        fill_pin_next[e] = 1'b0;
-        snp_wait_next[e] = 1'b0;
+      if (hits[PORT_FILL]) begin
+        background_next[REC_STATE+:STATE_W] = current[REC_SNP_WAIT] ? WS_HELD : WS_VALID;
+        background_next[REC_FILL] = 1'b0;
+        background_next[REC_SNP_WAIT] = 1'b0;
       end
     end
+  endfunction
 
-    // 2. Snoop match
+  function automatic [REC_W-1:0] snoop_next;
+    input [REC_W-1:0] current;
+    input state_write;
+    input wait_write;
+    input [STATE_W-1:0] new_state;
+    begin
+      snoop_next = current;
+      if (state_write) begin
+        snoop_next[REC_STATE+:STATE_W] = new_state;
+      end
+      if (wait_write) begin
+        snoop_next[REC_SNP_WAIT] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic [REC_W-1:0] victim_next;
+    input [REC_W-1:0] current;
+    input taken;
+    input line_out;  // the old line leaves through a read-out
+    begin
+      victim_next = current;
+      if (taken) begin
+        victim_next[REC_STATE+:STATE_W] = WS_PEND;
+        victim_next[REC_FILL] = 1'b1;
+        victim_next[REC_CHAIN] = 1'b1;
+        victim_next[REC_RDO_DUE] = line_out;
+        victim_next[REC_VICTIM_DIRTY] = line_out && current[REC_DIRTY];
+        victim_next[REC_DIRTY] = 1'b0;
+        victim_next[REC_POISON] = 1'b0;
+        victim_next[REC_YIELD] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic pinned_of;
+    input [REC_W-1:0] current;
+    begin
+      pinned_of = current[REC_CHAIN] || current[REC_FILL] || current[REC_SCRUB]
+                  || (current[REC_STATE+:STATE_W] == WS_SNOOPED);
+    end
+  endfunction
+
+  // Victim candidates. INV and REACQ without a chain carry no line, so they go first.
+  function automatic allowed_of;
+    input [REC_W-1:0] current;
+    input quarantined;
+    reg [STATE_W-1:0] way_st;
+    begin
+      way_st = current[REC_STATE+:STATE_W];
+      allowed_of = !pinned_of(current) && !quarantined &&
+          ((way_st == WS_INV) || (way_st == WS_VALID) || (way_st == WS_REACQ));
+    end
+  endfunction
+
+  function automatic empty_of;
+    input [STATE_W-1:0] way_st;
+    begin
+      empty_of = (way_st == WS_INV) || (way_st == WS_REACQ);
+    end
+  endfunction
+
+  // REGISTERED WAY RECORDS
+  wire [NUM_WAYS_ALL*REC_W-1:0] rec_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_rec
+      assign rec_reg[g*REC_W+:REC_W] = {
+        snp_wait_reg[g],
+        yield_reg[g],
+        poison_reg[g],
+        rdo_due_reg[g],
+        victim_dirty_reg[g],
+        dirty_reg[g],
+        scrub_pin_reg[g],
+        fill_pin_reg[g],
+        chain_pin_reg[g],
+        state_reg[g*STATE_W+:STATE_W]
+      };
+    end
+  endgenerate
+
+  // BACKGROUND PORTS
+  wire yield_fire = ca_yld_valid && co_yld_ready;
+  wire [INDEX_W-1:0] yield_index;
+  wire read_yield = (rdo_read_kind == RK_YIELD);
+
+  wire [NUM_PORT-1:0] port_valid = {
+    fill_done_valid,
+    yield_fire,
+    rdo_read_valid && (rdo_read_kind != RK_VICTIM),
+    rdo_accept_valid,
+    scrub_pin_clear,
+    scrub_pin_set,
+    write1_valid,
+    write_valid,
+    tr_chain_end_valid
+  };
+  wire [NUM_PORT*INDEX_W-1:0] port_index = {
+    fill_done_index,
+    yield_index,
+    rdo_read_index,
+    rdo_accept_index,
+    scrub_pin_clear_index,
+    scrub_pin_set_index,
+    write1_index,
+    write_index,
+    tr_chain_end_set,
+    tr_chain_end_way
+  };
+
+  // TAG STAGE
+  // The snoop match, the victim pick and the lookup each read the four ways of their own
+  // set from the registers and bring them forward through the updates of this cycle that
+  // come before them. Every way then takes all updates through its own index decode.
+  reg [NUM_WAY*REC_W-1:0] snp_recs;  // after the background updates
+  reg [NUM_WAY*REC_W-1:0] miss_recs;  // and the snoop match
+  reg [NUM_WAY*REC_W-1:0] lk_recs;  // and the victim pick
+  reg [NUM_WAY*TAG_W-1:0] miss_tags;
+  reg [NUM_WAY-1:0] snp_match;
+  reg [NUM_WAY-1:0] miss_own;
+  reg [NUM_WAY-1:0] miss_allowed;
+  reg [NUM_WAY-1:0] miss_empty;
+  reg [NUM_WAY-1:0] lk_match;
+  reg [WAY_W-1:0] pick_way;
+  reg [WAY_W-1:0] plru_way;
+  reg [WAY_W-1:0] own_way;
+  reg [WAY_W-1:0] empty_way;
+  reg [PLRU_W-1:0] miss_tree;
+  reg [PLRU_W-1:0] miss_touch;
+  reg [PLRU_W-1:0] lk_tree;
+  reg [PLRU_W-1:0] lk_touch;
+  reg [INDEX_W-1:0] index;
+  reg [INDEX_W-1:0] snp_index;
+  reg [INDEX_W-1:0] victim_index;
+  reg [INDEX_W-1:0] lk_index;
+  reg [REC_W-1:0] set_rec;
+  reg [STATE_W-1:0] st;
+  reg [STATE_W-1:0] snp_state;
+  reg snp_state_write;
+  reg snp_wait_write;
+  reg victim_write;
+  reg lk_pin;
+  reg snp_arm;
+  integer w;
+
+  always @(*) begin
+    // Snoop match
     for (w = 0; w < NUM_WAY; w = w + 1) begin
       index = {snp_set, w[WAY_W-1:0]};
-      snp_match[w] = (state_next[index*STATE_W+:STATE_W] != WS_INV) && (tag_reg[index] == snp_tag);
+      set_rec = background_next(
+        rec_reg[index*REC_W+:REC_W],
+        port_hits(
+          port_valid, port_index, index
+        ),
+        write_dirty,
+        write_poison,
+        write1_poison,
+        scrub_poison,
+        read_yield
+      );
+      snp_recs[w*REC_W+:REC_W] = set_rec;
+      snp_match[w] = (set_rec[REC_STATE+:STATE_W] != WS_INV) && (tag_reg[index] == snp_tag);
     end
     ca_snp_way = lowest(snp_match);
     snp_index = {snp_set, ca_snp_way};
-    st = state_next[snp_index*STATE_W+:STATE_W];
+    set_rec = snp_recs[ca_snp_way*REC_W+:REC_W];
+    st = set_rec[REC_STATE+:STATE_W];
     ca_snp_kind = SK_MISS;
     if (snp_match != {NUM_WAY{1'b0}}) begin
       case (st)
         WS_PEND: ca_snp_kind = SK_PEND;
         WS_VALID, WS_HELD: begin
-          if ((st == WS_VALID) && !chain_pin_next[snp_index] && !scrub_pin_next[snp_index]
-              && !yield_next[snp_index]) begin
+          if ((st == WS_VALID) && !set_rec[REC_CHAIN] && !set_rec[REC_SCRUB] && !set_rec[REC_YIELD]) begin
             ca_snp_kind = SK_IDLE;
           end else begin
             ca_snp_kind = SK_CHAIN;
@@ -426,30 +536,41 @@ module rfa_cache_tags #(
         snp_arm = (st == WS_VALID);
         snp_state_write = 1'b1;
       end else if (ca_snp_kind == SK_PEND) begin
-        snp_arm = !snp_wait_next[snp_index];
+        snp_arm = !set_rec[REC_SNP_WAIT];
         snp_wait_write = 1'b1;
       end
     end
-    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
-      if (snp_state_write && (snp_index == e[INDEX_W-1:0])) begin
-        state_next[e*STATE_W+:STATE_W] = snp_state;
-      end
-      if (snp_wait_write && (snp_index == e[INDEX_W-1:0])) begin
-        snp_wait_next[e] = 1'b1;
-      end
-    end
 
-    // 3. Victim pick, or the line's own REACQ way
+    // Victim pick, or the line's own REACQ way
     for (w = 0; w < NUM_WAY; w = w + 1) begin
       index = {miss_set, w[WAY_W-1:0]};
-      miss_own[w] = (state_next[index*STATE_W+:STATE_W] == WS_REACQ) && (tag_reg[index] == miss_tag);
+      set_rec = background_next(
+        rec_reg[index*REC_W+:REC_W],
+        port_hits(
+          port_valid, port_index, index
+        ),
+        write_dirty,
+        write_poison,
+        write1_poison,
+        scrub_poison,
+        read_yield
+      );
+      set_rec = snoop_next(
+        set_rec,
+        snp_state_write && (snp_index == index),
+        snp_wait_write && (snp_index == index),
+        snp_state
+      );
+      miss_recs[w*REC_W+:REC_W] = set_rec;
+      miss_tags[w*TAG_W+:TAG_W] = tag_reg[index];
+      miss_own[w] = (set_rec[REC_STATE+:STATE_W] == WS_REACQ) && (tag_reg[index] == miss_tag);
+      miss_allowed[w] = allowed_of(set_rec, er_quarantine[index]);
+      miss_empty[w] = miss_allowed[w] && empty_of(set_rec[REC_STATE+:STATE_W]);
     end
-    miss_allowed = allowed_mask(state_next, chain_pin_next, fill_pin_next, scrub_pin_next,
-                                er_quarantine, miss_set);
-    miss_empty = miss_allowed & empty_mask(state_next, miss_set);
+    miss_tree = plru_reg[miss_set*PLRU_W+:PLRU_W];
     // Functions are called outside the branches so that no call result is held.
-    plru_way = plru_pick(plru_next[miss_set*PLRU_W+:PLRU_W], miss_allowed);
-    own_way = lowest(miss_own);
+    plru_way  = plru_pick(miss_tree, miss_allowed);
+    own_way   = lowest(miss_own);
     empty_way = lowest(miss_empty);
     if (miss_own != {NUM_WAY{1'b0}}) begin
       pick_way = own_way;
@@ -458,53 +579,106 @@ module rfa_cache_tags #(
     end else begin
       pick_way = plru_way;
     end
-    miss_touch = plru_touch(plru_next[miss_set*PLRU_W+:PLRU_W], pick_way);
+    miss_touch = plru_touch(miss_tree, pick_way);
     ca_miss_way = pick_way;
-    victim_tag_index = {miss_set, pick_way};
+    victim_index = {miss_set, pick_way};
     ca_miss_ack = tr_miss_valid && co_mb_ok
         && ((miss_own != {NUM_WAY{1'b0}}) || (miss_allowed != {NUM_WAY{1'b0}}));
-    ca_vic_valid = (miss_own == {NUM_WAY{1'b0}})
-        && (state_next[victim_tag_index*STATE_W+:STATE_W] == WS_VALID);
-    victim_tag_write = ca_miss_ack;
-    for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
-      if (ca_miss_ack && (victim_tag_index == e[INDEX_W-1:0])) begin
-        state_next[e*STATE_W+:STATE_W] = WS_PEND;
-        fill_pin_next[e] = 1'b1;
-        chain_pin_next[e] = 1'b1;
-        rdo_due_next[e] = ca_vic_valid;
-        victim_dirty_next[e] = ca_vic_valid && dirty_next[e];
-        dirty_next[e] = 1'b0;
-        poison_next[e] = 1'b0;
-        yield_next[e] = 1'b0;
-      end
-    end
-    for (set = 0; set < NUM_SET; set = set + 1) begin
-      if (ca_miss_ack && (miss_set == set[SET_W-1:0])) begin
-        plru_next[set*PLRU_W+:PLRU_W] = miss_touch;
-      end
-    end
+    set_rec = miss_recs[pick_way*REC_W+:REC_W];
+    ca_vic_valid = (miss_own == {NUM_WAY{1'b0}}) && (set_rec[REC_STATE+:STATE_W] == WS_VALID);
+    victim_write = ca_miss_ack;
 
-    // 4. Request lookup, a hit pins the way in this cycle
+    // Request lookup, a hit pins the way in this cycle. The victim pick writes its new
+    // tag in the same cycle, so the lookup compares against that tag.
     for (w = 0; w < NUM_WAY; w = w + 1) begin
       index = {lk_set, w[WAY_W-1:0]};
-      if (victim_tag_write && (victim_tag_index == index)) begin
+      set_rec = background_next(
+        rec_reg[index*REC_W+:REC_W],
+        port_hits(
+          port_valid, port_index, index
+        ),
+        write_dirty,
+        write_poison,
+        write1_poison,
+        scrub_poison,
+        read_yield
+      );
+      set_rec = snoop_next(
+        set_rec,
+        snp_state_write && (snp_index == index),
+        snp_wait_write && (snp_index == index),
+        snp_state
+      );
+      set_rec = victim_next(set_rec, victim_write && (victim_index == index), ca_vic_valid);
+      lk_recs[w*REC_W+:REC_W] = set_rec;
+      if (victim_write && (victim_index == index)) begin
         lk_match[w] = (lk_tag == miss_tag);
       end else begin
-        lk_match[w] = (state_next[index*STATE_W+:STATE_W] != WS_INV) && (tag_reg[index] == lk_tag);
+        lk_match[w] = (set_rec[REC_STATE+:STATE_W] != WS_INV) && (tag_reg[index] == lk_tag);
       end
     end
-    ca_lk_hit   = lk_match != {NUM_WAY{1'b0}};
-    ca_lk_way   = lowest(lk_match);
-    lk_index    = {lk_set, ca_lk_way};
-    ca_lk_state = ca_lk_hit ? state_next[lk_index*STATE_W+:STATE_W] : WS_INV;
-    lk_touch    = plru_touch(plru_next[lk_set*PLRU_W+:PLRU_W], ca_lk_way);
-    lk_pin      = lk_valid && lk_alloc && ca_lk_hit;
+    ca_lk_hit = lk_match != {NUM_WAY{1'b0}};
+    ca_lk_way = lowest(lk_match);
+    lk_index = {lk_set, ca_lk_way};
+    set_rec = lk_recs[ca_lk_way*REC_W+:REC_W];
+    ca_lk_state = ca_lk_hit ? set_rec[REC_STATE+:STATE_W] : WS_INV;
+    lk_tree = (victim_write && (miss_set == lk_set)) ? miss_touch : plru_reg[lk_set*PLRU_W+:PLRU_W];
+    lk_touch = plru_touch(lk_tree, ca_lk_way);
+    lk_pin = lk_valid && lk_alloc && ca_lk_hit;
+  end
+
+  // NEXT WAY STATE
+  // Each way applies the updates of the cycle in the order above: background ports,
+  // snoop match, victim pick, lookup pin.
+  reg     [       REC_W-1:0] way_rec;
+  reg     [     NUM_SET-1:0] usable_next;
+  reg     [NUM_WAYS_ALL-1:0] allowed_next;
+  integer                    e;
+  integer                    set;
+
+  always @(*) begin
     for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
+      way_rec = background_next(
+        rec_reg[e*REC_W+:REC_W],
+        port_hits(
+          port_valid, port_index, e[INDEX_W-1:0]
+        ),
+        write_dirty,
+        write_poison,
+        write1_poison,
+        scrub_poison,
+        read_yield
+      );
+      way_rec = snoop_next(
+        way_rec,
+        snp_state_write && (snp_index == e[INDEX_W-1:0]),
+        snp_wait_write && (snp_index == e[INDEX_W-1:0]),
+        snp_state
+      );
+      way_rec =
+          victim_next(way_rec, victim_write && (victim_index == e[INDEX_W-1:0]), ca_vic_valid);
       if (lk_pin && (lk_index == e[INDEX_W-1:0])) begin
-        chain_pin_next[e] = 1'b1;
+        way_rec[REC_CHAIN] = 1'b1;
       end
+      state_next[e*STATE_W+:STATE_W] = way_rec[REC_STATE+:STATE_W];
+      chain_pin_next[e] = way_rec[REC_CHAIN];
+      fill_pin_next[e] = way_rec[REC_FILL];
+      scrub_pin_next[e] = way_rec[REC_SCRUB];
+      dirty_next[e] = way_rec[REC_DIRTY];
+      victim_dirty_next[e] = way_rec[REC_VICTIM_DIRTY];
+      rdo_due_next[e] = way_rec[REC_RDO_DUE];
+      poison_next[e] = way_rec[REC_POISON];
+      yield_next[e] = way_rec[REC_YIELD];
+      snp_wait_next[e] = way_rec[REC_SNP_WAIT];
+      allowed_next[e] = allowed_of(way_rec, er_quarantine[e]);
     end
+
     for (set = 0; set < NUM_SET; set = set + 1) begin
+      usable_next[set] = allowed_next[set*NUM_WAY+:NUM_WAY] != {NUM_WAY{1'b0}};
+      plru_next[set*PLRU_W+:PLRU_W] = plru_reg[set*PLRU_W+:PLRU_W];
+      if (victim_write && (miss_set == set[SET_W-1:0])) begin
+        plru_next[set*PLRU_W+:PLRU_W] = miss_touch;
+      end
       if (lk_pin && (lk_set == set[SET_W-1:0])) begin
         plru_next[set*PLRU_W+:PLRU_W] = lk_touch;
       end
@@ -560,15 +734,6 @@ module rfa_cache_tags #(
   end
 
   // STATE REGISTERS
-  integer               i;
-  reg     [NUM_SET-1:0] usable_next;
-  always @(*) begin
-    for (i = 0; i < NUM_SET; i = i + 1) begin
-      usable_next[i] = allowed_mask(state_next, chain_pin_next, fill_pin_next, scrub_pin_next,
-                                    er_quarantine, i[SET_W-1:0]) != {NUM_WAY{1'b0}};
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= {(NUM_WAYS_ALL * STATE_W) {1'b0}};
@@ -601,13 +766,12 @@ module rfa_cache_tags #(
 
   // Tags need no reset, since a tag is compared only in a way whose state is not INV.
   always @(posedge clk) begin
-    if (victim_tag_write) begin
-      tag_reg[victim_tag_index] <= miss_tag;
+    if (victim_write) begin
+      tag_reg[victim_index] <= miss_tag;
     end
   end
 
   // OUTPUTS
-  genvar g;
   generate
     for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_pin
       assign way_pinned[g] = chain_pin_reg[g] || fill_pin_reg[g] || scrub_pin_reg[g]
@@ -621,6 +785,6 @@ module rfa_cache_tags #(
   assign way_victim_dirty = victim_dirty_reg;
   assign way_yield        = yield_reg;
   assign ca_set_usable    = usable_reg;
-  assign ca_vic_line      = {tag_reg[{miss_set, ca_miss_way}], miss_set};
+  assign ca_vic_line      = {miss_tags[pick_way*TAG_W+:TAG_W], miss_set};
 
 endmodule
