@@ -125,9 +125,18 @@ defaults, and derive every width from them. The replacement tree then has
 ``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
 ways. rfa_cache itself is built only at the shipped size.
 
-Every write into the tag stage's flattened way vectors goes through a
-per-way decoded enable, and the steps of one cycle keep their order within
-each way.
+Every way of the tag stage computes its own next state. Each update port is
+decoded against the way's index, and the way applies the updates that name
+it in the order given above. The snoop match, the victim pick and the lookup
+each read the four ways of their own set from the registers and bring them
+forward through the earlier steps of the cycle, so that no step reads the
+next state of the whole array. The victim line is taken from the four tags
+that the victim pick has read already.
+
+The quarantine scan counts the way it asked for in the previous cycle as
+quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
+cycle later. Without this, two ways of one set that come up in consecutive
+cycles would both be asked for, and rfa_err would have to refuse the second.
 
 The following arrays stay in flops rather than behind the RAM wrappers:
 

@@ -73,17 +73,23 @@ module rfa_cache_yield #(
   end
 
   // QUARANTINE SCAN
-  // The scan walks one way per cycle.
+  // The scan walks one way per cycle. The request of the last cycle is counted as
+  // quarantined, because rfa_err shows it in er_quarantine only a cycle later.
   reg     [INDEX_W-1:0] qscan_reg;
   wire    [  SET_W-1:0] qscan_set = qscan_reg[INDEX_W-1:WAY_W];
+  reg     [INDEX_W-1:0] qrt_index_reg;
+  reg                   qrt_valid_reg;
   reg     [COUNT_W-1:0] qscan_usable;
   reg                   qrt_request;
   reg                   qrt_evict;
+  reg                   qrt_open;
   integer               qw;
   always @(*) begin
     qscan_usable = {COUNT_W{1'b0}};
     for (qw = 0; qw < NUM_WAY; qw = qw + 1) begin
-      qscan_usable = qscan_usable + {{WAY_W{1'b0}}, !er_quarantine[{qscan_set, qw[WAY_W-1:0]}]};
+      qrt_open = qrt_valid_reg && (qrt_index_reg == {qscan_set, qw[WAY_W-1:0]});
+      qscan_usable = qscan_usable
+          + {{WAY_W{1'b0}}, !er_quarantine[{qscan_set, qw[WAY_W-1:0]}] && !qrt_open};
     end
     qrt_request = way_poison[qscan_reg] && !er_quarantine[qscan_reg] &&
         (st_of(way_state, qscan_reg) == WS_VALID) && !way_chain_pin[qscan_reg] &&
@@ -104,8 +110,6 @@ module rfa_cache_yield #(
       way_state, yield_index
   ) == WS_VALID) && !way_fill_pin[yield_index] && !way_scrub_pin[yield_index] &&
       !way_yield[yield_index] && (way_chain_pin[yield_index] || yield_evict_reg);
-  reg qrt_valid_reg;
-  reg [INDEX_W-1:0] qrt_index_reg;
 
   assign ca_yld_valid = yield_valid_reg && yield_keep;
   assign ca_yld_set   = yield_set_reg;

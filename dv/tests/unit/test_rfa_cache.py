@@ -153,6 +153,9 @@ class CacheBench:
         self.next_id = 0
         self.cq_free = 64
         self.quarantine = 0
+        self.err_map = False
+        self.quarantine_due = []
+        self.refused = []
         self.held = {}
         self.real_alu = not hasattr(dut, "xr_valid")
         self.cache = dut.u_cache if hasattr(dut, "u_cache") else dut
@@ -235,9 +238,24 @@ class CacheBench:
                                       poison=self.get("ca_rdo_poison"),
                                       dirty=self.get("ca_rdo_dirty")))
         if self.get("ca_qrt_valid"):
-            self.qrt.append((self.cycle, (self.get("ca_qrt_set") << 2) | self.get("ca_qrt_way")))
+            index = (self.get("ca_qrt_set") << 2) | self.get("ca_qrt_way")
+            self.qrt.append((self.cycle, index))
+            if self.err_map:
+                self.take_quarantine(index)
         if self.get("ca_mon_valid"):
             self.mon.append((self.get("ca_mon_rid"), self.get("ca_mon_set"), self.get("ca_mon_way")))
+
+    def take_quarantine(self, index):
+        """Stand in for the rfa_err map: refuse the last unquarantined way of a set, and
+        show a taken way in er_quarantine from the next cycle on."""
+        shown = self.quarantine
+        for _, way_index in self.quarantine_due:
+            shown |= 1 << way_index
+        set_ways = (shown >> (index & ~3)) & 15
+        if set_ways | (1 << (index & 3)) == 15:
+            self.refused.append((self.cycle, index))
+        else:
+            self.quarantine_due.append((self.cycle + 1, index))
 
     # ALU STAND-IN
     def alu_step(self):
@@ -338,6 +356,9 @@ class CacheBench:
         for name, value in self.held.items():
             self.set(name, value)
         self.set("rs_cq_free", self.cq_free)
+        for due in [d for d in self.quarantine_due if d[0] <= self.cycle]:
+            self.quarantine |= 1 << due[1]
+            self.quarantine_due.remove(due)
         self.set("er_quarantine", self.quarantine)
         if self.requests:
             self.current = self.requests.popleft()
@@ -993,6 +1014,34 @@ async def poisoned_line_quarantine(dut):
     assert not (bench.get("ca_set_usable") >> set_index) & 1, "quarantined way counted as usable"
     ack = await bench.miss(line_of(set_index, 0x5FF))
     assert not ack["ca_miss_ack"], "a miss took the quarantined way"
+
+
+@cocotb.test()
+async def quarantine_keeps_last_usable_way(dut):
+    """Two poisoned ways of a set whose other two ways are quarantined come up for
+    quarantine in consecutive scan cycles. Only one is asked for, although the map shows
+    the first request a cycle late, so the set keeps a usable way."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    set_index = 62
+    bench.quarantine = (1 << ((set_index << 2) | 2)) | (1 << ((set_index << 2) | 3))
+    await bench.cycles(2)
+    indices = [await bench.acquire(line_of(set_index, 0x600 + k)) for k in range(2)]
+    assert [index & 3 for index in indices] == [0, 1], f"ways taken {indices}"
+    for index in indices:
+        # two check bits, so the data of the granule stays as the model has it
+        await bench.inject(6, index, (1 << 66) | (1 << 70))
+        bench.atomic(index, 6, OP["ADD"], opnd=3, gap=1)
+        bench.model.rows[index][1][6] = 1
+    await bench.drain()
+    bench.check_completions()
+    for index in indices:
+        await bench.chain_end(index)
+    await bench.cycles(600)
+    asked = sorted({index for _, index in bench.qrt})
+    assert not bench.refused, f"last usable way asked for: {bench.refused}, all {bench.qrt}"
+    assert len(asked) == 1 and asked[0] in indices, f"quarantine requests {bench.qrt}"
+    assert (bench.quarantine >> (set_index << 2)) & 15 != 15
 
 
 @cocotb.test()
