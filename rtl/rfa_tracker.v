@@ -147,6 +147,7 @@ module rfa_tracker #(
   reg  [           N-1:0] en_valid_reg;
   reg  [           N-1:0] en_head_reg;
   reg  [           N-1:0] en_queued_reg;
+  reg  [           N-1:0] en_tail_reg;  // youngest queued entry of its chain
   reg  [           N-1:0] en_tret_reg;
   reg  [        N*IW-1:0] en_chain_reg;
   reg  [        N*IW-1:0] en_next_reg;
@@ -160,6 +161,7 @@ module rfa_tracker #(
   reg  [           N-1:0] en_valid_next;
   reg  [           N-1:0] en_head_next;
   reg  [           N-1:0] en_queued_next;
+  reg  [           N-1:0] en_tail_next;
   reg  [           N-1:0] en_tret_next;
   reg  [        N*IW-1:0] en_chain_next;
   reg  [        N*IW-1:0] en_next_next;
@@ -244,7 +246,6 @@ module rfa_tracker #(
       .link_tail         (link_tail),
       .link_behind       (link_behind),
       .pick_valid        (pick_valid),
-      .pick_entry        (pick_entry),
       .pick_chain        (pick_chain),
       .pick_is_tail      (pick_is_tail),
       .pick_set          (pick_set),
@@ -317,6 +318,7 @@ module rfa_tracker #(
       .alloc_entry     (i2_entry_reg),
       .en_valid_reg    (en_valid_reg),
       .en_head_reg     (en_head_reg),
+      .en_tail_reg     (en_tail_reg),
       .en_chain_reg    (en_chain_reg),
       .en_next_reg     (en_next_reg),
       .en_opc_reg      (en_opc_reg),
@@ -337,6 +339,7 @@ module rfa_tracker #(
       .pick_valid      (pick_valid),
       .pick_entry      (pick_entry),
       .pick_chain      (pick_chain),
+      .pick_is_tail    (pick_is_tail),
       .pick_successor  (pick_successor),
       .pick_skip_read  (pick_skip_read),
       .pick_opc        (pick_opc),
@@ -385,6 +388,7 @@ module rfa_tracker #(
     en_valid_next  = en_valid_reg;
     en_head_next   = en_head_reg;
     en_queued_next = en_queued_reg;
+    en_tail_next   = en_tail_reg;
     en_tret_next   = en_tret_reg;
     en_chain_next  = en_chain_reg;
     en_next_next   = en_next_reg;
@@ -422,6 +426,10 @@ module rfa_tracker #(
       // already be freed and reused by another chain.
       if (link_behind && (link_tail == e[IW-1:0])) begin
         en_next_next[e*IW+:IW] = i2_entry_reg;
+        en_tail_next[e] = 1'b0;
+      end
+      if (alloc_here[e]) begin
+        en_tail_next[e] = 1'b1;
       end
     end
   end
@@ -435,6 +443,7 @@ module rfa_tracker #(
       en_valid_reg <= {N{1'b0}};
       en_head_reg <= {N{1'b0}};
       en_queued_reg <= {N{1'b0}};
+      en_tail_reg <= {N{1'b0}};
       en_tret_reg <= {N{1'b0}};
       en_chain_reg <= {N * IW{1'b0}};
       en_next_reg <= {N * IW{1'b0}};
@@ -447,6 +456,7 @@ module rfa_tracker #(
       en_valid_reg <= en_valid_next;
       en_head_reg <= en_head_next;
       en_queued_reg <= en_queued_next;
+      en_tail_reg <= en_tail_next;
       en_tret_reg <= en_tret_next;
       en_chain_reg <= en_chain_next;
       en_next_reg <= en_next_next;

@@ -25,15 +25,14 @@ module rfa_tracker_chain #(
     input  wire               alloc_valid,
     input  wire [ENTRY_W-1:0] alloc_entry,
     output wire [ENTRY_W-1:0] alloc_chain,
-    output reg                alloc_is_head,
+    output wire               alloc_is_head,
     output wire [ENTRY_W-1:0] link_tail,      // tail the new entry links behind
     output wire               link_behind,    // while it is still queued
 
     // ISSUE
     input  wire                  pick_valid,
-    input  wire [   ENTRY_W-1:0] pick_entry,
     input  wire [   ENTRY_W-1:0] pick_chain,
-    output wire                  pick_is_tail,
+    input  wire                  pick_is_tail,
     output wire [`RFA_SET_W-1:0] pick_set,
     output wire [`RFA_WAY_W-1:0] pick_way,
     output reg  [ NUM_ENTRY-1:0] chain_issue_ok,
@@ -291,12 +290,17 @@ module rfa_tracker_chain #(
   end
 
   // ISSUE AND LINK
-  assign pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
   assign pick_set = ch_set_reg[pick_chain*SW+:SW];
   assign pick_way = ch_way_reg[pick_chain*WW+:WW];
   assign alloc_chain = i2_chain_reg;
   assign link_tail = ch_tail_reg[i2_chain_reg*IW+:IW];
-  assign link_behind = alloc && !i2_start_reg && !alloc_is_head;
+
+  // The new entry heads its chain unless a queued entry is left after this cycle's issue.
+  wire i2_issued = pick_valid && (pick_chain == i2_chain_reg);
+  wire i2_head_valid = !i2_start_reg && ch_head_valid_reg[i2_chain_reg];
+
+  assign alloc_is_head = alloc && !(i2_issued ? !pick_is_tail : i2_head_valid);
+  assign link_behind   = alloc && !i2_start_reg && !alloc_is_head;
 
   // The oldest head of a chain running on the waiting set is named for the yield.
   wire yield_pick_valid = yield_pick_any && !ca_set_usable[press_wait_set_reg];
@@ -394,7 +398,6 @@ module rfa_tracker_chain #(
     ch_queued_next = ch_queued_reg;
     ch_done_req_next = ch_done_req_reg;
     ch_hold_ack_next = ch_hold_ack_reg;
-    alloc_is_head = 1'b0;
 
     for (c = 0; c < N; c = c + 1) begin
       start_here = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
@@ -500,9 +503,6 @@ module rfa_tracker_chain #(
 
       // link of the I2 allocation
       if (link_here) begin
-        if (!head_after) begin
-          alloc_is_head = 1'b1;
-        end
         head_after = 1'b1;
         queued_left = queued_left + CNT_ONE;
         ch_tail_next[c*IW+:IW] = alloc_entry;

@@ -15,6 +15,7 @@ module rfa_tracker_pick #(
     input wire [              ENTRY_W-1:0] alloc_entry,
     input wire [            NUM_ENTRY-1:0] en_valid_reg,
     input wire [            NUM_ENTRY-1:0] en_head_reg,
+    input wire [            NUM_ENTRY-1:0] en_tail_reg,
     input wire [    NUM_ENTRY*ENTRY_W-1:0] en_chain_reg,
     input wire [    NUM_ENTRY*ENTRY_W-1:0] en_next_reg,
     input wire [ NUM_ENTRY*`RFA_OPC_W-1:0] en_opc_reg,
@@ -41,6 +42,7 @@ module rfa_tracker_pick #(
     output wire                   pick_valid,
     output wire [    ENTRY_W-1:0] pick_entry,
     output reg  [    ENTRY_W-1:0] pick_chain,
+    output reg                    pick_is_tail,
     output reg  [    ENTRY_W-1:0] pick_successor,
     output wire [   NUM_GRAN-1:0] pick_skip_read,
     output reg  [ `RFA_OPC_W-1:0] pick_opc,
@@ -213,6 +215,7 @@ module rfa_tracker_pick #(
   always @(*) begin : picked_fields
     integer e;
     pick_chain = {IW{1'b0}};
+    pick_is_tail = 1'b0;
     pick_successor = {IW{1'b0}};
     pick_skip_lo = 1'b0;
     pick_skip_hi = 1'b0;
@@ -231,6 +234,7 @@ module rfa_tracker_pick #(
     yield_pick_chain = {IW{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      pick_is_tail = pick_is_tail | (issue_grant[e] & en_tail_reg[e]);
       pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
       pick_skip_lo = pick_skip_lo | (issue_grant[e] & skip_lo[e]);
       pick_skip_hi = pick_skip_hi | (issue_grant[e] & skip_hi[e]);

@@ -192,6 +192,7 @@ module rfa_tracker_formal #(
   wire [      N-1:0] en_valid = u_dut.en_valid_reg;
   wire [      N-1:0] en_head = u_dut.en_head_reg;
   wire [      N-1:0] en_queued = u_dut.en_queued_reg;
+  wire [      N-1:0] en_tail = u_dut.en_tail_reg;
   wire [      N-1:0] en_tret = u_dut.en_tret_reg;
   wire [   N*IW-1:0] en_chain = u_dut.en_chain_reg;
   wire [   N*IW-1:0] en_next = u_dut.en_next_reg;
@@ -437,6 +438,7 @@ module rfa_tracker_formal #(
         if ((tail_c != e[IW-1:0]) && !prior_reg[tail_c*N+e]) tail_ok = 1'b0;
       end
       if (en_queued[e] && !ch_head_valid[chain_e]) tail_ok = 1'b0;
+      if (en_queued[e] && (en_tail[e] != (tail_c == e[IW-1:0]))) tail_ok = 1'b0;
 
       // a queued entry that is not the tail links to the next younger entry of its chain
       if (en_queued[e] && (tail_c != e[IW-1:0])) begin

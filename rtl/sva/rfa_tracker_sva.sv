@@ -15,6 +15,7 @@ module rfa_tracker_sva #(
     input wire [NUM_ENTRY-1:0] en_valid,
     input wire [NUM_ENTRY-1:0] en_head,
     input wire [NUM_ENTRY-1:0] en_queued,
+    input wire [NUM_ENTRY-1:0] en_tail,
     input wire [NUM_ENTRY-1:0] cam_hit,
     input wire [NUM_ENTRY-1:0] issue_request,
     input wire [NUM_ENTRY-1:0] issue_grant,
@@ -280,6 +281,7 @@ module rfa_tracker_sva #(
           tail_ok = 1'b0;
         end
         if ((tail_e != e[IW-1:0]) && (stamp_reg[tail_e] < stamp_reg[e])) tail_ok = 1'b0;
+        if (en_tail[e] != (tail_e == e[IW-1:0])) tail_ok = 1'b0;
       end
       if (en_queued[e] && (tail_e != e[IW-1:0])) begin
         if (!en_queued[next_e] || (en_chain[next_e*IW+:IW] != chain_e)
@@ -410,6 +412,7 @@ bind rfa_tracker rfa_tracker_sva #(
     .en_valid          (en_valid_reg),
     .en_head           (en_head_reg),
     .en_queued         (en_queued_reg),
+    .en_tail           (en_tail_reg),
     .cam_hit           (u_chain.cam_hit),
     .issue_request     (u_pick.issue_request),
     .issue_grant       (u_pick.issue_grant),
