@@ -130,16 +130,23 @@ module rfa_tracker #(
   localparam integer WW = RFA_WAY_W;
   localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
     integer bit_index;
     begin
-      lowest = {IW{1'b0}};
-      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          lowest = bit_index[IW-1:0];
-        end
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({IW{onehot[bit_index]}} & bit_index[IW-1:0]);
       end
+    end
+  endfunction
+
+  function [IW-1:0] lowest;
+    input [N-1:0] vector;
+    begin
+      lowest = encode(vector & (~vector + {{(N - 1) {1'b0}}, 1'b1}));
     end
   endfunction
 
@@ -201,6 +208,7 @@ module rfa_tracker #(
   wire [          IW-1:0] link_tail;
   wire                    link_behind;
   wire                    pick_valid;
+  wire [           N-1:0] pick_grant;
   wire [          IW-1:0] pick_entry;
   wire [          IW-1:0] pick_chain;
   wire                    pick_is_tail;
@@ -337,6 +345,7 @@ module rfa_tracker #(
       .ca_cmp_ok_int   (ca_cmp_ok_int),
       .ca_cmp_ok_fp    (ca_cmp_ok_fp),
       .pick_valid      (pick_valid),
+      .pick_grant      (pick_grant),
       .pick_entry      (pick_entry),
       .pick_chain      (pick_chain),
       .pick_is_tail    (pick_is_tail),
@@ -358,8 +367,8 @@ module rfa_tracker #(
 
   // TIMEOUT RETRY PICK
   wire                  tret_load = (!tret_valid_reg || rs_tret_ready) && (|en_tret_reg);
-  wire [        IW-1:0] tret_pick = lowest(en_tret_reg);
   wire [         N-1:0] tret_pick_onehot = en_tret_reg & (~en_tret_reg + {{(N - 1) {1'b0}}, 1'b1});
+  wire [        IW-1:0] tret_pick = encode(tret_pick_onehot);
   reg  [ RFA_RID_W-1:0] tret_pick_rid;
   reg  [ RFA_SEQ_W-1:0] tret_pick_seq;
   reg  [RFA_POOL_W-1:0] tret_pick_pool;
@@ -401,7 +410,7 @@ module rfa_tracker #(
         en_queued_next[e] = 1'b1;
         en_head_next[e] = alloc_is_head;
       end
-      if (pick_valid && (pick_entry == e[IW-1:0])) begin
+      if (pick_grant[e]) begin
         en_queued_next[e] = 1'b0;
         en_head_next[e]   = 1'b0;
       end

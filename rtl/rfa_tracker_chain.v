@@ -140,16 +140,23 @@ module rfa_tracker_chain #(
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
     integer bit_index;
     begin
-      lowest = {IW{1'b0}};
-      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          lowest = bit_index[IW-1:0];
-        end
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({IW{onehot[bit_index]}} & bit_index[IW-1:0]);
       end
+    end
+  endfunction
+
+  function [IW-1:0] lowest;
+    input [N-1:0] vector;
+    begin
+      lowest = encode(vector & (~vector + {{(N - 1) {1'b0}}, 1'b1}));
     end
   endfunction
 
@@ -229,7 +236,7 @@ module rfa_tracker_chain #(
 
   wire              bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
   wire              lk_hit = (|cam_hit) || bypass_hit;
-  wire [    IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
+  wire [    IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : encode(cam_hit);
   wire              i1_take = lk_valid && lk_alloc;
   wire [     N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
 

@@ -40,6 +40,7 @@ module rfa_tracker_pick #(
 
     // ISSUE PICK
     output wire                   pick_valid,
+    output wire [  NUM_ENTRY-1:0] pick_grant,
     output wire [    ENTRY_W-1:0] pick_entry,
     output reg  [    ENTRY_W-1:0] pick_chain,
     output reg                    pick_is_tail,
@@ -74,15 +75,15 @@ module rfa_tracker_pick #(
   localparam integer GRAN_LO = 0;
   localparam integer GRAN_HI = 1;
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
     integer bit_index;
     begin
-      lowest = {IW{1'b0}};
-      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          lowest = bit_index[IW-1:0];
-        end
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({IW{onehot[bit_index]}} & bit_index[IW-1:0]);
       end
     end
   endfunction
@@ -198,7 +199,8 @@ module rfa_tracker_pick #(
 
   // PICK
   assign pick_valid = |issue_grant;
-  assign pick_entry = lowest(issue_grant);
+  assign pick_grant = issue_grant;
+  assign pick_entry = encode(issue_grant);
   assign miss_pick_valid = |miss_grant;
   assign wait_pick_valid = |wait_grant;
   assign yield_pick_any = |yield_grant;
