@@ -20,6 +20,7 @@ module rfa_cache_pseudo #(
     input wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
     input wire [                `RFA_MB_W:0] co_rdo_dest,
     input wire                               co_rdo_lose,
+    input wire                               tr_rdo_wait,
 
     // WAY STATE
     input wire [NUM_WAYS_ALL-1:0] way_yield,
@@ -184,7 +185,10 @@ module rfa_cache_pseudo #(
     q4_data_reg <= q3_data_reg;
     q4_poison_reg <= q3_poison_reg;
     q4_dest_reg <= q3_dest_reg;
-    q4_rkind_reg <= q3_rkind_reg;
+    // A snoop read-out frees its way as a yield does while a chain of its set waits for a
+    // way, instead of keeping it REACQ. Lines snooped after every grant never leave a way
+    // VALID in a quiet set, so no pressure yield could ever reach them.
+    q4_rkind_reg <= ((q3_rkind_reg == RK_SNOOP) && tr_rdo_wait) ? RK_YIELD : q3_rkind_reg;
     q5_index_reg <= q4_index_reg;
     q5_beat_reg <= q4_beat_reg;
     q5_data_reg <= q4_data_reg;

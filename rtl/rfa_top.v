@@ -296,6 +296,7 @@ module rfa_top #(
   wire                               tr_press_valid;
   wire [              RFA_SET_W-1:0] tr_press_set;
   wire [              RFA_WAY_W-1:0] tr_press_way;
+  wire                               tr_rdo_wait;
   wire                               ca_yld_valid;
   wire [              RFA_SET_W-1:0] ca_yld_set;
   wire [              RFA_WAY_W-1:0] ca_yld_way;
@@ -533,6 +534,8 @@ module rfa_top #(
       .tr_press_valid(tr_press_valid),
       .tr_press_set(tr_press_set),
       .tr_press_way(tr_press_way),
+      .co_rdo_set(co_rdo_set),
+      .tr_rdo_wait(tr_rdo_wait),
       .ca_ev_valid(ca_ev_valid),
       .ca_ev_set(ca_ev_set),
       .ca_ev_way(ca_ev_way),
@@ -599,6 +602,7 @@ module rfa_top #(
       .tr_press_valid(tr_press_valid),
       .tr_press_set(tr_press_set),
       .tr_press_way(tr_press_way),
+      .tr_rdo_wait(tr_rdo_wait),
       .ca_yld_valid(ca_yld_valid),
       .ca_yld_set(ca_yld_set),
       .ca_yld_way(ca_yld_way),

@@ -78,6 +78,10 @@ module rfa_tracker #(
     output wire [`RFA_SET_W-1:0] tr_press_set,
     output wire [`RFA_WAY_W-1:0] tr_press_way,
 
+    // READ-OUT SET
+    input  wire [`RFA_SET_W-1:0] co_rdo_set,
+    output wire                  tr_rdo_wait,
+
     // CACHE EVENTS, ONE CHANNEL PER KIND
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [NUM_EVENT-1:0] ca_ev_valid,
@@ -277,6 +281,8 @@ module rfa_tracker #(
       .tr_press_valid    (tr_press_valid),
       .tr_press_set      (tr_press_set),
       .tr_press_way      (tr_press_way),
+      .co_rdo_set        (co_rdo_set),
+      .tr_rdo_wait       (tr_rdo_wait),
       .rs_free_valid     (rs_free_valid),
       .free_chain        (free_chain),
       .tret_handshake    (tret_handshake),

@@ -59,6 +59,10 @@ module rfa_tracker_chain #(
     output wire [`RFA_SET_W-1:0] tr_press_set,
     output wire [`RFA_WAY_W-1:0] tr_press_way,
 
+    // READ-OUT SET
+    input  wire [`RFA_SET_W-1:0] co_rdo_set,
+    output wire                  tr_rdo_wait, // a chain of that set waits for a way
+
     // ENTRY RELEASE
     input wire               rs_free_valid,
     input wire [ENTRY_W-1:0] free_chain,
@@ -222,6 +226,8 @@ module rfa_tracker_chain #(
   reg  [        SW-1:0] press_set_reg;
   reg  [        WW-1:0] press_way_reg;
 
+  reg                   rdo_wait_reg;
+
   wire                  alloc = alloc_valid;
 
   // LINE CAM WITH THE I2 BYPASS
@@ -293,6 +299,18 @@ module rfa_tracker_chain #(
       chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
           && ch_head_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
           && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
+    end
+  end
+
+  // CHAINS WITHOUT A WAY ON THE READ-OUT SET
+  reg rdo_wait_any;
+
+  always @(*) begin : rdo_wait_match
+    integer c;
+    rdo_wait_any = 1'b0;
+    for (c = 0; c < N; c = c + 1) begin
+      rdo_wait_any = rdo_wait_any || (ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED)
+          && ch_head_valid_reg[c] && !ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == co_rdo_set));
     end
   end
 
@@ -603,6 +621,7 @@ module rfa_tracker_chain #(
       done_valid_reg <= 1'b0;
       press_wait_valid_reg <= 1'b0;
       press_valid_reg <= 1'b0;
+      rdo_wait_reg <= 1'b0;
     end else begin
       ch_valid_reg <= ch_valid_next;
       ch_has_way_reg <= ch_has_way_next;
@@ -628,6 +647,7 @@ module rfa_tracker_chain #(
       end_valid_reg <= end_keeps_way;
       press_wait_valid_reg <= wait_pick_valid;
       press_valid_reg <= press_wait_valid_reg && yield_pick_valid;
+      rdo_wait_reg <= rdo_wait_any;
       done_valid_reg <= orphan_done || done_load;
     end
   end
@@ -665,6 +685,8 @@ module rfa_tracker_chain #(
   assign tr_press_valid = press_valid_reg;
   assign tr_press_set = press_set_reg;
   assign tr_press_way = press_way_reg;
+
+  assign tr_rdo_wait = rdo_wait_reg;
 
   assign tr_chain_end_valid = end_valid_reg;
   assign tr_chain_end_set = end_set_reg;
