@@ -27,5 +27,6 @@ rtl/sva/rfa_dedupe_formal_sva.sv
 rtl/sva/rfa_tracker_formal_sva.sv
 rtl/sva/rfa_cache_tags_formal_sva.sv
 rtl/sva/rfa_cache_env_sva.sv
+rtl/sva/rfa_way_wait_sva.sv
 rtl/sva/rfa_coh_hold_sva.sv
 rtl/sva/rfa_coh_formal_sva.sv

@@ -1,0 +1,98 @@
+// Progress of tracker chains that wait for a way of their set.
+`include "rfa_widths.vh"
+module rfa_way_wait_sva #(
+    parameter integer NUM_CHAIN = `RFA_NUM_TRK,
+    parameter integer NUM_WAYS_ALL = `RFA_NUM_SET * `RFA_NUM_WAY,
+    parameter integer CHAIN_W = $clog2(NUM_CHAIN),
+    parameter integer INDEX_W = `RFA_SET_W + `RFA_WAY_W
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire [           NUM_CHAIN-1:0] ch_valid_reg,
+    input wire [         2*NUM_CHAIN-1:0] ch_state_reg,
+    input wire [           NUM_CHAIN-1:0] ch_head_valid_reg,
+    input wire [           NUM_CHAIN-1:0] ch_has_way_reg,
+    input wire [NUM_CHAIN*`RFA_SET_W-1:0] ch_set_reg,
+    input wire                            miss_valid_reg,
+    input wire [             CHAIN_W-1:0] miss_chain_reg,
+    input wire                            ca_miss_ack,
+    input wire [          `RFA_SET_W-1:0] ca_miss_set,
+    input wire                            rdo_read_valid,
+    input wire [             INDEX_W-1:0] rdo_read_index,
+    input wire [                     1:0] rdo_read_kind,
+    input wire [        NUM_WAYS_ALL-1:0] way_yield
+);
+
+  localparam integer SET_W = `RFA_SET_W;
+  localparam [1:0] LS_NEED = 2'd3;
+  localparam [1:0] RK_YIELD = 2'd2;
+
+  // A waiting chain loses a way only to a chain with an older head, at most once for each
+  // entry older than its own head, or to the re-acquire of a way that was kept REACQ before
+  // it began to wait, at most once per way. One more can be picked in the cycle before the
+  // wait begins.
+  localparam integer AHEAD_LIMIT = NUM_CHAIN + `RFA_NUM_WAY;
+  localparam integer COUNT_W = $clog2(AHEAD_LIMIT + 2);
+
+  // WAYS HANDED OUT AHEAD OF EACH WAITING CHAIN
+  wire                    miss_ack = ca_miss_ack && miss_valid_reg;
+  reg     [NUM_CHAIN-1:0] waiting;
+  reg     [  COUNT_W-1:0] ahead_reg                                [0:NUM_CHAIN-1];
+  reg     [  COUNT_W-1:0] most_ahead;
+  integer                 c;
+
+  always @(*) begin
+    most_ahead = '0;
+    for (c = 0; c < NUM_CHAIN; c = c + 1) begin
+      waiting[c] = ch_valid_reg[c] && (ch_state_reg[2*c+:2] == LS_NEED) && ch_head_valid_reg[c]
+          && !ch_has_way_reg[c];
+      if (ahead_reg[c] > most_ahead) most_ahead = ahead_reg[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (c = 0; c < NUM_CHAIN; c = c + 1) ahead_reg[c] <= '0;
+    end else begin
+      for (c = 0; c < NUM_CHAIN; c = c + 1) begin
+        if (!waiting[c]) begin
+          ahead_reg[c] <= '0;
+        end else if (miss_ack && (miss_chain_reg != c[CHAIN_W-1:0])
+                     && (ca_miss_set == ch_set_reg[c*SET_W+:SET_W]) && (ahead_reg[c] != '1)) begin
+          ahead_reg[c] <= ahead_reg[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  a_way_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(most_ahead) <= AHEAD_LIMIT);
+
+  // CORNERS
+  c_snoop_frees_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rdo_read_valid && (rdo_read_kind == RK_YIELD) && !way_yield[rdo_read_index]);
+
+  c_way_wait_behind_others :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(most_ahead) >= `RFA_NUM_WAY);
+
+endmodule
+
+bind rfa_top rfa_way_wait_sva u_rfa_way_wait_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ch_valid_reg     (u_tracker.u_chain.ch_valid_reg),
+    .ch_state_reg     (u_tracker.u_chain.ch_state_reg),
+    .ch_head_valid_reg(u_tracker.u_chain.ch_head_valid_reg),
+    .ch_has_way_reg   (u_tracker.u_chain.ch_has_way_reg),
+    .ch_set_reg       (u_tracker.u_chain.ch_set_reg),
+    .miss_valid_reg   (u_tracker.u_chain.miss_valid_reg),
+    .miss_chain_reg   (u_tracker.u_chain.miss_chain_reg),
+    .ca_miss_ack      (ca_miss_ack),
+    .ca_miss_set      (ca_miss_set),
+    .rdo_read_valid   (u_cache.u_tags.rdo_read_valid),
+    .rdo_read_index   (u_cache.u_tags.rdo_read_index),
+    .rdo_read_kind    (u_cache.u_tags.rdo_read_kind),
+    .way_yield        (u_cache.u_tags.yield_reg)
+);
