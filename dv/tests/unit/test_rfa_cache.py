@@ -170,7 +170,7 @@ class CacheBench:
     def idle_inputs(self):
         for name in ("lk_valid", "lk_alloc", "tr_chain_end_valid", "co_snp_valid", "tr_miss_valid",
                      "co_mb_ok", "tr_press_valid", "co_yld_ready", "is_valid", "op_valid",
-                     "op_dbe", "co_fill_valid", "co_rdo_valid", "co_rdo_lose"):
+                     "op_dbe", "co_fill_valid", "co_rdo_valid", "co_rdo_lose", "tr_rdo_wait"):
             self.set(name, 0)
         if not self.real_alu:
             self.set("xr_valid", 0)
@@ -965,6 +965,37 @@ async def yield_dropped_by_snoop(dut):
     assert bench.lost_yield[-1][1] == 0, "snoop read-out marked as a yield"
     got = await bench.lookup(lines[target], alloc=0)
     assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"]
+
+
+@cocotb.test()
+async def snoop_frees_way_for_waiting_chain(dut):
+    """A snoop read-out on a set where the tracker has a chain waiting for a way frees the
+    way as a yield does, so the waiting line can take it."""
+    bench = await new_bench(dut)
+    set_index = 52
+    lines = [line_of(set_index, 0x320 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1
+    target = 3
+    got = await bench.snoop(lines[target])
+    assert got["ca_snp_kind"] == SK["CHAIN"] and got["ca_snp_way"] == target
+    bench.held = dict(tr_rdo_wait=1)
+    index = (set_index << 2) | target
+    await bench.check_line(index)
+    await bench.cycles(3)
+    bench.held = {}
+    lost = [e for e in bench.events if e[1] == EV_LOST]
+    assert lost and lost[-1][2:] == (set_index, target)
+    assert bench.lost_yield and bench.lost_yield[-1] == (lost[-1][0], 1), "LOST not marked yield"
+    got = await bench.lookup(lines[target], alloc=0)
+    assert not got["ca_lk_hit"], "snooped line kept its way REACQ"
+    assert (bench.get("ca_set_usable") >> set_index) & 1, "freed way not usable"
+    ack = await bench.miss(line_of(set_index, 0x3FE))
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+    await bench.cycles(1)
+    assert bench.get("ca_vic_valid") == 0
 
 
 @cocotb.test()
