@@ -1079,9 +1079,12 @@ issued when the snoop matches. Operations already issued finish. Then exactly
 ``min(4, q)`` of the queued operations, the oldest first, complete. The line
 is then read out and the snoop is answered with the line's data after all of
 them. The way stays reserved for the line, and if the chain still holds
-operations the line is acquired again. A snoop held on an outstanding acquire
-counts ``q`` when the fill completes, so operations that linked while the
-acquire was outstanding are counted too. The snoop data therefore always equals
+operations the line is acquired again. If a chain of another line in the set
+is waiting for a way when the read-out starts, the way is instead freed as
+after a yield, and the snooped chain then waits for a way like any other
+chain. A snoop held on an outstanding acquire counts ``q`` when the fill
+completes, so operations that linked while the acquire was outstanding are
+counted too. The snoop data therefore always equals
 the line's value after a prefix of its allocation order.
 
 If a miss timeout answers waiting entries of the chain RETRY, their number is
@@ -1158,17 +1161,19 @@ snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
 costs the wait for a way, the acquire and the line work:
 
 * The wait for a way is at most ``L + E``. Under set pressure the way comes
-  from the oldest holder of the set, which may still wait up to ``L`` for its
+  from the first holder of the set that is read out for a snoop, or else from
+  the oldest holder by a yield. That holder may still wait up to ``L`` for its
   own fill and then runs its own hold and read-out. The WB_ACK of the chain's
   own WRITEBACK and a free miss buffer come within ``L`` and are waited for at
   the same time.
 * The acquire takes ``A``.
 * The line work takes ``E``.
 
-A chain that yields becomes the oldest waiting chain as soon as its read-out
-is done, so it takes the next way of the set before any younger waiting
-chain. For the request at the end of that chain this costs the hold of
-another chain on every ownership, which is the ``E`` inside the wait term.
+A chain that yields, or frees its way after a snoop, waits for a way as soon
+as its read-out is done, and the waiting chains of the set are given ways in
+the order of their oldest unissued operations. For the request at the end of
+that chain this costs the hold of another chain on every ownership, which is
+the ``E`` inside the wait term.
 For a request on a younger chain every ownership taken ahead of it completes
 at least ``min(H, q)`` older operations, so the older work ahead of it is
 finished within the same ``K`` ownerships. We have reasoned this through but
@@ -1186,18 +1191,18 @@ not proved it. The responses of a full window then leave in at most
      - Worst seen (``make test``, bench ``top_bound``)
    * - no home RETRY
      - 6,030 cycles
-     - 2,091 cycles (35%)
+     - 2,075 cycles (34%)
    * - every first acquire answered RETRY, ``D = 80``
      - 9,230 cycles
-     - 4,917 cycles (53%)
+     - 4,921 cycles (53%)
 
 The worst case seen comes from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
-WB_ACKs as late as ``L`` allows. A snooped line keeps its way (REACQ), so the
-deep chain never waits for a way there, and the set-pressure yield picks the
-holder with the oldest unissued operation, which is seldom a chain that is
-making progress. The wait term is therefore not reached, and we know of no
-stimulus that reaches it on every ownership.
+WB_ACKs as late as ``L`` allows. The deep chain gives up its way only when
+another chain of the set waits at its snoop read-out, and the set-pressure
+yield picks the holder with the oldest unissued operation, which is seldom a
+chain that is making progress. The test therefore does not pay the wait term
+on every ownership, and we know of no stimulus that does.
 
 If the home node breaks ``L``, the miss timeout still answers every waiting
 entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no

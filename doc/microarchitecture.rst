@@ -460,6 +460,19 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
+A snoop read-out also frees its way, as a yield does, when a chain of its
+set waits for a way. The tracker compares ``co_rdo_set`` with the set of
+every chain that has a head to issue and no way, and returns the result a
+cycle later on ``tr_rdo_wait``. rfa_cache then turns the snoop read-out into
+a yield read-out, so the way becomes INV instead of REACQ. We need this
+because lines that are snooped after every GRANT go from PEND to HELD,
+SNOOPED and REACQ without ever being VALID on a quiet set, so the
+set-pressure yield can never take a way from them. A checker bound to
+``rfa_top`` asserts that while a chain waits, at most ``NUM_TRK + NUM_WAY``
+(68) ways of its set go to other chains. Each operation older than the
+waiting head can take one, each way kept REACQ before the wait began can be
+taken back once, and one more can already be picked when the wait begins.
+
 The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
 request register and the writeback RAM read. Each of the three picks is
 round-robin, starting after the slot it served last. With a fixed pick, a

@@ -526,11 +526,10 @@ the same set gets 40 ADDs from one requester. The first test has four hot
 lines and all four ways usable. The second quarantines three ways first (as
 in test_quarantine_ways_together) and has one hot line. Each test prints the
 worst latency on the hot and the side lines and checks every request against
-the bound without RETRY, ``B`` = 6,030 cycles. Both fail, because a snooped
-line keeps its way (REACQ) and always has a hold running, so it is never the
-oldest pinned chain that the set-pressure yield takes. The side line waits
-until the hot traffic ends, 8,536 and 16,712 cycles in ``make test`` (bench
-``top_reach``).
+the bound without RETRY, ``B`` = 6,030 cycles. A snooped hot line frees its
+way at the read-out while the side line waits for one. In ``make test``
+(bench ``top_reach``) the worst latency is 592 cycles on the side line and
+751 on a hot line with four usable ways, and 588 and 2,964 cycles with one.
 
 Cover points
 ------------
