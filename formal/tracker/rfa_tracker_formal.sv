@@ -46,7 +46,8 @@ module rfa_tracker_formal #(
     input wire                     ca_ev_lost_yield,
     input wire [              1:0] ca_hold_valid,
     input wire [ 2*`RFA_SET_W-1:0] ca_hold_set,
-    input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way
+    input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way,
+    input wire [   `RFA_SET_W-1:0] co_rdo_set
 );
 
   `include "rfa_defs.vh"
@@ -79,6 +80,7 @@ module rfa_tracker_formal #(
   wire                        tr_press_valid;
   wire [              SW-1:0] tr_press_set;
   wire [              WW-1:0] tr_press_way;
+  wire                        tr_rdo_wait;
   wire                        tr_chain_end_valid;
   wire [              SW-1:0] tr_chain_end_set;
   wire [              WW-1:0] tr_chain_end_way;
@@ -157,6 +159,8 @@ module rfa_tracker_formal #(
       .tr_press_valid    (tr_press_valid),
       .tr_press_set      (tr_press_set),
       .tr_press_way      (tr_press_way),
+      .co_rdo_set        (co_rdo_set),
+      .tr_rdo_wait       (tr_rdo_wait),
       .tr_chain_end_valid(tr_chain_end_valid),
       .tr_chain_end_set  (tr_chain_end_set),
       .tr_chain_end_way  (tr_chain_end_way),
