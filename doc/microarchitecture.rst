@@ -125,9 +125,18 @@ defaults, and derive every width from them. The replacement tree then has
 ``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
 ways. rfa_cache itself is built only at the shipped size.
 
-Every write into the tag stage's flattened way vectors goes through a
-per-way decoded enable, and the steps of one cycle keep their order within
-each way.
+Every way of the tag stage computes its own next state. Each update port is
+decoded against the way's index, and the way applies the updates that name
+it in the order given above. The snoop match, the victim pick and the lookup
+each read the four ways of their own set from the registers and bring them
+forward through the earlier steps of the cycle, so that no step reads the
+next state of the whole array. The victim line is taken from the four tags
+that the victim pick has read already.
+
+The quarantine scan counts the way it asked for in the previous cycle as
+quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
+cycle later. Without this, two ways of one set that come up in consecutive
+cycles would both be asked for, and rfa_err would have to refuse the second.
 
 The following arrays stay in flops rather than behind the RAM wrappers:
 
@@ -460,6 +469,19 @@ withdrawing it if the way leaves VALID. The yield read-out makes the way INV,
 clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
+
+A snoop read-out also frees its way, as a yield does, when a chain of its
+set waits for a way. The tracker compares ``co_rdo_set`` with the set of
+every chain that has a head to issue and no way, and returns the result a
+cycle later on ``tr_rdo_wait``. rfa_cache then turns the snoop read-out into
+a yield read-out, so the way becomes INV instead of REACQ. We need this
+because lines that are snooped after every GRANT go from PEND to HELD,
+SNOOPED and REACQ without ever being VALID on a quiet set, so the
+set-pressure yield can never take a way from them. A checker bound to
+``rfa_top`` asserts that while a chain waits, at most ``NUM_TRK + NUM_WAY``
+(68) ways of its set go to other chains. Each operation older than the
+waiting head can take one, each way kept REACQ before the wait began can be
+taken back once, and one more can already be picked when the wait begins.
 
 The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
 request register and the writeback RAM read. Each of the three picks is

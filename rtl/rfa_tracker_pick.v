@@ -15,6 +15,7 @@ module rfa_tracker_pick #(
     input wire [              ENTRY_W-1:0] alloc_entry,
     input wire [            NUM_ENTRY-1:0] en_valid_reg,
     input wire [            NUM_ENTRY-1:0] en_head_reg,
+    input wire [            NUM_ENTRY-1:0] en_tail_reg,
     input wire [    NUM_ENTRY*ENTRY_W-1:0] en_chain_reg,
     input wire [    NUM_ENTRY*ENTRY_W-1:0] en_next_reg,
     input wire [ NUM_ENTRY*`RFA_OPC_W-1:0] en_opc_reg,
@@ -39,8 +40,10 @@ module rfa_tracker_pick #(
 
     // ISSUE PICK
     output wire                   pick_valid,
+    output wire [  NUM_ENTRY-1:0] pick_grant,
     output wire [    ENTRY_W-1:0] pick_entry,
     output reg  [    ENTRY_W-1:0] pick_chain,
+    output reg                    pick_is_tail,
     output reg  [    ENTRY_W-1:0] pick_successor,
     output wire [   NUM_GRAN-1:0] pick_skip_read,
     output reg  [ `RFA_OPC_W-1:0] pick_opc,
@@ -72,15 +75,15 @@ module rfa_tracker_pick #(
   localparam integer GRAN_LO = 0;
   localparam integer GRAN_HI = 1;
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
     integer bit_index;
     begin
-      lowest = {IW{1'b0}};
-      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          lowest = bit_index[IW-1:0];
-        end
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({IW{onehot[bit_index]}} & bit_index[IW-1:0]);
       end
     end
   endfunction
@@ -196,7 +199,8 @@ module rfa_tracker_pick #(
 
   // PICK
   assign pick_valid = |issue_grant;
-  assign pick_entry = lowest(issue_grant);
+  assign pick_grant = issue_grant;
+  assign pick_entry = encode(issue_grant);
   assign miss_pick_valid = |miss_grant;
   assign wait_pick_valid = |wait_grant;
   assign yield_pick_any = |yield_grant;
@@ -213,6 +217,7 @@ module rfa_tracker_pick #(
   always @(*) begin : picked_fields
     integer e;
     pick_chain = {IW{1'b0}};
+    pick_is_tail = 1'b0;
     pick_successor = {IW{1'b0}};
     pick_skip_lo = 1'b0;
     pick_skip_hi = 1'b0;
@@ -231,6 +236,7 @@ module rfa_tracker_pick #(
     yield_pick_chain = {IW{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
       pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      pick_is_tail = pick_is_tail | (issue_grant[e] & en_tail_reg[e]);
       pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
       pick_skip_lo = pick_skip_lo | (issue_grant[e] & skip_lo[e]);
       pick_skip_hi = pick_skip_hi | (issue_grant[e] & skip_hi[e]);

@@ -46,7 +46,8 @@ module rfa_tracker_formal #(
     input wire                     ca_ev_lost_yield,
     input wire [              1:0] ca_hold_valid,
     input wire [ 2*`RFA_SET_W-1:0] ca_hold_set,
-    input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way
+    input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way,
+    input wire [   `RFA_SET_W-1:0] co_rdo_set
 );
 
   `include "rfa_defs.vh"
@@ -79,6 +80,7 @@ module rfa_tracker_formal #(
   wire                        tr_press_valid;
   wire [              SW-1:0] tr_press_set;
   wire [              WW-1:0] tr_press_way;
+  wire                        tr_rdo_wait;
   wire                        tr_chain_end_valid;
   wire [              SW-1:0] tr_chain_end_set;
   wire [              WW-1:0] tr_chain_end_way;
@@ -157,6 +159,8 @@ module rfa_tracker_formal #(
       .tr_press_valid    (tr_press_valid),
       .tr_press_set      (tr_press_set),
       .tr_press_way      (tr_press_way),
+      .co_rdo_set        (co_rdo_set),
+      .tr_rdo_wait       (tr_rdo_wait),
       .tr_chain_end_valid(tr_chain_end_valid),
       .tr_chain_end_set  (tr_chain_end_set),
       .tr_chain_end_way  (tr_chain_end_way),
@@ -192,6 +196,7 @@ module rfa_tracker_formal #(
   wire [      N-1:0] en_valid = u_dut.en_valid_reg;
   wire [      N-1:0] en_head = u_dut.en_head_reg;
   wire [      N-1:0] en_queued = u_dut.en_queued_reg;
+  wire [      N-1:0] en_tail = u_dut.en_tail_reg;
   wire [      N-1:0] en_tret = u_dut.en_tret_reg;
   wire [   N*IW-1:0] en_chain = u_dut.en_chain_reg;
   wire [   N*IW-1:0] en_next = u_dut.en_next_reg;
@@ -437,6 +442,7 @@ module rfa_tracker_formal #(
         if ((tail_c != e[IW-1:0]) && !prior_reg[tail_c*N+e]) tail_ok = 1'b0;
       end
       if (en_queued[e] && !ch_head_valid[chain_e]) tail_ok = 1'b0;
+      if (en_queued[e] && (en_tail[e] != (tail_c == e[IW-1:0]))) tail_ok = 1'b0;
 
       // a queued entry that is not the tail links to the next younger entry of its chain
       if (en_queued[e] && (tail_c != e[IW-1:0])) begin
