@@ -129,6 +129,7 @@ module rfa_tracker #(
   localparam integer SW = RFA_SET_W;
   localparam integer WW = RFA_WAY_W;
   localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
+  localparam integer ASK_W = 2;  // chain request code of rfa_tracker_chain
 
   // INDEX ENCODERS
   // A one-hot vector is encoded by OR, which is shallower than a priority chain.
@@ -215,9 +216,7 @@ module rfa_tracker #(
   wire [          SW-1:0] pick_set;
   wire [          WW-1:0] pick_way;
   wire [           N-1:0] chain_issue_ok;
-  wire [           N-1:0] chain_need_ok;
-  wire [           N-1:0] chain_wait;
-  wire [           N-1:0] chain_yield_ok;
+  wire [     N*ASK_W-1:0] chain_ask;
   wire                    miss_pick_valid;
   wire [          IW-1:0] miss_pick_chain;
   wire                    wait_pick_valid;
@@ -235,7 +234,8 @@ module rfa_tracker #(
       .ENTRY_W    (ENTRY_W),
       .WAY_STATE_W(WAY_STATE_W),
       .NUM_EVENT  (NUM_EVENT),
-      .NUM_HOLD   (NUM_HOLD)
+      .NUM_HOLD   (NUM_HOLD),
+      .ASK_W      (ASK_W)
   ) u_chain (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -259,9 +259,7 @@ module rfa_tracker #(
       .pick_set          (pick_set),
       .pick_way          (pick_way),
       .chain_issue_ok    (chain_issue_ok),
-      .chain_need_ok     (chain_need_ok),
-      .chain_wait        (chain_wait),
-      .chain_yield_ok    (chain_yield_ok),
+      .chain_ask         (chain_ask),
       .miss_pick_valid   (miss_pick_valid),
       .miss_pick_chain   (miss_pick_chain),
       .tr_miss_valid     (tr_miss_valid),
@@ -318,7 +316,8 @@ module rfa_tracker #(
       .NUM_ENTRY(NUM_ENTRY),
       .ENTRY_W  (ENTRY_W),
       .NUM_GRAN (NUM_GRAN),
-      .OFFSET_W (OFFSET_W)
+      .OFFSET_W (OFFSET_W),
+      .ASK_W    (ASK_W)
   ) u_pick (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -336,9 +335,7 @@ module rfa_tracker #(
       .en_seq_reg      (en_seq_reg),
       .en_pool_reg     (en_pool_reg),
       .chain_issue_ok  (chain_issue_ok),
-      .chain_need_ok   (chain_need_ok),
-      .chain_wait      (chain_wait),
-      .chain_yield_ok  (chain_yield_ok),
+      .chain_ask       (chain_ask),
       .ca_rd_ok        (ca_rd_ok),
       .ca_wr_ok_int    (ca_wr_ok_int),
       .ca_wr_ok_fp     (ca_wr_ok_fp),

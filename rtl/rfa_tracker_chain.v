@@ -6,7 +6,8 @@ module rfa_tracker_chain #(
     parameter integer ENTRY_W     = $clog2(NUM_ENTRY),
     parameter integer WAY_STATE_W = 3,
     parameter integer NUM_EVENT   = 3,
-    parameter integer NUM_HOLD    = 2
+    parameter integer NUM_HOLD    = 2,
+    parameter integer ASK_W       = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,15 +31,13 @@ module rfa_tracker_chain #(
     output wire               link_behind,    // while it is still queued
 
     // ISSUE
-    input  wire                  pick_valid,
-    input  wire [   ENTRY_W-1:0] pick_chain,
-    input  wire                  pick_is_tail,
-    output wire [`RFA_SET_W-1:0] pick_set,
-    output wire [`RFA_WAY_W-1:0] pick_way,
-    output reg  [ NUM_ENTRY-1:0] chain_issue_ok,
-    output reg  [ NUM_ENTRY-1:0] chain_need_ok,
-    output reg  [ NUM_ENTRY-1:0] chain_wait,
-    output reg  [ NUM_ENTRY-1:0] chain_yield_ok,
+    input  wire                       pick_valid,
+    input  wire [        ENTRY_W-1:0] pick_chain,
+    input  wire                       pick_is_tail,
+    output wire [     `RFA_SET_W-1:0] pick_set,
+    output wire [     `RFA_WAY_W-1:0] pick_way,
+    output reg  [      NUM_ENTRY-1:0] chain_issue_ok,
+    output reg  [NUM_ENTRY*ASK_W-1:0] chain_ask,
 
     // MISS REQUEST
     input  wire                    miss_pick_valid,
@@ -278,7 +277,17 @@ module rfa_tracker_chain #(
   end
 
   // CHAIN ELIGIBILITY
+  // Asking for a line, waiting for a way and offering a yield exclude each other, so the
+  // entries read them as one code.
+  localparam [ASK_W-1:0] ASK_NONE = 2'd0;
+  localparam [ASK_W-1:0] ASK_LINE = 2'd1;
+  localparam [ASK_W-1:0] ASK_WAIT = 2'd2;
+  localparam [ASK_W-1:0] ASK_YIELD = 2'd3;
+
   wire miss_ack = ca_miss_ack && miss_valid_reg;
+  reg [N-1:0] chain_need_ok;
+  reg [N-1:0] chain_wait;
+  reg [N-1:0] chain_yield_ok;
 
   always @(*) begin : chain_eligibility
     integer c;
@@ -293,6 +302,8 @@ module rfa_tracker_chain #(
       chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
           && ch_head_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
           && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
+      chain_ask[c*ASK_W+:ASK_W] = chain_need_ok[c] ? ASK_LINE : chain_wait[c] ? ASK_WAIT
+          : chain_yield_ok[c] ? ASK_YIELD : ASK_NONE;
     end
   end
 

@@ -5,7 +5,8 @@ module rfa_tracker_pick #(
     parameter integer NUM_ENTRY = `RFA_NUM_TRK,
     parameter integer ENTRY_W   = $clog2(NUM_ENTRY),
     parameter integer NUM_GRAN  = `RFA_VALUE_W / `RFA_GRAN_W,
-    parameter integer OFFSET_W  = `RFA_ADDR_W - `RFA_LINE_W
+    parameter integer OFFSET_W  = `RFA_ADDR_W - `RFA_LINE_W,
+    parameter integer ASK_W     = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,9 +28,7 @@ module rfa_tracker_pick #(
 
     // CHAINS
     input wire [NUM_ENTRY-1:0] chain_issue_ok,
-    input wire [NUM_ENTRY-1:0] chain_need_ok,
-    input wire [NUM_ENTRY-1:0] chain_wait,
-    input wire [NUM_ENTRY-1:0] chain_yield_ok,
+    input wire [NUM_ENTRY*ASK_W-1:0] chain_ask,
 
     // ISSUE LIMITS FROM THE CACHE (S3)
     input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
@@ -67,6 +66,11 @@ module rfa_tracker_pick #(
   localparam integer N = NUM_ENTRY;
   localparam integer IW = ENTRY_W;
   localparam integer HIST = 5;  // issue history depth for the same-granule rules
+
+  // Chain requests other than issue
+  localparam [ASK_W-1:0] ASK_LINE = 2'd1;
+  localparam [ASK_W-1:0] ASK_WAIT = 2'd2;
+  localparam [ASK_W-1:0] ASK_YIELD = 2'd3;
 
   // Operation fields
   localparam integer BANK_LSB = OFFSET_W - RFA_BANK_W;
@@ -120,18 +124,19 @@ module rfa_tracker_pick #(
   end
 
   // ISSUE ELIGIBILITY
-  reg [N-1:0] issue_request;
-  reg [N-1:0] miss_request;
-  reg [N-1:0] wait_request;
-  reg [N-1:0] yield_request;
-  reg [N-1:0] skip_lo;
-  reg [N-1:0] skip_hi;
-  reg [N-1:0] gap_block;
-  reg         match_lo;
-  reg         match_hi;
-  reg         read_ok;
-  reg         write_ok;
-  reg         done_ok;
+  reg [    N-1:0] issue_request;
+  reg [    N-1:0] miss_request;
+  reg [    N-1:0] wait_request;
+  reg [    N-1:0] yield_request;
+  reg [    N-1:0] skip_lo;
+  reg [    N-1:0] skip_hi;
+  reg [    N-1:0] gap_block;
+  reg             match_lo;
+  reg             match_hi;
+  reg             read_ok;
+  reg             write_ok;
+  reg             done_ok;
+  reg [ASK_W-1:0] entry_ask;
 
   always @(*) begin : issue_eligibility
     integer e;
@@ -165,10 +170,10 @@ module rfa_tracker_pick #(
       issue_request[e] = en_valid_reg[e] && en_head_reg[e]
           && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && read_ok && write_ok
           && done_ok;
-      miss_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_need_ok[en_chain_reg[e*IW+:IW]];
-      wait_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_wait[en_chain_reg[e*IW+:IW]];
-      yield_request[e] = en_valid_reg[e] && en_head_reg[e]
-          && chain_yield_ok[en_chain_reg[e*IW+:IW]];
+      entry_ask = chain_ask[en_chain_reg[e*IW+:IW]*ASK_W+:ASK_W];
+      miss_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_LINE);
+      wait_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_WAIT);
+      yield_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_YIELD);
     end
   end
 
