@@ -407,7 +407,8 @@ Properties:
 * ``a_chain_head``: a chain has a head exactly while it has waiting entries,
   and the head is the oldest of them, so there is only one.
 * ``a_chain_tail``: the tail of a chain with waiting entries is the youngest
-  of them.
+  of them, and of its waiting entries only the tail has its tail flag
+  (``en_tail_reg``) set.
 * ``a_chain_links``: every waiting entry other than the tail links to the
   next younger waiting entry of its chain. With the head and tail rules, the
   links form one list without cycles from the head to the tail, and the list
