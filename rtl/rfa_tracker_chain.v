@@ -335,6 +335,13 @@ module rfa_tracker_chain #(
   reg [CNT_W-1:0] cur_live;
   reg [CNT_W-1:0] cur_queued;
   reg [CNT_W-1:0] queued_left;
+  reg [HOLD_W-1:0] hold_after;
+  reg [BUDGET_W-1:0] budget_after;
+  reg [2*HOLD_W-1:0] outcome_hold;
+  reg [2*BUDGET_W-1:0] outcome_budget;
+  reg [2*CNT_W-1:0] outcome_queued;
+  reg [1:0] outcome_head;
+  reg [1:0] outcome_done;
   reg start_here;
   reg link_here;
   reg issue_here;
@@ -402,6 +409,7 @@ module rfa_tracker_chain #(
 
   always @(*) begin : chain_update
     integer c;
+    integer issued;
     ch_valid_next = ch_valid_reg;
     ch_line_next = ch_line_reg;
     ch_set_next = ch_set_reg;
@@ -493,51 +501,74 @@ module rfa_tracker_chain #(
         cur_has_way = 1'b1;
       end
 
-      // issue of the head
-      queued_left = cur_queued - (issue_here ? CNT_ONE : {CNT_W{1'b0}});
-      head_after  = issue_here ? !pick_is_tail : cur_head_valid;
-      if (issue_here && (cur_hold == HOLD_RUN)) begin
-        cur_budget = cur_budget - BUDGET_ONE;
-        if (cur_budget == {BUDGET_W{1'b0}}) begin
-          cur_hold = HOLD_DONE;
-        end
-      end
-
-      // hold request from rfa_coh
-      // A hold that was not armed is counted when it arrives.
+      // hold acknowledged, entry linked
       if (hold_match) begin
-        if (cur_hold == HOLD_NONE) begin
-          if (cur_state == LS_FILL) begin
-            cur_hold = HOLD_PEND;
-          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
-            cur_hold   = HOLD_RUN;
-            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
-          end else begin
-            cur_hold = HOLD_DONE;
-          end
-        end
         cur_ack = 1'b1;
       end
-
-      // link of the I2 allocation
       if (link_here) begin
-        head_after = 1'b1;
-        queued_left = queued_left + CNT_ONE;
         ch_tail_next[c*IW+:IW] = alloc_entry;
       end
 
-      // timeout answers every waiting entry RETRY
-      if (tmo_match) begin
-        head_after  = 1'b0;
-        queued_left = {CNT_W{1'b0}};
-        if (cur_hold == HOLD_RUN) begin
-          cur_hold   = HOLD_DONE;
-          cur_budget = {BUDGET_W{1'b0}};
+      // ISSUE OUTCOMES
+      // The rest of the update is worked out both for a pick of this chain and for none,
+      // and the pick selects one at the end, so the age pick stays off this logic.
+      for (issued = 0; issued < 2; issued = issued + 1) begin
+        hold_after   = cur_hold;
+        budget_after = cur_budget;
+
+        // issue of the head
+        queued_left  = cur_queued - ((issued == 1) ? CNT_ONE : {CNT_W{1'b0}});
+        head_after   = (issued == 1) ? !pick_is_tail : cur_head_valid;
+        if ((issued == 1) && (hold_after == HOLD_RUN)) begin
+          budget_after = budget_after - BUDGET_ONE;
+          if (budget_after == {BUDGET_W{1'b0}}) begin
+            hold_after = HOLD_DONE;
+          end
         end
+
+        // hold request from rfa_coh
+        // A hold that was not armed is counted when it arrives.
+        if (hold_match && (hold_after == HOLD_NONE)) begin
+          if (cur_state == LS_FILL) begin
+            hold_after = HOLD_PEND;
+          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
+            hold_after   = HOLD_RUN;
+            budget_after = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
+          end else begin
+            hold_after = HOLD_DONE;
+          end
+        end
+
+        // link of the I2 allocation
+        if (link_here) begin
+          head_after  = 1'b1;
+          queued_left = queued_left + CNT_ONE;
+        end
+
+        // timeout answers every waiting entry RETRY
+        if (tmo_match) begin
+          head_after  = 1'b0;
+          queued_left = {CNT_W{1'b0}};
+          if (hold_after == HOLD_RUN) begin
+            hold_after   = HOLD_DONE;
+            budget_after = {BUDGET_W{1'b0}};
+          end
+        end
+
+        outcome_hold[issued*HOLD_W+:HOLD_W] = hold_after;
+        outcome_budget[issued*BUDGET_W+:BUDGET_W] = budget_after;
+        outcome_queued[issued*CNT_W+:CNT_W] = queued_left;
+        outcome_head[issued] = head_after;
+
+        // done goes back once the budget is spent and rfa_coh has sent its hold
+        outcome_done[issued] = (hold_after == HOLD_DONE) && cur_ack && !done_before;
       end
 
-      // done goes back once the budget is spent and rfa_coh has sent its hold
-      done_set = (cur_hold == HOLD_DONE) && cur_ack && !done_before;
+      cur_hold = issue_here ? outcome_hold[HOLD_W+:HOLD_W] : outcome_hold[0+:HOLD_W];
+      cur_budget = issue_here ? outcome_budget[BUDGET_W+:BUDGET_W] : outcome_budget[0+:BUDGET_W];
+      queued_left = issue_here ? outcome_queued[CNT_W+:CNT_W] : outcome_queued[0+:CNT_W];
+      head_after = issue_here ? outcome_head[1] : outcome_head[0];
+      done_set = issue_here ? outcome_done[1] : outcome_done[0];
 
       ch_set_next[c*SW+:SW] = cur_set;
       ch_way_next[c*WW+:WW] = cur_way;
