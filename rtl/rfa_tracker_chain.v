@@ -613,10 +613,22 @@ module rfa_tracker_chain #(
   end
 
   // FREE CHAIN SLOT FOR THE NEXT REQUEST
-  wire [N-1:0] chain_avail = ~ch_valid_next
-      & ~((i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}});
+  // The slots that are free without this cycle's chain end are encoded from registers,
+  // and the end, which comes late from the hold and lookup matches, is merged last.
+  wire [N-1:0] start_onehot = (alloc && i2_start_reg) ? ({{(N - 1) {1'b0}}, 1'b1} << i2_chain_reg) : {N{1'b0}};
+  wire [N-1:0] taken_onehot = (i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}};
+  wire [N-1:0] free_before = ~ch_valid_reg & ~start_onehot;
+  wire [N-1:0] free_left = free_before & ~({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg);
+  wire [IW-1:0] free_before_low = lowest(free_before);
+  wire [IW-1:0] free_left_low = lowest(free_left);
+  wire i1_start = i1_take && !lk_hit;
+  wire free_any = i1_start ? |free_left : |free_before;
+  wire [IW-1:0] free_low = i1_start ? free_left_low : free_before_low;
+  wire [IW-1:0] end_chain = encode(end_pick_onehot);
+  wire end_free = |(end_pick_onehot & ~taken_onehot);
+  wire [IW-1:0] chain_pick_next = (end_free && (!free_any || (end_chain < free_low))) ? end_chain : free_low;
 
-  assign chain_avail_any = |chain_avail;
+  assign chain_avail_any = free_any || end_free;
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -664,7 +676,7 @@ module rfa_tracker_chain #(
       i2_has_way_reg <= lk_has_way;
       i2_state_reg <= lk_state;
       i2_hold_reg <= lk_hold;
-      chain_pick_reg <= lowest(chain_avail);
+      chain_pick_reg <= chain_pick_next;
       miss_valid_reg <= miss_pick_valid;
       // no chain end for a way that a yield read-out took from the chain this cycle
       end_valid_reg <= end_keeps_way;
