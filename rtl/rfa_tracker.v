@@ -132,7 +132,8 @@ module rfa_tracker #(
   localparam integer ASK_W = 2;  // chain request code of rfa_tracker_chain
 
   // INDEX ENCODERS
-  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain. Two set
+  // bits would give a mix of both indices, so it only gets vectors with at most one set.
   function [IW-1:0] encode;
     input [N-1:0] onehot;
     integer bit_index;

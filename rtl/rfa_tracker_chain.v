@@ -140,7 +140,8 @@ module rfa_tracker_chain #(
   localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
   // INDEX ENCODERS
-  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain. Two set
+  // bits would give a mix of both indices, so it only gets vectors with at most one set.
   function [IW-1:0] encode;
     input [N-1:0] onehot;
     integer bit_index;
