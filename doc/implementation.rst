@@ -51,6 +51,28 @@ A unit timed alone sees its neighbours only through the port delays above.
 A path that leaves one unit and enters another is therefore timed correctly
 only in the whole-block run.
 
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - area
+     - worst setup slack, WC
+     - worst hold slack, BC
+     - make target
+   * - rfa_tracker
+     - 163,597, of which 5 are RAM macros
+     - 21,208 um2
+     - +56.9 ps
+     - -10.0 ps
+     - ``make synth SYN_DESIGN=rfa_tracker``
+
+The worst setup path of the tracker runs from the cache issue limit
+``ca_wr_ok_int`` through the issue pick to the queued count of a chain. The
+negative hold slack is on the write data pins of the operand RAM macros,
+which take ``al_opnd`` from the port with no logic between. The flow inserts
+hold buffers only after placement, and the tracker has not been laid out.
+
 Layout
 ------
 
