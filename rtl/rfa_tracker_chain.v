@@ -6,7 +6,8 @@ module rfa_tracker_chain #(
     parameter integer ENTRY_W     = $clog2(NUM_ENTRY),
     parameter integer WAY_STATE_W = 3,
     parameter integer NUM_EVENT   = 3,
-    parameter integer NUM_HOLD    = 2
+    parameter integer NUM_HOLD    = 2,
+    parameter integer ASK_W       = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,15 +31,13 @@ module rfa_tracker_chain #(
     output wire               link_behind,    // while it is still queued
 
     // ISSUE
-    input  wire                  pick_valid,
-    input  wire [   ENTRY_W-1:0] pick_chain,
-    input  wire                  pick_is_tail,
-    output wire [`RFA_SET_W-1:0] pick_set,
-    output wire [`RFA_WAY_W-1:0] pick_way,
-    output reg  [ NUM_ENTRY-1:0] chain_issue_ok,
-    output reg  [ NUM_ENTRY-1:0] chain_need_ok,
-    output reg  [ NUM_ENTRY-1:0] chain_wait,
-    output reg  [ NUM_ENTRY-1:0] chain_yield_ok,
+    input  wire                       pick_valid,
+    input  wire [        ENTRY_W-1:0] pick_chain,
+    input  wire                       pick_is_tail,
+    output wire [     `RFA_SET_W-1:0] pick_set,
+    output wire [     `RFA_WAY_W-1:0] pick_way,
+    output reg  [      NUM_ENTRY-1:0] chain_issue_ok,
+    output reg  [NUM_ENTRY*ASK_W-1:0] chain_ask,
 
     // MISS REQUEST
     input  wire                    miss_pick_valid,
@@ -145,7 +144,8 @@ module rfa_tracker_chain #(
   localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
   // INDEX ENCODERS
-  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain. Two set
+  // bits would give a mix of both indices, so it only gets vectors with at most one set.
   function [IW-1:0] encode;
     input [N-1:0] onehot;
     integer bit_index;
@@ -284,7 +284,17 @@ module rfa_tracker_chain #(
   end
 
   // CHAIN ELIGIBILITY
+  // Asking for a line, waiting for a way and offering a yield exclude each other, so the
+  // entries read them as one code.
+  localparam [ASK_W-1:0] ASK_NONE = 2'd0;
+  localparam [ASK_W-1:0] ASK_LINE = 2'd1;
+  localparam [ASK_W-1:0] ASK_WAIT = 2'd2;
+  localparam [ASK_W-1:0] ASK_YIELD = 2'd3;
+
   wire miss_ack = ca_miss_ack && miss_valid_reg;
+  reg [N-1:0] chain_need_ok;
+  reg [N-1:0] chain_wait;
+  reg [N-1:0] chain_yield_ok;
 
   always @(*) begin : chain_eligibility
     integer c;
@@ -299,6 +309,8 @@ module rfa_tracker_chain #(
       chain_yield_ok[c] = press_wait_valid_reg && ch_valid_reg[c] && ch_has_way_reg[c]
           && ch_head_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
           && (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE) && (ch_set_reg[c*SW+:SW] == press_wait_set_reg);
+      chain_ask[c*ASK_W+:ASK_W] = chain_need_ok[c] ? ASK_LINE : chain_wait[c] ? ASK_WAIT
+          : chain_yield_ok[c] ? ASK_YIELD : ASK_NONE;
     end
   end
 
@@ -342,6 +354,13 @@ module rfa_tracker_chain #(
   reg [CNT_W-1:0] cur_live;
   reg [CNT_W-1:0] cur_queued;
   reg [CNT_W-1:0] queued_left;
+  reg [HOLD_W-1:0] hold_after;
+  reg [BUDGET_W-1:0] budget_after;
+  reg [2*HOLD_W-1:0] outcome_hold;
+  reg [2*BUDGET_W-1:0] outcome_budget;
+  reg [2*CNT_W-1:0] outcome_queued;
+  reg [1:0] outcome_head;
+  reg [1:0] outcome_done;
   reg start_here;
   reg link_here;
   reg issue_here;
@@ -409,6 +428,7 @@ module rfa_tracker_chain #(
 
   always @(*) begin : chain_update
     integer c;
+    integer issued;
     ch_valid_next = ch_valid_reg;
     ch_line_next = ch_line_reg;
     ch_set_next = ch_set_reg;
@@ -500,51 +520,74 @@ module rfa_tracker_chain #(
         cur_has_way = 1'b1;
       end
 
-      // issue of the head
-      queued_left = cur_queued - (issue_here ? CNT_ONE : {CNT_W{1'b0}});
-      head_after  = issue_here ? !pick_is_tail : cur_head_valid;
-      if (issue_here && (cur_hold == HOLD_RUN)) begin
-        cur_budget = cur_budget - BUDGET_ONE;
-        if (cur_budget == {BUDGET_W{1'b0}}) begin
-          cur_hold = HOLD_DONE;
-        end
-      end
-
-      // hold request from rfa_coh
-      // A hold that was not armed is counted when it arrives.
+      // hold acknowledged, entry linked
       if (hold_match) begin
-        if (cur_hold == HOLD_NONE) begin
-          if (cur_state == LS_FILL) begin
-            cur_hold = HOLD_PEND;
-          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
-            cur_hold   = HOLD_RUN;
-            cur_budget = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
-          end else begin
-            cur_hold = HOLD_DONE;
-          end
-        end
         cur_ack = 1'b1;
       end
-
-      // link of the I2 allocation
       if (link_here) begin
-        head_after = 1'b1;
-        queued_left = queued_left + CNT_ONE;
         ch_tail_next[c*IW+:IW] = alloc_entry;
       end
 
-      // timeout answers every waiting entry RETRY
-      if (tmo_match) begin
-        head_after  = 1'b0;
-        queued_left = {CNT_W{1'b0}};
-        if (cur_hold == HOLD_RUN) begin
-          cur_hold   = HOLD_DONE;
-          cur_budget = {BUDGET_W{1'b0}};
+      // ISSUE OUTCOMES
+      // The rest of the update is worked out both for a pick of this chain and for none,
+      // and the pick selects one at the end, so the age pick stays off this logic.
+      for (issued = 0; issued < 2; issued = issued + 1) begin
+        hold_after   = cur_hold;
+        budget_after = cur_budget;
+
+        // issue of the head
+        queued_left  = cur_queued - ((issued == 1) ? CNT_ONE : {CNT_W{1'b0}});
+        head_after   = (issued == 1) ? !pick_is_tail : cur_head_valid;
+        if ((issued == 1) && (hold_after == HOLD_RUN)) begin
+          budget_after = budget_after - BUDGET_ONE;
+          if (budget_after == {BUDGET_W{1'b0}}) begin
+            hold_after = HOLD_DONE;
+          end
         end
+
+        // hold request from rfa_coh
+        // A hold that was not armed is counted when it arrives.
+        if (hold_match && (hold_after == HOLD_NONE)) begin
+          if (cur_state == LS_FILL) begin
+            hold_after = HOLD_PEND;
+          end else if ((cur_state == LS_READY) && (queued_left != {CNT_W{1'b0}})) begin
+            hold_after   = HOLD_RUN;
+            budget_after = (queued_left > CNT_HOLD) ? BUDGET_MAX : queued_left[BUDGET_W-1:0];
+          end else begin
+            hold_after = HOLD_DONE;
+          end
+        end
+
+        // link of the I2 allocation
+        if (link_here) begin
+          head_after  = 1'b1;
+          queued_left = queued_left + CNT_ONE;
+        end
+
+        // timeout answers every waiting entry RETRY
+        if (tmo_match) begin
+          head_after  = 1'b0;
+          queued_left = {CNT_W{1'b0}};
+          if (hold_after == HOLD_RUN) begin
+            hold_after   = HOLD_DONE;
+            budget_after = {BUDGET_W{1'b0}};
+          end
+        end
+
+        outcome_hold[issued*HOLD_W+:HOLD_W] = hold_after;
+        outcome_budget[issued*BUDGET_W+:BUDGET_W] = budget_after;
+        outcome_queued[issued*CNT_W+:CNT_W] = queued_left;
+        outcome_head[issued] = head_after;
+
+        // done goes back once the budget is spent and rfa_coh has sent its hold
+        outcome_done[issued] = (hold_after == HOLD_DONE) && cur_ack && !done_before;
       end
 
-      // done goes back once the budget is spent and rfa_coh has sent its hold
-      done_set = (cur_hold == HOLD_DONE) && cur_ack && !done_before;
+      cur_hold = issue_here ? outcome_hold[HOLD_W+:HOLD_W] : outcome_hold[0+:HOLD_W];
+      cur_budget = issue_here ? outcome_budget[BUDGET_W+:BUDGET_W] : outcome_budget[0+:BUDGET_W];
+      queued_left = issue_here ? outcome_queued[CNT_W+:CNT_W] : outcome_queued[0+:CNT_W];
+      head_after = issue_here ? outcome_head[1] : outcome_head[0];
+      done_set = issue_here ? outcome_done[1] : outcome_done[0];
 
       ch_set_next[c*SW+:SW] = cur_set;
       ch_way_next[c*WW+:WW] = cur_way;
@@ -589,10 +632,22 @@ module rfa_tracker_chain #(
   end
 
   // FREE CHAIN SLOT FOR THE NEXT REQUEST
-  wire [N-1:0] chain_avail = ~ch_valid_next
-      & ~((i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}});
+  // The slots that are free without this cycle's chain end are encoded from registers,
+  // and the end, which comes late from the hold and lookup matches, is merged last.
+  wire [N-1:0] start_onehot = (alloc && i2_start_reg) ? ({{(N - 1) {1'b0}}, 1'b1} << i2_chain_reg) : {N{1'b0}};
+  wire [N-1:0] taken_onehot = (i1_take && !lk_hit) ? ({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg) : {N{1'b0}};
+  wire [N-1:0] free_before = ~ch_valid_reg & ~start_onehot;
+  wire [N-1:0] free_left = free_before & ~({{(N - 1) {1'b0}}, 1'b1} << chain_pick_reg);
+  wire [IW-1:0] free_before_low = lowest(free_before);
+  wire [IW-1:0] free_left_low = lowest(free_left);
+  wire i1_start = i1_take && !lk_hit;
+  wire free_any = i1_start ? |free_left : |free_before;
+  wire [IW-1:0] free_low = i1_start ? free_left_low : free_before_low;
+  wire [IW-1:0] end_chain = encode(end_pick_onehot);
+  wire end_free = |(end_pick_onehot & ~taken_onehot);
+  wire [IW-1:0] chain_pick_next = (end_free && (!free_any || (end_chain < free_low))) ? end_chain : free_low;
 
-  assign chain_avail_any = |chain_avail;
+  assign chain_avail_any = free_any || end_free;
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -641,7 +696,7 @@ module rfa_tracker_chain #(
       i2_has_way_reg <= lk_has_way;
       i2_state_reg <= lk_state;
       i2_hold_reg <= lk_hold;
-      chain_pick_reg <= lowest(chain_avail);
+      chain_pick_reg <= chain_pick_next;
       miss_valid_reg <= miss_pick_valid;
       // no chain end for a way that a yield read-out took from the chain this cycle
       end_valid_reg <= end_keeps_way;
