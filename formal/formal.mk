@@ -17,6 +17,7 @@ FORMAL_TASKS := \
   credit_cnt/credit_cnt.sby:init2_max4 \
   dedupe/dedupe.sby:prove \
   coh/coh.sby:bmc \
+  coh/coh.sby:bmc4 \
   cache_tags/cache_tags.sby:prove \
   cache_tags/cache_tags.sby:cover \
   tracker/tracker.sby:prove

@@ -3,7 +3,7 @@
 module rfa_coh_formal #(
     parameter integer NUM_MB       = 2,
     parameter integer NUM_SNP_SLOT = 2,
-    parameter integer SLOT_W       = 1,
+    parameter integer SLOT_W       = $clog2(NUM_SNP_SLOT),
     parameter integer CREDITS      = 2,
     parameter integer TIMEOUT_W    = 24,
     parameter integer SNOOP_KIND_W = 3,
@@ -96,7 +96,8 @@ module rfa_coh_formal #(
       .HREQ_CREDITS  (CREDITS),
       .SNPRSP_CREDITS(CREDITS),
       .NUM_MB        (NUM_MB),
-      .NUM_SNP_SLOT  (NUM_SNP_SLOT)
+      .NUM_SNP_SLOT  (NUM_SNP_SLOT),
+      .TIMEOUT_W     (TIMEOUT_W)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -205,6 +206,61 @@ module rfa_coh_formal #(
   wire [RFA_MB_W:0] sym_dest = {1'b1, {(RFA_MB_W - SLOT_W) {1'b0}}, sym_slot};
   wire hold_start = rst_n && (sym_state == SS_LOOK) && (sym_state_next == SS_HOLD);
 
+  // NEIGHBOUR LATENCIES
+  // Each wait counter stops at its allowance. A cycle in which a neighbour is later than
+  // that is charged to the neighbour and does not age the hold, and so is a cycle in which
+  // the read-out waits for a miss buffer that still fills the way.
+  reg  [  WAIT_W-1:0] done_wait_reg;
+  reg  [  WAIT_W-1:0] ready_wait_reg;
+  reg  [  WAIT_W-1:0] data_wait_reg;
+  reg                 data_due_reg;
+  reg  [  WAIT_W-1:0] credit_wait_reg;
+  wire [CREDIT_W-1:0] credit_count = u_dut.u_snp.u_snprsp_credit.count;
+  wire                done_wanted = (sym_state == SS_HOLD) && sym_hold_sent;
+  wire                ready_wanted = co_rdo_valid && !ca_rdo_ready;
+  wire                credit_wanted = (credit_count == {CREDIT_W{1'b0}}) && !m_snprsp_credit;
+  wire                sym_rdo_issue = co_rdo_valid && ca_rdo_ready && (co_rdo_dest == sym_dest);
+  wire                sym_data = ca_rdo_data_valid && (ca_rdo_dest == sym_dest);
+  wire                sym_done = tr_hold_done_valid && (tr_hold_done_set == sym_set)
+                                 && (tr_hold_done_way == sym_way);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_wait_reg   <= {WAIT_W{1'b0}};
+      ready_wait_reg  <= {WAIT_W{1'b0}};
+      data_wait_reg   <= {WAIT_W{1'b0}};
+      data_due_reg    <= 1'b0;
+      credit_wait_reg <= {WAIT_W{1'b0}};
+    end else begin
+      if (!done_wanted) done_wait_reg <= {WAIT_W{1'b0}};
+      else if (done_wait_reg < HOLD_WAIT - 1) done_wait_reg <= done_wait_reg + 1'b1;
+
+      if (!ready_wanted) ready_wait_reg <= {WAIT_W{1'b0}};
+      else if (ready_wait_reg < READY_WAIT - 1) ready_wait_reg <= ready_wait_reg + 1'b1;
+
+      if (!credit_wanted) credit_wait_reg <= {WAIT_W{1'b0}};
+      else if (credit_wait_reg < CREDIT_WAIT - 1) credit_wait_reg <= credit_wait_reg + 1'b1;
+
+      if (sym_rdo_issue) begin
+        data_due_reg  <= 1'b1;
+        data_wait_reg <= {WAIT_W{1'b0}};
+      end else if (sym_data) begin
+        data_due_reg <= 1'b0;
+      end else if (data_due_reg && (data_wait_reg < DATA_WAIT - 1)) begin
+        data_wait_reg <= data_wait_reg + 1'b1;
+      end
+    end
+  end
+
+  wire late_done = done_wanted && (done_wait_reg == HOLD_WAIT - 1) && !sym_done;
+  wire late_ready = ready_wanted && (ready_wait_reg == READY_WAIT - 1);
+  wire late_data = data_due_reg && (data_wait_reg == DATA_WAIT - 1) && !sym_data;
+  wire late_credit = credit_wanted && (credit_wait_reg == CREDIT_WAIT - 1);
+  wire late_fill = (sym_state == SS_RDO) && u_dut.u_snp.rdo_pend_reg[sym_slot]
+                   && u_dut.snp_fill_wait[sym_slot];
+  wire excused = late_done || late_ready || late_data || late_credit || late_fill;
+
+  // HOLD AGE
   // The age runs from the first cycle of the hold to the cycle the slot is free again.
   reg followed_reg;
   reg [AGE_W-1:0] age_reg;
@@ -217,60 +273,41 @@ module rfa_coh_formal #(
       age_reg      <= {AGE_W{1'b0}};
     end else if (followed_reg && (sym_state == SS_FREE)) begin
       followed_reg <= 1'b0;
-    end else if (followed_reg && (age_reg != {AGE_W{1'b1}})) begin
+    end else if (followed_reg && !excused && (age_reg != {AGE_W{1'b1}})) begin
       age_reg <= age_reg + 1'b1;
     end
   end
 
-  // ENVIRONMENT
-  // Snoops arrive only with a free slot. The tracker reports the end of the followed hold
-  // within HOLD_WAIT cycles of its request, the cache takes every read-out within
-  // READY_WAIT cycles and returns the followed slot's line within DATA_WAIT cycles, and
-  // the home node returns a snoop-response credit within CREDIT_WAIT cycles of the unit
-  // running out. The followed hold is on a resident line, so no miss buffer fills its way.
-  // Other snoops may arrive in every cycle that has a free slot.
-  reg  [  WAIT_W-1:0] done_wait_reg;
-  reg  [  WAIT_W-1:0] ready_wait_reg;
-  reg  [  WAIT_W-1:0] data_wait_reg;
-  reg                 data_due_reg;
-  reg  [  WAIT_W-1:0] credit_wait_reg;
-  wire [CREDIT_W-1:0] credit_count = u_dut.u_snp.u_snprsp_credit.count;
-  wire                sym_rdo_issue = co_rdo_valid && ca_rdo_ready && (co_rdo_dest == sym_dest);
+  // READ-OUTS IN FLIGHT
+  reg [NUM_SNP_SLOT-1:0] snoop_due_reg;
+  wire rdo_snoop_issue = co_rdo_valid && ca_rdo_ready && co_rdo_dest[RFA_MB_W];
+  wire rdo_snoop_data = ca_rdo_data_valid && ca_rdo_dest[RFA_MB_W];
+  wire [SLOT_W-1:0] rdo_issue_slot = co_rdo_dest[SLOT_W-1:0];
+  wire [SLOT_W-1:0] rdo_data_slot = ca_rdo_dest[SLOT_W-1:0];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_wait_reg   <= {WAIT_W{1'b0}};
-      ready_wait_reg  <= {WAIT_W{1'b0}};
-      data_wait_reg   <= {WAIT_W{1'b0}};
-      data_due_reg    <= 1'b0;
-      credit_wait_reg <= {WAIT_W{1'b0}};
-    end else begin
-      done_wait_reg   <= (followed_reg && (sym_state == SS_HOLD) && sym_hold_sent) ? done_wait_reg + 1'b1 : {WAIT_W{1'b0}};
-      ready_wait_reg <= (co_rdo_valid && !ca_rdo_ready) ? ready_wait_reg + 1'b1 : {WAIT_W{1'b0}};
-      credit_wait_reg <= ((credit_count == {CREDIT_W{1'b0}}) && !m_snprsp_credit) ? credit_wait_reg + 1'b1
-                                                                                   : {WAIT_W{1'b0}};
-      if (sym_rdo_issue) begin
-        data_due_reg  <= 1'b1;
-        data_wait_reg <= {WAIT_W{1'b0}};
-      end else if (ca_rdo_data_valid && (ca_rdo_dest == sym_dest)) begin
-        data_due_reg <= 1'b0;
-      end else if (data_due_reg) begin
-        data_wait_reg <= data_wait_reg + 1'b1;
-      end
+  always @(posedge clk) begin : p_snoop_due
+    integer i;
+    for (i = 0; i < NUM_SNP_SLOT; i = i + 1) begin
+      if (!rst_n) snoop_due_reg[i] <= 1'b0;
+      else if (rdo_snoop_issue && (rdo_issue_slot == i)) snoop_due_reg[i] <= 1'b1;
+      else if (rdo_snoop_data && (rdo_data_slot == i)) snoop_due_reg[i] <= 1'b0;
     end
   end
+
+  // ENVIRONMENT
+  // Snoops arrive only with a free slot, and the home node returns no credit it is not
+  // owed. The cache returns a snoop line only for a read-out it has taken, and allocates
+  // no miss buffer for the followed way until its read-out is taken.
+  wire sym_held = followed_reg
+                  && ((sym_state == SS_HOLD) || ((sym_state == SS_RDO) && !data_due_reg));
 
   always @(*) begin
     if (rst_n) begin
       assume (!s_snp_valid || (|u_dut.u_snp.slot_free));
       assume (!m_snprsp_credit || (credit_count < CREDITS));
-      assume (!(followed_reg && (sym_state == SS_HOLD) && sym_hold_sent && (done_wait_reg >= HOLD_WAIT - 1))
-              || (tr_hold_done_valid && (tr_hold_done_set == sym_set) && (tr_hold_done_way == sym_way)));
-      assume (!(co_rdo_valid && (ready_wait_reg >= READY_WAIT - 1)) || ca_rdo_ready);
-      assume (!(data_due_reg && (data_wait_reg >= DATA_WAIT - 1))
-              || (ca_rdo_data_valid && (ca_rdo_dest == sym_dest)));
-      assume (!(credit_wait_reg >= CREDIT_WAIT - 1) || m_snprsp_credit);
-      assume (!followed_reg || !u_dut.snp_fill_wait[sym_slot]);
+      assume (!rdo_snoop_data || snoop_due_reg[rdo_data_slot]);
+      assume (!rdo_snoop_data || (ca_rdo_dest[RFA_MB_W-1:SLOT_W] == {(RFA_MB_W - SLOT_W) {1'b0}}));
+      assume (!(sym_held && ca_mb_alloc && (ca_mb_set == sym_set) && (ca_mb_way == sym_way)));
     end
   end
 
