@@ -7,8 +7,8 @@ pool, same-line order in the tracker, exclusive ownership and the pins that
 keep a way from being taken as a victim in the cache tag stage, and the flow
 control of the FIFO and credit counter leaves. The two leaves, rfa_dedupe,
 rfa_tracker and the tag stage are proved without bound at small sizes, and a
-held snoop in rfa_coh is shown answered within its bound by a bounded run at
-a small size.
+held snoop in rfa_coh is shown answered within its bound by bounded runs at
+2 and 4 snoop slots.
 
 Each proof lives in its own folder under ``formal/``. It holds one ``.sby``
 file and one wrapper module, which instantiates the unit, constrains its
@@ -130,9 +130,16 @@ been timed since the tracker task changed to its 4-entry proof.
      - 2 miss buffers, 2 snoop slots
      - abc bmc3
      - bmc
-     - 60
+     - 50
      - PASS
-     - 21
+     - 329
+   * - coh_bmc4
+     - 1 miss buffer, 4 snoop slots
+     - abc bmc3
+     - bmc
+     - 72
+     - PASS
+     - 525
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -257,39 +264,98 @@ decoded word at R2 for every pair.
 rfa_coh
 -------
 
-rfa_coh takes its miss-buffer and snoop-slot counts as parameters, and the
-proof runs at 2 miss buffers and 2 snoop slots with 2 credits on each home
-channel. It follows one symbolic snoop slot from the first cycle of its hold
-(the tag stage answered CHAIN or PEND) until the slot is free again, after
-its last response flit. Every input is free except as assumed below. The
-numbers are the wrapper's parameters.
+rfa_coh takes its miss-buffer and snoop-slot counts as parameters. Two
+bounded tasks check the held-snoop bound, ``coh_bmc`` at 2 miss buffers and 2
+snoop slots and ``coh_bmc4`` at the shipped 4 snoop slots with 1 miss buffer.
+Both give each home channel 2 credits. One miss buffer is enough for the
+4-slot task, because a held snoop meets the miss buffers only in the read-out
+register, which takes a writeback read-out only while no snoop asks for one,
+and in the fill wait, which is charged to the neighbours as described below.
 
-Assumptions about the neighbours:
+The wrapper follows one symbolic snoop slot from the first cycle of its hold
+(the tag stage answered CHAIN or PEND) until the slot is free again, after
+its last response flit. The age of the hold counts only the cycles that
+rfa_coh itself spends. Each wait on a neighbour has an allowance, and a cycle
+in which the neighbour is later than that is charged to the neighbour and
+does not age the hold.
+
+.. list-table:: Allowances
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Neighbour
+     - Wait
+     - Cycles
+   * - tracker
+     - ``tr_hold_done`` of the followed hold after its hold request
+     - 3
+   * - cache
+     - ``ca_rdo_ready`` for any read-out
+     - 2
+   * - cache
+     - the followed slot's line after its read-out is taken
+     - 3
+   * - home node
+     - an m_snprsp credit after the unit has run out
+     - 3
+   * - home node and cache
+     - a miss buffer that still fills the followed way while its read-out
+       waits for it
+     - 0
+
+Every other input is free, with these assumptions:
 
 * a snoop arrives only while a snoop slot is free, and other snoops may
-  arrive in every such cycle while the followed one is held,
-* the tracker reports the end of the followed hold within 3 cycles of the
-  hold request,
-* the cache takes every read-out within 2 cycles and returns the followed
-  slot's line within 3 cycles of taking its read-out,
-* the home node returns a snoop-response credit within 3 cycles of the unit
-  running out, and returns no credit it is not owed,
-* no miss buffer fills the followed way while it is followed, which leaves
-  out the wait of a hold on an outstanding acquire for its grant and fill.
+  arrive in every such cycle,
+* the home node returns no snoop-response credit it is not owed,
+* the cache returns a line to a snoop slot only for a read-out it has taken
+  and not yet answered,
+* the cache allocates no miss buffer for the followed way from the start of
+  the hold until it takes the read-out.
 
 Property:
 
 * ``a_hold_answered``: the followed snoop is answered, and its slot is free
-  again, at most 29 cycles after the hold starts.
+  again, before its age exceeds the bound of the task.
 
-The task is ``coh_bmc`` in ``coh.sby``, a bounded run of depth 60. A hold
-cannot start before cycle 4, so every hold that starts by cycle 30 is
-followed through its whole bound of 29 cycles. No hold that starts later is
-checked to its end. A run with a bound of 28 fails at step 39, so 29 is the
-worst case at this size within that depth. The 29 cycles hold only for the
-latencies assumed above, and the proof says nothing about the
-specification's full-size figure of ``T = 2L + 64`` cycles for one
-ownership.
+.. list-table:: Held-snoop bound
+   :header-rows: 1
+   :widths: 16 28 10 10 20 16
+
+   * - Task
+     - Size
+     - Bound
+     - Depth
+     - Holds followed to the bound
+     - Time (s)
+   * - coh_bmc
+     - 2 miss buffers, 2 snoop slots
+     - 29
+     - 50
+     - starting by cycle 19
+     - 329
+   * - coh_bmc4
+     - 1 miss buffer, 4 snoop slots
+     - 55
+     - 72
+     - starting by cycle 15
+     - 525
+
+A hold cannot start before cycle 4, and a run of depth N follows a hold with
+bound B to its end only if the hold starts by cycle N - B - 2. Holds that
+start later, after a longer history of other snoops, are not checked to
+their end. With a bound of 28 the 2-slot task fails at
+step 41, and with a bound of 50 the 4-slot task fails at step 58. Bounds from
+51 to 54 were not tried at 4 slots.
+
+Neither bound is proved without a depth limit. An unbounded run with
+``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
+allowances instead of charging them, had not converged after 14 minutes, and
+no induction invariants have been written. The 4-slot task stops at depth 72
+because each further step costs more than the one before. A run with a bound
+of 60 took about 300 s to pass step 77, and step 78 had not finished five
+minutes later. The times in the table are from one ``make formal`` run on a
+heavily shared machine. The two tasks took 54 s and 165 s of process time.
 
 The snoop-response sender, the read-out register and the writeback-slot read
 pick among the snoop slots round-robin, starting after the slot served last.
@@ -297,21 +363,31 @@ With the earlier lowest-slot pick the property held only while the wrapper
 allowed at most 2 other snoops during the hold. Without that limit, the
 followed slot 1 waited with its answer ready while snoops that miss kept
 arriving in slot 0 and the home node returned each credit while slot 0 was
-ready to answer, and the current wrapper run against that RTL fails with a
-bound of 40 at step 46.
+ready to answer, and the wrapper of that time, run against that RTL, failed
+with a bound of 40 at step 46.
 ``top_snoop_fair::test_held_snoop_beside_miss_stream`` drives that stimulus at full
 size and checks the held answer against ``T``.
 
-The twin, ``rfa_coh_formal_sva``, follows every hold in simulation at full
-size, with four snoop slots, and asserts an answer within 80 cycles, but
-only for a hold whose neighbours keep to the latencies assumed above. No
-proof covers the 80 cycles. Bounded runs of the same wrapper at four snoop
-slots, with no limit on other snoops, were made once outside ``make formal``.
-With bounds of 40 and 50, abc reported failures at steps 45 and 58 (we
-stopped the trace replay). With bounds of 60 and 80 the runs passed to depth
-90, which follows a hold to its end only if it starts by cycle 29 or by
-cycle 9. A hold that leaves the assumed latencies is dropped from the check,
-and ``c_hold_judged`` covers a hold judged to its end.
+The twin, ``rfa_coh_formal_sva``, follows every hold of every snoop slot in
+simulation at full size, with the same allowances and the same charging, and
+asserts the bound of ``coh_bmc4`` (55 cycles). ``c_hold_judged`` covers a
+hold followed to its end. The twin also asserts the cache assumptions above
+(``a_rdo_data_due``, ``a_rdo_snoop_dest`` and ``a_no_fill_while_held``). The
+checker of rfa_coh_snp asserts the snoop-slot assumption
+(``a_slot_for_snoop``), and the checker of the credit counter asserts the
+credit assumption (``a_no_overflow``).
+
+An earlier twin dropped a hold from the check as soon as a neighbour broke
+its allowance, and so it never judged a hold in any bench. At full size the
+tracker reports the end of a hold only after the chain's budget of up to four
+operations has gone through the pipeline, which takes more than 3 cycles,
+and the line of a snoop read-out often comes back later than 3 cycles. Once
+the read-out is taken, a miss buffer that acquires the line again may fill
+the same way while the slot still waits to send its answer, and the earlier
+twin counted that as a fill wait and dropped the hold as well. With the
+waits charged instead, the twin judged every hold in top_basic, top_hold and
+top_snoop_fair, and the largest age seen was 14 cycles. top_snoop holds no
+snoop.
 
 A first version of the twin followed every hold without a fill wait and
 asserted the ``T = 2L + 64`` of one ownership in the specification's
@@ -328,7 +404,8 @@ runs (about 1,280 cycles in that test). The held heads never raise an issue
 request, and the stream is picked in nearly every cycle. The bank claim of a
 blocked access covers fills and read-outs only, so the oldest blocked
 atomic never gets its read slot. The 64 cycles that the specification gives
-the held operations are not met there.
+the held operations are not met there. The present twin charges that wait to
+the tracker, so it does not fail in that test.
 
 rfa_tracker
 -----------
@@ -517,10 +594,11 @@ Not proved
   rule that the issue and write stages of rfa_cache act only on an owned way
   is asserted in simulation only (``a_write_unique_granule0`` and
   ``a_write_unique_granule1`` in the checker of rfa_cache).
-* Progress within a bound is shown only for a held snoop in rfa_coh, by a
-  bounded run at a small size, and for a hold on a resident line. A hold on
-  an outstanding acquire also waits for the grant and the fill, which the run
-  leaves out.
+* Progress within a bound is shown only for a held snoop in rfa_coh, by
+  bounded runs, and only for the cycles that rfa_coh itself spends. The waits
+  of the tracker, the cache and the home node beyond their allowances, and
+  the fill of a held way on an outstanding acquire, are charged to those
+  units, and no proof bounds them.
 * The tracker at its shipped size of 64 entries. The proof at 4 entries and
   two lines runs the same RTL with narrower indices, and the full size is
   checked only by the checker in simulation. The tracker's issue eligibility
