@@ -364,7 +364,9 @@ allowed at most 2 other snoops during the hold. Without that limit, the
 followed slot 1 waited with its answer ready while snoops that miss kept
 arriving in slot 0 and the home node returned each credit while slot 0 was
 ready to answer, and the wrapper of that time, run against that RTL, failed
-with a bound of 40 at step 46.
+with a bound of 40 at step 46. A copy of rfa_coh_snp in which only the
+m_snprsp sender goes back to the lowest-slot pick fails ``coh_bmc4`` at step
+61.
 ``top_snoop_fair::test_held_snoop_beside_miss_stream`` drives that stimulus at full
 size and checks the held answer against ``T``.
 
