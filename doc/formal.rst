@@ -132,14 +132,14 @@ been timed since the tracker task changed to its 4-entry proof.
      - bmc
      - 50
      - PASS
-     - 329
+     - 224
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
-     - 72
+     - 70
      - PASS
-     - 525
+     - 343
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -333,29 +333,31 @@ Property:
      - 29
      - 50
      - starting by cycle 19
-     - 329
+     - 224
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
-     - 55
-     - 72
-     - starting by cycle 15
-     - 525
+     - 54
+     - 70
+     - starting by cycle 14
+     - 343
 
 A hold cannot start before cycle 4, and a run of depth N follows a hold with
 bound B to its end only if the hold starts by cycle N - B - 2. Holds that
 start later, after a longer history of other snoops, are not checked to
 their end. With a bound of 28 the 2-slot task fails at
-step 41, and with a bound of 50 the 4-slot task fails at step 58. Bounds from
-51 to 54 were not tried at 4 slots.
+step 41, and with a bound of 53 the 4-slot task fails at step 68, so both
+bounds are the worst case within their depths.
 
 Neither bound is proved without a depth limit. An unbounded run with
 ``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
 allowances instead of charging them, had not converged after 14 minutes, and
-no induction invariants have been written. The 4-slot task stops at depth 72
+no induction invariants have been written. The 4-slot task stops at depth 70
 because each further step costs more than the one before. A run with a bound
 of 60 took about 300 s to pass step 77, and step 78 had not finished five
-minutes later. The times in the table are from one ``make formal`` run on a
-heavily shared machine. The two tasks took 54 s and 165 s of process time.
+minutes later. On the shared build machine the 4-slot task has taken up to
+442 s to pass step 69, so its time limit is 900 s instead of 600 s. The
+times in the table are from one ``make formal`` run on that machine while
+other jobs ran.
 
 The snoop-response sender, the read-out register and the writeback-slot read
 pick among the snoop slots round-robin, starting after the slot served last.
@@ -366,13 +368,13 @@ arriving in slot 0 and the home node returned each credit while slot 0 was
 ready to answer, and the wrapper of that time, run against that RTL, failed
 with a bound of 40 at step 46. A copy of rfa_coh_snp in which only the
 m_snprsp sender goes back to the lowest-slot pick fails ``coh_bmc4`` at step
-61.
+60.
 ``top_snoop_fair::test_held_snoop_beside_miss_stream`` drives that stimulus at full
 size and checks the held answer against ``T``.
 
 The twin, ``rfa_coh_formal_sva``, follows every hold of every snoop slot in
 simulation at full size, with the same allowances and the same charging, and
-asserts the bound of ``coh_bmc4`` (55 cycles). ``c_hold_judged`` covers a
+asserts the bound of ``coh_bmc4`` (54 cycles). ``c_hold_judged`` covers a
 hold followed to its end. The twin also asserts the cache assumptions above
 (``a_rdo_data_due``, ``a_rdo_snoop_dest`` and ``a_no_fill_while_held``). The
 checker of rfa_coh_snp asserts the snoop-slot assumption

@@ -5,15 +5,16 @@ bmc4
 [options]
 mode bmc
 bmc: depth 50
-bmc4: depth 72
-timeout 600
+bmc4: depth 70
+bmc: timeout 600
+bmc4: timeout 900
 
 [engines]
 abc bmc3
 
 [script]
 bmc: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=2 -G NUM_MB=2 -G ANSWER_BOUND=29 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
-bmc4: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=4 -G NUM_MB=1 -G ANSWER_BOUND=55 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
+bmc4: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=4 -G NUM_MB=1 -G ANSWER_BOUND=54 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh.v rfa_coh_formal.sv
 prep -top rfa_coh_formal
 
 [files]

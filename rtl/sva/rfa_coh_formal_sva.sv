@@ -9,7 +9,7 @@ module rfa_coh_formal_sva #(
     parameter integer READY_WAIT   = 2,
     parameter integer DATA_WAIT    = 3,
     parameter integer CREDIT_WAIT  = 3,
-    parameter integer ANSWER_BOUND = 55
+    parameter integer ANSWER_BOUND = 54
 ) (
     input wire                                            clk,
     input wire                                            rst_n,
