@@ -108,6 +108,10 @@ module rfa_alu #(
   reg [NUM_OP_GRAN-1:0] s9_poison_reg;
   reg [NUM_OP_GRAN-1:0] s9_rewrite_reg;  // uncorrectable read, rewrite with poison set
 
+  // Tied to zero in a build without CAS128, so that no second-granule logic is left there.
+  // The flag register is not reset, and only its loads keep it at zero in that build.
+  wire s9_cas128 = (ENABLE_CAS128 != 0) && s9_cas128_reg;
+
   reg xr_valid_reg;
   reg xr_cas128_reg;
   reg [GRAN_PAIR_W-1:0] xr_gran_reg;
@@ -121,7 +125,7 @@ module rfa_alu #(
   // Older rows by slot, as the younger operation sees them
   wire [HALF_W-1:0] s9_fwd_lo0;
   wire [HALF_W-1:0] s9_fwd_lo1;
-  wire [NUM_OP_GRAN-1:0] s9_slot_live = {s9_valid_reg && s9_cas128_reg, s9_valid_reg};
+  wire [NUM_OP_GRAN-1:0] s9_slot_live = {s9_valid_reg && s9_cas128, s9_valid_reg};
   wire [NUM_OP_GRAN-1:0] xr_slot_live = {xr_valid_reg && xr_cas128_reg, xr_valid_reg};
 
   // High half of a row forwarded one ahead, read from the result register in S9.
@@ -302,14 +306,13 @@ module rfa_alu #(
   wire [RFA_STATUS_W-1:0] s9_status = s9_noop_reg ? RFA_ST_POISONED
                       : (s9_cas_fail ? RFA_ST_CMP_FAIL : RFA_ST_OK);
   wire s9_ok = !s9_noop_reg && !s9_cas_fail;
-  wire [NUM_OP_GRAN-1:0] s9_wr_en = {s9_cas128_reg && s9_ok, s9_ok && !s9_nowrite_reg}
-                                  | s9_rewrite_reg;
+  wire [NUM_OP_GRAN-1:0] s9_wr_en = {s9_cas128 && s9_ok, s9_ok && !s9_nowrite_reg} | s9_rewrite_reg;
   reg [RFA_VALUE_W-1:0] s9_value;
 
   always @(*) begin
     if (s9_noop_reg) begin
       s9_value = {RFA_VALUE_W{1'b0}};
-    end else if (s9_cas128_reg) begin
+    end else if (s9_cas128) begin
       s9_value = {s9_old_row1, s9_old_hi, s9_old_lo_reg};
     end else if (s9_size64_reg) begin
       s9_value = {{(RFA_VALUE_W - RFA_GRAN_W) {1'b0}}, s9_old_hi, s9_old_lo_reg};
@@ -369,7 +372,7 @@ module rfa_alu #(
       xr_valid_reg <= s9_int_done || fp_valid;
       xr_wr_en_reg  <= s9_int_done ? s9_wr_en
                      : fp_valid ? {1'b0, !fp_noop || fp_rewrite} : {NUM_OP_GRAN{1'b0}};
-      xr_cas128_reg <= s9_int_done && s9_cas128_reg;
+      xr_cas128_reg <= s9_int_done && s9_cas128;
     end
   end
 
@@ -460,7 +463,7 @@ module rfa_alu #(
       );
 
       // A poisoned CAS128 never compares equal, so the swap value is never taken.
-      assign s9_eq1 = !s9_cas128_reg || (s9_lo1_eq_reg && (old_hi1 == s9_a1_hi_reg));
+      assign s9_eq1 = !s9_cas128 || (s9_lo1_eq_reg && (old_hi1 == s9_a1_hi_reg));
       assign s9_fwd_lo1 = s9_cas_fail ? s9_old_lo1_reg : s9_calc_lo1_reg;
       assign s9_old_row1 = {old_hi1, s9_old_lo1_reg};
       assign s9_new_row1 = (s9_keep || s9_noop_reg) ? {old_hi1, s9_old_lo1_reg}
