@@ -202,6 +202,9 @@ by side on one model. They are part of CI.
    * - ``top_snoop``
      - default
      - snoops that find nothing in the unit
+   * - ``top_replay``
+     - default
+     - ACK flits and replays while m_rsp is stalled
    * - ``top_bound``
      - default
      - the response bound on its worst case
@@ -324,6 +327,15 @@ by side on one model. They are part of CI.
        written back and acknowledged, alone and beside queued work, each
        answered INV without data
      - Snoop outcomes
+   * - test_ack_flit_sends_nothing
+     - ACK flits whose sequence field names a DONE slot, with a stale ack and
+       with one that releases lower slots, get no response, and the open DONE
+       slots still replay once per resend
+     - Sequence window
+   * - test_new_request_behind_stalled_replays
+     - with m_rsp credits withheld, resends spend every credit and back up in
+       the unit, then a NEW request and an ACK flit get one response and none
+     - Sequence window
    * - test_response_bound_deep_chain, test_response_bound_deep_chain_home_retry
      - a 56-deep chain on one line with four more hot lines in its set, a
        snoop after every GRANT, and every first acquire refused in the second
@@ -543,9 +555,14 @@ listed in ``dv/mutants/units_in_ci.txt``.
    * - 5 to 7, 9
      - rfa_cache
      - killed by the unit bench ``rfa_cache``
-   * - 10 to 13, 15, 16, 18 to 20, 22, 24, 29, 32 to 34
+   * - 10 to 12, 15, 16, 18 to 20, 22, 24, 29, 32 to 34
      - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
+   * - 13
+     - rfa_dedupe
+     - killed by ``top_replay::test_ack_flit_sends_nothing``. With the
+       fault, every flit that leaves the input stage queues a replay, so an
+       ACK flit whose sequence field names a DONE slot is answered.
    * - 17
      - rfa_resp
      - killed by ``top_cases::test_dr7_timeout_late_grant``
@@ -559,10 +576,7 @@ listed in ``dv/mutants/units_in_ci.txt``.
      - killed by ``top_sync``
    * - 25
      - rfa_alu
-     - not proved. The eqy set-up ``eqy::rfa_alu_min`` proved it before the
-       forwarding pick moved into rfa_alu_fwd. On the current RTL it fails
-       on the partition of the result register, so rfa_alu is out of
-       ``make mutants`` until the row is proved or killed.
+     - proved equivalent by ``eqy::rfa_alu_min``
    * - 8, 14
      - rfa_cache, rfa_dedupe
      - waived, reasons in ``dv/mutants/waivers.txt``. Each fault makes a
@@ -575,12 +589,14 @@ listed in ``dv/mutants/units_in_ci.txt``.
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 36 were drawn across the units from control logic only, so 18 of the 36 rows
 are control. A unit joins ``make mutants`` when every row of it is killed,
-proved or waived. Eight units are in. rfa_alu is not, because of row 25, and rfa_dedupe is not, because row 13 survived its test in the last run.
+proved or waived. All ten units are in, and of the 36 rows 33 are killed, one
+is proved equivalent and two are waived.
 
-The eqy set-up for row 25 (written before the forwarding split) leaves the stage-9 valid and CAS128 registers and
-the nets derived from them unmatched, so that they fall into the partition of
-the result register, and starts ``s9_valid_reg`` at its reset value. The
-claim is therefore equivalence in every state reached after reset.
+Row 25 changes a constant of the build without CAS128. In that build the
+stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
+``s9_old_row1``. The eqy set-up leaves that one net out of the match and
+proves every other net of rfa_alu equal, registers and outputs included,
+with no assumption about reset.
 
 Not covered yet
 ---------------
