@@ -315,8 +315,11 @@ DR11, the others are new. The last column gives the result of the last
        bank slot (the DR11 fix covers atomics in the plan but not in the
        RTL). The snoop is answered only when the stream ends.
      - snoop and response bound exceeded, hang under a stream that never ends
-     - not fixed. A guard that lets only the oldest bank-blocked head issue
-       after 16 blocked cycles bounds the wait, but brings the mixed stream
-       of test_dr11_stream_with_bank_conflicts to 0.895 per cycle, under its
-       0.9 check, so it has not landed.
-     - test_held_snoops_beside_bank_stream (top_starve, fails, listed as a known failure)
+     - the oldest ready head that the bank slots hold back gets its banks
+       and completion slot held for a later pick, at the cost of one write
+       slot and one pick of the stream. That lets the tracker fill in the
+       mixed stream, so rfa_resp also lets a waiting RETRY go ahead of the
+       completions, which had held it back for the length of the stream.
+     - test_held_snoops_beside_bank_stream (top_starve, passes),
+       test_dr11_stream_with_bank_conflicts (top_cases, passes at 0.941 per
+       cycle), a_blocked_head_issues in every top-level bench

@@ -278,6 +278,36 @@ same-granule operations are always on one chain:
   than two cycles after it.
 - The successor of an issued head is eligible in the next cycle.
 
+A one-word stream that forwards its reads writes its bank in every slot, so
+the limits alone would keep out a head that must read that bank for as long
+as the stream runs. The tracker therefore reports the oldest ready head, one
+that meets every rule above except the read and write slots, whenever the
+limits hold it back:
+
+==============  ======  ==================================================
+signal          width   meaning (tracker to cache, S3)
+==============  ======  ==================================================
+tr_claim_valid  1       the oldest ready head is held back by the limits
+tr_claim_entry  6       its entry, read only by the bound checker
+tr_claim_mask   8       its banks, two for CAS128
+tr_claim_fp     1       it is an FADD
+==============  ======  ==================================================
+
+After four such cycles in a row, rfa_cache holds the head's banks for the
+pick eight cycles later. The hold covers the read slot, the write slot of the
+head's class and its completion slot. It lies beyond every slot that an
+earlier pick or pseudo-operation can reach, so it is always free when it is
+made. Atomics, fills, read-outs and scrub all treat the held slots as taken,
+and the slots are opened only in the cycle the hold was made for. The head is
+then the oldest eligible head unless an older one has become ready in the
+meantime. One hold is kept at a time, and the next can be made in the cycle
+the last one opens. A fill or read-out that meets a held slot claims its own
+slot as before, so it waits for at most one hold. Each hold costs a stream on
+the held bank one write slot and one pick.
+
+The oldest ready head issues at most 15 cycles after the first cycle in which
+the limits held it back (``a_blocked_head_issues`` in rfa_bank_claim_sva).
+
 Issue register, tracker to cache, valid in S4:
 
 ==============  ======  ==============================================

@@ -74,6 +74,11 @@ module rfa_cache #(
     output wire                     ca_cmp_ok_int,
     output wire                     ca_cmp_ok_fp,
 
+    // BANK CLAIM OF THE OLDEST READY HEAD (S3)
+    input wire                     tr_claim_valid,
+    input wire [`RFA_NUM_BANK-1:0] tr_claim_mask,
+    input wire                     tr_claim_fp,
+
     // ISSUE REGISTER (S4)
     input wire is_valid,
     input wire [`RFA_TRK_W-1:0] is_entry,
@@ -511,6 +516,9 @@ module rfa_cache #(
       .q3_beat           (q3_beat),
       .xr_valid          (xr_valid),
       .rs_cq_free        (rs_cq_free),
+      .tr_claim_valid    (tr_claim_valid),
+      .tr_claim_mask     (tr_claim_mask),
+      .tr_claim_fp       (tr_claim_fp),
       .co_fill_valid     (co_fill_valid),
       .fill_index        (fill_index),
       .co_fill_beat      (co_fill_beat),

@@ -24,6 +24,11 @@ module rfa_cache_issue #(
     input wire                     xr_valid,
     input wire [     `RFA_TRK_W:0] rs_cq_free,
 
+    // OLDEST READY HEAD HELD BACK BY THE BANKS
+    input wire                     tr_claim_valid,
+    input wire [`RFA_NUM_BANK-1:0] tr_claim_mask,
+    input wire                     tr_claim_fp,
+
     // PSEUDO-OPERATION REQUESTS
     input wire               co_fill_valid,
     input wire [INDEX_W-1:0] fill_index,
@@ -97,6 +102,13 @@ module rfa_cache_issue #(
   localparam integer K_CLAIM = 8;
   localparam integer RESV_W = SLOTS * NUM_BANK;
 
+  // ATOMIC HOLD WINDOW
+  localparam integer K_HOLD = 8;  // claim to the pick it is kept for
+  localparam integer CLAIM_AFTER = 4;  // blocked cycles before a claim
+  localparam integer HOLD_SLOTS = K_HOLD + K_WR_FP + 1;
+  localparam integer HOLD_W = HOLD_SLOTS * NUM_BANK;
+  localparam integer BLOCKED_W = $clog2(CLAIM_AFTER + 1);
+
   wire [  BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
 
   // RESERVATION SHIFT REGISTER
@@ -145,20 +157,30 @@ module rfa_cache_issue #(
     cmp_now[K_WR_FP-1] = cmp_now[K_WR_FP-1] || (is_valid && is_fp);
   end
 
-  assign ca_rd_ok = ~(busy_now[K_RD*NUM_BANK+:NUM_BANK] | own_reg[K_RD*NUM_BANK+:NUM_BANK]);
-  assign ca_wr_ok_int = ~(busy_now[K_WR_INT*NUM_BANK+:NUM_BANK]
-                          | own_reg[K_WR_INT*NUM_BANK+:NUM_BANK]);
-  assign ca_wr_ok_fp = ~(busy_now[K_WR_FP*NUM_BANK+:NUM_BANK] | own_reg[K_WR_FP*NUM_BANK+:NUM_BANK]);
-  assign ca_cmp_ok_int = !cmp_now[K_WR_INT] && cq_room;
-  assign ca_cmp_ok_fp = !cmp_now[K_WR_FP] && cq_room;
+  // ATOMIC HOLD
+  reg  [    HOLD_W-1:0] hold_reg;  // slots kept for the oldest blocked atomic
+  reg  [HOLD_SLOTS-1:0] hold_cmp_reg;
+  wire                  hold_due = |hold_reg[K_RD*NUM_BANK+:NUM_BANK];
+  wire [HOLD_SLOTS-1:0] hold_cmp_now = hold_due ? {HOLD_SLOTS{1'b0}} : hold_cmp_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    RESV_W-1:0] hold_now = hold_due ? {RESV_W{1'b0}} : hold_reg[RESV_W-1:0];
+  wire [    RESV_W-1:0] kept = own_reg | hold_now;  // only the slots that a check reads
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ca_rd_ok = ~(busy_now[K_RD*NUM_BANK+:NUM_BANK] | kept[K_RD*NUM_BANK+:NUM_BANK]);
+  assign ca_wr_ok_int = ~(busy_now[K_WR_INT*NUM_BANK+:NUM_BANK] | kept[K_WR_INT*NUM_BANK+:NUM_BANK]);
+  assign ca_wr_ok_fp = ~(busy_now[K_WR_FP*NUM_BANK+:NUM_BANK] | kept[K_WR_FP*NUM_BANK+:NUM_BANK]);
+  assign ca_cmp_ok_int = !cmp_now[K_WR_INT] && !hold_cmp_now[K_WR_INT] && cq_room;
+  assign ca_cmp_ok_fp = !cmp_now[K_WR_FP] && !hold_cmp_now[K_WR_FP] && cq_room;
 
   // PSEUDO-OPERATION CHOICE
   // Priority is fill, read-out, then scrub. Atomics sit between read-outs and scrub
   // because their slots were taken before this choice.
   wire [NUM_BANK-1:0] fill_mask = co_fill_beat ? BEAT1_BANKS : BEAT0_BANKS;
-  wire [NUM_BANK-1:0] ps_slot = busy_now[K_PS*NUM_BANK+:NUM_BANK];
+  wire [NUM_BANK-1:0] ps_slot = busy_now[K_PS*NUM_BANK+:NUM_BANK]
+                          | hold_now[K_PS*NUM_BANK+:NUM_BANK];
   wire [NUM_BANK-1:0] scrub_slot = busy_now[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
-                          | own_reg[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
+                          | kept[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
                           | ps_slot | own_reg[K_PS*NUM_BANK+:NUM_BANK];
 
   wire fill_ready_but_slot = co_fill_valid && !way_rdo_due[fill_index];
@@ -203,7 +225,8 @@ module rfa_cache_issue #(
     end else if (!fill_ready_but_slot && rdo_ready_but_slot && !rdo_go) begin
       claim_mask = ALL_BANKS;
     end
-    if ((own_reg != {RESV_W{1'b0}}) || ((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK] & claim_mask) != NO_BANK)) begin
+    if ((own_reg != {RESV_W{1'b0}}) || (((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK]
+        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)) begin
       claim_mask = NO_BANK;
     end
     own_next = {NO_BANK, own_reg[RESV_W-1:NUM_BANK]};
@@ -222,6 +245,49 @@ module rfa_cache_issue #(
       cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
       inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
           - {{(COUNT_W - 1) {1'b0}}, xr_valid};
+    end
+  end
+
+  // HOLD FOR THE OLDEST BLOCKED ATOMIC
+  // A stream that forwards its reads writes its bank in every slot, so a head that must
+  // read that bank never finds a free one. Once the oldest ready head has been blocked for
+  // CLAIM_AFTER cycles, its banks are kept for a pick K_HOLD cycles later, past every slot
+  // that a pick or pseudo-operation already made can touch. The hold is opened only in the
+  // cycle it was made for, where the claimant is the oldest eligible head.
+  reg [BLOCKED_W-1:0] blocked_reg;
+  reg [HOLD_W-1:0] hold_next;
+  reg [HOLD_SLOTS-1:0] hold_cmp_next;
+  wire hold_claim = tr_claim_valid && (blocked_reg == CLAIM_AFTER[BLOCKED_W-1:0])
+                    && (hold_due || (hold_reg == {HOLD_W{1'b0}}));
+
+  always @(*) begin
+    hold_next = hold_due ? {HOLD_W{1'b0}} : {NO_BANK, hold_reg[HOLD_W-1:NUM_BANK]};
+    hold_cmp_next = hold_due ? {HOLD_SLOTS{1'b0}} : {1'b0, hold_cmp_reg[HOLD_SLOTS-1:1]};
+    if (hold_claim) begin
+      hold_next[(K_HOLD+K_RD-1)*NUM_BANK+:NUM_BANK] = tr_claim_mask;
+      if (tr_claim_fp) begin
+        hold_next[(K_HOLD+K_WR_FP-1)*NUM_BANK+:NUM_BANK] = tr_claim_mask;
+        hold_cmp_next[K_HOLD+K_WR_FP-1] = 1'b1;
+      end else begin
+        hold_next[(K_HOLD+K_WR_INT-1)*NUM_BANK+:NUM_BANK] = tr_claim_mask;
+        hold_cmp_next[K_HOLD+K_WR_INT-1] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_reg  <= {BLOCKED_W{1'b0}};
+      hold_reg     <= {HOLD_W{1'b0}};
+      hold_cmp_reg <= {HOLD_SLOTS{1'b0}};
+    end else begin
+      if (!tr_claim_valid) begin
+        blocked_reg <= {BLOCKED_W{1'b0}};
+      end else if (blocked_reg != CLAIM_AFTER[BLOCKED_W-1:0]) begin
+        blocked_reg <= blocked_reg + {{(BLOCKED_W - 1) {1'b0}}, 1'b1};
+      end
+      hold_reg     <= hold_next;
+      hold_cmp_reg <= hold_cmp_next;
     end
   end
 

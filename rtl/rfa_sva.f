@@ -29,3 +29,4 @@ rtl/sva/rfa_cache_tags_formal_sva.sv
 rtl/sva/rfa_cache_env_sva.sv
 rtl/sva/rfa_coh_hold_sva.sv
 rtl/sva/rfa_coh_formal_sva.sv
+rtl/sva/rfa_bank_claim_sva.sv

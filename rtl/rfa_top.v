@@ -157,6 +157,14 @@ module rfa_top #(
   wire                               ca_cmp_ok_int;
   wire                               ca_cmp_ok_fp;
 
+  // BANK CLAIM (S3)
+  wire                               tr_claim_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              RFA_TRK_W-1:0] tr_claim_entry;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           RFA_NUM_BANK-1:0] tr_claim_mask;
+  wire                               tr_claim_fp;
+
   // ISSUE REGISTER (S4)
   wire                               is_valid;
   wire [              RFA_TRK_W-1:0] is_entry;
@@ -507,6 +515,10 @@ module rfa_top #(
       .ca_wr_ok_fp(ca_wr_ok_fp),
       .ca_cmp_ok_int(ca_cmp_ok_int),
       .ca_cmp_ok_fp(ca_cmp_ok_fp),
+      .tr_claim_valid(tr_claim_valid),
+      .tr_claim_entry(tr_claim_entry),
+      .tr_claim_mask(tr_claim_mask),
+      .tr_claim_fp(tr_claim_fp),
       .is_valid(is_valid),
       .is_entry(is_entry),
       .is_set(is_set),
@@ -616,6 +628,9 @@ module rfa_top #(
       .ca_wr_ok_fp(ca_wr_ok_fp),
       .ca_cmp_ok_int(ca_cmp_ok_int),
       .ca_cmp_ok_fp(ca_cmp_ok_fp),
+      .tr_claim_valid(tr_claim_valid),
+      .tr_claim_mask(tr_claim_mask),
+      .tr_claim_fp(tr_claim_fp),
       .is_valid(is_valid),
       .is_entry(is_entry),
       .is_set(is_set),

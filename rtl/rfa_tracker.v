@@ -42,6 +42,12 @@ module rfa_tracker #(
     input wire                     ca_cmp_ok_int,
     input wire                     ca_cmp_ok_fp,
 
+    // BANK CLAIM (S3)
+    output wire                     tr_claim_valid,
+    output wire [      ENTRY_W-1:0] tr_claim_entry,
+    output wire [`RFA_NUM_BANK-1:0] tr_claim_mask,
+    output wire                     tr_claim_fp,
+
     // ISSUE REGISTER (S4)
     output wire                   is_valid,
     output wire [    ENTRY_W-1:0] is_entry,
@@ -350,7 +356,11 @@ module rfa_tracker #(
       .wait_pick_valid (wait_pick_valid),
       .wait_pick_chain (wait_pick_chain),
       .yield_pick_any  (yield_pick_any),
-      .yield_pick_chain(yield_pick_chain)
+      .yield_pick_chain(yield_pick_chain),
+      .claim_valid     (tr_claim_valid),
+      .claim_entry     (tr_claim_entry),
+      .claim_mask      (tr_claim_mask),
+      .claim_fp        (tr_claim_fp)
   );
 
   // TIMEOUT RETRY PICK

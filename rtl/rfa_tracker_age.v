@@ -1,4 +1,4 @@
-// Age matrix over the tracker entries with four oldest-first pickers.
+// Age matrix over the tracker entries with five oldest-first pickers.
 `include "rfa_widths.vh"
 
 module rfa_tracker_age #(
@@ -14,10 +14,12 @@ module rfa_tracker_age #(
     input  wire [NUM_ENTRY-1:0] miss_request,
     input  wire [NUM_ENTRY-1:0] wait_request,
     input  wire [NUM_ENTRY-1:0] yield_request,
+    input  wire [NUM_ENTRY-1:0] ready_request,
     output wire [NUM_ENTRY-1:0] issue_grant,
     output wire [NUM_ENTRY-1:0] miss_grant,
     output wire [NUM_ENTRY-1:0] wait_grant,
-    output wire [NUM_ENTRY-1:0] yield_grant
+    output wire [NUM_ENTRY-1:0] yield_grant,
+    output wire [NUM_ENTRY-1:0] ready_grant
 );
 
   `include "rfa_defs.vh"
@@ -74,6 +76,7 @@ module rfa_tracker_age #(
       assign miss_grant[i]  = miss_request[i] && !(|(miss_request & older_row));
       assign wait_grant[i]  = wait_request[i] && !(|(wait_request & older_row));
       assign yield_grant[i] = yield_request[i] && !(|(yield_request & older_row));
+      assign ready_grant[i] = ready_request[i] && !(|(ready_request & older_row));
     end
   endgenerate
 

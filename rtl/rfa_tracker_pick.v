@@ -56,7 +56,13 @@ module rfa_tracker_pick #(
     output wire               wait_pick_valid,
     output reg  [ENTRY_W-1:0] wait_pick_chain,
     output wire               yield_pick_any,
-    output reg  [ENTRY_W-1:0] yield_pick_chain
+    output reg  [ENTRY_W-1:0] yield_pick_chain,
+
+    // OLDEST READY HEAD HELD BACK BY THE BANKS
+    output wire                     claim_valid,
+    output wire [      ENTRY_W-1:0] claim_entry,
+    output reg  [`RFA_NUM_BANK-1:0] claim_mask,
+    output reg                      claim_fp
 );
 
   `include "rfa_defs.vh"
@@ -117,6 +123,7 @@ module rfa_tracker_pick #(
   end
 
   // ISSUE ELIGIBILITY
+  reg [N-1:0] ready_request;  // eligible but for the bank slots
   reg [N-1:0] issue_request;
   reg [N-1:0] miss_request;
   reg [N-1:0] wait_request;
@@ -159,9 +166,9 @@ module rfa_tracker_pick #(
           : &(ca_wr_ok_int | ~en_mask[e*MASK_W+:MASK_W]);
       done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
 
-      issue_request[e] = en_valid_reg[e] && en_head_reg[e]
-          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && read_ok && write_ok
-          && done_ok;
+      ready_request[e] = en_valid_reg[e] && en_head_reg[e]
+          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && done_ok;
+      issue_request[e] = ready_request[e] && read_ok && write_ok;
       miss_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_need_ok[en_chain_reg[e*IW+:IW]];
       wait_request[e] = en_valid_reg[e] && en_head_reg[e] && chain_wait[en_chain_reg[e*IW+:IW]];
       yield_request[e] = en_valid_reg[e] && en_head_reg[e]
@@ -174,6 +181,7 @@ module rfa_tracker_pick #(
   wire [N-1:0] miss_grant;
   wire [N-1:0] wait_grant;
   wire [N-1:0] yield_grant;
+  wire [N-1:0] ready_grant;
 
   rfa_tracker_age #(
       .NUM_ENTRY(NUM_ENTRY),
@@ -188,10 +196,12 @@ module rfa_tracker_pick #(
       .miss_request (miss_request),
       .wait_request (wait_request),
       .yield_request(yield_request),
+      .ready_request(ready_request),
       .issue_grant  (issue_grant),
       .miss_grant   (miss_grant),
       .wait_grant   (wait_grant),
-      .yield_grant  (yield_grant)
+      .yield_grant  (yield_grant),
+      .ready_grant  (ready_grant)
   );
 
   // PICK
@@ -200,6 +210,8 @@ module rfa_tracker_pick #(
   assign miss_pick_valid = |miss_grant;
   assign wait_pick_valid = |wait_grant;
   assign yield_pick_any = |yield_grant;
+  assign claim_valid = |(ready_grant & ~issue_request);
+  assign claim_entry = lowest(ready_grant);
 
   // PICKED FIELDS
   // The grants are one-hot, so the picked fields are selected by AND-OR.
@@ -229,6 +241,8 @@ module rfa_tracker_pick #(
     miss_pick_chain = {IW{1'b0}};
     wait_pick_chain = {IW{1'b0}};
     yield_pick_chain = {IW{1'b0}};
+    claim_mask = {MASK_W{1'b0}};
+    claim_fp = 1'b0;
     for (e = 0; e < N; e = e + 1) begin
       pick_chain = pick_chain | ({IW{issue_grant[e]}} & en_chain_reg[e*IW+:IW]);
       pick_successor = pick_successor | ({IW{issue_grant[e]}} & en_next_reg[e*IW+:IW]);
@@ -250,6 +264,8 @@ module rfa_tracker_pick #(
       miss_pick_chain = miss_pick_chain | ({IW{miss_grant[e]}} & en_chain_reg[e*IW+:IW]);
       wait_pick_chain = wait_pick_chain | ({IW{wait_grant[e]}} & en_chain_reg[e*IW+:IW]);
       yield_pick_chain = yield_pick_chain | ({IW{yield_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      claim_mask = claim_mask | ({MASK_W{ready_grant[e]}} & en_mask[e*MASK_W+:MASK_W]);
+      claim_fp = claim_fp | (ready_grant[e] & en_fp[e]);
     end
   end
 

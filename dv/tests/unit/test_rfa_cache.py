@@ -179,7 +179,8 @@ class CacheBench:
                      "is_skip_read", "is_opc", "is_size", "is_offset", "is_rid", "is_seq",
                      "is_pool", "op_opnd", "co_fill_set", "co_fill_way",
                      "co_fill_beat", "co_fill_data", "co_fill_poison", "co_rdo_set", "co_rdo_way",
-                     "co_rdo_dest", "cfg_scrub_en", "cfg_scrub_interval", "er_quarantine"):
+                     "co_rdo_dest", "cfg_scrub_en", "cfg_scrub_interval", "er_quarantine",
+                     "tr_claim_valid", "tr_claim_mask", "tr_claim_fp"):
             self.set(name, 0)
         if not self.real_alu:
             for name in ("xr_gran", "xr_wr_en", "xr_row", "xr_row_poison", "xr_status", "xr_value",
