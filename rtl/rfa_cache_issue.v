@@ -249,11 +249,9 @@ module rfa_cache_issue #(
   end
 
   // HOLD FOR THE OLDEST BLOCKED ATOMIC
-  // A stream that forwards its reads writes its bank in every slot, so a head that must
-  // read that bank never finds a free one. Once the oldest ready head has been blocked for
-  // CLAIM_AFTER cycles, its banks are kept for a pick K_HOLD cycles later, past every slot
-  // that a pick or pseudo-operation already made can touch. The hold is opened only in the
-  // cycle it was made for, where the claimant is the oldest eligible head.
+  // The oldest ready head that the banks have kept back for CLAIM_AFTER cycles gets its banks
+  // held for a pick K_HOLD cycles later, beyond every slot already taken, and opened only in
+  // that cycle. Without it a stream that forwards its reads takes its bank in every slot.
   reg [BLOCKED_W-1:0] blocked_reg;
   reg [HOLD_W-1:0] hold_next;
   reg [HOLD_SLOTS-1:0] hold_cmp_next;
