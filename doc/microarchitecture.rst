@@ -125,9 +125,18 @@ defaults, and derive every width from them. The replacement tree then has
 ``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
 ways. rfa_cache itself is built only at the shipped size.
 
-Every write into the tag stage's flattened way vectors goes through a
-per-way decoded enable, and the steps of one cycle keep their order within
-each way.
+Every way of the tag stage computes its own next state. Each update port is
+decoded against the way's index, and the way applies the updates that name
+it in the order given above. The snoop match, the victim pick and the lookup
+each read the four ways of their own set from the registers and bring them
+forward through the earlier steps of the cycle, so that no step reads the
+next state of the whole array. The victim line is taken from the four tags
+that the victim pick has read already.
+
+The quarantine scan counts the way it asked for in the previous cycle as
+quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
+cycle later. Without this, two ways of one set that come up in consecutive
+cycles would both be asked for, and rfa_err would have to refuse the second.
 
 The following arrays stay in flops rather than behind the RAM wrappers:
 
@@ -443,8 +452,18 @@ rfa_tracker, rfa_coh and rfa_sync: FILL_DONE, LOST and WRITE. At the top they
 are packed as ``ca_ev_valid`` (3 bits), ``ca_ev_set`` (18) and ``ca_ev_way``
 (6), with FILL_DONE in the low slice, then LOST, then WRITE. FILL_DONE follows the second fill beat's
 write. LOST follows a snoop or yield read-out and an eviction read-out. WRITE
-marks a completed write by an atomic and carries the rid of a MON_ARM
-completion on a separate ``ca_mon_*`` group.
+marks a completed write by an atomic. A MON_ARM answered OK arms its
+requester's monitor through the separate ``ca_mon_*`` group (rid, set and way),
+one cycle after its S10.
+
+rfa_sync takes an event in the cycle of an arm as ordered before the MON_ARM,
+and every later event as ordered after it. That event can still wake the
+monitor that the arm replaces. Integer writes (S10) and read-outs, which wait
+for every atomic on the line, fall on the right side without help. An FADD
+issued one cycle ahead of a MON_ARM on the same line writes in S12, one cycle
+after the MON_ARM completes, so rfa_cache holds the arm back one cycle whenever
+an FADD is in S11. No integer operation completes in that cycle, because the
+FADD holds the completion slot.
 
 Snoops and holds
 ----------------
@@ -481,6 +500,19 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
+A snoop read-out also frees its way, as a yield does, when a chain of its
+set waits for a way. The tracker compares ``co_rdo_set`` with the set of
+every chain that has a head to issue and no way, and returns the result a
+cycle later on ``tr_rdo_wait``. rfa_cache then turns the snoop read-out into
+a yield read-out, so the way becomes INV instead of REACQ. We need this
+because lines that are snooped after every GRANT go from PEND to HELD,
+SNOOPED and REACQ without ever being VALID on a quiet set, so the
+set-pressure yield can never take a way from them. A checker bound to
+``rfa_top`` asserts that while a chain waits, at most ``NUM_TRK + NUM_WAY``
+(68) ways of its set go to other chains. Each operation older than the
+waiting head can take one, each way kept REACQ before the wait began can be
+taken back once, and one more can already be picked when the wait begins.
+
 The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
 request register and the writeback RAM read. Each of the three picks is
 round-robin, starting after the slot it served last. With a fixed pick, a
@@ -505,6 +537,22 @@ m_rsp and m_evt through one shared sender, rfa_link_tx, which keeps the
 channel's credit counter, SYNC timer and running count and registers the flit
 with its parity. Each unit picks its own credited flit and builds its SYNC
 flit from the running count.
+
+The three input channels share one receiver, rfa_link_rx, which checks parity
+as the flit arrives and keeps a balance of credits owed, paying one back per
+cycle. The units differ only in its parameters:
+
+- ``s_req`` (rfa_ingress) drops a flit with a parity error without returning
+  its credit, and keeps the SYNC count. The balance is signed, so a SYNC count
+  that is behind withholds credits.
+- ``s_hgnt`` (rfa_coh) drops nothing. The slice errors are queued with the
+  flit, and the head logic judges them, because a GRANT beat with bad data
+  slices is still filled, with every granule poisoned.
+- ``s_snp`` (rfa_coh) drops a flit with a parity error and returns its credit
+  at once.
+
+In every case a credit also goes back when the unit frees the buffer (the
+input FIFO head, the grant queue head or the snoop slot).
 
 Errors and configuration
 ------------------------

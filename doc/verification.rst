@@ -210,6 +210,20 @@ by side on one model. They are part of CI.
      - cases that the other benches do not reach: the full input buffer, ways
        quarantined close together, random double flips outside the cache, and
        the response bound with every usable way of a set held by snooped chains
+   * - ``top_monitor``
+     - default
+     - writes and snoops placed a few cycles before and after a MON_ARM on
+       the same line
+
+The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
+Each case has a line and an arming requester of its own. A write (FADD, ADD,
+SWAP, a passing CAS) or a read (LOAD, a failing CAS) arrives one to six cycles
+before or after the MON_ARM, on the same word or the other one, and snoops of
+both kinds arrive up to eight cycles either side of it. The requester then arms
+again on the line, so a missed WAKE or one for an earlier write changes its
+count. The WAKEs of every requester must match the monitor model in number,
+and none may arrive before its cause was sent. The model orders a loss ahead of
+a request only when the request is answered after the line's next GRANT.
 
 .. list-table:: Test plan
    :header-rows: 1
@@ -526,11 +540,10 @@ the same set gets 40 ADDs from one requester. The first test has four hot
 lines and all four ways usable. The second quarantines three ways first (as
 in test_quarantine_ways_together) and has one hot line. Each test prints the
 worst latency on the hot and the side lines and checks every request against
-the bound without RETRY, ``B`` = 6,030 cycles. Both fail, because a snooped
-line keeps its way (REACQ) and always has a hold running, so it is never the
-oldest pinned chain that the set-pressure yield takes. The side line waits
-until the hot traffic ends, 8,536 and 16,712 cycles in ``make test`` (bench
-``top_reach``).
+the bound without RETRY, ``B`` = 6,030 cycles. A snooped hot line frees its
+way at the read-out while the side line waits for one. In ``make test``
+(bench ``top_reach``) the worst latency is 592 cycles on the side line and
+751 on a hot line with four usable ways, and 588 and 2,964 cycles with one.
 
 Cover points
 ------------

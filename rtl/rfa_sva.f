@@ -7,6 +7,7 @@ rtl/sva/rfa_parity_chk_sva.sv
 rtl/sva/rfa_credit_cnt_sva.sv
 rtl/sva/rfa_fifo_sva.sv
 rtl/sva/rfa_link_tx_sva.sv
+rtl/sva/rfa_link_rx_sva.sv
 rtl/sva/rfa_ingress_sva.sv
 rtl/sva/rfa_dedupe_sva.sv
 rtl/sva/rfa_tracker_age_sva.sv
@@ -27,6 +28,7 @@ rtl/sva/rfa_dedupe_formal_sva.sv
 rtl/sva/rfa_tracker_formal_sva.sv
 rtl/sva/rfa_cache_tags_formal_sva.sv
 rtl/sva/rfa_cache_env_sva.sv
+rtl/sva/rfa_way_wait_sva.sv
 rtl/sva/rfa_coh_hold_sva.sv
 rtl/sva/rfa_coh_formal_sva.sv
 rtl/sva/rfa_bank_claim_sva.sv

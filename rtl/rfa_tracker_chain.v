@@ -25,15 +25,14 @@ module rfa_tracker_chain #(
     input  wire               alloc_valid,
     input  wire [ENTRY_W-1:0] alloc_entry,
     output wire [ENTRY_W-1:0] alloc_chain,
-    output reg                alloc_is_head,
+    output wire               alloc_is_head,
     output wire [ENTRY_W-1:0] link_tail,      // tail the new entry links behind
     output wire               link_behind,    // while it is still queued
 
     // ISSUE
     input  wire                  pick_valid,
-    input  wire [   ENTRY_W-1:0] pick_entry,
     input  wire [   ENTRY_W-1:0] pick_chain,
-    output wire                  pick_is_tail,
+    input  wire                  pick_is_tail,
     output wire [`RFA_SET_W-1:0] pick_set,
     output wire [`RFA_WAY_W-1:0] pick_way,
     output reg  [ NUM_ENTRY-1:0] chain_issue_ok,
@@ -59,6 +58,10 @@ module rfa_tracker_chain #(
     output wire                  tr_press_valid,
     output wire [`RFA_SET_W-1:0] tr_press_set,
     output wire [`RFA_WAY_W-1:0] tr_press_way,
+
+    // READ-OUT SET
+    input  wire [`RFA_SET_W-1:0] co_rdo_set,
+    output wire                  tr_rdo_wait, // a chain of that set waits for a way
 
     // ENTRY RELEASE
     input wire               rs_free_valid,
@@ -141,16 +144,23 @@ module rfa_tracker_chain #(
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_HOLD = RFA_HOLD_OPS[CNT_W-1:0];
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain.
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
     integer bit_index;
     begin
-      lowest = {IW{1'b0}};
-      for (bit_index = N - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (vector[bit_index]) begin
-          lowest = bit_index[IW-1:0];
-        end
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({IW{onehot[bit_index]}} & bit_index[IW-1:0]);
       end
+    end
+  endfunction
+
+  function [IW-1:0] lowest;
+    input [N-1:0] vector;
+    begin
+      lowest = encode(vector & (~vector + {{(N - 1) {1'b0}}, 1'b1}));
     end
   endfunction
 
@@ -216,6 +226,8 @@ module rfa_tracker_chain #(
   reg  [        SW-1:0] press_set_reg;
   reg  [        WW-1:0] press_way_reg;
 
+  reg                   rdo_wait_reg;
+
   wire                  alloc = alloc_valid;
 
   // LINE CAM WITH THE I2 BYPASS
@@ -230,7 +242,7 @@ module rfa_tracker_chain #(
 
   wire              bypass_hit = alloc && i2_start_reg && (i2_line_reg == lk_line);
   wire              lk_hit = (|cam_hit) || bypass_hit;
-  wire [    IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : lowest(cam_hit);
+  wire [    IW-1:0] lk_chain = bypass_hit ? i2_chain_reg : encode(cam_hit);
   wire              i1_take = lk_valid && lk_alloc;
   wire [     N-1:0] i1_hold_chain = (i1_take && !bypass_hit) ? cam_hit : {N{1'b0}};
 
@@ -290,13 +302,30 @@ module rfa_tracker_chain #(
     end
   end
 
+  // CHAINS WITHOUT A WAY ON THE READ-OUT SET
+  reg rdo_wait_any;
+
+  always @(*) begin : rdo_wait_match
+    integer c;
+    rdo_wait_any = 1'b0;
+    for (c = 0; c < N; c = c + 1) begin
+      rdo_wait_any = rdo_wait_any || (ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_NEED)
+          && ch_head_valid_reg[c] && !ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == co_rdo_set));
+    end
+  end
+
   // ISSUE AND LINK
-  assign pick_is_tail = (ch_tail_reg[pick_chain*IW+:IW] == pick_entry);
   assign pick_set = ch_set_reg[pick_chain*SW+:SW];
   assign pick_way = ch_way_reg[pick_chain*WW+:WW];
   assign alloc_chain = i2_chain_reg;
   assign link_tail = ch_tail_reg[i2_chain_reg*IW+:IW];
-  assign link_behind = alloc && !i2_start_reg && !alloc_is_head;
+
+  // The new entry heads its chain unless a queued entry is left after this cycle's issue.
+  wire i2_issued = pick_valid && (pick_chain == i2_chain_reg);
+  wire i2_head_valid = !i2_start_reg && ch_head_valid_reg[i2_chain_reg];
+
+  assign alloc_is_head = alloc && !(i2_issued ? !pick_is_tail : i2_head_valid);
+  assign link_behind   = alloc && !i2_start_reg && !alloc_is_head;
 
   // The oldest head of a chain running on the waiting set is named for the yield.
   wire yield_pick_valid = yield_pick_any && !ca_set_usable[press_wait_set_reg];
@@ -394,7 +423,6 @@ module rfa_tracker_chain #(
     ch_queued_next = ch_queued_reg;
     ch_done_req_next = ch_done_req_reg;
     ch_hold_ack_next = ch_hold_ack_reg;
-    alloc_is_head = 1'b0;
 
     for (c = 0; c < N; c = c + 1) begin
       start_here = alloc && i2_start_reg && (i2_chain_reg == c[IW-1:0]);
@@ -500,9 +528,6 @@ module rfa_tracker_chain #(
 
       // link of the I2 allocation
       if (link_here) begin
-        if (!head_after) begin
-          alloc_is_head = 1'b1;
-        end
         head_after = 1'b1;
         queued_left = queued_left + CNT_ONE;
         ch_tail_next[c*IW+:IW] = alloc_entry;
@@ -596,6 +621,7 @@ module rfa_tracker_chain #(
       done_valid_reg <= 1'b0;
       press_wait_valid_reg <= 1'b0;
       press_valid_reg <= 1'b0;
+      rdo_wait_reg <= 1'b0;
     end else begin
       ch_valid_reg <= ch_valid_next;
       ch_has_way_reg <= ch_has_way_next;
@@ -621,6 +647,7 @@ module rfa_tracker_chain #(
       end_valid_reg <= end_keeps_way;
       press_wait_valid_reg <= wait_pick_valid;
       press_valid_reg <= press_wait_valid_reg && yield_pick_valid;
+      rdo_wait_reg <= rdo_wait_any;
       done_valid_reg <= orphan_done || done_load;
     end
   end
@@ -658,6 +685,8 @@ module rfa_tracker_chain #(
   assign tr_press_valid = press_valid_reg;
   assign tr_press_set = press_set_reg;
   assign tr_press_way = press_way_reg;
+
+  assign tr_rdo_wait = rdo_wait_reg;
 
   assign tr_chain_end_valid = end_valid_reg;
   assign tr_chain_end_set = end_set_reg;
