@@ -324,6 +324,6 @@ and the others are new.
        slot and one pick of the stream. That lets the tracker fill in the
        mixed stream, so rfa_resp also lets a waiting RETRY go ahead of the
        completions, which had held it back for the length of the stream.
-     - test_held_snoops_beside_bank_stream (top_starve, passes),
-       test_dr11_stream_with_bank_conflicts (top_cases, passes at 0.941 per
-       cycle), a_blocked_head_issues in every top-level bench
+     - ``top_starve::test_held_snoops_beside_bank_stream`` (pass),
+       ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
+       cycle), ``a_blocked_head_issues`` in every top-level bench
