@@ -530,9 +530,9 @@ Immediate responses
 RETRY and PROTOCOL_ERROR from rfa_ingress go to rfa_resp on ``ig_imm_valid``,
 ``ig_imm_rid``, ``ig_imm_seq`` and ``ig_imm_status`` with ``rs_imm_ready``.
 m_rsp priority is completions, then timeout retries, then replays, then
-immediate responses, then a SYNC flit. A response from the three side queues
-that has waited 16 cycles goes ahead of the completions, so a stream of
-completions cannot hold back a RETRY for longer. rfa_resp and rfa_sync drive
+immediate responses, then a SYNC flit. An immediate response that has waited
+32 cycles goes ahead of all of them, so a stream of completions cannot hold
+back a RETRY for longer. rfa_resp and rfa_sync drive
 m_rsp and m_evt through one shared sender, rfa_link_tx, which keeps the
 channel's credit counter, SYNC timer and running count and registers the flit
 with its parity. Each unit picks its own credited flit and builds its SYNC

@@ -240,28 +240,28 @@ module rfa_resp #(
 
   // ARBITRATION
   // Completions, then timeout retries, then replays, then immediate responses, then SYNC.
-  // A side response that has waited SIDE_WAIT cycles goes ahead of the completions. A stream
-  // that completes in every cycle would otherwise hold back a RETRY for as long as it runs.
-  localparam integer SIDE_WAIT = 16;
-  localparam integer SIDE_WAIT_W = $clog2(SIDE_WAIT + 1);
+  // An immediate response that has waited IMM_WAIT cycles goes first. A stream that completes
+  // in every cycle would otherwise hold back a RETRY for as long as it runs.
+  localparam integer IMM_WAIT = 32;
+  localparam integer IMM_WAIT_W = $clog2(IMM_WAIT + 1);
   wire has_credit;
-  reg [SIDE_WAIT_W-1:0] side_wait_reg;
-  wire side_waiting = tret_ready || dd_rpl_valid || !imm_empty;
-  wire cq_first = cq_ready && !(side_waiting && (side_wait_reg == SIDE_WAIT[SIDE_WAIT_W-1:0]));
-  wire cq_grant = has_credit && cq_first;
-  assign tret_grant   = has_credit && !cq_first && tret_ready;
-  assign rs_rpl_ready = has_credit && !cq_first && !tret_ready;
+  reg [IMM_WAIT_W-1:0] imm_wait_reg;
+  wire imm_first = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]);
+  wire cq_grant = has_credit && cq_ready && !imm_first;
+  assign tret_grant   = has_credit && !cq_ready && !imm_first && tret_ready;
+  assign rs_rpl_ready = has_credit && !cq_ready && !imm_first && !tret_ready;
   wire rpl_grant = rs_rpl_ready && dd_rpl_valid;
-  assign imm_grant = has_credit && !cq_first && !tret_ready && !dd_rpl_valid && !imm_empty;
+  assign imm_grant = has_credit && !imm_empty
+      && (imm_first || (!cq_ready && !tret_ready && !dd_rpl_valid));
   wire credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      side_wait_reg <= {SIDE_WAIT_W{1'b0}};
-    end else if (!side_waiting || (has_credit && !cq_first)) begin
-      side_wait_reg <= {SIDE_WAIT_W{1'b0}};
-    end else if (side_wait_reg != SIDE_WAIT[SIDE_WAIT_W-1:0]) begin
-      side_wait_reg <= side_wait_reg + {{(SIDE_WAIT_W - 1) {1'b0}}, 1'b1};
+      imm_wait_reg <= {IMM_WAIT_W{1'b0}};
+    end else if (imm_empty || imm_grant) begin
+      imm_wait_reg <= {IMM_WAIT_W{1'b0}};
+    end else if (imm_wait_reg != IMM_WAIT[IMM_WAIT_W-1:0]) begin
+      imm_wait_reg <= imm_wait_reg + {{(IMM_WAIT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
