@@ -532,11 +532,10 @@ RETRY and PROTOCOL_ERROR from rfa_ingress go to rfa_resp on ``ig_imm_valid``,
 m_rsp priority is completions, then timeout retries, then replays, then
 immediate responses, then a SYNC flit. An immediate response that has waited
 32 cycles goes ahead of all of them, so a stream of completions cannot hold
-back a RETRY for longer. rfa_resp and rfa_sync drive
-m_rsp and m_evt through one shared sender, rfa_link_tx, which keeps the
-channel's credit counter, SYNC timer and running count and registers the flit
-with its parity. Each unit picks its own credited flit and builds its SYNC
-flit from the running count.
+back a RETRY for longer. rfa_resp and rfa_sync drive m_rsp and m_evt through
+one shared sender, rfa_link_tx, which keeps the channel's credit counter, SYNC
+timer and running count and registers the flit with its parity. Each unit
+picks its own credited flit and builds its SYNC flit from the running count.
 
 The three input channels share one receiver, rfa_link_rx, which checks parity
 as the flit arrives and keeps a balance of credits owed, paying one back per
