@@ -240,13 +240,30 @@ module rfa_resp #(
 
   // ARBITRATION
   // Completions, then timeout retries, then replays, then immediate responses, then SYNC.
+  // An immediate response that has waited IMM_WAIT cycles goes first. A stream that completes
+  // in every cycle would otherwise hold back a RETRY for as long as it runs.
+  localparam integer IMM_WAIT = 32;
+  localparam integer IMM_WAIT_W = $clog2(IMM_WAIT + 1);
   wire has_credit;
-  wire cq_grant = has_credit && cq_ready;
-  assign tret_grant   = has_credit && !cq_ready && tret_ready;
-  assign rs_rpl_ready = has_credit && !cq_ready && !tret_ready;
+  reg [IMM_WAIT_W-1:0] imm_wait_reg;
+  wire imm_first = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]);
+  wire cq_grant = has_credit && cq_ready && !imm_first;
+  assign tret_grant   = has_credit && !cq_ready && !imm_first && tret_ready;
+  assign rs_rpl_ready = has_credit && !cq_ready && !imm_first && !tret_ready;
   wire rpl_grant = rs_rpl_ready && dd_rpl_valid;
-  assign imm_grant = has_credit && !cq_ready && !tret_ready && !dd_rpl_valid && !imm_empty;
+  assign imm_grant = has_credit && !imm_empty
+      && (imm_first || (!cq_ready && !tret_ready && !dd_rpl_valid));
   wire credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      imm_wait_reg <= {IMM_WAIT_W{1'b0}};
+    end else if (imm_empty || imm_grant) begin
+      imm_wait_reg <= {IMM_WAIT_W{1'b0}};
+    end else if (imm_wait_reg != IMM_WAIT[IMM_WAIT_W-1:0]) begin
+      imm_wait_reg <= imm_wait_reg + {{(IMM_WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   reg [RFA_RSP_W-1:0] send_flit;
   always @(*) begin
