@@ -327,3 +327,37 @@ and the others are new.
      - ``top_starve::test_held_snoops_beside_bank_stream`` (pass),
        ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
        cycle), ``a_blocked_head_issues`` in every top-level bench
+   * - RT4
+     - The home node snoops each of four hot lines of a set one cycle after
+       every GRANT. Each way cycles through the hold, the read-out and the
+       re-acquire and is never idle, so the set-pressure yield never fires
+       and a fifth line of the set waits for as long as the hot traffic
+       runs (8,536 cycles against the response bound of 6,030 in the test).
+     - response bound exceeded, starvation under traffic that never ends
+     - a snoop read-out frees its way, as a yield read-out does, while a
+       chain of the same set waits for a way, and the freed ways go to the
+       waiting chains oldest head first
+     - ``top_reach::test_bound_four_snooped_ways`` (pass),
+       ``top_reach::test_bound_one_usable_way`` (pass),
+       ``rfa_cache::snoop_frees_way_for_waiting_chain`` (pass),
+       ``a_way_wait_bounded`` in every top-level bench
+   * - RT5
+     - An FADD issued one cycle ahead of a MON_ARM on the other granule of
+       its line writes in the cycle after the arm lands, so its write event
+       wakes the new monitor although the MON_ARM read was ordered after it.
+     - one extra WAKE
+     - the arm is held back one cycle while an FADD is in the stage behind
+       it, so the FADD's write lands in the arm's cycle, and an event in the
+       arm's cycle is ordered before the arm
+     - ``top_monitor::test_write_before_arm`` (pass), ``a_no_loss_at_arm``
+       in every top-level bench
+   * - RT6
+     - With the bank hold of RT3 in place, the tracker fills during the
+       mixed stream and two requests are answered RETRY. rfa_resp served
+       completions ahead of the immediate queue, so the RETRYs left only
+       when the stream ended, about 1,000 cycles later.
+     - response bound exceeded for RETRY
+     - an immediate response that has waited 32 cycles goes ahead of the
+       completions
+     - ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
+       cycle)

@@ -406,10 +406,12 @@ its operations skip the read, so the reservation register holds a bank 0
 write in every slot and ``ca_rd_ok[0]`` stays low for as long as the stream
 runs (about 1,280 cycles in that test). The held heads never raise an issue
 request, and the stream is picked in nearly every cycle. The bank claim of a
-blocked access covers fills and read-outs only, so the oldest blocked
-atomic never gets its read slot. The 64 cycles that the specification gives
-the held operations are not met there. The present twin charges that wait to
-the tracker, so it does not fail in that test.
+blocked access covered fills and read-outs only, so the oldest blocked
+atomic never got its read slot, and the 64 cycles that the specification
+gives the held operations were not met there. The twin charges that wait to
+the tracker, so it did not fail in that test. The RTL now holds the banks of
+the oldest ready head that the bank slots keep back (design review RT3), and
+``a_blocked_head_issues`` bounds that wait in simulation.
 
 rfa_tracker
 -----------
