@@ -51,6 +51,43 @@ A unit timed alone sees its neighbours only through the port delays above.
 A path that leaves one unit and enters another is therefore timed correctly
 only in the whole-block run.
 
+The runs below were made on the shared 8-core machine with two flow cores
+and other jobs beside them, so their run times are only a guide. The
+negative setup slacks are on paths that run from an input port straight to
+an output port, which keep 950 ps of the clock after both port delays.
+``rfa_cache_tags`` is a part of rfa_cache and is timed alone only to check
+its synthesis. Its worst path ends at the victim line, which rfa_cache
+registers. The worst path of rfa_cache runs from the snoop line through the
+snoop match, the victim pick and the lookup of one cycle to the lookup
+state, and only the whole-block run times it against its real neighbours.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - cells
+     - area
+     - worst setup slack, WC
+     - worst hold slack, BC
+     - run time
+   * - ``make synth SYN_DESIGN=rfa_cache_tags``
+     - 155,123
+     - 17,641 um2
+     - -462.5 ps (``tr_miss_line`` to ``ca_vic_line``), +825.7 ps between
+       registers
+     - +23.2 ps
+     - 60 min, 49 of them in ABC
+   * - ``make synth SYN_DESIGN=rfa_cache``
+     - 174,866 and 24 RAM macros
+     - 28,901 um2
+     - -505.6 ps (``co_snp_line`` to ``ca_lk_state``), +763.6 ps between
+       registers
+     - +23.2 ps
+     - 82 min, 75 of them in ABC
+
+The rfa_cache_tags run was made one change earlier, before the quarantine
+scan counted its open request, which adds a few gates.
+
 Layout
 ------
 
