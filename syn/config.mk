@@ -25,6 +25,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE :=
 
+# The whole block is synthesized with its hierarchy kept, so ABC maps one module at a
+# time. Flattened, ABC did not finish within hours. Units are flattened as before.
+export SYNTH_HIERARCHICAL = $(if $(filter rfa_top,$(SYN_DESIGN)),1,0)
+
 # FLOP ARRAYS
 # The completion queue (68 x 161) and a few other queues are flop arrays by
 # design, and Yosys maps them to flops. The limit is raised past the largest of
