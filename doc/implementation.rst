@@ -102,6 +102,91 @@ hold buffers only after placement, and the tracker has not been laid out.
 The tracker run was made before the bank hold of the oldest ready head was
 added, which adds a fifth age picker.
 
+Whole block
+~~~~~~~~~~~
+
+``make synth`` keeps the hierarchy of ``rfa_top``, so ABC maps one module at
+a time. Run flattened, or before the tag stage read its own set's ways only,
+the block did not finish within 90 minutes in ABC. The run below took two
+hours on the shared machine. It was made on a revision before the last RTL
+changes (the shared link receiver, the snoop read-out that frees its way, the
+bank hold of the oldest ready head, the RETRY priority in rfa_resp, the
+monitor arm delay and the later tracker pick changes), so it shows where the
+block stands and is not a sign-off figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit instance
+     - cells
+     - area
+     - worst setup slack, WC
+     - worst hold slack, BC
+   * - ``rfa_top``
+     - 581,412 and 47 RAM macros
+     - 86,731 um2
+     - -961.1 ps
+     - -1.4 ps
+   * - ``u_tracker``
+     - 165,964
+     - 21,223 um2
+     - -961.1 ps
+     - -1.4 ps
+   * - ``u_cache``
+     - 176,521
+     - 29,001 um2
+     - +170.8 ps
+     - +23.8 ps
+   * - ``u_resp``
+     - 81,748
+     - 10,312 um2
+     - +1,345.4 ps
+     - +50.5 ps
+   * - ``u_coh``
+     - 55,655
+     - 8,129 um2
+     - +364.2 ps
+     - +36.7 ps
+   * - ``u_dedupe``
+     - 52,145
+     - 10,519 um2
+     - +177.3 ps
+     - +36.7 ps
+   * - ``u_ingress``
+     - 17,645
+     - 2,553 um2
+     - +224.1 ps
+     - +43.1 ps
+   * - ``gen_sync.u_sync``
+     - 15,703
+     - 2,920 um2
+     - +1,164.8 ps
+     - +15.0 ps
+   * - ``u_alu``
+     - 12,212
+     - 1,533 um2
+     - +824.9 ps
+     - +50.0 ps
+   * - ``u_err``
+     - 2,825
+     - 413 um2
+     - +1,598.7 ps
+     - +53.9 ps
+   * - ``u_regs``
+     - 994
+     - 129 um2
+     - +1,313.1 ps
+     - +45.3 ps
+
+The worst setup path starts at the fill-done register of the cache's pseudo
+stage, runs through the tag stage's next way state to the set-usable flags,
+then through the tracker's miss pick to the miss line register. The tracker
+timed alone saw the set-usable flags 700 ps into the cycle, and the whole
+block delivers them about 1.7 ns in. Taking the set-usable flags from the
+registered way state, a cycle later, is the change we would try first; it is
+not made. The negative hold slack is the tracker's operand RAM write data
+again, before placement adds hold buffers.
+
 Layout
 ------
 
