@@ -434,8 +434,9 @@ asserted by the twin:
 * no two valid chains that hold a way hold the same (set, way), unless a yield
   LOST event and no timeout names it, and a chain being started in I2 holds
   none that a valid chain holds,
-* a lookup hit names a way that no chain of another line holds, and the
-  lookup and miss sets are taken from the line.
+* a lookup hit names a way that no chain of another line holds, unless it is
+  a lookup of the miss line on the way that the miss takes in that cycle, and
+  the lookup and miss sets are taken from the line.
 
 The script cuts the issue requests of the pick (``cutpoint``), and the
 wrapper only assumes that an entry asks to issue while it is a valid chain
@@ -473,6 +474,15 @@ chain reaches the tracker one cycle later. The wrapper and the twin therefore
 accept two chains on one (set, way) while a yield LOST event names it and no
 timeout does, which ``top_faults_seed8`` needed at cycle 15,725 (lines 0xd2
 and 0x52 on set 18, way 0).
+
+In the cycle of that miss, a lookup of the missing line hits the way as PEND
+through the victim tag while the old chain still names it. The lookup
+assumption and ``a_lookup_way_free`` leave such a hit out, and
+``a_chain_way_unique`` still requires the yield LOST event in the next
+cycle. The case was seen in ``test_dr6_misses_to_pinned_set`` with a response
+arbiter that took completions and the other responses in turn (cycle 2,402,
+lines 0x68 and 0xa8 on set 40, way 1, freed by a snoop read-out while other
+chains of the set waited).
 
 Properties:
 

@@ -265,6 +265,11 @@ module rfa_tracker_formal #(
   // timeout, which would clear the head of both.
   wire    yield_lost = ca_ev_valid[1] && ca_ev_lost_yield;
 
+  // A lookup of the miss line hits the victim way in the cycle of its ack, while a chain
+  // that yielded the way may still name it until that LOST event.
+  wire    lookup_taken = tr_miss_valid && ca_miss_ack && (ca_miss_set == ca_lk_set)
+                         && (ca_miss_way == ca_lk_way) && (tr_miss_line == lk_line);
+
   always @(*) begin
     ways_unique = 1'b1;
     for (a = 0; a < N; a = a + 1) begin
@@ -297,7 +302,8 @@ module rfa_tracker_formal #(
   always @(*) begin
     if (rst_n) begin
       assume (ways_unique);
-      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free);
+      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free
+              || lookup_taken);
       assume (lk_line[LW-1:LINE_SEL_W] == {(LW - LINE_SEL_W) {1'b0}});
       assume (!lk_valid || (ca_lk_set == lk_line[SW-1:0]));
       assume (!ca_miss_ack || (ca_miss_set == tr_miss_line[SW-1:0]));

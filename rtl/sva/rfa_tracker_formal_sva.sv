@@ -19,7 +19,10 @@ module rfa_tracker_formal_sva #(
     input wire [           `RFA_WAY_W-1:0] i2_way_reg,
     input wire                             ca_miss_ack,
     input wire [           `RFA_SET_W-1:0] ca_miss_set,
+    input wire [           `RFA_WAY_W-1:0] ca_miss_way,
     input wire [           `RFA_SET_W-1:0] miss_line_set,
+    input wire                             tr_miss_valid,
+    input wire [          `RFA_LINE_W-1:0] tr_miss_line,
     input wire                             ca_ev_lost_valid,
     input wire [           `RFA_SET_W-1:0] ca_ev_lost_set,
     input wire [           `RFA_WAY_W-1:0] ca_ev_lost_way,
@@ -189,6 +192,13 @@ module rfa_tracker_formal_sva #(
   // The I2 lookup counts only when it allocates, because a lookup without lk_alloc pins
   // nothing and its way can be taken as a victim for the next lookup's line.
   reg lookup_way_free;
+
+  // A lookup of the miss line hits the victim way in the cycle of its ack, because the tag
+  // stage compares against the new tag. A yielded way can still be named by its old chain
+  // then, so that lookup is left to a_chain_way_unique, which needs the LOST a cycle later.
+  wire lookup_taken = tr_miss_valid && ca_miss_ack && (ca_miss_set == ca_lk_set)
+                      && (ca_miss_way == ca_lk_way) && (tr_miss_line == lk_line);
+
   always @(*) begin
     lookup_way_free = !(al_valid && i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
                         && (i2_way_reg == ca_lk_way) && (i2_line_reg != lk_line));
@@ -251,7 +261,7 @@ module rfa_tracker_formal_sva #(
 
   a_lookup_way_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) |-> lookup_way_free);
+      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) && !lookup_taken |-> lookup_way_free);
 
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -285,7 +295,10 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .i2_way_reg      (u_chain.i2_way_reg),
     .ca_miss_ack     (ca_miss_ack),
     .ca_miss_set     (ca_miss_set),
+    .ca_miss_way     (ca_miss_way),
     .miss_line_set   (tr_miss_line[RFA_SET_W-1:0]),
+    .tr_miss_valid   (tr_miss_valid),
+    .tr_miss_line    (tr_miss_line),
     .ca_ev_lost_valid(ca_ev_valid[1]),
     .ca_ev_lost_set  (ca_ev_set[RFA_SET_W+:RFA_SET_W]),
     .ca_ev_lost_way  (ca_ev_way[RFA_WAY_W+:RFA_WAY_W]),
