@@ -581,7 +581,8 @@ PEND (snoop or yield), the read-out itself, or a victim pick.
 * ``a_one_way``: two valid ways of one set never hold the same tag.
 
 The induction closes with five more invariants, each proved with the rest:
-the pins kept by the wrapper equal the unit's own, a fill pin is held exactly
+the pins kept by the wrapper equal the unit's own (a chain end one cycle after
+a yield read-out of its way drops no pin in either), a fill pin is held exactly
 while the way is PEND, a scrub pin only while it is VALID or HELD, a chain pin
 never on an INV way, and every way that is not INV holds the tag of the line
 its last victim pick installed. The cover task reaches, for the followed way,

@@ -500,6 +500,13 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
+The LOST event reaches the tracker one cycle after the read-out, and a chain
+end picked in the read-out cycle still names the way. A miss can take the
+freed way in the read-out cycle already, so that chain end would clear the
+chain pin of the new line and leave its way open to another victim pick after
+the fill. The tag stage therefore drops a chain end that names the way of the
+previous cycle's yield read-out.
+
 A snoop read-out also frees its way, as a yield does, when a chain of its
 set waits for a way. The tracker compares ``co_rdo_set`` with the set of
 every chain that has a head to issue and no way, and returns the result a

@@ -427,6 +427,26 @@ module rfa_cache_tags #(
   wire [INDEX_W-1:0] yield_index;
   wire read_yield = (rdo_read_kind == RK_YIELD);
 
+  // The old chain of a yielded way hears of the read-out only through the LOST event one
+  // cycle later, and its chain end can arrive in that cycle. A miss may hold the way again
+  // by then, so that chain end is dropped.
+  reg yield_read_reg;
+  reg [INDEX_W-1:0] yield_read_index_reg;
+  wire chain_end_stale = yield_read_reg
+                         && ({tr_chain_end_set, tr_chain_end_way} == yield_read_index_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_read_reg <= 1'b0;
+    end else begin
+      yield_read_reg <= rdo_read_valid && read_yield;
+    end
+  end
+
+  always @(posedge clk) begin
+    yield_read_index_reg <= rdo_read_index;
+  end
+
   wire [NUM_PORT-1:0] port_valid = {
     fill_done_valid,
     yield_fire,
@@ -436,7 +456,7 @@ module rfa_cache_tags #(
     scrub_pin_set,
     write1_valid,
     write_valid,
-    tr_chain_end_valid
+    tr_chain_end_valid && !chain_end_stale
   };
   wire [NUM_PORT*INDEX_W-1:0] port_index = {
     fill_done_index,

@@ -242,7 +242,16 @@ module rfa_cache_tags_formal #(
   reg              line_known_reg;
   reg [LINE_W-1:0] line_reg;
 
-  wire chain_drop = (tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way))
+  // A chain end one cycle after a yield read-out of the way comes from the old chain and
+  // leaves the pin alone.
+  reg yield_read_here_reg;
+  always @(posedge clk) begin
+    yield_read_here_reg <= rst_n && rdo_read_valid && (rdo_read_kind == RK_YIELD)
+                           && (rdo_read_index == sym_way);
+  end
+
+  wire chain_drop = (tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way)
+      && !yield_read_here_reg)
       || (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
   wire fill_drop = fill_done_valid && (fill_done_index == sym_way);
   wire scrub_drop = scrub_pin_clear && (scrub_pin_clear_index == sym_way);

@@ -74,6 +74,17 @@ module rfa_cache_tags_formal_sva #(
   wire lk_pin = lk_valid && lk_alloc && ca_lk_hit;
   wire yield_read = rdo_read_valid && (rdo_read_kind == RK_YIELD);
 
+  // A chain end on the way of last cycle's yield read-out comes from the old chain and
+  // leaves the pin alone.
+  reg yield_read_reg;
+  reg [INDEX_W-1:0] yield_index_reg;
+  wire end_valid = tr_chain_end_valid && !(yield_read_reg && (end_index == yield_index_reg));
+
+  always @(posedge clk) begin
+    yield_read_reg  <= rst_n && yield_read;
+    yield_index_reg <= rdo_read_index;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_held_reg <= '0;
@@ -81,7 +92,7 @@ module rfa_cache_tags_formal_sva #(
       scrub_held_reg <= '0;
       line_known_reg <= '0;
     end else begin
-      if (tr_chain_end_valid) chain_held_reg[end_index] <= 1'b0;
+      if (end_valid) chain_held_reg[end_index] <= 1'b0;
       if (yield_read) chain_held_reg[rdo_read_index] <= 1'b0;
       if (lk_pin) chain_held_reg[lk_index] <= 1'b1;
       if (fill_done_valid) fill_held_reg[fill_done_index] <= 1'b0;
@@ -98,7 +109,7 @@ module rfa_cache_tags_formal_sva #(
 
   // Pins dropped in this cycle are gone before the victim pick of the same cycle.
   localparam [NUM_WAYS_ALL-1:0] ONE_WAY = 1;
-  wire [NUM_WAYS_ALL-1:0] chain_drop = (tr_chain_end_valid ? (ONE_WAY << end_index) : '0)
+  wire [NUM_WAYS_ALL-1:0] chain_drop = (end_valid ? (ONE_WAY << end_index) : '0)
       | (yield_read ? (ONE_WAY << rdo_read_index) : '0);
   wire [NUM_WAYS_ALL-1:0] fill_drop = fill_done_valid ? (ONE_WAY << fill_done_index) : '0;
   wire [NUM_WAYS_ALL-1:0] scrub_drop = scrub_pin_clear ? (ONE_WAY << scrub_pin_clear_index) : '0;

@@ -1000,6 +1000,47 @@ async def snoop_frees_way_for_waiting_chain(dut):
 
 
 @cocotb.test()
+async def chain_end_after_yield_read(dut):
+    """A miss takes a way in the cycle its yield read-out frees it, and in the next cycle
+    the old chain, which has not seen the LOST event yet, ends on the way. The miss keeps
+    its chain pin after the fill."""
+    bench = await new_bench(dut)
+    set_index = 53
+    lines = [line_of(set_index, 0x340 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    target = 2
+    got = await bench.snoop(lines[target])
+    assert got["ca_snp_kind"] == SK["CHAIN"] and got["ca_snp_way"] == target
+    index = (set_index << 2) | target
+    bench.held = dict(tr_rdo_wait=1)
+    reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+
+    # miss on every cycle until the read-out frees the way
+    new_line = line_of(set_index, 0x3FD)
+    for _ in range(20):
+        ack = await bench.miss(new_line)
+        if ack["ca_miss_ack"]:
+            break
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+    taken = bench.cycle
+    await bench.chain_end(index)
+    await reader
+    bench.held = {}
+    lost = [e for e in bench.events if e[1] == EV_LOST]
+    assert lost and lost[-1] == (taken + 1, EV_LOST, set_index, target), \
+        "miss not taken in the cycle of the yield read-out"
+
+    await bench.fill_line(index, random.getrandbits(512))
+    await bench.cycles(8)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1, \
+        "the old chain's end unpinned the way of the new line"
+    ack = await bench.miss(line_of(set_index, 0x3FC))
+    assert not ack["ca_miss_ack"], "a second miss took the way of a live chain"
+
+
+@cocotb.test()
 async def poisoned_line_quarantine(dut):
     """A double flip asks for quarantine when its chain drains, then is written back.
 
