@@ -361,3 +361,14 @@ and the others are new.
        completions
      - ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
        cycle)
+   * - RT7
+     - A chain ends in the cycle its way is read out for a yield. The chain
+       end reaches the tag stage a cycle later, after a new miss has taken
+       the way, and clears the new line's chain pin, so a second miss can
+       take the way from under its chain.
+     - two chains on one way, data corruption (rare)
+     - the tag stage drops a chain end that names the way of the previous
+       cycle's yield read-out
+     - ``rfa_cache::chain_end_after_yield_read`` (pass, fails without the
+       fix), ``make formal`` task cache_tags_prove (pass). No top-level test
+       reaches the case.
