@@ -133,137 +133,45 @@ goals.
 Results
 -------
 
-The figures below come from one run of ``make coverage`` (with
-``COVERAGE_ARGS="-j 2 --make-jobs 1"``) on the tree as the units were being
-integrated. The test run behind them had 104 tests passing and 20 failing,
-and ``top_cases``, ``top_min`` and ``top_sync`` stopped early on an assertion.
-Three SECDED unit benches did not build, because an RTL file was being
-edited during the run, and the ``top_model_cases`` bench was added after the
-run had started, so neither left data. The target therefore failed, and the
-figures will move as the top-level benches come up.
+The figures below come from ``make coverage`` inside the ``.ci/run`` of this
+release, on a clean clone. Every unit not listed reaches 100% of its lines
+and branches, and ``rfa_top``, the parity and SECDED modules have nothing
+left to measure after the exclusions.
 
-.. list-table:: Code coverage by unit
+.. list-table:: Code coverage below 100%
    :header-rows: 1
    :widths: 28 24 24
 
    * - Unit
      - Lines
      - Branches
-   * - ``rfa_alu``
-     - 174/174 (100.0%)
-     - 127/128 (99.2%)
-   * - ``rfa_alu_fadd``
-     - 79/86 (91.9%)
-     - 59/66 (89.4%)
-   * - ``rfa_cache``
-     - 280/280 (100.0%)
-     - 73/73 (100.0%)
-   * - ``rfa_cache_issue``
-     - 68/68 (100.0%)
-     - 29/29 (100.0%)
-   * - ``rfa_cache_tags``
-     - 323/325 (99.4%)
-     - 164/175 (93.7%)
-   * - ``rfa_coh``
-     - 184/192 (95.8%)
-     - 95/101 (94.1%)
+   * - ``rfa_tracker_chain``
+     - 284/290 (97.9%)
+     - 119/123 (96.7%)
    * - ``rfa_coh_snp``
-     - 152/156 (97.4%)
-     - 75/77 (97.4%)
-   * - ``rfa_coh_wb``
-     - 173/179 (96.6%)
-     - 48/50 (96.0%)
-   * - ``rfa_credit_cnt``
-     - 11/11 (100.0%)
-     - 5/5 (100.0%)
-   * - ``rfa_dedupe``
-     - 123/123 (100.0%)
-     - 52/52 (100.0%)
+     - 159/161 (98.8%)
+     - 77/78 (98.7%)
+   * - ``rfa_coh_mb``
+     - 90/90 (100.0%)
+     - 40/41 (97.6%)
    * - ``rfa_err``
-     - 85/108 (78.7%)
-     - 22/30 (73.3%)
-   * - ``rfa_fifo``
-     - 24/24 (100.0%)
-     - 15/15 (100.0%)
-   * - ``rfa_ingress``
-     - 77/77 (100.0%)
-     - 29/29 (100.0%)
-   * - ``rfa_ram_1r1w``
-     - 21/22 (95.5%)
-     - 10/12 (83.3%)
-   * - ``rfa_ram_sp``
-     - 22/22 (100.0%)
-     - 12/12 (100.0%)
-   * - ``rfa_regs``
-     - 70/79 (88.6%)
-     - 42/53 (79.2%)
-   * - ``rfa_resp``
-     - 94/94 (100.0%)
-     - 34/35 (97.1%)
-   * - ``rfa_sync``
-     - 109/118 (92.4%)
-     - 46/53 (86.8%)
-   * - ``rfa_sync_mon``
-     - 24/25 (96.0%)
-     - 11/13 (84.6%)
-   * - ``rfa_tracker``
-     - 379/384 (98.7%)
-     - 193/197 (98.0%)
-   * - ``rfa_tracker_age``
-     - 12/12 (100.0%)
-     - 6/6 (100.0%)
-   * - ``rfa_tracker_opnd``
-     - 23/23 (100.0%)
-     - 4/4 (100.0%)
+     - 88/89 (98.9%)
+     - 26/27 (96.3%)
+   * - ``rfa_link_tx``
+     - 17/17 (100.0%)
+     - 11/12 (91.7%)
    * - total
-     - 2507/2582 (97.1%)
-     - 1151/1215 (94.7%)
+     - 2819/2828 (99.7%)
+     - 1076/1084 (99.3%)
 
-``rfa_top``, ``rfa_parity_gen`` and ``rfa_parity_chk`` have no points, and
-the SECDED encoder and decoder have none left after the exclusions.
+Every bin of the six functional cover points is hit (``rfa.corner`` 5,
+``rfa.flow`` 12, ``rfa.op_size_hit`` 54, ``rfa.snoop_crossing`` 8,
+``rfa.snoop_result`` 4, ``rfa.status`` 5).
 
-Both totals are above the 90% goal. The largest gaps are these:
-
-* ``rfa_err``: the writeback-slot and barrier error logs, counter
-  saturation, home-node error logging and line quarantine are never reached.
-  Home-channel errors are not driven by any test yet.
-* ``rfa_regs``: the counter-clear writes, ``ERR_LOG`` and ``HOME_ERR_LOG``
-  clears, ``BAR_STAGE`` writes and ``BAR_STATUS`` reads, most of which sit in
-  the sync bench that stops early.
-* ``rfa_sync``: barrier staging, release and the uncorrectable-row path.
-* ``rfa_coh``: the set-pressure yield is never taken.
-
-.. list-table:: Cover points
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Cover point
-     - Bins hit
-     - Missed
-   * - ``rfa.corner``
-     - 4/5
-     - barrier generation wrap with a late arrival
-   * - ``rfa.flow``
-     - 8/12
-     - retry, SYNC on ``m_evt``, WAKE, RELEASE
-   * - ``rfa.op_size_hit``
-     - 49/54
-     - FADD at both sizes on hit and miss, CAS128 on a miss
-   * - ``rfa.snoop_crossing``
-     - 8/8
-     -
-   * - ``rfa.snoop_result``
-     - 3/4
-     - INV_RET_DIRTY answered without data
-   * - ``rfa.status``
-     - 5/5
-     -
-
-Of the 44 cover properties, 24 were hit. The misses include every cover
-property that is disabled by a ``startup`` wire set from ``$time == 0``.
-Verilator evaluates that assign once and never again, so the wire stays high
-and those properties (and the assertions beside them) never count or fire.
-A direct ``disable iff ($time == 0)`` in the property does not have this
-problem on 5.052. The remaining misses are in ``rfa_sync``, ``rfa_regs``,
-the coherence yield and the ingress buffer, which the failing benches do not
-reach.
+Of the SystemVerilog cover properties, one is not reached and is listed in
+``dv/coverage/known_misses.txt`` with its reason: ``c_withheld`` in the
+ingress checker, which needs a SYNC corrupted in two bits that parity misses.
+The run also showed ``c_quarantine_refused`` in the rfa_err checker at zero,
+after the cache's quarantine scan began to count its own open request. Since
+the cache can no longer ask for a way that rfa_err must refuse, that cover
+was replaced by the assertion ``a_quarantine_taken``.

@@ -196,6 +196,57 @@ SYN_DESIGN=<unit>`` lays out one unit. A unit passes when every net is routed,
 the router reports no DRC violation, and neither setup slack nor hold slack is
 negative at WC or BC after routing, with parasitics extracted.
 
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - cells
+     - area
+     - worst setup slack, WC and BC
+     - worst hold slack, WC and BC
+     - result
+   * - ``make pnr SYN_DESIGN=rfa_ingress``
+     - 20,596
+     - 2,811 um2
+     - +372.5 ps, +733.9 ps
+     - +62.2 ps, +32.7 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_alu``
+     - 13,139
+     - 1,628 um2
+     - +354.4 ps, +1,083.3 ps
+     - +34.3 ps, +22.4 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_err``
+     - 3,336
+     - 452 um2
+     - +771.0 ps, +1,214.5 ps
+     - +9.4 ps, +20.9 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_regs``
+     - 1,500
+     - 169 um2
+     - +1,105.7 ps, +1,415.9 ps
+     - +6.2 ps, +22.2 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_coh``
+     -
+     -
+     -
+     - about -298 ps before repair
+     - fails in clock tree synthesis
+rfa_alu, rfa_err and rfa_regs were laid out from a revision before their last
+header and build-option changes, which leave the default build's logic as it
+was. rfa_coh stops in clock tree synthesis: hold repair inserts 11,265
+buffers and reaches the flow's buffer limit. The failing flops take s_hgnt
+and s_snp data straight from the ports (the snoop data registers, the
+writeback read-out queue and the grant queue). Their hold check compares the
+40 ps minimum input delay against a clock that arrives after the tree's
+insertion delay, so every such flop needs about 300 ps of delay buffers. The
+minimum input delays should be given relative to the propagated clock of the
+link partner, which sits on the same tree. That constraint change is not made,
+and rfa_dedupe, rfa_tracker, rfa_cache and rfa_resp have not been laid out.
+
 Netlist check
 -------------
 
@@ -213,3 +264,10 @@ Verilog with the ASAP7 cell models and the models of the RAM macros in
 ``NETLIST=<file>`` checks another netlist. ``make netlist-check
 SYN_DESIGN=<unit>`` runs the reset check alone on a unit netlist, on the
 unit's valid, credit, ready and error outputs.
+
+Both simulations pass on the netlist of the whole-block run above. The smoke
+test sees the hit answered in 12 cycles, as in RTL simulation. Icarus prints
+three "ifnone with an edge-sensitive path" notices for the sequential cell
+models; they concern the models' timing paths, which a zero-delay run does
+not use. The reset check also passes on the unit netlists of rfa_ingress and
+rfa_resp.

@@ -114,9 +114,11 @@ module rfa_err_sva #(
   a_uncorr_logged :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) any_ue |=> log_flags == '1);
 
-  // CORNERS
-  c_quarantine_refused :
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ca_qrt_valid && !qrt_take);
+  // QUARANTINE REQUESTS
+  // The cache asks only for a way that is not quarantined while two ways of its set are
+  // left, counting its request of the cycle before, so a refusal here is never expected.
+  a_quarantine_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ca_qrt_valid |-> qrt_take);
 
 endmodule
 
