@@ -235,9 +235,17 @@ negative at WC or BC after routing, with parasitics extracted.
      -
      - about -298 ps before repair
      - fails in clock tree synthesis
-rfa_alu, rfa_err and rfa_regs were laid out from a revision before their last
-header and build-option changes, which leave the default build's logic as it
-was. rfa_coh stops in clock tree synthesis: hold repair inserts 11,265
+   * - ``make pnr SYN_DESIGN=rfa_sync``
+     - 15,613
+     - 2,973 um2
+     - +767.2 ps, +1,212.4 ps
+     - +63.2 ps, +6.3 ps
+     - pass
+
+rfa_alu, rfa_err, rfa_regs and rfa_sync were laid out from a revision before
+their last changes: header defaults and the build without CAS128, which leave
+the default build's logic as it was, and for rfa_sync the monitor arm fix.
+rfa_coh stops in clock tree synthesis: hold repair inserts 11,265
 buffers and reaches the flow's buffer limit. The failing flops take s_hgnt
 and s_snp data straight from the ports (the snoop data registers, the
 writeback read-out queue and the grant queue). Their hold check compares the
