@@ -62,6 +62,25 @@ async def make_env(dut, bench, seed=1, options=None, **kwargs):
     return env
 
 
+class BarrierGenerations:
+    """Latest generation of each barrier known from RELEASE events, for the next arrivals."""
+
+    def __init__(self, env, barriers):
+        self.env = env
+        self.seen = 0
+        self.current = {bar: 0 for bar in barriers}
+
+    def operand(self, bar):
+        def value():
+            events = self.env.events
+            for _, fields in events[self.seen:]:
+                if fields["kind"] == D.EVT_RELEASE and fields["bar"] in self.current:
+                    self.current[fields["bar"]] = (fields["gen"] + 1) % spec.BAR_GEN_MOD
+            self.seen = len(events)
+            return bar | self.current[bar] << 8
+        return value
+
+
 def fill_random(env, requesters, count, addresses, seed, **kwargs):
     rng = random.Random(seed)
     for requester in requesters:

@@ -7,7 +7,8 @@ from tb.coverage import report
 from tb.defs import D
 from tb.links import TestFailure
 from tb.model import line_of, set_of
-from tb.scenarios import line_addr, make_env, random_int_op, single_flip_rows
+from tb.scenarios import (BarrierGenerations, line_addr, make_env, random_int_op,
+                          single_flip_rows)
 from tb import spec
 
 # One bench per seed, so run_tests.py runs the seeds side by side on one model
@@ -57,25 +58,6 @@ POOL_DOUBLE_SHARE = 0.005
 SCRUB_INTERVAL = 32
 PROGRESS_CYCLES = 10000
 LATE_COPY = 0.05                     # completed requests sent once more, for replays
-
-
-class Generations:
-    """Latest barrier generations known from RELEASE events, for the next arrivals."""
-
-    def __init__(self, env):
-        self.env = env
-        self.seen = 0
-        self.current = {bar: 0 for bar in BARRIERS}
-
-    def operand(self, bar):
-        def value():
-            events = self.env.events
-            for _, fields in events[self.seen:]:
-                if fields["kind"] == D.EVT_RELEASE and fields["bar"] in self.current:
-                    self.current[fields["bar"]] = (fields["gen"] + 1) % spec.BAR_GEN_MOD
-            self.seen = len(events)
-            return bar | self.current[bar] << 8
-        return value
 
 
 def small_pair(rng):
@@ -230,7 +212,7 @@ async def test_fault_seed(dut):
     env.home.retry_rate = 0.05
     env.home.latency = (60, 160)
     requesters = env.add_requesters(REQUESTERS, timeout=3000, late_copy=LATE_COPY)
-    generations = Generations(env)
+    generations = BarrierGenerations(env, BARRIERS)
     push_traffic(env, rng, requesters, generations)
     poisoned_at_start = {(line, g) for line, image in env.initial_memory.lines.items()
                          for g in range(8) if image.poison >> g & 1}

@@ -8,7 +8,7 @@ from tb.errors import (LOG_RAM, clear_error_state, compare, double_flip, err_log
                        raise_errors)
 from tb.links import TestFailure
 from tb.model import BARRIER_OPS, MEMORY_OPS, line_of
-from tb.scenarios import line_addr, make_env, random_int_op
+from tb.scenarios import BarrierGenerations, line_addr, make_env, random_int_op
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -233,25 +233,6 @@ BEAT_GRANULES = 4
 ALL_POISON = (1 << BEAT_GRANULES) - 1
 
 
-class BarrierGenerations:
-    """Next generation of each barrier as the RELEASE events tell it."""
-
-    def __init__(self, env):
-        self.env = env
-        self.seen = 0
-        self.current = {bar: 0 for bar in FLIP_BARRIERS}
-
-    def operand(self, bar):
-        def value():
-            events = self.env.events
-            for _, fields in events[self.seen:]:
-                if fields["kind"] == D.EVT_RELEASE and fields["bar"] in self.current:
-                    self.current[fields["bar"]] = (fields["gen"] + 1) % spec.BAR_GEN_MOD
-            self.seen = len(events)
-            return bar | self.current[bar] << 8
-        return value
-
-
 def push_mixed_traffic(env, rng, requesters, generations):
     counters = [line_addr(s, 1, offset) for s in FLIP_COUNTER_SETS for offset in (0, 8)]
     for addr in counters:
@@ -454,7 +435,7 @@ async def test_random_double_flips(dut):
     env.home.snoop_rate = 0.005
     env.set_backpressure(BACKPRESSURE)
     requesters = env.add_requesters(FLIP_REQUESTERS, timeout=3000)
-    generations = BarrierGenerations(env)
+    generations = BarrierGenerations(env, FLIP_BARRIERS)
     push_mixed_traffic(env, rng, requesters, generations)
     flips = DoubleFlips(env, rng)
     while any(r.busy() for r in env.requesters.values()):
