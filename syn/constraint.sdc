@@ -3,21 +3,183 @@
 set clock_period 2350
 create_clock -name clk -period $clock_period [get_ports clk]
 
-set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
+# REFERENCE REGISTER
+# Port delays are measured from the clock pin of one register of the block, not from the clk
+# port. Before the clock tree exists that pin sees the ideal edge, so nothing changes. After
+# it, every port delay moves with the tree's insertion delay, because the register at the
+# other end of a port sits at the end of a clock tree as well. Measured from the clk port,
+# the 40 ps minimum input delay raced an insertion delay of about 300 ps in rfa_coh, and hold
+# repair ran out of buffers. The first register by name is taken, skipping the RAM macros.
+set reference_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell_name [get_property [get_cells -of_objects $pin] ref_name]
+  if {![string match fake* $cell_name]} {
+    lappend reference_pins [list [get_full_name $pin] $pin]
+  }
+}
+set reference_args {}
+if {[llength $reference_pins] > 0} {
+  set reference_pin [lindex [lsort -index 0 $reference_pins] 0 1]
+  set reference_args [list -reference_pin $reference_pin]
+}
+
+# LINK PORTS
+# The s_ and m_ channels, the APB pins, irq and rst_n face a register of a link partner.
+# The input maximum allows 700 ps for its clock to output and the wire, and the output
+# maximum leaves 700 ps for the wire and the partner's setup. The minimums are a fast clock
+# to output with no wire (40 ps) and the partner's hold time (20 ps), so hold is checked on
+# every port. rst_n is a synchronous reset and is timed as data.
+set link_delay 700
+set link_input_min 40
+set link_output_min -20
+
+# UNIT PORTS
+# A unit synthesized or laid out alone has ports to its neighbours as well. Each such signal
+# gets a split of the period between sender and receiver. The number below is the sender's
+# share, the time after the clock edge at which the signal is valid at the sender's port, and
+# the receiver keeps the rest. A signal that leaves a register gets 470 ps (20%) for the
+# clock to output and the wire. The signals listed below are combinational in the sender, or
+# pass through one unit into another, and their share grows along the path so that the
+# shares on a path across several units add up to the period. Unlisted signals take the
+# default. The minimum delays are those of the link ports.
+set unit_default_share 470
+array set unit_share {
+  lk_line             470
+  lk_valid            600
+  lk_alloc            1800
+  ca_lk_set           600
+  ca_lk_hit           2000
+  ca_lk_way           2000
+  ca_lk_state         2000
+
+  dq_rid              470
+  dq_seq              470
+  dq_ack              470
+  dd_pool_idx         470
+  dq_ack_only         600
+  dd_class            1300
+  dd_pool_ok          1300
+  dd_ack_err          1300
+  dq_valid            1800
+  dq_commit_new       1800
+  dq_commit_replay    1800
+
+  dd_rpl_room         550
+  dd_rpl_valid        550
+  dd_rpl_rid          550
+  dd_rpl_seq          550
+  dd_rpl_status       550
+  dd_rpl_value        550
+  dd_cap_ready        600
+  rs_rpl_ready        1000
+  rs_cap_valid        550
+  rs_cap_rid          550
+  rs_cap_seq          550
+  rs_cap_pool         550
+  rs_cap_status       550
+  rs_cap_value        550
+  rs_imm_ready        550
+  rs_tret_ready       550
+  rs_sy_cp_ready      550
+  sy_cp_valid         550
+  sy_cp_rid           550
+  sy_cp_seq           550
+  sy_cp_pool          550
+  sy_cp_status        550
+  sy_cp_value         550
+
+  ca_rd_ok            650
+  ca_wr_ok_int        650
+  ca_wr_ok_fp         650
+  ca_cmp_ok_int       700
+  ca_cmp_ok_fp        700
+  tr_claim_valid      2000
+  tr_claim_entry      2000
+  tr_claim_mask       2000
+  tr_claim_fp         2000
+  cp_valid            600
+  cp_entry            600
+  cp_rid              600
+  cp_seq              600
+  cp_pool             600
+  cp_status           600
+  cp_value            600
+
+  ca_yld_valid        550
+  ca_yld_line         550
+  co_yld_ready        900
+  co_mb_ok            1000
+  ca_miss_ack         1900
+  ca_miss_way         1900
+  ca_miss_set         600
+  co_snp_line         450
+  ca_snp_set          600
+  ca_snp_kind         1700
+  ca_snp_way          1700
+  ca_fill_ready       700
+  ca_rdo_ready        900
+
+  rg_irq_clear        600
+  rg_count_clear      600
+  rg_err_log_clear    600
+  rg_home_log_clear   600
+  cfg_bar_stage_valid 600
+  sy_stage_busy       600
+  er_corr_count       550
+  er_uncorr_count     550
+  er_req_par_drops    550
+  er_prot_err_count   550
+  er_retry_count      550
+  er_completion_count 550
+}
+
+# PORT GROUPS
+# Bus bits are grouped by the name of their bus.
+proc port_signal {port} {
+  regsub {\[[0-9]+\]$} [get_name $port] {} signal
+  return $signal
+}
+
+proc is_link_port {signal} {
+  return [regexp {^(s_|m_)|^irq$|^rst_n$} $signal]
+}
+
+array set input_groups {}
+foreach port [all_inputs -no_clocks] {
+  set signal [port_signal $port]
+  if {[is_link_port $signal]} {
+    lappend input_groups(link) $port
+  } elseif {[info exists unit_share($signal)]} {
+    lappend input_groups($unit_share($signal)) $port
+  } else {
+    lappend input_groups($unit_default_share) $port
+  }
+}
+
+array set output_groups {}
+foreach port [all_outputs] {
+  set signal [port_signal $port]
+  if {[is_link_port $signal]} {
+    lappend output_groups(link) $port
+  } elseif {[info exists unit_share($signal)]} {
+    lappend output_groups($unit_share($signal)) $port
+  } else {
+    lappend output_groups($unit_default_share) $port
+  }
+}
 
 # INPUT DELAYS
-# Every input comes from a register of the link partner across a channel. The maximum
-# allows 700 ps for its clock to output and the wire. The minimum of 40 ps is a fast
-# clock to output with no wire, which keeps hold checked on every input.
-set_input_delay -max 700 -clock clk $data_inputs
-set_input_delay -min 40 -clock clk $data_inputs
+foreach group [array names input_groups] {
+  set delay [expr {$group eq "link" ? $link_delay : $group}]
+  set_input_delay -max $delay -clock clk {*}$reference_args $input_groups($group)
+  set_input_delay -min $link_input_min -clock clk {*}$reference_args $input_groups($group)
+}
 
 # OUTPUT DELAYS
-# The maximum leaves 700 ps for the wire and the setup of the partner register. The
-# minimum of -20 ps is that register's hold time with no wire delay.
-set_output_delay -max 700 -clock clk $data_outputs
-set_output_delay -min -20 -clock clk $data_outputs
+foreach group [array names output_groups] {
+  set delay [expr {$group eq "link" ? $link_delay : $clock_period - $group}]
+  set_output_delay -max $delay -clock clk {*}$reference_args $output_groups($group)
+  set_output_delay -min $link_output_min -clock clk {*}$reference_args $output_groups($group)
+}
 
-# rst_n is a synchronous reset, so it keeps the input delays above and is timed as a data
-# pin. There are no false paths or multicycle paths.
+# There are no false paths or multicycle paths.
