@@ -92,5 +92,28 @@ foreach corner {WC BC} {
   }
 }
 
+# PORT HOLD
+# Every data port with a setup path must also have a hold path, which shows that its minimum
+# delay is set and reaches the registers behind it. A port with neither drives or reads no
+# register and is counted apart.
+set ports_timed 0
+set ports_unused 0
+set ports_without_hold 0
+foreach {ports direction} [list [all_inputs -no_clocks] -from [all_outputs] -to] {
+  foreach port $ports {
+    set setup [find_timing_paths -path_delay max -corner WC $direction $port]
+    set hold [find_timing_paths -path_delay min -corner BC $direction $port]
+    if {[llength $hold] > 0} {
+      incr ports_timed
+    } elseif {[llength $setup] > 0} {
+      incr ports_without_hold
+      puts stderr "pnr_check: no hold path at port [get_full_name $port]"
+    } else {
+      incr ports_unused
+    }
+  }
+}
+puts $metrics "port_hold $ports_timed $ports_unused $ports_without_hold"
+
 close $metrics
 exit 0

@@ -17,11 +17,12 @@ PATTERNS = {
     "unit": re.compile(rf"^unit (\S+) (\d+) ({NUMBER}) ({NUMBER}|none) ({NUMBER}|none)$"),
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "drc_violations": re.compile(r"^drc_violations (\d+)$"),
+    "port_hold": re.compile(r"^port_hold (\d+) (\d+) (\d+)$"),
 }
 REQUIRED = {
     "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
     "pnr": ["cells", "area_um2", "setup_slack_ps", "hold_slack_ps", "unrouted_nets",
-            "drc_violations"],
+            "drc_violations", "port_hold"],
 }
 CORNERS = ("WC", "BC")
 LOG_ERRORS = re.compile(r"^(Error|ERROR|\[ERROR)|Warning: .*(not found|unknown|unsupported)")
@@ -102,7 +103,11 @@ def main():
             print(f"    {corner} {float(slack):8.1f} ps  {start} -> {end}")
 
     if target == "pnr":
+        timed, unused, without_hold = found["port_hold"][0]
+        print(f"  ports with a hold path {timed}, without a timing path {unused}")
         problems = []
+        if int(without_hold) != 0:
+            problems.append(f"{without_hold} ports with a setup path and no hold path")
         if int(found["unrouted_nets"][0][0]) != 0:
             problems.append(f"{found['unrouted_nets'][0][0]} unrouted nets")
         if int(found["drc_violations"][0][0]) != 0:
