@@ -15,6 +15,18 @@ export VERILOG_FILES = $(SYN_FILES)
 export VERILOG_INCLUDE_DIRS = $(SYN_INCLUDE_DIRS)
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
+# REDUCED SIZES
+# make pnr lays out the units past 40,000 cells at these sizes, with fewer requesters,
+# entries, miss buffers or sets but every pick, CAM, queue and RAM wrapper of the full
+# unit. syn/syn.mk sets SYN_REDUCED for make pnr only, so make synth stays at full size.
+PNR_PARAMS_rfa_dedupe = NUM_RID 32
+PNR_PARAMS_rfa_coh = NUM_MB 4 NUM_SNP_SLOT 2
+PNR_PARAMS_rfa_tracker = NUM_ENTRY 16
+PNR_PARAMS_rfa_resp = NUM_ENTRY 16
+
+SYN_REDUCED ?= 0
+export VERILOG_TOP_PARAMS = $(if $(filter 1,$(SYN_REDUCED)),$(PNR_PARAMS_$(SYN_DESIGN)))
+
 # SYNTHESIS
 # With no abc pass and no adder map, Yosys keeps the Kogge-Stone adders of the flow's
 # extra map instead of extracting full-adder cells.

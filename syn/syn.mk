@@ -3,15 +3,17 @@ SYN_DESIGN  ?= rfa_top
 SYN_WORK    ?= $(abspath $(BUILD))/syn
 SYN_RUN      = $(SYN_WORK)/$(SYN_DESIGN)
 NUM_CORES   ?= 2
+SYN_VARIANT ?= base
+SYN_REDUCED ?= 0
 SYN_CONFIG  := $(abspath syn/config.mk)
 SYN_SDC     := $(abspath syn/constraint.sdc)
-SYN_RESULTS  = $(SYN_RUN)/results/asap7/$(SYN_DESIGN)/base
-SYN_REPORTS  = $(SYN_RUN)/reports/asap7/$(SYN_DESIGN)/base
-SYN_LOGS     = $(SYN_RUN)/logs/asap7/$(SYN_DESIGN)/base
+SYN_RESULTS  = $(SYN_RUN)/results/asap7/$(SYN_DESIGN)/$(SYN_VARIANT)
+SYN_REPORTS  = $(SYN_RUN)/reports/asap7/$(SYN_DESIGN)/$(SYN_VARIANT)
+SYN_LOGS     = $(SYN_RUN)/logs/asap7/$(SYN_DESIGN)/$(SYN_VARIANT)
 
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_RUN) SYN_DESIGN=$(SYN_DESIGN) \
-  NUM_CORES=$(NUM_CORES)
+  FLOW_VARIANT=$(SYN_VARIANT) SYN_REDUCED=$(SYN_REDUCED) NUM_CORES=$(NUM_CORES)
 
 # Library lists of both corners, as the flow builds them from config.mk.
 SYN_WC_LIBS = $(shell $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
@@ -38,7 +40,9 @@ synth:
 # Runs outside CI. The whole block is past 40,000 cells, so make pnr lays out the units
 # one after another, each in its own run folder from the same config.mk and SDC.
 # SYN_DESIGN=<unit> on the command line lays out that unit alone. The flow's finish
-# target runs every stage up to the final report.
+# target runs every stage up to the final report. A layout is kept apart from the
+# full-size synthesis of the same unit (flow variant pnr), because the large units are
+# laid out at the reduced sizes of config.mk.
 PNR_ALL_UNITS = rfa_ingress rfa_regs rfa_err rfa_alu rfa_sync rfa_dedupe rfa_coh rfa_tracker \
                 rfa_cache rfa_resp
 PNR_UNITS ?= $(if $(filter command line,$(origin SYN_DESIGN)),$(SYN_DESIGN),$(PNR_ALL_UNITS))
@@ -48,6 +52,8 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-unit SYN_DESIGN=$$unit; \
 	done
 
+pnr-unit: SYN_VARIANT = pnr
+pnr-unit: SYN_REDUCED = 1
 pnr-unit:
 	@test -d $(FLOW_HOME)/platforms/asap7 || { echo "make pnr: no ASAP7 platform in $(FLOW_HOME)"; exit 1; }
 	mkdir -p $(SYN_RUN)
@@ -63,11 +69,11 @@ pnr-unit:
 	  --log $(SYN_RUN)/pnr_check.log $(SYN_RUN)/pnr_metrics.txt
 
 # NETLIST CHECK
-# Runs outside CI on the netlist that make synth left, or on NETLIST. A unit named by
-# SYN_DESIGN gets the reset check alone.
-NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+# Runs outside CI on the netlist that make synth left, on the routed netlist of make pnr
+# with SYN_VARIANT=pnr, or on NETLIST. A unit named by SYN_DESIGN gets the reset check alone.
+NETLIST ?= $(if $(filter pnr,$(SYN_VARIANT)),$(SYN_RESULTS)/6_final.v,$(SYN_RESULTS)/1_2_yosys.v)
 
 netlist-check:
 	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth first"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top $(SYN_DESIGN) \
-	  --build $(SYN_RUN)/gate $(NETLIST)
+	  --build $(SYN_RUN)/gate_$(SYN_VARIANT) $(NETLIST)
