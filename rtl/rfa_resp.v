@@ -3,7 +3,8 @@
 module rfa_resp #(
     parameter integer RSP_CREDITS = `RFA_RSP_CREDITS,
     parameter integer SYNC_IDLE_W = `RFA_SYNC_IDLE_W,
-    parameter integer CQ_FREE_W   = $clog2(`RFA_NUM_TRK + 1)  // derived, leave at default
+    parameter integer NUM_ENTRY   = `RFA_NUM_TRK,          // tracker entries
+    parameter integer CQ_FREE_W   = $clog2(NUM_ENTRY + 1)  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
@@ -82,7 +83,7 @@ module rfa_resp #(
   `include "rfa_defs.vh"
 
   localparam integer BAR_SLOTS = 4;
-  localparam integer CQ_DEPTH = RFA_NUM_TRK + BAR_SLOTS;
+  localparam integer CQ_DEPTH = NUM_ENTRY + BAR_SLOTS;
   localparam integer CQ_PTR_W = $clog2(CQ_DEPTH);
   localparam integer CQ_CNT_W = CQ_FREE_W;
   localparam integer BAR_CNT_W = $clog2(BAR_SLOTS + 1);
@@ -94,7 +95,7 @@ module rfa_resp #(
   localparam integer IMM_W = RFA_RID_W + RFA_SEQ_W + RFA_STATUS_W;
   localparam [CQ_PTR_W-1:0] CQ_LAST = CQ_DEPTH[CQ_PTR_W-1:0] - 1'b1;
   localparam [CQ_CNT_W-1:0] CQ_ONE = {{(CQ_CNT_W - 1) {1'b0}}, 1'b1};
-  localparam [CQ_CNT_W-1:0] TRK_ALL = RFA_NUM_TRK[CQ_CNT_W-1:0];
+  localparam [CQ_CNT_W-1:0] TRK_ALL = NUM_ENTRY[CQ_CNT_W-1:0];
   localparam [BAR_CNT_W-1:0] BAR_LIMIT = BAR_SLOTS[BAR_CNT_W-1:0];
   localparam [BAR_CNT_W-1:0] BAR_ONE = {{(BAR_CNT_W - 1) {1'b0}}, 1'b1};
 
