@@ -10,7 +10,7 @@ and then gets the same sources and constraints as ``rfa_top``.
 Constraints
 -----------
 
-Every port of the block faces a register of a link partner, so the port
+Every port of ``rfa_top`` faces a register of a link partner, so the port
 delays below are the whole budget outside the block. There are no false paths
 and no multicycle paths.
 
@@ -23,15 +23,198 @@ and no multicycle paths.
    * - clock period
      - 2350 ps
      -
-   * - input delay, every input including ``rst_n``
+   * - input delay, every link input including ``rst_n``
      - 700 ps
      - 40 ps
-   * - output delay, every output
+   * - output delay, every link output
      - 700 ps
      - -20 ps
 
-The minimum delays keep hold checked on every port. ``rst_n`` is a
-synchronous reset and is timed as data.
+The link ports are the ``s_`` and ``m_`` channels, the APB pins,
+``irq`` and ``rst_n``. ``rst_n`` is a synchronous reset and is timed as data.
+
+Port delays are measured from the clock pin of one register of the block
+(the first by name, RAM macros skipped) rather than from the ``clk`` port.
+Before clock tree synthesis that pin sees the ideal clock edge, so synthesis
+timing is unchanged. After it, every port delay moves with the insertion
+delay of the tree, as the register at the far end of the port would. Measured
+from the ``clk`` port, the 40 ps minimum input delay raced about 300 ps of
+insertion delay in rfa_coh, and hold repair ran out of buffers on the flops
+that take ``s_hgnt`` and ``s_snp`` data. Skew between the reference register
+and the others is left to hold repair.
+
+Unit budgets
+~~~~~~~~~~~~
+
+A unit synthesized or laid out alone also has ports to other units. The
+constraint file splits the period on each of them between the sender and the
+receiver. The sender's share is the time after the clock edge at which the
+signal is valid at its port. It becomes the receiver's input delay, and the
+rest of the period becomes the sender's output delay. The minimum delays are
+those of the link ports. ``rfa_top`` has no such ports and gets the same
+delays as before.
+
+A signal that leaves a register gets the default share of 470 ps (20%), for
+the clock to output and the wire. Signals that are combinational in their
+sender, or that pass through one unit into another, have their share named in
+the constraint file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - sender to receivers
+     - sender
+     - receiver
+     - logic in the sender
+   * - every other unit port
+     -
+     - 470 ps
+     - 1880 ps
+     - none, a register output
+   * - ``lk_line``, ``dq_rid``, ``dq_seq``, ``dq_ack``, ``dd_pool_idx``
+     - ingress or dedupe
+     - 470 ps
+     - 1880 ps
+     - none, a register output
+   * - ``lk_valid``, ``dq_ack_only``
+     - ingress to tracker, cache, dedupe
+     - 600 ps
+     - 1750 ps
+     - decode of the I0 register
+   * - ``dd_class``, ``dd_pool_ok``, ``dd_ack_err``
+     - dedupe to ingress
+     - 1300 ps
+     - 1050 ps
+     - window check of ``dq_rid``, ``dq_seq`` and ``dq_ack``
+   * - ``lk_alloc``, ``dq_valid``, ``dq_commit_new``, ``dq_commit_replay``
+     - ingress to tracker, cache, dedupe
+     - 1800 ps
+     - 550 ps
+     - decision on the dedupe answer and the room flags
+   * - ``ca_lk_set``, ``ca_miss_set``, ``ca_snp_set``
+     - cache to tracker, coh
+     - 600 ps
+     - 1750 ps
+     - set bits of ``lk_line``, ``tr_miss_line`` or ``co_snp_line``
+   * - ``ca_lk_hit``, ``ca_lk_way``, ``ca_lk_state``
+     - cache to tracker
+     - 2000 ps
+     - 350 ps
+     - tag compare after the same-cycle snoop, fill, miss and yield decisions
+   * - ``co_snp_line``
+     - coh to cache
+     - 450 ps
+     - 1900 ps
+     - snoop slot select
+   * - ``ca_snp_kind``, ``ca_snp_way``
+     - cache to coh
+     - 1700 ps
+     - 650 ps
+     - snoop match on ``co_snp_line``
+   * - ``ca_yld_valid``, ``ca_yld_line``
+     - cache to coh
+     - 550 ps
+     - 1800 ps
+     - yield pick
+   * - ``co_yld_ready``
+     - coh to cache
+     - 900 ps
+     - 1450 ps
+     - slot check on ``ca_mb_alloc``
+   * - ``co_mb_ok``
+     - coh to cache
+     - 1000 ps
+     - 1350 ps
+     - writeback line compare on ``tr_miss_line`` and the yield
+   * - ``ca_miss_ack``, ``ca_miss_way``
+     - cache to tracker
+     - 1900 ps
+     - 450 ps
+     - victim pick after ``co_mb_ok``
+   * - ``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``
+     - cache to tracker
+     - 650 ps
+     - 1700 ps
+     - issue limits from cache registers
+   * - ``ca_cmp_ok_int``, ``ca_cmp_ok_fp``
+     - cache to tracker
+     - 700 ps
+     - 1650 ps
+     - completion room on ``is_valid`` and ``rs_cq_free``
+   * - ``tr_claim_valid``, ``tr_claim_entry``, ``tr_claim_mask``, ``tr_claim_fp``
+     - tracker to cache
+     - 2000 ps
+     - 350 ps
+     - issue pick under the limits
+   * - ``cp_*``
+     - cache to resp
+     - 600 ps
+     - 1750 ps
+     - ``xr_*`` of rfa_alu passed through
+   * - ``ca_fill_ready``, ``ca_rdo_ready``
+     - cache to coh
+     - 700 ps, 900 ps
+     - 1650 ps, 1450 ps
+     - bank check on ``co_fill_*`` and ``co_rdo_*``
+   * - ``dd_rpl_*``, ``dd_rpl_room``
+     - dedupe to resp, ingress
+     - 550 ps
+     - 1800 ps
+     - replay queue head
+   * - ``dd_cap_ready``
+     - dedupe to resp
+     - 600 ps
+     - 1750 ps
+     - pool port arbitration
+   * - ``rs_rpl_ready``
+     - resp to dedupe
+     - 1000 ps
+     - 1350 ps
+     - follows ``dd_cap_ready``
+   * - ``rs_cap_*``, ``rs_imm_ready``, ``rs_tret_ready``, ``rs_sy_cp_ready``
+     - resp to dedupe, ingress, tracker, sync
+     - 550 ps
+     - 1800 ps
+     - completion queue read and queue room
+   * - ``sy_cp_*``
+     - sync to resp
+     - 550 ps
+     - 1800 ps
+     - completion hold select
+   * - ``rg_*_clear``, ``cfg_bar_stage_valid``, ``sy_stage_busy``
+     - regs to err, sync, and sync to regs
+     - 600 ps
+     - 1750 ps
+     - APB write decode, stage state
+   * - ``er_*_count``
+     - err to regs
+     - 550 ps
+     - 1800 ps
+     - counter select
+
+The list was taken from the RTL of commit 8d6f52f: an output port counts as
+combinational when Yosys finds logic between it and the unit's registers. The
+shares grow along a path so that the shares on a path across several units add
+up to the period. On the duplicate check, for example, ``dq_rid`` leaves the
+ingress register at 470 ps, ``dd_class`` reaches rfa_ingress at 1300 ps,
+``dq_commit_new`` leaves it at 1800 ps, and rfa_dedupe keeps 550 ps to take it.
+The shares are estimates from the depth of each cone and from the worst paths
+of earlier unit runs. Only the whole-block run times these paths against the
+real neighbours, and a port that a later change adds gets the default.
+
+The microarchitecture note marks ``lk_line``, ``dq_rid``, ``dq_seq``,
+``dq_ack`` and ``dd_pool_idx`` as combinational, but the RTL drives them from
+registers. The constraint file follows the RTL.
+
+Hold on the ports
+~~~~~~~~~~~~~~~~~
+
+``syn/pnr_check.tcl`` looks, after routing, for a setup path (slow corner) and
+a hold path (fast corner) at every data port. A port with a setup path but no
+hold path fails ``make pnr``, because its minimum delay is missing. Ports with
+no timing path at all (input bits that no register reads, or outputs tied to a
+constant) are counted and printed.
 
 Synthesis
 ---------
@@ -47,12 +230,18 @@ the reset net is not buffered until placement. Its paths are reported apart.
 For ``rfa_top`` the cells and the worst slacks are also given for each unit
 instance.
 
-A unit timed alone sees its neighbours only through the port delays above.
-A path that leaves one unit and enters another is therefore timed correctly
+A unit timed alone sees its neighbours only through the unit budgets above.
+A path that leaves one unit and enters another is therefore timed exactly
 only in the whole-block run.
 
-The runs below were made on the shared 8-core machine with two flow cores
-and other jobs beside them, so their run times are only a guide. The
+The flow reads the clock period for ABC from a ``set clk_period`` line or a
+literal ``-period`` value of the constraint file. Ours names the period
+``clock_period``, so ABC maps without a delay target in every run below. We
+have left this as it is, so that the runs stay comparable.
+
+The unit runs below were made before the unit budgets, with 700 ps on every
+port. They were made on the shared 8-core machine with two flow cores and
+other jobs beside them, so their run times are only a guide. The
 negative setup slacks are on paths that run from an input port straight to
 an output port, which keep 950 ps of the clock after both port delays.
 ``rfa_cache_tags`` is a part of rfa_cache and is timed alone only to check
@@ -195,6 +384,48 @@ after another, each from the same configuration and constraints. ``make pnr
 SYN_DESIGN=<unit>`` lays out one unit. A unit passes when every net is routed,
 the router reports no DRC violation, and neither setup slack nor hold slack is
 negative at WC or BC after routing, with parasitics extracted.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+Five units are past 40,000 cells at full size. ``make pnr`` lays them out at
+reduced sizes, passed as top parameters from ``syn/config.mk``. Each reduced
+unit keeps every pick, CAM, queue and RAM wrapper of the full unit, with fewer
+requesters, entries, miss buffers or sets. ``make synth`` stays at full size,
+and a layout runs in a flow variant of its own (``pnr``), so it never reuses a
+full-size synthesis of the same unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells at full size (whole-block run)
+     - parameters at full size
+     - parameters in ``make pnr``
+   * - rfa_cache
+     - 176,521
+     - 64 sets
+     - none yet, so laid out at full size or not at all
+   * - rfa_tracker
+     - 165,964
+     - ``NUM_ENTRY`` 64
+     - ``NUM_ENTRY`` 16
+   * - rfa_resp
+     - 81,748
+     - ``NUM_ENTRY`` 64
+     - ``NUM_ENTRY`` 16
+   * - rfa_coh
+     - 55,655
+     - ``NUM_MB`` 16, ``NUM_SNP_SLOT`` 4
+     - ``NUM_MB`` 4, ``NUM_SNP_SLOT`` 2
+   * - rfa_dedupe
+     - 52,145
+     - ``NUM_RID`` 128
+     - ``NUM_RID`` 32
+
+``NUM_ENTRY`` of rfa_resp sizes the completion queue, which holds one
+completion per tracker entry and four barrier completions. rfa_cache has no
+size parameter yet.
 
 .. list-table::
    :header-rows: 1
