@@ -30,7 +30,7 @@ def cell_models(flow_home):
 def unit_ports(netlist, top):
     """Inputs and control outputs of a unit, from the netlist that Yosys wrote."""
     text = Path(netlist).read_text()
-    body = re.search(rf"^module {re.escape(top)}\(.*?^endmodule", text, re.S | re.M)
+    body = re.search(rf"^module {re.escape(top)}\s*\(.*?^endmodule", text, re.S | re.M)
     if body is None:
         sys.exit(f"run_gate: no module {top} in {netlist}")
     inputs, outputs = [], []
