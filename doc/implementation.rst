@@ -72,11 +72,16 @@ the constraint file:
      - 470 ps
      - 1880 ps
      - none, a register output
-   * - ``lk_line``, ``dq_rid``, ``dq_seq``, ``dq_ack``, ``dd_pool_idx``
+   * - ``lk_line``, ``dd_pool_idx``
      - ingress or dedupe
      - 470 ps
      - 1880 ps
      - none, a register output
+   * - ``dq_rid``, ``dq_seq``, ``dq_ack``
+     - ingress to dedupe
+     - 250 ps
+     - 2100 ps
+     - none, a register next to the port
    * - ``lk_valid``, ``dq_ack_only``
      - ingress to tracker, cache, dedupe
      - 600 ps
@@ -84,13 +89,13 @@ the constraint file:
      - decode of the I0 register
    * - ``dd_class``, ``dd_pool_ok``, ``dd_ack_err``
      - dedupe to ingress
-     - 1300 ps
-     - 1050 ps
+     - 1550 ps
+     - 800 ps
      - window check of ``dq_rid``, ``dq_seq`` and ``dq_ack``
    * - ``lk_alloc``, ``dq_valid``, ``dq_commit_new``, ``dq_commit_replay``
      - ingress to tracker, cache, dedupe
-     - 1800 ps
-     - 550 ps
+     - 1850 ps
+     - 500 ps
      - decision on the dedupe answer and the room flags
    * - ``ca_lk_set``, ``ca_miss_set``, ``ca_snp_set``
      - cache to tracker, coh
@@ -109,13 +114,13 @@ the constraint file:
      - snoop slot select
    * - ``ca_snp_kind``, ``ca_snp_way``
      - cache to coh
-     - 1700 ps
-     - 650 ps
+     - 1750 ps
+     - 600 ps
      - snoop match on ``co_snp_line``
    * - ``ca_yld_valid``, ``ca_yld_line``
      - cache to coh
-     - 550 ps
-     - 1800 ps
+     - 750 ps
+     - 1600 ps
      - yield pick
    * - ``co_yld_ready``
      - coh to cache
@@ -124,13 +129,13 @@ the constraint file:
      - slot check on ``ca_mb_alloc``
    * - ``co_mb_ok``
      - coh to cache
-     - 1000 ps
-     - 1350 ps
+     - 1250 ps
+     - 1100 ps
      - writeback line compare on ``tr_miss_line`` and the yield
    * - ``ca_miss_ack``, ``ca_miss_way``
      - cache to tracker
-     - 1900 ps
-     - 450 ps
+     - 1950 ps
+     - 400 ps
      - victim pick after ``co_mb_ok``
    * - ``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``
      - cache to tracker
@@ -172,11 +177,16 @@ the constraint file:
      - 1000 ps
      - 1350 ps
      - follows ``dd_cap_ready``
-   * - ``rs_cap_*``, ``rs_imm_ready``, ``rs_tret_ready``, ``rs_sy_cp_ready``
-     - resp to dedupe, ingress, tracker, sync
+   * - ``rs_cap_*``
+     - resp to dedupe
+     - 750 ps
+     - 1600 ps
+     - completion queue read
+   * - ``rs_imm_ready``, ``rs_tret_ready``, ``rs_sy_cp_ready``
+     - resp to ingress, tracker, sync
      - 550 ps
      - 1800 ps
-     - completion queue read and queue room
+     - queue room
    * - ``sy_cp_*``
      - sync to resp
      - 550 ps
@@ -197,11 +207,21 @@ The list was taken from the RTL of commit 8d6f52f: an output port counts as
 combinational when Yosys finds logic between it and the unit's registers. The
 shares grow along a path so that the shares on a path across several units add
 up to the period. On the duplicate check, for example, ``dq_rid`` leaves the
-ingress register at 470 ps, ``dd_class`` reaches rfa_ingress at 1300 ps,
-``dq_commit_new`` leaves it at 1800 ps, and rfa_dedupe keeps 550 ps to take it.
-The shares are estimates from the depth of each cone and from the worst paths
-of earlier unit runs. Only the whole-block run times these paths against the
-real neighbours, and a port that a later change adds gets the default.
+ingress register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,
+``dq_commit_new`` leaves it at 1850 ps, and rfa_dedupe keeps 500 ps to take it.
+A port that a later change adds gets the default.
+
+We checked the shares against the whole-block netlist of the same commit
+(``make synth``, before placement, WC). For every inter-unit signal, the
+latest arrival at its driver was compared with the sender's share. The shares
+first set from the depth of each cone were too small for the yield, miss
+buffer, snoop match, duplicate check and capture signals (by 3 ps to 186 ps),
+and were raised to the values above. The registered ``dq_rid``, ``dq_seq`` and
+``dq_ack`` arrive at about 140 ps, so their share was lowered to 250 ps to
+leave the window check in rfa_dedupe more of the cycle. The lookup and miss signals
+of rfa_cache cannot be budgeted to add up: ``ca_lk_state`` arrives at 2012 ps,
+and the same run misses 425 MHz by about 1 ns on the miss path, so rfa_cache
+and rfa_tracker timed alone inherit that miss.
 
 The microarchitecture note marks ``lk_line``, ``dq_rid``, ``dq_seq``,
 ``dq_ack`` and ``dd_pool_idx`` as combinational, but the RTL drives them from

@@ -42,27 +42,31 @@ set link_output_min -20
 # pass through one unit into another, and their share grows along the path so that the
 # shares on a path across several units add up to the period. Unlisted signals take the
 # default. The minimum delays are those of the link ports.
+# Some shares follow the arrival times of the whole-block run before placement rather
+# than the logic depth: dq_rid, dq_seq and dq_ack leave registers next to the port and get
+# 250 ps, while the yield, miss buffer, snoop, duplicate check and capture signals arrive
+# later than their depth suggests.
 set unit_default_share 470
 array set unit_share {
   lk_line             470
   lk_valid            600
-  lk_alloc            1800
+  lk_alloc            1850
   ca_lk_set           600
   ca_lk_hit           2000
   ca_lk_way           2000
   ca_lk_state         2000
 
-  dq_rid              470
-  dq_seq              470
-  dq_ack              470
+  dq_rid              250
+  dq_seq              250
+  dq_ack              250
   dd_pool_idx         470
   dq_ack_only         600
-  dd_class            1300
-  dd_pool_ok          1300
-  dd_ack_err          1300
-  dq_valid            1800
-  dq_commit_new       1800
-  dq_commit_replay    1800
+  dd_class            1550
+  dd_pool_ok          1550
+  dd_ack_err          1550
+  dq_valid            1850
+  dq_commit_new       1850
+  dq_commit_replay    1850
 
   dd_rpl_room         550
   dd_rpl_valid        550
@@ -72,12 +76,12 @@ array set unit_share {
   dd_rpl_value        550
   dd_cap_ready        600
   rs_rpl_ready        1000
-  rs_cap_valid        550
-  rs_cap_rid          550
-  rs_cap_seq          550
-  rs_cap_pool         550
-  rs_cap_status       550
-  rs_cap_value        550
+  rs_cap_valid        750
+  rs_cap_rid          750
+  rs_cap_seq          750
+  rs_cap_pool         750
+  rs_cap_status       750
+  rs_cap_value        750
   rs_imm_ready        550
   rs_tret_ready       550
   rs_sy_cp_ready      550
@@ -105,17 +109,17 @@ array set unit_share {
   cp_status           600
   cp_value            600
 
-  ca_yld_valid        550
-  ca_yld_line         550
+  ca_yld_valid        750
+  ca_yld_line         750
   co_yld_ready        900
-  co_mb_ok            1000
-  ca_miss_ack         1900
-  ca_miss_way         1900
+  co_mb_ok            1250
+  ca_miss_ack         1950
+  ca_miss_way         1950
   ca_miss_set         600
   co_snp_line         450
   ca_snp_set          600
-  ca_snp_kind         1700
-  ca_snp_way          1700
+  ca_snp_kind         1750
+  ca_snp_way          1750
   ca_fill_ready       700
   ca_rdo_ready        900
 
