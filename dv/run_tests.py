@@ -14,21 +14,23 @@ build_args. Paths are relative to the repository root, and .f file lists are exp
 import argparse
 import ast
 import importlib.util
+import json
 import os
+import shutil
 import signal
 import subprocess
 import sys
-import threading
 import time
 import xml.etree.ElementTree as ET
 import zlib
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 SVA_LIST = "rtl/rfa_sva.f"
+OUTCOMES = "outcomes.json"
 BENCH_KEYS = {
     "name", "toplevel", "sources", "parameters", "defines", "sva", "timeout_s",
     "wno_fatal", "seed", "build_args",
@@ -156,8 +158,10 @@ def bench_seed(bench):
     return int(bench.get("seed", zlib.crc32(bench["name"].encode()) & 0x7FFFFFFF))
 
 
-def build_setup(bench, coverage):
-    """Sources, includes and Verilator arguments of a bench."""
+def build_setup(bench, settings):
+    """Sources, includes and Verilator arguments of a bench. With relative set, the paths
+    are relative to the repository root, so that every copy of the tree generates the same
+    C++ and a mutant build can start from the objects of the unchanged one."""
     sources = list(bench.get("sources", []))
     if bench.get("sva", False):
         sources.append(SVA_LIST)
@@ -165,47 +169,89 @@ def build_setup(bench, coverage):
     vlt = ROOT / "rtl" / "lint" / "verilator.vlt"
     if vlt.is_file():
         files.insert(0, str(vlt))
+    if settings.get("relative"):
+        files = [os.path.relpath(f, ROOT) for f in files]
+        includes = [os.path.relpath(i, ROOT) for i in includes]
 
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
     if bench.get("wno_fatal", False):
         build_args.append("-Wno-fatal")
     build_args += list(bench.get("build_args", []))
-    if coverage:
+    if settings.get("coverage"):
         build_args += ["--coverage-line", "--coverage-user"]
+    if settings.get("cflags"):
+        build_args += ["-CFLAGS", settings["cflags"]]
     return files, includes, build_args
 
 
-def model_key(bench, coverage):
+def model_key(bench, settings):
     """Benches with the same key share one Verilator model."""
-    files, includes, build_args = build_setup(bench, coverage)
+    files, includes, build_args = build_setup(bench, settings)
     text = repr((bench["toplevel"], files, includes, build_args,
                  sorted(bench.get("parameters", {}).items()),
                  sorted(bench.get("defines", {}).items())))
     return f"{bench['toplevel']}_{zlib.crc32(text.encode()):08x}"
 
 
-def run_single(bench, build_root, make_jobs, coverage=False, test_filter=None, phase="build"):
+def generated_files(model_dir):
+    return {path.name: path.read_bytes() for path in model_dir.iterdir()
+            if path.suffix in (".cpp", ".h", ".mk")}
+
+
+def seed_model(model_dir, seed_dir, runner):
+    """Start a build from a copy of an earlier model folder. Verilator rewrites every
+    output, so each file whose content it left unchanged gets its old time back, and make
+    then compiles only what the change touched."""
+    shutil.copytree(seed_dir, model_dir, dirs_exist_ok=True,
+                    ignore=shutil.ignore_patterns("build.log"))
+    before = {name: (data, (model_dir / name).stat().st_mtime_ns)
+              for name, data in generated_files(model_dir).items()}
+    execute = runner._execute_cmds
+
+    def verilate_then_make(cmds, cwd, stdout=None):
+        execute(cmds[:1], cwd, stdout)
+        kept = 0
+        after = generated_files(model_dir)
+        for name, data in after.items():
+            if name in before and before[name][0] == data:
+                os.utime(model_dir / name, ns=(before[name][1], before[name][1]))
+                kept += 1
+        print(f"seeded from {seed_dir}: {kept} of {len(after)} generated files unchanged",
+              flush=True)
+        execute(cmds[1:], cwd, stdout)
+
+    runner._execute_cmds = verilate_then_make
+
+
+def run_single(bench, build_root, make_jobs, settings, test_filter=None, phase="build"):
     """Build the bench's model, or run its tests on it. Called through --single."""
     import cocotb_tools.runner as runner_api
 
     runner_api.MAX_PARALLEL_BUILD_JOBS = make_jobs
-    files, includes, build_args = build_setup(bench, coverage)
-    model_dir = Path(build_root) / "models" / model_key(bench, coverage)
+    files, includes, build_args = build_setup(bench, settings)
+    key = model_key(bench, settings)
+    model_dir = Path(build_root) / "models" / key
     bench_dir = Path(build_root) / bench["name"]
     test_path = Path(bench["path"])
     # The runner hands sys.path to the simulator as PYTHONPATH.
     sys.path[:0] = [str(test_path.parent), str(ROOT / "dv")]
     runner = runner_api.get_runner("verilator")
     if phase == "build":
+        sources = dict(sources=files, includes=includes, build_args=build_args)
+        if settings.get("relative"):
+            # The runner makes sources absolute, so relative ones go in as arguments.
+            sources = dict(sources=[], includes=[], cwd=ROOT,
+                           build_args=build_args + [f"+incdir+{i}" for i in includes] + files)
+        seed_dir = Path(settings["seed_models"]) / key if settings.get("seed_models") else None
+        if seed_dir is not None and seed_dir.is_dir():
+            seed_model(model_dir, seed_dir, runner)
         runner.build(
-            sources=files,
-            includes=includes,
             hdl_toplevel=bench["toplevel"],
             parameters=bench.get("parameters", {}),
             defines=bench.get("defines", {}),
-            build_args=build_args,
             build_dir=model_dir,
             waves=False,
+            **sources,
         )
         return
     seed = bench_seed(bench)
@@ -223,11 +269,6 @@ def run_single(bench, build_root, make_jobs, coverage=False, test_filter=None, p
     )
 
 
-MODEL_LOCKS = {}
-MODEL_BUILT = set()
-MODEL_LOCKS_GUARD = threading.Lock()
-
-
 def run_child(command, log, timeout):
     """Run one phase in its own process group, so that a time-out also ends the
     simulator and compiler processes below it. Returns the exit code, None on time-out."""
@@ -241,46 +282,71 @@ def run_child(command, log, timeout):
         return None
 
 
-def launch(bench, build_root, make_jobs, coverage=False, test_filter=None):
-    """Build (or reuse) the bench's model and run its tests. Returns (bench, outcome)."""
-    build_dir = Path(build_root) / bench["name"]
-    build_dir.mkdir(parents=True, exist_ok=True)
-    results = build_dir / "results.xml"
-    if results.exists():
-        results.unlink()
-    log_path = build_dir / "run.log"
+def child_command(bench, settings, phase):
     command = [sys.executable, str(Path(__file__).resolve()), "--single", bench["path"],
-               "--name", bench["name"], "--build", str(build_root), "--make-jobs", str(make_jobs)]
-    if test_filter:
-        command += ["--test", test_filter]
-    if coverage:
+               "--name", bench["name"], "--build", str(settings["build_root"]),
+               "--make-jobs", str(settings["make_jobs"]), "--phase", phase]
+    if settings["test"]:
+        command += ["--test", settings["test"]]
+    if settings["coverage"]:
         command.append("--coverage")
-    timeout = bench.get("timeout_s", 600)
-    key = model_key(bench, coverage)
-    with MODEL_LOCKS_GUARD:
-        lock = MODEL_LOCKS.setdefault(key, threading.Lock())
+    if settings["cflags"]:
+        command.append(f"--cflags={settings['cflags']}")
+    if settings["relative"]:
+        command.append("--relative")
+    if settings["seed_models"]:
+        command += ["--seed-models", str(settings["seed_models"])]
+    return command
+
+
+def build_model(key, benches, settings):
+    """Build one model for every bench that shares it. Returns (key, outcome)."""
+    model_dir = settings["build_root"] / "models" / key
+    model_dir.mkdir(parents=True, exist_ok=True)
+    log_path = model_dir / "build.log"
+    timeout = max(bench.get("timeout_s", 600) for bench in benches)
     started = time.time()
-    timed_out = False
     with open(log_path, "w") as log:
-        # Each model is built once per run. A bench that finds it built goes straight to
-        # its tests, because a second build would relink the binary under a running test.
-        with lock:
-            if key in MODEL_BUILT:
-                code = 0
-                log.write(f"model {key} already built in this run\n")
-                log.flush()
-            else:
-                code = run_child(command + ["--phase", "build"], log, timeout)
-                if code == 0:
-                    MODEL_BUILT.add(key)
-        if code is None:
-            timed_out = True
-        elif code == 0:
-            code = run_child(command + ["--phase", "test"], log, timeout)
-            timed_out = code is None
+        code = run_child(child_command(benches[0], settings, "build"), log, timeout)
+    outcome = dict(log=str(log_path), seconds=time.time() - started, code=code, error=None)
+    if code is None:
+        outcome["error"] = f"build timed out after {timeout} s"
+    elif code:
+        outcome["error"] = "build failed"
+    return key, outcome
+
+
+def clear_bench(bench, settings):
+    """Remove what an earlier run left in the bench folder, so that no stale result or
+    coverage file is read as this run's."""
+    bench_dir = settings["build_root"] / bench["name"]
+    bench_dir.mkdir(parents=True, exist_ok=True)
+    for pattern in ("results.xml", "coverage.dat", "coverage_*.xml", "run.log"):
+        for path in bench_dir.glob(pattern):
+            path.unlink()
+
+
+def run_bench(bench, settings, built):
+    """Run the tests of a bench on its built model. Returns (bench, outcome)."""
+    bench_dir = settings["build_root"] / bench["name"]
+    results = bench_dir / "results.xml"
+    log_path = bench_dir / "run.log"
+    timeout = bench.get("timeout_s", 600)
+    started = time.time()
+    with open(log_path, "w") as log:
+        log.write(f"model {built['log']}\n")
+        log.flush()
+        if built["error"]:
+            code = built["code"]
+        else:
+            code = run_child(child_command(bench, settings, "test"), log, timeout)
+    timed_out = code is None and not built["error"]
     outcome = dict(log=str(log_path), seconds=time.time() - started, code=code,
                    timed_out=timed_out, tests=[], error=None)
-    if timed_out:
+    if built["error"]:
+        outcome["error"] = f"{built['error']} (log {built['log']})"
+        outcome["log"] = built["log"]
+    elif timed_out:
         outcome["error"] = f"timed out after {timeout} s"
     if results.exists():
         try:
@@ -288,10 +354,44 @@ def launch(bench, build_root, make_jobs, coverage=False, test_filter=None):
         except ET.ParseError as error:
             outcome["error"] = f"unreadable results: {error}"
     if not outcome["tests"] and outcome["error"] is None:
-        outcome["error"] = "build or simulation failed" if code else "no tests ran"
+        outcome["error"] = "simulation failed" if code else "no tests ran"
     if code not in (0, None) and outcome["tests"] and outcome["error"] is None:
         outcome["error"] = f"simulator exited with {code}"
     return bench, outcome
+
+
+def run_all(benches, settings, jobs):
+    """Build every distinct model first, the largest first, and start the benches of a
+    model as soon as it is built, the longest first. Returns {bench name: outcome}."""
+    groups = {}
+    for bench in benches:
+        key = model_key(bench, settings)
+        groups.setdefault(key, []).append(bench)
+    for bench in benches:
+        clear_bench(bench, settings)
+
+    def size(key):
+        return (groups[key][0]["toplevel"] != "rfa_top", -len(groups[key]))
+
+    outcomes = {}
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        pending = {pool.submit(build_model, key, groups[key], settings) for key in
+                   sorted(groups, key=size)}
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result[0], str):
+                    key, built = result
+                    order = sorted(groups[key], key=lambda b: -b.get("timeout_s", 600))
+                    pending |= {pool.submit(run_bench, bench, settings, built)
+                                for bench in order}
+                    continue
+                bench, outcome = result
+                outcomes[bench["name"]] = outcome
+                print(f"  {bench['name']:<24} {len(outcome['tests']):3d} tests "
+                      f"{outcome['seconds']:6.1f} s  {outcome['error'] or ''}", flush=True)
+    return outcomes
 
 
 def parse_junit(path):
@@ -327,63 +427,47 @@ def read_known_failures():
     return listed, problems
 
 
-# MAIN
+# RESULTS
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--filter", default="", help="run only benches whose name contains this")
-    parser.add_argument("--bench", help="run only the benches of exactly these names, "
-                        "separated by commas")
-    parser.add_argument("-j", type=int, default=int(os.environ.get("JOBS", "2")),
-                        help="benches built and run in parallel")
-    parser.add_argument("--build", help="build folder (default build, or build/coverage "
-                        "with --coverage)")
-    parser.add_argument("--make-jobs", type=int, default=2, help="make -j inside one build")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with Verilator line and user coverage")
-    parser.add_argument("--test", default=None,
-                        help="run only the tests whose name matches this regular expression")
-    parser.add_argument("--single", help=argparse.SUPPRESS)
-    parser.add_argument("--phase", choices=("build", "test"), help=argparse.SUPPRESS)
-    parser.add_argument("--name", help=argparse.SUPPRESS)
-    args = parser.parse_args()
-    default_build = ROOT / "build" / "coverage" if args.coverage else ROOT / "build"
-    build_root = Path(args.build or default_build).resolve()
+def newest_source():
+    newest = 0.0
+    for part in ("rtl", "dv"):
+        for path in (ROOT / part).rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
 
-    if args.single:
-        declared = read_bench(Path(args.single))
-        entries = declared if isinstance(declared, list) else [declared]
-        for entry in entries:
-            bench = dict(entry)
-            bench.setdefault("name", Path(args.single).stem[len("test_"):])
-            if bench["name"] == args.name:
-                bench["path"] = args.single
-                run_single(bench, build_root, args.make_jobs, args.coverage, args.test, args.phase)
-                return 0
-        print(f"bench {args.name} not found in {args.single}")
-        return 1
 
-    benches, problems = discover()
-    benches = [b for b in benches if args.filter in b["name"]]
-    if args.bench:
-        benches = [b for b in benches if b["name"] in args.bench.split(",")]
+def read_run(build_root, benches, test_filter):
+    """Outcomes of the last run in a build folder, for the report of make test."""
+    path = build_root / OUTCOMES
+    if not path.is_file():
+        raise BenchError(f"no test run in {build_root} ({OUTCOMES} is missing)")
+    if path.stat().st_mtime < newest_source():
+        raise BenchError(f"the test run in {build_root} is older than a file under rtl/ or dv/")
+    run = json.loads(path.read_text())
+    if run["test"] != test_filter:
+        raise BenchError(f"the test run in {build_root} was made with --test {run['test']!r}")
+    missing = [bench["name"] for bench in benches if bench["name"] not in run["outcomes"]]
+    if missing:
+        raise BenchError(f"the test run in {build_root} has no result for {', '.join(missing)}")
+    return run["outcomes"]
+
+
+def summarize(benches, problems, outcomes):
     listed, list_problems = read_known_failures()
-
     rows = []
     failed_benches = []
-    with ThreadPoolExecutor(max_workers=max(1, args.j)) as pool:
-        for bench, outcome in pool.map(
-                lambda b: launch(b, build_root, args.make_jobs, args.coverage, args.test), benches):
-            for test, status in outcome["tests"]:
-                rows.append((bench["name"], test, status))
-            # An assertion stops the simulator, so a listed test that trips one is still known
-            stopped_on_listed = (outcome["error"] or "").startswith("simulator exited") and all(
-                status == "pass" or f"{bench['name']}::{test}" in listed
-                for test, status in outcome["tests"])
-            if outcome["error"] and not stopped_on_listed:
-                failed_benches.append((bench["name"], outcome["error"], outcome["log"]))
-            print(f"  {bench['name']:<24} {len(outcome['tests']):3d} tests "
-                  f"{outcome['seconds']:6.1f} s  {outcome['error'] or ''}", flush=True)
+    for bench in benches:
+        outcome = outcomes[bench["name"]]
+        for test, status in outcome["tests"]:
+            rows.append((bench["name"], test, status))
+        # An assertion stops the simulator, so a listed test that trips one is still known
+        stopped_on_listed = (outcome["error"] or "").startswith("simulator exited") and all(
+            status == "pass" or f"{bench['name']}::{test}" in listed
+            for test, status in outcome["tests"])
+        if outcome["error"] and not stopped_on_listed:
+            failed_benches.append((bench["name"], outcome["error"], outcome["log"]))
 
     passed = 0
     failed = 0
@@ -429,6 +513,80 @@ def main():
         print("no tests ran")
     print(f"{passed} passed, {failed} failed")
     return 1 if (unexpected or not rows) else 0
+
+
+# MAIN
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--filter", default="", help="run only benches whose name contains this")
+    parser.add_argument("--bench", help="run only the benches of exactly these names, "
+                        "separated by commas")
+    parser.add_argument("-j", type=int, default=int(os.environ.get("JOBS", "2")),
+                        help="models built and benches run in parallel")
+    parser.add_argument("--build", help="build folder (default build, or build/coverage "
+                        "with --coverage)")
+    parser.add_argument("--make-jobs", type=int, default=2, help="make -j inside one build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with Verilator line and user coverage")
+    parser.add_argument("--cflags", default="",
+                        help="C++ compiler flags added to every model build")
+    parser.add_argument("--relative", action="store_true",
+                        help="give Verilator source paths relative to the repository root")
+    parser.add_argument("--seed-models", default="",
+                        help="start each model build from the same model in this folder")
+    parser.add_argument("--test", default=None,
+                        help="run only the tests whose name matches this regular expression")
+    parser.add_argument("--report", action="store_true",
+                        help="run nothing and report the last run in the build folder")
+    parser.add_argument("--no-report", action="store_true",
+                        help="run and keep the results for a later --report, and pass "
+                        "whenever the run finished")
+    parser.add_argument("--single", help=argparse.SUPPRESS)
+    parser.add_argument("--phase", choices=("build", "test"), help=argparse.SUPPRESS)
+    parser.add_argument("--name", help=argparse.SUPPRESS)
+    args = parser.parse_args()
+    default_build = ROOT / "build" / "coverage" if args.coverage else ROOT / "build"
+    build_root = Path(args.build or default_build).resolve()
+
+    settings = dict(build_root=build_root, make_jobs=args.make_jobs, coverage=args.coverage,
+                    cflags=args.cflags, relative=args.relative, seed_models=args.seed_models,
+                    test=args.test)
+    if args.single:
+        declared = read_bench(Path(args.single))
+        entries = declared if isinstance(declared, list) else [declared]
+        for entry in entries:
+            bench = dict(entry)
+            bench.setdefault("name", Path(args.single).stem[len("test_"):])
+            if bench["name"] == args.name:
+                bench["path"] = args.single
+                run_single(bench, build_root, args.make_jobs, settings, args.test, args.phase)
+                return 0
+        print(f"bench {args.name} not found in {args.single}")
+        return 1
+
+    benches, problems = discover()
+    benches = [b for b in benches if args.filter in b["name"]]
+    if args.bench:
+        benches = [b for b in benches if b["name"] in args.bench.split(",")]
+
+    if args.report:
+        try:
+            outcomes = read_run(build_root, benches, args.test)
+        except (BenchError, OSError, ValueError, KeyError) as error:
+            print(f"fail: {error}")
+            return 1
+        return summarize(benches, problems, outcomes)
+
+    (build_root / OUTCOMES).unlink(missing_ok=True)
+    build_root.mkdir(parents=True, exist_ok=True)
+    outcomes = run_all(benches, settings, args.j)
+    run = dict(test=args.test, coverage=args.coverage, cflags=args.cflags, outcomes=outcomes)
+    (build_root / OUTCOMES).write_text(json.dumps(run, indent=1) + "\n")
+    if args.no_report:
+        print(f"results kept in {build_root / OUTCOMES}")
+        return 0
+    return summarize(benches, problems, outcomes)
 
 
 if __name__ == "__main__":

@@ -270,7 +270,7 @@ def main():
         passed = sum(1 for _, status in tests if status == "pass")
         dat = folder / "coverage.dat"
         # Benches that share a model read its source list from the shared model folder.
-        model = build / "models" / run_tests.model_key(bench, True)
+        model = build / "models" / run_tests.model_key(bench, dict(coverage=True))
         read |= {unit_of(source) for source in files_read(folder) | files_read(model)}
         xmls = sorted(folder.glob("coverage_*.xml"))
         if dat.is_file():

@@ -52,13 +52,14 @@ def test_pattern(tests):
     return rf"(^|\.)({'|'.join(sorted(tests))})$"
 
 
-def run_bench(copy, bench, tests, timeout):
-    """Run one bench, or only the named tests of it, in a copy.
+def run_bench(copy, bench, tests, timeout, seed_models):
+    """Run one bench, or only the named tests of it, in a copy. The model build starts from
+    the unchanged model, so only the C++ that the fault changed is compiled again.
 
     Returns (verdicts, note, output)."""
     build = copy / "build"
     command = [sys.executable, "dv/run_tests.py", "--bench", bench, "-j", "1",
-               "--build", str(build)]
+               "--build", str(build), "--relative", "--seed-models", str(seed_models)]
     if tests:
         command += ["--test", test_pattern(tests)]
     # The bench's own time-out ends its process group. This one is a last resort.
@@ -70,12 +71,23 @@ def run_bench(copy, bench, tests, timeout):
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
         return None, "no result (wall-clock time-out, no kill)", ""
+    finally:
+        drop_models(build)
     results = build / bench / "results.xml"
     if not results.exists():
         if "timed out after" in output:
             return None, "no result (bench time-out, no kill)", output[-2000:]
         return None, "does not build", output[-2000:]
     return read_verdicts(results), "", output
+
+
+def drop_models(build):
+    """Keep the build log of a mutant model and remove the rest, which is about 300 MB."""
+    for model in (build / "models").glob("*"):
+        log = model / "build.log"
+        if log.exists():
+            shutil.copy(log, build / f"{model.name}.build.log")
+        shutil.rmtree(model, ignore_errors=True)
 
 
 def read_verdicts(results):
@@ -86,35 +98,14 @@ def read_verdicts(results):
     return verdicts
 
 
-def newest_source():
-    newest = 0.0
-    for part in ("rtl", "dv"):
-        for path in (ROOT / part).rglob("*"):
-            if path.is_file() and "__pycache__" not in path.parts:
-                newest = max(newest, path.stat().st_mtime)
-    return newest
-
-
-def reused_baseline(folder, bench, tests, newest):
-    """Verdicts of a test run of the unchanged tree, if it is newer than every source."""
-    if folder is None:
-        return None
-    results = Path(folder) / bench / "results.xml"
-    if not results.exists() or results.stat().st_mtime < newest:
-        return None
-    verdicts = read_verdicts(results)
-    if tests is not None and not set(tests) <= set(verdicts):
-        return None
-    return verdicts
-
-
 def run_baseline(wanted, work, timeout, jobs):
-    """Run the named tests of every bench in one copy of the unchanged tree, so that
-    benches with one model share its build. Returns {bench: verdicts} and a note."""
+    """Build the unchanged models and run the named tests of every bench on them, in one
+    copy of the tree. The mutant builds start from these models. Returns {bench: verdicts},
+    the model folder and a note."""
     copy = make_copy(work, "baseline")
     build = copy / "build"
     command = [sys.executable, "dv/run_tests.py", "--bench", ",".join(sorted(wanted)),
-               "-j", str(jobs), "--build", str(build)]
+               "-j", str(jobs), "--build", str(build), "--relative"]
     if all(tests is not None for tests in wanted.values()):
         command += ["--test", test_pattern(set().union(*wanted.values()))]
     process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -124,14 +115,14 @@ def run_baseline(wanted, work, timeout, jobs):
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        return {}, "wall-clock time-out"
+        return {}, None, "wall-clock time-out"
     verdicts = {}
     for bench in wanted:
         results = build / bench / "results.xml"
         if not results.exists():
-            return {}, f"{bench} has no results\n{output[-2000:]}"
+            return {}, None, f"{bench} has no results\n{output[-2000:]}"
         verdicts[bench] = read_verdicts(results)
-    return verdicts, ""
+    return verdicts, build / "models", ""
 
 
 def run_eqy(row, work, timeout):
@@ -174,7 +165,7 @@ def apply_mutant(copy, row):
     return True
 
 
-def run_one(row, work, timeout, baseline):
+def run_one(row, work, timeout, baseline, seed_models):
     bench, _, test = row["test"].partition("::")
     if bench == "eqy":
         return run_eqy(row, work, timeout)
@@ -183,7 +174,8 @@ def run_one(row, work, timeout, baseline):
     if not apply_mutant(copy, row):
         return row, "line gone", ""
 
-    verdicts, note, output = run_bench(copy, bench, [test] if test else None, timeout)
+    verdicts, note, output = run_bench(copy, bench, [test] if test else None, timeout,
+                                       seed_models)
     if verdicts is None:
         return row, note, output
     # Only a test that passes on the unchanged tree can kill.
@@ -218,12 +210,11 @@ def locate(lines, number, old):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="run every row, not only units in CI")
-    parser.add_argument("-j", type=int, default=2)
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2,
+                        help="mutants run side by side")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--ids", default="", help="comma-separated row ids to run, default all")
-    parser.add_argument("--baseline", default=None,
-                        help="build folder of a test run to take the unchanged verdicts from")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -257,8 +248,8 @@ def main():
     started = time.time()
 
     # BASELINE
-    # One run per bench on the unchanged tree, with every test that a row names, or the
-    # results of a test run that is newer than every source.
+    # One run on the unchanged tree, with every test that a row names. Its models are the
+    # starting point of every mutant build.
     wanted_tests = {}
     for row in chosen:
         bench, _, test = row["test"].partition("::")
@@ -269,21 +260,12 @@ def main():
         elif wanted_tests.get(bench, set()) is not None:
             wanted_tests.setdefault(bench, set()).add(test)
     baseline = {}
-    newest = newest_source()
-    to_run = []
-    for bench, tests in sorted(wanted_tests.items()):
-        verdicts = reused_baseline(args.baseline, bench, tests, newest)
-        if verdicts is None:
-            to_run.append((bench, tests))
-        else:
-            baseline[bench] = verdicts
-            print(f"baseline {bench}: taken from {Path(args.baseline) / bench / 'results.xml'}")
-    if to_run:
-        verdicts, note = run_baseline(dict(to_run), work, args.timeout, args.j)
+    seed_models = None
+    if wanted_tests:
+        baseline, seed_models, note = run_baseline(wanted_tests, work, args.timeout, args.j)
         if note:
             print(f"baseline: {note}")
             return 1
-        baseline.update(verdicts)
     for bench, tests in sorted(wanted_tests.items()):
         verdicts = baseline[bench]
         broken = sorted(name for name, failed in verdicts.items()
@@ -299,7 +281,8 @@ def main():
     chosen.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
     with ThreadPoolExecutor(max_workers=args.j) as pool:
         for row, verdict, detail, seconds in pool.map(
-                lambda r: timed(run_one)(r, work, args.timeout, baseline), chosen):
+                lambda r: timed(run_one)(r, work, args.timeout, baseline, seed_models),
+                chosen):
             note = ""
             if verdict.startswith("killed"):
                 killed += 1
