@@ -29,18 +29,22 @@ include dv/coverage/coverage.mk
 # SymbiYosys proofs.
 include formal/formal.mk
 
-.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format format elab test model \
+.PHONY: all ci sim lint lint-verilator lint-slang lint-format format elab test model \
         mutants clean
 
 all: ci
 
-# Lint and elaboration take one core each, so they run beside the tests. The three late
-# checks are independent and run side by side.
+# The checks run in three rounds, each as wide as the machine: lint, elaboration and the
+# proofs, then the test suite with its coverage, then the mutants. Keeping the rounds apart
+# stops the wall-clock limits of the proofs and benches from being eaten by the others on a
+# small machine. Every round runs even when an earlier one failed, and ci fails at the end.
 ci:
-	$(MAKE) --no-print-directory -j3 --output-sync=target lint elab test
-	$(MAKE) --no-print-directory -j3 --output-sync=target late-checks
-
-late-checks: coverage formal mutants
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab formal || status=1; \
+	$(MAKE) --no-print-directory -k test coverage || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	if [ $$status -ne 0 ]; then echo "make ci: FAIL"; else echo "make ci: PASS"; fi; \
+	exit $$status
 
 lint: lint-verilator lint-slang lint-format
 
@@ -99,8 +103,17 @@ elab:
 	    -p "read_slang -D SYNTHESIS --top $$leaf -f rtl/rfa.f -f syn/macros.f; $(ELAB_CHECKS)"; \
 	done
 
-test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build $(BUILD)
+# TESTS
+# One run of every bench, built with line and user coverage, serves both make test and make
+# coverage. The run itself passes whenever it finished, and each target judges its results.
+TEST_BUILD ?= $(BUILD)/tests
+
+sim:
+	env -u RFA_COVERAGE_DIR $(PYTHON) dv/run_tests.py --coverage --no-report -j $(JOBS) \
+	  --build $(TEST_BUILD)
+
+test: sim
+	$(PYTHON) dv/run_tests.py --report --build $(TEST_BUILD)
 
 # PERFORMANCE TARGETS
 # Each runs one test of the top_targets bench, which prints its figure against the target.
@@ -119,14 +132,12 @@ perf-distinct-miss:
 model:
 	BUILD_DIR=$(abspath $(BUILD))/murphi bash dv/murphi/run_models.sh
 
-# One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt. Each row runs
-# only its own test, and the verdicts of the unchanged tree come from make test when its
-# results are newer than every source.
-MUTANT_JOBS ?= 3
+# One-line RTL faults of the units listed in dv/mutants/units_in_ci.txt. Each row runs only
+# its own test, on a model built from the unchanged one.
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants \
-	  --baseline $(BUILD)
+	$(PYTHON) dv/mutants/run_mutants.py -j $(MUTANT_JOBS) --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

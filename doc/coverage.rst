@@ -27,21 +27,21 @@ included, but only the totals are gated.
 How it is run
 -------------
 
-``make coverage`` runs every bench under ``dv/tests`` through
-``dv/run_tests.py --coverage``. The option adds ``--coverage-line`` and
-``--coverage-user`` to the Verilator build and puts every bench in its own
-folder under ``build/coverage`` (``COVERAGE_BUILD``), so the plain test
-builds are not touched. Toggle coverage is not built. The target is
-defined in ``dv/coverage/coverage.mk``, which the top Makefile includes, and
-``COVERAGE_ARGS`` (default ``-j $(JOBS)``) passes options to the runner. At the end of a run
-each simulation writes ``coverage.dat``, and every bench that uses the
-top-level environment writes ``coverage_<bench>.xml`` through
-cocotb-coverage.
+``make test`` and ``make coverage`` read one run of every bench under
+``dv/tests``, made by ``dv/run_tests.py --coverage`` in ``build/tests``
+(``TEST_BUILD``). The option adds ``--coverage-line`` and ``--coverage-user``
+to the Verilator build, so the benches are simulated once for both targets.
+In ``make ci`` the two targets share that run, and either target run alone
+makes it first. Toggle coverage is not built. At the end of a
+run each simulation writes ``coverage.dat`` to its bench folder, and every
+bench that uses the top-level environment writes ``coverage_<bench>.xml``
+through cocotb-coverage. The runner removes both files from a bench folder
+before the bench starts, so figures never mix two runs.
 
-A failing test does not stop the coverage run, because ``make test`` owns
-test results. The exit status of the test run and each bench's pass and fail
-counts are printed with the figures, so a figure taken from failing benches
-is never mistaken for a clean one.
+A failing test does not stop the coverage report, because ``make test`` owns
+test results. The verdict of ``make test`` on the same run and each bench's
+pass and fail counts are printed with the figures, so a figure taken from
+failing benches is never mistaken for a clean one.
 
 ``dv/coverage/report.py`` then does the rest:
 
@@ -50,11 +50,11 @@ is never mistaken for a clean one.
   file, from which line coverage is taken.
 * Branch coverage is counted from the merged points (see below).
 * ``verilator_coverage --annotate`` writes annotated sources to
-  ``build/coverage/report/annotated`` for reading the misses.
+  ``build/tests/report/annotated`` for reading the misses.
 * ``merge_coverage`` of cocotb-coverage merges the XML files, and each cover
   point of the plan is checked bin by bin.
 
-The whole report is also written to ``build/coverage/report/report.txt``.
+The whole report is also written to ``build/tests/report/report.txt``.
 The target fails when a figure misses its goal, when a bench leaves no
 ``coverage.dat``, when no bench compiled an RTL unit, when a cover point of the plan
 has no data, when any line of the Verilator data, the lcov file or the

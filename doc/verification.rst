@@ -607,12 +607,20 @@ is committed before its rows are run.
 ``run_mutants.py`` applies each row to a copy of the tree and runs the one
 test the row names. A row is killed when that test fails in simulation, the
 cycle watchdog included, and passes on the unchanged tree. A build error or
-a wall-clock time-out is no kill. The unchanged verdicts come from the
-``make test`` results when they are newer than every source, and otherwise
-from one run of the named tests on an unchanged copy. A row whose test is ``eqy::<name>`` is instead proved
-equivalent by eqy with ``dv/mutants/eqy/<name>.eqy``, which compares the
-unchanged and the mutated file. ``make mutants`` runs the rows of the units
-listed in ``dv/mutants/units_in_ci.txt``.
+a wall-clock time-out is no kill. The unchanged verdicts come from one run of
+the named tests on an unchanged copy, which also builds the unchanged models.
+A row whose test is ``eqy::<name>`` is instead proved equivalent by eqy with
+``dv/mutants/eqy/<name>.eqy``, which compares the unchanged and the mutated
+file. ``make mutants`` runs the rows of the units listed in
+``dv/mutants/units_in_ci.txt``, as many at once as the machine has cores.
+
+A mutant's model is built from a copy of the unchanged model of its bench.
+Both are verilated with source paths relative to the repository root, so a
+generated file that the fault does not touch is the same byte for byte. The
+runner gives such files back their old times, and make compiles only the
+files that the fault changed. Of the 41 files generated for ``rfa_top``, row
+10 changed three and row 11 one, so a top-level mutant builds in seconds
+rather than minutes.
 
 .. list-table:: Mutant results
    :header-rows: 1

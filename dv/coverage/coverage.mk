@@ -1,15 +1,9 @@
 # COVERAGE
-# A failing test does not stop the report, because make test owns test results. The exit
-# status of the run is kept and printed with the figures.
-COVERAGE_BUILD ?= $(BUILD)/coverage
-COVERAGE_ARGS  ?= -j $(JOBS)
-
+# The figures come from the test run of make test. A failing test does not stop the report,
+# because make test owns test results, but its verdict is printed with the figures.
 .PHONY: coverage
 
-coverage:
-	mkdir -p $(COVERAGE_BUILD)
-	find $(COVERAGE_BUILD) \( -name coverage.dat -o -name 'coverage_*.xml' \) -delete
-	env -u RFA_COVERAGE_DIR $(PYTHON) dv/run_tests.py --coverage $(COVERAGE_ARGS) \
-	  --build $(COVERAGE_BUILD); echo $$? > $(COVERAGE_BUILD)/test_status
-	$(PYTHON) dv/coverage/report.py --build $(COVERAGE_BUILD) \
-	  --test-status $(COVERAGE_BUILD)/test_status
+coverage: sim
+	$(PYTHON) dv/run_tests.py --report --build $(TEST_BUILD) > $(TEST_BUILD)/test_report.txt; \
+	  echo $$? > $(TEST_BUILD)/test_status
+	$(PYTHON) dv/coverage/report.py --build $(TEST_BUILD) --test-status $(TEST_BUILD)/test_status
