@@ -612,7 +612,8 @@ the named tests on an unchanged copy, which also builds the unchanged models.
 A row whose test is ``eqy::<name>`` is instead proved equivalent by eqy with
 ``dv/mutants/eqy/<name>.eqy``, which compares the unchanged and the mutated
 file. ``make mutants`` runs the rows of the units listed in
-``dv/mutants/units_in_ci.txt``, as many at once as the machine has cores.
+``dv/mutants/units_in_ci.txt``, ``MUTANT_JOBS`` rows at a time (default the
+number of cores).
 
 A mutant's model is built from a copy of the unchanged model of its bench.
 Both are verilated with source paths relative to the repository root, so a
@@ -677,6 +678,24 @@ stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
 ``s9_old_row1``. The eqy set-up leaves that one net out of the match and
 proves every other net of rfa_alu equal, registers and outputs included,
 with no assumption about reset.
+
+CI
+--
+
+``make ci`` runs the checks in three rounds, each with ``JOBS`` processes
+(default the number of cores):
+
+* lint, elaboration and the proofs
+* one run of every bench, built with coverage, which ``make test`` and
+  ``make coverage`` both judge
+* the mutants
+
+We keep the rounds apart because the proofs and the benches have wall-clock
+time limits, and on a two-core machine a round that shared its cores with
+another could miss them. Every round runs even when an earlier one failed,
+and ``make ci`` fails at the end if any target failed. In the test run every
+distinct model is built before any bench starts, and the benches then start
+longest first, as ranked by their ``timeout_s``.
 
 Not covered yet
 ---------------
