@@ -607,12 +607,21 @@ is committed before its rows are run.
 ``run_mutants.py`` applies each row to a copy of the tree and runs the one
 test the row names. A row is killed when that test fails in simulation, the
 cycle watchdog included, and passes on the unchanged tree. A build error or
-a wall-clock time-out is no kill. The unchanged verdicts come from the
-``make test`` results when they are newer than every source, and otherwise
-from one run of the named tests on an unchanged copy. A row whose test is ``eqy::<name>`` is instead proved
-equivalent by eqy with ``dv/mutants/eqy/<name>.eqy``, which compares the
-unchanged and the mutated file. ``make mutants`` runs the rows of the units
-listed in ``dv/mutants/units_in_ci.txt``.
+a wall-clock time-out is no kill. The unchanged verdicts come from one run of
+the named tests on an unchanged copy, which also builds the unchanged models.
+A row whose test is ``eqy::<name>`` is instead proved equivalent by eqy with
+``dv/mutants/eqy/<name>.eqy``, which compares the unchanged and the mutated
+file. ``make mutants`` runs the rows of the units listed in
+``dv/mutants/units_in_ci.txt``, ``MUTANT_JOBS`` rows at a time (default the
+number of cores).
+
+A mutant's model is built from a copy of the unchanged model of its bench.
+Both are verilated with source paths relative to the repository root, so a
+generated file that the fault does not touch is the same byte for byte. The
+runner gives such files back their old times, and make compiles only the
+files that the fault changed. Of the 41 files generated for ``rfa_top``, row
+10 changed three and row 11 one, so a top-level mutant builds in seconds
+rather than minutes.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -669,6 +678,24 @@ stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
 ``s9_old_row1``. The eqy set-up leaves that one net out of the match and
 proves every other net of rfa_alu equal, registers and outputs included,
 with no assumption about reset.
+
+CI
+--
+
+``make ci`` runs the checks in three rounds, each with ``JOBS`` processes
+(default the number of cores):
+
+* lint, elaboration and the proofs
+* one run of every bench, built with coverage, which ``make test`` and
+  ``make coverage`` both judge
+* the mutants
+
+We keep the rounds apart because the proofs and the benches have wall-clock
+time limits, and on a two-core machine a round that shared its cores with
+another could miss them. Every round runs even when an earlier one failed,
+and ``make ci`` fails at the end if any target failed. In the test run every
+distinct model is built before any bench starts, and the benches then start
+longest first, as ranked by their ``timeout_s``.
 
 Not covered yet
 ---------------
