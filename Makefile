@@ -29,8 +29,8 @@ include dv/coverage/coverage.mk
 # SymbiYosys proofs.
 include formal/formal.mk
 
-.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format format elab test model \
-        mutants clean
+.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format lint-defs format elab test \
+        model mutants clean
 
 all: ci
 
@@ -42,7 +42,7 @@ ci:
 
 late-checks: coverage formal mutants
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-defs
 
 # The leaves are also linted as tops with their own checkers.
 lint-verilator:
@@ -64,6 +64,11 @@ lint-slang:
 	  echo "slang lint $$leaf"; \
 	  $(SLANG_LINT) --top $$leaf -f rtl/rfa.f -f rtl/rfa_sva.f; \
 	done
+
+# The testbench keeps its own encodings, typed from the interface specification. This
+# fails when the RTL headers disagree with them or declare a name the check cannot map.
+lint-defs:
+	$(PYTHON) dv/check_defs.py
 
 # FORMAT
 # lint-format prints what Verible would change in every shipped RTL and checker file and
