@@ -17,6 +17,8 @@ from .model import (EXECUTED, BARRIER_OPS, MEMORY_OPS, Barriers, Execution, Memo
 from .requester import Requester, RawRequester, Request, SEQ_MOD
 from . import spec
 
+LATE_COPY_MARGIN = 200  # cycles a late copy is given to be answered before the end check
+
 VALID_OUTPUTS = ("m_rsp_valid", "m_evt_valid", "m_hreq_valid", "m_snprsp_valid")
 CREDIT_OUTPUTS = ("s_req_credit", "s_hgnt_credit", "s_snp_credit")
 
@@ -524,6 +526,9 @@ class Env:
                 errors.append(f"counter {addr:#x}: initial {start:#x} plus increments "
                               f"{total:#x} is not the final {final:#x}")
 
+        # RESPONSES TO LATE COPIES
+        errors.extend(self.late_copy_errors())
+
         # RESPONSE TIME
         if bound is None:
             bound = self.response_bound()
@@ -556,6 +561,31 @@ class Env:
                 self.log.error(error)
             raise TestFailure(f"{len(errors)} check errors, first: {errors[0]}")
         return result
+
+    def late_copy_errors(self):
+        """A copy that reaches the unit after its request's first executed response has
+        left finds the slot DONE or released, so it gets exactly one response (a replay or
+        PROTOCOL_ERROR). The at-most-once side is checked as each response arrives."""
+        if self.rsp_faults.dropped or self.rsp_faults.flipped:
+            self.log.info("responses to late copies not counted, because m_rsp lost flits")
+            return []
+        horizon = self.cycle - LATE_COPY_MARGIN
+        errors = []
+        for requester in self.requesters.values():
+            if isinstance(requester, RawRequester):
+                continue
+            for request in requester.all:
+                first = next((cycle for cycle, status, _ in request.responses
+                              if status in EXECUTED), None)
+                if first is None:
+                    continue
+                late = sum(1 for _, arrived in request.deliveries if first < arrived < horizon)
+                answered = sum(1 for cycle, _, _ in request.responses if cycle > first)
+                if answered < late:
+                    errors.append(f"{request.describe()}: {late} copies arrived after its "
+                                  f"executed response at cycle {first}, but only {answered} "
+                                  f"responses followed ({request.history()})")
+        return errors
 
     def response_bound(self):
         """The specification's bound, or None where its assumptions do not hold."""

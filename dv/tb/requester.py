@@ -1,6 +1,8 @@
 import collections
 import random
 
+from cocotb.utils import get_sim_time
+
 from .defs import D
 from .flits import REQ
 from .links import TestFailure
@@ -169,6 +171,7 @@ class Requester:
                 f"rid {self.rid}: response seq {seq} {status_name(status)} {value:#x} "
                 f"for no request sent in the window")
         request.responses.append((cycle, status, value))
+        self.count_response(request, cycle, status)
         self.env.coverage.status(request, status)
         if status == D.ST_RETRY:
             if request.final is not None:
@@ -208,6 +211,21 @@ class Requester:
             self.send_queue.appendleft((request, "echo"))
         self.idle_since = cycle
         self.env.on_final(request, cycle)
+
+    def same_sequence(self, request):
+        return [request]
+
+    def count_response(self, request, cycle, status):
+        """Each copy that reached the unit is answered at most once, so the responses up to
+        this one cannot outnumber the clean copies that arrived before it."""
+        group = self.same_sequence(request)
+        copies = sum(1 for r in group for _, arrived in r.deliveries if arrived < cycle)
+        answers = sum(len(r.responses) for r in group)
+        if answers > copies:
+            raise TestFailure(
+                f"rid {self.rid} seq {request.seq}: {status_name(status)} at cycle {cycle} "
+                f"({get_sim_time('ns'):.0f} ns) is response {answers} to {copies} copies "
+                f"that reached the unit, so no send asked for it ({request.history()})")
 
     def _match(self, seq):
         # two windows back, because the replay of a late copy can arrive after the ack
@@ -249,6 +267,11 @@ class RawRequester(Requester):
     def send_ack(self, ack):
         self.send_queue.append((REQ.pack(rid=self.rid, ack=ack % SEQ_MOD, opc=D.OP_ACK), "ack"))
 
+    def same_sequence(self, request):
+        # A raw test may reuse a sequence for a new flit, and a response is matched to the
+        # latest one, so responses are counted against every flit of the sequence.
+        return [r for r in self.all if r.seq == request.seq]
+
     def busy(self):
         return bool(self.send_queue) or any(
             r.final is None and not r.expect_error for r in self.outstanding.values())
@@ -266,6 +289,7 @@ class RawRequester(Requester):
         else:
             raise TestFailure(f"rid {self.rid}: response seq {seq} for no request sent")
         request.responses.append((cycle, status, value))
+        self.count_response(request, cycle, status)
         self.env.coverage.status(request, status)
         if request.final is not None:
             poison_allowed = (value == spec.POISONED_VALUE

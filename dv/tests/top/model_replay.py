@@ -110,6 +110,7 @@ class CaseRequester(RawRequester):
             raise TestFailure(f"rid {self.rid}: response seq {seq} for no request sent")
         if request.final is not None and status == D.ST_PROT_ERR:
             request.responses.append((cycle, status, value))
+            self.count_response(request, cycle, status)
             self.late_errors.append((cycle, request))
             return
         super().on_response(cycle, seq, status, value)
