@@ -2,8 +2,9 @@ Verification plan
 =================
 
 The top-level testbench drives ``rfa_top`` through its ports only. It is written
-from the interface specification and the shared definitions header, never from
-the RTL bodies, and every expected value comes from its own reference model.
+from the interface specification, never from the RTL, and every expected value
+comes from its own reference model. Its encodings are typed from the tables of
+the specification, and ``make lint`` checks that the RTL headers agree with them.
 It runs on cocotb 2.1 with Verilator, with cocotb-coverage for the cover points
 and softfloatpy as the independent FP implementation.
 
@@ -22,12 +23,11 @@ a plain sequence of steps and runs are repeatable from their seed.
    * - Module
      - Contents
    * - ``defs``
-     - the localparams of the definitions header, read when the package is
-       imported, so flit layouts and opcodes follow the RTL include file
+     - opcodes, sizes, statuses, message types, flit layouts, credit counts and
+       the sizes of the unit, typed from the interface specification
    * - ``spec``
-     - every figure and encoding that the header does not carry: operand
-       placement, the register map and reset values, the response bound,
-       barrier words, RAM instance paths for fault injection
+     - operand placement, the register map and reset values, the response
+       bound, barrier words, RAM instance paths for fault injection
    * - ``flits``
      - packing and even parity per 32-bit slice for all seven channels
    * - ``links``
@@ -44,6 +44,24 @@ a plain sequence of steps and runs are repeatable from their seed.
        watchdog and the end-of-test checks
    * - ``coverage``
      - cover points and the coverage report
+
+Encodings
+~~~~~~~~~
+
+``dv/tb/defs.py`` holds every encoding and size the benches use, typed from the
+interface specification. The widths of the SECDED words come from the RAM
+instance table of the microarchitecture notes. The specification does not give
+the code, so the split of each word into data and check bits assumes the fewest
+check bits of an extended Hamming code, with the check bits on top.
+
+``make lint`` runs ``dv/check_defs.py`` (target ``lint-defs``), which reads
+``rtl/rfa_widths.vh`` and ``rtl/rfa_defs.vh`` line by line. A header name
+``RFA_X`` is compared with ``D.X``. Names that the specification does not
+define (way-state, snoop-kind and duplicate-class encodings, the ALU tag width
+and two channel counts inside the unit) are listed in the script and printed as
+not compared. The check fails on a value that differs, on a name with no
+mapping and on a line that is neither a declaration, a comment nor an include
+guard.
 
 Link models
 ~~~~~~~~~~~
@@ -77,9 +95,10 @@ because the unit may still be executing it. After RETRY it backs off for 16 to
 64 cycles and resends. A test can also have a requester send a completed
 request once more, ahead of the flit that acknowledges it, so the unit answers
 it from the response pool. A requester fails the test on a response for a
-sequence it has not sent and on an executed response that differs from an
-earlier one for the same request. A late PROTOCOL_ERROR for a sequence that
-already has a final response is ignored, as the specification allows.
+sequence it has not sent, on a response that no copy of the request asked for
+(see Response counts), and on an executed response that differs from an earlier
+one for the same request. A late PROTOCOL_ERROR for a sequence that already has
+a final response is ignored, as the specification allows.
 
 Home-node model
 ~~~~~~~~~~~~~~~
@@ -138,6 +157,36 @@ Unique responses
    No request ever gets two executed responses with different contents. The
    only allowed difference is a replay answered POISONED after a test has
    flipped two bits in both copies of the response pool.
+
+Response counts
+   For one requester and sequence between two resets, a copy is a flit of that
+   ``(rid, seq)`` that reaches the unit with good parity. A flit dropped or
+   corrupted on ``s_req`` is no copy. The unit answers every copy at most once:
+
+   * a NEW copy exactly once, with PROTOCOL_ERROR, RETRY or its executed
+     response (which a miss timeout can turn into RETRY)
+   * a MERGE copy never, because the original's single response answers both
+   * a REPLAY copy exactly once, with the stored response
+   * a copy outside the window exactly once, with PROTOCOL_ERROR
+
+   A response can also be lost on ``m_rsp``. So when a response arrives, the
+   responses received for its ``(rid, seq)`` must not outnumber the copies that
+   reached the unit before it, and a response past that fails the test with
+   its rid, seq and cycle. This holds however RETRY, resends, replays of a
+   resend and merges are mixed.
+
+   Whether a copy that arrives while its request is in the unit is merged or
+   replayed depends on when the response was captured, which the ports do not
+   show. That copy may get no response or one. A copy that arrives after the
+   request's first executed response has been received finds its slot DONE
+   (the response is captured before it leaves) or released by an ack, so it
+   gets exactly one. When ``m_rsp`` lost no flit, the end check requires at
+   least one response after the first executed one for each such copy. Copies
+   of the last 200 cycles are left out.
+
+   A raw requester counts against every flit it has sent with the sequence,
+   because a raw test can reuse a sequence and a response is matched to the
+   latest flit. The end check of late copies leaves raw requesters out.
 
 Response bound
    Every executed request is answered within the specification's response
@@ -678,6 +727,13 @@ Not covered yet
   of each line for the last way is not measured against a bound.
 * A snoop with a bad type cannot be sent, because both codes of the one-bit
   type field are defined.
+* A copy that arrives while its request is in the unit may be merged or
+  replayed, and the ports do not show which. The response count allows it one
+  answer or none, so a merge answered twice passes unless the responses then
+  outnumber the copies.
+* The split of each SECDED word into data and check bits is not in the
+  specification. The testbench derives it from the word width (see Encodings),
+  and ``make lint`` confirms it against the headers.
 * The specification does not give the SECDED code. The error log tests flip
   only check bits, assumed to sit above the data bits of a RAM word. A single
   flip goes in the top check bit and a double flip in the two lowest, where

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Compare the RTL definitions headers with the testbench's own encodings.
-
-A header name RFA_X maps to D.X of dv/tb/defs.py, unless NOT_IN_SPEC lists it. A line
-that is not a declaration, a name without a mapping, a value that cannot be evaluated or
-a value that differs fails the check.
-"""
-
 import argparse
 import re
 import sys
@@ -26,30 +19,13 @@ GUARD = re.compile(r"^\s*`(?:ifndef|define|endif)\s*\w*\s*$")
 INCLUDE = re.compile(r'^\s*`include\s+"[\w.]+"\s*$')
 SIZED = re.compile(r"^(\d+)?'([bdhBDH])([0-9a-fA-F_]+)$")
 
-# HEADER NAMES THE SPECIFICATION DOES NOT DEFINE
-INTERNAL = "an encoding inside the unit"
+# ENCODINGS AND CHANNEL COUNTS INSIDE THE UNIT, NOT IN THE SPECIFICATION
 NOT_IN_SPEC = {
-    "RFA_WAY_STATE_W": INTERNAL,
-    "RFA_WS_INV": INTERNAL,
-    "RFA_WS_PEND": INTERNAL,
-    "RFA_WS_VALID": INTERNAL,
-    "RFA_WS_HELD": INTERNAL,
-    "RFA_WS_SNOOPED": INTERNAL,
-    "RFA_WS_REACQ": INTERNAL,
-    "RFA_SNOOP_KIND_W": INTERNAL,
-    "RFA_SK_MISS": INTERNAL,
-    "RFA_SK_IDLE": INTERNAL,
-    "RFA_SK_CHAIN": INTERNAL,
-    "RFA_SK_PEND": INTERNAL,
-    "RFA_SK_GONE": INTERNAL,
-    "RFA_DQ_CLASS_W": INTERNAL,
-    "RFA_DQ_NEW": INTERNAL,
-    "RFA_DQ_MERGE": INTERNAL,
-    "RFA_DQ_REPLAY": INTERNAL,
-    "RFA_DQ_OUTSIDE": INTERNAL,
-    "RFA_ALU_TAG_W": INTERNAL,
-    "RFA_NUM_EVENT": "a channel count inside the unit",
-    "RFA_NUM_HOLD": "a channel count inside the unit",
+    "RFA_WAY_STATE_W", "RFA_WS_INV", "RFA_WS_PEND", "RFA_WS_VALID", "RFA_WS_HELD",
+    "RFA_WS_SNOOPED", "RFA_WS_REACQ", "RFA_SNOOP_KIND_W", "RFA_SK_MISS", "RFA_SK_IDLE",
+    "RFA_SK_CHAIN", "RFA_SK_PEND", "RFA_SK_GONE", "RFA_DQ_CLASS_W", "RFA_DQ_NEW",
+    "RFA_DQ_MERGE", "RFA_DQ_REPLAY", "RFA_DQ_OUTSIDE", "RFA_ALU_TAG_W", "RFA_NUM_EVENT",
+    "RFA_NUM_HOLD",
 }
 
 
@@ -100,6 +76,7 @@ def read_defs(path, macros):
     return params
 
 
+# RFA_X in a header is D.X in the testbench
 def testbench_name(header_name):
     if header_name.startswith("RFA_"):
         return header_name[4:]
@@ -109,9 +86,10 @@ def testbench_name(header_name):
 def compare(values, source):
     errors = []
     checked = 0
+    skipped = []
     for name, value in values.items():
         if name in NOT_IN_SPEC:
-            print(f"check_defs: {source} {name} not compared, {NOT_IN_SPEC[name]}")
+            skipped.append(name)
             continue
         target = testbench_name(name)
         if target is None or not hasattr(D, target):
@@ -121,11 +99,15 @@ def compare(values, source):
         if value != expected:
             errors.append(f"{source} {name} = {value}, testbench {target} = {expected}")
         checked += 1
+    if skipped:
+        print(f"check_defs: {source} not compared, not in the specification: "
+              f"{' '.join(skipped)}")
     return checked, errors
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(
+        description="Compare the RTL definitions headers with the testbench encodings.")
     parser.add_argument("--defs", type=Path, default=DEFS_FILE)
     parser.add_argument("--widths", type=Path, default=WIDTHS_FILE)
     args = parser.parse_args()
