@@ -49,10 +49,7 @@ Encodings
 ~~~~~~~~~
 
 ``dv/tb/defs.py`` holds every encoding and size the benches use, typed from the
-interface specification. The widths of the SECDED words come from the RAM
-instance table of the microarchitecture notes. The specification does not give
-the code, so the split of each word into data and check bits assumes the fewest
-check bits of an extended Hamming code, with the check bits on top.
+interface specification, the SECDED row widths included.
 
 ``make lint`` runs ``dv/check_defs.py`` (target ``lint-defs``), which reads
 ``rtl/rfa_widths.vh`` and ``rtl/rfa_defs.vh`` line by line. A header name
@@ -266,6 +263,13 @@ by side on one model. They are part of CI.
      - default
      - writes and snoops placed a few cycles before and after a MON_ARM on
        the same line
+   * - ``top_spec``
+     - default
+     - SECDED syndromes, quarantine write-back, BAR_STAGE against barrier
+       operations in flight, errors in the cycle of a log clear
+   * - ``top_progress``
+     - default
+     - directed progress cases against the response bound
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
@@ -606,6 +610,84 @@ way at the read-out while the side line waits for one. In ``make test``
 (bench ``top_reach``) the worst latency is 592 cycles on the side line and
 751 on a hot line with four usable ways, and 588 and 2,964 cycles with one.
 
+Bench top_spec
+~~~~~~~~~~~~~~
+
+test_secded_syndrome_every_ram computes SYNDROME from the extended Hamming code
+of the specification and compares it with ERR_LOG. In the cache data it flips
+data bit 0, the poison bit, a random data bit, a random Hamming check bit, the
+overall parity bit, two data bits, and a data bit with a check bit, each in a
+set of its own. The tracker operand RAM, both pool copies and the barrier table
+each get one single and one double flip of data bits. The examples of the
+specification (0x83 and 0xC8) are checked against the test's own code first.
+The writeback slots are left out here (``test_err_log_every_ram`` covers their
+check-bit flips).
+
+test_quarantine_writeback_timing makes a double flip in one granule of a
+resident line, clean in one case and dirty in the other, and reads it. The way
+must be quarantined within one scan round (256 cycles) of the read, a LOAD
+between the quarantine and the write-back must hit, and the WRITEBACK must come
+one round after QUARANTINE_COUNT was seen to rise, within 240 to 320 cycles on
+the idle unit, with the dirty flag and only the flipped granule's poison bit. A
+later ADD must acquire the line again. In ``make test`` the write-backs came
+266 and 267 cycles after the count rose.
+
+test_bar_stage_against_operations_in_flight stages three members, then sends
+four BAR_ARRIVE and one BAR_QUERY on one barrier in five consecutive cycles and
+a BAR_STAGE write of two members whose PREADY cycle is swept from 40 cycles
+after the first flit to 2 cycles before it. For each offset, a position of the
+write in the ``s_req`` order must explain every answer and the RELEASE events,
+with the operations answered before the setup phase ahead of it and those
+arriving after the PREADY cycle behind it. The position found is handed to the
+end-of-test barrier replay. Several positions can fit, because arrivals after
+the first one can give the same answers either side of the write.
+
+test_error_in_cycle_of_log_clear cannot see at the ports in which cycle an
+error is found, so it compares registers with each other. A correctable error
+is swept from 16 cycles before to 2 cycles after the PREADY cycle of a clear,
+with an earlier error already logged, counted or pending. The outcome at each
+offset must be a single step. ERR_LOG and the CORR cause keep an error found in
+the clearing cycle, and CORR_COUNT loses it, so the log and cause steps must
+sit at the same offset, one before the counter's. An unexpected WB_ACK is swept
+the same way against HOME_ERR_LOG and the HOME_ERR cause, which must step at
+the same offset. In ``make test`` the steps were at -8 (ERR_LOG and CORR), -7
+(CORR_COUNT) and -2 (HOME_ERR_LOG and HOME_ERR) cycles from the step that saw
+PREADY.
+
+Bench top_progress
+~~~~~~~~~~~~~~~~~~
+
+Each test drives as hard as the ports allow and checks every executed request
+against the response bound without RETRY (``B`` = 6,030 cycles at ``L`` = 120
+and ``Cr`` = 1), with the home latency at 120 cycles. Each prints the worst
+latency it saw in a line starting ``PROGRESS``.
+
+.. list-table:: Progress tests
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Stimulus
+     - Worst seen in ``make test``
+   * - test_set_pressure_several_sets
+     - four sets with six hot lines each and no snoops, 64 requesters with
+       full windows, WB_ACK 112 cycles after its WRITEBACK
+     - 512 cycles
+   * - test_reacquire_after_snoop_older_head_waiting
+     - four hot lines hold a set and are snooped after every grant, and two
+       more lines of the set join later with older heads waiting for a way
+     - 747 cycles (hot line), 438 (waiting line)
+   * - test_integer_head_on_fadd_bank
+     - a one-word FP64 FADD stream from 56 full windows on bank 3, and ADDs
+       on four resident lines at the same bank
+     - 256 cycles (FADD), 144 (ADD)
+
+These stimuli aim at cases that the derivation of the bound may not count (set
+pressure in several sets at once, a re-acquire that passes an older head, an
+integer head beside the FADD stream). The tests do not check at the ports that
+each case occurred, and no run came near the bound, so they do not show that
+the bound holds for these cases.
+
 Cover points
 ------------
 
@@ -731,17 +813,13 @@ Not covered yet
   replayed, and the ports do not show which. The response count allows it one
   answer or none, so a merge answered twice passes unless the responses then
   outnumber the copies.
-* The split of each SECDED word into data and check bits is not in the
-  specification. The testbench derives it from the word width (see Encodings),
-  and ``make lint`` confirms it against the headers.
-* The specification does not give the SECDED code. The error log tests flip
-  only check bits, assumed to sit above the data bits of a RAM word. A single
-  flip goes in the top check bit and a double flip in the two lowest, where
-  every systematic code gives the same syndrome, with or without an overall
-  parity bit.
-* The specification does not say when a quarantined line is written back.
-  The quarantine test checks that no new line fills a quarantined way and
-  that the poison bits leave with the line, not when it leaves.
+* The writeback slots get only check-bit flips (``test_err_log_every_ram``),
+  so their data-bit syndromes are not checked.
+* The quarantine write-back is timed only on an idle unit. A chain that holds
+  work at the scan's visit, a snoop that takes the line before its write-back
+  and a victim picked in the cycle of the quarantine request are not tested.
+* Several errors found in one cycle, and the pick among them in ERR_LOG, are
+  not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
   range (and equal for one stored response), because the entry a request
   takes is not seen at the ports.

@@ -177,10 +177,7 @@ class D:
     MISS_TIMEOUT_W = 24
     SYNC_IDLE_W = 16
 
-    # SECDED WORDS, DATA THEN CHECK BITS
-    # The word widths are those of the RAM instance table. The specification does not
-    # give the code, so each split assumes the fewest check bits of an extended Hamming
-    # code for the word, with the check bits above the data.
+    # SECDED ROWS, DATA THEN CHECK BITS
     ROW_DATA_W = 65
     ROW_CHECK_W = 8
     ROW_W = ROW_DATA_W + ROW_CHECK_W

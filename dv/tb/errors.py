@@ -33,13 +33,9 @@ def err_log(ram, uncorrectable, syndrome):
 
 
 def check_flip(ram, bits):
-    """Mask and expected syndrome for flips of the given check bits of one word.
-
-    The specification does not give the code, only that SYNDROME is the check-bit
-    syndrome. A flip of stored check bit j changes the syndrome in bit j alone under any
-    systematic code, except that a code whose overall parity bit covers the whole word
-    also flips that top bit for a single flip lower down. So single flips go in the top
-    check bit and double flips in two check bits below it, where every reading agrees."""
+    """Mask and expected syndrome for a single flip of the overall parity bit (the top
+    check bit) or a double flip of two Hamming check bits below it. SYNDROME is then
+    the top bit alone, or the two flipped bits. The bench top_spec covers data bits."""
     data_width, check_width = CODE_WIDTHS[ram]
     top = check_width - 1
     if len(bits) == 1 and bits[0] != top:
