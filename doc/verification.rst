@@ -632,6 +632,17 @@ the idle unit, with the dirty flag and only the flipped granule's poison bit. A
 later ADD must acquire the line again. In ``make test`` the write-backs came
 266 and 267 cycles after the count rose.
 
+test_quarantine_writeback_deferred starts a stream of 384 ADDs from eight
+requesters on another granule of a quarantined line 150 cycles after the
+quarantine, so the chain holds work at the scan's next visit. The WRITEBACK
+must then come at least two rounds after the quarantine, and at most four
+operations that arrived before it may be answered after it (the hold of a
+yield). In ``make test`` it came 777 cycles after the quarantine, after the
+stream had ended at 546. A second line is taken by an INV_RET_DIRTY snoop 64
+cycles after its quarantine. The answer must carry the poison bit of the
+flipped granule, and no WRITEBACK of the line may follow in the next three
+rounds.
+
 test_bar_stage_against_operations_in_flight stages three members, then sends
 four BAR_ARRIVE and one BAR_QUERY on one barrier in five consecutive cycles and
 a BAR_STAGE write of two members whose PREADY cycle is swept from 40 cycles
@@ -815,9 +826,8 @@ Not covered yet
   outnumber the copies.
 * The writeback slots get only check-bit flips (``test_err_log_every_ram``),
   so their data-bit syndromes are not checked.
-* The quarantine write-back is timed only on an idle unit. A chain that holds
-  work at the scan's visit, a snoop that takes the line before its write-back
-  and a victim picked in the cycle of the quarantine request are not tested.
+* A victim picked in the cycle of a quarantine request, which the
+  specification lets fill the quarantined way, is not tested.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are
   not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in

@@ -282,6 +282,93 @@ async def test_quarantine_writeback_timing(dut):
     await env.finish()
 
 
+STREAM_REQUESTERS = 8
+STREAM_OPS = 48     # per requester, about one per cycle on a hit
+STREAM_START = 150  # cycles after the quarantine, so the stream covers the next visit
+
+
+async def quarantined_line(env, errors, set_index, bank, case):
+    """A resident line whose way has just been quarantined. Returns (address, cycle the
+    count was seen to rise, list of WRITEBACK cycles of the line)."""
+    addr = line_addr(set_index, 1)
+    line = line_of(addr)
+    other = addr + 8 * ((bank + 1) % D.NUM_BANK)
+    await env.do(0, D.OP_ADD, D.SIZE_64, other, 5)
+    before = await env.read_reg("QUARANTINE_COUNT")
+    mask, _, _ = flip("cache_data", [3, 40])
+    env.tolerance.cache_dbe_sets.add((set_index, bank))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", bank, spec.cache_row(set_index, way), mask)
+    await env.run(cycles=D.NUM_WAY + 2)
+    written = []
+    env.home.writeback_hooks.append(
+        lambda cycle, written_line: written.append(cycle) if written_line == line else None)
+    answer = await env.do(0, D.OP_LOAD, D.SIZE_64, addr + 8 * bank)
+    compare(errors, f"{case}: LOAD status", answer.final[1], D.ST_POISONED)
+    while await env.read_reg("QUARANTINE_COUNT") == before:
+        require(env.cycle - answer.final[0] < 4 * SCAN_ROUND, f"{case}: never quarantined")
+    return other, env.cycle, written
+
+
+@cocotb.test()
+async def test_quarantine_writeback_deferred(dut):
+    """A quarantined line whose chain holds work at the scan's next visit is written back a
+    round later, and one that a snoop takes first leaves with the snoop answer and is not
+    written back."""
+    env = await make_env(dut, NAME, seed=405, options=OPTIONS)
+    errors = []
+
+    # BUSY CHAIN AT THE VISIT
+    case = "quarantine with a busy chain"
+    other, quarantined, written = await quarantined_line(env, errors, 54, 4, case)
+    await env.run(cycles=STREAM_START)
+    stream = env.add_requesters(STREAM_REQUESTERS, first=60, timeout=100000)
+    for requester in stream:
+        for step in range(STREAM_OPS):
+            requester.push(D.OP_ADD, D.SIZE_64, other, 1 + step)
+    await env.run(until=lambda: written, max_cycles=8 * SCAN_ROUND, what=f"{case}: write-back")
+    await env.drain()
+    requests = [r for requester in stream for r in requester.all]
+    answers = sorted(r.final[0] for r in requests)
+    visit = quarantined + SCAN_ROUND
+    require(answers[0] < visit - POLL_SLACK and answers[-1] > visit + 4 * POLL_SLACK,
+            f"{case}: the stream ran from {answers[0]} to {answers[-1]}, so it did not cover "
+            f"the visit near {visit}")
+    delay = written[0] - quarantined
+    if delay < 2 * SCAN_ROUND - POLL_SLACK:
+        errors.append(f"{case}: WRITEBACK {delay} cycles after the quarantine, while the "
+                      f"chain held work at the visit one round after it")
+    held = [r for r in requests if r.deliveries[0][1] < written[0] - POLL_SLACK
+            and r.final[0] > written[0]]
+    if len(held) > D.HOLD_OPS:
+        errors.append(f"{case}: {len(held)} operations that arrived before the write-back "
+                      f"were answered after it, the hold allows {D.HOLD_OPS}")
+    env.log.info("%s: stream answered from %d to %d cycles after the quarantine, WRITEBACK "
+                 "after %d", case, answers[0] - quarantined, answers[-1] - quarantined, delay)
+
+    # SNOOP BEFORE THE WRITE-BACK
+    case = "quarantine taken by a snoop"
+    other, quarantined, written = await quarantined_line(env, errors, 55, 6, case)
+    line = line_of(other)
+    await env.run(cycles=SCAN_ROUND // 4)
+    answered = len(env.home.snoop_log)
+    require(env.home.snoop(env.cycle, line, D.SNP_INV_RET_DIRTY), f"{case}: snoop not sent")
+    await env.run(until=lambda: any(entry[1] == line for entry in env.home.snoop_log[answered:]),
+                  max_cycles=500, what=f"{case}: snoop answer")
+    _, _, _, image = [entry for entry in env.home.snoop_log[answered:] if entry[1] == line][0]
+    if image is None or image.poison != 1 << 6:
+        errors.append(f"{case}: snoop answered with poison "
+                      f"{None if image is None else image.poison}, expected granule 6 only")
+    await env.run(cycles=3 * SCAN_ROUND)
+    if written:
+        errors.append(f"{case}: WRITEBACK of the line {written[0] - quarantined} cycles after "
+                      f"the quarantine, after a snoop took it")
+
+    compare(errors, "QUARANTINE_COUNT", await env.read_reg("QUARANTINE_COUNT"), 2)
+    raise_errors(env, errors)
+    await env.finish()
+
+
 # BAR_STAGE AGAINST BARRIER OPERATIONS IN FLIGHT (Requests, Barrier operations)
 
 STAGE_OFFSETS = range(-40, 4, 3)
