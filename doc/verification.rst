@@ -166,11 +166,11 @@ Response counts
    * a REPLAY copy exactly once, with the stored response
    * a copy outside the window exactly once, with PROTOCOL_ERROR
 
-   A response can also be lost on ``m_rsp``. So when a response arrives, the
-   responses received for its ``(rid, seq)`` must not outnumber the copies that
-   reached the unit before it, and a response past that fails the test with
-   its rid, seq and cycle. This holds however RETRY, resends, replays of a
-   resend and merges are mixed.
+   A response can also be lost on ``m_rsp``, so only an upper bound holds at
+   every moment. When a response arrives, the responses received for its
+   ``(rid, seq)`` must not outnumber the copies that reached the unit before
+   it, and a response past that fails the test with its rid, seq and cycle.
+   This holds however RETRY, resends, replays of a resend and merges are mixed.
 
    Whether a copy that arrives while its request is in the unit is merged or
    replayed depends on when the response was captured, which the ports do not

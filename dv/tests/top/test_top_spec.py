@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from tb.defs import D
-from tb.errors import (clear_error_state, compare, err_log, hgnt_flit, home_log, raise_errors)
+from tb.errors import clear_error_state, compare, err_log, hgnt_flit, home_log, raise_errors
 from tb.links import TestFailure
 from tb.model import line_of
 from tb.scenarios import line_addr, make_env
