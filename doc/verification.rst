@@ -695,9 +695,13 @@ latency it saw in a line starting ``PROGRESS``.
 
 These stimuli aim at cases that the derivation of the bound may not count (set
 pressure in several sets at once, a re-acquire that passes an older head, an
-integer head beside the FADD stream). The tests do not check at the ports that
-each case occurred, and no run came near the bound, so they do not show that
-the bound holds for these cases.
+integer head beside the FADD stream). Two of them are also counted at the
+ports and printed. In the first test all four sets wrote back within one
+window of 120 cycles. In the second, 16 acquires of a hot line were sent while
+a request on a waiting line, older than every unanswered request of that hot
+line, was still unanswered. The FADD test does not show at the ports that an
+integer head waited behind the bank hold. No run came near the bound, so the
+tests do not show that the bound holds for these cases.
 
 Cover points
 ------------

@@ -29,7 +29,7 @@ def worst_latencies(env, group_of):
     return worst
 
 
-async def finish_with_report(env, title, group_of):
+async def finish_with_report(env, title, group_of, reached=None):
     bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY)
     try:
         await env.finish(bound=bound)
@@ -39,6 +39,8 @@ async def finish_with_report(env, title, group_of):
         text = (f"PROGRESS {title}: worst response {groups} cycles, bound {bound} cycles, "
                 f"{env.home.grants} grants, {env.home.writebacks} writebacks, "
                 f"{env.home.snoop_count} snoops")
+        if reached is not None:
+            text += f", {reached()}"
         env.log.info("%s", text)
         print(text, flush=True)
 
@@ -70,7 +72,15 @@ async def test_set_pressure_several_sets(dut):
     def set_of_request(request):
         return f"set {line_of(request.addr) % D.NUM_SET}"
 
-    await finish_with_report(env, "set pressure in four sets", set_of_request)
+    def sets_yielding_together():
+        # The final sweep only snoops, so every WRITEBACK is an eviction or a yield
+        times = [(cycle, line % D.NUM_SET) for cycle, line, *_ in env.home.writeback_log]
+        most = max((len({s for c, s in times if start <= c < start + HOME_LATENCY})
+                    for start, _ in times), default=0)
+        return f"at most {most} sets wrote back within {HOME_LATENCY} cycles"
+
+    await finish_with_report(env, "set pressure in four sets", set_of_request,
+                             sets_yielding_together)
 
 
 # RE-ACQUIRE AFTER A SNOOP WITH NO FREE WAY
@@ -116,7 +126,23 @@ async def test_reacquire_after_snoop_older_head_waiting(dut):
     def kind(request):
         return "waiting line" if request.addr in waiting else "hot line"
 
-    await finish_with_report(env, "re-acquire after a snoop, older heads waiting", kind)
+    def passed_heads():
+        # An acquire of a hot line while a request on a waiting line, older than every
+        # unanswered request of that hot line, is still unanswered
+        requests = [r for r in env.finals if r.addr in hot + waiting]
+        passed = 0
+        for cycle, line, _ in env.home.acquire_log:
+            if line not in hot_lines:
+                continue
+            pending = [r for r in requests if r.deliveries[0][1] < cycle < r.final[0]]
+            own = [r.deliveries[0][1] for r in pending if line_of(r.addr) == line]
+            older = [r for r in pending if r.addr in waiting
+                     and r.deliveries[0][1] < min(own, default=cycle)]
+            passed += bool(older)
+        return f"{passed} hot-line acquires passed an older waiting head"
+
+    await finish_with_report(env, "re-acquire after a snoop, older heads waiting", kind,
+                             passed_heads)
 
 
 # INTEGER HEADS ON THE BANK OF AN FADD STREAM
