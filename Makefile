@@ -29,8 +29,13 @@ include dv/coverage/coverage.mk
 # SymbiYosys proofs.
 include formal/formal.mk
 
+<<<<<<< HEAD
 .PHONY: all ci sim lint lint-verilator lint-slang lint-format format elab test model \
         mutants clean
+=======
+.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format lint-defs format elab test \
+        model mutants clean
+>>>>>>> ver
 
 all: ci
 
@@ -46,7 +51,7 @@ ci:
 	if [ $$status -ne 0 ]; then echo "make ci: FAIL"; else echo "make ci: PASS"; fi; \
 	exit $$status
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-defs
 
 # The leaves are also linted as tops with their own checkers.
 lint-verilator:
@@ -68,6 +73,11 @@ lint-slang:
 	  echo "slang lint $$leaf"; \
 	  $(SLANG_LINT) --top $$leaf -f rtl/rfa.f -f rtl/rfa_sva.f; \
 	done
+
+# The testbench keeps its own encodings, typed from the interface specification. This
+# fails when the RTL headers disagree with them or declare a name the check cannot map.
+lint-defs:
+	$(PYTHON) dv/check_defs.py
 
 # FORMAT
 # lint-format prints what Verible would change in every shipped RTL and checker file and

@@ -2,8 +2,9 @@ Verification plan
 =================
 
 The top-level testbench drives ``rfa_top`` through its ports only. It is written
-from the interface specification and the shared definitions header, never from
-the RTL bodies, and every expected value comes from its own reference model.
+from the interface specification, never from the RTL, and every expected value
+comes from its own reference model. Its encodings are typed from the tables of
+the specification, and ``make lint`` checks that the RTL headers agree with them.
 It runs on cocotb 2.1 with Verilator, with cocotb-coverage for the cover points
 and softfloatpy as the independent FP implementation.
 
@@ -22,12 +23,11 @@ a plain sequence of steps and runs are repeatable from their seed.
    * - Module
      - Contents
    * - ``defs``
-     - the localparams of the definitions header, read when the package is
-       imported, so flit layouts and opcodes follow the RTL include file
+     - opcodes, sizes, statuses, message types, flit layouts, credit counts and
+       the sizes of the unit, typed from the interface specification
    * - ``spec``
-     - every figure and encoding that the header does not carry: operand
-       placement, the register map and reset values, the response bound,
-       barrier words, RAM instance paths for fault injection
+     - operand placement, the register map and reset values, the response
+       bound, barrier words, RAM instance paths for fault injection
    * - ``flits``
      - packing and even parity per 32-bit slice for all seven channels
    * - ``links``
@@ -44,6 +44,21 @@ a plain sequence of steps and runs are repeatable from their seed.
        watchdog and the end-of-test checks
    * - ``coverage``
      - cover points and the coverage report
+
+Encodings
+~~~~~~~~~
+
+``dv/tb/defs.py`` holds every encoding and size the benches use, typed from the
+interface specification, the SECDED row widths included.
+
+``make lint`` runs ``dv/check_defs.py`` (target ``lint-defs``), which reads
+``rtl/rfa_widths.vh`` and ``rtl/rfa_defs.vh`` line by line. A header name
+``RFA_X`` is compared with ``D.X``. Names that the specification does not
+define (way-state, snoop-kind and duplicate-class encodings, the ALU tag width
+and two channel counts inside the unit) are listed in the script and printed as
+not compared. The check fails on a value that differs, on a name with no
+mapping and on a line that is neither a declaration, a comment nor an include
+guard.
 
 Link models
 ~~~~~~~~~~~
@@ -77,9 +92,10 @@ because the unit may still be executing it. After RETRY it backs off for 16 to
 64 cycles and resends. A test can also have a requester send a completed
 request once more, ahead of the flit that acknowledges it, so the unit answers
 it from the response pool. A requester fails the test on a response for a
-sequence it has not sent and on an executed response that differs from an
-earlier one for the same request. A late PROTOCOL_ERROR for a sequence that
-already has a final response is ignored, as the specification allows.
+sequence it has not sent, on a response that no copy of the request asked for
+(see Response counts), and on an executed response that differs from an earlier
+one for the same request. A late PROTOCOL_ERROR for a sequence that already has
+a final response is ignored, as the specification allows.
 
 Home-node model
 ~~~~~~~~~~~~~~~
@@ -138,6 +154,36 @@ Unique responses
    No request ever gets two executed responses with different contents. The
    only allowed difference is a replay answered POISONED after a test has
    flipped two bits in both copies of the response pool.
+
+Response counts
+   For one requester and sequence between two resets, a copy is a flit of that
+   ``(rid, seq)`` that reaches the unit with good parity. A flit dropped or
+   corrupted on ``s_req`` is no copy. The unit answers every copy at most once:
+
+   * a NEW copy exactly once, with PROTOCOL_ERROR, RETRY or its executed
+     response (which a miss timeout can turn into RETRY)
+   * a MERGE copy never, because the original's single response answers both
+   * a REPLAY copy exactly once, with the stored response
+   * a copy outside the window exactly once, with PROTOCOL_ERROR
+
+   A response can also be lost on ``m_rsp``, so only an upper bound holds at
+   every moment. When a response arrives, the responses received for its
+   ``(rid, seq)`` must not outnumber the copies that reached the unit before
+   it, and a response past that fails the test with its rid, seq and cycle.
+   This holds however RETRY, resends, replays of a resend and merges are mixed.
+
+   Whether a copy that arrives while its request is in the unit is merged or
+   replayed depends on when the response was captured, which the ports do not
+   show. That copy may get no response or one. A copy that arrives after the
+   request's first executed response has been received finds its slot DONE
+   (the response is captured before it leaves) or released by an ack, so it
+   gets exactly one. When ``m_rsp`` lost no flit, the end check requires at
+   least one response after the first executed one for each such copy. Copies
+   of the last 200 cycles are left out.
+
+   A raw requester counts against every flit it has sent with the sequence,
+   because a raw test can reuse a sequence and a response is matched to the
+   latest flit. The end check of late copies leaves raw requesters out.
 
 Response bound
    Every executed request is answered within the specification's response
@@ -217,6 +263,13 @@ by side on one model. They are part of CI.
      - default
      - writes and snoops placed a few cycles before and after a MON_ARM on
        the same line
+   * - ``top_spec``
+     - default
+     - SECDED syndromes, quarantine write-back, BAR_STAGE against barrier
+       operations in flight, errors in the cycle of a log clear
+   * - ``top_progress``
+     - default
+     - directed progress cases against the response bound
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
@@ -557,6 +610,99 @@ way at the read-out while the side line waits for one. In ``make test``
 (bench ``top_reach``) the worst latency is 592 cycles on the side line and
 751 on a hot line with four usable ways, and 588 and 2,964 cycles with one.
 
+Bench top_spec
+~~~~~~~~~~~~~~
+
+test_secded_syndrome_every_ram computes SYNDROME from the extended Hamming code
+of the specification and compares it with ERR_LOG. In the cache data it flips
+data bit 0, the poison bit, a random data bit, a random Hamming check bit, the
+overall parity bit, two data bits, and a data bit with a check bit, each in a
+set of its own. The tracker operand RAM, both pool copies and the barrier table
+each get one single and one double flip of data bits. The examples of the
+specification (0x83 and 0xC8) are checked against the test's own code first.
+The writeback slots are left out here (``test_err_log_every_ram`` covers their
+check-bit flips).
+
+test_quarantine_writeback_timing makes a double flip in one granule of a
+resident line, clean in one case and dirty in the other, and reads it. The way
+must be quarantined within one scan round (256 cycles) of the read, a LOAD
+between the quarantine and the write-back must hit, and the WRITEBACK must come
+one round after QUARANTINE_COUNT was seen to rise, within 240 to 320 cycles on
+the idle unit, with the dirty flag and only the flipped granule's poison bit. A
+later ADD must acquire the line again. In ``make test`` the write-backs came
+266 and 267 cycles after the count rose.
+
+test_quarantine_writeback_deferred starts a stream of 384 ADDs from eight
+requesters on another granule of a quarantined line 150 cycles after the
+quarantine, so the chain holds work at the scan's next visit. The WRITEBACK
+must then come at least two rounds after the quarantine, and at most four
+operations that arrived before it may be answered after it (the hold of a
+yield). In ``make test`` it came 777 cycles after the quarantine, after the
+stream had ended at 546. A second line is taken by an INV_RET_DIRTY snoop 64
+cycles after its quarantine. The answer must carry the poison bit of the
+flipped granule, and no WRITEBACK of the line may follow in the next three
+rounds.
+
+test_bar_stage_against_operations_in_flight stages three members, then sends
+four BAR_ARRIVE and one BAR_QUERY on one barrier in five consecutive cycles and
+a BAR_STAGE write of two members whose PREADY cycle is swept from 40 cycles
+after the first flit to 2 cycles before it. For each offset, a position of the
+write in the ``s_req`` order must explain every answer and the RELEASE events,
+with the operations answered before the setup phase ahead of it and those
+arriving after the PREADY cycle behind it. The position found is handed to the
+end-of-test barrier replay. Several positions can fit, because arrivals after
+the first one can give the same answers either side of the write.
+
+test_error_in_cycle_of_log_clear cannot see at the ports in which cycle an
+error is found, so it compares registers with each other. A correctable error
+is swept from 16 cycles before to 2 cycles after the PREADY cycle of a clear,
+with an earlier error already logged, counted or pending. The outcome at each
+offset must be a single step. ERR_LOG and the CORR cause keep an error found in
+the clearing cycle, and CORR_COUNT loses it, so the log and cause steps must
+sit at the same offset, one before the counter's. An unexpected WB_ACK is swept
+the same way against HOME_ERR_LOG and the HOME_ERR cause, which must step at
+the same offset. In ``make test`` the steps were at -8 (ERR_LOG and CORR), -7
+(CORR_COUNT) and -2 (HOME_ERR_LOG and HOME_ERR) cycles from the step that saw
+PREADY.
+
+Bench top_progress
+~~~~~~~~~~~~~~~~~~
+
+Each test drives as hard as the ports allow and checks every executed request
+against the response bound without RETRY (``B`` = 6,030 cycles at ``L`` = 120
+and ``Cr`` = 1), with the home latency at 120 cycles. Each prints the worst
+latency it saw in a line starting ``PROGRESS``.
+
+.. list-table:: Progress tests
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Stimulus
+     - Worst seen in ``make test``
+   * - test_set_pressure_several_sets
+     - four sets with six hot lines each and no snoops, 64 requesters with
+       full windows, WB_ACK 112 cycles after its WRITEBACK
+     - 512 cycles
+   * - test_reacquire_after_snoop_older_head_waiting
+     - four hot lines hold a set and are snooped after every grant, and two
+       more lines of the set join later with older heads waiting for a way
+     - 747 cycles (hot line), 438 (waiting line)
+   * - test_integer_head_on_fadd_bank
+     - a one-word FP64 FADD stream from 56 full windows on bank 3, and ADDs
+       on four resident lines at the same bank
+     - 256 cycles (FADD), 144 (ADD)
+
+These stimuli aim at cases that the derivation of the bound may not count (set
+pressure in several sets at once, a re-acquire that passes an older head, an
+integer head beside the FADD stream). Two of them are also counted at the
+ports and printed. In the first test all four sets wrote back within one
+window of 120 cycles. In the second, 16 acquires of a hot line were sent while
+a request on a waiting line, older than every unanswered request of that hot
+line, was still unanswered. The FADD test does not show at the ports that an
+integer head waited behind the bank hold. No run came near the bound, so the
+tests do not show that the bound holds for these cases.
+
 Cover points
 ------------
 
@@ -705,14 +851,16 @@ Not covered yet
   of each line for the last way is not measured against a bound.
 * A snoop with a bad type cannot be sent, because both codes of the one-bit
   type field are defined.
-* The specification does not give the SECDED code. The error log tests flip
-  only check bits, assumed to sit above the data bits of a RAM word. A single
-  flip goes in the top check bit and a double flip in the two lowest, where
-  every systematic code gives the same syndrome, with or without an overall
-  parity bit.
-* The specification does not say when a quarantined line is written back.
-  The quarantine test checks that no new line fills a quarantined way and
-  that the poison bits leave with the line, not when it leaves.
+* A copy that arrives while its request is in the unit may be merged or
+  replayed, and the ports do not show which. The response count allows it one
+  answer or none, so a merge answered twice passes unless the responses then
+  outnumber the copies.
+* The writeback slots get only check-bit flips (``test_err_log_every_ram``),
+  so their data-bit syndromes are not checked.
+* A victim picked in the cycle of a quarantine request, which the
+  specification lets fill the quarantined way, is not tested.
+* Several errors found in one cycle, and the pick among them in ERR_LOG, are
+  not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
   range (and equal for one stored response), because the entry a request
   takes is not seen at the ports.
