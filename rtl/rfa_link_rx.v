@@ -6,6 +6,7 @@ module rfa_link_rx #(
     parameter integer DROP_BAD = 1,  // drop a flit with a parity error
     parameter integer DROP_CREDIT = 1,  // return a dropped flit's credit at once, never with SYNC
     parameter integer CREDIT_SYNC = 0,  // the sender also sends SYNC flits
+    parameter integer KEEP_BALANCE = 1,  // 0: one return source, credit registered straight out
     parameter integer SYNC_TYPE_LSB = 0,
     parameter integer SYNC_TYPE_W = 1,
     parameter [SYNC_TYPE_W-1:0] SYNC_TYPE = {SYNC_TYPE_W{1'b0}},
@@ -27,7 +28,7 @@ module rfa_link_rx #(
     // RECEIVED FLITS
     output wire             rx_valid,      // credited flit for the buffer
     output wire [PAR_W-1:0] rx_slice_err,
-    output wire             rx_drop,       // flit dropped for parity
+    output wire             rx_drop,       // flit dropped for parity or overfill
 
     // BUFFER
     input wire rx_free  // one buffer freed
@@ -36,7 +37,10 @@ module rfa_link_rx #(
   `include "rfa_defs.vh"
 
   localparam [BALANCE_W-1:0] BALANCE_ZERO = {BALANCE_W{1'b0}};
+  localparam [BALANCE_W-1:0] BALANCE_ONE = {{(BALANCE_W - 1) {1'b0}}, 1'b1};
+  localparam [BALANCE_W-1:0] BALANCE_CREDITS = CREDITS[BALANCE_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [COUNT_W-1:0] COUNT_CREDITS = CREDITS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
 
   // PARITY
@@ -55,68 +59,118 @@ module rfa_link_rx #(
   // A dropped flit is not counted, because its type field cannot be trusted. On a SYNC
   // channel the next SYNC returns its credit.
   wire is_sync = (CREDIT_SYNC != 0) && (s_flit[SYNC_TYPE_LSB+:SYNC_TYPE_W] == SYNC_TYPE);
+  wire sync_good = s_valid && is_sync && !par_err;
+  wire overfill;
 
-  assign rx_drop  = (DROP_BAD != 0) && s_valid && par_err;
+  assign rx_drop  = s_valid && (((DROP_BAD != 0) && par_err) || overfill);
   assign rx_valid = s_valid && !rx_drop && !is_sync;
 
   // SYNC COUNT
   wire [BALANCE_W-1:0] sync_delta;
+  wire credit_next;
+  wire drop_return = (DROP_CREDIT != 0) && rx_drop;
 
   generate
     if (CREDIT_SYNC != 0) begin : g_sync
       reg sync_valid_reg;
       reg [COUNT_W-1:0] sync_count_reg;
+      reg [COUNT_W-1:0] sync_room_reg;  // lost flits the SYNC may claim back
+      reg [COUNT_W-1:0] sync_spare_reg;  // credits the SYNC may withhold
       reg [COUNT_W-1:0] rcv_count_reg;
+      reg [BALANCE_W-1:0] owed_reg;  // signed, counted flits not yet paid back
+
+      // The sender holds no credit when it sends a SYNC, so every credit it has spent is owed
+      // here or was lost on the way, and a flit that arrives with all of them owed was never
+      // paid for. It is taken for a SYNC misread as a credited flit and dropped.
+      wire owed_full = !owed_reg[BALANCE_W-1] && (owed_reg >= BALANCE_CREDITS);
+      wire [COUNT_W-1:0] room = COUNT_CREDITS - owed_reg[COUNT_W-1:0];
+      wire [COUNT_W-1:0] spare = COUNT_CREDITS + owed_reg[COUNT_W-1:0];
+
+      assign overfill = !par_err && !is_sync && owed_full;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           sync_valid_reg <= 1'b0;
-          sync_count_reg <= {COUNT_W{1'b0}};
-          rcv_count_reg  <= {COUNT_W{1'b0}};
+          sync_count_reg <= COUNT_ZERO;
+          sync_room_reg  <= COUNT_ZERO;
+          sync_spare_reg <= COUNT_ZERO;
         end else begin
-          sync_valid_reg <= s_valid && is_sync && !par_err;
+          sync_valid_reg <= sync_good;
           sync_count_reg <= s_flit[SYNC_COUNT_LSB+:COUNT_W];
-          if (sync_valid_reg) begin
-            rcv_count_reg <= sync_count_reg + (rx_valid ? COUNT_ONE : COUNT_ZERO);
-          end else begin
-            rcv_count_reg <= rcv_count_reg + (rx_valid ? COUNT_ONE : COUNT_ZERO);
-          end
+          sync_room_reg  <= room;
+          sync_spare_reg <= spare;
         end
       end
 
-      // The SYNC difference is taken as signed so that a count that is somehow ahead
-      // withholds credits instead of returning 255 of them.
+      // A count ahead of R claims at most the flits that can have been lost, and a count
+      // behind R withholds at most what keeps the owed count at or above -CREDITS.
       wire [COUNT_W-1:0] sync_diff = sync_count_reg - rcv_count_reg;
-      wire sync_negative = sync_diff[COUNT_W-1];
+      wire sync_behind = sync_diff[COUNT_W-1];
+      wire [COUNT_W-1:0] sync_back = COUNT_ZERO - sync_diff;
+      wire [COUNT_W-1:0] sync_take = (sync_diff > sync_room_reg) ? sync_room_reg : sync_diff;
+      wire [COUNT_W-1:0] sync_keep = (sync_back > sync_spare_reg) ? sync_spare_reg : sync_back;
+      wire [COUNT_W-1:0] sync_step = sync_behind ? COUNT_ZERO - sync_keep : sync_take;
+      wire [BALANCE_W-1:0] sync_step_wide = {
+        {(BALANCE_W - COUNT_W) {sync_step[COUNT_W-1]}}, sync_step
+      };
 
-      assign sync_delta = sync_valid_reg
-                        ? {{(BALANCE_W - COUNT_W) {sync_negative}}, sync_diff}
-                        : BALANCE_ZERO;
+      assign sync_delta = sync_valid_reg ? sync_step_wide : BALANCE_ZERO;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rcv_count_reg <= COUNT_ZERO;
+          owed_reg      <= BALANCE_ZERO;
+        end else begin
+          rcv_count_reg <= rcv_count_reg + sync_delta[COUNT_W-1:0]
+                         + (rx_valid ? COUNT_ONE : COUNT_ZERO);
+          owed_reg      <= owed_reg + sync_delta
+                         + (rx_valid ? BALANCE_ONE : BALANCE_ZERO)
+                         + (drop_return ? BALANCE_ONE : BALANCE_ZERO)
+                         - (credit_next ? BALANCE_ONE : BALANCE_ZERO);
+        end
+      end
     end else begin : g_no_sync
+      assign overfill   = 1'b0;
       assign sync_delta = BALANCE_ZERO;
+
+      wire unused_ok = &{1'b0, sync_good};
     end
   endgenerate
 
   // CREDIT RETURN
-  // A freed buffer, a dropped flit and a SYNC difference can land in one cycle, so
-  // returns are summed in a balance and paid out one per cycle.
-  wire drop_return = (DROP_CREDIT != 0) && rx_drop;
-
-  reg [BALANCE_W-1:0] balance_reg;
   reg credit_reg;
-  wire [BALANCE_W-1:0] balance_sum = balance_reg + sync_delta
-                                   + {{(BALANCE_W - 1) {1'b0}}, rx_free}
-                                   + {{(BALANCE_W - 1) {1'b0}}, drop_return};
-  wire withheld = (CREDIT_SYNC != 0) && balance_sum[BALANCE_W-1];
-  wire credit_next = !withheld && (balance_sum != BALANCE_ZERO);
+
+  generate
+    if (KEEP_BALANCE != 0) begin : g_balance
+      // A freed buffer, a dropped flit and a SYNC difference can land in one cycle, so
+      // returns are summed in a balance and paid out one per cycle.
+      reg [BALANCE_W-1:0] balance_reg;
+      wire [BALANCE_W-1:0] balance_sum = balance_reg + sync_delta
+                                       + {{(BALANCE_W - 1) {1'b0}}, rx_free}
+                                       + {{(BALANCE_W - 1) {1'b0}}, drop_return};
+      wire withheld = (CREDIT_SYNC != 0) && balance_sum[BALANCE_W-1];
+
+      assign credit_next = !withheld && (balance_sum != BALANCE_ZERO);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          balance_reg <= BALANCE_ZERO;
+        end else begin
+          balance_reg <= balance_sum - {{(BALANCE_W - 1) {1'b0}}, credit_next};
+        end
+      end
+    end else begin : g_direct
+      assign credit_next = rx_free;
+
+      wire unused_ok = &{1'b0, sync_delta, drop_return};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      balance_reg <= BALANCE_ZERO;
-      credit_reg  <= 1'b0;
+      credit_reg <= 1'b0;
     end else begin
-      balance_reg <= balance_sum - {{(BALANCE_W - 1) {1'b0}}, credit_next};
-      credit_reg  <= credit_next;
+      credit_reg <= credit_next;
     end
   end
 

@@ -14,6 +14,7 @@ module rfa_ingress_sva #(
     input wire                     head_fire,
     input wire                     need_imm,
     input wire [    BALANCE_W-1:0] balance_reg,
+    input wire [    BALANCE_W-1:0] owed_reg,
     input wire                     lk_valid,
     input wire                     lk_alloc,
     input wire                     dq_valid,
@@ -52,6 +53,21 @@ module rfa_ingress_sva #(
   )) >= -BALANCE_LOW) && (int'($signed(
       balance_reg
   )) <= BALANCE_HIGH));
+
+  a_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (int'($signed(
+      owed_reg
+  )) >= -RFA_REQ_CREDITS) && (int'($signed(
+      owed_reg
+  )) <= RFA_REQ_CREDITS));
+
+  // The owed count is the balance plus the flits in the buffer.
+  a_owed_matches_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) int'($signed(
+      owed_reg
+  )) == int'($signed(
+      balance_reg
+  )) + int'(fifo_count) + int'(head_valid_reg));
 
   a_fire_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_fire |-> head_valid_reg);
@@ -127,7 +143,8 @@ bind rfa_ingress rfa_ingress_sva #(
     .head_valid_reg  (head_valid_reg),
     .head_fire       (head_fire),
     .need_imm        (need_imm),
-    .balance_reg     (u_link_rx.balance_reg),
+    .balance_reg     (u_link_rx.g_balance.balance_reg),
+    .owed_reg        (u_link_rx.g_sync.owed_reg),
     .lk_valid        (lk_valid),
     .lk_alloc        (lk_alloc),
     .dq_valid        (dq_valid),
