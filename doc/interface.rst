@@ -257,7 +257,8 @@ unchanged. Every flit of a two-flit message takes its own credit.
    * - ``s_req``
      - mesh
      - 8
-     - when the flit leaves the input buffer, or at once for a dropped flit
+     - when the flit leaves the input buffer (a dropped flit's credit comes
+       back with a SYNC)
    * - ``m_rsp``
      - unit
      - ``RSP_CREDITS``
@@ -363,8 +364,10 @@ corrupted flit cannot be told apart from a corrupted SYNC, and a credit
 returned for a SYNC misread as a request would overfill the receiver.
 
 The unit accepts an ``s_req`` SYNC in any cycle, even with its input buffer
-full, and drops one with a parity error (no count, no credit). The mesh must
-accept a SYNC on ``m_rsp`` and ``m_evt`` in any cycle.
+full, and drops one with a parity error (no count, no credit). The mesh sends
+an ``s_req`` SYNC only while it holds no ``s_req`` credit, counting a credit
+returned in the same cycle. The mesh must accept a SYNC on ``m_rsp`` and
+``m_evt`` in any cycle.
 
 The unit sends a SYNC on ``m_rsp`` or ``m_evt`` when the channel's credit
 counter is below its initial value and nothing (credited flit or SYNC) has
@@ -374,6 +377,57 @@ channel. ``SYNC_IDLE = 0`` stops SYNC flits on both channels. The testbench
 fabric may drop or corrupt SYNC flits like any other flit.
 
 The home-node channels have no SYNC. They are assumed reliable.
+
+Corrupted SYNC on ``s_req``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parity misses two flips in one 32-bit slice, and the opcode and the count of
+a SYNC share the first slice. A SYNC can therefore arrive with a wrong count,
+or read as a credited request. Whatever a good SYNC says, the unit never
+leaves the mesh holding more than 8 ``s_req`` credits.
+
+For this the unit keeps ``O``, the number of credits it owes the mesh: the
+flits counted in ``R`` less the credits returned, which is the flits in its
+input buffer plus the returns not yet made. A credit counts as returned in
+the cycle ``s_req_credit`` is high. Because the mesh holds no credit when it
+sends a SYNC, ``8 - O`` in the cycle the SYNC arrives is exactly the number
+of flits lost since the previous SYNC.
+
+The unit takes the difference ``d = C - R`` of a good SYNC as a signed 8-bit
+number (-128 to 127), with ``R`` and ``O`` taken in the cycle the SYNC
+arrives, and applies it in the next cycle.
+
+.. list-table:: SYNC outcomes on ``s_req``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Count
+     - Outcome
+   * - equal (``d = 0``)
+     - nothing returned
+   * - ahead (``d > 0``)
+     - ``min(d, 8 - O)`` credits returned, and ``R`` and ``O`` grow by the
+       same number
+   * - behind (``d < 0``)
+     - ``min(-d, 8 + O)`` credits withheld: that many of the credits that
+       fall due next (freed buffers, later SYNCs) are not returned. ``R``
+       and ``O`` shrink by the same number.
+
+A correct count is never cut. A count that is too high returns only the
+credits that were lost, and ``R`` then matches the mesh again. A count that
+is too low withholds credits until the next SYNC, whose count is then ahead
+by the withheld number plus any later loss, and which returns them. ``O``
+stays between -8 and 8.
+
+A good credited flit that arrives while ``O`` is 8 cannot have been sent with
+a credit. It is dropped as an overfill: it is not counted, no credit is
+returned for it, and it counts in REQ_PAR_DROPS and sets IRQ cause
+REQ_PARITY like a parity drop. This catches a SYNC that reads as a request
+while the input buffer holds every flit the mesh has sent. A SYNC that reads
+as a request while ``O`` is below 8 is counted and handled as that request.
+Its credit takes the place of one lost flit, so the mesh still holds at most
+8 credits and the next SYNC returns one credit fewer. The request itself is
+beyond what parity protects and is executed like any other.
 
 Flit layouts
 ------------
@@ -1298,7 +1352,7 @@ rewritten therefore counts twice. Both kinds are logged in ERR_LOG.
    * - writeback or snoop data of a poisoned or uncorrectable granule
      - as above
      - poison bit set for that granule
-   * - ``s_req`` parity error
+   * - ``s_req`` parity error or overfill
      - REQ_PAR_DROPS, REQ_PARITY
      - flit dropped, no credit returned (the next SYNC recovers it), no response
    * - bad opcode, size, alignment or window
@@ -1433,7 +1487,7 @@ read zero.
      - [31:0]
      - RO, write clears
      - 0
-     - ``s_req`` flits dropped for parity, SYNC included
+     - ``s_req`` flits dropped for parity (SYNC included) or overfill
    * - 0x02C
      - PROT_ERR_COUNT
      - [31:0]
@@ -1519,7 +1573,7 @@ IRQ causes, one bit each in IRQ_STATUS and IRQ_ENABLE:
      - a PROTOCOL_ERROR response or a bad ack
    * - 5
      - REQ_PARITY
-     - an ``s_req`` parity drop
+     - an ``s_req`` parity or overfill drop
 
 A cause that is set in the same cycle as a W1C write to its IRQ_STATUS bit
 stays set, so no event is lost to a clear.
