@@ -865,6 +865,15 @@ A staging write (register BAR_STAGE) sets the staged member count of a
 barrier. It is applied at once if ``N`` is zero and otherwise when the barrier
 next releases. A second staging write before that replaces the staged value.
 
+A staging write and the barrier operations in flight take effect in one
+serial order. In it the barrier operations keep their ``s_req`` order and the
+staging write sits at a single point. An operation answered on ``m_rsp``
+before the setup phase of the write is ordered before it, and an operation
+whose ``s_req`` flit arrives after the cycle in which PREADY completes the
+write is ordered after it. Between the two the order is free. Each operation
+sees the barrier wholly before or wholly after the write, and the write finds
+``N`` zero or not according to the operations ordered before it.
+
 After reset the barrier table is cleared (``M``, ``N``, ``G`` zero, nothing
 staged) by a walk of 256 cycles that starts when ``rst_n`` rises. Until
 BAR_STATUS.WALK_DONE is set, BAR_ARRIVE and BAR_QUERY are answered RETRY and
@@ -1368,10 +1377,126 @@ rewritten therefore counts twice. Both kinds are logged in ERR_LOG.
      - MISS_TIMEOUT
      - waiting entries RETRY
 
-A failed CAS or CAS128 and every error case leave memory unchanged. A
-quarantined way is never used again until reset, and its line is written back
-with its poison bits. The response pool is kept in two copies in separate
-RAMs, written together.
+A failed CAS or CAS128 and every error case leave memory unchanged. The
+response pool is kept in two copies in separate RAMs, written together.
+
+SECDED code
+~~~~~~~~~~~
+
+Every SRAM row holds a data word of ``k`` bits and ``r`` check bits above
+it: row bit ``i`` is data bit ``i`` for ``i < k``, and row bit ``k + j`` is
+check bit ``j``.
+
+.. list-table:: SRAM rows
+   :header-rows: 1
+
+   * - RAM
+     - RAM field
+     - ``k``
+     - ``r``
+     - Data word
+   * - cache data
+     - 0
+     - 65
+     - 8
+     - granule in bits 63:0, poison bit in bit 64
+   * - tracker operands
+     - 1
+     - 256
+     - 10
+     - operand
+   * - pool copy 0 and copy 1
+     - 2, 3
+     - 131
+     - 9
+     - captured response
+   * - writeback slots
+     - 4
+     - 260
+     - 10
+     - one beat and its four poison bits
+   * - barrier table
+     - 5
+     - 33
+     - 7
+     - barrier row
+
+The code is an extended Hamming code with ``h = r - 1`` Hamming check bits.
+Data bit ``i`` sits at Hamming position ``p(i)``, the ``i``-th integer from 3
+upwards that is not a power of two, counted from 0 (3, 5, 6, 7, 9, 10 and so
+on). The highest position is ``p(k - 1) = k + h``. Check bit ``j``, for
+``j < h``, is the XOR of the data bits whose position has bit ``j`` set.
+Check bit ``h`` gives the whole row, data and check bits, even parity, so a
+row of zeros is a valid word.
+
+On a read the unit recomputes the Hamming check bits. The syndrome ``s`` is
+the XOR of the ``h`` stored and recomputed Hamming check bits, and ``P`` is
+the XOR of every bit of the row as read. The SYNDROME field of ERR_LOG is
+``P * 2^h + s``.
+
+.. list-table:: Syndrome decoding
+   :header-rows: 1
+
+   * - ``P``
+     - ``s``
+     - Meaning
+     - SYNDROME
+   * - 0
+     - 0
+     - no error
+     - not logged
+   * - 1
+     - 0
+     - check bit ``h`` flipped, corrected
+     - ``2^h``
+   * - 1
+     - ``2^j``
+     - check bit ``j`` flipped, corrected
+     - ``2^h + 2^j``
+   * - 1
+     - ``p(i)``
+     - data bit ``i`` flipped, corrected
+     - ``2^h + p(i)``
+   * - 1
+     - above ``k + h``
+     - three or more flips, uncorrectable
+     - ``2^h + s``
+   * - 0
+     - not 0
+     - two flips, uncorrectable
+     - ``s``, which is ``p(a) XOR p(b)`` for data bits ``a`` and ``b``
+
+For example, a flip of bit 0 of a cache data granule gives SYNDROME 0x83, and
+a flip of its poison bit (row bit 64) gives 0xC8. Three or more flips can
+look like one and are then miscorrected.
+
+Quarantine
+~~~~~~~~~~
+
+A cache way whose data read finds an uncorrectable error is marked, and a
+quarantine scan takes it out of use. The scan visits one way per cycle, all
+256 in turn, and runs all the time. At a marked way that still holds its line
+with an empty chain and no scrub read, it quarantines the way.
+QUARANTINE_COUNT counts the quarantined ways. The last usable way of a set is
+never quarantined and keeps its line with the poisoned granules.
+
+A quarantined way is never used for a new line until reset. Its line is
+written back when the scan next comes to the way, one round later at the
+earliest, and finds the line's chain empty and no scrub read on it. If the
+chain holds work at that visit, the scan tries again on its next round. The
+scan waits at a way whose write-back cannot start at once, so a round can
+take longer than 256 cycles. The write-back is a WRITEBACK of the line with
+its dirty flag and poison bits, for a clean line as well, and the way then
+stays empty. Until then requests hit the line as usual (POISONED on a
+poisoned granule). A request that arrives once the write-back has started
+follows the hold rule of a set-pressure yield (Snoop hold) and then waits for
+another way of the set. A line that a snoop takes first leaves with the snoop
+answer. If requests wait for it, it is acquired again into the same way, as
+after any snoop, and written back at a later visit of the scan.
+
+A miss can pick the way as its victim in the cycle in which the scan asks for
+the quarantine. The new line is then filled into the quarantined way, and it
+is written back at the scan's next visit like any line of a quarantined way.
 
 Scrub
 ~~~~~
@@ -1585,9 +1710,17 @@ for writeback slots and 5 for the barrier table. ROW is the row within that
 RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits), for
 writeback slots ``{slot[3:0], beat}`` and for the barrier table the barrier
 ID. For tracker operands and the pool copies it is the entry, which is not
-seen at the ports. SYNDROME is the check-bit syndrome, zero-extended. This
-document does not fix the SECDED code, so the syndrome of a flip in a data
-bit is not given here.
+seen at the ports. SYNDROME is formed as in SECDED code and zero-extended.
+When several errors are found in one cycle, the log takes an uncorrectable
+one before a correctable one, then the lowest RAM field, and within cache
+data the lowest bank.
+
+A W1C write of VALID takes effect at the end of the cycle in which PREADY
+completes the write. An SRAM error found in that cycle is logged as the first
+error after the clear, so VALID stays set and the other fields describe that
+error. An error found in an earlier cycle while VALID is set is not logged,
+as before any clear. HOME_ERR_LOG follows the same rule for home-channel
+errors. Writing 0 to VALID changes nothing.
 
 HOME_ERR_LOG holds the first home-channel error after VALID was cleared.
 CHANNEL is 0 for ``s_hgnt`` and 1 for ``s_snp``. KIND is 0 for a parity error
