@@ -79,9 +79,9 @@ module rfa_link_rx #(
       reg [COUNT_W-1:0] rcv_count_reg;
       reg [BALANCE_W-1:0] owed_reg;  // signed, counted flits not yet paid back
 
-      // The sender holds no credit when it sends a SYNC, so every credit it has spent is owed
-      // here or was lost on the way, and a flit that arrives with all of them owed was never
-      // paid for. It is taken for a SYNC misread as a credited flit and dropped.
+      // The sender holds no credit when it sends a SYNC, so CREDITS less the owed count is the
+      // number of flits lost since the last one. A flit that arrives while every credit is
+      // owed had no credit, and only a SYNC misread as a credited flit can do that.
       wire owed_full = !owed_reg[BALANCE_W-1] && (owed_reg >= BALANCE_CREDITS);
       wire [COUNT_W-1:0] room = COUNT_CREDITS - owed_reg[COUNT_W-1:0];
       wire [COUNT_W-1:0] spare = COUNT_CREDITS + owed_reg[COUNT_W-1:0];
