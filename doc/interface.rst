@@ -357,7 +357,8 @@ trusted. On a good SYNC with count ``C`` the receiver returns
 ``d = (C - R) mod 256`` credits, one per cycle merged with the normal returns,
 and sets ``R = C``. Because the channel keeps its order and ``R`` never counts
 a flit that was not sent, ``d`` is never more than the channel's initial
-credit count.
+credit count. On ``s_req`` the unit also bounds a count that cannot be right
+(Corrupted SYNC on ``s_req``).
 
 We discard corrupted flits rather than return their credits because a
 corrupted flit cannot be told apart from a corrupted SYNC, and a credit
