@@ -70,6 +70,11 @@ module rfa_link_rx_sva #(
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> !s_credit);
 
+  // CORNERS
+  // A good flit dropped because every credit was owed, seen only on s_req.
+  c_overfill :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_drop && (rx_slice_err == '0));
+
 endmodule
 
 bind rfa_link_rx rfa_link_rx_sva #(
