@@ -80,6 +80,7 @@ module rfa_coh_snp #(
   localparam integer LINE_DATA_W = RFA_LINE_BYTES * 8;
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
+  localparam integer SYNC_IDLE_W = 16;
 
   // SNOOP SLOT STATES
   localparam [STATE_W-1:0] SS_FREE = 0;
@@ -96,8 +97,6 @@ module rfa_coh_snp #(
   localparam [SNOOP_KIND_W-1:0] KIND_IDLE = RFA_SK_IDLE;
   localparam [SNOOP_KIND_W-1:0] KIND_CHAIN = RFA_SK_CHAIN;
   localparam [SNOOP_KIND_W-1:0] KIND_PEND = RFA_SK_PEND;
-
-  localparam integer SNPRSP_CNT_W = $clog2(SNPRSP_CREDITS + 1);
 
   // SLOT STATE
   reg [     STATE_W-1:0] state_reg    [0:NUM_SLOT-1];
@@ -209,32 +208,16 @@ module rfa_coh_snp #(
   // M_SNPRSP SENDER
   // Answers are served round-robin. A lowest-slot pick lets a stream of snoops through one
   // slot hold back the answer of a held snoop in another without bound.
-  reg                     send_active_reg;
-  reg  [      SLOT_W-1:0] send_slot_reg;
-  reg                     send_beat_reg;
-  wire                    credit_ok;
-  wire [      SLOT_W-1:0] send_pick = next_slot(slot_answer, send_slot_reg);
-  wire [      SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
-  wire                    send_beat = send_active_reg ? send_beat_reg : 1'b0;
-  wire                    send_want = send_active_reg || (|slot_answer);
-  wire                    send_commit = send_want && credit_ok;
-  wire                    send_last = send_commit && (!data_flag_reg[send_slot] || send_beat);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SNPRSP_CNT_W-1:0] snprsp_count;  // not needed, has_credit is enough
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rfa_credit_cnt #(
-      .INIT(SNPRSP_CREDITS),
-      .MAX (SNPRSP_CREDITS)
-  ) u_snprsp_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .credit    (m_snprsp_credit),
-      .send      (send_commit),
-      .has_credit(credit_ok),
-      .count     (snprsp_count)
-  );
+  reg               send_active_reg;
+  reg  [SLOT_W-1:0] send_slot_reg;
+  reg               send_beat_reg;
+  wire              credit_ok;
+  wire [SLOT_W-1:0] send_pick = next_slot(slot_answer, send_slot_reg);
+  wire [SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
+  wire              send_beat = send_active_reg ? send_beat_reg : 1'b0;
+  wire              send_want = send_active_reg || (|slot_answer);
+  wire              send_commit = send_want && credit_ok;
+  wire              send_last = send_commit && (!data_flag_reg[send_slot] || send_beat);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -264,37 +247,30 @@ module rfa_coh_snp #(
     end
   end
 
-  wire [RFA_SNPRSP_PAR_W-1:0] par_next;
+  // The channel has no SYNC flits, so the timer input is tied off and the count is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFA_CNT_W-1:0] snprsp_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  rfa_parity_gen #(
-      .W(RFA_SNPRSP_W)
-  ) u_snprsp_par (
-      .data(flit_next),
-      .par (par_next)
+  rfa_link_tx #(
+      .FLIT_W    (RFA_SNPRSP_W),
+      .CREDITS   (SNPRSP_CREDITS),
+      .IDLE_W    (SYNC_IDLE_W),
+      .SYNC_FLITS(0)
+  ) u_snprsp_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .has_credit   (credit_ok),
+      .send         (send_commit),
+      .send_flit    (flit_next),
+      .cfg_sync_idle({SYNC_IDLE_W{1'b0}}),
+      .sync_count   (snprsp_sent),
+      .sync_flit    ({RFA_SNPRSP_W{1'b0}}),
+      .m_valid      (m_snprsp_valid),
+      .m_flit       (m_snprsp_flit),
+      .m_par        (m_snprsp_par),
+      .m_credit     (m_snprsp_credit)
   );
-
-  reg                        out_valid_reg;
-  reg [    RFA_SNPRSP_W-1:0] out_flit_reg;
-  reg [RFA_SNPRSP_PAR_W-1:0] out_par_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-    end else begin
-      out_valid_reg <= send_commit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (send_commit) begin
-      out_flit_reg <= flit_next;
-      out_par_reg  <= par_next;
-    end
-  end
-
-  assign m_snprsp_valid = out_valid_reg;
-  assign m_snprsp_flit  = out_flit_reg;
-  assign m_snprsp_par   = out_par_reg;
 
   // SNOOP LINK
   // A snoop's credit goes back when its slot frees, and at once when it is dropped.

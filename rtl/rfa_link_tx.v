@@ -5,6 +5,7 @@ module rfa_link_tx #(
     parameter integer CREDITS = 8,
     parameter integer IDLE_W = 16,
     parameter integer COUNT_W = `RFA_CNT_W,
+    parameter integer SYNC_FLITS = 1,  // 0 leaves out the SYNC flits and the running count
     parameter integer SLICE_W = 32,  // link layer parity slice
     parameter integer PAR_W = (FLIT_W + SLICE_W - 1) / SLICE_W  // derived, leave at default
 ) (
@@ -56,7 +57,8 @@ module rfa_link_tx #(
   reg [IDLE_W-1:0] idle_reg;
   wire [IDLE_W-1:0] idle_through = m_valid ? {IDLE_W{1'b0}}
                                  : ((&idle_reg) ? idle_reg : idle_reg + IDLE_ONE);
-  wire sync_due = (cfg_sync_idle != {IDLE_W{1'b0}}) && (credit_count < CREDIT_INIT)
+  wire sync_due = (SYNC_FLITS != 0) && (cfg_sync_idle != {IDLE_W{1'b0}})
+               && (credit_count < CREDIT_INIT)
                && (idle_through >= cfg_sync_idle);
 
   wire sync_send = !send && sync_due;
@@ -82,7 +84,7 @@ module rfa_link_tx #(
     end else begin
       m_valid  <= send || sync_send;
       idle_reg <= idle_through;
-      if (send) begin
+      if (send && (SYNC_FLITS != 0)) begin
         sync_count <= sync_count + COUNT_ONE;
       end
     end

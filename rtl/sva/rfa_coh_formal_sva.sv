@@ -161,7 +161,7 @@ bind rfa_coh rfa_coh_formal_sva #(
     .co_rdo_dest       (co_rdo_dest),
     .ca_rdo_data_valid (ca_rdo_data_valid),
     .ca_rdo_dest       (ca_rdo_dest),
-    .credit_count      (u_snp.snprsp_count),
+    .credit_count      (u_snp.u_snprsp_tx.credit_count),
     .m_snprsp_credit   (m_snprsp_credit),
     .ca_mb_alloc       (ca_mb_alloc),
     .ca_mb_set         (ca_mb_set),

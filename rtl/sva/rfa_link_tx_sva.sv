@@ -1,13 +1,14 @@
 // Assertions for rfa_link_tx.
 `include "rfa_widths.vh"
 module rfa_link_tx_sva #(
-    parameter integer FLIT_W   = `RFA_RSP_W,
-    parameter integer PAR_W    = `RFA_RSP_PAR_W,
-    parameter integer CREDITS  = 8,
-    parameter integer CREDIT_W = 4,
-    parameter integer IDLE_W   = 16,
-    parameter integer COUNT_W  = `RFA_CNT_W,
-    parameter integer SLICE_W  = 32
+    parameter integer FLIT_W     = `RFA_RSP_W,
+    parameter integer PAR_W      = `RFA_RSP_PAR_W,
+    parameter integer CREDITS    = 8,
+    parameter integer CREDIT_W   = 4,
+    parameter integer IDLE_W     = 16,
+    parameter integer COUNT_W    = `RFA_CNT_W,
+    parameter integer SYNC_FLITS = 1,
+    parameter integer SLICE_W    = 32
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -45,18 +46,19 @@ module rfa_link_tx_sva #(
       send || sync_send
   ));
 
+  // Without SYNC flits the running count stays at zero.
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 sync_count == $past(
       sync_count
   ) + COUNT_W'($past(
-      send
+      send && (SYNC_FLITS != 0)
   )));
 
   // SYNC FLITS
   // A SYNC needs a missing credit and an idle wire, so it never follows a flit directly.
   a_sync_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-    sync_send |-> cfg_sync_idle != '0);
+    sync_send |-> (cfg_sync_idle != '0) && (SYNC_FLITS != 0));
 
   a_sync_missing_credit :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -83,13 +85,14 @@ module rfa_link_tx_sva #(
 endmodule
 
 bind rfa_link_tx rfa_link_tx_sva #(
-    .FLIT_W  (FLIT_W),
-    .PAR_W   (PAR_W),
-    .CREDITS (CREDITS),
-    .CREDIT_W(CREDIT_W),
-    .IDLE_W  (IDLE_W),
-    .COUNT_W (COUNT_W),
-    .SLICE_W (SLICE_W)
+    .FLIT_W    (FLIT_W),
+    .PAR_W     (PAR_W),
+    .CREDITS   (CREDITS),
+    .CREDIT_W  (CREDIT_W),
+    .IDLE_W    (IDLE_W),
+    .COUNT_W   (COUNT_W),
+    .SYNC_FLITS(SYNC_FLITS),
+    .SLICE_W   (SLICE_W)
 ) u_rfa_link_tx_sva (
     .clk          (clk),
     .rst_n        (rst_n),
