@@ -113,57 +113,16 @@ module rfa_coh #(
   `include "rfa_defs.vh"
 
   localparam integer MB_INDEX_W = (NUM_MB > 1) ? $clog2(NUM_MB) : 1;
-  localparam integer HGNT_FIFO_W = RFA_HGNT_W + RFA_HGNT_PAR_W;
-  localparam integer HGNT_COUNT_W = $clog2(RFA_HGNT_CREDITS + 1);
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
   localparam integer SNP_SLOT_W = $clog2(NUM_SNP_SLOT);
-  localparam integer RDO_DEST_W = RFA_MB_W + 1;
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
   localparam integer WB_ROW_W = RFA_WB_DATA_W + RFA_WB_CHECK_W;
   localparam integer WB_ADDR_W = MB_INDEX_W + 1;
-  localparam [NUM_MB-1:0] MB_ONE = 1;
-  localparam [NUM_SNP_SLOT-1:0] SNP_ONE = 1;
 
   // HOME ERROR LOG FIELDS
   localparam KIND_PARITY = 1'b0;
   localparam KIND_UNEXPECTED = 1'b1;
-
-  function [MB_INDEX_W-1:0] lowest_mb;
-    input [NUM_MB-1:0] vector;
-    integer k;
-    begin
-      lowest_mb = {MB_INDEX_W{1'b0}};
-      for (k = NUM_MB - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest_mb = k[MB_INDEX_W-1:0];
-      end
-    end
-  endfunction
-
-  function [SNP_SLOT_W-1:0] lowest_snp;
-    input [NUM_SNP_SLOT-1:0] vector;
-    integer k;
-    begin
-      lowest_snp = {SNP_SLOT_W{1'b0}};
-      for (k = NUM_SNP_SLOT - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest_snp = k[SNP_SLOT_W-1:0];
-      end
-    end
-  endfunction
-
-  // Round-robin pick, starting after the slot served last.
-  function [SNP_SLOT_W-1:0] next_snp;
-    input [NUM_SNP_SLOT-1:0] vector;
-    input [SNP_SLOT_W-1:0] last;
-    reg [NUM_SNP_SLOT-1:0] after;
-    integer k;
-    begin
-      for (k = 0; k < NUM_SNP_SLOT; k = k + 1) begin
-        after[k] = vector[k] && (k[SNP_SLOT_W-1:0] > last);
-      end
-      next_snp = (|after) ? lowest_snp(after) : lowest_snp(vector);
-    end
-  endfunction
 
   // WRITEBACK SLOT STATUS
   wire [                NUM_MB-1:0] wb_free;
@@ -191,137 +150,65 @@ module rfa_coh #(
   wire [             RFA_WAY_W-1:0] head_way;
   wire [NUM_SNP_SLOT*SET_WAY_W-1:0] snp_hold_set_way;
   wire [          NUM_SNP_SLOT-1:0] snp_fill_wait;
+  wire [          NUM_SNP_SLOT-1:0] snp_look;
 
   // YIELD ACCEPT
   reg                               yield_busy_reg;
   assign co_yld_ready = !yield_busy_reg && yield_room;
-  wire                      yield_accept = ca_yld_valid && co_yld_ready;
-  wire                      vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire                   yield_accept = ca_yld_valid && co_yld_ready;
+  wire                   vic_alloc = ca_mb_alloc && ca_vic_valid;
 
-  // S_HGNT RECEIVER AND INPUT QUEUE
-  // A flit with a parity error is queued with its slice errors and judged at the head,
-  // because a GRANT beat with bad data slices is still used.
-  wire                      hgnt_push;
-  wire [RFA_HGNT_PAR_W-1:0] hgnt_slice_err;
-  wire [   HGNT_FIFO_W-1:0] hgnt_head;
-  wire                      hgnt_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                      hgnt_drop;  // never set, nothing is dropped on arrival
-  wire                      hgnt_full;  // read by the checker only, the home node holds credits
-  wire [  HGNT_COUNT_W-1:0] hgnt_count;  // not needed, the home node keeps the credit count
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                      hgnt_pop;
+  // GRANT CHANNEL
+  wire [ MB_INDEX_W-1:0] head_slot;
+  wire                   head_beat;
+  wire                   grant_fill;
+  wire                   retry_take;
+  wire                   credit_take;
+  wire                   wb_ack_take;
+  wire                   fill_done;
+  wire [ MB_INDEX_W-1:0] fill_slot;
+  wire                   head_par_err;
+  wire                   head_unexpected;
+  wire [HOME_TYPE_W-1:0] head_type;
+  wire [   RFA_MB_W-1:0] head_tag;
 
-  rfa_link_rx #(
-      .FLIT_W     (RFA_HGNT_W),
-      .CREDITS    (RFA_HGNT_CREDITS),
-      .DROP_BAD   (0),
-      .DROP_CREDIT(0)
-  ) u_hgnt_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_valid     (s_hgnt_valid),
-      .s_flit      (s_hgnt_flit),
-      .s_par       (s_hgnt_par),
-      .s_credit    (s_hgnt_credit),
-      .rx_valid    (hgnt_push),
-      .rx_slice_err(hgnt_slice_err),
-      .rx_drop     (hgnt_drop),
-      .rx_free     (hgnt_pop)
+  rfa_coh_grant #(
+      .NUM_MB     (NUM_MB),
+      .HOME_TYPE_W(HOME_TYPE_W)
+  ) u_grant (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_hgnt_valid   (s_hgnt_valid),
+      .s_hgnt_flit    (s_hgnt_flit),
+      .s_hgnt_par     (s_hgnt_par),
+      .s_hgnt_credit  (s_hgnt_credit),
+      .head_slot      (head_slot),
+      .head_beat      (head_beat),
+      .head_wait      (head_wait),
+      .head_beat1     (head_beat1),
+      .head_park      (head_park),
+      .head_vic_pend  (head_vic_pend),
+      .head_set       (head_set),
+      .head_way       (head_way),
+      .wb_sent        (wb_sent),
+      .grant_fill     (grant_fill),
+      .retry_take     (retry_take),
+      .credit_take    (credit_take),
+      .wb_ack_take    (wb_ack_take),
+      .co_fill_valid  (co_fill_valid),
+      .co_fill_set    (co_fill_set),
+      .co_fill_way    (co_fill_way),
+      .co_fill_beat   (co_fill_beat),
+      .co_fill_data   (co_fill_data),
+      .co_fill_poison (co_fill_poison),
+      .ca_fill_ready  (ca_fill_ready),
+      .fill_done      (fill_done),
+      .fill_slot      (fill_slot),
+      .head_par_err   (head_par_err),
+      .head_unexpected(head_unexpected),
+      .head_type      (head_type),
+      .head_tag       (head_tag)
   );
-
-  rfa_fifo #(
-      .DEPTH(RFA_HGNT_CREDITS),
-      .WIDTH(HGNT_FIFO_W)
-  ) u_hgnt_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (hgnt_push),
-      .push_data({hgnt_slice_err, s_hgnt_flit}),
-      .pop      (hgnt_pop),
-      .head     (hgnt_head),
-      .full     (hgnt_full),
-      .empty    (hgnt_empty),
-      .count    (hgnt_count)
-  );
-
-  wire [RFA_HGNT_W-1:0] head_flit = hgnt_head[RFA_HGNT_W-1:0];
-  wire [RFA_HGNT_PAR_W-1:0] head_slice_err = hgnt_head[HGNT_FIFO_W-1:RFA_HGNT_W];
-  wire head_any_err = |head_slice_err;
-
-  // GRANT CHANNEL HEAD
-  // A tag past the last miss buffer, possible only in a build with fewer buffers than the
-  // tag field can name, matches no buffer and is logged as unexpected.
-  wire [HOME_TYPE_W-1:0] head_type = head_flit[RFA_HGNT_TYPE_LSB+:HOME_TYPE_W];
-  wire [RFA_MB_W-1:0] head_tag = head_flit[RFA_HGNT_TAG_LSB+:RFA_MB_W];
-  wire [MB_INDEX_W-1:0] head_slot = head_tag[MB_INDEX_W-1:0];
-  wire head_tag_known = ({{(32 - RFA_MB_W) {1'b0}}, head_tag} < NUM_MB);
-  wire head_beat = head_flit[RFA_HGNT_BEAT_LSB];
-  wire [RFA_BEAT_W-1:0] head_data = head_flit[RFA_HGNT_DATA_LSB+:RFA_BEAT_W];
-  wire [BEAT_GRAN-1:0] head_poison = head_flit[RFA_HGNT_POISON_LSB+:BEAT_GRAN];
-  wire head_hdr_err = head_slice_err[0];
-  wire head_data_err = |head_slice_err[RFA_HGNT_PAR_W-1:1];
-  wire head_valid = !hgnt_empty;
-
-  wire head_is_grant = (head_type == RFA_HGNT_GRANT);
-  wire grant_expected = head_tag_known && (head_beat ? head_beat1 : head_wait);
-  wire grant_take = head_valid && !head_hdr_err && head_is_grant && grant_expected;
-
-  // The fill of a way waits until its victim has been read out.
-  reg fill_valid_reg;
-  wire grant_stall = grant_take && (head_vic_pend || fill_valid_reg);
-  wire grant_fill = grant_take && !grant_stall;
-  assign hgnt_pop = head_valid && !grant_stall;
-
-  wire retry_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_RETRY)
-                 && head_tag_known && head_wait;
-  wire credit_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_CREDIT)
-                  && head_tag_known && head_park;
-  wire wb_ack_take = hgnt_pop && !head_any_err && (head_type == RFA_HGNT_WB_ACK)
-                  && head_tag_known && wb_sent[head_slot];
-
-  // A GRANT beat with bad data slices is still used, with every granule poisoned. Every
-  // other parity error drops the flit.
-  wire head_par_err = hgnt_pop && head_any_err;
-  wire head_unexpected = hgnt_pop && !head_any_err && !grant_fill && !retry_take
-                      && !credit_take && !wb_ack_take;
-
-  // FILLS
-  reg [RFA_SET_W-1:0] fill_set_reg;
-  reg [RFA_WAY_W-1:0] fill_way_reg;
-  reg fill_beat_reg;
-  reg [RFA_BEAT_W-1:0] fill_data_reg;
-  reg [BEAT_GRAN-1:0] fill_poison_reg;
-  reg [MB_INDEX_W-1:0] fill_mb_reg;
-  wire fill_done = fill_valid_reg && ca_fill_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_valid_reg <= 1'b0;
-    end else if (grant_fill) begin
-      fill_valid_reg <= 1'b1;
-    end else if (fill_done) begin
-      fill_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (grant_fill) begin
-      fill_set_reg    <= head_set;
-      fill_way_reg    <= head_way;
-      fill_beat_reg   <= head_beat;
-      fill_data_reg   <= head_data;
-      fill_poison_reg <= head_poison | {BEAT_GRAN{head_data_err}};
-      fill_mb_reg     <= head_slot;
-    end
-  end
-
-  assign co_fill_valid  = fill_valid_reg;
-  assign co_fill_set    = fill_set_reg;
-  assign co_fill_way    = fill_way_reg;
-  assign co_fill_beat   = fill_beat_reg;
-  assign co_fill_data   = fill_data_reg;
-  assign co_fill_poison = fill_poison_reg;
 
   // READ-OUT RETURN TO WRITEBACK SLOTS
   wire rdo_wb_return = ca_rdo_data_valid && !ca_rdo_dest[RDO_SNOOP_BIT];
@@ -368,10 +255,11 @@ module rfa_coh #(
       .retry_take        (retry_take),
       .credit_take       (credit_take),
       .fill_done         (fill_done),
-      .fill_beat         (fill_beat_reg),
-      .fill_slot         (fill_mb_reg),
+      .fill_beat         (co_fill_beat),
+      .fill_slot         (fill_slot),
       .rdo_wb_return     (rdo_wb_return),
       .rdo_wb_return_slot(rdo_wb_return_slot),
+      .snp_look          (snp_look),
       .snp_hold_set_way  (snp_hold_set_way),
       .snp_fill_wait     (snp_fill_wait),
       .co_tmo_valid      (co_tmo_valid),
@@ -440,6 +328,7 @@ module rfa_coh #(
   wire [NUM_SNP_SLOT-1:0] snp_hold_ack;
   wire [NUM_SNP_SLOT-1:0] snp_rdo_req;
   wire [NUM_SNP_SLOT-1:0] snp_rdo_ack;
+  wire [NUM_SNP_SLOT-1:0] snp_rdo_taken;
   wire snp_par_err;
   wire [HOME_TYPE_W-1:0] snp_err_type;
   wire [RFA_SNP_ID_W-1:0] snp_err_id;
@@ -486,9 +375,11 @@ module rfa_coh #(
       .tr_hold_done_valid(tr_hold_done_valid),
       .tr_hold_done_set  (tr_hold_done_set),
       .tr_hold_done_way  (tr_hold_done_way),
+      .snp_look          (snp_look),
       .snp_rdo_req       (snp_rdo_req),
-      .snp_rdo_ack       (snp_rdo_ack),
       .snp_fill_wait     (snp_fill_wait),
+      .snp_rdo_ack       (snp_rdo_ack),
+      .snp_rdo_taken     (snp_rdo_taken),
       .ca_rdo_data_valid (ca_rdo_data_valid),
       .ca_rdo_dest       (ca_rdo_dest),
       .ca_rdo_data       (ca_rdo_data),
@@ -499,145 +390,53 @@ module rfa_coh #(
       .snp_err_id        (snp_err_id)
   );
 
-  // HOLD REQUESTS
-  // One hold per cycle goes to the tracker, the yield ahead of snoops. The slot's {set, way}
-  // is taken through its one-hot acknowledge.
-  reg hold_valid_reg;
-  reg [RFA_SET_W-1:0] hold_set_reg;
-  reg [RFA_WAY_W-1:0] hold_way_reg;
-  wire hold_snp_any = |snp_hold_req;
-  wire [SNP_SLOT_W-1:0] hold_snp_slot = lowest_snp(snp_hold_req);
-  wire [NUM_SNP_SLOT-1:0] hold_snp_pick = hold_snp_any ? (SNP_ONE << hold_snp_slot) : {NUM_SNP_SLOT{1'b0}};
-  reg [SET_WAY_W-1:0] hold_snp_set_way;
-
-  assign yield_hold_ack = yield_hold_pend_reg;
-  assign snp_hold_ack   = yield_hold_pend_reg ? {NUM_SNP_SLOT{1'b0}} : hold_snp_pick;
-
-  always @(*) begin : p_hold_select
-    integer s;
-    hold_snp_set_way = {SET_WAY_W{1'b0}};
-    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
-      hold_snp_set_way = hold_snp_set_way
-                       | (snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W] & {SET_WAY_W{hold_snp_pick[s]}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_reg <= 1'b0;
-    end else begin
-      hold_valid_reg <= yield_hold_pend_reg || hold_snp_any;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (yield_hold_pend_reg) begin
-      hold_set_reg <= yield_set_reg;
-      hold_way_reg <= yield_way_reg;
-    end else begin
-      hold_set_reg <= hold_snp_set_way[RFA_WAY_W+:RFA_SET_W];
-      hold_way_reg <= hold_snp_set_way[RFA_WAY_W-1:0];
-    end
-  end
-
-  assign co_hold_valid = hold_valid_reg;
-  assign co_hold_set   = hold_set_reg;
-  assign co_hold_way   = hold_way_reg;
-
-  // READ-OUT REQUESTS
-  // Snoop read-outs go first, round-robin among the slots, so a stream of snoops through
-  // one slot cannot starve the read-out of another. A new request is loaded only into an
-  // empty register.
+  // HOLD AND READ-OUT REQUESTS
   wire [NUM_MB-1:0] wb_rdo_req;
   wire [NUM_MB*SET_WAY_W-1:0] wb_rdo_set_way;
   wire [NUM_MB-1:0] wb_rdo_lose;
   wire wb_rdo_room;
+  wire [NUM_MB-1:0] wb_rdo_ack;
+  wire wb_rdo_issued;
+  wire rdo_load_alloc;
 
-  reg rdo_valid_reg;
-  reg [RFA_SET_W-1:0] rdo_set_reg;
-  reg [RFA_WAY_W-1:0] rdo_way_reg;
-  reg [RDO_DEST_W-1:0] rdo_dest_reg;
-  reg rdo_lose_reg;
+  rfa_coh_rdo #(
+      .NUM_MB      (NUM_MB),
+      .NUM_SNP_SLOT(NUM_SNP_SLOT)
+  ) u_rdo (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .yield_hold_pend (yield_hold_pend_reg),
+      .yield_set       (yield_set_reg),
+      .yield_way       (yield_way_reg),
+      .yield_hold_ack  (yield_hold_ack),
+      .co_hold_valid   (co_hold_valid),
+      .co_hold_set     (co_hold_set),
+      .co_hold_way     (co_hold_way),
+      .snp_hold_req    (snp_hold_req),
+      .snp_hold_set_way(snp_hold_set_way),
+      .snp_hold_ack    (snp_hold_ack),
+      .snp_rdo_req     (snp_rdo_req),
+      .snp_rdo_ack     (snp_rdo_ack),
+      .snp_rdo_taken   (snp_rdo_taken),
+      .wb_rdo_req      (wb_rdo_req),
+      .wb_rdo_set_way  (wb_rdo_set_way),
+      .wb_rdo_lose     (wb_rdo_lose),
+      .wb_rdo_room     (wb_rdo_room),
+      .wb_rdo_ack      (wb_rdo_ack),
+      .wb_rdo_issued   (wb_rdo_issued),
+      .vic_alloc       (vic_alloc),
+      .alloc_slot      (alloc_slot),
+      .ca_mb_set       (ca_mb_set),
+      .ca_mb_way       (ca_mb_way),
+      .rdo_load_alloc  (rdo_load_alloc),
+      .co_rdo_valid    (co_rdo_valid),
+      .co_rdo_set      (co_rdo_set),
+      .co_rdo_way      (co_rdo_way),
+      .co_rdo_dest     (co_rdo_dest),
+      .co_rdo_lose     (co_rdo_lose),
+      .ca_rdo_ready    (ca_rdo_ready)
+  );
 
-  reg [SNP_SLOT_W-1:0] rdo_snp_last_reg;
-  wire rdo_snp_any = |snp_rdo_req;
-  wire [SNP_SLOT_W-1:0] rdo_snp_slot = next_snp(snp_rdo_req, rdo_snp_last_reg);
-  wire [    NUM_SNP_SLOT-1:0] rdo_snp_pick = rdo_snp_any ? (SNP_ONE << rdo_snp_slot) : {NUM_SNP_SLOT{1'b0}};
-  wire rdo_wb_any = (|wb_rdo_req) && wb_rdo_room;
-  wire [MB_INDEX_W-1:0] rdo_wb_slot = lowest_mb(wb_rdo_req);
-  wire [NUM_MB-1:0] rdo_wb_pick = (|wb_rdo_req) ? (MB_ONE << rdo_wb_slot) : {NUM_MB{1'b0}};
-  wire rdo_load_snp = !rdo_valid_reg && rdo_snp_any;
-  wire rdo_load_wb = !rdo_valid_reg && !rdo_snp_any && rdo_wb_any;
-  wire rdo_load_alloc = !rdo_valid_reg && !rdo_snp_any && !(|wb_rdo_req) && vic_alloc
-                     && wb_rdo_room;
-  wire rdo_issued = rdo_valid_reg && ca_rdo_ready;
-  wire wb_rdo_issued = rdo_issued && !rdo_dest_reg[RDO_SNOOP_BIT];
-  reg [SET_WAY_W-1:0] rdo_snp_set_way;
-  reg [SET_WAY_W-1:0] rdo_wb_set_way;
-  reg rdo_wb_lose;
-
-  always @(*) begin : p_rdo_select
-    integer s;
-    integer i;
-    rdo_snp_set_way = {SET_WAY_W{1'b0}};
-    for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
-      rdo_snp_set_way = rdo_snp_set_way
-                      | (snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W] & {SET_WAY_W{rdo_snp_pick[s]}});
-    end
-    rdo_wb_set_way = {SET_WAY_W{1'b0}};
-    rdo_wb_lose    = 1'b0;
-    for (i = 0; i < NUM_MB; i = i + 1) begin
-      rdo_wb_set_way = rdo_wb_set_way
-                     | (wb_rdo_set_way[SET_WAY_W*i+:SET_WAY_W] & {SET_WAY_W{rdo_wb_pick[i]}});
-      rdo_wb_lose = rdo_wb_lose | (wb_rdo_lose[i] & rdo_wb_pick[i]);
-    end
-  end
-
-  assign snp_rdo_ack = rdo_load_snp ? rdo_snp_pick : {NUM_SNP_SLOT{1'b0}};
-  wire [NUM_MB-1:0] wb_rdo_ack = rdo_load_wb ? rdo_wb_pick : {NUM_MB{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdo_snp_last_reg <= {SNP_SLOT_W{1'b0}};
-    end else if (rdo_load_snp) begin
-      rdo_snp_last_reg <= rdo_snp_slot;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdo_valid_reg <= 1'b0;
-    end else if (rdo_load_snp || rdo_load_wb || rdo_load_alloc) begin
-      rdo_valid_reg <= 1'b1;
-    end else if (rdo_issued) begin
-      rdo_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rdo_load_snp) begin
-      rdo_set_reg  <= rdo_snp_set_way[RFA_WAY_W+:RFA_SET_W];
-      rdo_way_reg  <= rdo_snp_set_way[RFA_WAY_W-1:0];
-      rdo_dest_reg <= {1'b1, {(RFA_MB_W - SNP_SLOT_W) {1'b0}}, rdo_snp_slot};
-      rdo_lose_reg <= 1'b1;
-    end else if (rdo_load_wb) begin
-      rdo_set_reg  <= rdo_wb_set_way[RFA_WAY_W+:RFA_SET_W];
-      rdo_way_reg  <= rdo_wb_set_way[RFA_WAY_W-1:0];
-      rdo_dest_reg <= {1'b0, {(RFA_MB_W - MB_INDEX_W) {1'b0}}, rdo_wb_slot};
-      rdo_lose_reg <= rdo_wb_lose;
-    end else if (rdo_load_alloc) begin
-      rdo_set_reg  <= ca_mb_set;
-      rdo_way_reg  <= ca_mb_way;
-      rdo_dest_reg <= {1'b0, {(RFA_MB_W - MB_INDEX_W) {1'b0}}, alloc_slot};
-      rdo_lose_reg <= 1'b0;
-    end
-  end
-
-  assign co_rdo_valid = rdo_valid_reg;
-  assign co_rdo_set   = rdo_set_reg;
-  assign co_rdo_way   = rdo_way_reg;
-  assign co_rdo_dest  = rdo_dest_reg;
-  assign co_rdo_lose  = rdo_lose_reg;
 
   // WRITEBACK RAM
   // Row {slot, beat}: one beat, its poison bits and the check bits.

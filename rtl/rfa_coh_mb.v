@@ -59,6 +59,7 @@ module rfa_coh_mb #(
     input wire [MB_INDEX_W-1:0] rdo_wb_return_slot,
 
     // FILL WAIT OF HELD SNOOPS
+    input  wire [                        NUM_SNP_SLOT-1:0] snp_look,
     input  wire [NUM_SNP_SLOT*(`RFA_SET_W+`RFA_WAY_W)-1:0] snp_hold_set_way,
     output reg  [                        NUM_SNP_SLOT-1:0] snp_fill_wait,
 
@@ -285,17 +286,39 @@ module rfa_coh_mb #(
   // left the miss buffer. Asked earlier, it would sit in the read-out register while the
   // cache waits for that fill, and victim read-outs that other grants wait for would queue
   // behind it.
+  //
+  // The buffers a slot waits for are fixed in the cycle after its tag lookup, when the
+  // slot's {set, way} is first registered. A buffer allocated on the way after that is not
+  // waited for, so a run of allocations on a held way cannot keep the snoop read-out behind
+  // writeback read-outs.
+  localparam integer WAIT_W = NUM_SNP_SLOT * NUM_MB;
+
+  reg [NUM_SNP_SLOT-1:0] look_done_reg;
+  reg [      WAIT_W-1:0] fill_mask_reg;
+  reg [      WAIT_W-1:0] fill_mask_next;
+  reg [      WAIT_W-1:0] way_busy;
+
   always @(*) begin : p_fill_wait
     integer s;
     integer i;
     for (s = 0; s < NUM_SNP_SLOT; s = s + 1) begin
-      snp_fill_wait[s] = 1'b0;
       for (i = 0; i < NUM_MB; i = i + 1) begin
-        if (!mb_free_vec[i]
-            && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W])) begin
-          snp_fill_wait[s] = 1'b1;
-        end
+        way_busy[NUM_MB*s+i] = !mb_free_vec[i]
+            && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W]);
+        fill_mask_next[NUM_MB*s+i] = look_done_reg[s] ? way_busy[NUM_MB*s+i]
+                                                      : (fill_mask_reg[NUM_MB*s+i] && !mb_free_vec[i]);
       end
+      snp_fill_wait[s] = |fill_mask_next[NUM_MB*s+:NUM_MB];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_done_reg <= {NUM_SNP_SLOT{1'b0}};
+      fill_mask_reg <= {WAIT_W{1'b0}};
+    end else begin
+      look_done_reg <= snp_look;
+      fill_mask_reg <= fill_mask_next;
     end
   end
 

@@ -58,9 +58,11 @@ module rfa_coh_snp #(
     input  wire [                      `RFA_WAY_W-1:0] tr_hold_done_way,
 
     // READ-OUTS
+    output wire [NUM_SLOT-1:0] snp_look,  // the slot is in the tag stage this cycle
     output wire [NUM_SLOT-1:0] snp_rdo_req,
     input wire [NUM_SLOT-1:0] snp_fill_wait,  // a miss buffer still fills the slot's way
     input wire [NUM_SLOT-1:0] snp_rdo_ack,
+    input wire [NUM_SLOT-1:0] snp_rdo_taken,  // the cache took the slot's read-out
     input wire ca_rdo_data_valid,
     input wire [`RFA_MB_W:0] ca_rdo_dest,
     input wire [`RFA_LINE_BYTES*8-1:0] ca_rdo_data,
@@ -110,6 +112,7 @@ module rfa_coh_snp #(
   reg                    hold_sent_reg[0:NUM_SLOT-1];
   reg                    hold_pend_reg[0:NUM_SLOT-1];
   reg                    rdo_pend_reg [0:NUM_SLOT-1];
+  reg                    rdo_due_reg  [0:NUM_SLOT-1];
   reg                    data_flag_reg[0:NUM_SLOT-1];
   reg                    dirty_reg    [0:NUM_SLOT-1];
   reg [ LINE_DATA_W-1:0] data_reg     [0:NUM_SLOT-1];
@@ -118,6 +121,7 @@ module rfa_coh_snp #(
   // SLOT VECTORS
   reg [    NUM_SLOT-1:0] slot_free;
   reg [    NUM_SLOT-1:0] slot_new;
+  reg [    NUM_SLOT-1:0] slot_look;
   reg [    NUM_SLOT-1:0] slot_answer;
   reg [    NUM_SLOT-1:0] slot_wb_read;
 
@@ -126,6 +130,7 @@ module rfa_coh_snp #(
     for (i = 0; i < NUM_SLOT; i = i + 1) begin
       slot_free[i]    = (state_reg[i] == SS_FREE);
       slot_new[i]     = (state_reg[i] == SS_NEW);
+      slot_look[i]    = (state_reg[i] == SS_LOOK);
       slot_answer[i]  = (state_reg[i] == SS_ANSWER);
       slot_wb_read[i] = (state_reg[i] == SS_WB_READ);
     end
@@ -177,6 +182,7 @@ module rfa_coh_snp #(
   end
 
   assign co_snp_valid = look_valid_reg;
+  assign snp_look     = slot_look;
   assign co_snp_line  = line_reg[look_slot_reg];
 
   // WRITEBACK RAM READ REQUEST
@@ -299,9 +305,20 @@ module rfa_coh_snp #(
   );
 
   // READ-OUT RETURN
+  // A line is taken only by a slot whose read-out the cache has taken and not yet answered.
+  // Any other snoop line return is ignored, so a stray return can neither answer a snoop
+  // early nor leave its read-out request behind.
   wire              rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[RDO_SNOOP_BIT]
                                && (ca_rdo_dest[RDO_SNOOP_BIT-1:SLOT_W] == {(RFA_MB_W - SLOT_W) {1'b0}});
   wire [SLOT_W-1:0] rdo_slot = ca_rdo_dest[SLOT_W-1:0];
+  reg [NUM_SLOT-1:0] slot_line_back;
+
+  always @(*) begin : p_line_back
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      slot_line_back[i] = rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0]) && rdo_due_reg[i];
+    end
+  end
 
   // SLOT UPDATE
   always @(*) begin : p_slot_next
@@ -350,7 +367,7 @@ module rfa_coh_snp #(
           end
         end
         SS_RDO: begin
-          if (rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
+          if (slot_line_back[i]) begin
             state_next[i] = SS_ANSWER;
           end
         end
@@ -376,6 +393,7 @@ module rfa_coh_snp #(
         hold_pend_reg[i] <= 1'b0;
         hold_sent_reg[i] <= 1'b0;
         rdo_pend_reg[i]  <= 1'b0;
+        rdo_due_reg[i]   <= 1'b0;
         rd_busy_reg[i]   <= 1'b0;
       end else begin
         state_reg[i] <= state_next[i];
@@ -394,6 +412,12 @@ module rfa_coh_snp #(
           rdo_pend_reg[i] <= 1'b1;
         end else if (snp_rdo_ack[i]) begin
           rdo_pend_reg[i] <= 1'b0;
+        end
+
+        if ((state_reg[i] != SS_RDO) || slot_line_back[i]) begin
+          rdo_due_reg[i] <= 1'b0;
+        end else if (snp_rdo_taken[i]) begin
+          rdo_due_reg[i] <= 1'b1;
         end
 
         // Writeback slot read
@@ -439,7 +463,7 @@ module rfa_coh_snp #(
         end
       end
 
-      if ((state_reg[i] == SS_RDO) && rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
+      if ((state_reg[i] == SS_RDO) && slot_line_back[i]) begin
         data_reg[i]      <= ca_rdo_data;
         poison_reg[i]    <= ca_rdo_poison;
         dirty_reg[i]     <= ca_rdo_dirty;

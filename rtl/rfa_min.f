@@ -28,6 +28,8 @@ rtl/rfa_alu.v
 rtl/rfa_coh_snp.v
 rtl/rfa_coh_mb.v
 rtl/rfa_coh_wb.v
+rtl/rfa_coh_grant.v
+rtl/rfa_coh_rdo.v
 rtl/rfa_coh.v
 rtl/rfa_sync_mon.v
 rtl/rfa_sync.v

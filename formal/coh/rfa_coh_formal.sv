@@ -215,7 +215,7 @@ module rfa_coh_formal #(
   reg  [  WAIT_W-1:0] data_wait_reg;
   reg                 data_due_reg;
   reg  [  WAIT_W-1:0] credit_wait_reg;
-  wire [CREDIT_W-1:0] credit_count = u_dut.u_snp.u_snprsp_credit.count;
+  wire [CREDIT_W-1:0] credit_count = u_dut.u_snp.u_snprsp_tx.credit_count;
   wire                done_wanted = (sym_state == SS_HOLD) && sym_hold_sent;
   wire                ready_wanted = co_rdo_valid && !ca_rdo_ready;
   wire                credit_wanted = (credit_count == {CREDIT_W{1'b0}}) && !m_snprsp_credit;
@@ -278,36 +278,14 @@ module rfa_coh_formal #(
     end
   end
 
-  // READ-OUTS IN FLIGHT
-  reg [NUM_SNP_SLOT-1:0] snoop_due_reg;
-  wire rdo_snoop_issue = co_rdo_valid && ca_rdo_ready && co_rdo_dest[RFA_MB_W];
-  wire rdo_snoop_data = ca_rdo_data_valid && ca_rdo_dest[RFA_MB_W];
-  wire [SLOT_W-1:0] rdo_issue_slot = co_rdo_dest[SLOT_W-1:0];
-  wire [SLOT_W-1:0] rdo_data_slot = ca_rdo_dest[SLOT_W-1:0];
-
-  always @(posedge clk) begin : p_snoop_due
-    integer i;
-    for (i = 0; i < NUM_SNP_SLOT; i = i + 1) begin
-      if (!rst_n) snoop_due_reg[i] <= 1'b0;
-      else if (rdo_snoop_issue && (rdo_issue_slot == i)) snoop_due_reg[i] <= 1'b1;
-      else if (rdo_snoop_data && (rdo_data_slot == i)) snoop_due_reg[i] <= 1'b0;
-    end
-  end
-
   // ENVIRONMENT
   // Snoops arrive only with a free slot, and the home node returns no credit it is not
-  // owed. The cache returns a snoop line only for a read-out it has taken, and allocates
-  // no miss buffer for the followed way until its read-out is taken.
-  wire sym_held = followed_reg
-                  && ((sym_state == SS_HOLD) || ((sym_state == SS_RDO) && !data_due_reg));
-
+  // owed. Read-out returns and miss-buffer allocations are free, including a line for a
+  // read-out the cache never took and an allocation on the followed way while it is held.
   always @(*) begin
     if (rst_n) begin
       assume (!s_snp_valid || (|u_dut.u_snp.slot_free));
       assume (!m_snprsp_credit || (credit_count < CREDITS));
-      assume (!rdo_snoop_data || snoop_due_reg[rdo_data_slot]);
-      assume (!rdo_snoop_data || (ca_rdo_dest[RFA_MB_W-1:SLOT_W] == {(RFA_MB_W - SLOT_W) {1'b0}}));
-      assume (!(sym_held && ca_mb_alloc && (ca_mb_set == sym_set) && (ca_mb_way == sym_way)));
     end
   end
 

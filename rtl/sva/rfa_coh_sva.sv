@@ -76,7 +76,7 @@ bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
     .ca_mb_alloc   (ca_mb_alloc),
     .ca_mb_line    (ca_mb_line),
     .s_hgnt_valid  (s_hgnt_valid),
-    .hgnt_full     (hgnt_full),
+    .hgnt_full     (u_grant.hgnt_full),
     .grant_fill    (grant_fill),
     .grant_vic_pend(head_vic_pend),
     .co_fill_valid (co_fill_valid),
