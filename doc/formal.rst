@@ -55,9 +55,12 @@ run in every top-level bench, which builds with the SVA file list.
 Results
 -------
 
-The times are wall-clock seconds of one run on the 8-core build machine
-shared with other jobs, so they vary between runs. In the ``.ci/run`` of this
-release every task passed, and the longest were coh_bmc4 (341 s), tracker_prove
+The times are wall-clock seconds on the 8-core build machine shared with
+other jobs, so they vary between runs. The coh_bmc and coh_bmc4 rows come
+from runs of those two tasks side by side, on the wrapper without the cache
+assumptions (see rfa_coh below), and the other rows from one ``make formal``
+run. In the ``.ci/run`` of this release, made with the earlier coh wrapper,
+every task passed, and the longest were coh_bmc4 (341 s), tracker_prove
 (111 s) and coh_bmc (97 s), all run side by side.
 
 .. list-table:: Proof tasks
@@ -133,14 +136,14 @@ release every task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - bmc
      - 50
      - PASS
-     - 224
+     - 89
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
      - 70
      - PASS
-     - 343
+     - 277
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -300,24 +303,44 @@ does not age the hold.
      - an m_snprsp credit after the unit has run out
      - 3
    * - home node and cache
-     - a miss buffer that still fills the followed way while its read-out
-       waits for it
+     - a miss buffer that was filling the followed way when the tag stage
+       answered the snoop, while the read-out waits for it
      - 0
 
-Every other input is free, with these assumptions:
+The wrapper keeps its own record of the miss buffers in the last row, taken
+in the lookup cycle, so a buffer allocated on the way later excuses nothing.
+Every other input is free, with two assumptions:
 
 * a snoop arrives only while a snoop slot is free, and other snoops may
   arrive in every such cycle,
-* the home node returns no snoop-response credit it is not owed,
-* the cache returns a line to a snoop slot only for a read-out it has taken
-  and not yet answered,
-* the cache allocates no miss buffer for the followed way from the start of
-  the hold until it takes the read-out.
+* the home node returns no snoop-response credit it is not owed.
 
-Property:
+Read-out returns and miss-buffer allocations are free. The cache may send a
+line to any snoop destination in any cycle, and it may allocate a miss buffer
+on the followed way while the snoop is held. The design handles both:
+
+* A snoop slot takes a line only after rfa_coh has seen the cache take its
+  read-out, and only once. Any other line sent to a snoop destination is
+  ignored.
+* The fill wait of a slot covers only the miss buffers that were on its way
+  in the cycle after its lookup. A buffer allocated on the way later does
+  not hold the read-out back, so repeated allocations cannot keep the snoop
+  read-out behind writeback read-outs.
+
+Earlier versions of the wrapper assumed both cases away. Neither can be
+reached through the ports of ``rfa_top``, so no top-level test covers them.
+The tag stage never offers a PEND, HELD or SNOOPED way as a victim, and
+rfa_cache_pseudo carries the destination of each read-out it takes down its
+pipeline and returns one line to it. The proof without the assumptions is
+the check for both.
+
+Properties:
 
 * ``a_hold_answered``: the followed snoop is answered, and its slot is free
   again, before its age exceeds the bound of the task.
+* ``a_line_after_readout``: the followed slot leaves its read-out state only
+  with a line for its own read-out, which the cache took and has not yet
+  answered.
 
 .. list-table:: Held-snoop bound
    :header-rows: 1
@@ -334,20 +357,22 @@ Property:
      - 29
      - 50
      - starting by cycle 19
-     - 224
+     - 89
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - 54
      - 70
      - starting by cycle 14
-     - 343
+     - 277
 
 A hold cannot start before cycle 4, and a run of depth N follows a hold with
 bound B to its end only if the hold starts by cycle N - B - 2. Holds that
 start later, after a longer history of other snoops, are not checked to
 their end. With a bound of 28 the 2-slot task fails at
-step 41, and with a bound of 53 the 4-slot task fails at step 68, so both
-bounds are the worst case within their depths.
+step 41, also on the wrapper without the cache assumptions. With a bound of
+53 the 4-slot task failed at step 68 on the earlier wrapper, and that run was
+not repeated. Both bounds were therefore the worst case within their depths
+when last measured.
 
 Neither bound is proved without a depth limit. An unbounded run with
 ``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
@@ -357,8 +382,15 @@ because each further step costs more than the one before. A run with a bound
 of 60 took about 300 s to pass step 77, and step 78 had not finished five
 minutes later. On the shared build machine the 4-slot task has taken up to
 442 s to pass step 69, so its time limit is 900 s instead of 600 s. The
-times in the table are from one ``make formal`` run on that machine while
-other jobs ran.
+times in the table are from runs of the two tasks side by side on that
+machine while other jobs ran.
+
+Two copies of rfa_coh with a planted fault were run against ``coh_bmc``. A
+snoop slot that takes any line sent to its destination, as the RTL did
+before, fails ``a_line_after_readout`` at step 4. A fill wait that covers
+every miss buffer on the slot's way, as before, fails ``a_hold_answered`` at
+step 34, because the wrapper lets miss buffers be allocated on the followed
+way while the snoop waits.
 
 The snoop-response sender, the read-out register and the writeback-slot read
 pick among the snoop slots round-robin, starting after the slot served last.
@@ -375,10 +407,14 @@ size and checks the held answer against ``T``.
 
 The twin, ``rfa_coh_formal_sva``, follows every hold of every snoop slot in
 simulation at full size, with the same allowances and the same charging, and
-asserts the bound of ``coh_bmc4`` (54 cycles). ``c_hold_judged`` covers a
-hold followed to its end. The twin also asserts the cache assumptions above
-(``a_rdo_data_due``, ``a_rdo_snoop_dest`` and ``a_no_fill_while_held``). The
-checker of rfa_coh_snp asserts the snoop-slot assumption
+asserts the bound of ``coh_bmc4`` (54 cycles) and ``a_line_after_readout``
+for every slot. ``c_hold_judged`` covers a hold followed to its end. The twin
+still asserts the two cache cases that the
+proof no longer assumes (``a_rdo_data_due``, ``a_rdo_snoop_dest`` and
+``a_no_fill_while_held``), so simulation shows it if the cache ever sends
+either. It charges fill waits through the slot's own fill wait, which names
+the same miss buffers as the proof's record while ``a_no_fill_while_held``
+holds. The checker of rfa_coh_snp asserts the snoop-slot assumption
 (``a_slot_for_snoop``), and the checker of the credit counter asserts the
 credit assumption (``a_no_overflow``).
 

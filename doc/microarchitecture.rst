@@ -153,6 +153,33 @@ The following arrays stay in flops rather than behind the RAM wrappers:
   because they are pipeline registers, each read in the cycle after it is
   written.
 
+Coherence agent modules
+-----------------------
+
+rfa_coh is split along its channels, and the writeback RAM stays at
+``u_coh.u_wb_ram``.
+
+=============  ================================================================
+module         contents
+=============  ================================================================
+rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
+               home-channel error log
+rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
+rfa_coh_mb     miss buffers, acquire order, timeouts, fill wait of snoop slots
+rfa_coh_snp    snoop slots, s_snp receiver, m_snprsp sender
+rfa_coh_rdo    hold request register, read-out request register
+rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
+               m_hreq sender
+=============  ================================================================
+
+rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
+be built as a top at a reduced size. ``NUM_SNP_SLOT`` must be at least 2,
+because the slot index needs a bit. As a top, rfa_coh passes Verilator -Wall
+and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
+and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
+elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
+report the writeback RAM address as one bit too wide.
+
 Request lookup (I1)
 -------------------
 
@@ -520,6 +547,20 @@ set-pressure yield can never take a way from them. A checker bound to
 waiting head can take one, each way kept REACQ before the wait began can be
 taken back once, and one more can already be picked when the wait begins.
 
+A snoop slot in the read-out state takes a line on ``ca_rdo_data_valid``
+only after rfa_coh_rdo has seen the cache take its read-out
+(``ca_rdo_ready`` with the slot's destination), and it takes one line per
+read-out. Any other line sent to a snoop destination is ignored.
+
+A held snoop on a PEND way asks for its read-out only after the miss buffer
+that fills the way has been freed (the fill wait). The buffers that a slot waits
+for are fixed in the cycle after its lookup, from the slot's registered
+(set, way), and each drops out when it frees. A buffer allocated on the way
+later is not waited for. The tag stage never offers a PEND, HELD or SNOOPED
+way as a victim, so this does not happen in the design, but without the rule
+every new allocation on the way would hold the snoop read-out back while
+writeback read-outs went ahead.
+
 The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
 request register and the writeback RAM read. Each of the three picks is
 round-robin, starting after the slot it served last. With a fixed pick, a
@@ -543,6 +584,10 @@ back a RETRY for longer. rfa_resp and rfa_sync drive m_rsp and m_evt through
 one shared sender, rfa_link_tx, which keeps the channel's credit counter, SYNC
 timer and running count and registers the flit with its parity. Each unit
 picks its own credited flit and builds its SYNC flit from the running count.
+rfa_coh drives m_snprsp through the same sender built with ``SYNC_FLITS`` = 0,
+which leaves out the SYNC timer and the running count. m_hreq keeps its own
+credit counter and output register in rfa_coh_wb, because its writebacks
+take two credits up front.
 
 The three input channels share one receiver, rfa_link_rx, which checks parity
 as the flit arrives and keeps a balance of credits owed, paying one back per

@@ -305,8 +305,8 @@ module rfa_coh_mb #(
       for (i = 0; i < NUM_MB; i = i + 1) begin
         way_busy[NUM_MB*s+i] = !mb_free_vec[i]
             && ({mb_set_reg[i], mb_way_reg[i]} == snp_hold_set_way[SET_WAY_W*s+:SET_WAY_W]);
-        fill_mask_next[NUM_MB*s+i] = look_done_reg[s] ? way_busy[NUM_MB*s+i]
-                                                      : (fill_mask_reg[NUM_MB*s+i] && !mb_free_vec[i]);
+        fill_mask_next[NUM_MB*s+i] = look_done_reg[s]
+            ? way_busy[NUM_MB*s+i] : (fill_mask_reg[NUM_MB*s+i] && !mb_free_vec[i]);
       end
       snp_fill_wait[s] = |fill_mask_next[NUM_MB*s+:NUM_MB];
     end

@@ -188,6 +188,7 @@ module rfa_coh_formal #(
   localparam [STATE_W-1:0] SS_LOOK = 2;
   localparam [STATE_W-1:0] SS_HOLD = 5;
   localparam [STATE_W-1:0] SS_RDO = 6;
+  localparam [STATE_W-1:0] SS_ANSWER = 7;
   localparam integer AGE_W = $clog2(ANSWER_BOUND + 2);
   localparam integer WAIT_W = 4;
   localparam integer CREDIT_W = $clog2(CREDITS + 1);
@@ -206,10 +207,33 @@ module rfa_coh_formal #(
   wire [RFA_MB_W:0] sym_dest = {1'b1, {(RFA_MB_W - SLOT_W) {1'b0}}, sym_slot};
   wire hold_start = rst_n && (sym_state == SS_LOOK) && (sym_state_next == SS_HOLD);
 
+  // FILLS OUTSTANDING AT THE HOLD
+  // Only a miss buffer that was on the followed way when the tag stage answered the snoop
+  // can excuse a wait for its fill. A buffer allocated on the way later excuses nothing.
+  reg  [NUM_MB-1:0] hold_fill_reg;
+  reg  [NUM_MB-1:0] fill_at_lookup;
+  wire [NUM_MB-1:0] mb_free = u_dut.u_mb.mb_free_vec;
+
+  always @(*) begin : p_fill_at_lookup
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      fill_at_lookup[i] = (!mb_free[i] && (u_dut.u_mb.mb_set_reg[i] == ca_snp_set)
+                           && (u_dut.u_mb.mb_way_reg[i] == ca_snp_way))
+                       || (ca_mb_alloc && (u_dut.alloc_slot == i) && (ca_mb_set == ca_snp_set)
+                           && (ca_mb_way == ca_snp_way));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_fill_reg <= {NUM_MB{1'b0}};
+    else if (hold_start) hold_fill_reg <= fill_at_lookup;
+    else hold_fill_reg <= hold_fill_reg & ~mb_free;
+  end
+
   // NEIGHBOUR LATENCIES
   // Each wait counter stops at its allowance. A cycle in which a neighbour is later than
   // that is charged to the neighbour and does not age the hold, and so is a cycle in which
-  // the read-out waits for a miss buffer that still fills the way.
+  // the read-out waits for a miss buffer that was already filling the way at the lookup.
   reg  [  WAIT_W-1:0] done_wait_reg;
   reg  [  WAIT_W-1:0] ready_wait_reg;
   reg  [  WAIT_W-1:0] data_wait_reg;
@@ -257,7 +281,7 @@ module rfa_coh_formal #(
   wire late_data = data_due_reg && (data_wait_reg == DATA_WAIT - 1) && !sym_data;
   wire late_credit = credit_wanted && (credit_wait_reg == CREDIT_WAIT - 1);
   wire late_fill = (sym_state == SS_RDO) && u_dut.u_snp.rdo_pend_reg[sym_slot]
-                   && u_dut.snp_fill_wait[sym_slot];
+                   && (|(hold_fill_reg & ~mb_free));
   wire excused = late_done || late_ready || late_data || late_credit || late_fill;
 
   // HOLD AGE
@@ -293,6 +317,9 @@ module rfa_coh_formal #(
   always @(*) begin
     if (started && rst_n) begin
       a_hold_answered : assert (!followed_reg || (age_reg <= ANSWER_BOUND));
+      a_line_after_readout :
+      assert (!((sym_state == SS_RDO) && (sym_state_next == SS_ANSWER))
+              || (data_due_reg && sym_data));
     end
   end
 

@@ -38,6 +38,7 @@ module rfa_coh_formal_sva #(
   localparam [STATE_W-1:0] SS_LOOK = 2;
   localparam [STATE_W-1:0] SS_HOLD = 5;
   localparam [STATE_W-1:0] SS_RDO = 6;
+  localparam [STATE_W-1:0] SS_ANSWER = 7;
 
   // SHARED NEIGHBOUR WAITS
   int ready_wait;
@@ -77,6 +78,7 @@ module rfa_coh_formal_sva #(
       reg followed_reg;
       reg data_due_reg;
       reg rdo_acked_reg;
+      reg line_back_reg;
       int age;
       int done_wait;
       int data_wait;
@@ -93,11 +95,13 @@ module rfa_coh_formal_sva #(
           followed_reg   <= 1'b0;
           data_due_reg   <= 1'b0;
           rdo_acked_reg  <= 1'b0;
+          line_back_reg  <= 1'b0;
           age            <= 0;
           done_wait      <= 0;
           data_wait      <= 0;
         end else begin
           prev_state_reg <= state;
+          line_back_reg <= data_here && data_due_reg;
           done_wait <= ((state == SS_HOLD) && hold_sent_flat[s]) ? done_wait + 1 : 0;
           if (co_rdo_valid && ca_rdo_ready && (co_rdo_dest == dest)) begin
             data_due_reg <= 1'b1;
@@ -133,6 +137,10 @@ module rfa_coh_formal_sva #(
       // PROPERTIES
       a_hold_answered :
       assert property (@(posedge clk) disable iff (!rst_n) followed_reg |-> age <= ANSWER_BOUND);
+
+      a_line_after_readout :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ((prev_state_reg == SS_RDO) && (state == SS_ANSWER)) |-> line_back_reg);
 
       c_hold_judged :
       cover property (@(posedge clk) disable iff (!rst_n) followed_reg && (state == SS_FREE));
