@@ -58,9 +58,11 @@ module rfa_coh_snp #(
     input  wire [                      `RFA_WAY_W-1:0] tr_hold_done_way,
 
     // READ-OUTS
+    output wire [NUM_SLOT-1:0] snp_look,  // the slot is in the tag stage this cycle
     output wire [NUM_SLOT-1:0] snp_rdo_req,
     input wire [NUM_SLOT-1:0] snp_fill_wait,  // a miss buffer still fills the slot's way
     input wire [NUM_SLOT-1:0] snp_rdo_ack,
+    input wire [NUM_SLOT-1:0] snp_rdo_taken,  // the cache took the slot's read-out
     input wire ca_rdo_data_valid,
     input wire [`RFA_MB_W:0] ca_rdo_dest,
     input wire [`RFA_LINE_BYTES*8-1:0] ca_rdo_data,
@@ -80,6 +82,7 @@ module rfa_coh_snp #(
   localparam integer LINE_DATA_W = RFA_LINE_BYTES * 8;
   localparam integer BEAT_GRAN = RFA_BEAT_W / RFA_GRAN_W;
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
+  localparam integer SYNC_IDLE_W = 16;
 
   // SNOOP SLOT STATES
   localparam [STATE_W-1:0] SS_FREE = 0;
@@ -97,8 +100,6 @@ module rfa_coh_snp #(
   localparam [SNOOP_KIND_W-1:0] KIND_CHAIN = RFA_SK_CHAIN;
   localparam [SNOOP_KIND_W-1:0] KIND_PEND = RFA_SK_PEND;
 
-  localparam integer SNPRSP_CNT_W = $clog2(SNPRSP_CREDITS + 1);
-
   // SLOT STATE
   reg [     STATE_W-1:0] state_reg    [0:NUM_SLOT-1];
   reg [     STATE_W-1:0] state_next   [0:NUM_SLOT-1];
@@ -111,6 +112,7 @@ module rfa_coh_snp #(
   reg                    hold_sent_reg[0:NUM_SLOT-1];
   reg                    hold_pend_reg[0:NUM_SLOT-1];
   reg                    rdo_pend_reg [0:NUM_SLOT-1];
+  reg                    rdo_due_reg  [0:NUM_SLOT-1];
   reg                    data_flag_reg[0:NUM_SLOT-1];
   reg                    dirty_reg    [0:NUM_SLOT-1];
   reg [ LINE_DATA_W-1:0] data_reg     [0:NUM_SLOT-1];
@@ -119,6 +121,7 @@ module rfa_coh_snp #(
   // SLOT VECTORS
   reg [    NUM_SLOT-1:0] slot_free;
   reg [    NUM_SLOT-1:0] slot_new;
+  reg [    NUM_SLOT-1:0] slot_look;
   reg [    NUM_SLOT-1:0] slot_answer;
   reg [    NUM_SLOT-1:0] slot_wb_read;
 
@@ -127,6 +130,7 @@ module rfa_coh_snp #(
     for (i = 0; i < NUM_SLOT; i = i + 1) begin
       slot_free[i]    = (state_reg[i] == SS_FREE);
       slot_new[i]     = (state_reg[i] == SS_NEW);
+      slot_look[i]    = (state_reg[i] == SS_LOOK);
       slot_answer[i]  = (state_reg[i] == SS_ANSWER);
       slot_wb_read[i] = (state_reg[i] == SS_WB_READ);
     end
@@ -178,6 +182,7 @@ module rfa_coh_snp #(
   end
 
   assign co_snp_valid = look_valid_reg;
+  assign snp_look     = slot_look;
   assign co_snp_line  = line_reg[look_slot_reg];
 
   // WRITEBACK RAM READ REQUEST
@@ -209,32 +214,16 @@ module rfa_coh_snp #(
   // M_SNPRSP SENDER
   // Answers are served round-robin. A lowest-slot pick lets a stream of snoops through one
   // slot hold back the answer of a held snoop in another without bound.
-  reg                     send_active_reg;
-  reg  [      SLOT_W-1:0] send_slot_reg;
-  reg                     send_beat_reg;
-  wire                    credit_ok;
-  wire [      SLOT_W-1:0] send_pick = next_slot(slot_answer, send_slot_reg);
-  wire [      SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
-  wire                    send_beat = send_active_reg ? send_beat_reg : 1'b0;
-  wire                    send_want = send_active_reg || (|slot_answer);
-  wire                    send_commit = send_want && credit_ok;
-  wire                    send_last = send_commit && (!data_flag_reg[send_slot] || send_beat);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SNPRSP_CNT_W-1:0] snprsp_count;  // not needed, has_credit is enough
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rfa_credit_cnt #(
-      .INIT(SNPRSP_CREDITS),
-      .MAX (SNPRSP_CREDITS)
-  ) u_snprsp_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .credit    (m_snprsp_credit),
-      .send      (send_commit),
-      .has_credit(credit_ok),
-      .count     (snprsp_count)
-  );
+  reg               send_active_reg;
+  reg  [SLOT_W-1:0] send_slot_reg;
+  reg               send_beat_reg;
+  wire              credit_ok;
+  wire [SLOT_W-1:0] send_pick = next_slot(slot_answer, send_slot_reg);
+  wire [SLOT_W-1:0] send_slot = send_active_reg ? send_slot_reg : send_pick;
+  wire              send_beat = send_active_reg ? send_beat_reg : 1'b0;
+  wire              send_want = send_active_reg || (|slot_answer);
+  wire              send_commit = send_want && credit_ok;
+  wire              send_last = send_commit && (!data_flag_reg[send_slot] || send_beat);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -264,37 +253,30 @@ module rfa_coh_snp #(
     end
   end
 
-  wire [RFA_SNPRSP_PAR_W-1:0] par_next;
+  // The channel has no SYNC flits, so the timer input is tied off and the count is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RFA_CNT_W-1:0] snprsp_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  rfa_parity_gen #(
-      .W(RFA_SNPRSP_W)
-  ) u_snprsp_par (
-      .data(flit_next),
-      .par (par_next)
+  rfa_link_tx #(
+      .FLIT_W    (RFA_SNPRSP_W),
+      .CREDITS   (SNPRSP_CREDITS),
+      .IDLE_W    (SYNC_IDLE_W),
+      .SYNC_FLITS(0)
+  ) u_snprsp_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .has_credit   (credit_ok),
+      .send         (send_commit),
+      .send_flit    (flit_next),
+      .cfg_sync_idle({SYNC_IDLE_W{1'b0}}),
+      .sync_count   (snprsp_sent),
+      .sync_flit    ({RFA_SNPRSP_W{1'b0}}),
+      .m_valid      (m_snprsp_valid),
+      .m_flit       (m_snprsp_flit),
+      .m_par        (m_snprsp_par),
+      .m_credit     (m_snprsp_credit)
   );
-
-  reg                        out_valid_reg;
-  reg [    RFA_SNPRSP_W-1:0] out_flit_reg;
-  reg [RFA_SNPRSP_PAR_W-1:0] out_par_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-    end else begin
-      out_valid_reg <= send_commit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (send_commit) begin
-      out_flit_reg <= flit_next;
-      out_par_reg  <= par_next;
-    end
-  end
-
-  assign m_snprsp_valid = out_valid_reg;
-  assign m_snprsp_flit  = out_flit_reg;
-  assign m_snprsp_par   = out_par_reg;
 
   // SNOOP LINK
   // A snoop's credit goes back when its slot frees, and at once when it is dropped.
@@ -323,9 +305,20 @@ module rfa_coh_snp #(
   );
 
   // READ-OUT RETURN
+  // A line is taken only by a slot whose read-out the cache has taken and not yet answered.
+  // Any other snoop line return is ignored, so a stray return can neither answer a snoop
+  // early nor leave its read-out request behind.
   wire              rdo_for_snoop = ca_rdo_data_valid && ca_rdo_dest[RDO_SNOOP_BIT]
                                && (ca_rdo_dest[RDO_SNOOP_BIT-1:SLOT_W] == {(RFA_MB_W - SLOT_W) {1'b0}});
   wire [SLOT_W-1:0] rdo_slot = ca_rdo_dest[SLOT_W-1:0];
+  reg [NUM_SLOT-1:0] slot_line_back;
+
+  always @(*) begin : p_line_back
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      slot_line_back[i] = rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0]) && rdo_due_reg[i];
+    end
+  end
 
   // SLOT UPDATE
   always @(*) begin : p_slot_next
@@ -374,7 +367,7 @@ module rfa_coh_snp #(
           end
         end
         SS_RDO: begin
-          if (rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
+          if (slot_line_back[i]) begin
             state_next[i] = SS_ANSWER;
           end
         end
@@ -400,6 +393,7 @@ module rfa_coh_snp #(
         hold_pend_reg[i] <= 1'b0;
         hold_sent_reg[i] <= 1'b0;
         rdo_pend_reg[i]  <= 1'b0;
+        rdo_due_reg[i]   <= 1'b0;
         rd_busy_reg[i]   <= 1'b0;
       end else begin
         state_reg[i] <= state_next[i];
@@ -418,6 +412,12 @@ module rfa_coh_snp #(
           rdo_pend_reg[i] <= 1'b1;
         end else if (snp_rdo_ack[i]) begin
           rdo_pend_reg[i] <= 1'b0;
+        end
+
+        if ((state_reg[i] != SS_RDO) || slot_line_back[i]) begin
+          rdo_due_reg[i] <= 1'b0;
+        end else if (snp_rdo_taken[i]) begin
+          rdo_due_reg[i] <= 1'b1;
         end
 
         // Writeback slot read
@@ -463,7 +463,7 @@ module rfa_coh_snp #(
         end
       end
 
-      if ((state_reg[i] == SS_RDO) && rdo_for_snoop && (rdo_slot == i[SLOT_W-1:0])) begin
+      if ((state_reg[i] == SS_RDO) && slot_line_back[i]) begin
         data_reg[i]      <= ca_rdo_data;
         poison_reg[i]    <= ca_rdo_poison;
         dirty_reg[i]     <= ca_rdo_dirty;
