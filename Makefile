@@ -29,13 +29,8 @@ include dv/coverage/coverage.mk
 # SymbiYosys proofs.
 include formal/formal.mk
 
-<<<<<<< HEAD
-.PHONY: all ci sim lint lint-verilator lint-slang lint-format format elab test model \
-        mutants clean
-=======
-.PHONY: all ci late-checks lint lint-verilator lint-slang lint-format lint-defs format elab test \
+.PHONY: all ci sim lint lint-verilator lint-slang lint-format lint-defs format elab test \
         model mutants clean
->>>>>>> ver
 
 all: ci
 
