@@ -256,10 +256,11 @@ an uncorrectable error, then copy 1, and answers POISONED only if both fail.
 Issue (S3 to S7)
 ----------------
 
-rfa_cache exports its issue limits every cycle for the pick of that cycle.
-They already account for fills, read-outs and scrub accesses that issue in
-the next cycle and for slots that blocked higher-priority accesses have
-reserved (DR11).
+rfa_cache works out the issue limits one cycle ahead and drives them from
+registers, so the pick of a cycle reads limits that were registered at the
+end of the cycle before. They account for fills, read-outs and scrub
+accesses that issue in the next cycle and for slots that blocked
+higher-priority accesses have reserved (DR11).
 
 ================  ======  ====================================================
 signal            width   meaning (cache to tracker)
@@ -291,19 +292,22 @@ A one-word stream that forwards its reads writes its bank in every slot, so
 the limits alone would keep out a head that must read that bank for as long
 as the stream runs. The tracker therefore reports the oldest ready head, one
 that meets every rule above except the read and write slots, whenever the
-limits hold it back:
+limits hold it back. The report is registered, so it reaches the cache in
+the cycle after the pick that found the head held back:
 
 ==============  ======  ==================================================
-signal          width   meaning (tracker to cache, S3)
+signal          width   meaning (tracker to cache, register, S4)
 ==============  ======  ==================================================
-tr_claim_valid  1       the oldest ready head is held back by the limits
+tr_claim_valid  1       the oldest ready head was held back by the limits
 tr_claim_entry  6       its entry, read only by the bound checker
 tr_claim_mask   8       its banks, two for CAS128
 tr_claim_fp     1       it is an FADD
 ==============  ======  ==================================================
 
-After four such cycles in a row, rfa_cache holds the head's banks for the
-pick eight cycles later. The hold covers the read slot, the write slot of the
+When the head has been held back in four picks in a row, rfa_cache holds
+the head's banks in the next cycle for the pick eight cycles later. It does
+so whether or not the head is still held back in that cycle. The hold
+covers the read slot, the write slot of the
 head's class and its completion slot. It lies beyond every slot that an
 earlier pick or pseudo-operation can reach, so it is always free when it is
 made. Atomics, fills, read-outs and scrub all treat the held slots as taken,
@@ -339,6 +343,181 @@ is_pool         8
 The tracker reads the operand RAM in S4 and delivers ``op_valid``,
 ``op_opnd`` (256) and ``op_dbe`` (uncorrectable) in S7, aligned with the
 operation it belongs to.
+
+Tracker pipeline
+~~~~~~~~~~~~~~~~
+
+The tracker must meet 2.35 ns at the slow corner with about 235 ps of setup
+margin at full size. Two paths crossed the boundary with the cache late in
+the cycle. The issue limits ran through the issue pick into a chain's queued
+count, and the miss acknowledge ran through the miss pick into the miss line
+register. We keep every age pick in one cycle and move what feeds it to
+registers, so no stage is added and every pick sees the values it saw
+before. The two cache signals that stay combinational, the miss
+acknowledge and the lookup result, meet only a few gates in the tracker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - driven from
+     - tracker logic behind it
+   * - ``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``
+     - register of rfa_cache_issue
+     - issue pick, bank claim pick
+   * - ``ca_cmp_ok_int``, ``ca_cmp_ok_fp``
+     - registers, then a 2:1 select by ``is_valid`` and an AND
+     - issue pick, bank claim pick
+   * - ``ca_set_usable``
+     - register of the tag stage
+     - miss, wait and yield picks
+   * - ``ca_miss_ack``, ``ca_miss_way``
+     - victim pick (comb)
+     - a 2:1 select in front of the miss registers, next state of the
+       acknowledged chain
+   * - ``ca_lk_hit``, ``ca_lk_set``, ``ca_lk_way``, ``ca_lk_state``
+     - tag lookup in I1 (comb)
+     - way state decode, compare with the FILL_DONE and LOST events, I2
+       registers
+   * - ``ca_ev_*``, ``ca_ev_lost_yield``, ``ca_hold_*``
+     - registers
+     - chain update
+   * - ``tr_claim_*``
+     - register of the tracker
+     - (in the cache) hold count and held slots
+   * - ``is_*``, ``tr_miss_*``, ``tr_press_*``, ``tr_rdo_wait``,
+       ``tr_chain_end_*``, ``tr_hold_done_*``
+     - registers of the tracker
+     -
+
+The two combinational groups have a budget of 300 ps of tracker logic each,
+including the setup of the register they end in. The tag stage run alone
+puts the victim pick about 1.4 ns after ``tr_miss_line``, so
+``ca_miss_ack`` arrives about 1.5 ns into the cycle and leaves room for that
+budget and the margin. The whole-block run is the check for both budgets.
+A tracker run alone still gives every input port the 700 ps link delay, so
+it times the registered limits as if they came late, and only the
+whole-block run shows the gain on the issue path.
+
+Issue limits one cycle ahead
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Counted from the pick cycle, an atomic reads its banks in slot 2 and writes
+them in slot 7 (integer) or 9 (FADD), and it takes completion slot 7 or 9.
+Seen from the next pick, the op picked one cycle earlier sits in slots 1, 6
+and 8, which that pick never reads. The pick of a cycle therefore never
+changes the bank and completion limits of the pick after it, which is also
+why a chain's successor can issue in the cycle after its head. Everything
+else that the limits of cycle t+1 depend on is known in cycle t:
+
+- the reservation, claim and hold shift registers after this cycle's shift,
+- the fill, read-out or scrub chosen in cycle t, which reads or fills in
+  slot 2 of cycle t+1 (a scrub rewrites in slot 5),
+- the bank hold made in cycle t, which is now made from the registered
+  claim.
+
+rfa_cache_issue computes the limits of cycle t+1 from these next-state
+values with the same expressions as before and registers them. The
+completion-queue room is the one term that depends on the pick of cycle t,
+because ``inflight`` counts it. The cache registers two room flags, room for
+one more atomic and room for two, and ``is_valid`` (the pick of cycle t, a
+tracker register) selects between them in cycle t+1. Both flags compare
+``rs_cq_free`` of cycle t, less a completion of cycle t, with the atomics in
+flight after cycle t. An entry that rfa_resp frees in cycle t is seen one
+cycle late, so the room check can be one entry short for a cycle. It is
+never generous.
+
+Bank claim one cycle late
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``tr_claim_valid`` came from the fifth age pick and ran port to port into
+the cache's hold logic and back into the limits. It is now a tracker
+register, and the cache counts three registered claims in a row and makes
+the hold with the fourth. The hold is made in the same cycle as before,
+counted from the first pick that held the head back, and
+``a_blocked_head_issues`` keeps its bound of 15 cycles.
+
+Miss pick for both acknowledge values
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The miss pick must not name the chain that the cache acknowledges in the
+same cycle, and ``ca_miss_ack`` comes from the victim pick. Two age picks
+run side by side on registered requests: the oldest head that needs a line,
+and the oldest one on a chain other than the chain named by ``tr_miss_*``.
+``ca_miss_ack`` selects the second. This is the pick the tracker made
+before, cycle for cycle, with one more age pick over 64 entries.
+
+Stale-cycle hazards
+^^^^^^^^^^^^^^^^^^^
+
+Each split leaves a cycle in which one side acts on older information. We
+handle and assert them as follows:
+
+- The registered bank and completion limits miss the pick of the cycle in
+  which they are computed. That pick never takes a slot the next pick
+  reads, as shown above. ``a_limits_exact`` (rfa_cache_sva) compares every
+  registered limit with the limit computed from the reservation state of
+  its own cycle, and the existing slot checks stay in place.
+- The room flags miss a completion-queue entry freed in the cycle they are
+  registered. The check is then one entry short, never one too generous.
+  ``a_cq_room`` (rfa_cache_sva) asserts that the atomics in flight never
+  exceed ``rs_cq_free``.
+- The cache makes a bank hold from a claim one cycle old. If the head
+  issues in the hold cycle, or an older head becomes ready, the hold opens
+  for whichever head is eligible eight cycles later, at the usual cost of
+  one write slot and one pick of a stream on the held bank. The cover
+  ``c_hold_after_issue`` (rfa_bank_claim_sva) reaches the case, and
+  ``a_blocked_head_issues`` bounds the wait.
+- The miss pick has no stale cycle, because both outcomes are computed.
+  ``a_miss_not_repeated`` (rfa_tracker_sva) asserts that a miss
+  acknowledged in one cycle is not presented again in the next.
+
+Same-cycle cases
+^^^^^^^^^^^^^^^^
+
+We worked the following cases through the new pipeline:
+
+- DR2, a request that hits a way while a snoop or a victim pick takes it.
+  Every tag decision stays in the one tag stage, and the lookup result still
+  reaches I2 in the same cycle, so the new entry's readiness is unchanged.
+- RT7, a chain end picked in the cycle of a yield read-out. The chain end
+  is registered as before and the tag stage still drops a chain end that
+  names the way of the previous cycle's yield read-out. The tag stage now
+  holds a freed way back for one cycle, so a new miss can take it at the
+  earliest in the cycle in which LOST reaches the tracker. The old chain
+  drops the way at the end of that cycle and the new chain takes it at the
+  same edge, so no cycle has two chains on the way.
+- A snoop between the read and the write of an atomic. The hold is armed
+  and counted as before, and the read-out waits for the atomic in flight.
+  The read-out's bank slots enter the registered limits through the
+  pseudo-operation chosen in the cycle before, as they entered the
+  combinational limits.
+- A yield and a new miss on one way. The read-out in cycle R frees the way,
+  the tag stage offers it to a victim pick from R+1, and LOST with
+  ``ca_ev_lost_yield`` reaches the tracker in R+1. An acknowledge in R+1
+  gives the new chain the way at the edge that takes it from the old one.
+
+Cycle targets
+^^^^^^^^^^^^^
+
+No pick moves to another stage, so the figures should not change. They are
+measured again by the targets below after the RTL change.
+
+=========================================  ============  =======================================
+target                                     before        effect of the tracker pipeline
+=========================================  ============  =======================================
+hit latency, at most 14 cycles             12 cycles     none, the pick stays in S3
+contended 64-bit ADD, at least 0.9         1.000         none, the limits are exact and the
+per cycle                                                 successor is eligible in the next cycle
+distinct-line misses, at least 0.12        0.126         none, the miss pick is cycle for cycle
+per cycle                                                 the same and miss-buffer occupancy
+                                                          does not change
+fault seeds, no lost or duplicated update  all pass      none
+=========================================  ============  =======================================
+
+The completion-queue room can be one entry short for a cycle. The queue
+holds 64 completions and at most nine atomics are in flight, so the
+contended ADD does not meet that limit.
 
 ALU (S8 to S12)
 ---------------
@@ -415,7 +594,7 @@ signal            width   meaning
 tr_miss_valid     1       tracker: oldest head that needs a line, on a set with a
                           usable way or with its own REACQ way
 tr_miss_line      46
-ca_set_usable     64      cache: the set has a victim candidate
+ca_set_usable     64      cache: the set has a victim candidate (register)
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
                           and no writeback of tr_miss_line is outstanding (comb)
 ca_miss_ack       1       cache: victim picked and MB taken (comb)
@@ -430,6 +609,11 @@ rfa_coh takes its lowest free miss buffer, sends ACQUIRE_UNIQUE and, for a
 valid victim, asks for the victim's read-out into that buffer's writeback
 slot. The fill of a way waits until the read-out of its victim has read
 every bank (second review, SR2).
+
+The tracker presents a miss from its registers every cycle in which a head
+needs a line, and it never presents the chain the cache acknowledges in the
+same cycle. It picks the next miss for both values of ``ca_miss_ack`` and
+lets the acknowledge select, as given under the tracker pipeline above.
 
 Fills and read-outs
 -------------------
