@@ -13,6 +13,9 @@ rtl/rfa_ingress.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
 rtl/rfa_tracker_opnd.v
+rtl/rfa_tracker_lookup.v
+rtl/rfa_tracker_ask.v
+rtl/rfa_tracker_end.v
 rtl/rfa_tracker_chain.v
 rtl/rfa_tracker_pick.v
 rtl/rfa_tracker.v

@@ -215,7 +215,7 @@ module rfa_tracker_formal #(
   wire               i2_has_way = u_dut.u_chain.i2_has_way_reg;
   wire [     SW-1:0] i2_set = u_dut.u_chain.i2_set_reg;
   wire [     WW-1:0] i2_way = u_dut.u_chain.i2_way_reg;
-  wire [     IW-1:0] chain_pick = u_dut.u_chain.chain_pick_reg;
+  wire [     IW-1:0] chain_pick = u_dut.u_chain.u_lookup.chain_pick_reg;
   wire [     IW-1:0] alloc_entry = u_dut.i2_entry_reg;
   wire [     IW-1:0] entry_pick = u_dut.entry_pick_reg;
   wire               alloc_ok = u_dut.alloc_ok_reg;

@@ -16,7 +16,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -I . -U SYNTHESIS --top rfa_tracker_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_tracker_age.v rfa_tracker_opnd.v rfa_tracker_chain.v rfa_tracker_pick.v rfa_tracker.v rfa_tracker_formal.sv
+read_slang -I . -U SYNTHESIS --top rfa_tracker_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_tracker_age.v rfa_tracker_opnd.v rfa_tracker_lookup.v rfa_tracker_ask.v rfa_tracker_end.v rfa_tracker_chain.v rfa_tracker_pick.v rfa_tracker.v rfa_tracker_formal.sv
 cutpoint t:$memrd_v2
 prep -top rfa_tracker_formal
 cutpoint w:u_dut.u_pick.issue_request
@@ -30,6 +30,9 @@ opt_clean
 ../../rtl/rfa_secded_dec.v
 ../../rtl/rfa_tracker_age.v
 ../../rtl/rfa_tracker_opnd.v
+../../rtl/rfa_tracker_lookup.v
+../../rtl/rfa_tracker_ask.v
+../../rtl/rfa_tracker_end.v
 ../../rtl/rfa_tracker_chain.v
 ../../rtl/rfa_tracker_pick.v
 ../../rtl/rfa_tracker.v

@@ -413,7 +413,7 @@ bind rfa_tracker rfa_tracker_sva #(
     .en_head           (en_head_reg),
     .en_queued         (en_queued_reg),
     .en_tail           (en_tail_reg),
-    .cam_hit           (u_chain.cam_hit),
+    .cam_hit           (u_chain.u_lookup.cam_hit),
     .issue_request     (u_pick.issue_request),
     .issue_grant       (u_pick.issue_grant),
     .miss_grant        (u_pick.miss_grant),
@@ -456,6 +456,6 @@ bind rfa_tracker rfa_tracker_sva #(
     .i2_chain          (u_chain.i2_chain_reg),
     .i2_line           (u_chain.i2_line_reg),
     .entry_pick        (entry_pick_reg),
-    .chain_pick        (u_chain.chain_pick_reg),
+    .chain_pick        (u_chain.u_lookup.chain_pick_reg),
     .older             (u_pick.u_age.older_reg)
 );

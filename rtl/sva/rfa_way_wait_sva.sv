@@ -87,7 +87,7 @@ bind rfa_top rfa_way_wait_sva u_rfa_way_wait_sva (
     .ch_head_valid_reg(u_tracker.u_chain.ch_head_valid_reg),
     .ch_has_way_reg   (u_tracker.u_chain.ch_has_way_reg),
     .ch_set_reg       (u_tracker.u_chain.ch_set_reg),
-    .miss_valid_reg   (u_tracker.u_chain.miss_valid_reg),
+    .miss_valid_reg   (u_tracker.tr_miss_valid),
     .miss_chain_reg   (u_tracker.u_chain.miss_chain_reg),
     .ca_miss_ack      (ca_miss_ack),
     .ca_miss_set      (ca_miss_set),

@@ -488,7 +488,7 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         if new_request is not None:
             line = new_request.line
             model_hit = bool(model.live[line]) or (i2_request is not None and i2_request.line == line)
-            got_hit = bool(dut.u_chain.lk_hit.value)
+            got_hit = bool(dut.u_chain.u_lookup.lk_hit.value)
             if model_hit:
                 assert got_hit, f"cycle {cycle}: chain hit missing for line {line}"
             elif got_hit:

@@ -1,0 +1,208 @@
+// Hold and timeout matches, chain release and hold-done picks of the tracker chain table.
+`include "rfa_widths.vh"
+
+module rfa_tracker_end #(
+    parameter integer NUM_ENTRY = `RFA_NUM_TRK,
+    parameter integer ENTRY_W   = $clog2(NUM_ENTRY),
+    parameter integer NUM_HOLD  = 2,
+    parameter integer COUNT_W   = $clog2(NUM_ENTRY + 1),
+    parameter integer HOLD_W    = 2                       // chain hold state
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CHAIN TABLE
+    input wire [           NUM_ENTRY-1:0] ch_valid_reg,
+    input wire [NUM_ENTRY*`RFA_SET_W-1:0] ch_set_reg,
+    input wire [NUM_ENTRY*`RFA_WAY_W-1:0] ch_way_reg,
+    input wire [           NUM_ENTRY-1:0] ch_has_way_reg,
+    input wire [           NUM_ENTRY-1:0] ch_has_way_next,
+    input wire [    NUM_ENTRY*HOLD_W-1:0] ch_hold_reg,
+    input wire [   NUM_ENTRY*COUNT_W-1:0] ch_live_reg,
+    input wire [           NUM_ENTRY-1:0] ch_done_req_reg,
+
+    // I2 ALLOCATION AND I1 JOIN
+    input wire                  alloc_valid,
+    input wire                  i2_start_reg,
+    input wire [   ENTRY_W-1:0] i2_chain_reg,
+    input wire [`RFA_SET_W-1:0] i2_set_reg,
+    input wire [`RFA_WAY_W-1:0] i2_way_reg,
+    input wire                  i2_has_way_reg,
+    input wire [ NUM_ENTRY-1:0] i1_hold_chain,
+
+    // HOLD AND TIMEOUT MESSAGES
+    input wire [           NUM_HOLD-1:0] ca_hold_valid,
+    input wire [NUM_HOLD*`RFA_SET_W-1:0] ca_hold_set,
+    input wire [NUM_HOLD*`RFA_WAY_W-1:0] ca_hold_way,
+    input wire                           co_hold_valid,
+    input wire [         `RFA_SET_W-1:0] co_hold_set,
+    input wire [         `RFA_WAY_W-1:0] co_hold_way,
+    input wire                           co_tmo_valid,
+    input wire [         `RFA_SET_W-1:0] co_tmo_set,
+    input wire [         `RFA_WAY_W-1:0] co_tmo_way,
+
+    // MATCHES AND PICKS
+    output reg  [NUM_ENTRY-1:0] hold_hit,
+    output reg  [NUM_ENTRY-1:0] arm_hit,
+    output reg  [NUM_ENTRY-1:0] tmo_hit,
+    output wire                 tmo_any,          // a timeout removes the queued entries
+    output wire [  ENTRY_W-1:0] tmo_chain,        // of this chain
+    output wire [NUM_ENTRY-1:0] end_pick_onehot,
+    output wire                 done_load,
+    output wire [NUM_ENTRY-1:0] done_pick_onehot,
+
+    // CHAIN END
+    output wire                  tr_chain_end_valid,
+    output wire [`RFA_SET_W-1:0] tr_chain_end_set,
+    output wire [`RFA_WAY_W-1:0] tr_chain_end_way,
+
+    // HOLD DONE
+    output wire                  tr_hold_done_valid,
+    output wire [`RFA_SET_W-1:0] tr_hold_done_set,
+    output wire [`RFA_WAY_W-1:0] tr_hold_done_way
+);
+
+  `include "rfa_defs.vh"
+
+  localparam integer N = NUM_ENTRY;
+  localparam integer SET_W = RFA_SET_W;
+  localparam integer WAY_W = RFA_WAY_W;
+  localparam [N-1:0] ONE_CHAIN = {{(N - 1) {1'b0}}, 1'b1};
+
+  // Hold sources and chain hold states
+  localparam integer HOLD_SNOOP = 0;
+  localparam integer HOLD_YIELD = 1;
+  localparam [HOLD_W-1:0] HOLD_PEND = 2'd1;
+
+  // INDEX ENCODERS
+  // A one-hot vector is encoded by OR, which is shallower than a priority chain. Two set
+  // bits would give a mix of both indices, so it only gets vectors with at most one set.
+  function [ENTRY_W-1:0] encode;
+    input [N-1:0] onehot;
+    integer bit_index;
+    begin
+      encode = {ENTRY_W{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({ENTRY_W{onehot[bit_index]}} & bit_index[ENTRY_W-1:0]);
+      end
+    end
+  endfunction
+
+  // CHAIN MATCHES
+  // A chain started in I2 is matched with its lookup result.
+  reg [    N-1:0] end_candidate;
+  reg             match_start;
+  reg             match_valid;
+  reg [SET_W-1:0] match_set;
+  reg [WAY_W-1:0] match_way;
+  reg             match_has_way;
+  reg             snoop_arm;
+  reg             yield_arm;
+
+  always @(*) begin : chain_match
+    integer c;
+    hold_hit = {N{1'b0}};
+    arm_hit = {N{1'b0}};
+    tmo_hit = {N{1'b0}};
+    end_candidate = {N{1'b0}};
+    for (c = 0; c < N; c = c + 1) begin
+      match_start = alloc_valid && i2_start_reg && (i2_chain_reg == c[ENTRY_W-1:0]);
+      match_valid = ch_valid_reg[c] || match_start;
+      match_set = match_start ? i2_set_reg : ch_set_reg[c*SET_W+:SET_W];
+      match_way = match_start ? i2_way_reg : ch_way_reg[c*WAY_W+:WAY_W];
+      match_has_way = match_start ? i2_has_way_reg : ch_has_way_reg[c];
+
+      snoop_arm = ca_hold_valid[HOLD_SNOOP]
+          && (ca_hold_set[HOLD_SNOOP*SET_W+:SET_W] == match_set)
+          && (ca_hold_way[HOLD_SNOOP*WAY_W+:WAY_W] == match_way);
+      yield_arm = ca_hold_valid[HOLD_YIELD]
+          && (ca_hold_set[HOLD_YIELD*SET_W+:SET_W] == match_set)
+          && (ca_hold_way[HOLD_YIELD*WAY_W+:WAY_W] == match_way);
+
+      hold_hit[c] = match_valid && match_has_way && co_hold_valid
+          && (co_hold_set == match_set) && (co_hold_way == match_way);
+      arm_hit[c] = match_valid && match_has_way && (snoop_arm || yield_arm);
+      tmo_hit[c] = match_valid && match_has_way && co_tmo_valid
+          && (co_tmo_set == match_set) && (co_tmo_way == match_way);
+
+      // a chain with no entries left is released unless a request joins it now
+      // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
+      // resends link behind the hold and the snoop is answered after the fill.
+      end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
+          && !ch_done_req_reg[c] && !(alloc_valid && (i2_chain_reg == c[ENTRY_W-1:0]))
+          && !i1_hold_chain[c] && !hold_hit[c]
+          && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
+    end
+  end
+
+  // RELEASE AND DONE PICKS
+  wire orphan_done = co_hold_valid && !(|hold_hit);
+
+  assign end_pick_onehot = end_candidate & (~end_candidate + ONE_CHAIN);
+  assign done_load = !orphan_done && (|ch_done_req_reg);
+  assign done_pick_onehot = ch_done_req_reg & (~ch_done_req_reg + ONE_CHAIN);
+  assign tmo_any = |tmo_hit;
+  assign tmo_chain = encode(tmo_hit & (~tmo_hit + ONE_CHAIN));
+
+  // END AND DONE FIELDS
+  reg [SET_W-1:0] end_pick_set;
+  reg [WAY_W-1:0] end_pick_way;
+  reg             end_keeps_way;
+  reg [SET_W-1:0] done_pick_set;
+  reg [WAY_W-1:0] done_pick_way;
+
+  always @(*) begin : end_done_fields
+    integer c;
+    end_pick_set  = {SET_W{1'b0}};
+    end_pick_way  = {WAY_W{1'b0}};
+    end_keeps_way = 1'b0;
+    done_pick_set = {SET_W{1'b0}};
+    done_pick_way = {WAY_W{1'b0}};
+    for (c = 0; c < N; c = c + 1) begin
+      end_pick_set = end_pick_set | ({SET_W{end_pick_onehot[c]}} & ch_set_reg[c*SET_W+:SET_W]);
+      end_pick_way = end_pick_way | ({WAY_W{end_pick_onehot[c]}} & ch_way_reg[c*WAY_W+:WAY_W]);
+      end_keeps_way = end_keeps_way | (end_pick_onehot[c] & ch_has_way_reg[c] & ch_has_way_next[c]);
+      done_pick_set = done_pick_set | ({SET_W{done_pick_onehot[c]}} & ch_set_reg[c*SET_W+:SET_W]);
+      done_pick_way = done_pick_way | ({WAY_W{done_pick_onehot[c]}} & ch_way_reg[c*WAY_W+:WAY_W]);
+    end
+  end
+
+  // OUTPUT REGISTERS
+  reg             end_valid_reg;
+  reg [SET_W-1:0] end_set_reg;
+  reg [WAY_W-1:0] end_way_reg;
+  reg             done_valid_reg;
+  reg [SET_W-1:0] done_set_reg;
+  reg [WAY_W-1:0] done_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_valid_reg  <= 1'b0;
+      done_valid_reg <= 1'b0;
+    end else begin
+      // no chain end for a way that a yield read-out took from the chain this cycle
+      end_valid_reg  <= end_keeps_way;
+      done_valid_reg <= orphan_done || done_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    end_set_reg <= end_pick_set;
+    end_way_reg <= end_pick_way;
+    if (orphan_done) begin
+      done_set_reg <= co_hold_set;
+      done_way_reg <= co_hold_way;
+    end else begin
+      done_set_reg <= done_pick_set;
+      done_way_reg <= done_pick_way;
+    end
+  end
+
+  assign tr_chain_end_valid = end_valid_reg;
+  assign tr_chain_end_set   = end_set_reg;
+  assign tr_chain_end_way   = end_way_reg;
+  assign tr_hold_done_valid = done_valid_reg;
+  assign tr_hold_done_set   = done_set_reg;
+  assign tr_hold_done_way   = done_way_reg;
+
+endmodule
