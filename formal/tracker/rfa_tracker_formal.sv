@@ -254,21 +254,12 @@ module rfa_tracker_formal #(
 
   // The cache never hands one way to two live chains, including a chain started in I2, and
   // a lookup hit names a way that no chain of another line holds. Without these, one
-  // timeout or hold matches two chains.
+  // timeout or hold matches two chains. The tag stage keeps a freed way from the victim
+  // pick until the tracker has had the LOST event, so there is no cycle of overlap.
   reg     ways_unique;
   reg     lookup_way_free;
   integer a;
   integer b;
-
-  // A yielded way can go to a new miss a cycle before its LOST event drops it from the old
-  // chain, so two chains may share the way while that event is valid, but never under a
-  // timeout, which would clear the head of both.
-  wire    yield_lost = ca_ev_valid[1] && ca_ev_lost_yield;
-
-  // A lookup of the miss line hits the victim way in the cycle of its ack, while a chain
-  // that yielded the way may still name it until that LOST event.
-  wire    lookup_taken = tr_miss_valid && ca_miss_ack && (ca_miss_set == ca_lk_set)
-                         && (ca_miss_way == ca_lk_way) && (tr_miss_line == lk_line);
 
   always @(*) begin
     ways_unique = 1'b1;
@@ -276,10 +267,7 @@ module rfa_tracker_formal #(
       for (b = a + 1; b < N; b = b + 1) begin
         if (ch_valid[a] && ch_valid[b] && ch_has_way[a] && ch_has_way[b]
             && (ch_set[a*SW+:SW] == ch_set[b*SW+:SW]) && (ch_way[a*WW+:WW] == ch_way[b*WW+:WW])) begin
-          if (!(yield_lost && (ch_set[a*SW+:SW] == ca_ev_set[SW+:SW]) && (ch_way[a*WW+:WW] == ca_ev_way[WW+:WW]))
-              || (co_tmo_valid && (co_tmo_set == ch_set[a*SW+:SW]) && (co_tmo_way == ch_way[a*WW+:WW]))) begin
-            ways_unique = 1'b0;
-          end
+          ways_unique = 1'b0;
         end
       end
     end
@@ -302,8 +290,7 @@ module rfa_tracker_formal #(
   always @(*) begin
     if (rst_n) begin
       assume (ways_unique);
-      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free
-              || lookup_taken);
+      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free);
       assume (lk_line[LW-1:LINE_SEL_W] == {(LW - LINE_SEL_W) {1'b0}});
       assume (!lk_valid || (ca_lk_set == lk_line[SW-1:0]));
       assume (!ca_miss_ack || (ca_miss_set == tr_miss_line[SW-1:0]));
