@@ -391,13 +391,18 @@ acknowledge and the lookup result, meet only a few gates in the tracker.
      -
 
 The two combinational groups have a budget of 300 ps of tracker logic each,
-including the setup of the register they end in. The tag stage run alone
-puts the victim pick about 1.4 ns after ``tr_miss_line``, so
-``ca_miss_ack`` arrives about 1.5 ns into the cycle and leaves room for that
-budget and the margin. The whole-block run is the check for both budgets.
-A tracker run alone still gives every input port the 700 ps link delay, so
-it times the registered limits as if they came late, and only the
-whole-block run shows the gain on the issue path.
+including the setup of the register they end in. A unit run alone gives
+each signal between units the sender's share of the period, so the limits
+and the claim take the share of a register output and ``ca_miss_ack`` keeps
+the late share of a signal that crosses the victim pick.
+
+On the cache side, ``tr_miss_line`` still runs through the whole victim pick
+to ``ca_miss_ack`` and ``ca_miss_way``. The tag stage run alone puts the
+victim pick about 1.4 ns after ``tr_miss_line``, which is more than the
+cache's share of that path in a unit layout of rfa_cache. Taking the victim
+pick off that path is a change in the tag stage. Until it is made, this path
+is an open timing item of rfa_cache, and the tracker side does not depend
+on how it is closed.
 
 Issue limits one cycle ahead
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -492,10 +497,51 @@ We worked the following cases through the new pipeline:
   The read-out's bank slots enter the registered limits through the
   pseudo-operation chosen in the cycle before, as they entered the
   combinational limits.
+- A request that joins a chain while the chain ends. A chain end is picked
+  only when no request joins the chain in I1 or I2, and the chain leaves the
+  line CAM at the edge that registers the end. A request in the next cycle
+  starts a new chain from the lookup, which pins the way in the cycle the
+  end clears it, and a pin and a clear in one cycle leave the pin set.
 - A yield and a new miss on one way. The read-out in cycle R frees the way,
   the tag stage offers it to a victim pick from R+1, and LOST with
   ``ca_ev_lost_yield`` reaches the tracker in R+1. An acknowledge in R+1
   gives the new chain the way at the edge that takes it from the old one.
+
+Messages after a yield read-out
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The old chain still names a yielded way in the cycle after its read-out
+(RT7). We checked every tracker message that names a set and way against
+that cycle. The checks named below are bound to ``rfa_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - message
+     - in the cycle after the read-out
+     - check
+   * - ``tr_chain_end_*``
+     - A chain end picked in the read-out cycle arrives then, and the tag
+       stage drops it. In that cycle the tracker applies the LOST event to
+       the end it picks, so it sends none for the way.
+     - ``rfa_cache::chain_end_after_yield_read``
+   * - ``tr_press_*``
+     - Cannot name the way. The yielding chain runs a hold from the take
+       to the read-out, and the yield pick needs a chain with no hold. The
+       cache also checks that the way is VALID and chain-pinned.
+     - ``a_press_after_yield_read``
+   * - ``is_*``
+     - Cannot name the way. The chain's hold is spent, so it issues nothing.
+     - ``a_issue_after_yield_read``
+   * - ``tr_hold_done_*``
+     - A done goes back only after a hold request matches the chain, and the
+       yield's own done went back before the read-out. A snoop of the old
+       line after the take is answered from the yield's writeback slot, and
+       the freed way is INV in that cycle, so no hold request names it.
+     - ``a_done_after_yield_read``, over three cycles
+   * - ``tr_rdo_wait``, ``tr_miss_*``, ``tr_claim_*``
+     - name a set, a line or banks only
+     -
 
 Cycle targets
 ^^^^^^^^^^^^^

@@ -104,7 +104,7 @@ module rfa_cache_issue #(
 
   // ATOMIC HOLD WINDOW
   localparam integer K_HOLD = 8;  // claim to the pick it is kept for
-  localparam integer CLAIM_AFTER = 4;  // blocked cycles before a claim
+  localparam integer CLAIM_AFTER = 3;  // registered claims counted before the hold
   localparam integer HOLD_SLOTS = K_HOLD + K_WR_FP + 1;
   localparam integer HOLD_W = HOLD_SLOTS * NUM_BANK;
   localparam integer BLOCKED_W = $clog2(CLAIM_AFTER + 1);
@@ -124,8 +124,6 @@ module rfa_cache_issue #(
   reg  [NUM_BANK-1:0] is_wr_mask;
   reg  [NUM_BANK-1:0] q3_mask;
   reg  [ COUNT_W-1:0] inflight_reg;  // atomics issued and not completed
-  wire [   COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
-  wire                cq_room = {1'b0, rs_cq_free} > inflight_now;
 
   always @(*) begin
     is_rd_mask = NO_BANK;
@@ -158,20 +156,15 @@ module rfa_cache_issue #(
   end
 
   // ATOMIC HOLD
-  reg  [    HOLD_W-1:0] hold_reg;  // slots kept for the oldest blocked atomic
-  reg  [HOLD_SLOTS-1:0] hold_cmp_reg;
-  wire                  hold_due = |hold_reg[K_RD*NUM_BANK+:NUM_BANK];
-  wire [HOLD_SLOTS-1:0] hold_cmp_now = hold_due ? {HOLD_SLOTS{1'b0}} : hold_cmp_reg;
+  reg [HOLD_W-1:0] hold_reg;  // slots kept for the oldest blocked atomic
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    RESV_W-1:0] hold_now = hold_due ? {RESV_W{1'b0}} : hold_reg[RESV_W-1:0];
-  wire [    RESV_W-1:0] kept = own_reg | hold_now;  // only the slots that a check reads
+  reg [HOLD_SLOTS-1:0] hold_cmp_reg;  // slot 0 has passed
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ca_rd_ok = ~(busy_now[K_RD*NUM_BANK+:NUM_BANK] | kept[K_RD*NUM_BANK+:NUM_BANK]);
-  assign ca_wr_ok_int = ~(busy_now[K_WR_INT*NUM_BANK+:NUM_BANK] | kept[K_WR_INT*NUM_BANK+:NUM_BANK]);
-  assign ca_wr_ok_fp = ~(busy_now[K_WR_FP*NUM_BANK+:NUM_BANK] | kept[K_WR_FP*NUM_BANK+:NUM_BANK]);
-  assign ca_cmp_ok_int = !cmp_now[K_WR_INT] && !hold_cmp_now[K_WR_INT] && cq_room;
-  assign ca_cmp_ok_fp = !cmp_now[K_WR_FP] && !hold_cmp_now[K_WR_FP] && cq_room;
+  wire hold_due = |hold_reg[K_RD*NUM_BANK+:NUM_BANK];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RESV_W-1:0] hold_now = hold_due ? {RESV_W{1'b0}} : hold_reg[RESV_W-1:0];
+  wire [RESV_W-1:0] kept = own_reg | hold_now;  // only the slots that a check reads
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PSEUDO-OPERATION CHOICE
   // Priority is fill, read-out, then scrub. Atomics sit between read-outs and scrub
@@ -230,7 +223,8 @@ module rfa_cache_issue #(
       claim_mask = NO_BANK;
     end
     own_next = {NO_BANK, own_reg[RESV_W-1:NUM_BANK]};
-    own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] = own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] | claim_mask;
+    own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] =
+        own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] | claim_mask;
   end
 
   always @(posedge clk) begin
@@ -249,9 +243,11 @@ module rfa_cache_issue #(
   end
 
   // HOLD FOR THE OLDEST BLOCKED ATOMIC
-  // The oldest ready head that the banks have kept back for CLAIM_AFTER cycles gets its banks
+  // The oldest ready head that the banks have kept back in four picks in a row gets its banks
   // held for a pick K_HOLD cycles later, beyond every slot already taken, and opened only in
   // that cycle. Without it a stream that forwards its reads takes its bank in every slot.
+  // The claim is a tracker register, one cycle behind the pick, so the hold is made with the
+  // fourth registered claim, in the cycle after the fourth pick, even if the head issues then.
   reg [BLOCKED_W-1:0] blocked_reg;
   reg [HOLD_W-1:0] hold_next;
   reg [HOLD_SLOTS-1:0] hold_cmp_next;
@@ -288,6 +284,80 @@ module rfa_cache_issue #(
       hold_cmp_reg <= hold_cmp_next;
     end
   end
+
+  // LIMITS FOR THE NEXT PICK
+  // The pick of this cycle takes slots one below those the next pick reads, so the next
+  // limits are built from this cycle's shifted slots, pseudo choice and hold alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [RESV_W-1:0] busy_after;  // only the slots that a limit reads
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NUM_BANK-1:0] sel_mask;
+  wire hold_due_after = |hold_next[K_RD*NUM_BANK+:NUM_BANK];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    RESV_W-1:0] kept_after = own_next | (hold_due_after ? {RESV_W{1'b0}}
+      : hold_next[RESV_W-1:0]);
+  wire [HOLD_SLOTS-1:0] hold_cmp_after = hold_due_after ? {HOLD_SLOTS{1'b0}} : hold_cmp_next;
+  wire [SLOTS-1:0] cmp_after = {1'b0, cmp_now[SLOTS-1:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    case (sel_kind_next)
+      PS_FILL: sel_mask = fill_mask;
+      PS_RDO, PS_SCRUB: sel_mask = ALL_BANKS;
+      default: sel_mask = NO_BANK;
+    endcase
+    busy_after = {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
+    busy_after[(K_PS-1)*NUM_BANK+:NUM_BANK] = busy_after[(K_PS-1)*NUM_BANK+:NUM_BANK] | sel_mask;
+    if (sel_kind_next == PS_SCRUB) begin
+      busy_after[(K_SCRUB_WR-1)*NUM_BANK+:NUM_BANK] = ALL_BANKS;
+    end
+  end
+
+  // Completion-queue room is kept for one and for two more atomics, and the pick of this
+  // cycle, seen as is_valid in the next, chooses. A completion of this cycle leaves the
+  // in-flight count and enters the queue, so the sum is compared as it stands now. An entry
+  // that rfa_resp frees in this cycle is seen a cycle late, which only makes the check
+  // stricter.
+  wire [   COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
+  wire [   COUNT_W:0] inflight_more = inflight_now + {{COUNT_W{1'b0}}, 1'b1};
+
+  reg  [NUM_BANK-1:0] rd_ok_reg;
+  reg  [NUM_BANK-1:0] wr_ok_int_reg;
+  reg  [NUM_BANK-1:0] wr_ok_fp_reg;
+  reg                 cmp_slot_int_reg;
+  reg                 cmp_slot_fp_reg;
+  reg                 room_one_reg;
+  reg                 room_two_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ok_reg        <= ALL_BANKS;
+      wr_ok_int_reg    <= ALL_BANKS;
+      wr_ok_fp_reg     <= ALL_BANKS;
+      cmp_slot_int_reg <= 1'b1;
+      cmp_slot_fp_reg  <= 1'b1;
+      room_one_reg     <= 1'b1;
+      room_two_reg     <= 1'b1;
+    end else begin
+      rd_ok_reg <= ~(busy_after[K_RD*NUM_BANK+:NUM_BANK] | kept_after[K_RD*NUM_BANK+:NUM_BANK]);
+      wr_ok_int_reg <= ~(busy_after[K_WR_INT*NUM_BANK+:NUM_BANK]
+          | kept_after[K_WR_INT*NUM_BANK+:NUM_BANK]);
+      wr_ok_fp_reg <= ~(busy_after[K_WR_FP*NUM_BANK+:NUM_BANK]
+          | kept_after[K_WR_FP*NUM_BANK+:NUM_BANK]);
+      cmp_slot_int_reg <= !cmp_after[K_WR_INT] && !hold_cmp_after[K_WR_INT];
+      cmp_slot_fp_reg <= !cmp_after[K_WR_FP] && !hold_cmp_after[K_WR_FP];
+      room_one_reg <= {1'b0, rs_cq_free} > inflight_now;
+      room_two_reg <= {1'b0, rs_cq_free} > inflight_more;
+    end
+  end
+
+  wire cq_room = is_valid ? room_two_reg : room_one_reg;
+
+  assign ca_rd_ok      = rd_ok_reg;
+  assign ca_wr_ok_int  = wr_ok_int_reg;
+  assign ca_wr_ok_fp   = wr_ok_fp_reg;
+  assign ca_cmp_ok_int = cmp_slot_int_reg && cq_room;
+  assign ca_cmp_ok_fp  = cmp_slot_fp_reg && cq_room;
 
   // SCRUB POINTER AND INTERVAL
   wire scrub_active = cfg_scrub_en && (cfg_scrub_interval != {SCRUB_INTERVAL_W{1'b0}});

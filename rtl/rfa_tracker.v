@@ -23,17 +23,17 @@ module rfa_tracker #(
     input wire [WAY_STATE_W-1:0] ca_lk_state,
 
     // ALLOCATION (I2)
-    output wire tr_alloc_ok,
-    input wire al_valid,
-    input wire [`RFA_RID_W-1:0] al_rid,
-    input wire [`RFA_SEQ_W-1:0] al_seq,
-    input wire [`RFA_OPC_W-1:0] al_opc,
-    input wire [`RFA_SIZE_W-1:0] al_size,
+    output wire                   tr_alloc_ok,
+    input  wire                   al_valid,
+    input  wire [ `RFA_RID_W-1:0] al_rid,
+    input  wire [ `RFA_SEQ_W-1:0] al_seq,
+    input  wire [ `RFA_OPC_W-1:0] al_opc,
+    input  wire [`RFA_SIZE_W-1:0] al_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      `RFA_ADDR_W-1:0] al_addr,      // only the offset is kept, the line comes from the lookup
+    input  wire [`RFA_ADDR_W-1:0] al_addr,      // offset kept, line from the lookup
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`RFA_OPND_W-1:0] al_opnd,
-    input wire [`RFA_POOL_W-1:0] al_pool,
+    input  wire [`RFA_OPND_W-1:0] al_opnd,
+    input  wire [`RFA_POOL_W-1:0] al_pool,
 
     // ISSUE LIMITS FROM THE CACHE (S3)
     input wire [`RFA_NUM_BANK-1:0] ca_rd_ok,
@@ -42,7 +42,7 @@ module rfa_tracker #(
     input wire                     ca_cmp_ok_int,
     input wire                     ca_cmp_ok_fp,
 
-    // BANK CLAIM (S3)
+    // BANK CLAIM (S4)
     output wire                     tr_claim_valid,
     output wire [      ENTRY_W-1:0] tr_claim_entry,
     output wire [`RFA_NUM_BANK-1:0] tr_claim_mask,
@@ -230,6 +230,9 @@ module rfa_tracker #(
   wire [     N*ASK_W-1:0] chain_ask;
   wire                    miss_pick_valid;
   wire [          IW-1:0] miss_pick_chain;
+  wire                    miss_other_valid;
+  wire [          IW-1:0] miss_other_chain;
+  wire [          IW-1:0] miss_shown_chain;
   wire                    wait_pick_valid;
   wire [          IW-1:0] wait_pick_chain;
   wire                    yield_pick_any;
@@ -273,6 +276,9 @@ module rfa_tracker #(
       .chain_ask         (chain_ask),
       .miss_pick_valid   (miss_pick_valid),
       .miss_pick_chain   (miss_pick_chain),
+      .miss_other_valid  (miss_other_valid),
+      .miss_other_chain  (miss_other_chain),
+      .miss_shown_chain  (miss_shown_chain),
       .tr_miss_valid     (tr_miss_valid),
       .tr_miss_line      (tr_miss_line),
       .ca_set_usable     (ca_set_usable),
@@ -367,16 +373,20 @@ module rfa_tracker #(
       .pick_rid        (pick_rid),
       .pick_seq        (pick_seq),
       .pick_pool       (pick_pool),
+      .miss_shown_valid(tr_miss_valid),
+      .miss_shown_chain(miss_shown_chain),
       .miss_pick_valid (miss_pick_valid),
       .miss_pick_chain (miss_pick_chain),
+      .miss_other_valid(miss_other_valid),
+      .miss_other_chain(miss_other_chain),
       .wait_pick_valid (wait_pick_valid),
       .wait_pick_chain (wait_pick_chain),
       .yield_pick_any  (yield_pick_any),
       .yield_pick_chain(yield_pick_chain),
-      .claim_valid     (tr_claim_valid),
-      .claim_entry     (tr_claim_entry),
-      .claim_mask      (tr_claim_mask),
-      .claim_fp        (tr_claim_fp)
+      .claim_valid_reg (tr_claim_valid),
+      .claim_entry_reg (tr_claim_entry),
+      .claim_mask_reg  (tr_claim_mask),
+      .claim_fp_reg    (tr_claim_fp)
   );
 
   // TIMEOUT RETRY PICK
@@ -458,7 +468,8 @@ module rfa_tracker #(
   end
 
   // FREE ENTRY FOR THE NEXT REQUEST
-  wire [N-1:0] entry_avail = ~en_valid_next & ~(i1_take ? ({{(N - 1) {1'b0}}, 1'b1} << entry_pick_reg) : {N{1'b0}});
+  wire [N-1:0] entry_taken = i1_take ? ({{(N - 1) {1'b0}}, 1'b1} << entry_pick_reg) : {N{1'b0}};
+  wire [N-1:0] entry_avail = ~en_valid_next & ~entry_taken;
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Age matrix over the tracker entries with five oldest-first pickers.
+// Age matrix over the tracker entries with six oldest-first pickers.
 `include "rfa_widths.vh"
 
 module rfa_tracker_age #(
@@ -12,11 +12,13 @@ module rfa_tracker_age #(
     input  wire [NUM_ENTRY-1:0] entry_valid,
     input  wire [NUM_ENTRY-1:0] issue_request,
     input  wire [NUM_ENTRY-1:0] miss_request,
+    input  wire [NUM_ENTRY-1:0] miss_other_request,
     input  wire [NUM_ENTRY-1:0] wait_request,
     input  wire [NUM_ENTRY-1:0] yield_request,
     input  wire [NUM_ENTRY-1:0] ready_request,
     output wire [NUM_ENTRY-1:0] issue_grant,
     output wire [NUM_ENTRY-1:0] miss_grant,
+    output wire [NUM_ENTRY-1:0] miss_other_grant,
     output wire [NUM_ENTRY-1:0] wait_grant,
     output wire [NUM_ENTRY-1:0] yield_grant,
     output wire [NUM_ENTRY-1:0] ready_grant
@@ -73,8 +75,9 @@ module rfa_tracker_age #(
     for (i = 0; i < NUM_ENTRY; i = i + 1) begin : g_pick
       wire [NUM_ENTRY-1:0] older_row = older_reg[i*NUM_ENTRY+:NUM_ENTRY];
       assign issue_grant[i] = issue_request[i] && !(|(issue_request & older_row));
-      assign miss_grant[i]  = miss_request[i] && !(|(miss_request & older_row));
-      assign wait_grant[i]  = wait_request[i] && !(|(wait_request & older_row));
+      assign miss_grant[i] = miss_request[i] && !(|(miss_request & older_row));
+      assign miss_other_grant[i] = miss_other_request[i] && !(|(miss_other_request & older_row));
+      assign wait_grant[i] = wait_request[i] && !(|(wait_request & older_row));
       assign yield_grant[i] = yield_request[i] && !(|(yield_request & older_row));
       assign ready_grant[i] = ready_request[i] && !(|(ready_request & older_row));
     end

@@ -28,9 +28,11 @@ module rfa_tracker_ask #(
     // MISS REQUEST
     input  wire                    miss_pick_valid,
     input  wire [     ENTRY_W-1:0] miss_pick_chain,
+    input  wire                    miss_other_valid,
+    input  wire [     ENTRY_W-1:0] miss_other_chain,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
     input  wire                    ca_miss_ack,
-    output wire                    miss_ack,         // the cache took the presented miss
+    output wire                    miss_ack,          // the cache took the presented miss
     output reg  [     ENTRY_W-1:0] miss_chain_reg,
     output wire                    tr_miss_valid,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
@@ -87,7 +89,6 @@ module rfa_tracker_ask #(
   reg [N-1:0] hold_free;
   reg [N-1:0] set_usable;
   reg [N-1:0] on_press_set;
-  reg [N-1:0] acked_now;
 
   always @(*) begin : chain_terms
     integer c;
@@ -98,7 +99,6 @@ module rfa_tracker_ask #(
       hold_free[c] = (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_NONE);
       set_usable[c] = ca_set_usable[ch_set_reg[c*SET_W+:SET_W]];
       on_press_set[c] = (ch_set_reg[c*SET_W+:SET_W] == press_wait_set_reg);
-      acked_now[c] = miss_ack && (miss_chain_reg == c[ENTRY_W-1:0]);
     end
   end
 
@@ -112,7 +112,7 @@ module rfa_tracker_ask #(
     for (c = 0; c < N; c = c + 1) begin
       chain_issue_ok[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_READY)
           && (hold_free[c] || (ch_hold_reg[c*HOLD_W+:HOLD_W] == HOLD_RUN));
-      chain_need_ok[c] = line_needed[c] && (set_usable[c] || ch_has_way_reg[c]) && !acked_now[c];
+      chain_need_ok[c] = line_needed[c] && (set_usable[c] || ch_has_way_reg[c]);
       chain_wait[c] = line_needed[c] && !ch_has_way_reg[c] && !set_usable[c];
       chain_yield_ok[c] = press_wait_valid_reg && line_ready[c] && ch_has_way_reg[c]
           && ch_head_valid_reg[c] && hold_free[c] && on_press_set[c];
@@ -144,6 +144,8 @@ module rfa_tracker_ask #(
   wire yield_pick_valid = yield_pick_any && !ca_set_usable[press_wait_set_reg];
 
   // REGISTERS
+  // The next miss is picked both for and against an acknowledge of the one shown now, and
+  // ca_miss_ack, which comes late from the victim pick, only selects between the two.
   always @(posedge clk) begin
     if (!rst_n) begin
       miss_valid_reg       <= 1'b0;
@@ -151,7 +153,7 @@ module rfa_tracker_ask #(
       press_valid_reg      <= 1'b0;
       rdo_wait_reg         <= 1'b0;
     end else begin
-      miss_valid_reg       <= miss_pick_valid;
+      miss_valid_reg       <= miss_ack ? miss_other_valid : miss_pick_valid;
       press_wait_valid_reg <= wait_pick_valid;
       press_valid_reg      <= press_wait_valid_reg && yield_pick_valid;
       rdo_wait_reg         <= rdo_wait_any;
@@ -159,8 +161,9 @@ module rfa_tracker_ask #(
   end
 
   always @(posedge clk) begin
-    miss_chain_reg <= miss_pick_chain;
-    miss_line_reg <= ch_line_reg[miss_pick_chain*LINE_W+:LINE_W];
+    miss_chain_reg <= miss_ack ? miss_other_chain : miss_pick_chain;
+    miss_line_reg <= miss_ack ? ch_line_reg[miss_other_chain*LINE_W+:LINE_W]
+        : ch_line_reg[miss_pick_chain*LINE_W+:LINE_W];
     press_wait_set_reg <= ch_set_reg[wait_pick_chain*SET_W+:SET_W];
     press_set_reg <= press_wait_set_reg;
     press_way_reg <= ch_way_reg[yield_pick_chain*WAY_W+:WAY_W];

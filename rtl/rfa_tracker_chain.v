@@ -42,6 +42,9 @@ module rfa_tracker_chain #(
     // MISS REQUEST
     input  wire                    miss_pick_valid,
     input  wire [     ENTRY_W-1:0] miss_pick_chain,
+    input  wire                    miss_other_valid,
+    input  wire [     ENTRY_W-1:0] miss_other_chain,
+    output wire [     ENTRY_W-1:0] miss_shown_chain,
     output wire                    tr_miss_valid,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
@@ -237,6 +240,8 @@ module rfa_tracker_chain #(
       .chain_ask        (chain_ask),
       .miss_pick_valid  (miss_pick_valid),
       .miss_pick_chain  (miss_pick_chain),
+      .miss_other_valid (miss_other_valid),
+      .miss_other_chain (miss_other_chain),
       .ca_set_usable    (ca_set_usable),
       .ca_miss_ack      (ca_miss_ack),
       .miss_ack         (miss_ack),
@@ -309,6 +314,8 @@ module rfa_tracker_chain #(
       .tr_hold_done_set  (tr_hold_done_set),
       .tr_hold_done_way  (tr_hold_done_way)
   );
+
+  assign miss_shown_chain = miss_chain_reg;
 
   // ISSUE AND LINK
   assign pick_set = ch_set_reg[pick_chain*SET_W+:SET_W];

@@ -53,18 +53,22 @@ module rfa_tracker_pick #(
     output reg  [`RFA_POOL_W-1:0] pick_pool,
 
     // MISS AND SET PRESSURE PICKS
+    input  wire               miss_shown_valid,  // the miss presented to the cache now
+    input  wire [ENTRY_W-1:0] miss_shown_chain,
     output wire               miss_pick_valid,
     output reg  [ENTRY_W-1:0] miss_pick_chain,
+    output wire               miss_other_valid,  // the pick if the cache takes that miss
+    output reg  [ENTRY_W-1:0] miss_other_chain,
     output wire               wait_pick_valid,
     output reg  [ENTRY_W-1:0] wait_pick_chain,
     output wire               yield_pick_any,
     output reg  [ENTRY_W-1:0] yield_pick_chain,
 
-    // OLDEST READY HEAD HELD BACK BY THE BANKS
-    output wire                     claim_valid,
-    output wire [      ENTRY_W-1:0] claim_entry,
-    output reg  [`RFA_NUM_BANK-1:0] claim_mask,
-    output reg                      claim_fp
+    // OLDEST READY HEAD HELD BACK BY THE BANKS, ONE CYCLE LATER
+    output reg                     claim_valid_reg,
+    output reg [      ENTRY_W-1:0] claim_entry_reg,
+    output reg [`RFA_NUM_BANK-1:0] claim_mask_reg,
+    output reg                     claim_fp_reg
 );
 
   `include "rfa_defs.vh"
@@ -125,7 +129,8 @@ module rfa_tracker_pick #(
           || (entry_opc == RFA_OP_UMIN) || (entry_opc == RFA_OP_UMAX);
       en_lo_mask[e*MASK_W+:MASK_W] = MASK_ONE << en_offset_reg[e*OFFSET_W+BANK_LSB+:RFA_BANK_W];
       en_hi_mask[e*MASK_W+:MASK_W] = en_wide[e]
-          ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1}) : {MASK_W{1'b0}};
+          ? (MASK_ONE << {en_offset_reg[e*OFFSET_W+BANK_LSB+1+:RFA_BANK_W-1], 1'b1})
+          : {MASK_W{1'b0}};
       en_mask[e*MASK_W+:MASK_W] = en_lo_mask[e*MASK_W+:MASK_W] | en_hi_mask[e*MASK_W+:MASK_W];
     end
   end
@@ -134,6 +139,7 @@ module rfa_tracker_pick #(
   reg [    N-1:0] ready_request;  // eligible but for the bank slots
   reg [    N-1:0] issue_request;
   reg [    N-1:0] miss_request;
+  reg [    N-1:0] miss_other_request;
   reg [    N-1:0] wait_request;
   reg [    N-1:0] yield_request;
   reg [    N-1:0] skip_lo;
@@ -180,6 +186,8 @@ module rfa_tracker_pick #(
       issue_request[e] = ready_request[e] && read_ok && write_ok;
       entry_ask = chain_ask[en_chain_reg[e*IW+:IW]*ASK_W+:ASK_W];
       miss_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_LINE);
+      miss_other_request[e] = miss_request[e]
+          && !(miss_shown_valid && (en_chain_reg[e*IW+:IW] == miss_shown_chain));
       wait_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_WAIT);
       yield_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_YIELD);
     end
@@ -188,6 +196,7 @@ module rfa_tracker_pick #(
   // AGE MATRIX
   wire [N-1:0] issue_grant;
   wire [N-1:0] miss_grant;
+  wire [N-1:0] miss_other_grant;
   wire [N-1:0] wait_grant;
   wire [N-1:0] yield_grant;
   wire [N-1:0] ready_grant;
@@ -196,21 +205,23 @@ module rfa_tracker_pick #(
       .NUM_ENTRY(NUM_ENTRY),
       .ENTRY_W  (ENTRY_W)
   ) u_age (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_valid  (alloc_valid),
-      .alloc_entry  (alloc_entry),
-      .entry_valid  (en_valid_reg),
-      .issue_request(issue_request),
-      .miss_request (miss_request),
-      .wait_request (wait_request),
-      .yield_request(yield_request),
-      .ready_request(ready_request),
-      .issue_grant  (issue_grant),
-      .miss_grant   (miss_grant),
-      .wait_grant   (wait_grant),
-      .yield_grant  (yield_grant),
-      .ready_grant  (ready_grant)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .alloc_entry       (alloc_entry),
+      .entry_valid       (en_valid_reg),
+      .issue_request     (issue_request),
+      .miss_request      (miss_request),
+      .miss_other_request(miss_other_request),
+      .wait_request      (wait_request),
+      .yield_request     (yield_request),
+      .ready_request     (ready_request),
+      .issue_grant       (issue_grant),
+      .miss_grant        (miss_grant),
+      .miss_other_grant  (miss_other_grant),
+      .wait_grant        (wait_grant),
+      .yield_grant       (yield_grant),
+      .ready_grant       (ready_grant)
   );
 
   // PICK
@@ -218,19 +229,21 @@ module rfa_tracker_pick #(
   assign pick_grant = issue_grant;
   assign pick_entry = encode(issue_grant);
   assign miss_pick_valid = |miss_grant;
+  assign miss_other_valid = |miss_other_grant;
   assign wait_pick_valid = |wait_grant;
   assign yield_pick_any = |yield_grant;
-  assign claim_valid = |(ready_grant & ~issue_request);
-  assign claim_entry = encode(ready_grant);
+  wire              claim_valid = |(ready_grant & ~issue_request);
 
   // PICKED FIELDS
   // The grants are one-hot, so the picked fields are selected by AND-OR.
-  reg              pick_skip_lo;
-  reg              pick_skip_hi;
-  reg              pick_wide;
-  reg              pick_fp;
-  reg              pick_minmax;
-  reg [MASK_W-1:0] pick_mask;
+  reg               pick_skip_lo;
+  reg               pick_skip_hi;
+  reg               pick_wide;
+  reg               pick_fp;
+  reg               pick_minmax;
+  reg  [MASK_W-1:0] pick_mask;
+  reg  [MASK_W-1:0] claim_mask;
+  reg               claim_fp;
 
   always @(*) begin : picked_fields
     integer e;
@@ -250,6 +263,7 @@ module rfa_tracker_pick #(
     pick_seq = {RFA_SEQ_W{1'b0}};
     pick_pool = {RFA_POOL_W{1'b0}};
     miss_pick_chain = {IW{1'b0}};
+    miss_other_chain = {IW{1'b0}};
     wait_pick_chain = {IW{1'b0}};
     yield_pick_chain = {IW{1'b0}};
     claim_mask = {MASK_W{1'b0}};
@@ -274,6 +288,7 @@ module rfa_tracker_pick #(
       pick_pool = pick_pool
           | ({RFA_POOL_W{issue_grant[e]}} & en_pool_reg[e*RFA_POOL_W+:RFA_POOL_W]);
       miss_pick_chain = miss_pick_chain | ({IW{miss_grant[e]}} & en_chain_reg[e*IW+:IW]);
+      miss_other_chain = miss_other_chain | ({IW{miss_other_grant[e]}} & en_chain_reg[e*IW+:IW]);
       wait_pick_chain = wait_pick_chain | ({IW{wait_grant[e]}} & en_chain_reg[e*IW+:IW]);
       yield_pick_chain = yield_pick_chain | ({IW{yield_grant[e]}} & en_chain_reg[e*IW+:IW]);
       claim_mask = claim_mask | ({MASK_W{ready_grant[e]}} & en_mask[e*MASK_W+:MASK_W]);
@@ -284,13 +299,20 @@ module rfa_tracker_pick #(
   assign pick_skip_read[GRAN_LO] = pick_skip_lo;
   assign pick_skip_read[GRAN_HI] = pick_skip_hi && pick_wide;
 
-  // HISTORY REGISTERS
+  // HISTORY AND CLAIM REGISTERS
+  // The claim leaves as a register, so the limits never run through the fifth age pick
+  // into the cache in one cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
-      hist_valid_reg <= {HIST{1'b0}};
+      hist_valid_reg  <= {HIST{1'b0}};
+      claim_valid_reg <= 1'b0;
     end else begin
-      hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
+      hist_valid_reg  <= {hist_valid_reg[HIST-2:0], pick_valid};
+      claim_valid_reg <= claim_valid;
     end
+    claim_entry_reg <= encode(ready_grant);
+    claim_mask_reg <= claim_mask;
+    claim_fp_reg <= claim_fp;
     hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
     hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], pick_mask};
     hist_fp_reg <= {hist_fp_reg[HIST-2:0], pick_fp};

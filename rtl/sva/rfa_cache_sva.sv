@@ -62,7 +62,15 @@ module rfa_cache_sva (
     input wire [                         2*`RFA_SET_W-1:0] ca_hold_set,
     input wire [                         2*`RFA_WAY_W-1:0] ca_hold_way,
     input wire                                             co_fill_valid,
-    input wire                                             co_rdo_valid
+    input wire                                             co_rdo_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                     10*`RFA_NUM_BANK-1:0] busy_now,
+    input wire [                     10*`RFA_NUM_BANK-1:0] kept,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [                                      9:0] cmp_now,
+    input wire                                             hold_due,
+    input wire [                                     17:0] hold_cmp_reg,
+    input wire [                             `RFA_TRK_W:0] rs_cq_free
 );
 
   `include "rfa_defs.vh"
@@ -192,6 +200,42 @@ module rfa_cache_sva (
   a_issue_write_slot_fp :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_valid && is_fp |-> wr_ok_fp_q[is_bank] && cmp_ok_fp_q);
+
+  // REGISTERED LIMITS
+  // The limits are registered a cycle ahead. They must equal the limits worked out from the
+  // slots as they stand in the pick's own cycle, and the completion-queue room may only be
+  // stricter.
+  localparam integer NUM_BANK = RFA_NUM_BANK;
+  localparam integer K_RD = 2;
+  localparam integer K_WR_INT = 7;
+  localparam integer K_WR_FP = 9;
+
+  logic [NUM_BANK-1:0] rd_ok_now;
+  logic [NUM_BANK-1:0] wr_ok_int_now;
+  logic [NUM_BANK-1:0] wr_ok_fp_now;
+  logic cmp_slot_int_now;
+  logic cmp_slot_fp_now;
+  logic cq_room_now;
+  assign rd_ok_now = ~(busy_now[K_RD*NUM_BANK+:NUM_BANK] | kept[K_RD*NUM_BANK+:NUM_BANK]);
+  assign wr_ok_int_now = ~(busy_now[K_WR_INT*NUM_BANK+:NUM_BANK]
+      | kept[K_WR_INT*NUM_BANK+:NUM_BANK]);
+  assign wr_ok_fp_now = ~(busy_now[K_WR_FP*NUM_BANK+:NUM_BANK] | kept[K_WR_FP*NUM_BANK+:NUM_BANK]);
+  assign cmp_slot_int_now = !cmp_now[K_WR_INT] && !(!hold_due && hold_cmp_reg[K_WR_INT]);
+  assign cmp_slot_fp_now = !cmp_now[K_WR_FP] && !(!hold_due && hold_cmp_reg[K_WR_FP]);
+  assign cq_room_now = {1'b0, rs_cq_free} > ({1'b0, inflight} + {7'd0, is_valid});
+
+  a_limits_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ca_rd_ok == rd_ok_now) && (ca_wr_ok_int == wr_ok_int_now) && (ca_wr_ok_fp == wr_ok_fp_now));
+
+  a_cmp_limit_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ca_cmp_ok_int || (cmp_slot_int_now && cq_room_now))
+      && (!ca_cmp_ok_fp || (cmp_slot_fp_now && cq_room_now)));
+
+  a_cq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, inflight} + {7'd0, is_valid}) <= {1'b0, rs_cq_free});
 
   a_operands_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid == a7_valid_reg);
@@ -341,5 +385,11 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .ca_hold_set      (ca_hold_set),
     .ca_hold_way      (ca_hold_way),
     .co_fill_valid    (co_fill_valid),
-    .co_rdo_valid     (co_rdo_valid)
+    .co_rdo_valid     (co_rdo_valid),
+    .busy_now         (u_issue.busy_now),
+    .kept             (u_issue.kept),
+    .cmp_now          (u_issue.cmp_now),
+    .hold_due         (u_issue.hold_due),
+    .hold_cmp_reg     (u_issue.hold_cmp_reg),
+    .rs_cq_free       (rs_cq_free)
 );

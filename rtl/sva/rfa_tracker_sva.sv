@@ -133,6 +133,12 @@ module rfa_tracker_sva #(
   a_miss_ack_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) ca_miss_ack |-> tr_miss_valid);
 
+  a_miss_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_miss_ack |=> !(tr_miss_valid && (miss_chain == $past(
+      miss_chain
+  ))));
+
   a_miss_chain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_miss_valid |-> ch_valid[miss_chain] && ch_head_valid[miss_chain]);

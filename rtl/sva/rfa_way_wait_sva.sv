@@ -20,7 +20,16 @@ module rfa_way_wait_sva #(
     input wire                            rdo_read_valid,
     input wire [             INDEX_W-1:0] rdo_read_index,
     input wire [                     1:0] rdo_read_kind,
-    input wire [        NUM_WAYS_ALL-1:0] way_yield
+    input wire [        NUM_WAYS_ALL-1:0] way_yield,
+    input wire                            tr_press_valid,
+    input wire [          `RFA_SET_W-1:0] tr_press_set,
+    input wire [          `RFA_WAY_W-1:0] tr_press_way,
+    input wire                            is_valid,
+    input wire [          `RFA_SET_W-1:0] is_set,
+    input wire [          `RFA_WAY_W-1:0] is_way,
+    input wire                            tr_hold_done_valid,
+    input wire [          `RFA_SET_W-1:0] tr_hold_done_set,
+    input wire [          `RFA_WAY_W-1:0] tr_hold_done_way
 );
 
   localparam integer SET_W = `RFA_SET_W;
@@ -69,6 +78,49 @@ module rfa_way_wait_sva #(
   a_way_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(most_ahead) <= AHEAD_LIMIT);
 
+  // MESSAGES AFTER A YIELD READ-OUT
+  // The old chain still names a yielded way in the cycle after the read-out. No message of
+  // the tracker may name that way then, apart from the chain end that the tag stage drops.
+  // A hold done would come from a hold request matched in that cycle, up to three cycles on.
+  localparam integer DONE_WINDOW = 3;
+
+  reg     [DONE_WINDOW-1:0] yield_read_reg;
+  reg     [    INDEX_W-1:0] yield_index_reg[0:DONE_WINDOW-1];
+  reg                       done_stale;
+  integer                   k;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_read_reg <= '0;
+    end else begin
+      yield_read_reg <= {
+        yield_read_reg[DONE_WINDOW-2:0], rdo_read_valid && (rdo_read_kind == RK_YIELD)
+      };
+    end
+    yield_index_reg[0] <= rdo_read_index;
+    for (k = 1; k < DONE_WINDOW; k = k + 1) yield_index_reg[k] <= yield_index_reg[k-1];
+  end
+
+  always @(*) begin
+    done_stale = 1'b0;
+    for (k = 0; k < DONE_WINDOW; k = k + 1) begin
+      if (yield_read_reg[k] && ({tr_hold_done_set, tr_hold_done_way} == yield_index_reg[k])) begin
+        done_stale = 1'b1;
+      end
+    end
+  end
+
+  a_press_after_yield_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_press_valid && yield_read_reg[0] |-> ({tr_press_set, tr_press_way} != yield_index_reg[0]));
+
+  a_issue_after_yield_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_valid && yield_read_reg[0] |-> ({is_set, is_way} != yield_index_reg[0]));
+
+  a_done_after_yield_read :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_hold_done_valid |-> !done_stale);
+
   // CORNERS
   c_snoop_frees_way :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -80,19 +132,28 @@ module rfa_way_wait_sva #(
 endmodule
 
 bind rfa_top rfa_way_wait_sva u_rfa_way_wait_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ch_valid_reg     (u_tracker.u_chain.ch_valid_reg),
-    .ch_state_reg     (u_tracker.u_chain.ch_state_reg),
-    .ch_head_valid_reg(u_tracker.u_chain.ch_head_valid_reg),
-    .ch_has_way_reg   (u_tracker.u_chain.ch_has_way_reg),
-    .ch_set_reg       (u_tracker.u_chain.ch_set_reg),
-    .miss_valid_reg   (u_tracker.tr_miss_valid),
-    .miss_chain_reg   (u_tracker.u_chain.miss_chain_reg),
-    .ca_miss_ack      (ca_miss_ack),
-    .ca_miss_set      (ca_miss_set),
-    .rdo_read_valid   (u_cache.u_tags.rdo_read_valid),
-    .rdo_read_index   (u_cache.u_tags.rdo_read_index),
-    .rdo_read_kind    (u_cache.u_tags.rdo_read_kind),
-    .way_yield        (u_cache.u_tags.yield_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ch_valid_reg      (u_tracker.u_chain.ch_valid_reg),
+    .ch_state_reg      (u_tracker.u_chain.ch_state_reg),
+    .ch_head_valid_reg (u_tracker.u_chain.ch_head_valid_reg),
+    .ch_has_way_reg    (u_tracker.u_chain.ch_has_way_reg),
+    .ch_set_reg        (u_tracker.u_chain.ch_set_reg),
+    .miss_valid_reg    (u_tracker.tr_miss_valid),
+    .miss_chain_reg    (u_tracker.u_chain.miss_chain_reg),
+    .ca_miss_ack       (ca_miss_ack),
+    .ca_miss_set       (ca_miss_set),
+    .rdo_read_valid    (u_cache.u_tags.rdo_read_valid),
+    .rdo_read_index    (u_cache.u_tags.rdo_read_index),
+    .rdo_read_kind     (u_cache.u_tags.rdo_read_kind),
+    .way_yield         (u_cache.u_tags.yield_reg),
+    .tr_press_valid    (tr_press_valid),
+    .tr_press_set      (tr_press_set),
+    .tr_press_way      (tr_press_way),
+    .is_valid          (is_valid),
+    .is_set            (is_set),
+    .is_way            (is_way),
+    .tr_hold_done_valid(tr_hold_done_valid),
+    .tr_hold_done_set  (tr_hold_done_set),
+    .tr_hold_done_way  (tr_hold_done_way)
 );
