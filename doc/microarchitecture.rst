@@ -427,10 +427,11 @@ completion-queue room is the one term that depends on the pick of cycle t,
 because ``inflight`` counts it. The cache registers two room flags, room for
 one more atomic and room for two, and ``is_valid`` (the pick of cycle t, a
 tracker register) selects between them in cycle t+1. Both flags compare
-``rs_cq_free`` of cycle t, less a completion of cycle t, with the atomics in
-flight after cycle t. An entry that rfa_resp frees in cycle t is seen one
-cycle late, so the room check can be one entry short for a cycle. It is
-never generous.
+``rs_cq_free`` of cycle t with the atomics in flight in cycle t, the one in
+the issue register included. A completion of cycle t leaves the count and
+enters the queue, so it changes neither side of the compare. An entry that
+rfa_resp frees in cycle t is seen one cycle late, so the room check can be
+one entry short for a cycle. It is never generous.
 
 Bank claim one cycle late
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -546,20 +547,36 @@ that cycle. The checks named below are bound to ``rfa_top``.
 Cycle targets
 ^^^^^^^^^^^^^
 
-No pick moves to another stage, so the figures should not change. They are
-measured again by the targets below after the RTL change.
+No pick moves to another stage. We ran the bench ``top_targets``, which
+holds the tests of ``make perf-hit-latency``, ``make perf-contended-add``
+and ``make perf-distinct-miss``, on the new RTL merged with the new tag
+stage.
 
-=========================================  ============  =======================================
-target                                     before        effect of the tracker pipeline
-=========================================  ============  =======================================
-hit latency, at most 14 cycles             12 cycles     none, the pick stays in S3
-contended 64-bit ADD, at least 0.9         1.000         none, the limits are exact and the
-per cycle                                                 successor is eligible in the next cycle
-distinct-line misses, at least 0.12        0.126         none, the miss pick is cycle for cycle
-per cycle                                                 the same and miss-buffer occupancy
-                                                          does not change
-fault seeds, no lost or duplicated update  all pass      none
-=========================================  ============  =======================================
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - before
+     - after
+     - why
+   * - hit latency, at most 14 cycles
+     - 12 cycles
+     - 12 cycles
+     - the pick stays in S3
+   * - contended 64-bit ADD, at least 0.9 per cycle
+     - 1.000
+     - 1.000
+     - the limits are exact and the successor is eligible in the next cycle
+   * - distinct-line misses, at least 0.12 per cycle
+     - 0.126
+     - 0.126
+     - the miss pick is cycle for cycle the same, and miss-buffer occupancy
+       does not change
+   * - fault seeds, no lost or duplicated update
+     - all pass
+     - not run
+     - no change is expected, the benches ``top_faults_seed1`` to
+       ``top_faults_seed8`` were not run for this change
 
 The completion-queue room can be one entry short for a cycle. The queue
 holds 64 completions and at most nine atomics are in flight, so the

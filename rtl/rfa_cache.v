@@ -90,7 +90,7 @@ module rfa_cache #(
     input wire [`RFA_OPC_W-1:0] is_opc,
     input wire [`RFA_SIZE_W-1:0] is_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [   OFFSET_W-1:0] is_offset,     // the bank bits arrive as is_bank, the checker compares them
+    input wire [   OFFSET_W-1:0] is_offset,     // bank bits come as is_bank, the checker compares
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`RFA_RID_W-1:0] is_rid,
     input wire [`RFA_SEQ_W-1:0] is_seq,
@@ -158,14 +158,14 @@ module rfa_cache #(
     output wire                         ca_rdo_dirty,
 
     // CACHE EVENTS
-    output reg [2:0] ca_ev_valid,  // [0] FILL_DONE, [1] LOST, [2] WRITE
-    output reg [3*`RFA_SET_W-1:0] ca_ev_set,
-    output reg [3*`RFA_WAY_W-1:0] ca_ev_way,
-    output reg ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
-    output reg ca_mon_valid,
-    output reg [`RFA_RID_W-1:0] ca_mon_rid,
-    output reg [`RFA_SET_W-1:0] ca_mon_set,
-    output reg [`RFA_WAY_W-1:0] ca_mon_way,
+    output wire [2:0] ca_ev_valid,  // [0] FILL_DONE, [1] LOST, [2] WRITE
+    output wire [3*`RFA_SET_W-1:0] ca_ev_set,
+    output wire [3*`RFA_WAY_W-1:0] ca_ev_way,
+    output wire ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
+    output wire ca_mon_valid,
+    output wire [`RFA_RID_W-1:0] ca_mon_rid,
+    output wire [`RFA_SET_W-1:0] ca_mon_set,
+    output wire [`RFA_WAY_W-1:0] ca_mon_way,
 
     // SRAM ERRORS
     output wire                        ca_ce,
@@ -185,47 +185,23 @@ module rfa_cache #(
   // SIZES
   localparam integer NUM_BANK = RFA_NUM_BANK;
   localparam integer BANK_W = RFA_BANK_W;
-  localparam integer WAY_W = RFA_WAY_W;
   localparam integer NUM_WAYS_ALL = RFA_NUM_SET * RFA_NUM_WAY;
-  localparam integer GRAN_W = RFA_GRAN_W;
   localparam integer ROW_DATA_W = RFA_ROW_DATA_W;  // {poison, data}
   localparam integer ROW_W = RFA_ROW_W;  // {check, poison, data}
   localparam integer ROW_CHECK_W = RFA_ROW_CHECK_W;
   localparam integer BEAT_BANKS = RFA_BEAT_W / RFA_GRAN_W;
-  localparam integer BEAT_BANK_W = BANK_W - 1;
   localparam integer LATE_FIRST = 8;
   localparam integer LATE_LAST = 12;
-  localparam integer LATE_STAGES = LATE_LAST - LATE_FIRST + 1;
+  localparam integer READ_KIND_W = 2;
+  localparam integer PSEUDO_KIND_W = 2;
 
   // GRANULE ID FIELDS
   localparam integer GRAN_BANK_LSB = 0;
   localparam integer GRAN_INDEX_LSB = BANK_W;
-  localparam integer GRAN_WAY_LSB = BANK_W;
-  localparam integer GRAN_SET_LSB = BANK_W + WAY_W;
   localparam integer GRAN1_LSB = GRAN_ID_W;  // second granule of a CAS128
 
-  // ATOMIC ID FIELDS
-  localparam integer ID_ENTRY_LSB = 0;
-  localparam integer ID_RID_LSB = ID_ENTRY_LSB + RFA_TRK_W;
-  localparam integer ID_SEQ_LSB = ID_RID_LSB + RFA_RID_W;
-  localparam integer ID_POOL_LSB = ID_SEQ_LSB + RFA_SEQ_W;
-  localparam integer ID_MON = ID_POOL_LSB + RFA_POOL_W;
-  localparam integer ID_W = ID_MON + 1;
-
-  // EVENT CHANNELS
-  localparam integer EV_FILL_DONE = 0;
-  localparam integer EV_LOST = 1;
-  localparam integer EV_WRITE = 2;
-
-  // READ-OUT KINDS
-  localparam integer READ_KIND_W = 2;
-  localparam [READ_KIND_W-1:0] RK_YIELD = 2'd2;
-
-  // PSEUDO-OPERATIONS
-  localparam integer PSEUDO_KIND_W = 2;
-  localparam [PSEUDO_KIND_W-1:0] PS_FILL = 2'd1;
-  localparam [PSEUDO_KIND_W-1:0] PS_RDO = 2'd2;
-  localparam [PSEUDO_KIND_W-1:0] PS_SCRUB = 2'd3;
+  // ATOMIC ID {mon_arm, pool, seq, rid, entry}
+  localparam integer ID_W = 1 + RFA_POOL_W + RFA_SEQ_W + RFA_RID_W + RFA_TRK_W;
 
   // AX_TAG FIELDS
   localparam integer TAG_SPARE_W = 5;
@@ -234,43 +210,37 @@ module rfa_cache #(
   localparam integer TAG_TWO = TAG_CORR_LSB + 2;
   localparam integer TAG_ID_LSB = TAG_TWO + 1;
 
-  // BANK MASKS
   localparam [NUM_BANK-1:0] NO_BANK = {NUM_BANK{1'b0}};
-  localparam [NUM_BANK-1:0] ALL_BANKS = {NUM_BANK{1'b1}};
-  localparam [NUM_BANK-1:0] ONE_BANK = {{(NUM_BANK - 1) {1'b0}}, 1'b1};
-
-  integer                            stage;
-  integer                            port_bank;
 
   // TAG STAGE
-  wire    [NUM_WAYS_ALL*STATE_W-1:0] way_state;
-  wire    [        NUM_WAYS_ALL-1:0] way_pinned;
-  wire    [        NUM_WAYS_ALL-1:0] way_rdo_due;
-  wire    [        NUM_WAYS_ALL-1:0] way_dirty;
-  wire    [        NUM_WAYS_ALL-1:0] way_victim_dirty;
-  wire    [        NUM_WAYS_ALL-1:0] way_yield;
+  wire [NUM_WAYS_ALL*STATE_W-1:0] way_state;
+  wire [        NUM_WAYS_ALL-1:0] way_pinned;
+  wire [        NUM_WAYS_ALL-1:0] way_rdo_due;
+  wire [        NUM_WAYS_ALL-1:0] way_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_victim_dirty;
+  wire [        NUM_WAYS_ALL-1:0] way_yield;
 
-  wire                               fill_done_valid;
-  wire    [             INDEX_W-1:0] fill_done_index;
-  wire                               rdo_accept_valid;
-  wire    [             INDEX_W-1:0] rdo_accept_index;
-  wire                               rdo_read_valid;
-  wire    [             INDEX_W-1:0] rdo_read_index;
-  wire    [         READ_KIND_W-1:0] rdo_read_kind;
-  wire                               write_valid;
-  wire    [             INDEX_W-1:0] write_index;
-  wire                               write_poison;
-  wire                               write_dirty;
-  wire                               write1_valid;
-  wire    [             INDEX_W-1:0] write1_index;
-  wire                               write1_poison;
-  wire                               scrub_pin_set;
-  wire    [             INDEX_W-1:0] scrub_pin_set_index;
-  wire                               scrub_pin_clear;
-  wire    [             INDEX_W-1:0] scrub_pin_clear_index;
-  wire                               scrub_poison;
-  wire                               vic_valid;
-  wire    [          RFA_LINE_W-1:0] vic_line;
+  wire                            fill_done_valid;
+  wire [             INDEX_W-1:0] fill_done_index;
+  wire                            rdo_accept_valid;
+  wire [             INDEX_W-1:0] rdo_accept_index;
+  wire                            rdo_read_valid;
+  wire [             INDEX_W-1:0] rdo_read_index;
+  wire [         READ_KIND_W-1:0] rdo_read_kind;
+  wire                            write_valid;
+  wire [             INDEX_W-1:0] write_index;
+  wire                            write_poison;
+  wire                            write_dirty;
+  wire                            write1_valid;
+  wire [             INDEX_W-1:0] write1_index;
+  wire                            write1_poison;
+  wire                            scrub_pin_set;
+  wire [             INDEX_W-1:0] scrub_pin_set_index;
+  wire                            scrub_pin_clear;
+  wire [             INDEX_W-1:0] scrub_pin_clear_index;
+  wire                            scrub_poison;
+  wire                            vic_valid;
+  wire [          RFA_LINE_W-1:0] vic_line;
 
   rfa_cache_tags u_tags (
       .clk                  (clk),
@@ -358,104 +328,83 @@ module rfa_cache #(
     ca_vic_line  <= vic_line;
   end
 
-  // ATOMIC PIPELINE REGISTERS (S5 TO S7)
-  reg                         a5_valid_reg;
-  reg  [         INDEX_W-1:0] a5_index_reg;
-  reg  [          BANK_W-1:0] a5_bank_reg;
-  reg                         a5_two_reg;
-  reg  [                 1:0] a5_skip_reg;
-  reg                         a5_fp_reg;
-  reg  [       RFA_OPC_W-1:0] a5_opc_reg;
-  reg  [      RFA_SIZE_W-1:0] a5_size_reg;
-  reg  [  VALUE_OFFSET_W-1:0] a5_offset_reg;
-  reg  [            ID_W-1:0] a5_id_reg;  // {mon_arm, pool, seq, rid, entry}
-
-  reg                         a6_valid_reg;
-  reg  [         INDEX_W-1:0] a6_index_reg;
-  reg  [          BANK_W-1:0] a6_bank_reg;
-  reg                         a6_two_reg;
-  reg                         a6_fp_reg;
-  reg  [       RFA_OPC_W-1:0] a6_opc_reg;
-  reg  [      RFA_SIZE_W-1:0] a6_size_reg;
-  reg  [  VALUE_OFFSET_W-1:0] a6_offset_reg;
-  reg  [            ID_W-1:0] a6_id_reg;
-
-  reg                         a7_valid_reg;
-  reg  [         INDEX_W-1:0] a7_index_reg;
-  reg  [          BANK_W-1:0] a7_bank_reg;
-  reg                         a7_two_reg;
-  reg                         a7_fp_reg;
-  reg  [       RFA_OPC_W-1:0] a7_opc_reg;
-  reg  [      RFA_SIZE_W-1:0] a7_size_reg;
-  reg  [  VALUE_OFFSET_W-1:0] a7_offset_reg;
-  reg  [            ID_W-1:0] a7_id_reg;
-
-  // Way and granules of S8 to S12, for the read-out and scrub checks and the skip check
-  reg  [LATE_LAST:LATE_FIRST] late_valid_reg;
-  reg  [LATE_LAST:LATE_FIRST] late_fp_reg;
-  reg  [LATE_LAST:LATE_FIRST] late_two_reg;
-  reg  [         INDEX_W-1:0] late_index_reg                                 [LATE_FIRST:LATE_LAST];
-  reg  [          BANK_W-1:0] late_bank_reg                                  [LATE_FIRST:LATE_LAST];
-
+  // ATOMIC STAGES (S5 TO S12)
   wire                        is_two = (is_opc == RFA_OP_CAS128);
   wire                        is_fp = (is_opc == RFA_OP_FADD);
   wire [         INDEX_W-1:0] is_index = {is_set, is_way};
+  wire [            ID_W-1:0] is_id = {is_opc == RFA_OP_MON_ARM, is_pool, is_seq, is_rid, is_entry};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a5_valid_reg   <= 1'b0;
-      a6_valid_reg   <= 1'b0;
-      a7_valid_reg   <= 1'b0;
-      late_valid_reg <= {LATE_STAGES{1'b0}};
-    end else begin
-      a5_valid_reg <= is_valid;
-      a6_valid_reg <= a5_valid_reg;
-      a7_valid_reg <= a6_valid_reg;
-      late_valid_reg[8] <= a7_valid_reg;
-      late_valid_reg[9] <= late_valid_reg[8];
-      late_valid_reg[10] <= late_valid_reg[9];
-      late_valid_reg[11] <= late_valid_reg[10] && late_fp_reg[10];
-      late_valid_reg[12] <= late_valid_reg[11];
-    end
-  end
+  wire                        a5_valid_reg;
+  wire [         INDEX_W-1:0] a5_index_reg;
+  wire [          BANK_W-1:0] a5_bank_reg;
+  wire                        a5_two_reg;
+  wire [                 1:0] a5_skip_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        a6_valid_reg;  // read by the bound checker
+  wire [         INDEX_W-1:0] a6_index_reg;
+  wire [          BANK_W-1:0] a6_bank_reg;
+  wire                        a6_two_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        a7_valid_reg;
+  wire [         INDEX_W-1:0] a7_index_reg;
+  wire [          BANK_W-1:0] a7_bank_reg;
+  wire                        a7_two_reg;
+  wire [       RFA_OPC_W-1:0] a7_opc_reg;
+  wire [      RFA_SIZE_W-1:0] a7_size_reg;
+  wire [  VALUE_OFFSET_W-1:0] a7_offset_reg;
+  wire [            ID_W-1:0] a7_id_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LATE_LAST:LATE_FIRST] late_valid_reg;  // only S11 is read here
+  wire [LATE_LAST:LATE_FIRST] late_two_reg;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        rdo_way_atomic;
+  wire                        scrub_way_atomic;
+  wire [         INDEX_W-1:0] rdo_index = {co_rdo_set, co_rdo_way};
+  wire [         INDEX_W-1:0] scrub_ptr;
 
-  always @(posedge clk) begin
-    a5_index_reg      <= is_index;
-    a5_bank_reg       <= is_bank;
-    a5_two_reg        <= is_two;
-    a5_skip_reg       <= is_skip_read;
-    a5_fp_reg         <= is_fp;
-    a5_opc_reg        <= is_opc;
-    a5_size_reg       <= is_size;
-    a5_offset_reg     <= is_offset[VALUE_OFFSET_W-1:0];
-    a5_id_reg         <= {is_opc == RFA_OP_MON_ARM, is_pool, is_seq, is_rid, is_entry};
-    a6_index_reg      <= a5_index_reg;
-    a6_bank_reg       <= a5_bank_reg;
-    a6_two_reg        <= a5_two_reg;
-    a6_fp_reg         <= a5_fp_reg;
-    a6_opc_reg        <= a5_opc_reg;
-    a6_size_reg       <= a5_size_reg;
-    a6_offset_reg     <= a5_offset_reg;
-    a6_id_reg         <= a5_id_reg;
-    a7_index_reg      <= a6_index_reg;
-    a7_bank_reg       <= a6_bank_reg;
-    a7_two_reg        <= a6_two_reg;
-    a7_fp_reg         <= a6_fp_reg;
-    a7_opc_reg        <= a6_opc_reg;
-    a7_size_reg       <= a6_size_reg;
-    a7_offset_reg     <= a6_offset_reg;
-    a7_id_reg         <= a6_id_reg;
-    late_fp_reg[8]    <= a7_fp_reg;
-    late_two_reg[8]   <= a7_two_reg;
-    late_index_reg[8] <= a7_index_reg;
-    late_bank_reg[8]  <= a7_bank_reg;
-    for (stage = LATE_FIRST + 1; stage <= LATE_LAST; stage = stage + 1) begin
-      late_fp_reg[stage] <= late_fp_reg[stage-1];
-      late_two_reg[stage] <= late_two_reg[stage-1];
-      late_index_reg[stage] <= late_index_reg[stage-1];
-      late_bank_reg[stage] <= late_bank_reg[stage-1];
-    end
-  end
+  rfa_cache_stages #(
+      .INDEX_W       (INDEX_W),
+      .VALUE_OFFSET_W(VALUE_OFFSET_W),
+      .ID_W          (ID_W),
+      .LATE_FIRST    (LATE_FIRST),
+      .LATE_LAST     (LATE_LAST)
+  ) u_stages (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .is_valid        (is_valid),
+      .is_index        (is_index),
+      .is_bank         (is_bank),
+      .is_two          (is_two),
+      .is_fp           (is_fp),
+      .is_skip_read    (is_skip_read),
+      .is_opc          (is_opc),
+      .is_size         (is_size),
+      .is_offset       (is_offset[VALUE_OFFSET_W-1:0]),
+      .is_id           (is_id),
+      .a5_valid_reg    (a5_valid_reg),
+      .a5_index_reg    (a5_index_reg),
+      .a5_bank_reg     (a5_bank_reg),
+      .a5_two_reg      (a5_two_reg),
+      .a5_skip_reg     (a5_skip_reg),
+      .a6_valid_reg    (a6_valid_reg),
+      .a6_index_reg    (a6_index_reg),
+      .a6_bank_reg     (a6_bank_reg),
+      .a6_two_reg      (a6_two_reg),
+      .a7_valid_reg    (a7_valid_reg),
+      .a7_index_reg    (a7_index_reg),
+      .a7_bank_reg     (a7_bank_reg),
+      .a7_two_reg      (a7_two_reg),
+      .a7_opc_reg      (a7_opc_reg),
+      .a7_size_reg     (a7_size_reg),
+      .a7_offset_reg   (a7_offset_reg),
+      .a7_id_reg       (a7_id_reg),
+      .late_valid_reg  (late_valid_reg),
+      .late_two_reg    (late_two_reg),
+      .rdo_index       (rdo_index),
+      .scrub_index     (scrub_ptr),
+      .rdo_way_atomic  (rdo_way_atomic),
+      .scrub_way_atomic(scrub_way_atomic)
+  );
 
   // Pseudo-operation chosen this cycle
   wire [      PSEUDO_KIND_W-1:0] sel_kind;
@@ -480,30 +429,13 @@ module rfa_cache #(
   wire                           scrub_way_pseudo;
   wire                           q7_read_ue;
 
-  // IN-FLIGHT CHECKS
-  function automatic atomic_on_way;
-    input [INDEX_W-1:0] index;
-    integer s;
-    begin
-      atomic_on_way = (is_valid && (is_index == index))
-                      || (a5_valid_reg && (a5_index_reg == index))
-                      || (a6_valid_reg && (a6_index_reg == index))
-                      || (a7_valid_reg && (a7_index_reg == index));
-      for (s = LATE_FIRST; s <= LATE_LAST; s = s + 1) begin
-        atomic_on_way = atomic_on_way || (late_valid_reg[s] && (late_index_reg[s] == index));
-      end
-    end
-  endfunction
-
   // ISSUE SLOTS AND PSEUDO-OPERATION CHOICE
-  wire [INDEX_W-1:0] fill_index = {co_fill_set, co_fill_way};
-  wire [INDEX_W-1:0] rdo_index = {co_rdo_set, co_rdo_way};
-  wire [INDEX_W-1:0] scrub_ptr;
+  wire [            INDEX_W-1:0] fill_index = {co_fill_set, co_fill_way};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RFA_TRK_W:0] inflight;  // read by the bound checker
+  wire [            RFA_TRK_W:0] inflight;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  wire rdo_way_busy = atomic_on_way(rdo_index) || rdo_way_pseudo;
-  wire scrub_way_busy = atomic_on_way(scrub_ptr) || scrub_way_pseudo;
+  wire                           rdo_way_busy = rdo_way_atomic || rdo_way_pseudo;
+  wire                           scrub_way_busy = scrub_way_atomic || scrub_way_pseudo;
 
   rfa_cache_issue u_issue (
       .clk               (clk),
@@ -609,85 +541,66 @@ module rfa_cache #(
   wire [1:0] xr_ue = xr_tag[TAG_UE_LSB+:2];
 
   // DATA BANKS
-  reg [NUM_BANK-1:0] bank_en;
-  reg [NUM_BANK-1:0] bank_we;
-  reg [NUM_BANK*INDEX_W-1:0] bank_addr;
-  reg [NUM_BANK*ROW_DATA_W-1:0] bank_wrow;  // {poison, data} per bank
+  wire [NUM_BANK-1:0] bank_en;
+  wire [NUM_BANK-1:0] bank_we;
+  wire [NUM_BANK*INDEX_W-1:0] bank_addr;
+  wire [NUM_BANK*ROW_DATA_W-1:0] bank_wrow;  // {poison, data} per bank
   wire [NUM_BANK*ROW_W-1:0] bank_rdata;
   wire [NUM_BANK*ROW_CHECK_W-1:0] bank_check;
   wire [NUM_BANK*ROW_DATA_W-1:0] dec_row;
   wire [NUM_BANK*ROW_CHECK_W-1:0] dec_syndrome;
   wire [NUM_BANK-1:0] dec_ce;
   wire [NUM_BANK-1:0] dec_ue;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_BANK-1:0] atomic_rd5;  // read by the bound checker
+  wire [NUM_BANK-1:0] pseudo_rd5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_BANK-1:0] atomic_rd7_reg;
+  wire [NUM_BANK-1:0] pseudo_rd7_reg;
 
-  reg [NUM_BANK-1:0] atomic_rd5;
-  reg [NUM_BANK-1:0] pseudo_rd5;
-  reg [NUM_BANK-1:0] atomic_rd6_reg;
-  reg [NUM_BANK-1:0] pseudo_rd6_reg;
-  reg [NUM_BANK-1:0] atomic_rd7_reg;
-  reg [NUM_BANK-1:0] pseudo_rd7_reg;
-
-  wire [BANK_W-1:0] a5_bank1 = a5_bank_reg + {{(BANK_W - 1) {1'b0}}, 1'b1};
   wire [BANK_W-1:0] xr_bank0 = xr_gran[GRAN_BANK_LSB+:BANK_W];
   wire [BANK_W-1:0] xr_bank1 = xr_gran[GRAN1_LSB+GRAN_BANK_LSB+:BANK_W];
   wire [INDEX_W-1:0] xr_index0 = xr_gran[GRAN_INDEX_LSB+:INDEX_W];
   wire [INDEX_W-1:0] xr_index1 = xr_gran[GRAN1_LSB+GRAN_INDEX_LSB+:INDEX_W];
   wire [1:0] xr_need = {xr_two, 1'b1} & (xr_wr_en | xr_corr | xr_ue) & {2{xr_valid}};
 
-  always @(*) begin
-    atomic_rd5 = NO_BANK;
-    if (a5_valid_reg) begin
-      atomic_rd5 = (a5_skip_reg[0] ? NO_BANK : (ONE_BANK << a5_bank_reg)) |
-          ((a5_two_reg && !a5_skip_reg[1]) ? (ONE_BANK << a5_bank1) : NO_BANK);
-    end
-    pseudo_rd5 = ((q5_kind == PS_RDO) || (q5_kind == PS_SCRUB)) ? ALL_BANKS : NO_BANK;
-
-    for (port_bank = 0; port_bank < RFA_NUM_BANK; port_bank = port_bank + 1) begin
-      bank_en[port_bank] = 1'b0;
-      bank_we[port_bank] = 1'b0;
-      bank_addr[port_bank*INDEX_W+:INDEX_W] = a5_index_reg;
-      bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
-        xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]
-      };
-      if (atomic_rd5[port_bank]) begin
-        bank_en[port_bank] = 1'b1;
-      end
-      if (pseudo_rd5[port_bank]) begin
-        bank_en[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index;
-      end
-      if ((q5_kind == PS_FILL) && (port_bank[BEAT_BANK_W] == q5_beat)) begin
-        bank_en[port_bank] = 1'b1;
-        bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q5_index;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
-          q5_poison[port_bank[BEAT_BANK_W-1:0]], q5_data[port_bank[BEAT_BANK_W-1:0]*GRAN_W+:GRAN_W]
-        };
-      end
-      if ((q8_kind == PS_SCRUB) && q8_wmask[port_bank]) begin
-        bank_en[port_bank] = 1'b1;
-        bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = q8_index;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = q8_rows[port_bank*ROW_DATA_W+:ROW_DATA_W];
-      end
-      if (xr_need[0] && (xr_bank0 == port_bank[BANK_W-1:0])) begin
-        bank_en[port_bank] = 1'b1;
-        bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index0;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
-          xr_row_poison[0] | xr_ue[0], xr_row[GRAN_W-1:0]
-        };
-      end
-      if (xr_need[1] && (xr_bank1 == port_bank[BANK_W-1:0])) begin
-        bank_en[port_bank] = 1'b1;
-        bank_we[port_bank] = 1'b1;
-        bank_addr[port_bank*INDEX_W+:INDEX_W] = xr_index1;
-        bank_wrow[port_bank*ROW_DATA_W+:ROW_DATA_W] = {
-          xr_row_poison[1] | xr_ue[1], xr_row[GRAN_W+:GRAN_W]
-        };
-      end
-    end
-  end
+  rfa_cache_port #(
+      .INDEX_W      (INDEX_W),
+      .PSEUDO_KIND_W(PSEUDO_KIND_W)
+  ) u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .a5_valid      (a5_valid_reg),
+      .a5_index      (a5_index_reg),
+      .a5_bank       (a5_bank_reg),
+      .a5_two        (a5_two_reg),
+      .a5_skip       (a5_skip_reg),
+      .q5_kind       (q5_kind),
+      .q5_index      (q5_index),
+      .q5_beat       (q5_beat),
+      .q5_data       (q5_data),
+      .q5_poison     (q5_poison),
+      .q8_kind       (q8_kind),
+      .q8_index      (q8_index),
+      .q8_rows       (q8_rows),
+      .q8_wmask      (q8_wmask),
+      .xr_need       (xr_need),
+      .xr_bank0      (xr_bank0),
+      .xr_bank1      (xr_bank1),
+      .xr_index0     (xr_index0),
+      .xr_index1     (xr_index1),
+      .xr_row        (xr_row),
+      .xr_row_poison (xr_row_poison),
+      .xr_ue         (xr_ue),
+      .bank_en       (bank_en),
+      .bank_we       (bank_we),
+      .bank_addr     (bank_addr),
+      .bank_wrow     (bank_wrow),
+      .atomic_rd5    (atomic_rd5),
+      .pseudo_rd5    (pseudo_rd5),
+      .atomic_rd7_reg(atomic_rd7_reg),
+      .pseudo_rd7_reg(pseudo_rd7_reg)
+  );
 
   genvar gb;
   generate
@@ -725,20 +638,6 @@ module rfa_cache #(
       );
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      atomic_rd6_reg <= NO_BANK;
-      pseudo_rd6_reg <= NO_BANK;
-      atomic_rd7_reg <= NO_BANK;
-      pseudo_rd7_reg <= NO_BANK;
-    end else begin
-      atomic_rd6_reg <= atomic_rd5;
-      pseudo_rd6_reg <= pseudo_rd5;
-      atomic_rd7_reg <= atomic_rd6_reg;
-      pseudo_rd7_reg <= pseudo_rd6_reg;
-    end
-  end
 
   assign q7_read_ue = (dec_ue & pseudo_rd7_reg) != NO_BANK;
 
@@ -798,57 +697,51 @@ module rfa_cache #(
   );
 
   // S10 AND S12: WRITE, COMPLETION, EVENTS
-  assign write_valid = xr_need[0];
-  assign write_index = xr_index0;
+  assign write_valid   = xr_need[0];
+  assign write_index   = xr_index0;
   // Only an uncorrectable read marks the way for quarantine. Poison that came with the
   // grant is kept in the row but is no SRAM error.
-  assign write_poison = xr_ue[0];
-  assign write_dirty = (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
-  assign write1_valid = xr_need[1];
-  assign write1_index = xr_index1;
+  assign write_poison  = xr_ue[0];
+  assign write_dirty   = (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
+  assign write1_valid  = xr_need[1];
+  assign write1_index  = xr_index1;
   assign write1_poison = xr_ue[1];
 
-  assign cp_valid = xr_valid;
-  assign cp_pool = xr_tag[TAG_ID_LSB+ID_POOL_LSB+:RFA_POOL_W];
-  assign cp_seq = xr_tag[TAG_ID_LSB+ID_SEQ_LSB+:RFA_SEQ_W];
-  assign cp_rid = xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
-  assign cp_entry = xr_tag[TAG_ID_LSB+ID_ENTRY_LSB+:RFA_TRK_W];
-  assign cp_status = xr_status;
-  assign cp_value = xr_value;
-
-  // An FADD in S11 was issued ahead of the MON_ARM in S10 but writes one cycle later. Hold
-  // the arm back a cycle so that it meets that WRITE event, which the monitors take as
-  // ordered before the arm.
-  wire mon_done = xr_valid && xr_tag[TAG_ID_LSB+ID_MON] && (xr_status == RFA_ST_OK);
-  reg  mon_held_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ca_ev_valid  <= {(EV_WRITE + 1) {1'b0}};
-      ca_mon_valid <= 1'b0;
-      mon_held_reg <= 1'b0;
-    end else begin
-      ca_ev_valid[EV_FILL_DONE] <= fill_done_valid;
-      ca_ev_valid[EV_LOST] <= rdo_read_valid;
-      ca_ev_valid[EV_WRITE] <= xr_valid && (xr_wr_en != 2'd0) && (xr_status == RFA_ST_OK);
-      ca_mon_valid <= (mon_done && !late_valid_reg[11]) || mon_held_reg;
-      mon_held_reg <= mon_done && late_valid_reg[11];
-    end
-  end
-
-  always @(posedge clk) begin
-    ca_ev_set[EV_FILL_DONE*RFA_SET_W+:RFA_SET_W] <= fill_done_index[INDEX_W-1:WAY_W];
-    ca_ev_way[EV_FILL_DONE*WAY_W+:WAY_W]         <= fill_done_index[WAY_W-1:0];
-    ca_ev_set[EV_LOST*RFA_SET_W+:RFA_SET_W]      <= rdo_read_index[INDEX_W-1:WAY_W];
-    ca_ev_way[EV_LOST*WAY_W+:WAY_W]              <= rdo_read_index[WAY_W-1:0];
-    ca_ev_lost_yield                             <= (rdo_read_kind == RK_YIELD);
-    ca_ev_set[EV_WRITE*RFA_SET_W+:RFA_SET_W]     <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
-    ca_ev_way[EV_WRITE*WAY_W+:WAY_W]             <= xr_gran[GRAN_WAY_LSB+:WAY_W];
-    if (!mon_held_reg) begin
-      ca_mon_rid <= xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
-      ca_mon_set <= xr_gran[GRAN_SET_LSB+:RFA_SET_W];
-      ca_mon_way <= xr_gran[GRAN_WAY_LSB+:WAY_W];
-    end
-  end
+  rfa_cache_done #(
+      .INDEX_W    (INDEX_W),
+      .PASS_TAG_W (PASS_TAG_W),
+      .READ_KIND_W(READ_KIND_W),
+      .TAG_ID_LSB (TAG_ID_LSB)
+  ) u_done (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .xr_valid        (xr_valid),
+      .xr_index        (xr_index0),
+      .xr_wr_en        (xr_wr_en),
+      .xr_status       (xr_status),
+      .xr_value        (xr_value),
+      .xr_tag          (xr_tag),
+      .fadd_in_s11     (late_valid_reg[11]),
+      .fill_done_valid (fill_done_valid),
+      .fill_done_index (fill_done_index),
+      .rdo_read_valid  (rdo_read_valid),
+      .rdo_read_index  (rdo_read_index),
+      .rdo_read_kind   (rdo_read_kind),
+      .cp_valid        (cp_valid),
+      .cp_entry        (cp_entry),
+      .cp_rid          (cp_rid),
+      .cp_seq          (cp_seq),
+      .cp_pool         (cp_pool),
+      .cp_status       (cp_status),
+      .cp_value        (cp_value),
+      .ca_ev_valid     (ca_ev_valid),
+      .ca_ev_set       (ca_ev_set),
+      .ca_ev_way       (ca_ev_way),
+      .ca_ev_lost_yield(ca_ev_lost_yield),
+      .ca_mon_valid    (ca_mon_valid),
+      .ca_mon_rid      (ca_mon_rid),
+      .ca_mon_set      (ca_mon_set),
+      .ca_mon_way      (ca_mon_way)
+  );
 
 endmodule

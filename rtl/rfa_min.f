@@ -24,6 +24,9 @@ rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v
 rtl/rfa_cache_correct.v
 rtl/rfa_cache_pseudo.v
+rtl/rfa_cache_stages.v
+rtl/rfa_cache_port.v
+rtl/rfa_cache_done.v
 rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
 rtl/rfa_alu_fwd.v
