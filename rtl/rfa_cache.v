@@ -2,9 +2,11 @@
 `include "rfa_widths.vh"
 
 module rfa_cache #(
+    parameter integer NUM_SET = `RFA_NUM_SET,
+    parameter integer SET_W = $clog2(NUM_SET),
     parameter integer STATE_W = 3,  // way state encoding
     parameter integer SNOOP_KIND_W = 3,
-    parameter integer INDEX_W = `RFA_SET_W + `RFA_WAY_W,
+    parameter integer INDEX_W = SET_W + `RFA_WAY_W,
     parameter integer GRAN_ID_W = INDEX_W + `RFA_BANK_W,  // {set, way, bank}
     parameter integer OFFSET_W = $clog2(`RFA_LINE_BYTES),
     parameter integer VALUE_OFFSET_W = $clog2(`RFA_VALUE_W / 8),
@@ -19,53 +21,53 @@ module rfa_cache #(
     input  wire [`RFA_LINE_W-1:0] lk_line,
     input  wire                   lk_alloc,
     output wire                   ca_lk_hit,
-    output wire [ `RFA_SET_W-1:0] ca_lk_set,
+    output wire [      SET_W-1:0] ca_lk_set,
     output wire [ `RFA_WAY_W-1:0] ca_lk_way,
     output wire [    STATE_W-1:0] ca_lk_state,
     input  wire                   tr_chain_end_valid,
-    input  wire [ `RFA_SET_W-1:0] tr_chain_end_set,
+    input  wire [      SET_W-1:0] tr_chain_end_set,
     input  wire [ `RFA_WAY_W-1:0] tr_chain_end_way,
 
     // SNOOP MATCH
     input  wire                    co_snp_valid,
     input  wire [ `RFA_LINE_W-1:0] co_snp_line,
     output wire [SNOOP_KIND_W-1:0] ca_snp_kind,
-    output wire [  `RFA_SET_W-1:0] ca_snp_set,
+    output wire [       SET_W-1:0] ca_snp_set,
     output wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
     // MISSES
-    input  wire                    tr_miss_valid,
-    input  wire [ `RFA_LINE_W-1:0] tr_miss_line,
-    input  wire                    co_mb_ok,
-    output wire                    ca_miss_ack,
-    output wire [  `RFA_SET_W-1:0] ca_miss_set,
-    output wire [  `RFA_WAY_W-1:0] ca_miss_way,
-    output reg                     ca_mb_alloc,
-    output reg  [  `RFA_SET_W-1:0] ca_mb_set,
-    output reg  [  `RFA_WAY_W-1:0] ca_mb_way,
-    output reg  [ `RFA_LINE_W-1:0] ca_mb_line,
-    output reg                     ca_vic_valid,
-    output reg  [ `RFA_LINE_W-1:0] ca_vic_line,
-    output wire [`RFA_NUM_SET-1:0] ca_set_usable,
+    input  wire                   tr_miss_valid,
+    input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    input  wire                   co_mb_ok,
+    output wire                   ca_miss_ack,
+    output wire [      SET_W-1:0] ca_miss_set,
+    output wire [ `RFA_WAY_W-1:0] ca_miss_way,
+    output reg                    ca_mb_alloc,
+    output reg  [      SET_W-1:0] ca_mb_set,
+    output reg  [ `RFA_WAY_W-1:0] ca_mb_way,
+    output reg  [`RFA_LINE_W-1:0] ca_mb_line,
+    output reg                    ca_vic_valid,
+    output reg  [`RFA_LINE_W-1:0] ca_vic_line,
+    output wire [    NUM_SET-1:0] ca_set_usable,
 
     // SET PRESSURE AND QUARANTINE
-    input  wire                                 tr_press_valid,
-    input  wire [               `RFA_SET_W-1:0] tr_press_set,
-    input  wire [               `RFA_WAY_W-1:0] tr_press_way,
-    input  wire                                 tr_rdo_wait,
-    output wire                                 ca_yld_valid,
-    output wire [               `RFA_SET_W-1:0] ca_yld_set,
-    output wire [               `RFA_WAY_W-1:0] ca_yld_way,
-    output wire [              `RFA_LINE_W-1:0] ca_yld_line,
-    input  wire                                 co_yld_ready,
-    input  wire [`RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
-    output wire                                 ca_qrt_valid,
-    output wire [               `RFA_SET_W-1:0] ca_qrt_set,
-    output wire [               `RFA_WAY_W-1:0] ca_qrt_way,
+    input  wire                            tr_press_valid,
+    input  wire [               SET_W-1:0] tr_press_set,
+    input  wire [          `RFA_WAY_W-1:0] tr_press_way,
+    input  wire                            tr_rdo_wait,
+    output wire                            ca_yld_valid,
+    output wire [               SET_W-1:0] ca_yld_set,
+    output wire [          `RFA_WAY_W-1:0] ca_yld_way,
+    output wire [         `RFA_LINE_W-1:0] ca_yld_line,
+    input  wire                            co_yld_ready,
+    input  wire [NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
+    output wire                            ca_qrt_valid,
+    output wire [               SET_W-1:0] ca_qrt_set,
+    output wire [          `RFA_WAY_W-1:0] ca_qrt_way,
 
     // HOLD ARM
     output wire [             1:0] ca_hold_valid,  // [0] snoop match, [1] yield taken
-    output wire [2*`RFA_SET_W-1:0] ca_hold_set,
+    output wire [     2*SET_W-1:0] ca_hold_set,
     output wire [2*`RFA_WAY_W-1:0] ca_hold_way,
 
     // ISSUE LIMITS (S3)
@@ -83,7 +85,7 @@ module rfa_cache #(
     // ISSUE REGISTER (S4)
     input wire is_valid,
     input wire [`RFA_TRK_W-1:0] is_entry,
-    input wire [`RFA_SET_W-1:0] is_set,
+    input wire [SET_W-1:0] is_set,
     input wire [`RFA_WAY_W-1:0] is_way,
     input wire [`RFA_BANK_W-1:0] is_bank,
     input wire [1:0] is_skip_read,  // per granule of a CAS128
@@ -137,7 +139,7 @@ module rfa_cache #(
 
     // FILLS
     input  wire                               co_fill_valid,
-    input  wire [             `RFA_SET_W-1:0] co_fill_set,
+    input  wire [                  SET_W-1:0] co_fill_set,
     input  wire [             `RFA_WAY_W-1:0] co_fill_way,
     input  wire                               co_fill_beat,
     input  wire [            `RFA_BEAT_W-1:0] co_fill_data,
@@ -146,7 +148,7 @@ module rfa_cache #(
 
     // READ-OUTS
     input  wire                         co_rdo_valid,
-    input  wire [       `RFA_SET_W-1:0] co_rdo_set,
+    input  wire [            SET_W-1:0] co_rdo_set,
     input  wire [       `RFA_WAY_W-1:0] co_rdo_way,
     input  wire [          `RFA_MB_W:0] co_rdo_dest,        // {snoop, slot}
     input  wire                         co_rdo_lose,
@@ -159,12 +161,12 @@ module rfa_cache #(
 
     // CACHE EVENTS
     output wire [2:0] ca_ev_valid,  // [0] FILL_DONE, [1] LOST, [2] WRITE
-    output wire [3*`RFA_SET_W-1:0] ca_ev_set,
+    output wire [3*SET_W-1:0] ca_ev_set,
     output wire [3*`RFA_WAY_W-1:0] ca_ev_way,
     output wire ca_ev_lost_yield,  // with LOST: a yield read-out, the way left the chain
     output wire ca_mon_valid,
     output wire [`RFA_RID_W-1:0] ca_mon_rid,
-    output wire [`RFA_SET_W-1:0] ca_mon_set,
+    output wire [SET_W-1:0] ca_mon_set,
     output wire [`RFA_WAY_W-1:0] ca_mon_way,
 
     // SRAM ERRORS
@@ -185,7 +187,7 @@ module rfa_cache #(
   // SIZES
   localparam integer NUM_BANK = RFA_NUM_BANK;
   localparam integer BANK_W = RFA_BANK_W;
-  localparam integer NUM_WAYS_ALL = RFA_NUM_SET * RFA_NUM_WAY;
+  localparam integer NUM_WAYS_ALL = NUM_SET * RFA_NUM_WAY;
   localparam integer ROW_DATA_W = RFA_ROW_DATA_W;  // {poison, data}
   localparam integer ROW_W = RFA_ROW_W;  // {check, poison, data}
   localparam integer ROW_CHECK_W = RFA_ROW_CHECK_W;
@@ -242,7 +244,9 @@ module rfa_cache #(
   wire                            vic_valid;
   wire [          RFA_LINE_W-1:0] vic_line;
 
-  rfa_cache_tags u_tags (
+  rfa_cache_tags #(
+      .NUM_SET(NUM_SET)
+  ) u_tags (
       .clk                  (clk),
       .rst_n                (rst_n),
       .lk_valid             (lk_valid),
@@ -437,7 +441,9 @@ module rfa_cache #(
   wire                           rdo_way_busy = rdo_way_atomic || rdo_way_pseudo;
   wire                           scrub_way_busy = scrub_way_atomic || scrub_way_pseudo;
 
-  rfa_cache_issue u_issue (
+  rfa_cache_issue #(
+      .NUM_SET(NUM_SET)
+  ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
       .is_valid          (is_valid),
@@ -708,6 +714,7 @@ module rfa_cache #(
   assign write1_poison = xr_ue[1];
 
   rfa_cache_done #(
+      .SET_W      (SET_W),
       .INDEX_W    (INDEX_W),
       .PASS_TAG_W (PASS_TAG_W),
       .READ_KIND_W(READ_KIND_W),

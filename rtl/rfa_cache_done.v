@@ -2,10 +2,11 @@
 `include "rfa_widths.vh"
 
 module rfa_cache_done #(
-    parameter integer INDEX_W     = `RFA_SET_W + `RFA_WAY_W,
+    parameter integer SET_W       = `RFA_SET_W,
+    parameter integer INDEX_W     = SET_W + `RFA_WAY_W,
     parameter integer PASS_TAG_W  = 40,
     parameter integer READ_KIND_W = 2,
-    parameter integer TAG_ID_LSB  = 10                        // atomic id in the pass tag
+    parameter integer TAG_ID_LSB  = 10                   // atomic id in the pass tag
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,19 +38,18 @@ module rfa_cache_done #(
 
     // CACHE EVENTS
     output reg [             2:0] ca_ev_valid,
-    output reg [3*`RFA_SET_W-1:0] ca_ev_set,
+    output reg [     3*SET_W-1:0] ca_ev_set,
     output reg [3*`RFA_WAY_W-1:0] ca_ev_way,
     output reg                    ca_ev_lost_yield,
     output reg                    ca_mon_valid,
     output reg [  `RFA_RID_W-1:0] ca_mon_rid,
-    output reg [  `RFA_SET_W-1:0] ca_mon_set,
+    output reg [       SET_W-1:0] ca_mon_set,
     output reg [  `RFA_WAY_W-1:0] ca_mon_way
 );
 
   `include "rfa_defs.vh"
 
   localparam integer WAY_W = RFA_WAY_W;
-  localparam integer SET_W = RFA_SET_W;
 
   // ATOMIC ID FIELDS
   localparam integer ID_ENTRY_LSB = 0;
