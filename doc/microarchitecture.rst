@@ -396,13 +396,14 @@ each signal between units the sender's share of the period, so the limits
 and the claim take the share of a register output and ``ca_miss_ack`` keeps
 the late share of a signal that crosses the victim pick.
 
-On the cache side, ``tr_miss_line`` still runs through the whole victim pick
-to ``ca_miss_ack`` and ``ca_miss_way``. The tag stage run alone puts the
-victim pick about 1.4 ns after ``tr_miss_line``, which is more than the
-cache's share of that path in a unit layout of rfa_cache. Taking the victim
-pick off that path is a change in the tag stage. Until it is made, this path
-is an open timing item of rfa_cache, and the tracker side does not depend
-on how it is closed.
+On the cache side, the whole victim pick once lay between ``tr_miss_line``
+and ``ca_miss_ack``, about 1.4 ns in the tag stage run alone and more than
+the cache's share of that path in a unit layout of rfa_cache. The tag stage
+now registers a victim candidate for each set (see the tag-stage pipeline),
+which leaves a tag compare and a few gates on that path. The tracker side
+does not depend on how the cache produces the acknowledge, because a victim
+retry only leaves ``ca_miss_ack`` low, and the tracker then shows the same
+miss again.
 
 Issue limits one cycle ahead
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
