@@ -402,8 +402,8 @@ the cache's share of that path in a unit layout of rfa_cache. The tag stage
 now registers a victim candidate for each set (see the tag-stage pipeline),
 which leaves a tag compare and a few gates on that path. The tracker side
 does not depend on how the cache produces the acknowledge, because a victim
-retry only leaves ``ca_miss_ack`` low, and the tracker then shows the same
-miss again.
+retry only leaves ``ca_miss_ack`` low, and the tracker then shows the
+oldest miss again.
 
 Issue limits one cycle ahead
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
