@@ -13,6 +13,9 @@ rtl/rfa_ingress.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
 rtl/rfa_tracker_opnd.v
+rtl/rfa_tracker_lookup.v
+rtl/rfa_tracker_ask.v
+rtl/rfa_tracker_end.v
 rtl/rfa_tracker_chain.v
 rtl/rfa_tracker_pick.v
 rtl/rfa_tracker.v
@@ -21,6 +24,9 @@ rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v
 rtl/rfa_cache_correct.v
 rtl/rfa_cache_pseudo.v
+rtl/rfa_cache_stages.v
+rtl/rfa_cache_port.v
+rtl/rfa_cache_done.v
 rtl/rfa_cache.v
 rtl/rfa_alu_fadd.v
 rtl/rfa_alu_fwd.v
