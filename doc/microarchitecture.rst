@@ -96,9 +96,12 @@ least recently used. The chain pin is set by an allocating lookup that hits
 the way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave
 it set.
 
-Same-set decisions in one cycle are taken in this order, and each later one
-sees the result of the earlier: fill completion, snoop match, victim pick,
-request lookup.
+Same-set decisions of one cycle take effect in this order, and each later
+one sees the result of the earlier: the pipeline updates (chain ends,
+writes, scrub pins, read-outs, yield takes and, last, fill completion), the
+snoop match, the request lookup and the victim pick. The tag-stage pipeline
+below says how this order is kept without the three decisions reading each
+other.
 
 Cache modules
 -------------
@@ -112,26 +115,20 @@ module             contents
 =================  ============================================================
 rfa_cache          atomic pipeline registers, bank ports, data banks, write,
                    completion and event outputs
-rfa_cache_tags     tags, way states, pins, replacement, hold arm
+rfa_cache_tags     tags, way states, pins, cycle view, next state, hold arm
+rfa_cache_match    snoop match and request lookup, inside the tag stage
+rfa_cache_victim   victim pick and replacement tree, inside the tag stage
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
 rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
 rfa_cache_correct  S7 correction, write-history forwarding, SRAM error report
 =================  ============================================================
 
-rfa_cache_tags, rfa_cache_yield and rfa_cache_issue take ``NUM_SET`` and
-``NUM_WAY`` (powers of two, at least 2), with the shipped 64 and 4 as
-defaults, and derive every width from them. The replacement tree then has
-``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
-ways. rfa_cache itself is built only at the shipped size.
-
-Every way of the tag stage computes its own next state. Each update port is
-decoded against the way's index, and the way applies the updates that name
-it in the order given above. The snoop match, the victim pick and the lookup
-each read the four ways of their own set from the registers and bring them
-forward through the earlier steps of the cycle, so that no step reads the
-next state of the whole array. The victim line is taken from the four tags
-that the victim pick has read already.
+The tag-stage modules and rfa_cache_issue take ``NUM_SET`` and ``NUM_WAY``
+(powers of two, at least 2), with the shipped 64 and 4 as defaults, and
+derive every width from them. The replacement tree then has ``NUM_WAY`` - 1
+bits per set. The tag-stage proof builds them at 2 sets of 2 ways. rfa_cache
+itself is built only at the shipped size.
 
 The quarantine scan counts the way it asked for in the previous cycle as
 quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
@@ -145,13 +142,162 @@ The following arrays stay in flops rather than behind the RAM wrappers:
   for the two-cycle read of the wrapper,
 * way states and the per-way pin, dirty, victim-dirty, read-out-due,
   uncorrectable-seen (``poison_reg``, set only by an uncorrectable read, never
-  by poison from the grant), yield and snoop-wait bits (256 x 12 bits) and the replacement trees (64 x 3
-  bits), because the usable-set flags, the victim pick, the scrub and the
-  yield checks read many ways in every cycle,
+  by poison from the grant), yield and snoop-wait bits (256 x 12 bits) and the
+  replacement trees (64 x 3 bits), because the usable-set flags, the victim
+  pick, the scrub and the yield checks read many ways in every cycle,
 * the fill beat in the pseudo pipeline (three stages of 256 bits), the scrub
   rows of S8 (520 bits) and the write history (two results of 128 bits),
   because they are pipeline registers, each read in the cycle after it is
   written.
+
+Tag-stage pipeline
+~~~~~~~~~~~~~~~~~~
+
+Every tag decision of a cycle is still taken in that cycle (DR2), but no
+decision reads the result of another. In the earlier RTL the snoop match,
+the victim pick and the lookup each brought their set forward through the
+decisions ahead of them, so ``co_snp_line`` reached ``ca_lk_state`` through
+all three. rfa_cache missed its port-to-port budget by 505.6 ps on that path
+(``make synth SYN_DESIGN=rfa_cache``), and we aim for about 235 ps of setup
+margin at full size.
+
+The stage now works in two layers:
+
+* Each way applies the pipeline updates of the cycle that name it, in the
+  order given under tag states. We call the result the cycle view. No
+  update port depends on a tag decision of the same cycle, so the cycle
+  view is computed once for every way, before any decision, and shared with
+  the next-state logic.
+* The snoop match, the request lookup and the victim pick each read the four
+  ways of their own set from the cycle view, side by side. Where two of them
+  name one way, the rules below decide which result stands. Each way then
+  applies the decisions that name it, in the order snoop match, lookup pin,
+  victim pick, to form its next state. That step is an index decode and
+  three small muxes per way, and it ends in registers.
+
+The same-way rules are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Decisions
+     - Rule
+     - Cost
+   * - snoop match and request lookup
+     - One line sits in at most one way of its set, so they name one way
+       exactly when ``co_snp_line`` equals ``lk_line``. The lookup then folds
+       in the snoop's result, which it computes from its own copy of the
+       way: ``ca_lk_state`` is SNOOPED after an IDLE match, HELD after a
+       CHAIN match, and unchanged otherwise. The pin is applied after the
+       snoop's state write, as before.
+     - none
+   * - snoop match and victim pick
+     - The snoop wins. If an IDLE or CHAIN match names the picked way,
+       ``ca_miss_ack`` stays low and the tracker asks again in the next
+       cycle, when the way is SNOOPED or HELD and no longer a candidate.
+       A PEND, GONE or MISS match changes no candidate, so it never blocks
+       a pick.
+     - one cycle on that miss
+   * - request lookup and victim pick
+     - An allocating hit wins. If it names the picked way and its line is
+       not the miss line, ``ca_miss_ack`` stays low. In the next cycle the
+       way carries the chain pin and the pick goes elsewhere. A hit without
+       allocation pins nothing, and its result is read by no unit, so it
+       never blocks a pick.
+     - one cycle on that miss
+   * - yield read-out and victim pick
+     - A way freed by a yield read-out (or by a snoop read-out turned into
+       one) is withheld from the victim pick in the read-out cycle. It can
+       be picked from the next cycle on, in which the LOST event reaches the
+       tracker, so the old chain drops the way in the same clock edge at
+       which the new chain takes it.
+     - one cycle on a miss that waits for that way
+   * - quarantine request and victim pick
+     - A way is withheld from the cycle in which the scan asks for it until
+       ``er_quarantine`` shows it, two cycles later. From then on the
+       quarantine keeps it out.
+     - none, the way is lost to the set either way
+
+Only the order of the lookup and the victim pick differs from the earlier
+RTL, in which the victim pick came first and a lookup that hit the way it
+took in the same cycle missed. The lookup sits in I1 and cannot retry
+without stalling rfa_ingress, which would cost hit latency, and folding the
+pick into the lookup would bring the victim pick's path into ``ca_lk_*``.
+The victim pick can retry, and the hit keeps a line that its chain wants. A
+lookup of the miss line itself in the cycle of its ``ca_miss_ack`` now
+reports the cycle view (a miss, or the line's own REACQ way) rather than the
+new PEND way. The tracker's CAM finds the miss's chain then, so the request
+joins that chain and does not read ``ca_lk_*``.
+
+Each pair of this order is one that the pipeline model runs: snoop before
+lookup and victim in its default runs, lookup before victim in
+``pipe_1way_lookup_first``. The model has no run of the three in this order.
+
+The victim pick reads the registered replacement tree of its set. The tree
+takes the lookup's touch and then the victim's touch.
+
+What is left between ports and registers:
+
+* ``co_snp_line`` to ``ca_snp_kind`` and ``ca_snp_way`` through the snoop
+  match, and to ``ca_lk_state`` only through the 46-bit line compare and a
+  3-bit mux,
+* ``lk_line`` to ``ca_lk_*`` through the tag compare,
+* ``tr_miss_line`` to ``ca_miss_way`` and ``ca_vic_line`` through the victim
+  pick, and to ``ca_miss_ack`` through the victim pick, a 2-bit way compare
+  against the snoop's and the lookup's way, and an AND.
+
+The targets hold as follows:
+
+* Hit latency (at most 14 cycles, 12 by ``make perf-hit-latency`` before
+  the change). No stage is added, and the lookup stays in I1.
+* Contended ADD (at least 0.9 per cycle, 1.000 by ``make
+  perf-contended-add`` before the change). The line is hit and pinned, and
+  no victim pick or snoop names it, so nothing changes.
+* Distinct-line misses (at least 0.12 per cycle, 0.126 by ``make
+  perf-distinct-miss`` before the change). The rate is set by miss-buffer
+  occupancy (126 to 131 of the 133 cycles allowed). A retry happens before
+  ``ca_miss_ack`` takes the miss buffer, so it delays an acquire by a cycle
+  without lengthening any occupancy. In that test every request is for a
+  new line, so no lookup hits a picked way, and the home node sends no
+  snoop while the rate is measured. Only a yield read-out on a full set can
+  delay a miss there, by one cycle.
+
+Worked cases
+~~~~~~~~~~~~
+
+* DR2, a hit on an idle line in the cycle a snoop takes the way. The snoop
+  match finds VALID with no chain and moves the way to SNOOPED. The lookup
+  sees the same line and reports SNOOPED, so the tracker waits for LOST. Its
+  pin is set behind the snoop's state write, and the read-out then leaves
+  the way REACQ for the new chain, as before. If a victim pick names the way
+  in that cycle, it retries on the snoop rule, and in the next cycle the
+  way is pinned.
+* DR2, a hit in the cycle a victim pick takes the way. The hit stands and
+  pins the way, and the miss retries in the next cycle on another way or
+  waits for a usable one. The earlier RTL let the victim pick win and the
+  lookup miss, after which the line was written back and acquired again.
+* RT7, a chain end in the cycle of a yield read-out. The read-out in cycle
+  C makes the way INV, and the victim pick withholds it in cycle C. The
+  chain end picked in C arrives in C+1 and is dropped, as before. A miss
+  can take the way in C+1, and even an undropped chain end would be
+  applied ahead of the victim pick's chain pin in the way's order. The
+  tracker does not send a chain end for the way from C+1 on, because it
+  applies the LOST event of C+1 to the chain end it picks there.
+* A snoop between the read and the write of an atomic. The atomic's chain
+  keeps the way pinned, so the snoop match finds CHAIN, makes the way HELD
+  and arms the hold a cycle later. A chain end in the snoop's cycle is part
+  of the cycle view, so the match finds IDLE instead and the way goes
+  SNOOPED. In both cases the read-out waits until no atomic on the line is
+  in flight. In the second case the way is unpinned in the cycle view, so a
+  victim pick can name it in the snoop's cycle, and that pick retries.
+* A yield and a new miss on one way. While the yield waits, the way is
+  VALID and either chain-pinned (a set-pressure yield) or quarantined (the
+  eviction of a quarantined way), so no victim pick can take it. The take
+  makes it HELD, the accepted read-out SNOOPED, and the read-out itself INV.
+  A miss in the read-out cycle C cannot take it, and a miss in C+1 can,
+  because the tracker drops the old chain's way at the end of C+1 and the
+  new chain holds it from C+2.
 
 Request lookup (I1)
 -------------------
@@ -500,12 +646,14 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
-The LOST event reaches the tracker one cycle after the read-out, and a chain
-end picked in the read-out cycle still names the way. A miss can take the
-freed way in the read-out cycle already, so that chain end would clear the
-chain pin of the new line and leave its way open to another victim pick after
-the fill. The tag stage therefore drops a chain end that names the way of the
-previous cycle's yield read-out.
+The LOST event reaches the tracker one cycle after the read-out, so the old
+chain still names the way in the cycle after the read-out. A miss that took
+the freed way in the read-out cycle would be named by its own chain in that
+cycle too, and two chains would name one way. The victim pick therefore
+withholds the way of a yield read-out in the read-out cycle (see the
+tag-stage pipeline). A chain end picked in the read-out cycle also still
+names the way. It arrives in the next cycle, and the tag stage drops a chain
+end that names the way of the previous cycle's yield read-out (RT7).
 
 A snoop read-out also frees its way, as a yield does, when a chain of its
 set waits for a way. The tracker compares ``co_rdo_set`` with the set of
