@@ -426,6 +426,12 @@ module rfa_cache_tags #(
   wire yield_fire = ca_yld_valid && co_yld_ready;
   wire [INDEX_W-1:0] yield_index;
   wire read_yield = (rdo_read_kind == RK_YIELD);
+  wire [NUM_WAYS_ALL-1:0] qrt_pending;
+
+  // The tracker hears that the old chain lost a yielded way only from the LOST event a
+  // cycle after the read-out. Withhold the way from the victim pick in the read-out cycle,
+  // so that no two chains name it at once.
+  wire yield_read_now = rdo_read_valid && read_yield;
 
   // The old chain of a yielded way hears of the read-out only through the LOST event one
   // cycle later, and its chain end can arrive in that cycle. A miss may hold the way again
@@ -439,7 +445,7 @@ module rfa_cache_tags #(
     if (!rst_n) begin
       yield_read_reg <= 1'b0;
     end else begin
-      yield_read_reg <= rdo_read_valid && read_yield;
+      yield_read_reg <= yield_read_now;
     end
   end
 
@@ -584,7 +590,8 @@ module rfa_cache_tags #(
       miss_recs[w*REC_W+:REC_W] = set_rec;
       miss_tags[w*TAG_W+:TAG_W] = tag_reg[index];
       miss_own[w] = (set_rec[REC_STATE+:STATE_W] == WS_REACQ) && (tag_reg[index] == miss_tag);
-      miss_allowed[w] = allowed_of(set_rec, er_quarantine[index]);
+      miss_allowed[w] = allowed_of(set_rec, er_quarantine[index] || qrt_pending[index]) &&
+          !(yield_read_now && (rdo_read_index == index));
       miss_empty[w] = miss_allowed[w] && empty_of(set_rec[REC_STATE+:STATE_W]);
     end
     miss_tree = plru_reg[miss_set*PLRU_W+:PLRU_W];
@@ -690,7 +697,7 @@ module rfa_cache_tags #(
       poison_next[e] = way_rec[REC_POISON];
       yield_next[e] = way_rec[REC_YIELD];
       snp_wait_next[e] = way_rec[REC_SNP_WAIT];
-      allowed_next[e] = allowed_of(way_rec, er_quarantine[e]);
+      allowed_next[e] = allowed_of(way_rec, er_quarantine[e] || qrt_pending[e]);
     end
 
     for (set = 0; set < NUM_SET; set = set + 1) begin
@@ -730,7 +737,8 @@ module rfa_cache_tags #(
       .co_yld_ready  (co_yld_ready),
       .ca_qrt_valid  (ca_qrt_valid),
       .ca_qrt_set    (ca_qrt_set),
-      .ca_qrt_way    (ca_qrt_way)
+      .ca_qrt_way    (ca_qrt_way),
+      .qrt_pending   (qrt_pending)
   );
 
   assign yield_index = {ca_yld_set, ca_yld_way};

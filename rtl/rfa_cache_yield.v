@@ -33,9 +33,10 @@ module rfa_cache_yield #(
     input  wire             co_yld_ready,
 
     // QUARANTINE
-    output wire             ca_qrt_valid,
-    output wire [SET_W-1:0] ca_qrt_set,
-    output wire [WAY_W-1:0] ca_qrt_way
+    output wire                    ca_qrt_valid,
+    output wire [       SET_W-1:0] ca_qrt_set,
+    output wire [       WAY_W-1:0] ca_qrt_way,
+    output wire [NUM_WAYS_ALL-1:0] qrt_pending    // asked for, not yet in er_quarantine
 );
 
   // SIZES
@@ -117,6 +118,11 @@ module rfa_cache_yield #(
   assign ca_qrt_valid = qrt_valid_reg;
   assign ca_qrt_set   = qrt_index_reg[INDEX_W-1:WAY_W];
   assign ca_qrt_way   = qrt_index_reg[WAY_W-1:0];
+
+  // A way is pending from the cycle of its request until rfa_err shows it, two cycles later
+  localparam [NUM_WAYS_ALL-1:0] ONE_WAY = {{(NUM_WAYS_ALL - 1) {1'b0}}, 1'b1};
+  assign qrt_pending = (qrt_request ? (ONE_WAY << qscan_reg) : {NUM_WAYS_ALL{1'b0}})
+      | (qrt_valid_reg ? (ONE_WAY << qrt_index_reg) : {NUM_WAYS_ALL{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -30,6 +30,9 @@ module rfa_cache_tags_formal_sva #(
     input wire                      ca_miss_ack,
     input wire [         WAY_W-1:0] ca_miss_way,
     input wire [  NUM_WAYS_ALL-1:0] er_quarantine,
+    input wire                      ca_qrt_valid,
+    input wire [         SET_W-1:0] ca_qrt_set,
+    input wire [         WAY_W-1:0] ca_qrt_way,
     input wire                      fill_done_valid,
     input wire [       INDEX_W-1:0] fill_done_index,
     input wire                      rdo_accept_valid,
@@ -155,6 +158,26 @@ module rfa_cache_tags_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       ca_miss_ack && er_quarantine[miss_index] |->
       line_known_reg[miss_index] && (line_reg[miss_index] == tr_miss_line));
+
+  // A way freed by a yield read-out goes to a new miss no earlier than the LOST event
+  a_freed_way_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack && yield_read |-> miss_index != rdo_read_index);
+
+  // No victim between a quarantine request and er_quarantine showing it
+  wire [INDEX_W-1:0] qrt_index = {ca_qrt_set, ca_qrt_way};
+  reg ack_reg;
+  reg [INDEX_W-1:0] ack_index_reg;
+
+  always @(posedge clk) begin
+    ack_reg       <= rst_n && ca_miss_ack;
+    ack_index_reg <= miss_index;
+  end
+
+  a_victim_not_quarantine_due :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_qrt_valid |-> !(ca_miss_ack && (miss_index == qrt_index))
+      && !(ack_reg && (ack_index_reg == qrt_index)));
 
   a_hit_same_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -300,6 +323,9 @@ bind rfa_cache_tags rfa_cache_tags_formal_sva #(
     .ca_miss_ack          (ca_miss_ack),
     .ca_miss_way          (ca_miss_way),
     .er_quarantine        (er_quarantine),
+    .ca_qrt_valid         (ca_qrt_valid),
+    .ca_qrt_set           (ca_qrt_set),
+    .ca_qrt_way           (ca_qrt_way),
     .fill_done_valid      (fill_done_valid),
     .fill_done_index      (fill_done_index),
     .rdo_accept_valid     (rdo_accept_valid),

@@ -1001,9 +1001,9 @@ async def snoop_frees_way_for_waiting_chain(dut):
 
 @cocotb.test()
 async def chain_end_after_yield_read(dut):
-    """A miss takes a way in the cycle its yield read-out frees it, and in the next cycle
-    the old chain, which has not seen the LOST event yet, ends on the way. The miss keeps
-    its chain pin after the fill."""
+    """A miss waits for a way that a yield read-out frees and takes it in the next cycle,
+    the cycle of the LOST event. The old chain, which has not seen that event yet, ends on
+    the way in the same cycle. The miss keeps its chain pin after the fill."""
     bench = await new_bench(dut)
     set_index = 53
     lines = [line_of(set_index, 0x340 + w) for w in range(4)]
@@ -1017,20 +1017,27 @@ async def chain_end_after_yield_read(dut):
     bench.held = dict(tr_rdo_wait=1)
     reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
 
-    # miss on every cycle until the read-out frees the way
+    # miss on every cycle until the read-out, then miss and end the old chain together
     new_line = line_of(set_index, 0x3FD)
+    read_cycle = None
     for _ in range(20):
         ack = await bench.miss(new_line)
-        if ack["ca_miss_ack"]:
+        assert not ack["ca_miss_ack"], "a miss took the way before its LOST event"
+        if int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
             break
+    assert read_cycle is not None, "no read-out within 20 cycles"
+    ack = await bench.comb(dict(tr_miss_valid=1, tr_miss_line=new_line, co_mb_ok=1,
+                                tr_chain_end_valid=1, tr_chain_end_set=set_index,
+                                tr_chain_end_way=target),
+                           ("ca_miss_ack", "ca_miss_set", "ca_miss_way"))
     assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
     taken = bench.cycle
-    await bench.chain_end(index)
     await reader
     bench.held = {}
     lost = [e for e in bench.events if e[1] == EV_LOST]
-    assert lost and lost[-1] == (taken + 1, EV_LOST, set_index, target), \
-        "miss not taken in the cycle of the yield read-out"
+    assert lost and lost[-1] == (read_cycle + 1, EV_LOST, set_index, target)
+    assert taken == read_cycle + 1, "miss not taken in the cycle of the LOST event"
 
     await bench.fill_line(index, random.getrandbits(512))
     await bench.cycles(8)
@@ -1038,6 +1045,86 @@ async def chain_end_after_yield_read(dut):
         "the old chain's end unpinned the way of the new line"
     ack = await bench.miss(line_of(set_index, 0x3FC))
     assert not ack["ca_miss_ack"], "a second miss took the way of a live chain"
+
+
+@cocotb.test()
+async def yield_way_waits_for_lost(dut):
+    """A set-pressure yield frees a way while a miss of the set asks in every cycle. The
+    miss gets the way only in the cycle of the LOST event, when the tracker drops it from
+    the old chain. The case needs a miss in the exact cycle of the read-out, which the
+    top-level benches do not aim at, so it is driven here."""
+    bench = await new_bench(dut)
+    set_index = 54
+    lines = [line_of(set_index, 0x360 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    target = 1
+    index = (set_index << 2) | target
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    assert bench.get("ca_yld_valid") == 1
+    await bench.comb(dict(co_yld_ready=1), ())
+    bench.held = {}
+    reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+
+    new_line = line_of(set_index, 0x3FB)
+    read_cycle = None
+    for _ in range(30):
+        ack = await bench.miss(new_line)
+        if ack["ca_miss_ack"]:
+            break
+        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
+    assert read_cycle is not None, "no yield read-out seen"
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+    assert bench.cycle == read_cycle + 1, \
+        f"miss taken in cycle {bench.cycle}, read-out in cycle {read_cycle}"
+    await reader
+    assert (read_cycle + 1, EV_LOST, set_index, target) in bench.events
+    assert (read_cycle + 1, 1) in bench.lost_yield, "LOST not marked yield"
+
+
+@cocotb.test()
+async def no_victim_while_quarantine_due(dut):
+    """A poisoned way with an empty chain is the only victim candidate of its set. In the
+    cycle the scan asks for its quarantine and in the next, before rfa_err shows it, a miss
+    of the set is refused. The window is two cycles long and depends on the scan position,
+    which the top-level benches cannot aim at, so the case is driven here."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    set_index = 58
+    indices = [await bench.acquire(line_of(set_index, 0x700 + w)) for w in range(4)]
+    target = indices[2]
+    # two check bits, so the data of the granule stays as the model has it
+    await bench.inject(6, target, (1 << 66) | (1 << 70))
+    bench.atomic(target, 6, OP["ADD"], opnd=3, gap=1)
+    bench.model.rows[target][1][6] = 1
+    await bench.drain()
+    bench.check_completions()
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+
+    # wait until the scan stands one way before the target
+    scan = bench.cache.u_tags.u_yield.qscan_reg
+    for _ in range(600):
+        await bench.comb({}, ())
+        if int(scan.value) == target - 1:
+            break
+    assert int(scan.value) == target - 1
+    refused = []
+    for _ in range(2):
+        ack = await bench.miss(line_of(set_index, 0x7F0))
+        refused.append(not ack["ca_miss_ack"])
+    assert bench.qrt and bench.qrt[-1][1] == target, f"quarantine requests {bench.qrt}"
+    assert all(refused), f"a miss took the way while its quarantine was due: {refused}"
+    await bench.cycles(2)
+    assert (bench.quarantine >> target) & 1
+    assert not (bench.get("ca_set_usable") >> set_index) & 1
+    ack = await bench.miss(line_of(set_index, 0x7F1))
+    assert not ack["ca_miss_ack"], "a miss took the quarantined way"
 
 
 @cocotb.test()
