@@ -17,6 +17,9 @@ rtl/rfa_tracker_chain.v
 rtl/rfa_tracker_pick.v
 rtl/rfa_tracker.v
 rtl/rfa_cache_yield.v
+rtl/rfa_cache_view.v
+rtl/rfa_cache_match.v
+rtl/rfa_cache_victim.v
 rtl/rfa_cache_tags.v
 rtl/rfa_cache_issue.v
 rtl/rfa_cache_correct.v

@@ -325,6 +325,11 @@ module rfa_cache_tags_formal #(
     end
   end
 
+  reg ack_here_reg;
+  always @(posedge clk) begin
+    ack_here_reg <= rst_n && victim_here;
+  end
+
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
@@ -342,6 +347,12 @@ module rfa_cache_tags_formal #(
       assert (!victim_here || !chain_pin_now || (line_known_reg && (tr_miss_line == line_reg)));
       a_victim_quarantine :
       assert (!victim_here || !er_quarantine[sym_way] || (line_known_reg && (tr_miss_line == line_reg)));
+      a_freed_way_held_back :
+      assert (!(victim_here && rdo_read_valid && (rdo_read_kind == RK_YIELD)
+                && (rdo_read_index == sym_way)));
+      a_victim_not_quarantine_due :
+      assert (!(ca_qrt_valid && ({ca_qrt_set, ca_qrt_way} == sym_way)
+                && (victim_here || ack_here_reg)));
       a_hit_same_cycle :
       assert (!(lk_pin && ca_miss_ack && (lk_index == miss_index)) || (lk_line == tr_miss_line));
       a_pinned_flag :

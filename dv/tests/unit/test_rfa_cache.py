@@ -1128,6 +1128,77 @@ async def no_victim_while_quarantine_due(dut):
 
 
 @cocotb.test()
+async def same_cycle_decisions(dut):
+    """Snoop match, lookup and victim pick of one cycle that name one way. The lookup
+    reports the state the snoop leaves, and the victim pick gives way to the snoop and to
+    an allocating hit, so the miss is refused in that cycle."""
+    bench = await new_bench(dut)
+    miss_names = ("ca_miss_ack", "ca_miss_set", "ca_miss_way")
+    snoop_names = ("ca_snp_kind", "ca_snp_set", "ca_snp_way")
+    lookup_names = ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state")
+
+    # snoop and lookup of an idle line
+    line = line_of(40, 0x410)
+    index = await bench.acquire(line)
+    await bench.chain_end(index)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
+                                lk_alloc=1), snoop_names + lookup_names)
+    assert got["ca_snp_kind"] == SK["IDLE"]
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == index & 3
+    assert got["ca_lk_state"] == WS["SNOOPED"], f"lookup state {got['ca_lk_state']}"
+    await bench.read_out(index, dest=0x11, lose=1)
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"], "lookup pin lost"
+
+    # snoop and lookup of a line with a chain
+    line = line_of(41, 0x420)
+    index = await bench.acquire(line)
+    await bench.cycles(4)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
+                                lk_alloc=1), snoop_names + lookup_names)
+    assert got["ca_snp_kind"] == SK["CHAIN"]
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["HELD"], \
+        f"lookup state {got['ca_lk_state']}"
+
+    # snoop and victim pick on the one candidate way of a set
+    set_index = 42
+    lines = [line_of(set_index, 0x430 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    await bench.chain_end(indices[1])
+    await bench.cycles(2)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=lines[1], tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F0), co_mb_ok=1),
+                           snoop_names + miss_names)
+    assert got["ca_snp_kind"] == SK["IDLE"]
+    assert not got["ca_miss_ack"], "victim pick took the way the snoop took"
+    ack = await bench.miss(line_of(set_index, 0x4F0))
+    assert not ack["ca_miss_ack"], "victim pick took a SNOOPED way"
+
+    # allocating hit and victim pick on the one candidate way of a set
+    set_index = 43
+    lines = [line_of(set_index, 0x440 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    await bench.chain_end(indices[2])
+    await bench.cycles(2)
+    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=1, tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F1), co_mb_ok=1),
+                           lookup_names + miss_names)
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == indices[2] & 3
+    assert got["ca_lk_state"] == WS["VALID"]
+    assert not got["ca_miss_ack"], "victim pick took the way of a same-cycle hit"
+    ack = await bench.miss(line_of(set_index, 0x4F1))
+    assert not ack["ca_miss_ack"], "victim pick took a pinned way"
+
+    # a lookup without allocation pins nothing and does not hold the pick back
+    await bench.chain_end(indices[2])
+    await bench.cycles(2)
+    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=0, tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F2), co_mb_ok=1),
+                           lookup_names + miss_names)
+    assert got["ca_miss_ack"] and got["ca_miss_way"] == indices[2] & 3
+
+
+@cocotb.test()
 async def poisoned_line_quarantine(dut):
     """A double flip asks for quarantine when its chain drains, then is written back.
 
