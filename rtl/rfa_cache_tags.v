@@ -110,9 +110,6 @@ module rfa_cache_tags #(
   localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
   localparam [STATE_W-1:0] WS_REACQ = 3'd5;
 
-  // READ-OUT KINDS
-  localparam [READ_KIND_W-1:0] RK_YIELD = 2'd2;
-
   // HOLD ARM CHANNELS
   localparam integer HOLD_SNOOP = 0;
   localparam integer HOLD_YIELD = 1;
@@ -340,16 +337,10 @@ module rfa_cache_tags #(
   endgenerate
 
   // DECISION INPUTS
-  // The tracker hears that the old chain lost a yielded way only from the LOST event a
-  // cycle after the read-out. Withhold the way from the victim pick in the read-out cycle,
-  // so that no two chains name it at once.
-  wire                       yield_read_now = rdo_read_valid && (rdo_read_kind == RK_YIELD);
   wire    [NUM_WAYS_ALL-1:0] qrt_pending;
+  wire    [NUM_WAYS_ALL-1:0] way_blocked = er_quarantine | qrt_pending;
   reg     [NUM_WAYS_ALL-1:0] view_idle;
-  reg     [NUM_WAYS_ALL-1:0] view_candidate;
-  reg     [NUM_WAYS_ALL-1:0] view_empty;
   reg     [NUM_WAYS_ALL-1:0] view_reacq;
-  reg     [NUM_WAYS_ALL-1:0] view_valid;
   reg     [     STATE_W-1:0] view_st;
   integer                    v;
 
@@ -358,19 +349,21 @@ module rfa_cache_tags #(
       view_st = view_state[v*STATE_W+:STATE_W];
       view_idle[v] = (view_st == WS_VALID) && !view_chain_pin[v] && !view_scrub_pin[v]
           && !view_yield[v];
-      view_candidate[v] = allowed_of(view_rec[v*REC_W+:REC_W], er_quarantine[v] || qrt_pending[v])
-          && !(yield_read_now && (rdo_read_index == v[INDEX_W-1:0]));
-      view_empty[v] = empty_of(view_st);
       view_reacq[v] = (view_st == WS_REACQ);
-      view_valid[v] = (view_st == WS_VALID);
     end
   end
 
+  // NEXT STATE SUMMARY, FOR THE VICTIM CANDIDATES AND USABLE SETS
+  reg  [     NUM_SET-1:0] usable_next;
+  reg  [NUM_WAYS_ALL-1:0] allowed_next;
+  reg  [NUM_WAYS_ALL-1:0] empty_next;
+  reg  [NUM_WAYS_ALL-1:0] valid_next;
+
   // SNOOP MATCH AND LOOKUP
-  wire               snp_arm;
-  wire               snp_state_write;
-  wire               snp_wait_write;
-  wire [STATE_W-1:0] snp_state;
+  wire                    snp_arm;
+  wire                    snp_state_write;
+  wire                    snp_wait_write;
+  wire [     STATE_W-1:0] snp_state;
 
   rfa_cache_match #(
       .NUM_SET     (NUM_SET),
@@ -403,42 +396,50 @@ module rfa_cache_tags #(
       .NUM_SET(NUM_SET),
       .NUM_WAY(NUM_WAY)
   ) u_victim (
-      .way_candidate(view_candidate),
-      .way_empty    (view_empty),
-      .way_reacq    (view_reacq),
-      .way_valid    (view_valid),
-      .way_tag      (tag_flat),
-      .plru_tree    (plru_reg),
-      .tr_miss_valid(tr_miss_valid),
-      .tr_miss_line (tr_miss_line),
-      .co_mb_ok     (co_mb_ok),
-      .ca_miss_ack  (ca_miss_ack),
-      .ca_miss_way  (ca_miss_way),
-      .ca_vic_valid (ca_vic_valid),
-      .ca_vic_line  (ca_vic_line),
-      .snp_take     (snp_state_write),
-      .snp_set      (snp_set),
-      .snp_way      (ca_snp_way),
-      .lk_pin       (lk_pin),
-      .lk_line      (lk_line),
-      .lk_way       (ca_lk_way)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .next_candidate     (allowed_next),
+      .next_empty         (empty_next),
+      .next_valid         (valid_next),
+      .next_tree          (plru_next),
+      .way_reacq          (view_reacq),
+      .way_tag            (tag_flat),
+      .set_usable         (usable_reg),
+      .way_blocked        (way_blocked),
+      .tr_miss_valid      (tr_miss_valid),
+      .tr_miss_line       (tr_miss_line),
+      .co_mb_ok           (co_mb_ok),
+      .ca_miss_ack        (ca_miss_ack),
+      .ca_miss_way        (ca_miss_way),
+      .ca_vic_valid       (ca_vic_valid),
+      .ca_vic_line        (ca_vic_line),
+      .snp_take           (snp_state_write),
+      .snp_set            (snp_set),
+      .snp_way            (ca_snp_way),
+      .lk_pin             (lk_pin),
+      .lk_line            (lk_line),
+      .lk_way             (ca_lk_way),
+      .scrub_pin_set      (scrub_pin_set),
+      .scrub_pin_set_index(scrub_pin_set_index),
+      .rdo_accept_valid   (rdo_accept_valid),
+      .rdo_accept_index   (rdo_accept_index),
+      .yield_fire         (yield_fire),
+      .yield_index        (yield_index)
   );
 
   // NEXT WAY STATE
   // After its cycle view, each way applies the decisions that name it: snoop match, lookup
   // pin, victim pick.
-  wire    [     INDEX_W-1:0] snp_index = {snp_set, ca_snp_way};
-  wire    [     INDEX_W-1:0] lk_index = {lk_set, ca_lk_way};
-  wire    [     INDEX_W-1:0] victim_index = {miss_set, ca_miss_way};
-  wire                       victim_write = ca_miss_ack;
-  reg     [       REC_W-1:0] way_rec;
-  reg     [     NUM_SET-1:0] usable_next;
-  reg     [NUM_WAYS_ALL-1:0] allowed_next;
-  reg     [      PLRU_W-1:0] set_tree;
-  reg     [      PLRU_W-1:0] lk_touch;
-  reg     [      PLRU_W-1:0] victim_touch;
-  integer                    e;
-  integer                    set;
+  wire    [INDEX_W-1:0] snp_index = {snp_set, ca_snp_way};
+  wire    [INDEX_W-1:0] lk_index = {lk_set, ca_lk_way};
+  wire    [INDEX_W-1:0] victim_index = {miss_set, ca_miss_way};
+  wire                  victim_write = ca_miss_ack;
+  reg     [  REC_W-1:0] way_rec;
+  reg     [ PLRU_W-1:0] set_tree;
+  reg     [ PLRU_W-1:0] lk_touch;
+  reg     [ PLRU_W-1:0] victim_touch;
+  integer               e;
+  integer               set;
 
   always @(*) begin
     for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
@@ -463,7 +464,9 @@ module rfa_cache_tags #(
       poison_next[e] = way_rec[REC_POISON];
       yield_next[e] = way_rec[REC_YIELD];
       snp_wait_next[e] = way_rec[REC_SNP_WAIT];
-      allowed_next[e] = allowed_of(way_rec, er_quarantine[e] || qrt_pending[e]);
+      allowed_next[e] = allowed_of(way_rec, way_blocked[e]);
+      empty_next[e] = empty_of(way_rec[REC_STATE+:STATE_W]);
+      valid_next[e] = (way_rec[REC_STATE+:STATE_W] == WS_VALID);
     end
 
     // Lookup touch, then victim touch. Both are computed outside the branches so that no

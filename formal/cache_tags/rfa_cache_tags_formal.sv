@@ -61,6 +61,7 @@ module rfa_cache_tags_formal #(
   localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
   localparam [STATE_W-1:0] WS_REACQ = 3'd5;
   localparam [2:0] SK_IDLE = 3'd1;
+  localparam [2:0] SK_CHAIN = 3'd2;
   localparam [1:0] RK_VICTIM = 2'd0;
   localparam [1:0] RK_YIELD = 2'd2;
 
@@ -347,6 +348,12 @@ module rfa_cache_tags_formal #(
       assert (!victim_here || !chain_pin_now || (line_known_reg && (tr_miss_line == line_reg)));
       a_victim_quarantine :
       assert (!victim_here || !er_quarantine[sym_way] || (line_known_reg && (tr_miss_line == line_reg)));
+      a_one_take :
+      assert (!(victim_here && co_snp_valid && ((ca_snp_kind == SK_IDLE) || (ca_snp_kind == SK_CHAIN))
+                && ({ca_snp_set, ca_snp_way} == sym_way)));
+      a_victim_not_held :
+      assert (!victim_here || (state_here == WS_INV) || (state_here == WS_VALID)
+              || (state_here == WS_REACQ));
       a_freed_way_held_back :
       assert (!(victim_here && rdo_read_valid && (rdo_read_kind == RK_YIELD)
                 && (rdo_read_index == sym_way)));

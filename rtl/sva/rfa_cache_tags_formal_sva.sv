@@ -60,6 +60,7 @@ module rfa_cache_tags_formal_sva #(
   localparam [2:0] WS_VALID = 3'd2;
   localparam [2:0] WS_HELD = 3'd3;
   localparam [2:0] SK_IDLE = 3'd1;
+  localparam [2:0] SK_CHAIN = 3'd2;
   localparam [1:0] RK_VICTIM = 2'd0;
 
   // PINS SEEN FROM OUTSIDE
@@ -158,6 +159,18 @@ module rfa_cache_tags_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       ca_miss_ack && er_quarantine[miss_index] |->
       line_known_reg[miss_index] && (line_reg[miss_index] == tr_miss_line));
+
+  // A snoop that takes or holds a way and a victim pick never name it in one cycle
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack && co_snp_valid && ((ca_snp_kind == SK_IDLE) || (ca_snp_kind == SK_CHAIN)) |->
+      {ca_snp_set, ca_snp_way} != miss_index);
+
+  // Only an INV, VALID or REACQ way is taken, whatever the pins of a HELD or SNOOPED way
+  a_victim_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack |-> (state_reg[miss_index*3+:3] == WS_INV)
+      || (state_reg[miss_index*3+:3] == WS_VALID) || (state_reg[miss_index*3+:3] == WS_REACQ));
 
   // A way freed by a yield read-out goes to a new miss no earlier than the LOST event
   a_freed_way_held_back :

@@ -1198,6 +1198,63 @@ async def same_cycle_decisions(dut):
     assert got["ca_miss_ack"] and got["ca_miss_way"] == indices[2] & 3
 
 
+async def miss_until_read_out(bench, index, new_line):
+    """Miss on every cycle while the way is read out, and return the cycles of the read-out
+    and of the acknowledge."""
+    reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+    read_cycle = None
+    for _ in range(40):
+        ack = await bench.miss(new_line)
+        if ack["ca_miss_ack"]:
+            break
+        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
+    await reader
+    assert ack["ca_miss_ack"], "the miss was never acknowledged"
+    assert read_cycle is not None and bench.cycle > read_cycle, \
+        f"a miss took the way in cycle {bench.cycle}, before its read-out in {read_cycle}"
+    assert ack["ca_miss_way"] == index & 3
+    return read_cycle, bench.cycle
+
+
+@cocotb.test()
+async def held_way_not_a_victim(dut):
+    """A chain that ends around the snoop match, or under a yield, leaves its way HELD or
+    SNOOPED without a chain pin. That way is no victim candidate until its read-out, even
+    with a chain of the set waiting for a way."""
+    bench = await new_bench(dut)
+    for offset, set_index in ((-1, 44), (0, 45), (1, 46), (2, 47), (None, 48)):
+        lines = [line_of(set_index, 0x450 + w) for w in range(4)]
+        indices = [await bench.acquire(line) for line in lines]
+        await bench.cycles(4)
+        target = indices[3]
+        end = dict(tr_chain_end_valid=1, tr_chain_end_set=set_index,
+                   tr_chain_end_way=target & 3)
+        if offset is None:
+            bench.held = dict(tr_press_valid=1, tr_press_set=set_index,
+                              tr_press_way=target & 3, co_yld_ready=0)
+            await bench.cycles(4)
+            assert bench.get("ca_yld_valid") == 1
+            await bench.comb(dict(co_yld_ready=1), ())
+            bench.held = {}
+            await bench.comb(end, ())
+        elif offset < 0:
+            await bench.comb(end, ())
+            await bench.snoop(lines[3])
+        elif offset == 0:
+            await bench.comb(dict(end, co_snp_valid=1, co_snp_line=lines[3]), ())
+        else:
+            await bench.snoop(lines[3])
+            await bench.cycles(offset - 1)
+            await bench.comb(end, ())
+        state = bench.cache.u_tags.state_reg
+        for _ in range(12):
+            ack = await bench.miss(line_of(set_index, 0x4FF))
+            assert not ack["ca_miss_ack"], \
+                f"offset {offset}: victim pick took a way in state {(int(state.value) >> (3 * target)) & 7}"
+        await miss_until_read_out(bench, target, line_of(set_index, 0x4FF))
+
+
 @cocotb.test()
 async def poisoned_line_quarantine(dut):
     """A double flip asks for quarantine when its chain drains, then is written back.
