@@ -91,10 +91,15 @@ REACQ      line lost with its chain still queued, way kept with its tag
 =========  ===================================================================
 
 A way is pinned while its chain pin, fill pin or scrub pin is set, or while
-it is SNOOPED. A victim is an unpinned, unquarantined way, INV first, then the
-least recently used. The chain pin is set by an allocating lookup that hits
-the way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave
-it set.
+it is SNOOPED. The chain pin is set by an allocating lookup that hits the
+way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave it
+set.
+
+A victim candidate is an INV, VALID or REACQ way that is neither pinned nor
+quarantined. A PEND, HELD or SNOOPED way is never a candidate, whatever its
+pins, so a chain that ends while its way is under a hold leaves the way out
+of the pick until the read-out. An empty way (INV, or REACQ without a chain)
+is taken first, then the least recently used.
 
 Same-set decisions of one cycle take effect in this order, and each later
 one sees the result of the earlier: the pipeline updates (chain ends,
@@ -115,9 +120,10 @@ module             contents
 =================  ============================================================
 rfa_cache          atomic pipeline registers, bank ports, data banks, write,
                    completion and event outputs
-rfa_cache_tags     tags, way states, pins, cycle view, next state, hold arm
+rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold arm
+rfa_cache_view     pipeline updates of the cycle applied to every way
 rfa_cache_match    snoop match and request lookup, inside the tag stage
-rfa_cache_victim   victim pick and replacement tree, inside the tag stage
+rfa_cache_victim   victim candidate of each set and the victim pick
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
 rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
@@ -161,27 +167,32 @@ all three. rfa_cache missed its port-to-port budget by 505.6 ps on that path
 (``make synth SYN_DESIGN=rfa_cache``), and we aim for about 235 ps of setup
 margin at full size.
 
-The stage now works in two layers:
+The stage works in three layers:
 
 * Each way applies the pipeline updates of the cycle that name it, in the
   order given under tag states. We call the result the cycle view. No
   update port depends on a tag decision of the same cycle, so the cycle
-  view is computed once for every way, before any decision, and shared with
-  the next-state logic.
-* The snoop match, the request lookup and the victim pick each read the four
-  ways of their own set from the cycle view, side by side. Where two of them
-  name one way, the rules below decide which result stands. Each way then
-  applies the decisions that name it, in the order snoop match, lookup pin,
-  victim pick, to form its next state. That step is an index decode and
-  three small muxes per way, and it ends in registers.
+  view is computed once for every way (rfa_cache_view), before any
+  decision.
+* The snoop match and the request lookup read the four ways of their own
+  set from the cycle view, side by side (rfa_cache_match). The victim pick
+  (rfa_cache_victim) selects the candidate way that each set registered in
+  the previous cycle, by the set of ``tr_miss_line``. Only the search for
+  the miss line's own REACQ way compares tags in the pick cycle.
+* Each way applies the decisions that name it, in the order snoop match,
+  lookup pin, victim pick, to form its next state. From the next state
+  every set chooses its candidate for the following cycle (an empty way
+  first, then the replacement tree) and its ``ca_set_usable`` flag. This
+  layer ends in registers.
 
-The same-way rules are:
+Where two decisions, or a decision and an update, name one way, the rules
+below decide which result stands:
 
 .. list-table::
    :header-rows: 1
    :widths: 20 55 25
 
-   * - Decisions
+   * - Meeting
      - Rule
      - Cost
    * - snoop match and request lookup
@@ -193,31 +204,33 @@ The same-way rules are:
        snoop's state write, as before.
      - none
    * - snoop match and victim pick
-     - The snoop wins. If an IDLE or CHAIN match names the picked way,
+     - The snoop wins. If an IDLE or CHAIN match names the candidate,
        ``ca_miss_ack`` stays low and the tracker asks again in the next
        cycle, when the way is SNOOPED or HELD and no longer a candidate.
-       A PEND, GONE or MISS match changes no candidate, so it never blocks
-       a pick.
      - one cycle on that miss
    * - request lookup and victim pick
-     - An allocating hit wins. If it names the picked way and its line is
-       not the miss line, ``ca_miss_ack`` stays low. In the next cycle the
-       way carries the chain pin and the pick goes elsewhere. A hit without
-       allocation pins nothing, and its result is read by no unit, so it
+     - An allocating hit wins. If it names the candidate and its line is not
+       the miss line, ``ca_miss_ack`` stays low. In the next cycle the way
+       carries the chain pin and the set has chosen another candidate. A hit
+       without allocation pins nothing, and no unit reads its result, so it
        never blocks a pick.
      - one cycle on that miss
-   * - yield read-out and victim pick
-     - A way freed by a yield read-out (or by a snoop read-out turned into
-       one) is withheld from the victim pick in the read-out cycle. It can
-       be picked from the next cycle on, in which the LOST event reaches the
-       tracker, so the old chain drops the way in the same clock edge at
-       which the new chain takes it.
-     - one cycle on a miss that waits for that way
+   * - scrub start, read-out accept or yield take, and victim pick
+     - The update wins, and ``ca_miss_ack`` stays low for that cycle.
+     - one cycle on that miss
    * - quarantine request and victim pick
-     - A way is withheld from the cycle in which the scan asks for it until
-       ``er_quarantine`` shows it, two cycles later. From then on the
-       quarantine keeps it out.
+     - A way is no candidate from the cycle in which the scan asks for it
+       until ``er_quarantine`` shows it, two cycles later, and the quarantine
+       keeps it out from then on.
      - none, the way is lost to the set either way
+   * - a way freed in cycle C (by a read-out or a chain end) and victim
+       pick
+     - The way is offered from C+1, when the registered candidate includes
+       it. For a yield read-out (or a snoop read-out turned into one) this
+       is also the cycle in which the LOST event reaches the tracker, so
+       the old chain drops the way at the same clock edge at which the new
+       chain takes it.
+     - none beyond ``ca_set_usable``, which is registered already
 
 Only the order of the lookup and the victim pick differs from the earlier
 RTL, in which the victim pick came first and a lookup that hit the way it
@@ -234,18 +247,24 @@ Each pair of this order is one that the pipeline model runs: snoop before
 lookup and victim in its default runs, lookup before victim in
 ``pipe_1way_lookup_first``. The model has no run of the three in this order.
 
-The victim pick reads the registered replacement tree of its set. The tree
-takes the lookup's touch and then the victim's touch.
+A hit without allocation does not block the pick, because the lookups of
+requests answered RETRY could otherwise hold back a miss for as long as the
+tracker stays full. ``lk_alloc`` is therefore on the path to
+``ca_miss_ack``, through one AND.
 
-What is left between ports and registers:
+The replacement tree takes the lookup's touch and then the victim's touch,
+and the candidate of the next cycle is chosen from the updated tree.
+
+What is left between ports:
 
 * ``co_snp_line`` to ``ca_snp_kind`` and ``ca_snp_way`` through the snoop
   match, and to ``ca_lk_state`` only through the 46-bit line compare and a
   3-bit mux,
 * ``lk_line`` to ``ca_lk_*`` through the tag compare,
-* ``tr_miss_line`` to ``ca_miss_way`` and ``ca_vic_line`` through the victim
-  pick, and to ``ca_miss_ack`` through the victim pick, a 2-bit way compare
-  against the snoop's and the lookup's way, and an AND.
+* ``tr_miss_line`` to ``ca_miss_way`` through the own-REACQ tag compare, to
+  ``ca_vic_line`` through a 256-way tag mux on {set, registered way}, and to
+  ``ca_miss_ack`` through the same compare, the 2-bit way compares against
+  the snoop's and the lookup's way, and an AND.
 
 The targets hold as follows:
 
@@ -258,10 +277,10 @@ The targets hold as follows:
   perf-distinct-miss`` before the change). The rate is set by miss-buffer
   occupancy (126 to 131 of the 133 cycles allowed). A retry happens before
   ``ca_miss_ack`` takes the miss buffer, so it delays an acquire by a cycle
-  without lengthening any occupancy. In that test every request is for a
-  new line, so no lookup hits a picked way, and the home node sends no
-  snoop while the rate is measured. Only a yield read-out on a full set can
-  delay a miss there, by one cycle.
+  without lengthening any occupancy. Back-to-back misses to one set find a
+  new candidate in every cycle, because it is chosen from the next state.
+  In that test every request is for a new line, so no lookup hits a
+  candidate, and the home node sends no snoop while the rate is measured.
 
 Worked cases
 ~~~~~~~~~~~~
@@ -270,34 +289,36 @@ Worked cases
   match finds VALID with no chain and moves the way to SNOOPED. The lookup
   sees the same line and reports SNOOPED, so the tracker waits for LOST. Its
   pin is set behind the snoop's state write, and the read-out then leaves
-  the way REACQ for the new chain, as before. If a victim pick names the way
-  in that cycle, it retries on the snoop rule, and in the next cycle the
-  way is pinned.
+  the way REACQ for the new chain, as before. If the way is its set's
+  candidate, a miss in that cycle retries on the snoop rule, and in the
+  next cycle the way is pinned.
 * DR2, a hit in the cycle a victim pick takes the way. The hit stands and
   pins the way, and the miss retries in the next cycle on another way or
   waits for a usable one. The earlier RTL let the victim pick win and the
   lookup miss, after which the line was written back and acquired again.
+* A chain that ends while its way is HELD (design review TR1). The way
+  stays out of the pick because HELD is never a candidate, and after its
+  read-out it is offered from the next cycle.
 * RT7, a chain end in the cycle of a yield read-out. The read-out in cycle
-  C makes the way INV, and the victim pick withholds it in cycle C. The
-  chain end picked in C arrives in C+1 and is dropped, as before. A miss
-  can take the way in C+1, and even an undropped chain end would be
-  applied ahead of the victim pick's chain pin in the way's order. The
-  tracker does not send a chain end for the way from C+1 on, because it
-  applies the LOST event of C+1 to the chain end it picks there.
+  C makes the way INV, and it is offered from C+1. The chain end picked in
+  C arrives in C+1 and is dropped, as before. Even an undropped chain end
+  would be applied ahead of the victim pick's chain pin in the way's order.
+  The tracker does not send a chain end for the way from C+1 on, because
+  it applies the LOST event of C+1 to the chain end it picks there.
 * A snoop between the read and the write of an atomic. The atomic's chain
   keeps the way pinned, so the snoop match finds CHAIN, makes the way HELD
   and arms the hold a cycle later. A chain end in the snoop's cycle is part
   of the cycle view, so the match finds IDLE instead and the way goes
   SNOOPED. In both cases the read-out waits until no atomic on the line is
-  in flight. In the second case the way is unpinned in the cycle view, so a
-  victim pick can name it in the snoop's cycle, and that pick retries.
+  in flight. In the second case the way may be its set's candidate, and a
+  miss in the snoop's cycle retries.
 * A yield and a new miss on one way. While the yield waits, the way is
   VALID and either chain-pinned (a set-pressure yield) or quarantined (the
-  eviction of a quarantined way), so no victim pick can take it. The take
-  makes it HELD, the accepted read-out SNOOPED, and the read-out itself INV.
-  A miss in the read-out cycle C cannot take it, and a miss in C+1 can,
-  because the tracker drops the old chain's way at the end of C+1 and the
-  new chain holds it from C+2.
+  eviction of a quarantined way), so it is no candidate. The take makes it
+  HELD, the accepted read-out SNOOPED, and the read-out itself INV. A miss
+  in the read-out cycle C cannot take it, and a miss in C+1 can, because
+  the tracker drops the old chain's way at the end of C+1 and the new chain
+  holds it from C+2.
 
 Request lookup (I1)
 -------------------
@@ -650,10 +671,10 @@ The LOST event reaches the tracker one cycle after the read-out, so the old
 chain still names the way in the cycle after the read-out. A miss that took
 the freed way in the read-out cycle would be named by its own chain in that
 cycle too, and two chains would name one way. The victim pick therefore
-withholds the way of a yield read-out in the read-out cycle (see the
-tag-stage pipeline). A chain end picked in the read-out cycle also still
-names the way. It arrives in the next cycle, and the tag stage drops a chain
-end that names the way of the previous cycle's yield read-out (RT7).
+offers a freed way only from the next cycle (see the tag-stage pipeline). A
+chain end picked in the read-out cycle also still names the way. It arrives
+in the next cycle, and the tag stage drops a chain end that names the way of
+the previous cycle's yield read-out (RT7).
 
 A snoop read-out also frees its way, as a yield does, when a chain of its
 set waits for a way. The tracker compares ``co_rdo_set`` with the set of
