@@ -268,19 +268,23 @@ What is left between ports:
 
 The targets hold as follows:
 
-* Hit latency (at most 14 cycles, 12 by ``make perf-hit-latency`` before
-  the change). No stage is added, and the lookup stays in I1.
-* Contended ADD (at least 0.9 per cycle, 1.000 by ``make
-  perf-contended-add`` before the change). The line is hit and pinned, and
+* Hit latency (at most 14 cycles). No stage is added, and the lookup stays
+  in I1.
+* Contended ADD (at least 0.9 per cycle). The line is hit and pinned, and
   no victim pick or snoop names it, so nothing changes.
-* Distinct-line misses (at least 0.12 per cycle, 0.126 by ``make
-  perf-distinct-miss`` before the change). The rate is set by miss-buffer
-  occupancy (126 to 131 of the 133 cycles allowed). A retry happens before
-  ``ca_miss_ack`` takes the miss buffer, so it delays an acquire by a cycle
-  without lengthening any occupancy. Back-to-back misses to one set find a
-  new candidate in every cycle, because it is chosen from the next state.
-  In that test every request is for a new line, so no lookup hits a
-  candidate, and the home node sends no snoop while the rate is measured.
+* Distinct-line misses (at least 0.12 per cycle). The rate is set by
+  miss-buffer occupancy (126 to 131 of the 133 cycles allowed). A retry
+  happens before ``ca_miss_ack`` takes the miss buffer, so it delays an
+  acquire by a cycle without lengthening any occupancy. Back-to-back misses
+  to one set find a new candidate in every cycle, because it is chosen from
+  the next state. In that test every request is for a new line, so no
+  lookup hits a candidate, and the home node sends no snoop while the rate
+  is measured.
+
+The bench top_targets, which the three ``make perf-*`` targets run, gives
+the same figures before and after the change: 12 cycles, 1.000 per cycle
+and 0.126 per cycle. No synthesis of the new stage has been run, so the
+paths above have no timing figure yet.
 
 Worked cases
 ~~~~~~~~~~~~
