@@ -91,14 +91,22 @@ REACQ      line lost with its chain still queued, way kept with its tag
 =========  ===================================================================
 
 A way is pinned while its chain pin, fill pin or scrub pin is set, or while
-it is SNOOPED. A victim is an unpinned, unquarantined way, INV first, then the
-least recently used. The chain pin is set by an allocating lookup that hits
-the way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave
-it set.
+it is SNOOPED. The chain pin is set by an allocating lookup that hits the
+way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave it
+set.
 
-Same-set decisions in one cycle are taken in this order, and each later one
-sees the result of the earlier: fill completion, snoop match, victim pick,
-request lookup.
+A victim candidate is an INV, VALID or REACQ way that is neither pinned nor
+quarantined. A PEND, HELD or SNOOPED way is never a candidate, whatever its
+pins, so a chain that ends while its way is under a hold leaves the way out
+of the pick until the read-out. An empty way (INV, or REACQ without a chain)
+is taken first, then the least recently used.
+
+Same-set decisions of one cycle take effect in this order, and each later
+one sees the result of the earlier: the pipeline updates (chain ends,
+writes, scrub pins, read-outs, yield takes and, last, fill completion), the
+snoop match, the request lookup and the victim pick. The tag-stage pipeline
+below says how this order is kept without the three decisions reading each
+other.
 
 Cache modules
 -------------
@@ -112,26 +120,21 @@ module             contents
 =================  ============================================================
 rfa_cache          atomic pipeline registers, bank ports, data banks, write,
                    completion and event outputs
-rfa_cache_tags     tags, way states, pins, replacement, hold arm
+rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold arm
+rfa_cache_view     pipeline updates of the cycle applied to every way
+rfa_cache_match    snoop match and request lookup, inside the tag stage
+rfa_cache_victim   victim candidate of each set and the victim pick
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
 rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
 rfa_cache_correct  S7 correction, write-history forwarding, SRAM error report
 =================  ============================================================
 
-rfa_cache_tags, rfa_cache_yield and rfa_cache_issue take ``NUM_SET`` and
-``NUM_WAY`` (powers of two, at least 2), with the shipped 64 and 4 as
-defaults, and derive every width from them. The replacement tree then has
-``NUM_WAY`` - 1 bits per set. The tag-stage proof builds them at 2 sets of 2
-ways. rfa_cache itself is built only at the shipped size.
-
-Every way of the tag stage computes its own next state. Each update port is
-decoded against the way's index, and the way applies the updates that name
-it in the order given above. The snoop match, the victim pick and the lookup
-each read the four ways of their own set from the registers and bring them
-forward through the earlier steps of the cycle, so that no step reads the
-next state of the whole array. The victim line is taken from the four tags
-that the victim pick has read already.
+The tag-stage modules and rfa_cache_issue take ``NUM_SET`` and ``NUM_WAY``
+(powers of two, at least 2), with the shipped 64 and 4 as defaults, and
+derive every width from them. The replacement tree then has ``NUM_WAY`` - 1
+bits per set. The tag-stage proof builds them at 2 sets of 2 ways. rfa_cache
+itself is built only at the shipped size.
 
 The quarantine scan counts the way it asked for in the previous cycle as
 quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
@@ -145,21 +148,14 @@ The following arrays stay in flops rather than behind the RAM wrappers:
   for the two-cycle read of the wrapper,
 * way states and the per-way pin, dirty, victim-dirty, read-out-due,
   uncorrectable-seen (``poison_reg``, set only by an uncorrectable read, never
-  by poison from the grant), yield and snoop-wait bits (256 x 12 bits) and the replacement trees (64 x 3
-  bits), because the usable-set flags, the victim pick, the scrub and the
-  yield checks read many ways in every cycle,
+  by poison from the grant), yield and snoop-wait bits (256 x 12 bits) and the
+  replacement trees (64 x 3 bits), because the usable-set flags, the victim
+  pick, the scrub and the yield checks read many ways in every cycle,
 * the fill beat in the pseudo pipeline (three stages of 256 bits), the scrub
   rows of S8 (520 bits) and the write history (two results of 128 bits),
   because they are pipeline registers, each read in the cycle after it is
   written.
 
-Coherence agent modules
------------------------
-
-rfa_coh is split along its channels, and the writeback RAM stays at
-``u_coh.u_wb_ram``.
-
-=============  ================================================================
 module         contents
 =============  ================================================================
 rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
@@ -179,7 +175,182 @@ and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
 and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
 elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
 report the writeback RAM address as one bit too wide.
+=======
+Tag-stage pipeline
+~~~~~~~~~~~~~~~~~~
 
+Every tag decision of a cycle is still taken in that cycle (DR2), but no
+decision reads the result of another. In the earlier RTL the snoop match,
+the victim pick and the lookup each brought their set forward through the
+decisions ahead of them, so ``co_snp_line`` reached ``ca_lk_state`` through
+all three. rfa_cache missed its port-to-port budget by 505.6 ps on that path
+(``make synth SYN_DESIGN=rfa_cache``), and we aim for about 235 ps of setup
+margin at full size.
+
+The stage works in three layers:
+
+* Each way applies the pipeline updates of the cycle that name it, in the
+  order given under tag states. We call the result the cycle view. No
+  update port depends on a tag decision of the same cycle, so the cycle
+  view is computed once for every way (rfa_cache_view), before any
+  decision.
+* The snoop match and the request lookup read the four ways of their own
+  set from the cycle view, side by side (rfa_cache_match). The victim pick
+  (rfa_cache_victim) selects the candidate way that each set registered in
+  the previous cycle, by the set of ``tr_miss_line``. Only the search for
+  the miss line's own REACQ way compares tags in the pick cycle.
+* Each way applies the decisions that name it, in the order snoop match,
+  lookup pin, victim pick, to form its next state. From the next state
+  every set chooses its candidate for the following cycle (an empty way
+  first, then the replacement tree) and its ``ca_set_usable`` flag. This
+  layer ends in registers.
+
+Where two decisions, or a decision and an update, name one way, the rules
+below decide which result stands:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Meeting
+     - Rule
+     - Cost
+   * - snoop match and request lookup
+     - One line sits in at most one way of its set, so they name one way
+       exactly when ``co_snp_line`` equals ``lk_line``. The lookup then folds
+       in the snoop's result, which it computes from its own copy of the
+       way: ``ca_lk_state`` is SNOOPED after an IDLE match, HELD after a
+       CHAIN match, and unchanged otherwise. The pin is applied after the
+       snoop's state write, as before.
+     - none
+   * - snoop match and victim pick
+     - The snoop wins. If an IDLE or CHAIN match names the candidate,
+       ``ca_miss_ack`` stays low and the tracker asks again in the next
+       cycle, when the way is SNOOPED or HELD and no longer a candidate.
+     - one cycle on that miss
+   * - request lookup and victim pick
+     - An allocating hit wins. If it names the candidate and its line is not
+       the miss line, ``ca_miss_ack`` stays low. In the next cycle the way
+       carries the chain pin and the set has chosen another candidate. A hit
+       without allocation pins nothing, and no unit reads its result, so it
+       never blocks a pick.
+     - one cycle on that miss
+   * - scrub start, read-out accept or yield take, and victim pick
+     - The update wins, and ``ca_miss_ack`` stays low for that cycle.
+     - one cycle on that miss
+   * - quarantine request and victim pick
+     - A way is no candidate from the cycle in which the scan asks for it
+       until ``er_quarantine`` shows it, two cycles later, and the quarantine
+       keeps it out from then on.
+     - none, the way is lost to the set either way
+   * - a way freed in cycle C (by a read-out or a chain end) and victim
+       pick
+     - The way is offered from C+1, when the registered candidate includes
+       it. For a yield read-out (or a snoop read-out turned into one) this
+       is also the cycle in which the LOST event reaches the tracker, so
+       the old chain drops the way at the same clock edge at which the new
+       chain takes it.
+     - none beyond ``ca_set_usable``, which is registered already
+
+Only the order of the lookup and the victim pick differs from the earlier
+RTL, in which the victim pick came first and a lookup that hit the way it
+took in the same cycle missed. The lookup sits in I1 and cannot retry
+without stalling rfa_ingress, which would cost hit latency, and folding the
+pick into the lookup would bring the victim pick's path into ``ca_lk_*``.
+The victim pick can retry, and the hit keeps a line that its chain wants. A
+lookup of the miss line itself in the cycle of its ``ca_miss_ack`` now
+reports the cycle view (a miss, or the line's own REACQ way) rather than the
+new PEND way. The tracker's CAM finds the miss's chain then, so the request
+joins that chain and does not read ``ca_lk_*``.
+
+Each pair of this order is one that the pipeline model runs: snoop before
+lookup and victim in its default runs, lookup before victim in
+``pipe_1way_lookup_first``. The model has no run of the three in this order.
+
+A hit without allocation does not block the pick, because the lookups of
+requests answered RETRY could otherwise hold back a miss for as long as the
+tracker stays full. ``lk_alloc`` is therefore on the path to
+``ca_miss_ack``, through one AND.
+
+The replacement tree takes the lookup's touch and then the victim's touch,
+and the candidate of the next cycle is chosen from the updated tree.
+
+What is left between ports:
+
+* ``co_snp_line`` to ``ca_snp_kind`` and ``ca_snp_way`` through the snoop
+  match, and to ``ca_lk_state`` only through the 46-bit line compare and a
+  3-bit mux,
+* ``lk_line`` to ``ca_lk_*`` through the tag compare,
+* ``tr_miss_line`` to ``ca_miss_way`` through the own-REACQ tag compare, to
+  ``ca_vic_line`` through a 256-way tag mux on {set, registered way}, and to
+  ``ca_miss_ack`` through the same compare, the 2-bit way compares against
+  the snoop's and the lookup's way, and an AND.
+
+The targets hold as follows:
+
+* Hit latency (at most 14 cycles). No stage is added, and the lookup stays
+  in I1.
+* Contended ADD (at least 0.9 per cycle). The line is hit and pinned, and
+  no victim pick or snoop names it, so nothing changes.
+* Distinct-line misses (at least 0.12 per cycle). The rate is set by
+  miss-buffer occupancy (126 to 131 of the 133 cycles allowed). A retry
+  happens before ``ca_miss_ack`` takes the miss buffer, so it delays an
+  acquire by a cycle without lengthening any occupancy. Back-to-back misses
+  to one set find a new candidate in every cycle, because it is chosen from
+  the next state. In that test every request is for a new line, so no
+  lookup hits a candidate, and the home node sends no snoop while the rate
+  is measured.
+
+The bench top_targets, which the three ``make perf-*`` targets run, gives
+the same figures before and after the change: 12 cycles, 1.000 per cycle
+and 0.126 per cycle. No synthesis of the new stage has been run, so the
+paths above have no timing figure yet.
+
+Worked cases
+~~~~~~~~~~~~
+
+* DR2, a hit on an idle line in the cycle a snoop takes the way. The snoop
+  match finds VALID with no chain and moves the way to SNOOPED. The lookup
+  sees the same line and reports SNOOPED, so the tracker waits for LOST. Its
+  pin is set behind the snoop's state write, and the read-out then leaves
+  the way REACQ for the new chain, as before. If the way is its set's
+  candidate, a miss in that cycle retries on the snoop rule, and in the
+  next cycle the way is pinned.
+* DR2, a hit in the cycle a victim pick takes the way. The hit stands and
+  pins the way, and the miss retries in the next cycle on another way or
+  waits for a usable one. The earlier RTL let the victim pick win and the
+  lookup miss, after which the line was written back and acquired again.
+* A chain that ends while its way is HELD (design review TR1). The way
+  stays out of the pick because HELD is never a candidate, and after its
+  read-out it is offered from the next cycle.
+* RT7, a chain end in the cycle of a yield read-out. The read-out in cycle
+  C makes the way INV, and it is offered from C+1. The chain end picked in
+  C arrives in C+1 and is dropped, as before. Even an undropped chain end
+  would be applied ahead of the victim pick's chain pin in the way's order.
+  The tracker does not send a chain end for the way from C+1 on, because
+  it applies the LOST event of C+1 to the chain end it picks there.
+* A snoop between the read and the write of an atomic. The atomic's chain
+  keeps the way pinned, so the snoop match finds CHAIN, makes the way HELD
+  and arms the hold a cycle later. A chain end in the snoop's cycle is part
+  of the cycle view, so the match finds IDLE instead and the way goes
+  SNOOPED. In both cases the read-out waits until no atomic on the line is
+  in flight. In the second case the way may be its set's candidate, and a
+  miss in the snoop's cycle retries.
+* A yield and a new miss on one way. While the yield waits, the way is
+  VALID and either chain-pinned (a set-pressure yield) or quarantined (the
+  eviction of a quarantined way), so it is no candidate. The take makes it
+  HELD, the accepted read-out SNOOPED, and the read-out itself INV. A miss
+  in the read-out cycle C cannot take it, and a miss in C+1 can, because
+  the tracker drops the old chain's way at the end of C+1 and the new chain
+  holds it from C+2.
+
+Coherence agent modules
+-----------------------
+
+rfa_coh is split along its channels, and the writeback RAM stays at
+``u_coh.u_wb_ram``.
+
+=============  =========================================================
 Request lookup (I1)
 -------------------
 
@@ -775,12 +946,14 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
-The LOST event reaches the tracker one cycle after the read-out, and a chain
-end picked in the read-out cycle still names the way. A miss can take the
-freed way in the read-out cycle already, so that chain end would clear the
-chain pin of the new line and leave its way open to another victim pick after
-the fill. The tag stage therefore drops a chain end that names the way of the
-previous cycle's yield read-out.
+The LOST event reaches the tracker one cycle after the read-out, so the old
+chain still names the way in the cycle after the read-out. A miss that took
+the freed way in the read-out cycle would be named by its own chain in that
+cycle too, and two chains would name one way. The victim pick therefore
+offers a freed way only from the next cycle (see the tag-stage pipeline). A
+chain end picked in the read-out cycle also still names the way. It arrives
+in the next cycle, and the tag stage drops a chain end that names the way of
+the previous cycle's yield read-out (RT7).
 
 A snoop read-out also frees its way, as a yield does, when a chain of its
 set waits for a way. The tracker compares ``co_rdo_set`` with the set of

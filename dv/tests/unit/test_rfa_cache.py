@@ -1001,9 +1001,9 @@ async def snoop_frees_way_for_waiting_chain(dut):
 
 @cocotb.test()
 async def chain_end_after_yield_read(dut):
-    """A miss takes a way in the cycle its yield read-out frees it, and in the next cycle
-    the old chain, which has not seen the LOST event yet, ends on the way. The miss keeps
-    its chain pin after the fill."""
+    """A miss waits for a way that a yield read-out frees and takes it in the next cycle,
+    the cycle of the LOST event. The old chain, which has not seen that event yet, ends on
+    the way in the same cycle. The miss keeps its chain pin after the fill."""
     bench = await new_bench(dut)
     set_index = 53
     lines = [line_of(set_index, 0x340 + w) for w in range(4)]
@@ -1017,20 +1017,27 @@ async def chain_end_after_yield_read(dut):
     bench.held = dict(tr_rdo_wait=1)
     reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
 
-    # miss on every cycle until the read-out frees the way
+    # miss on every cycle until the read-out, then miss and end the old chain together
     new_line = line_of(set_index, 0x3FD)
+    read_cycle = None
     for _ in range(20):
         ack = await bench.miss(new_line)
-        if ack["ca_miss_ack"]:
+        assert not ack["ca_miss_ack"], "a miss took the way before its LOST event"
+        if int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
             break
+    assert read_cycle is not None, "no read-out within 20 cycles"
+    ack = await bench.comb(dict(tr_miss_valid=1, tr_miss_line=new_line, co_mb_ok=1,
+                                tr_chain_end_valid=1, tr_chain_end_set=set_index,
+                                tr_chain_end_way=target),
+                           ("ca_miss_ack", "ca_miss_set", "ca_miss_way"))
     assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
     taken = bench.cycle
-    await bench.chain_end(index)
     await reader
     bench.held = {}
     lost = [e for e in bench.events if e[1] == EV_LOST]
-    assert lost and lost[-1] == (taken + 1, EV_LOST, set_index, target), \
-        "miss not taken in the cycle of the yield read-out"
+    assert lost and lost[-1] == (read_cycle + 1, EV_LOST, set_index, target)
+    assert taken == read_cycle + 1, "miss not taken in the cycle of the LOST event"
 
     await bench.fill_line(index, random.getrandbits(512))
     await bench.cycles(8)
@@ -1038,6 +1045,214 @@ async def chain_end_after_yield_read(dut):
         "the old chain's end unpinned the way of the new line"
     ack = await bench.miss(line_of(set_index, 0x3FC))
     assert not ack["ca_miss_ack"], "a second miss took the way of a live chain"
+
+
+@cocotb.test()
+async def yield_way_waits_for_lost(dut):
+    """A set-pressure yield frees a way while a miss of the set asks in every cycle. The
+    miss gets the way only in the cycle of the LOST event, when the tracker drops it from
+    the old chain. The case needs a miss in the exact cycle of the read-out, which the
+    top-level benches do not aim at, so it is driven here."""
+    bench = await new_bench(dut)
+    set_index = 54
+    lines = [line_of(set_index, 0x360 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    target = 1
+    index = (set_index << 2) | target
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    assert bench.get("ca_yld_valid") == 1
+    await bench.comb(dict(co_yld_ready=1), ())
+    bench.held = {}
+    reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+
+    new_line = line_of(set_index, 0x3FB)
+    read_cycle = None
+    for _ in range(30):
+        ack = await bench.miss(new_line)
+        if ack["ca_miss_ack"]:
+            break
+        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
+    assert read_cycle is not None, "no yield read-out seen"
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+    assert bench.cycle == read_cycle + 1, \
+        f"miss taken in cycle {bench.cycle}, read-out in cycle {read_cycle}"
+    await reader
+    assert (read_cycle + 1, EV_LOST, set_index, target) in bench.events
+    assert (read_cycle + 1, 1) in bench.lost_yield, "LOST not marked yield"
+
+
+@cocotb.test()
+async def no_victim_while_quarantine_due(dut):
+    """A poisoned way with an empty chain is the only victim candidate of its set. In the
+    cycle the scan asks for its quarantine and in the next, before rfa_err shows it, a miss
+    of the set is refused. The window is two cycles long and depends on the scan position,
+    which the top-level benches cannot aim at, so the case is driven here."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    set_index = 58
+    indices = [await bench.acquire(line_of(set_index, 0x700 + w)) for w in range(4)]
+    target = indices[2]
+    # two check bits, so the data of the granule stays as the model has it
+    await bench.inject(6, target, (1 << 66) | (1 << 70))
+    bench.atomic(target, 6, OP["ADD"], opnd=3, gap=1)
+    bench.model.rows[target][1][6] = 1
+    await bench.drain()
+    bench.check_completions()
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+
+    # wait until the scan stands one way before the target
+    scan = bench.cache.u_tags.u_yield.qscan_reg
+    for _ in range(600):
+        await bench.comb({}, ())
+        if int(scan.value) == target - 1:
+            break
+    assert int(scan.value) == target - 1
+    refused = []
+    for _ in range(2):
+        ack = await bench.miss(line_of(set_index, 0x7F0))
+        refused.append(not ack["ca_miss_ack"])
+    assert bench.qrt and bench.qrt[-1][1] == target, f"quarantine requests {bench.qrt}"
+    assert all(refused), f"a miss took the way while its quarantine was due: {refused}"
+    await bench.cycles(2)
+    assert (bench.quarantine >> target) & 1
+    assert not (bench.get("ca_set_usable") >> set_index) & 1
+    ack = await bench.miss(line_of(set_index, 0x7F1))
+    assert not ack["ca_miss_ack"], "a miss took the quarantined way"
+
+
+@cocotb.test()
+async def same_cycle_decisions(dut):
+    """Snoop match, lookup and victim pick of one cycle that name one way. The lookup
+    reports the state the snoop leaves, and the victim pick gives way to the snoop and to
+    an allocating hit, so the miss is refused in that cycle."""
+    bench = await new_bench(dut)
+    miss_names = ("ca_miss_ack", "ca_miss_set", "ca_miss_way")
+    snoop_names = ("ca_snp_kind", "ca_snp_set", "ca_snp_way")
+    lookup_names = ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state")
+
+    # snoop and lookup of an idle line
+    line = line_of(40, 0x410)
+    index = await bench.acquire(line)
+    await bench.chain_end(index)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
+                                lk_alloc=1), snoop_names + lookup_names)
+    assert got["ca_snp_kind"] == SK["IDLE"]
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == index & 3
+    assert got["ca_lk_state"] == WS["SNOOPED"], f"lookup state {got['ca_lk_state']}"
+    await bench.read_out(index, dest=0x11, lose=1)
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"], "lookup pin lost"
+
+    # snoop and lookup of a line with a chain
+    line = line_of(41, 0x420)
+    index = await bench.acquire(line)
+    await bench.cycles(4)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
+                                lk_alloc=1), snoop_names + lookup_names)
+    assert got["ca_snp_kind"] == SK["CHAIN"]
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["HELD"], \
+        f"lookup state {got['ca_lk_state']}"
+
+    # snoop and victim pick on the one candidate way of a set
+    set_index = 42
+    lines = [line_of(set_index, 0x430 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    await bench.chain_end(indices[1])
+    await bench.cycles(2)
+    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=lines[1], tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F0), co_mb_ok=1),
+                           snoop_names + miss_names)
+    assert got["ca_snp_kind"] == SK["IDLE"]
+    assert not got["ca_miss_ack"], "victim pick took the way the snoop took"
+    ack = await bench.miss(line_of(set_index, 0x4F0))
+    assert not ack["ca_miss_ack"], "victim pick took a SNOOPED way"
+
+    # allocating hit and victim pick on the one candidate way of a set
+    set_index = 43
+    lines = [line_of(set_index, 0x440 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    await bench.chain_end(indices[2])
+    await bench.cycles(2)
+    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=1, tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F1), co_mb_ok=1),
+                           lookup_names + miss_names)
+    assert got["ca_lk_hit"] and got["ca_lk_way"] == indices[2] & 3
+    assert got["ca_lk_state"] == WS["VALID"]
+    assert not got["ca_miss_ack"], "victim pick took the way of a same-cycle hit"
+    ack = await bench.miss(line_of(set_index, 0x4F1))
+    assert not ack["ca_miss_ack"], "victim pick took a pinned way"
+
+    # a lookup without allocation pins nothing and does not hold the pick back
+    await bench.chain_end(indices[2])
+    await bench.cycles(2)
+    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=0, tr_miss_valid=1,
+                                tr_miss_line=line_of(set_index, 0x4F2), co_mb_ok=1),
+                           lookup_names + miss_names)
+    assert got["ca_miss_ack"] and got["ca_miss_way"] == indices[2] & 3
+
+
+async def miss_until_read_out(bench, index, new_line):
+    """Miss on every cycle while the way is read out, and return the cycles of the read-out
+    and of the acknowledge."""
+    reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+    read_cycle = None
+    for _ in range(40):
+        ack = await bench.miss(new_line)
+        if ack["ca_miss_ack"]:
+            break
+        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycle = bench.cycle
+    await reader
+    assert ack["ca_miss_ack"], "the miss was never acknowledged"
+    assert read_cycle is not None and bench.cycle > read_cycle, \
+        f"a miss took the way in cycle {bench.cycle}, before its read-out in {read_cycle}"
+    assert ack["ca_miss_way"] == index & 3
+    return read_cycle, bench.cycle
+
+
+@cocotb.test()
+async def held_way_not_a_victim(dut):
+    """A chain that ends around the snoop match, or under a yield, leaves its way HELD or
+    SNOOPED without a chain pin. That way is no victim candidate until its read-out, even
+    with a chain of the set waiting for a way."""
+    bench = await new_bench(dut)
+    for offset, set_index in ((-1, 44), (0, 45), (1, 46), (2, 47), (None, 48)):
+        lines = [line_of(set_index, 0x450 + w) for w in range(4)]
+        indices = [await bench.acquire(line) for line in lines]
+        await bench.cycles(4)
+        target = indices[3]
+        end = dict(tr_chain_end_valid=1, tr_chain_end_set=set_index,
+                   tr_chain_end_way=target & 3)
+        if offset is None:
+            bench.held = dict(tr_press_valid=1, tr_press_set=set_index,
+                              tr_press_way=target & 3, co_yld_ready=0)
+            await bench.cycles(4)
+            assert bench.get("ca_yld_valid") == 1
+            await bench.comb(dict(co_yld_ready=1), ())
+            bench.held = {}
+            await bench.comb(end, ())
+        elif offset < 0:
+            await bench.comb(end, ())
+            await bench.snoop(lines[3])
+        elif offset == 0:
+            await bench.comb(dict(end, co_snp_valid=1, co_snp_line=lines[3]), ())
+        else:
+            await bench.snoop(lines[3])
+            await bench.cycles(offset - 1)
+            await bench.comb(end, ())
+        state = bench.cache.u_tags.state_reg
+        for _ in range(12):
+            ack = await bench.miss(line_of(set_index, 0x4FF))
+            assert not ack["ca_miss_ack"], \
+                f"offset {offset}: victim pick took a way in state {(int(state.value) >> (3 * target)) & 7}"
+        await miss_until_read_out(bench, target, line_of(set_index, 0x4FF))
 
 
 @cocotb.test()
