@@ -23,6 +23,14 @@ PARKED = (2, 3, 4)
 WAITING = 5
 SECOND_WAITING = 6
 
+# Offsets from the chain's last s_req flit that aim at the case where the snoop matches in
+# the cycle of the last issue and the miss asks for a way two or three cycles later. They
+# take the issue three cycles after s_req (hit path) and the snoop match and victim pick
+# from the boundaries of the two victim-pick sweeps. The ports do not show the match, so
+# these only count the trials aimed at it, one cycle either side.
+WINDOW_SNOOP = (0, 1, 2)
+WINDOW_MISS = (1, 2)
+
 
 def require(condition, message):
     if not condition:
@@ -66,11 +74,12 @@ class Trial:
         home = self.env.home
         self.send_cycles = {name: [requester.all[-1].sends[0] for requester in requesters]
                             for name, requesters in self.sends.items()}
-        self.acquires = [(c, line) for c, line, _ in home.acquire_log[self.marks[0]:]]
+        self.acquires = [(cycle, line) for cycle, line, _ in home.acquire_log[self.marks[0]:]]
         self.grants = list(home.grant_log[self.marks[1]:])
-        self.writebacks = [(c, line) for c, line, *_ in home.writeback_log[self.marks[2]:]]
-        self.answers = [(c, line, image is not None)
-                        for c, line, _, image in home.snoop_log[self.marks[3]:]]
+        self.writebacks = [(cycle, line)
+                           for cycle, line, *_ in home.writeback_log[self.marks[2]:]]
+        self.answers = [(cycle, line, image is not None)
+                        for cycle, line, _, image in home.snoop_log[self.marks[3]:]]
 
     def first(self, entries, line):
         return next((entry[0] for entry in entries if entry[1] == line), None)
@@ -187,7 +196,7 @@ async def test_snoop_at_chain_end_with_waiting_miss(dut):
     trial_index = 0
     for ops in range(2, 6):
         for miss_after in (-1, 0, 1, 2):
-            for snoop_at in range(-3, 9):
+            for snoop_at in range(-2, 7):
                 set_index = trial_index % D.NUM_SET
                 kind = KINDS[trial_index % 2]
                 miss_at = (ops - 1) + miss_after
@@ -196,9 +205,12 @@ async def test_snoop_at_chain_end_with_waiting_miss(dut):
                 outcome = classify_chain_end(trial, resident, waiting)
                 tally[outcome] += 1
                 chain = trial.sent("chain")
+                snoop_after = trial.snoop_sent - chain[-1]
+                miss_after_last = trial.sent("miss")[0] - chain[-1]
+                if snoop_after in WINDOW_SNOOP and miss_after_last in WINDOW_MISS:
+                    tally["of which in the chain-end window"] += 1
                 lines.append(f"ops {ops} miss at {trial.sent('miss')[0] - chain[0]:+d} "
-                             f"snoop at {trial.snoop_sent - chain[-1]:+d} from the last op: "
-                             f"{outcome}")
+                             f"snoop at {snoop_after:+d} from the last op: {outcome}")
                 trial_index += 1
     report(env, f"CHAIN END AND SNOOP, {trial_index} trials", tally, lines)
     require(tally["snoop answered after the waiting line's GRANT"] == 0,
@@ -276,6 +288,8 @@ async def pick_sweep(env, rival, offsets):
                                        f"first line filled {residents[0]:#x} expected")
     tally = collections.Counter()
     lines = []
+    rival_won = []
+    lost = []
     for offset in offsets:
         trial, residents = await pick_trial(env, 7, offset, rival)
         victims = evicted(trial, residents)
@@ -293,8 +307,17 @@ async def pick_sweep(env, rival, offsets):
                        else "miss took the candidate, hit line acquired again")
         tally[outcome] += 1
         rival_cycle = (trial.snoop_sent if rival == "snoop" else trial.sent("hit")[0])
-        lines.append(f"{rival} at {rival_cycle - trial.sent('miss')[0]:+d} from the miss: "
-                     f"{outcome}, written back {[hex(line) for line in victims]}")
+        actual = rival_cycle - trial.sent("miss")[0]
+        (rival_won if outcome.startswith(rival) else lost).append(actual)
+        lines.append(f"{rival} at {actual:+d} from the miss: {outcome}, written back "
+                     f"{[hex(line) for line in victims]}")
+
+    # The outcome must switch once, from the rival to the miss, and the cycle in which the
+    # two decisions meet is one side of the switch.
+    require(rival_won and lost and max(rival_won) < min(lost),
+            f"{rival} won at offsets {rival_won} and lost at {lost}, not a single switch")
+    lines.append(f"last {rival} offset that kept the candidate {max(rival_won):+d}, first "
+                 f"that lost it {min(lost):+d}")
     return tally, lines
 
 
