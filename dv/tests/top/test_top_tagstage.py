@@ -30,6 +30,7 @@ SECOND_WAITING = 6
 # these only count the trials aimed at it, one cycle either side.
 WINDOW_SNOOP = (0, 1, 2)
 WINDOW_MISS = (1, 2)
+LONG_CHAIN = 9
 
 
 def require(condition, message):
@@ -223,6 +224,14 @@ async def test_yield_chain_ends_under_budget(dut):
     """A set-pressure yield on a chain of two to five operations, which ends while the
     yield runs, with the miss that pressed for it arriving at each slot of the chain."""
     env = await make_env(dut, NAME, seed=132, options=OPTIONS)
+
+    # The ports show a yield only when it leaves work behind, so a chain longer than the
+    # budget, pressed from its second slot, must get its line back by a new acquire.
+    trial, resident, waiting = await chain_end_trial(env, 0, LONG_CHAIN, 1, 1, None, None)
+    outcome = classify_chain_end(trial, resident, waiting)
+    require(outcome == "miss inside the chain, resident line acquired again",
+            f"a chain of {LONG_CHAIN} with the miss in its second slot: {outcome}")
+
     tally = collections.Counter()
     lines = []
     trial_index = 0
