@@ -472,8 +472,7 @@ handle and assert them as follows:
 - The cache makes a bank hold from a claim one cycle old. If the head
   issues in the hold cycle, or an older head becomes ready, the hold opens
   for whichever head is eligible eight cycles later, at the usual cost of
-  one write slot and one pick of a stream on the held bank. The cover
-  ``c_hold_after_issue`` (rfa_bank_claim_sva) marks the case, and
+  one write slot and one pick of a stream on the held bank.
   ``a_blocked_head_issues`` bounds the wait.
 - The miss pick has no stale cycle, because both outcomes are computed.
   ``a_miss_not_repeated`` (rfa_tracker_sva) asserts that a miss

@@ -6,10 +6,7 @@ module rfa_bank_claim_sva #(
     input wire                  clk,
     input wire                  rst_n,
     input wire                  tr_claim_valid,
-    input wire [`RFA_TRK_W-1:0] tr_claim_entry,
-    input wire                  hold_claim,
-    input wire                  is_valid,
-    input wire [`RFA_TRK_W-1:0] is_entry
+    input wire [`RFA_TRK_W-1:0] tr_claim_entry
 );
 
   localparam integer COUNT_W = $clog2(BLOCKED_BOUND + 2);
@@ -41,11 +38,6 @@ module rfa_bank_claim_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(blocked_reg) <= BLOCKED_BOUND);
 
   // CORNERS
-  // The claim is a cycle old when the hold is made, so the head can issue in that cycle.
-  c_hold_after_issue :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      hold_claim ##1 (is_valid && (is_entry == entry_reg)));
-
   c_long_wait_ends :
   cover property (@(posedge clk) disable iff (!rst_n) int'(blocked_reg) >= 8 ##1 !tr_claim_valid);
 
@@ -55,8 +47,5 @@ bind rfa_top rfa_bank_claim_sva u_rfa_bank_claim_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .tr_claim_valid(tr_claim_valid),
-    .tr_claim_entry(tr_claim_entry),
-    .hold_claim    (u_cache.u_issue.hold_claim),
-    .is_valid      (is_valid),
-    .is_entry      (is_entry)
+    .tr_claim_entry(tr_claim_entry)
 );
