@@ -618,10 +618,13 @@ number of cores).
 A mutant's model is built from a copy of the unchanged model of its bench.
 Both are verilated with source paths relative to the repository root, so a
 generated file that the fault does not touch is the same byte for byte. The
-runner gives such files back their old times, and make compiles only the
-files that the fault changed. Of the 41 files generated for ``rfa_top``, row
-10 changed three and row 11 one, so a top-level mutant builds in seconds
-rather than minutes.
+runner gives such files back their old times, and make compiles only the files
+that the fault changed. Of the 41 files generated for ``rfa_top``, row 10
+changed three and row 11 one. In one ``make ci`` run on the shared 8-core
+machine, each simulated row took 11 to 76 s, build and test together, where a
+full build of the ``rfa_top`` model takes about 170 s of CPU. Row 23 took 244
+s, because it removes the FP generate block and so changes most of the
+generated files.
 
 .. list-table:: Mutant results
    :header-rows: 1
