@@ -179,8 +179,6 @@ def build_setup(bench, settings):
     build_args += list(bench.get("build_args", []))
     if settings.get("coverage"):
         build_args += ["--coverage-line", "--coverage-user"]
-    if settings.get("cflags"):
-        build_args += ["-CFLAGS", settings["cflags"]]
     return files, includes, build_args
 
 
@@ -290,8 +288,6 @@ def child_command(bench, settings, phase):
         command += ["--test", settings["test"]]
     if settings["coverage"]:
         command.append("--coverage")
-    if settings["cflags"]:
-        command.append(f"--cflags={settings['cflags']}")
     if settings["relative"]:
         command.append("--relative")
     if settings["seed_models"]:
@@ -529,8 +525,6 @@ def main():
     parser.add_argument("--make-jobs", type=int, default=2, help="make -j inside one build")
     parser.add_argument("--coverage", action="store_true",
                         help="build with Verilator line and user coverage")
-    parser.add_argument("--cflags", default="",
-                        help="C++ compiler flags added to every model build")
     parser.add_argument("--relative", action="store_true",
                         help="give Verilator source paths relative to the repository root")
     parser.add_argument("--seed-models", default="",
@@ -550,8 +544,7 @@ def main():
     build_root = Path(args.build or default_build).resolve()
 
     settings = dict(build_root=build_root, make_jobs=args.make_jobs, coverage=args.coverage,
-                    cflags=args.cflags, relative=args.relative, seed_models=args.seed_models,
-                    test=args.test)
+                    relative=args.relative, seed_models=args.seed_models, test=args.test)
     if args.single:
         declared = read_bench(Path(args.single))
         entries = declared if isinstance(declared, list) else [declared]
@@ -581,7 +574,7 @@ def main():
     (build_root / OUTCOMES).unlink(missing_ok=True)
     build_root.mkdir(parents=True, exist_ok=True)
     outcomes = run_all(benches, settings, args.j)
-    run = dict(test=args.test, coverage=args.coverage, cflags=args.cflags, outcomes=outcomes)
+    run = dict(test=args.test, coverage=args.coverage, outcomes=outcomes)
     (build_root / OUTCOMES).write_text(json.dumps(run, indent=1) + "\n")
     if args.no_report:
         print(f"results kept in {build_root / OUTCOMES}")
