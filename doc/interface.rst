@@ -1495,10 +1495,6 @@ another way of the set. A line that a snoop takes first leaves with the snoop
 answer. If requests wait for it, it is acquired again into the same way, as
 after any snoop, and written back at a later visit of the scan.
 
-A miss can pick the way as its victim in the cycle in which the scan asks for
-the quarantine. The new line is then filled into the quarantined way, and it
-is written back at the scan's next visit like any line of a quarantined way.
-
 Scrub
 ~~~~~
 
