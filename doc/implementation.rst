@@ -137,21 +137,11 @@ the constraint file:
      - 1950 ps
      - 400 ps
      - victim pick after ``co_mb_ok``
-   * - ``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``
-     - cache to tracker
-     - 650 ps
-     - 1700 ps
-     - issue limits from cache registers
    * - ``ca_cmp_ok_int``, ``ca_cmp_ok_fp``
      - cache to tracker
-     - 700 ps
-     - 1650 ps
-     - completion room on ``is_valid`` and ``rs_cq_free``
-   * - ``tr_claim_valid``, ``tr_claim_entry``, ``tr_claim_mask``, ``tr_claim_fp``
-     - tracker to cache
-     - 2000 ps
-     - 350 ps
-     - issue pick under the limits
+     - 550 ps
+     - 1800 ps
+     - completion room flags selected by ``is_valid``
    * - ``cp_*``
      - cache to resp
      - 600 ps
@@ -205,6 +195,9 @@ the constraint file:
 
 The list was taken from the RTL of commit 8d6f52f: an output port counts as
 combinational when Yosys finds logic between it and the unit's registers. The
+issue limits (``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``) and the claim
+(``tr_claim_*``) were combinational there. They leave registers in the
+two-cycle tracker pick that replaces it, and take the default. The
 shares grow along a path so that the shares on a path across several units add
 up to the period. On the duplicate check, for example, ``dq_rid`` leaves the
 ingress register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,

@@ -92,15 +92,8 @@ array set unit_share {
   sy_cp_status        550
   sy_cp_value         550
 
-  ca_rd_ok            650
-  ca_wr_ok_int        650
-  ca_wr_ok_fp         650
-  ca_cmp_ok_int       700
-  ca_cmp_ok_fp        700
-  tr_claim_valid      2000
-  tr_claim_entry      2000
-  tr_claim_mask       2000
-  tr_claim_fp         2000
+  ca_cmp_ok_int       550
+  ca_cmp_ok_fp        550
   cp_valid            600
   cp_entry            600
   cp_rid              600
