@@ -495,6 +495,22 @@ async def test_random_double_flips(dut):
     for request in operand_poisoned:
         env.finals.remove(request)
 
+    # An operand flip can also hit an atomic whose granule the home image already held
+    # poisoned. rfa_err counts that error, but the answer is POISONED either way, so each
+    # such request with an unmatched flip made while it was in the unit counts toward the
+    # upper end only.
+    operand_hidden = 0
+    granule_answers = sorted((r for r in env.finals if r.opc in MEMORY_OPS
+                              and r.final[1] == D.ST_POISONED and granule_poisoned(r)),
+                             key=lambda r: r.final[0])
+    for request in granule_answers:
+        arrived = min(cycle for _, cycle in request.deliveries)
+        match = next((cycle for cycle in unmatched if arrived <= cycle <= request.final[0]),
+                     None)
+        if match is not None:
+            unmatched.remove(match)
+            operand_hidden += 1
+
     # Counters in a granule that a slot flip poisoned have no final value to check
     for addr, size in list(env.counters):
         if env.tolerance.granule_allowed(line_of(addr), addr % 64 // 8):
@@ -509,12 +525,13 @@ async def test_random_double_flips(dut):
     # A slot flip under a beat that already carried poison leaves no trace at the ports,
     # so those count toward the upper end only.
     low = len(operand_poisoned) + len(barrier_poisoned) + len(flips.slot_new)
-    high = low + flips.slot_hidden
+    high = low + flips.slot_hidden + operand_hidden
     if not low <= registers["UNCORR_COUNT"] <= high:
         errors.append(f"UNCORR_COUNT {registers['UNCORR_COUNT']}, expected {low} to {high} "
                       f"from {len(operand_poisoned)} operand and {len(barrier_poisoned)} "
                       f"barrier POISONED answers, {len(flips.slot_new)} newly poisoned beats "
-                      f"and {flips.slot_hidden} flipped beats sent poisoned already")
+                      f"and {flips.slot_hidden} flipped beats sent poisoned already, and "
+                      f"{operand_hidden} operand flips under granules poisoned already")
     compare(errors, "CORR_COUNT", registers["CORR_COUNT"], 0)
     compare(errors, "QUARANTINE_COUNT", registers["QUARANTINE_COUNT"], 0)
     compare(errors, "COMPLETION_COUNT", registers["COMPLETION_COUNT"],
