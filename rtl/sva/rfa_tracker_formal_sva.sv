@@ -19,17 +19,7 @@ module rfa_tracker_formal_sva #(
     input wire [           `RFA_WAY_W-1:0] i2_way_reg,
     input wire                             ca_miss_ack,
     input wire [           `RFA_SET_W-1:0] ca_miss_set,
-    input wire [           `RFA_WAY_W-1:0] ca_miss_way,
     input wire [           `RFA_SET_W-1:0] miss_line_set,
-    input wire                             tr_miss_valid,
-    input wire [          `RFA_LINE_W-1:0] tr_miss_line,
-    input wire                             ca_ev_lost_valid,
-    input wire [           `RFA_SET_W-1:0] ca_ev_lost_set,
-    input wire [           `RFA_WAY_W-1:0] ca_ev_lost_way,
-    input wire                             ca_ev_lost_yield,
-    input wire                             co_tmo_valid,
-    input wire [           `RFA_SET_W-1:0] co_tmo_set,
-    input wire [           `RFA_WAY_W-1:0] co_tmo_way,
     input wire                             lk_alloc,
     input wire                             tr_alloc_ok,
     input wire                             al_valid,
@@ -139,12 +129,6 @@ module rfa_tracker_formal_sva #(
   integer c;
   integer d;
 
-  // The tag stage frees a yielded way in the cycle of its read-out, and a miss can take it
-  // then, but the LOST event reaches the chains a cycle later. The old owner drops the way
-  // on that event, so the two chains may share the way while it is valid, but never
-  // under a timeout.
-  wire yield_lost = ca_ev_lost_valid && ca_ev_lost_yield;
-
   always @(*) begin
     chains_unique = 1'b1;
     ways_unique = 1'b1;
@@ -156,10 +140,7 @@ module rfa_tracker_formal_sva #(
         end
         if (ch_valid_reg[c] && ch_valid_reg[d] && ch_has_way_reg[c] && ch_has_way_reg[d]
             && (ch_set_reg[c*SW+:SW] == ch_set_reg[d*SW+:SW]) && (ch_way_reg[c*WW+:WW] == ch_way_reg[d*WW+:WW])) begin
-          if (!(yield_lost && (ch_set_reg[c*SW+:SW] == ca_ev_lost_set) && (ch_way_reg[c*WW+:WW] == ca_ev_lost_way))
-              || (co_tmo_valid && (co_tmo_set == ch_set_reg[c*SW+:SW]) && (co_tmo_way == ch_way_reg[c*WW+:WW]))) begin
-            ways_unique = 1'b0;
-          end
+          ways_unique = 1'b0;
         end
       end
       tail = ch_tail_reg[c*IW+:IW];
@@ -192,12 +173,6 @@ module rfa_tracker_formal_sva #(
   // The I2 lookup counts only when it allocates, because a lookup without lk_alloc pins
   // nothing and its way can be taken as a victim for the next lookup's line.
   reg lookup_way_free;
-
-  // A lookup of the miss line hits the victim way in the cycle of its ack, because the tag
-  // stage compares against the new tag. A yielded way can still be named by its old chain
-  // then, so that lookup is left to a_chain_way_unique, which needs the LOST a cycle later.
-  wire lookup_taken = tr_miss_valid && ca_miss_ack && (ca_miss_set == ca_lk_set)
-                      && (ca_miss_way == ca_lk_way) && (tr_miss_line == lk_line);
 
   always @(*) begin
     lookup_way_free = !(al_valid && i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
@@ -261,7 +236,7 @@ module rfa_tracker_formal_sva #(
 
   a_lookup_way_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) && !lookup_taken |-> lookup_way_free);
+      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) |-> lookup_way_free);
 
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -281,52 +256,42 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .NUM_ENTRY(NUM_ENTRY),
     .ENTRY_W  (ENTRY_W)
 ) u_rfa_tracker_formal_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .lk_valid        (lk_valid),
-    .lk_line         (lk_line),
-    .ca_lk_hit       (ca_lk_hit),
-    .ca_lk_set       (ca_lk_set),
-    .ca_lk_way       (ca_lk_way),
-    .ca_lk_state     (ca_lk_state),
-    .i2_start_reg    (u_chain.i2_start_reg),
-    .i2_has_way_reg  (u_chain.i2_has_way_reg),
-    .i2_set_reg      (u_chain.i2_set_reg),
-    .i2_way_reg      (u_chain.i2_way_reg),
-    .ca_miss_ack     (ca_miss_ack),
-    .ca_miss_set     (ca_miss_set),
-    .ca_miss_way     (ca_miss_way),
-    .miss_line_set   (tr_miss_line[RFA_SET_W-1:0]),
-    .tr_miss_valid   (tr_miss_valid),
-    .tr_miss_line    (tr_miss_line),
-    .ca_ev_lost_valid(ca_ev_valid[1]),
-    .ca_ev_lost_set  (ca_ev_set[RFA_SET_W+:RFA_SET_W]),
-    .ca_ev_lost_way  (ca_ev_way[RFA_WAY_W+:RFA_WAY_W]),
-    .ca_ev_lost_yield(ca_ev_lost_yield),
-    .co_tmo_valid    (co_tmo_valid),
-    .co_tmo_set      (co_tmo_set),
-    .co_tmo_way      (co_tmo_way),
-    .lk_alloc        (lk_alloc),
-    .tr_alloc_ok     (tr_alloc_ok),
-    .al_valid        (al_valid),
-    .i2_entry_reg    (i2_entry_reg),
-    .i2_line_reg     (u_chain.i2_line_reg),
-    .pick_valid      (pick_valid),
-    .pick_entry      (pick_entry),
-    .en_valid_reg    (en_valid_reg),
-    .en_head_reg     (en_head_reg),
-    .en_queued_reg   (en_queued_reg),
-    .en_tret_reg     (en_tret_reg),
-    .en_tret_next    (en_tret_next),
-    .ch_valid_reg    (u_chain.ch_valid_reg),
-    .ch_line_reg     (u_chain.ch_line_reg),
-    .ch_tail_reg     (u_chain.ch_tail_reg),
-    .ch_has_way_reg  (u_chain.ch_has_way_reg),
-    .ch_set_reg      (u_chain.ch_set_reg),
-    .ch_way_reg      (u_chain.ch_way_reg),
-    .rs_free_valid   (rs_free_valid),
-    .rs_free_entry   (rs_free_entry),
-    .tr_tret_valid   (tr_tret_valid),
-    .tr_tret_entry   (tr_tret_entry),
-    .rs_tret_ready   (rs_tret_ready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lk_valid      (lk_valid),
+    .lk_line       (lk_line),
+    .ca_lk_hit     (ca_lk_hit),
+    .ca_lk_set     (ca_lk_set),
+    .ca_lk_way     (ca_lk_way),
+    .ca_lk_state   (ca_lk_state),
+    .i2_start_reg  (u_chain.i2_start_reg),
+    .i2_has_way_reg(u_chain.i2_has_way_reg),
+    .i2_set_reg    (u_chain.i2_set_reg),
+    .i2_way_reg    (u_chain.i2_way_reg),
+    .ca_miss_ack   (ca_miss_ack),
+    .ca_miss_set   (ca_miss_set),
+    .miss_line_set (tr_miss_line[RFA_SET_W-1:0]),
+    .lk_alloc      (lk_alloc),
+    .tr_alloc_ok   (tr_alloc_ok),
+    .al_valid      (al_valid),
+    .i2_entry_reg  (i2_entry_reg),
+    .i2_line_reg   (u_chain.i2_line_reg),
+    .pick_valid    (pick_valid),
+    .pick_entry    (pick_entry),
+    .en_valid_reg  (en_valid_reg),
+    .en_head_reg   (en_head_reg),
+    .en_queued_reg (en_queued_reg),
+    .en_tret_reg   (en_tret_reg),
+    .en_tret_next  (en_tret_next),
+    .ch_valid_reg  (u_chain.ch_valid_reg),
+    .ch_line_reg   (u_chain.ch_line_reg),
+    .ch_tail_reg   (u_chain.ch_tail_reg),
+    .ch_has_way_reg(u_chain.ch_has_way_reg),
+    .ch_set_reg    (u_chain.ch_set_reg),
+    .ch_way_reg    (u_chain.ch_way_reg),
+    .rs_free_valid (rs_free_valid),
+    .rs_free_entry (rs_free_entry),
+    .tr_tret_valid (tr_tret_valid),
+    .tr_tret_entry (tr_tret_entry),
+    .rs_tret_ready (rs_tret_ready)
 );
