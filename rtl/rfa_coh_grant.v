@@ -68,10 +68,11 @@ module rfa_coh_grant #(
   wire                      hgnt_pop;
 
   rfa_link_rx #(
-      .FLIT_W     (RFA_HGNT_W),
-      .CREDITS    (RFA_HGNT_CREDITS),
-      .DROP_BAD   (0),
-      .DROP_CREDIT(0)
+      .FLIT_W      (RFA_HGNT_W),
+      .CREDITS     (RFA_HGNT_CREDITS),
+      .DROP_BAD    (0),
+      .DROP_CREDIT (0),
+      .KEEP_BALANCE(0)
   ) u_hgnt_rx (
       .clk         (clk),
       .rst_n       (rst_n),
