@@ -156,26 +156,6 @@ The following arrays stay in flops rather than behind the RAM wrappers:
   because they are pipeline registers, each read in the cycle after it is
   written.
 
-module         contents
-=============  ================================================================
-rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
-               home-channel error log
-rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
-rfa_coh_mb     miss buffers, acquire order, timeouts, fill wait of snoop slots
-rfa_coh_snp    snoop slots, s_snp receiver, m_snprsp sender
-rfa_coh_rdo    hold request register, read-out request register
-rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
-               m_hreq sender
-=============  ================================================================
-
-rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
-be built as a top at a reduced size. ``NUM_SNP_SLOT`` must be at least 2,
-because the slot index needs a bit. As a top, rfa_coh passes Verilator -Wall
-and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
-and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
-elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
-report the writeback RAM address as one bit too wide.
-=======
 Tag-stage pipeline
 ~~~~~~~~~~~~~~~~~~
 
@@ -350,7 +330,27 @@ Coherence agent modules
 rfa_coh is split along its channels, and the writeback RAM stays at
 ``u_coh.u_wb_ram``.
 
-=============  =========================================================
+=============  ================================================================
+module         contents
+=============  ================================================================
+rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
+               home-channel error log
+rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
+rfa_coh_mb     miss buffers, acquire order, timeouts, fill wait of snoop slots
+rfa_coh_snp    snoop slots, s_snp receiver, m_snprsp sender
+rfa_coh_rdo    hold request register, read-out request register
+rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
+               m_hreq sender
+=============  ================================================================
+
+rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
+be built as a top at a reduced size. ``NUM_SNP_SLOT`` must be at least 2,
+because the slot index needs a bit. As a top, rfa_coh passes Verilator -Wall
+and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
+and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
+elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
+report the writeback RAM address as one bit too wide.
+
 Request lookup (I1)
 -------------------
 
@@ -670,7 +670,7 @@ handle and assert them as follows:
 - The cache makes a bank hold from a claim one cycle old. If the head
   issues in the hold cycle, or an older head becomes ready, the hold opens
   for whichever head is eligible eight cycles later, at the usual cost of
-  one write slot and one pick of a stream on the held bank.
+  one write slot and one pick of a stream on the held bank, and
   ``a_blocked_head_issues`` bounds the wait.
 - The miss pick has no stale cycle, because both outcomes are computed.
   ``a_miss_not_repeated`` (rfa_tracker_sva) asserts that a miss
