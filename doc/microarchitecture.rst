@@ -362,7 +362,7 @@ them into I2 with the allocation.
 signal              width   from, kind  meaning
 ==================  ======  ==========  ===============================================
 lk_valid            1       ingress     a decoded request that needs a line (comb)
-lk_line             46      ingress     line address (comb)
+lk_line             46      ingress     line address
 lk_alloc            1       ingress     the request is allocated in I2 (comb)
 ca_lk_hit           1       cache       a way holds the tag (comb)
 ca_lk_set           6       cache       set (comb)
@@ -410,14 +410,14 @@ Deduplication (I1)
 signal             width   from        meaning
 =================  ======  ==========  ===============================================
 dq_valid           1       ingress     classify (comb)
-dq_rid             7       ingress     (comb)
-dq_seq             8       ingress     (comb)
-dq_ack             8       ingress     cumulative ack, applied first (comb)
+dq_rid             7       ingress
+dq_seq             8       ingress
+dq_ack             8       ingress     cumulative ack, applied first
 dq_ack_only        1       ingress     ACK opcode, no classification (comb)
 dd_class           2       dedupe      NEW, MERGE, REPLAY or OUTSIDE (comb)
 dd_pool_ok         1       dedupe      a pool entry may be reserved, reserve rule
                                        included (comb)
-dd_pool_idx        8       dedupe      the entry that would be reserved (comb)
+dd_pool_idx        8       dedupe      the entry that would be reserved
 dd_ack_err         1       dedupe      the ack covered an IN_FLIGHT or FREE slot (comb)
 dq_commit_new      1       ingress     mark IN_FLIGHT and reserve dd_pool_idx (comb)
 dq_commit_replay   1       ingress     start a replay of the DONE slot (comb)
@@ -432,12 +432,12 @@ Capture and release, from rfa_resp:
 =================  ======  ===============================================
 signal             width   meaning
 =================  ======  ===============================================
-rs_cap_valid       1       write a pool entry and mark the slot DONE
-rs_cap_rid         7
-rs_cap_seq         8
-rs_cap_pool        8
-rs_cap_status      3
-rs_cap_value       128
+rs_cap_valid       1       write a pool entry and mark the slot DONE (comb)
+rs_cap_rid         7       (comb)
+rs_cap_seq         8       (comb)
+rs_cap_pool        8       (comb)
+rs_cap_status      3       (comb)
+rs_cap_value       128     (comb)
 dd_cap_ready       1       dedupe: the pool port is free this cycle (comb)
 rs_cancel_valid    1       RETRY after a miss timeout: slot FREE, entry freed
 rs_cancel_rid      7
@@ -467,8 +467,8 @@ ca_rd_ok          8       bank ``b`` may be read in S5 by an op picked now
 ca_wr_ok_int      8       bank ``b`` may be written in S10 by an op picked now
 ca_wr_ok_fp       8       bank ``b`` may be written in S12 by an op picked now
 ca_cmp_ok_int     1       the S10 completion slot and the completion queue
-                          have room
-ca_cmp_ok_fp      1       the same for S12
+                          have room (comb)
+ca_cmp_ok_fp      1       the same for S12 (comb)
 ================  ======  ====================================================
 
 An entry is eligible when it is a ready chain head, its hold budget is not
@@ -831,13 +831,13 @@ Completion (S10, S12)
 ================  ======  ==================================================
 signal            width   meaning (cache to resp)
 ================  ======  ==================================================
-cp_valid          1
-cp_entry          6
-cp_rid            7
-cp_seq            8
-cp_pool           8
-cp_status         3
-cp_value          128
+cp_valid          1       (comb)
+cp_entry          6       (comb)
+cp_rid            7       (comb)
+cp_seq            8       (comb)
+cp_pool           8       (comb)
+cp_status         3       (comb)
+cp_value          128     (comb)
 rs_cq_free        7       resp to cache: free completion-queue entries
 ================  ======  ==================================================
 
@@ -860,7 +860,7 @@ co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
                           and no writeback of tr_miss_line is outstanding (comb)
 ca_miss_ack       1       cache: victim picked and MB taken (comb)
 ca_miss_set       6
-ca_miss_way       2
+ca_miss_way       2       (comb)
 ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
                           ca_vic_line, and the new line
 ================  ======  ======================================================
