@@ -4,12 +4,15 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Every fault below was shown with a
 failing case, and the plan was fixed before RTL started. A second review, of
-the link and home-node protocol, added the SR rows.
+the link and home-node protocol, added the SR rows. A third review, of the
+split tag stage and the tracker pipeline, added the TR rows.
 
 The last column of every table names the test (bench::test) or the run that
-covers the finding. We ran the named tests with ``dv/run_tests.py --test``
-and the coh_bmc task with sby on the revision of this table, and the result
-of each is given beside it.
+covers the finding. For the rows up to RT7 we ran the named tests with
+``dv/run_tests.py --test`` and the coh_bmc task with sby on an earlier
+revision, and the result of each is given beside it. The tests and proofs
+named for TR1, TR2 and RT8 to RT13 are marked "(result pending)" until the
+run of this revision reports them.
 
 Plan review
 -----------
@@ -63,7 +66,8 @@ Plan review
      - hang
      - set-pressure yield under the snoop hold rule, way to the oldest
        waiter
-     - ``top_cases::test_dr5_five_hot_lines_one_set`` (pass), ``top_hold::test_dr5_yield_under_snoops`` (pass)
+     - ``top_cases::test_dr5_five_hot_lines_one_set`` (pass), ``top_hold::test_dr5_yield_under_snoops`` (pass),
+       ``top_progress::test_set_pressure_several_sets`` (result pending)
    * - DR6
      - Sixteen misses to a fully pinned set take every miss buffer before a
        victim, and the pinned chains then cannot re-acquire after snoops.
@@ -326,7 +330,8 @@ and the others are new.
        completions, which had held it back for the length of the stream.
      - ``top_starve::test_held_snoops_beside_bank_stream`` (pass),
        ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
-       cycle), ``a_blocked_head_issues`` in every top-level bench
+       cycle), ``a_blocked_head_issues`` in every top-level bench,
+       ``top_progress::test_integer_head_on_fadd_bank`` (result pending)
    * - RT4
      - The home node snoops each of four hot lines of a set one cycle after
        every GRANT. Each way cycles through the hold, the read-out and the
@@ -340,7 +345,9 @@ and the others are new.
      - ``top_reach::test_bound_four_snooped_ways`` (pass),
        ``top_reach::test_bound_one_usable_way`` (pass),
        ``rfa_cache::snoop_frees_way_for_waiting_chain`` (pass),
-       ``a_way_wait_bounded`` in every top-level bench
+       ``a_way_wait_bounded`` in every top-level bench,
+       ``top_progress::test_reacquire_after_snoop_older_head_waiting``
+       (result pending)
    * - RT5
      - An FADD issued one cycle ahead of a MON_ARM on the other granule of
        its line writes in the cycle after the arm lands, so its write event
@@ -372,3 +379,168 @@ and the others are new.
      - ``rfa_cache::chain_end_after_yield_read`` (pass, fails without the
        fix), ``make formal`` task cache_tags_prove (pass). No top-level test
        reaches the case.
+   * - RT8
+     - A snoop is held on a PEND way and its read-out waits for the fill.
+       The cache allocates a miss buffer on the same way again and again, and
+       each new buffer extends the fill wait, so writeback read-outs keep
+       going ahead of the snoop read-out. The rfa_coh proof had assumed this
+       away.
+     - snoop bound exceeded
+     - the fill wait of a snoop slot covers only the miss buffers that were
+       on its way in the cycle after its lookup, and a buffer allocated later
+       does not hold the read-out back. The case cannot be reached through
+       the ports of ``rfa_top``, because the tag stage never offers a PEND,
+       HELD or SNOOPED way as a victim.
+     - ``make formal`` tasks coh_bmc (depth 50) and coh_bmc4 (depth 70)
+       without the assumption (result pending), a copy with the old fill wait
+       fails ``a_hold_answered``, ``a_no_fill_while_held`` in every top-level
+       bench
+   * - RT9
+     - The cache returns a line to a snoop slot before it has taken that
+       slot's read-out, or a second time. The slot answers the snoop with
+       that line. The rfa_coh proof had assumed this away.
+     - data corruption
+     - a snoop slot takes a line only after rfa_coh_rdo has seen the cache
+       take its read-out, and one line per read-out, and every other line
+       sent to a snoop destination is ignored. The case cannot be reached
+       through the ports of ``rfa_top``, because rfa_cache_pseudo returns one
+       line to the destination of each read-out it takes.
+     - ``make formal`` tasks coh_bmc and coh_bmc4 with
+       ``a_line_after_readout`` (result pending), a copy with the old line
+       return fails it, ``a_rdo_data_due`` and ``a_rdo_snoop_dest`` in every
+       top-level bench
+   * - RT10
+     - A yield read-out, or a snoop read-out turned into one, frees a way in
+       cycle C, and a waiting miss takes the way in C. The old chain still
+       names the way until the LOST event of C+1 is applied, so two chains
+       name one way, and a timeout or hold on it matches both.
+     - two chains on one way, data corruption
+     - a freed way is offered to the victim pick only from C+1, through the
+       registered victim candidate of its set. The tracker proof and its
+       simulation twin now allow no overlap of two chains on one way.
+     - ``rfa_cache::yield_way_waits_for_lost`` and
+       ``rfa_cache::chain_end_after_yield_read`` (result pending, both fail
+       without the fix), ``top_reach::test_quarantine_ways_together``
+       (result pending, trips ``a_freed_way_held_back`` without the fix),
+       ``top_tagstage::test_yield_readout_and_new_miss`` (result pending),
+       ``make formal`` tasks cache_tags_prove and tracker_prove (result
+       pending), ``a_chain_way_unique`` in every top-level bench
+   * - RT11
+     - The quarantine scan asks rfa_err to quarantine a way, and in that
+       cycle or the next, before ``er_quarantine`` shows it, a miss picks the
+       way as its victim. The way takes the new line and is then quarantined
+       for another line's error.
+     - lost capacity, wrong quarantine
+     - a way with a quarantine request pending is no victim candidate until
+       ``er_quarantine`` shows it
+     - ``rfa_cache::no_victim_while_quarantine_due`` (result pending, fails
+       without the fix), ``make formal`` task cache_tags_prove with
+       ``a_victim_not_quarantine_due`` (result pending). No top-level test
+       reaches the case. ``top_reach::test_quarantine_ways_together`` and
+       ``top_edges::test_quarantine_last_way_refused`` pass without the fix
+       with the assertion bound.
+   * - RT12
+     - Two flips in the first parity slice of an ``s_req`` SYNC flit pass
+       parity. A count that is ahead returns more credits than were lost,
+       and a SYNC read as a request is counted and paid for, so the mesh
+       could end with 9 credits of 8. This is outside the fault model of
+       the requirements, which flips one bit per flit.
+     - credit over-return, input buffer overrun
+     - rfa_link_rx keeps the count of credits it owes the sender. A SYNC
+       count that is ahead returns at most the lost flits, one that is behind
+       withholds at most 8 plus the owed count, and a credited flit that
+       arrives with all 8 owed is dropped as an overfill and counted in
+       REQ_PAR_DROPS. The outcome is given in the interface specification,
+       section "Corrupted SYNC on s_req".
+     - ``top_credit_sync::test_sync_ahead_after_losses``,
+       ``test_sync_behind_after_losses``, ``test_sync_ahead_full_buffer``,
+       ``test_sync_behind_full_buffer`` and
+       ``test_sync_read_as_request_full_buffer`` (result pending), covers
+       ``c_withheld`` and ``c_overfill``
+   * - RT13
+     - ``top_reach::test_random_double_flips`` left out of its operand count
+       a POISONED atomic on a granule that the home image had already
+       poisoned, although rfa_err counts an operand error on it as the
+       specification says. With the miss timing of the new tag stage such a
+       request met an operand flip, and the test expected UNCORR_COUNT 537
+       where the unit reported 538.
+     - test gap, no design fault
+     - such a request with an operand flip made while it was in the unit
+       and not matched to another request counts toward the upper end of
+       the expected UNCORR_COUNT. The lower end is unchanged.
+     - ``top_reach::test_random_double_flips`` (result pending)
+
+Review of the pipelines
+-----------------------
+
+The split tag stage, which takes the snoop match, the lookup and the victim
+pick side by side from one cycle view, and the two-cycle tracker pick with
+registered issue limits were reviewed from their notes. The reviewer had no
+part in either change and read no RTL, only the requirements, the interface
+specification, the microarchitecture and implementation notes and the tables
+above. The cases worked through were:
+
+- DR2 again, with a hit, a snoop and a victim pick of one way in C, C+1 and
+  C+2,
+- RT7 again, with a chain end in the yield read-out cycle and every other
+  tracker message that names (set, way) in the cycle after it,
+- a snoop between the read and the write of an atomic,
+- a yield and a new miss on one way, and a snoop read-out that frees a way,
+- the stale cycles of the split picks, against DR1,
+- the hit latency, contended ADD and distinct-miss budgets.
+
+All of them were found sound except where TR1 applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR1
+     - As the note stated the tag states, a HELD way counted as pinned only
+       through its chain pin. A chain end picked in the cycle of a snoop
+       match (or under a set-pressure yield) clears the pin while the hold
+       runs, and a miss waiting for a way in the set then picks the HELD way
+       as its victim. The snoop read-out later reads the new line's data
+       into the old line's answer and takes the way from the new line.
+     - data corruption, Unique lost
+     - none in the RTL, which never took a HELD way, because a victim
+       candidate is only an INV, VALID or REACQ way. The note was wrong and
+       now says so. ``a_victim_not_held`` was added to the tag-stage proof.
+     - ``rfa_cache::held_way_not_a_victim`` (result pending, passes on the
+       earlier RTL too, which never had the fault), ``make formal`` task
+       cache_tags_prove (result pending),
+       ``top_tagstage::test_snoop_at_chain_end_with_waiting_miss`` and
+       ``top_tagstage::test_yield_chain_ends_under_budget`` (result
+       pending). Both top_tagstage tests also pass on the earlier RTL, and
+       the ports do not show the snoop match, so no run shows that they
+       reach the case.
+   * - TR2
+     - ``tr_miss_line`` still ran through the whole victim pick to
+       ``ca_miss_ack``, ``ca_miss_way`` and ``ca_vic_line``, about 1.4 to
+       1.5 ns, a port-to-port path of rfa_cache against the 950 ps that a
+       unit layout with 700 ps port delays leaves.
+     - setup slack missed in ``make pnr``
+     - each set registers a victim candidate (way and valid) from the next
+       way state. The pick selects it by the set bits of ``tr_miss_line``
+       and vetoes it when a decision of the same cycle names the way (snoop
+       take, allocating hit, scrub start, read-out accept, yield take or
+       quarantine). A freed way is offered from the next cycle.
+     - ``make synth SYN_DESIGN=rfa_cache`` (not yet run on this tag stage),
+       ``top_tagstage::test_snoop_and_victim_pick_same_way`` and
+       ``top_tagstage::test_hit_and_victim_pick_same_way`` for the vetoes
+       (result pending)
+
+The review left three questions open and reported no fault on them:
+
+- whether an operation picked in the cycle the hold is armed is charged to
+  the budget, because the pick path sees the hold only two cycles after the
+  match,
+- when ``tr_chain_end`` is sent relative to the line leaving the tracker's
+  CAM, since a request that joins a chain whose end was already sent would
+  not read ``ca_lk_state``,
+- the whole-block arrival of ``lk_alloc``, which now gates ``ca_miss_ack``.
