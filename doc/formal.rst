@@ -31,8 +31,12 @@ twin, and the sections below name the ones that are not.
 Running
 -------
 
-``make formal`` runs every task below side by side, each under the
-time limit of its ``.sby`` file. Work folders go to ``$(BUILD)/formal``. The
+``make formal`` runs the tasks below at most ``FORMAL_JOBS`` at a time
+(default ``JOBS``, the number of cores), longest first: coh_bmc4, coh_bmc,
+tracker_prove, dedupe_prove, then the short ones. Each runs under the time
+limit of its ``.sby`` file, which is wall-clock time, so on a machine with
+few cores the tasks must not all share it at once. Work folders go to
+``$(BUILD)/formal``. The
 target prints one line per task with its status and wall time, and it fails
 unless every status file reads PASS. A failed assertion, a time-out, an
 induction that does not close, a missing tool or a missing status file all
@@ -470,12 +474,10 @@ asserted by the twin:
   ``lk_alloc`` in I1, and only with ``tr_alloc_ok``,
 * rfa_resp frees an entry through ``rs_free`` only once, after it has issued,
   and never in the cycle its timeout RETRY is taken,
-* no two valid chains that hold a way hold the same (set, way), unless a yield
-  LOST event and no timeout names it, and a chain being started in I2 holds
-  none that a valid chain holds,
-* a lookup hit names a way that no chain of another line holds, unless it is
-  a lookup of the miss line on the way that the miss takes in that cycle, and
-  the lookup and miss sets are taken from the line.
+* no two valid chains that hold a way hold the same (set, way), and a chain
+  being started in I2 holds none that a valid chain holds,
+* a lookup hit names a way that no chain of another line holds, and the
+  lookup and miss sets are taken from the line.
 
 The script cuts the issue requests of the pick (``cutpoint``), and the
 wrapper only assumes that an entry asks to issue while it is a valid chain
@@ -507,21 +509,21 @@ trace of seed 3 (cycle 24,580), quarantine had left one usable way in set 16,
 a lookup of line 0x90 without ``lk_alloc`` hit it, and in the next cycle the
 miss of line 0xd0 took it while a lookup of 0xd0 hit it as PEND.
 
-The tag stage frees a yielded way in the cycle of its read-out, and a miss
-can take it in that cycle, but the LOST event that drops the way from the old
-chain reaches the tracker one cycle later. The wrapper and the twin therefore
-accept two chains on one (set, way) while a yield LOST event names it and no
-timeout does, which ``top_faults_seed8`` needed at cycle 15,725 (lines 0xd2
-and 0x52 on set 18, way 0).
-
-In the cycle of that miss, a lookup of the missing line hits the way as PEND
-through the victim tag while the old chain still names it. The lookup
-assumption and ``a_lookup_way_free`` leave such a hit out, and
-``a_chain_way_unique`` still requires the yield LOST event in the next
-cycle. The case was seen in ``test_dr6_misses_to_pinned_set`` with a response
-arbiter that took completions and the other responses in turn (cycle 2,402,
-lines 0x68 and 0xa8 on set 40, way 1, freed by a snoop read-out while other
-chains of the set waited).
+The way assumption allows no overlap at all. The LOST event that drops a
+freed way from its old chain reaches the tracker one cycle after the
+read-out, so the tag stage offers a way freed by a read-out or a chain end to
+the victim pick only from the next cycle. A lookup of the miss line in the
+cycle of its acknowledge reports the way as the cycle view has it (a miss, or
+the line's own REACQ way), not the new PEND way. An earlier tag stage handed
+the freed way to a miss in the read-out cycle, and the wrapper and the twin
+then accepted two chains on one (set, way) while a yield LOST event named it
+and no timeout did. ``top_faults_seed8`` needed that allowance at cycle
+15,725 (lines 0xd2 and 0x52 on set 18, way 0), and
+``test_dr6_misses_to_pinned_set`` needed the matching lookup allowance
+(cycle 2,402, lines 0x68 and 0xa8 on set 40, way 1, freed by a snoop
+read-out). The twin now asserts the tight form in every top-level bench.
+The tracker_prove row of the Results table was measured before the
+assumption was tightened, and no run of the tightened proof is reported here.
 
 Properties:
 
@@ -618,6 +620,13 @@ PEND (snoop or yield), the read-out itself, or a victim pick.
   victim pick of the same way is for the line the victim pick installs.
 * ``a_pinned_flag``: every pin seen from outside shows in ``way_pinned``.
 * ``a_one_way``: two valid ways of one set never hold the same tag.
+* ``a_one_take``: an IDLE or CHAIN snoop match and a victim pick never name
+  one way in one cycle.
+* ``a_victim_not_held``: a victim pick takes only an INV, VALID or REACQ way.
+* ``a_freed_way_held_back``: a way read out for a yield in a cycle is not
+  acknowledged to a miss in that cycle.
+* ``a_victim_not_quarantine_due``: no victim pick names a way in the cycle its
+  quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
 
 The induction closes with five more invariants, each proved with the rest:
 the pins kept by the wrapper equal the unit's own (a chain end one cycle after
@@ -630,6 +639,16 @@ line's own REACQ way and a refill of a taken way, so the assumptions leave
 those events reachable. Two planted faults were run against the prove task
 and both failed it: a snoop read-out that leaves a chained way VALID instead
 of REACQ, and an IDLE snoop that leaves the way VALID.
+
+With the last four properties in place, cache_tags_prove and cache_tags_cover
+passed in about 4 s each. The cache_tags rows of the Results table predate
+them. Three more faults
+were planted on a copy of the registered victim pick. Without the snoop veto
+on the candidate the proof fails ``a_one_take``, without the allocating-hit
+veto it fails ``a_hit_same_cycle``, and without the quarantine veto it fails
+``a_victim_quarantine``. With the scrub, read-out-accept and yield-take vetoes
+removed the proof is undecided, because induction fails and no base-case trace
+is found, so those three vetoes are not shown necessary by the proof.
 
 The same task at 2 sets of 4 ways and at 4 sets of 4 ways passed in 7 s and
 15 s. At the full 64 sets it did not finish within 600 s and is not run.
