@@ -133,10 +133,13 @@ goals.
 Results
 -------
 
-The figures below come from ``make coverage`` inside the ``.ci/run`` of this
-release, on a clean clone. Every unit not listed reaches 100% of its lines
-and branches, and ``rfa_top``, the parity and SECDED modules have nothing
-left to measure after the exclusions.
+The figures below come from ``make coverage`` inside an earlier ``.ci/run``,
+on a clean clone, before the splits of rfa_cache, rfa_coh and the tracker
+chain table and before the changes to the tag stage, the tracker pick,
+rfa_coh and rfa_link_rx. No ``make coverage`` of the current RTL is reported
+here. In that run every unit not listed reached 100% of its lines and
+branches, and ``rfa_top``, the parity and SECDED modules had nothing left to
+measure after the exclusions.
 
 .. list-table:: Code coverage below 100%
    :header-rows: 1
@@ -145,7 +148,8 @@ left to measure after the exclusions.
    * - Unit
      - Lines
      - Branches
-   * - ``rfa_tracker_chain``
+   * - ``rfa_tracker_chain``, now split into ``rfa_tracker_chain``,
+       ``rfa_tracker_lookup``, ``rfa_tracker_ask`` and ``rfa_tracker_end``
      - 284/290 (97.9%)
      - 119/123 (96.7%)
    * - ``rfa_coh_snp``
@@ -168,10 +172,16 @@ Every bin of the six functional cover points is hit (``rfa.corner`` 5,
 ``rfa.flow`` 12, ``rfa.op_size_hit`` 54, ``rfa.snoop_crossing`` 8,
 ``rfa.snoop_result`` 4, ``rfa.status`` 5).
 
-Of the SystemVerilog cover properties, one is not reached and is listed in
-``dv/coverage/known_misses.txt`` with its reason: ``c_withheld`` in the
-ingress checker, which needs a SYNC corrupted in two bits that parity misses.
-The run also showed ``c_quarantine_refused`` in the rfa_err checker at zero,
-after the cache's quarantine scan began to count its own open request. Since
-the cache can no longer ask for a way that rfa_err must refuse, that cover
-was replaced by the assertion ``a_quarantine_taken``.
+In that run one SystemVerilog cover property was not reached,
+``c_withheld`` in the ingress checker, because it needs an ``s_req`` SYNC
+corrupted in two bits that parity misses. The bench ``top_credit_sync`` now
+drives that case, and ``dv/coverage/known_misses.txt`` lists no cover. A new
+cover, ``c_overfill`` in the rfa_link_rx checker, marks a good ``s_req`` flit
+dropped as an overfill. ``top_credit_sync`` hits both in its own coverage
+database (``c_withheld`` 128 times, ``c_overfill`` once), and no
+``make coverage`` run has counted them yet.
+
+The earlier run also showed ``c_quarantine_refused`` in the rfa_err checker at
+zero, after the cache's quarantine scan began to count its own open request.
+Since the cache can no longer ask for a way that rfa_err must refuse, that
+cover was replaced by the assertion ``a_quarantine_taken``.
