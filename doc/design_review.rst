@@ -279,8 +279,10 @@ reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
      - ``top_hold::test_mc12_hold_count_late`` (pass)
 
 The pipeline model was first written with a request ordered ahead of a
-snoop that meets it in the same cycle. It now runs in the RTL's order (snoop
-first), and the old order is kept as a second run. Both pass.
+snoop that meets it in the same cycle. It now runs the snoop match, the
+victim pick and then the lookup, the old order is kept as a second run, and
+both pass. The split tag stage takes the snoop match, the lookup and then the
+victim pick, and no model run has that order yet.
 
 Findings after the RTL
 ----------------------

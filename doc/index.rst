@@ -3,8 +3,9 @@ Ribbonfish-AMO
 
 Ribbonfish-AMO is a far-atomics and synchronization unit that sits beside one
 home-node slice. The reference model and the tests are written from the
-interface specification and the shared definitions header. The other
-documents are the engineering notes of the design.
+interface specification, and ``make lint`` compares the testbench encodings
+with the RTL's definitions header. The other documents are the engineering
+notes of the design.
 
 .. list-table::
    :header-rows: 1
@@ -16,8 +17,8 @@ documents are the engineering notes of the design.
      - ports, flits, link protocol, requests, home-node protocol, errors,
        reset and registers
    * - `Design review <design_review.rst>`_
-     - faults found in the plan and after the RTL, their fixes, and the test
-       or run that covers each one
+     - faults found in the plan, in the pipeline review and after the RTL,
+       their fixes, and the test or run that covers each one
    * - `Microarchitecture <microarchitecture.rst>`_
      - stages, state and the signals passed between the units of the top
        level
