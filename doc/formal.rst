@@ -63,8 +63,8 @@ The times are wall-clock seconds on the 8-core build machine shared with
 other jobs, so they vary between runs. The coh_bmc and coh_bmc4 rows come
 from runs of those two tasks side by side, on the wrapper without the cache
 assumptions (see rfa_coh below), and the other rows from one ``make formal``
-run. In the ``.ci/run`` of this release, made with the earlier coh wrapper,
-every task passed, and the longest were coh_bmc4 (341 s), tracker_prove
+run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
+task passed, and the longest were coh_bmc4 (341 s), tracker_prove
 (111 s) and coh_bmc (97 s), all run side by side.
 
 .. list-table:: Proof tasks
@@ -413,9 +413,11 @@ The twin, ``rfa_coh_formal_sva``, follows every hold of every snoop slot in
 simulation at full size, with the same allowances and the same charging, and
 asserts the bound of ``coh_bmc4`` (54 cycles) and ``a_line_after_readout``
 for every slot. ``c_hold_judged`` covers a hold followed to its end. The twin
-still asserts the two cache cases that the
-proof no longer assumes (``a_rdo_data_due``, ``a_rdo_snoop_dest`` and
-``a_no_fill_while_held``), so simulation shows it if the cache ever sends
+still asserts the two cache cases that the proof no longer assumes, a line
+sent to a snoop slot without a taken read-out (``a_rdo_data_due``, with
+``a_rdo_snoop_dest`` for a destination that names no slot) and a miss buffer
+allocated on a held way
+(``a_no_fill_while_held``), so simulation shows it if the cache ever does
 either. It charges fill waits through the slot's own fill wait, which names
 the same miss buffers as the proof's record while ``a_no_fill_while_held``
 holds. The checker of rfa_coh_snp asserts the snoop-slot assumption
