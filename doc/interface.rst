@@ -1258,7 +1258,7 @@ not proved it. The responses of a full window then leave in at most
      - 2,075 cycles (34%)
    * - every first acquire answered RETRY, ``D = 80``
      - 9,230 cycles
-     - 4,921 cycles (53%)
+     - 4,932 cycles (53%)
 
 The worst case seen comes from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and

@@ -118,8 +118,13 @@ rfa_cache is split along its stages. It keeps the atomic pipeline registers
 =================  ============================================================
 module             contents
 =================  ============================================================
-rfa_cache          atomic pipeline registers, bank ports, data banks, write,
-                   completion and event outputs
+rfa_cache          pipeline wiring, miss-buffer allocation registers, data banks
+rfa_cache_stages   atomic stage registers S5 to S9, in-flight way check for
+                   read-outs and scrub
+rfa_cache_port     bank port choice for the S5 read, fill, scrub rewrite and ALU
+                   write, read tracking to S7
+rfa_cache_done     write event, completion and event outputs of S10 and S12, the
+                   MON_ARM hold
 rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold arm
 rfa_cache_view     pipeline updates of the cycle applied to every way
 rfa_cache_match    snoop match and request lookup, inside the tag stage
@@ -134,7 +139,8 @@ The tag-stage modules and rfa_cache_issue take ``NUM_SET`` and ``NUM_WAY``
 (powers of two, at least 2), with the shipped 64 and 4 as defaults, and
 derive every width from them. The replacement tree then has ``NUM_WAY`` - 1
 bits per set. The tag-stage proof builds them at 2 sets of 2 ways. rfa_cache
-itself is built only at the shipped size.
+takes ``NUM_SET`` and passes it down, so the layout flow can build it with
+fewer sets. Its bound checker assumes the shipped size.
 
 The quarantine scan counts the way it asked for in the previous cycle as
 quarantined, because rfa_err shows a taken request in ``er_quarantine`` one
@@ -1010,15 +1016,20 @@ credit counter and output register in rfa_coh_wb, because its writebacks
 take two credits up front.
 
 The three input channels share one receiver, rfa_link_rx, which checks parity
-as the flit arrives and keeps a balance of credits owed, paying one back per
-cycle. The units differ only in its parameters:
+as the flit arrives and, where returns can meet in one cycle, keeps a balance
+of credits owed, paying one back per cycle. The units differ only in its
+parameters:
 
 - ``s_req`` (rfa_ingress) drops a flit with a parity error without returning
   its credit, and keeps the SYNC count. The balance is signed, so a SYNC count
-  that is behind withholds credits.
-- ``s_hgnt`` (rfa_coh) drops nothing. The slice errors are queued with the
-  flit, and the head logic judges them, because a GRANT beat with bad data
-  slices is still filled, with every granule poisoned.
+  that is behind withholds credits. The receiver also keeps the owed count of
+  the interface specification (Corrupted SYNC on ``s_req``), bounds each SYNC
+  step by it, and drops a flit that arrives while every credit is owed.
+- ``s_hgnt`` (rfa_coh) drops nothing and keeps no balance
+  (``KEEP_BALANCE`` = 0), so each freed grant queue entry returns its credit
+  directly. The slice errors are queued with the flit, and the head logic
+  judges them, because a GRANT beat with bad data slices is still filled,
+  with every granule poisoned.
 - ``s_snp`` (rfa_coh) drops a flit with a parity error and returns its credit
   at once.
 
