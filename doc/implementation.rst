@@ -467,10 +467,19 @@ commit 8d6f52f unless a note below says otherwise.
      - +220.2 ps, +404.8 ps
      - +54.1 ps, +37.2 ps
      - pass
+   * - ``make pnr SYN_DESIGN=rfa_alu``
+     - full
+     - 5e9cd9c
+     - 11,818
+     - 1,517 um2
+     - +226.2 ps, +395.6 ps
+     - +79.4 ps, +29.8 ps
+     - pass
 
-The setup slack of rfa_regs is lower than in the earlier run because its
-outputs to rfa_err and rfa_sync now keep 1750 ps for the receiver instead of
-700 ps. With the minimum port delays measured from the clk port, clock tree
+The worst setup path of rfa_regs ends at the ``rg_irq_clear`` output, which
+now leaves 1750 ps of the cycle to rfa_err instead of 700 ps. The worst setup
+path of rfa_alu runs between registers, from the S9 forwarding register into
+the FP adder. With the minimum port delays measured from the clk port, clock tree
 synthesis of rfa_regs found 52 hold violations. With the reference register it
 found none.
 
