@@ -52,7 +52,8 @@ receiver. The sender's share is the time after the clock edge at which the
 signal is valid at its port. It becomes the receiver's input delay, and the
 rest of the period becomes the sender's output delay. The minimum delays are
 those of the link ports. ``rfa_top`` has no such ports and gets the same
-delays as before.
+delays as before. Timed before placement by ``sta_synth.tcl``, the
+whole-block netlist gives the same metrics with the old and the new file.
 
 A signal that leaves a register gets the default share of 470 ps (20%), for
 the clock to output and the wire. Signals that are combinational in their
@@ -197,24 +198,25 @@ The list was taken from the RTL of commit 8d6f52f: an output port counts as
 combinational when Yosys finds logic between it and the unit's registers. The
 issue limits (``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``) and the claim
 (``tr_claim_*``) were combinational there. They leave registers in the
-two-cycle tracker pick that replaces it, and take the default. The
-shares grow along a path so that the shares on a path across several units add
-up to the period. On the duplicate check, for example, ``dq_rid`` leaves the
-ingress register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,
-``dq_commit_new`` leaves it at 1850 ps, and rfa_dedupe keeps 500 ps to take it.
-A port that a later change adds gets the default.
+two-cycle tracker pick that replaces it, and take the default. The shares grow
+along a path so that the shares on a path across several units add up to the
+period. On the duplicate check, for example, ``dq_rid`` leaves the ingress
+register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,
+``dq_commit_new`` leaves it at 1850 ps, and rfa_dedupe keeps 500 ps to take
+it. A port that a later change adds gets the default.
 
 We checked the shares against the whole-block netlist of the same commit
-(``make synth``, before placement, WC). For every inter-unit signal, the
-latest arrival at its driver was compared with the sender's share. The shares
-first set from the depth of each cone were too small for the yield, miss
-buffer, snoop match, duplicate check and capture signals (by 3 ps to 186 ps),
-and were raised to the values above. The registered ``dq_rid``, ``dq_seq`` and
-``dq_ack`` arrive at about 140 ps, so their share was lowered to 250 ps to
-leave the window check in rfa_dedupe more of the cycle. The lookup and miss signals
-of rfa_cache cannot be budgeted to add up: ``ca_lk_state`` arrives at 2012 ps,
-and the same run misses 425 MHz by about 1 ns on the miss path, so rfa_cache
-and rfa_tracker timed alone inherit that miss.
+(``make synth`` of ``rfa_top``, before placement, WC). For every inter-unit
+signal, the latest arrival at its driver was compared with the sender's share.
+The shares first set from the depth of each cone were too small for the yield,
+miss buffer, snoop match, duplicate check and capture signals (by 3 ps to
+186 ps), and were raised to the values above. The registered ``dq_rid``,
+``dq_seq`` and ``dq_ack`` arrive at about 140 ps, so their share was lowered
+to 250 ps to leave the window check in rfa_dedupe more of the cycle. The
+lookup and miss signals of rfa_cache cannot be budgeted to add up:
+``ca_lk_state`` arrives at 2012 ps, and the same run misses 425 MHz by about
+1 ns on the miss path, so rfa_cache and rfa_tracker timed alone inherit that
+miss.
 
 The microarchitecture note marks ``lk_line``, ``dq_rid``, ``dq_seq``,
 ``dq_ack`` and ``dd_pool_idx`` as combinational, but the RTL drives them from
