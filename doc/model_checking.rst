@@ -207,16 +207,16 @@ a grant, a miss timeout. Within a cycle the model does, in order:
    way.
 #. Cycle 2: the previous cycle's request is allocated.
 
-The snoop match, victim pick and lookup follow the order of the RTL's tag
-stage, in which fill completion, snoop match, victim pick and request
-lookup are taken in that order and each sees the results of the earlier
+By default the snoop match, victim pick and lookup follow the order of the
+earlier RTL, in which fill completion, snoop match, victim pick and request
+lookup were taken in that order and each saw the results of the earlier
 ones. (Fill completion is the write stage above.) A request whose lookup
 hits a line that a snoop took in the same cycle is therefore not counted
 in the hold. It joins the chain behind the read-out, and the chain acquires
 the line again in the same way. The model was first written with the
 lookup ahead of the snoop match and the victim pick. That order is kept
 behind the constant ``LOOKUP_FIRST``, and run ``pipe_1way_lookup_first``
-still runs it.
+still runs it. The order of the current RTL is described below.
 
 The tables are the tracker (valid, line, chain predecessor, way, issued,
 age), the cycle-2 register, the tags (present, valid, fill due, read-out
@@ -226,6 +226,44 @@ read-out, holding with a count, reading out) and the three pipeline
 registers. The home node grants after any delay and takes read-out data into
 memory.
 
+Registered victim pick
+~~~~~~~~~~~~~~~~~~~~~~
+
+The current RTL takes the snoop match, the request lookup and the victim
+pick in that order, and the pick chooses from a candidate that each set
+registered in the previous cycle (Microarchitecture, Tag-stage pipeline).
+The constant ``VICTIM_LAST`` puts the model in this order, and the runs
+whose names contain ``victim_last`` use it. Steps 6 to 9 of the cycle above
+then become:
+
+6. Snoop match, unchanged.
+7. Cycle 1 lookup. The tag compare sees the tags before the pick, so a
+   request for the miss line in the pick cycle misses, or hits the line's
+   own REACQ way, and joins the miss's chain through the CAM. An allocating
+   hit pins the way.
+8. Cycle 2 allocation, unchanged. The entry allocated here can be the head
+   that the pick serves in the same cycle.
+9. Victim pick for the oldest waiting chain head. It takes the head's own
+   REACQ way, which is the only way searched in the pick cycle, or else the
+   registered candidate. The pick retries, and no miss starts in that
+   cycle, if this cycle's snoop match took the candidate
+   (``FIX_SNOOP_RETRY``) or an allocating hit for a line other than the miss
+   line pinned it (``FIX_LOOKUP_RETRY``).
+10. The set registers its candidate for the next cycle from the next state:
+    an empty way first, else the lowest valid way that is not pinned.
+
+A way freed in cycle C, by a chain end or a read-out, is offered to the
+pick from C+1, which follows from the registered candidate. A way that a
+snoop read-out leaves REACQ in cycle C is not taken as its chain's own way
+before C+1 either, because the tracker learns of the loss in C+1.
+
+Both retry rules came with the RTL change, not from a counterexample of
+this model. The runs ``victim_last_snoop_retry`` and
+``victim_last_lookup_retry`` turn one off each and require the violation
+that follows. With both on, an assertion in the pick checks that nothing
+else in the cycle makes a registered candidate that holds a line unusable
+(``registered victim candidate no longer usable``).
+
 Sizes
 ~~~~~
 
@@ -234,8 +272,12 @@ buffer, one snoop slot, a hold count of two, four requests, one copy, two
 snoops and one timeout in a run. Run ``pipe_2way`` has two ways, and run
 ``pipe_2way_hold1`` is the same with a hold count of one, the size at which
 finding MC12 shows. With two lines and two ways no victim is ever read
-out, so run ``pipe_1way`` has one usable way (the other three of a real set quarantined or pinned) to cover
-victims, writeback slots and snoops against them.
+out, so run ``pipe_1way`` has one usable way (the other three of a real
+set quarantined or pinned) to cover victims, writeback slots and snoops
+against them. The registered pick runs at both sizes, as
+``pipe_2way_victim_last`` and ``pipe_1way_victim_last``. At two ways no
+way that holds a line is ever the candidate, so both retry rules act only
+in the one-way run.
 
 Left out
 ~~~~~~~~
@@ -263,6 +305,19 @@ Left out
 - Snoop types and the dirty flag. Every snoop that holds or hits a line reads
   it out.
 - Poison, SRAM errors, quarantine and reset.
+- In the registered pick, the replacement tree (the candidate is the lowest
+  usable way, and at these sizes there is never a choice between two valid
+  ways), the set-pressure yield, scrub starts and quarantine requests. The
+  rules of the tag stage for a yield read-out, a scrub start, a read-out
+  accept and a quarantine request meeting the pick are therefore not
+  checked. Only snoop read-outs and chain ends free a way.
+- In the registered pick, more than one set, so a miss to one set never
+  follows a miss to another, and back-to-back misses to one set never
+  occur with one miss buffer.
+- ``ca_lk_state``. The lookup reports no SNOOPED or HELD state to the
+  tracker. A request that hits a way that a snoop took in the same cycle
+  joins the chain and waits for it to acquire the line again, in every
+  order.
 
 Properties
 ~~~~~~~~~~
@@ -279,12 +334,19 @@ Properties
   matches it and before its read-out (a ghost count checked at issue).
 - Deadlock: from every state the unit can drain (no entry, no miss, no
   snoop, empty pipeline).
+- Registered pick: a candidate that holds a line is still valid and
+  unpinned when the pick takes it, given both retry rules.
 
 Choices where the plan is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Fixed priority inside the tag stage, as in the RTL: fill completion, then
-  the snoop match, then the victim pick, then the request lookup.
+- Fixed priority inside the tag stage, as in the earlier RTL: fill
+  completion, then the snoop match, then the victim pick, then the request
+  lookup. The victim-last runs use the current order.
+- In the registered pick the writeback slot is checked in the pick cycle,
+  not when the candidate is registered, because the slot is not part of the
+  way state. A head whose only candidate holds a line waits while the slot
+  is busy.
 - A request in cycle 2 counts as queued for a snoop that matches in that
   cycle, because its lookup pinned the way in the cycle before. A request
   in cycle 1 does not, because its lookup comes after the match.
@@ -305,8 +367,9 @@ Results
 -------
 
 The figures below are from one run of ``make model`` on a shared machine.
-Every run gave its expected result, and the whole target took about eight
-minutes, most of it in generating and compiling the 18 verifiers. States are
+Every run gave its expected result. The whole target took 8 min 20 s on one
+core, of which the 22 verifiers ran for about 330 s and the rest went to
+generating and compiling them. States are
 the verifier's own count, and seconds are the wall time of the verifier
 alone. For a counterexample run the states are those explored until the
 violation was reported, and the last column is the message the script
@@ -324,47 +387,57 @@ requires.
    * - msg
      - all on
      - 2,328,467
-     - 121.1
+     - 104.3
      - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 33.9
+     - 20.7
      - no property violated
    * - pipe_2way
      - all on
      - 466,061
-     - 32.1
+     - 26.9
      - no property violated
    * - pipe_1way
      - all on
      - 232,195
-     - 17.6
+     - 14.0
      - no property violated
    * - pipe_2way_hold1
      - all on
      - 456,811
-     - 32.9
+     - 27.6
      - no property violated
    * - pipe_1way_lookup_first
      - all on
      - 229,623
-     - 15.8
+     - 14.2
+     - no property violated
+   * - pipe_2way_victim_last
+     - all on
+     - 468,653
+     - 33.1
+     - no property violated
+   * - pipe_1way_victim_last
+     - all on
+     - 235,445
+     - 15.3
      - no property violated
    * - mc1_wb_discard
      - ``FIX_WB_DISCARD`` off
      - 474,811
-     - 11.5
+     - 7.2
      - latest value kept at quiescence
    * - mc2_wb_ack_hold
      - ``FIX_WB_ACK_HOLD`` off
      - 1,992,092
-     - 41.4
+     - 38.0
      - deadlock
    * - mc3_req_order
      - ``FIX_REQ_ORDER`` off
      - 29,960
-     - 0.6
+     - 0.4
      - second response differs from the first
    * - mc4_msg_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
@@ -379,44 +452,78 @@ requires.
    * - mc6_seq_bypass
      - ``FIX_SEQ_BYPASS`` off
      - 80,343
-     - 3.2
+     - 2.1
      - sequence executed twice
    * - mc7_same_cycle_pin
      - ``FIX_SAME_CYCLE_PIN`` off
      - 88,199
-     - 3.0
+     - 2.5
      - write to a way not held Unique
    * - mc8_forward
      - ``FIX_FORWARD`` off
      - 60,122
-     - 2.1
+     - 1.6
      - write differs from the serial replay
    * - mc9_pipe_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
      - 13,189
-     - 0.5
+     - 0.3
      - fill into a way reserved for another line
    * - mc10_snoop_pin
      - ``FIX_SNOOP_PIN`` off
      - 49,557
-     - 1.7
+     - 1.2
      - read-out of a line not held
    * - mc11_miss_skip
      - ``FIX_MISS_SKIP_BLOCKED`` off
      - 202,337
-     - 17.2
+     - 13.5
      - liveness property
    * - mc12_hold_count_late
      - all on, ``HOLD_DELAY = 2``
      - 26,947
-     - 1.0
+     - 0.8
      - more operations after the snoop than the hold count
+   * - victim_last_snoop_retry
+     - ``FIX_SNOOP_RETRY`` off
+     - 61,009
+     - 1.7
+     - read-out of a line not held
+   * - victim_last_lookup_retry
+     - ``FIX_LOOKUP_RETRY`` off
+     - 91,808
+     - 2.7
+     - write to a way not held Unique
 
-The pipeline runs use the RTL's tag-stage order except
-``pipe_1way_lookup_first``. Their state counts include the ghost count of
-operations after a snoop match. The cover for a chain that acquires its own
-way again is not reached in the lookup-first order at one way, so that run
-leaves it out.
+The pipeline runs use the earlier RTL's tag-stage order, except
+``pipe_1way_lookup_first`` and the four runs whose names contain
+``victim_last``. The runs kept from before give the same state counts as
+before the registered pick was added to the model. The pipeline runs' state
+counts include the ghost count of operations after a snoop match. The cover
+for a chain that acquires its own way again is not reached in the
+lookup-first order at one way, so that run leaves it out.
+
+The registered pick found no counterexample. Both victim-last runs passed
+with every fix on and reached every cover of their run. The one-way run
+reached both retries, and the two-way run hides the victim covers, as
+``pipe_2way`` does. The two runs with a retry rule off report the violation
+that the earlier order showed in MC10 and MC7:
+
+- Without ``FIX_SNOOP_RETRY``, A is resident and idle in the one usable
+  way, which is the registered candidate. A request for B allocates, and in
+  the cycle of its pick a snoop for A matches and queues the read-out. The
+  pick takes the same way and queues a victim read-out of A. The snoop
+  read-out gives A up, and the victim read-out then reads a line the unit
+  no longer holds.
+- Without ``FIX_LOOKUP_RETRY``, the set-up is the same, and in B's pick
+  cycle a request for A hits the candidate and pins it. The pick takes the
+  way anyway, B's fill makes it valid for B, and the op on A writes into
+  B's line.
+
+The case file ``model_same_cycle_pin.txt`` sends the request for A at four
+offsets after B's request. ``model_snoop_pin.txt`` sends the snoop for A one
+cycle ahead of B's request, and no case file sends it in B's pick cycle. We
+have not checked which of these offsets reach B's pick cycle in the RTL.
 
 Findings
 --------

@@ -16,7 +16,11 @@ const
   FIX_ALLOC_BYPASS : true;       -- cycle-2 to cycle-1 line bypass
   FIX_SEQ_BYPASS : true;         -- cycle-2 to cycle-1 (rid, seq) bypass
   MAX_COPY : 1;                  -- retransmitted copies in one run
-  LOOKUP_FIRST : false;          -- tag stage order: lookup, snoop, victim (else RTL order)
+  LOOKUP_FIRST : false;          -- tag stage order: lookup, snoop, victim
+  VICTIM_LAST : false;           -- tag stage order: snoop, lookup, registered victim pick
+                                 -- (with neither: snoop, victim, lookup)
+  FIX_SNOOP_RETRY : true;        -- the pick retries on a candidate this cycle's snoop took
+  FIX_LOOKUP_RETRY : true;       -- the pick retries on a candidate this cycle's lookup hit
   FIX_SAME_CYCLE_PIN : true;     -- the lookup sees the same cycle's victim pick and pins
   FIX_FORWARD : true;            -- same-granule read skip and forwarding
   FIX_TIMEOUT_PIN : true;        -- timed-out miss keeps buffer and fill pin
@@ -34,7 +38,9 @@ type
 
   OpKind : enum { OP_ATOMIC, OP_FILL, OP_READOUT };
   SnpPhase : enum { SNP_IDLE, SNP_WAIT_FILL, SNP_WAIT_WB, SNP_HOLD, SNP_READOUT };
+  Retry : enum { RETRY_NONE, RETRY_SNOOP, RETRY_LOOKUP };
   Input : enum { IN_NONE, IN_LINE0, IN_LINE1, IN_COPY };  -- IN_COPY resends the last request
+  WayFlags : array [Way] of boolean;
 
   TagArray : array [Way] of record
     present : boolean;
@@ -81,6 +87,7 @@ var
 
   -- TAGS AND DATA
   tag : TagArray;
+  candidate : Way;       -- victim candidate registered from the next state, undefined if none
   data : array [Way] of Ver;
   forward_row : array [Way] of Ver;
 
@@ -132,6 +139,7 @@ var
   offered : 0..MAX_REQ;
   snoops : 0..MAX_SNOOP;
   timeouts : 0..MAX_TIMEOUT;
+  retry : Retry;                           -- why this cycle's victim pick retried
 
 -- HELPERS
 function present_in(tags : TagArray; l : Line) : boolean;
@@ -230,6 +238,14 @@ begin
     | (exists w : Way do
          !tag[w].present | (tag[w].valid & !pinned(w) & !wb.busy)
        endexists);
+end;
+
+-- The registered candidate stands for the set's usable flag. The writeback slot is
+-- checked in the pick cycle.
+function set_usable(t : Trk) : boolean;
+begin
+  return !isundefined(trk[t].way)
+    | (!isundefined(candidate) & (!tag[candidate].present | !wb.busy));
 end;
 
 procedure free_tracker(t : Trk);
@@ -405,6 +421,25 @@ begin
   endif;
 end;
 
+procedure start_miss(l : Line; w : Way);
+begin
+  for u : Trk do
+    if trk[u].valid & trk[u].line = l then
+      trk[u].way := w;
+    endif;
+  endfor;
+  tag[w].present := true;
+  tag[w].line := l;
+  tag[w].valid := false;
+  tag[w].fill_due := true;
+  mb.busy := true;
+  mb.way := w;
+  mb.line := l;
+  mb.granted := false;
+  mb.timed_out := false;
+  home_unit[l] := true;
+end;
+
 -- Victim pick and acquire, oldest waiting head first
 procedure victim_pick();
 var
@@ -454,24 +489,90 @@ begin
         endfor;
       endif;
       if found then
-        for u : Trk do
-          if trk[u].valid & trk[u].line = l then
-            trk[u].way := w;
-          endif;
-        endfor;
-        tag[w].present := true;
-        tag[w].line := l;
-        tag[w].valid := false;
-        tag[w].fill_due := true;
-        mb.busy := true;
-        mb.way := w;
-        mb.line := l;
-        mb.granted := false;
-        mb.timed_out := false;
-        home_unit[l] := true;
+        start_miss(l, w);
       endif;
     endif;
   endif;
+end;
+
+-- Victim pick from the candidate registered in the previous cycle, after the snoop
+-- match and the lookup. Only the own REACQ way is searched in the pick cycle.
+procedure victim_pick_registered(lost : WayFlags; snooped : boolean);
+var
+  l : Line;
+  w : Way;
+  best : Trk;
+  best_valid : boolean;
+  found : boolean;
+begin
+  if !mb.busy & !late.busy then
+    best_valid := false;
+    for u : Trk do
+      if trk[u].valid & isundefined(trk[u].prev) & !trk[u].issued
+         & (isundefined(trk[u].way)
+            | (!tag[trk[u].way].valid & !tag[trk[u].way].fill_due & !lost[trk[u].way]))
+         & !(wb.busy & wb.line = trk[u].line)
+         & (!FIX_MISS_SKIP_BLOCKED | set_usable(u)) then
+        if !best_valid then
+          best := u;
+          best_valid := true;
+        elsif trk[u].order < trk[best].order then
+          best := u;
+        endif;
+      endif;
+    endfor;
+    if best_valid then
+      l := trk[best].line;
+      found := false;
+      if !isundefined(trk[best].way) then
+        w := trk[best].way;
+        found := true;
+      elsif !isundefined(candidate) then
+        if FIX_SNOOP_RETRY & snooped & snp.phase = SNP_HOLD & snp.way = candidate then
+          retry := RETRY_SNOOP;
+        elsif FIX_LOOKUP_RETRY & c2.valid & !isundefined(c2.hit_way)
+              & c2.hit_way = candidate & c2.line != l then
+          retry := RETRY_LOOKUP;
+        elsif !tag[candidate].present then
+          w := candidate;
+          found := true;
+        elsif !wb.busy then
+          assert !(FIX_SNOOP_RETRY & FIX_LOOKUP_RETRY)
+            | (tag[candidate].valid & !pinned(candidate))
+            "registered victim candidate no longer usable";
+          w := candidate;
+          found := true;
+          wb.busy := true;
+          wb.line := tag[w].line;
+          tag[w].readout_due := true;
+        endif;
+      endif;
+      if found then
+        start_miss(l, w);
+      endif;
+    endif;
+  endif;
+end;
+
+-- Candidate for the next cycle's pick, an empty way first
+procedure register_candidate();
+var
+  found : boolean;
+begin
+  undefine candidate;
+  found := false;
+  for v : Way do
+    if !found & !tag[v].present then
+      candidate := v;
+      found := true;
+    endif;
+  endfor;
+  for v : Way do
+    if !found & tag[v].valid & !pinned(v) then
+      candidate := v;
+      found := true;
+    endif;
+  endfor;
 end;
 
 -- CLOCK
@@ -496,7 +597,13 @@ var
   best_valid : boolean;
   in_value : Ver;
   tags_before_pick : TagArray;
+  lost : WayFlags;       -- own way read out this cycle, the chain sees LOST next cycle
 begin
+  retry := RETRY_NONE;
+  for v : Way do
+    lost[v] := false;
+  endfor;
+
   -- READ STAGE (before this cycle's write)
   if pipe_valid[0] & pipe[0].kind != OP_FILL & !pipe[0].skip_read then
     pipe[0].value := data[pipe[0].way];
@@ -563,6 +670,7 @@ begin
         if chain_busy(op.line) | (c2.valid & c2.line = op.line) then
           -- tag kept and pinned, the chain acquires the line again
           tag[op.way].valid := false;
+          lost[op.way] := true;
           undefine data[op.way];
           undefine forward_row[op.way];
         else
@@ -710,7 +818,12 @@ begin
   endif;
 
   -- TAG STAGE (fill completion was applied at the write stage)
-  if LOOKUP_FIRST then
+  if VICTIM_LAST then
+    snoop_match(snoop);
+    tag_lookup(req, tag);
+    victim_pick_registered(lost, snoop != IN_NONE);
+    register_candidate();
+  elsif LOOKUP_FIRST then
     tag_lookup(req, tag);
     snoop_match(snoop);
     victim_pick();
@@ -767,6 +880,11 @@ begin
   offered := 0;
   snoops := 0;
   timeouts := 0;
+  retry := RETRY_NONE;
+  undefine candidate;
+  if VICTIM_LAST then
+    register_candidate();
+  endif;
 end;
 
 -- PROPERTIES
@@ -803,6 +921,10 @@ cover "copy offered" copies = MAX_COPY;
 cover "request meets a snoop on an idle line"
   snp.phase = SNP_HOLD & snp.count = 0 & c2.valid & c2.line = snp.line
   & !isundefined(c2.hit_way);
+cover "victim pick retries on a snoop"
+  !VICTIM_LAST | HIDE_VICTIM_COVER | retry = RETRY_SNOOP;
+cover "victim pick retries on a lookup hit"
+  !VICTIM_LAST | HIDE_VICTIM_COVER | retry = RETRY_LOOKUP;
 cover "chain acquires its own way again"
   LOOKUP_FIRST | exists t : Trk do
     trk[t].valid & !isundefined(trk[t].way) & tag[trk[t].way].present

@@ -28,6 +28,8 @@ runs=(
   "rfa_pipe|pipe_1way|NUM_WAY=1|--deadlock-detection off|pass"
   "rfa_pipe|pipe_2way_hold1|HOLD_OPS=1,HIDE_VICTIM_COVER=true|--deadlock-detection off|pass"
   "rfa_pipe|pipe_1way_lookup_first|LOOKUP_FIRST=true,NUM_WAY=1|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_2way_victim_last|VICTIM_LAST=true,HIDE_VICTIM_COVER=true|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_1way_victim_last|VICTIM_LAST=true,NUM_WAY=1|--deadlock-detection off|pass"
   "rfa_pipe|mc5_alloc_bypass|FIX_ALLOC_BYPASS=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|one chain head per line"
   "rfa_pipe|mc6_seq_bypass|FIX_SEQ_BYPASS=false,HIDE_VICTIM_COVER=true|--deadlock-detection off|sequence executed twice"
   "rfa_pipe|mc7_same_cycle_pin|FIX_SAME_CYCLE_PIN=false,NUM_WAY=1|--deadlock-detection off|write to a way not held Unique"
@@ -36,6 +38,8 @@ runs=(
   "rfa_pipe|mc10_snoop_pin|FIX_SNOOP_PIN=false,NUM_WAY=1|--deadlock-detection off|read-out of a line not held"
   "rfa_pipe|mc11_miss_skip|FIX_MISS_SKIP_BLOCKED=false,NUM_WAY=1|--deadlock-detection off|liveness property"
   "rfa_pipe|mc12_hold_count_late|HOLD_DELAY=2,HOLD_OPS=1,HIDE_VICTIM_COVER=true|--deadlock-detection off|more operations after the snoop than the hold count"
+  "rfa_pipe|victim_last_snoop_retry|VICTIM_LAST=true,FIX_SNOOP_RETRY=false,NUM_WAY=1|--deadlock-detection off|read-out of a line not held"
+  "rfa_pipe|victim_last_lookup_retry|VICTIM_LAST=true,FIX_LOOKUP_RETRY=false,NUM_WAY=1|--deadlock-detection off|write to a way not held Unique"
 )
 
 status=0
