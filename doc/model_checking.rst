@@ -367,8 +367,8 @@ Results
 -------
 
 The figures below are from one run of ``make model`` on a shared machine.
-Every run gave its expected result. The whole target took 8 min 20 s on one
-core, of which the 22 verifiers ran for about 330 s and the rest went to
+Every run gave its expected result. The whole target took 9 min 22 s on one
+core, of which the 22 verifiers ran for about 350 s and the rest went to
 generating and compiling them. States are
 the verifier's own count, and seconds are the wall time of the verifier
 alone. For a counterexample run the states are those explored until the
@@ -387,52 +387,52 @@ requires.
    * - msg
      - all on
      - 2,328,467
-     - 104.3
+     - 103.3
      - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 20.7
+     - 21.0
      - no property violated
    * - pipe_2way
      - all on
      - 466,061
-     - 26.9
+     - 29.1
      - no property violated
    * - pipe_1way
      - all on
      - 232,195
-     - 14.0
+     - 14.9
      - no property violated
    * - pipe_2way_hold1
      - all on
      - 456,811
-     - 27.6
+     - 30.9
      - no property violated
    * - pipe_1way_lookup_first
      - all on
      - 229,623
-     - 14.2
+     - 14.5
      - no property violated
    * - pipe_2way_victim_last
      - all on
      - 468,653
-     - 33.1
+     - 38.1
      - no property violated
    * - pipe_1way_victim_last
      - all on
      - 235,445
-     - 15.3
+     - 24.0
      - no property violated
    * - mc1_wb_discard
      - ``FIX_WB_DISCARD`` off
      - 474,811
-     - 7.2
+     - 7.9
      - latest value kept at quiescence
    * - mc2_wb_ack_hold
      - ``FIX_WB_ACK_HOLD`` off
      - 1,992,092
-     - 38.0
+     - 39.0
      - deadlock
    * - mc3_req_order
      - ``FIX_REQ_ORDER`` off
@@ -452,47 +452,47 @@ requires.
    * - mc6_seq_bypass
      - ``FIX_SEQ_BYPASS`` off
      - 80,343
-     - 2.1
+     - 3.0
      - sequence executed twice
    * - mc7_same_cycle_pin
      - ``FIX_SAME_CYCLE_PIN`` off
      - 88,199
-     - 2.5
+     - 3.5
      - write to a way not held Unique
    * - mc8_forward
      - ``FIX_FORWARD`` off
      - 60,122
-     - 1.6
+     - 2.4
      - write differs from the serial replay
    * - mc9_pipe_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
      - 13,189
-     - 0.3
+     - 0.5
      - fill into a way reserved for another line
    * - mc10_snoop_pin
      - ``FIX_SNOOP_PIN`` off
      - 49,557
-     - 1.2
+     - 1.7
      - read-out of a line not held
    * - mc11_miss_skip
      - ``FIX_MISS_SKIP_BLOCKED`` off
      - 202,337
-     - 13.5
+     - 15.1
      - liveness property
    * - mc12_hold_count_late
      - all on, ``HOLD_DELAY = 2``
      - 26,947
-     - 0.8
+     - 0.7
      - more operations after the snoop than the hold count
    * - victim_last_snoop_retry
      - ``FIX_SNOOP_RETRY`` off
      - 61,009
-     - 1.7
+     - 1.9
      - read-out of a line not held
    * - victim_last_lookup_retry
      - ``FIX_LOOKUP_RETRY`` off
      - 91,808
-     - 2.7
+     - 2.5
      - write to a way not held Unique
 
 The pipeline runs use the earlier RTL's tag-stage order, except
