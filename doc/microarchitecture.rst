@@ -249,9 +249,10 @@ reports the cycle view (a miss, or the line's own REACQ way) rather than the
 new PEND way. The tracker's CAM finds the miss's chain then, so the request
 joins that chain and does not read ``ca_lk_*``.
 
-Each pair of this order is one that the pipeline model runs: snoop before
-lookup and victim in its default runs, lookup before victim in
-``pipe_1way_lookup_first``. The model has no run of the three in this order.
+The pipeline model runs this order, with the registered victim candidate
+and both retry rules, in ``pipe_1way_victim_last`` and
+``pipe_2way_victim_last`` (see the model-checking note for what those runs
+leave out).
 
 A hit without allocation does not block the pick, because the lookups of
 requests answered RETRY could otherwise hold back a miss for as long as the
