@@ -270,6 +270,16 @@ by side on one model. They are part of CI.
    * - ``top_progress``
      - default
      - directed progress cases against the response bound
+   * - ``top_credit_sync``
+     - default
+     - ``s_req`` SYNC flits with a count ahead or behind after two flips in one
+       parity slice, and a SYNC read as an ADD, with the mesh's credit count
+       checked every cycle
+   * - ``top_tagstage``
+     - default
+     - snoops, allocating hits and yield read-outs swept across the cycle of a
+       victim pick on the same way, and across the last issues of a short
+       chain while another line of the set waits
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
