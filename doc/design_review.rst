@@ -8,11 +8,10 @@ the link and home-node protocol, added the SR rows. A third review, of the
 split tag stage and the tracker pipeline, added the TR rows.
 
 The last column of every table names the test (bench::test) or the run that
-covers the finding. For the rows up to RT7 we ran the named tests with
-``dv/run_tests.py --test`` and the coh_bmc task with sby on an earlier
-revision, and the result of each is given beside it. The tests and proofs
-named for TR1, TR2 and RT8 to RT13 are marked "(result pending)" until the
-run of this revision reports them.
+covers the finding. The results of TR1, TR2 and RT8 to RT13 are from the
+``.ci/run`` of the revision that adds them (``make test`` and ``make
+formal``). The older results are from the runs named when each row was
+added.
 
 Plan review
 -----------
@@ -67,7 +66,7 @@ Plan review
      - set-pressure yield under the snoop hold rule, way to the oldest
        waiter
      - ``top_cases::test_dr5_five_hot_lines_one_set`` (pass), ``top_hold::test_dr5_yield_under_snoops`` (pass),
-       ``top_progress::test_set_pressure_several_sets`` (result pending)
+       ``top_progress::test_set_pressure_several_sets`` (pass)
    * - DR6
      - Sixteen misses to a fully pinned set take every miss buffer before a
        victim, and the pinned chains then cannot re-acquire after snoops.
@@ -333,7 +332,7 @@ and the others are new.
      - ``top_starve::test_held_snoops_beside_bank_stream`` (pass),
        ``top_cases::test_dr11_stream_with_bank_conflicts`` (pass, 0.941 per
        cycle), ``a_blocked_head_issues`` in every top-level bench,
-       ``top_progress::test_integer_head_on_fadd_bank`` (result pending)
+       ``top_progress::test_integer_head_on_fadd_bank`` (pass)
    * - RT4
      - The home node snoops each of four hot lines of a set one cycle after
        every GRANT. Each way cycles through the hold, the read-out and the
@@ -349,7 +348,7 @@ and the others are new.
        ``rfa_cache::snoop_frees_way_for_waiting_chain`` (pass),
        ``a_way_wait_bounded`` in every top-level bench,
        ``top_progress::test_reacquire_after_snoop_older_head_waiting``
-       (result pending)
+       (pass)
    * - RT5
      - An FADD issued one cycle ahead of a MON_ARM on the other granule of
        its line writes in the cycle after the arm lands, so its write event
@@ -394,7 +393,7 @@ and the others are new.
        the ports of ``rfa_top``, because the tag stage never offers a PEND,
        HELD or SNOOPED way as a victim.
      - ``make formal`` tasks coh_bmc (depth 50) and coh_bmc4 (depth 70)
-       without the assumption (result pending), a copy with the old fill wait
+       without the assumption (pass), a copy with the old fill wait
        fails ``a_hold_answered``, ``a_no_fill_while_held`` in every top-level
        bench
    * - RT9
@@ -408,7 +407,7 @@ and the others are new.
        through the ports of ``rfa_top``, because rfa_cache_pseudo returns one
        line to the destination of each read-out it takes.
      - ``make formal`` tasks coh_bmc and coh_bmc4 with
-       ``a_line_after_readout`` (result pending), a copy with the old line
+       ``a_line_after_readout`` (pass), a copy with the old line
        return fails it, ``a_rdo_data_due`` and ``a_rdo_snoop_dest`` in every
        top-level bench
    * - RT10
@@ -421,12 +420,11 @@ and the others are new.
        registered victim candidate of its set. The tracker proof and its
        simulation twin now allow no overlap of two chains on one way.
      - ``rfa_cache::yield_way_waits_for_lost`` and
-       ``rfa_cache::chain_end_after_yield_read`` (result pending, both fail
+       ``rfa_cache::chain_end_after_yield_read`` (pass, both fail
        without the fix), ``top_reach::test_quarantine_ways_together``
-       (result pending, trips ``a_freed_way_held_back`` without the fix),
-       ``top_tagstage::test_yield_readout_and_new_miss`` (result pending),
-       ``make formal`` tasks cache_tags_prove and tracker_prove (result
-       pending), ``a_chain_way_unique`` in every top-level bench
+       (pass, trips ``a_freed_way_held_back`` without the fix),
+       ``top_tagstage::test_yield_readout_and_new_miss`` (pass),
+       ``make formal`` tasks cache_tags_prove and tracker_prove (pass), ``a_chain_way_unique`` in every top-level bench
    * - RT11
      - The quarantine scan asks rfa_err to quarantine a way, and in that
        cycle or the next, before ``er_quarantine`` shows it, a miss picks the
@@ -435,9 +433,9 @@ and the others are new.
      - lost capacity, wrong quarantine
      - a way with a quarantine request pending is no victim candidate until
        ``er_quarantine`` shows it
-     - ``rfa_cache::no_victim_while_quarantine_due`` (result pending, fails
+     - ``rfa_cache::no_victim_while_quarantine_due`` (pass, fails
        without the fix), ``make formal`` task cache_tags_prove with
-       ``a_victim_not_quarantine_due`` (result pending). No top-level test
+       ``a_victim_not_quarantine_due`` (pass). No top-level test
        reaches the case. ``top_reach::test_quarantine_ways_together`` and
        ``top_edges::test_quarantine_last_way_refused`` pass without the fix
        with the assertion bound.
@@ -457,7 +455,7 @@ and the others are new.
      - ``top_credit_sync::test_sync_ahead_after_losses``,
        ``test_sync_behind_after_losses``, ``test_sync_ahead_full_buffer``,
        ``test_sync_behind_full_buffer`` and
-       ``test_sync_read_as_request_full_buffer`` (result pending), covers
+       ``test_sync_read_as_request_full_buffer`` (pass), covers
        ``c_withheld`` and ``c_overfill``
    * - RT13
      - ``top_reach::test_random_double_flips`` left out of its operand count
@@ -470,7 +468,7 @@ and the others are new.
      - such a request with an operand flip made while it was in the unit
        and not matched to another request counts toward the upper end of
        the expected UNCORR_COUNT. The lower end is unchanged.
-     - ``top_reach::test_random_double_flips`` (result pending)
+     - ``top_reach::test_random_double_flips`` (pass)
 
 Review of the pipelines
 -----------------------
@@ -513,12 +511,12 @@ All of them were found sound except where TR1 applies.
      - none in the RTL, which never took a HELD way, because a victim
        candidate is only an INV, VALID or REACQ way. The note was wrong and
        now says so. ``a_victim_not_held`` was added to the tag-stage proof.
-     - ``rfa_cache::held_way_not_a_victim`` (result pending, passes on the
+     - ``rfa_cache::held_way_not_a_victim`` (pass, passes on the
        earlier RTL too, which never had the fault), ``make formal`` task
-       cache_tags_prove (result pending),
+       cache_tags_prove (pass),
        ``top_tagstage::test_snoop_at_chain_end_with_waiting_miss`` and
-       ``top_tagstage::test_yield_chain_ends_under_budget`` (result
-       pending). Both top_tagstage tests also pass on the earlier RTL, and
+       ``top_tagstage::test_yield_chain_ends_under_budget`` (pass). Both
+       top_tagstage tests also pass on the earlier RTL, and
        the ports do not show the snoop match, so no run shows that they
        reach the case.
    * - TR2
@@ -532,10 +530,13 @@ All of them were found sound except where TR1 applies.
        and vetoes it when a decision of the same cycle names the way (snoop
        take, allocating hit, scrub start, read-out accept, yield take or
        quarantine). A freed way is offered from the next cycle.
-     - ``make synth SYN_DESIGN=rfa_cache`` (not yet run on this tag stage),
+     - whole-block ``make synth``: no path from ``tr_miss_line`` is among
+       the worst, but the candidate registers end a -993.6 ps path from the
+       cache's fill-done register (listed in the README). ``make synth
+       SYN_DESIGN=rfa_cache`` was not run on this tag stage.
        ``top_tagstage::test_snoop_and_victim_pick_same_way`` and
        ``top_tagstage::test_hit_and_victim_pick_same_way`` for the vetoes
-       (result pending)
+       (pass)
 
 The review left three questions open and reported no fault on them:
 

@@ -311,85 +311,163 @@ Whole block
 
 ``make synth`` keeps the hierarchy of ``rfa_top``, so ABC maps one module at
 a time. Run flattened, or before the tag stage read its own set's ways only,
-the block did not finish within 90 minutes in ABC. The run below took two
-hours on the shared machine. It was made on a revision before the last RTL
-changes (the shared link receiver, the snoop read-out that frees its way, the
-bank hold of the oldest ready head, the RETRY priority in rfa_resp, the
-monitor arm delay and the later tracker pick changes), so it shows where the
-block stands and is not a sign-off figure.
+the block did not finish within 90 minutes in ABC. A run now takes about 50
+to 75 minutes on the shared 8-core machine.
+
+We ran it twice on this round's RTL: once on the revision before the timing
+changes (8d6f52f), and once on the merged timing changes (dba5ef7: registered
+issue limits and bank claim, the miss pick made for both acknowledge values,
+and the tag stage with its registered victim candidates). The revision that
+lands differs from dba5ef7 in one RTL line, the s_hgnt receiver without a
+credit balance, and in checkers and documents.
 
 .. list-table::
    :header-rows: 1
 
    * - unit instance
-     - cells
-     - area
-     - worst setup slack, WC
-     - worst hold slack, BC
+     - cells, 8d6f52f
+     - worst setup slack WC, 8d6f52f
+     - cells, dba5ef7
+     - area, dba5ef7
+     - worst setup slack WC, dba5ef7
+     - worst hold slack BC, dba5ef7
    * - ``rfa_top``
-     - 581,412 and 47 RAM macros
-     - 86,731 um2
-     - -961.1 ps
+     - 579,836 and 47 RAM macros
+     - -1,013.2 ps
+     - 617,674 and 47 RAM macros
+     - 90,649 um2
+     - -1,019.9 ps
      - -1.4 ps
    * - ``u_tracker``
-     - 165,964
-     - 21,223 um2
-     - -961.1 ps
+     - 161,789
+     - -1,013.2 ps
+     - 175,004
+     - 22,462 um2
+     - -1,019.9 ps
      - -1.4 ps
    * - ``u_cache``
-     - 176,521
-     - 29,001 um2
-     - +170.8 ps
-     - +23.8 ps
-   * - ``u_resp``
-     - 81,748
-     - 10,312 um2
-     - +1,345.4 ps
-     - +50.5 ps
+     - 177,652
+     - +262.0 ps
+     - 203,240
+     - 31,518 um2
+     - -993.6 ps
+     - +23.1 ps
    * - ``u_coh``
-     - 55,655
-     - 8,129 um2
-     - +364.2 ps
-     - +36.7 ps
-   * - ``u_dedupe``
-     - 52,145
-     - 10,519 um2
-     - +177.3 ps
+     - 57,249
+     - +339.8 ps
+     - 56,095
+     - 8,211 um2
+     - -255.2 ps
      - +36.7 ps
    * - ``u_ingress``
-     - 17,645
-     - 2,553 um2
-     - +224.1 ps
-     - +43.1 ps
-   * - ``gen_sync.u_sync``
-     - 15,703
-     - 2,920 um2
-     - +1,164.8 ps
-     - +15.0 ps
+     - 17,683
+     - +252.3 ps
+     - 18,135
+     - 2,643 um2
+     - -151.1 ps
+     - +41.8 ps
+   * - ``u_dedupe``
+     - 52,056
+     - +183.2 ps
+     - 51,701
+     - 10,509 um2
+     - +115.6 ps
+     - +36.7 ps
    * - ``u_alu``
-     - 12,212
-     - 1,533 um2
-     - +824.9 ps
-     - +50.0 ps
-   * - ``u_err``
-     - 2,825
-     - 413 um2
-     - +1,598.7 ps
-     - +53.9 ps
+     - 12,367
+     - +884.5 ps
+     - 12,486
+     - 1,556 um2
+     - +881.7 ps
+     - +49.9 ps
+   * - ``gen_sync.u_sync``
+     - 15,115
+     - +1,295.4 ps
+     - 15,077
+     - 2,864 um2
+     - +1,201.3 ps
+     - +14.9 ps
+   * - ``u_resp``
+     - 81,931
+     - +1,380.3 ps
+     - 81,942
+     - 10,334 um2
+     - +1,367.2 ps
+     - +50.5 ps
    * - ``u_regs``
+     - 994
+     - +1,313.1 ps
      - 994
      - 129 um2
      - +1,313.1 ps
      - +45.3 ps
+   * - ``u_err``
+     - 3,000
+     - +1,578.9 ps
+     - 3,000
+     - 423 um2
+     - +1,578.9 ps
+     - +50.4 ps
 
-The worst setup path starts at the fill-done register of the cache's pseudo
-stage, runs through the tag stage's next way state to the set-usable flags,
-then through the tracker's miss pick to the miss line register. The tracker
-timed alone saw the set-usable flags 700 ps into the cycle, and the whole
-block delivers them about 1.7 ns in. Taking the set-usable flags from the
-registered way state, a cycle later, is the change we would try first; it is
-not made. The negative hold slack is the tracker's operand RAM write data
-again, before placement adds hold buffers.
+The slack of a unit is the worst over the register inputs inside it, so a
+path that starts in another unit is charged to the unit it ends in. The
+worst setup path into each unit on dba5ef7, from an OpenSTA report at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit instance
+     - start
+     - end
+   * - ``u_tracker``
+     - ``u_cache/u_pseudo/fill_done_index``
+     - ``u_tracker/u_chain/u_end/tr_chain_end_valid``
+   * - ``u_cache``
+     - ``u_cache/u_pseudo/fill_done_index``
+     - ``u_cache/u_tags/u_victim/cand_line_reg``
+   * - ``u_coh``
+     - ``u_cache/u_pseudo/fill_done_index``
+     - ``u_coh/u_snp/rdo_pend_reg``
+   * - ``u_ingress``
+     - ``u_ingress/head_reg``
+     - ``u_ingress/u_link_rx/g_sync.owed_reg``
+   * - ``u_dedupe``
+     - ``u_ingress/head_reg``
+     - ``u_dedupe/slot_state_reg``
+   * - ``u_resp``
+     - a register of ``u_resp``
+     - ``u_resp/u_link/m_par``
+   * - ``u_alu``
+     - ``u_alu/s9_hi_slot_reg``
+     - ``u_alu/gen_fp.u_fadd/b_small_reg``
+   * - ``gen_sync.u_sync``
+     - ``gen_sync.u_sync/u_mon/last_rid_reg``
+     - ``gen_sync.u_sync/u_link.m_par``
+   * - ``u_err``
+     - ``rst_n``
+     - ``u_err/count_reg``
+   * - ``u_regs``
+     - ``s_apb_paddr``
+     - ``u_regs/write_word_reg``
+
+On 8d6f52f every worst path ran from the fill-done register of the cache's
+pseudo stage through the issue logic, the tag stage and ``ca_miss_ack`` into
+the tracker's miss pick and its miss line register (3,344 ps against 2,330
+ps). The timing changes take the miss pick and the victim pick off that path,
+but not its first half. The fill-done register still decides, through the
+in-flight checks of rfa_cache_issue, which read-out, fill or scrub is
+accepted in the cycle, and that acceptance is a same-cycle update of the tag
+stage's cycle view. From the cycle view the path runs through the snoop
+match and lookup to the registered victim candidates, to the tracker's chain
+end (through the lookup result) and to the read-out requests of rfa_coh. The
+fix we would try next is to apply the pseudo-operation's tag updates from a
+register a cycle later, with the victim pick and the match vetoing the way
+meanwhile, which changes what one cycle decides and needs a review first.
+The new s_req SYNC bound in rfa_link_rx adds a path from the input buffer
+head to the owed count (-151.1 ps).
+
+The negative hold slack is the tracker's operand RAM write data again, before
+placement adds hold buffers.
 
 Layout
 ------

@@ -71,7 +71,7 @@ once (default the number of cores).
 | `make formal` | the SymbiYosys proofs in `formal/` | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
 | `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
-| `make model` | the 18 rumur runs of the two models in `dv/murphi`, about eight minutes on one core. It needs the `rumur` package and a C compiler. | no |
+| `make model` | the 22 rumur runs of the two models in `dv/murphi`, about nine minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`). | no |
 | `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. | no |
 | `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist. | no |
@@ -85,24 +85,26 @@ but does not fail `make test`.
 ## Measured results
 
 Cycle figures are from the cocotb benches on Verilator. `make test` also runs
-the three performance tests of the bench `top_targets`. Figures written as
-`@@FIGURE name@@` are not yet filled in from the run of this revision.
+the three performance tests of the bench `top_targets`. The figures below
+were measured on the revision that lands (`make ci` through `.ci/run`, and
+the three `make perf-*` targets), except where a row says otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 12 cycles | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
-| 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | @@FIGURE fault_seeds@@ | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | @@FIGURE tests_passed@@ | `make test` |
-| line coverage of the RTL units | 90% | @@FIGURE line_coverage@@ | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | @@FIGURE branch_coverage@@ | `make coverage` |
-| SystemVerilog cover properties | every one | @@FIGURE cover_properties@@ | `make coverage` |
-| functional cover points of the test plan | every bin | @@FIGURE functional_bins@@ | `make coverage` |
-| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | @@FIGURE formal_tasks@@ | `make formal` |
-| mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | @@FIGURE mutants_result@@ | `make mutants` |
-| rumur models | pass | 18 runs: 6 pass, and each of the 12 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | @@FIGURE ci_time@@ | `make ci` |
+| 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
+| tests | all pass | 216 of 216 pass, and none is listed as a known failure | `make test` |
+| line coverage of the RTL units | 90% | 99.8% (2,934 of 2,941) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.4% (1,117 of 1,124) | `make coverage` |
+| SystemVerilog cover properties | every one | 53 of 53 | `make coverage` |
+| functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
+| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass (coh_bmc4 in 192 s, tracker_prove 115 s, coh_bmc 64 s, the rest under 10 s) | `make formal` |
+| mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | 33 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| rumur models | pass | 22 runs: 8 pass, and each of the 14 counterexamples is found again with its fix off | `make model` |
+| CI time on the 8-core machine | about 30 minutes | 1,225 s (20 minutes) for `.ci/run` on a clean clone with an empty HOME, 5,776 s of CPU, with a whole-block synthesis and a unit layout on three cores beside it | `make ci` |
+| CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | @@FIGURE ci_2core@@ | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only. A unit run alone gets the shares
@@ -111,7 +113,7 @@ on the block's own ports.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top | @@FIGURE rfa_top_cells@@ | @@FIGURE rfa_top_area@@ | @@FIGURE rfa_top_setup@@ | @@FIGURE rfa_top_hold@@ | `make synth` |
+| rfa_top | 617,674 and 47 RAM macros | 90,649 um2 | -1,019.9 ps | -1.4 ps | `make synth` |
 
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit.
 A layout passes with every net routed, no router DRC violation and no
@@ -119,46 +121,53 @@ negative slack at either corner.
 
 | design | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|
-| @@FIGURE pnr_unit@@ | @@FIGURE pnr_cells@@ | @@FIGURE pnr_area@@ | @@FIGURE pnr_setup@@ | @@FIGURE pnr_hold@@ | `make pnr SYN_DESIGN=<unit>` |
+| rfa_regs (full size) | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
+| rfa_alu (full size) | 11,818 | 1,517 um2 | +226.2 ps, +395.6 ps | +79.4 ps, +29.8 ps | `make pnr SYN_DESIGN=rfa_alu` |
 
 `make netlist-check` on the synthesized `rfa_top` netlist runs the reset check
 from X and a smoke test (ADD to a missing line, ADD as a hit, CAS pass and
-fail, LOAD) in Icarus Verilog. Its result on this revision is
-@@FIGURE netlist_check@@.
+fail, LOAD) in Icarus Verilog. On the netlist of the whole-block run above
+both pass: every control output is known in reset and for 306 cycles after
+it, and the smoke test sees the hit answered in 12 cycles.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone: @@FIGURE ci_run@@.
-- `make model`, on the models as they stand: all 18 runs as expected. The
-  pipeline model has not been run in the tag stage's new decision order.
-- `make synth` of the whole block: @@FIGURE synth_run@@.
-- `make pnr`: @@FIGURE pnr_run@@.
-- `make netlist-check`: @@FIGURE netlist_run@@.
-- Not run for this release: `make synth SYN_DESIGN=rfa_cache` on the new tag
-  stage, and `make pnr` of rfa_cache, which `syn/config.mk` gives no reduced
-  size yet.
+- `.ci/run` on a clean clone: `make lint`, `make elab`, `make test` (216 of 216), `make coverage`, `make formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on eight cores.
+- `make model`: all 22 runs as expected (8 pass, and each of the 14
+  counterexamples is found with its fix off), including the pipeline model
+  in the tag stage's new decision order.
+- `make synth` of the whole block: once on the revision before the timing changes (-1,013.2 ps) and once on the merged timing changes, which differ from the landed RTL only in the s_hgnt receiver's credit balance (-1,019.9 ps, the figure above; `doc/implementation.rst` gives both runs unit by unit).
+- `make pnr`: rfa_regs and rfa_alu pass with the unit budgets. The other eight units were not laid out on this revision.
+- `make netlist-check`: passes on the whole-block netlist (reset check and smoke test).
+- Not run for this release: unit synthesis of rfa_tracker and rfa_cache,
+  and `make pnr` of every unit but rfa_regs and rfa_alu.
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- The whole block has not been shown to meet 425 MHz. `make synth` gives
-  @@FIGURE rfa_top_setup@@ of setup slack at the slow corner. On the revision
-  before the split tag stage, every worst path ran from the cache's fill-done
-  register through the tag stage's victim pick and `ca_miss_ack` into the
-  tracker's miss pick. The worst hold slack (@@FIGURE rfa_top_hold@@) is
-  measured before placement, where the flow has not yet added hold buffers.
-- No unit synthesis of rfa_tracker has been reported for the shipped RTL,
-  with the bank hold and the two-cycle pick. The last unit run, made before
-  the bank hold, met 2.35 ns before placement by a small margin.
-- The victim pick is now a registered candidate per set (design review TR2),
-  but no `make synth SYN_DESIGN=rfa_cache` has been run on the new tag stage.
+- The whole block misses 425 MHz. `make synth` gives -1,019.9 ps of setup
+  slack at the slow corner (about 3.37 ns, 297 MHz, before placement), against
+  -1,013.2 ps before this round's timing changes. The changes took the
+  tracker's miss pick and the victim pick off the worst path, but not its
+  first half: the cache's fill-done register decides, through the in-flight
+  checks of the issue logic, which read-out, fill or scrub is accepted in the
+  cycle, and that acceptance updates the tag stage in the same cycle. From
+  there the path runs through the snoop match and lookup into the registered
+  victim candidates (-993.6 ps), the tracker's chain end (-1,019.9 ps) and the
+  read-out requests of rfa_coh (-255.2 ps). The new s_req SYNC bound adds a
+  path in rfa_ingress (-151.1 ps). The worst hold slack (-1.4 ps) is measured
+  before placement, where the flow has not yet added hold buffers.
+- No unit synthesis of rfa_tracker or rfa_cache was run on this revision, so
+  the unit budgets of `syn/constraint.sdc` have not been tried on them.
+- The victim pick is now a registered candidate per set (design review TR2).
   `tr_miss_line` still reaches `ca_miss_way` through the compare with the
   line's own REACQ way, and `ca_vic_line` through a tag mux on the set and
   the registered way.
-- Layout has passed for @@FIGURE pnr_passed_units@@ only. rfa_cache would
-  be laid out with `NUM_SET` at 8, which `syn/config.mk` does not pass yet.
-- `make ci` took @@FIGURE ci_time@@ against the half-hour aim.
+- Layout has passed for rfa_regs and rfa_alu on this revision only. A
+  layout took 30 to 70 minutes on the shared machine, and the other eight
+  units were not laid out. rfa_cache would be laid out with `NUM_SET` at 8,
+  which `syn/config.mk` does not pass yet.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
   and 4,932 of 9,230 with it. The limit of 68 ways that
@@ -178,10 +187,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - The five tests of `top_tagstage` also pass on the RTL before the tag-stage
   change, and the ports do not show the snoop match, so no run shows that
   the tests of design review TR1 reach the case.
-- The Murphi pipeline model runs the tag-stage decisions in the orders
-  snoop, victim, lookup and lookup, snoop, victim. The RTL now takes the
-  snoop match, then the lookup, then the victim pick, and no model run has
-  that order.
+- The Murphi pipeline model's runs of the tag stage's new order
+  (`pipe_1way_victim_last`, `pipe_2way_victim_last`) leave out the
+  replacement tree, the set-pressure yield, scrub starts, read-out accepts
+  and quarantine requests meeting the victim pick, and at two ways no way
+  holding a line is ever the candidate.
 - An `s_req` SYNC with two flips in one parity slice that make it read as a
   request, while fewer than 8 credits are owed, is executed as a request of
   requester 0 with the SYNC count as its sequence. Parity cannot see it, and
