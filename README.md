@@ -132,15 +132,26 @@ it, and the smoke test sees the hit answered in 12 cycles.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone: `make lint`, `make elab`, `make test` (216 of 216), `make coverage`, `make formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on eight cores.
+- `.ci/run` on a clean clone with an empty HOME, of commit cae9bdf: `make
+  lint`, `make elab`, `make test` (216 of 216), `make coverage`, `make
+  formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on
+  eight cores. The commits after it change documents and the Murphi model,
+  which CI does not run.
+- `make perf-hit-latency`, `make perf-contended-add` and `make
+  perf-distinct-miss` on cae9bdf: 12 cycles, 1.000 and 0.126 per cycle.
 - `make model`: all 22 runs as expected (8 pass, and each of the 14
   counterexamples is found with its fix off), including the pipeline model
   in the tag stage's new decision order.
-- `make synth` of the whole block: once on the revision before the timing changes (-1,013.2 ps) and once on the merged timing changes, which differ from the landed RTL only in the s_hgnt receiver's credit balance (-1,019.9 ps, the figure above; `doc/implementation.rst` gives both runs unit by unit).
-- `make pnr`: rfa_regs and rfa_alu pass with the unit budgets. The other eight units were not laid out on this revision.
-- `make netlist-check`: passes on the whole-block netlist (reset check and smoke test).
+- `make synth` of the whole block: once on the revision before the timing
+  changes (-1,013.2 ps) and once on the merged timing changes (-1,019.9 ps,
+  the figure above), which differ from the landed RTL only in the s_hgnt
+  receiver's credit balance. `doc/implementation.rst` gives both runs unit by
+  unit.
+- `make pnr`: rfa_regs and rfa_alu pass with the unit budgets.
+- `make netlist-check` on the whole-block netlist: the reset check and the
+  smoke test pass.
 - Not run for this release: unit synthesis of rfa_tracker and rfa_cache,
-  and `make pnr` of every unit but rfa_regs and rfa_alu.
+  and `make pnr` of the other eight units.
 
 ## Known issues
 
