@@ -478,6 +478,11 @@ commit 8d6f52f unless a note below says otherwise.
      - +79.4 ps, +29.8 ps
      - pass
 
+No other unit has a finished layout with the unit budgets in this revision
+of the notes: not rfa_dedupe and rfa_resp at their reduced sizes, and not the
+units whose RTL changes in this release. rfa_dedupe has 31,187 cells after
+synthesis at ``NUM_RID`` 32.
+
 The worst setup path of rfa_regs ends at the ``rg_irq_clear`` output, which
 now leaves 1750 ps of the cycle to rfa_err instead of 700 ps. The worst setup
 path of rfa_alu runs between registers, from the S9 forwarding register into
