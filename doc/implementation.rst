@@ -420,7 +420,7 @@ full-size synthesis of the same unit.
    * - rfa_cache
      - 176,521
      - 64 sets
-     - none yet, so laid out at full size or not at all
+     - none yet, so not laid out
    * - rfa_tracker
      - 165,964
      - ``NUM_ENTRY`` 64
