@@ -419,8 +419,8 @@ full-size synthesis of the same unit.
      - parameters in ``make pnr``
    * - rfa_cache
      - 176,521
-     - 64 sets
-     - none yet, so not laid out
+     - ``NUM_SET`` 64
+     - ``NUM_SET`` 8
    * - rfa_tracker
      - 165,964
      - ``NUM_ENTRY`` 64
@@ -439,8 +439,9 @@ full-size synthesis of the same unit.
      - ``NUM_RID`` 32
 
 ``NUM_ENTRY`` of rfa_resp sizes the completion queue, which holds one
-completion per tracker entry and four barrier completions. rfa_cache has no
-size parameter yet.
+completion per tracker entry and four barrier completions. ``NUM_SET`` of
+rfa_cache sets the number of sets, and its submodules take their index widths
+from it.
 
 Results
 ~~~~~~~

@@ -19,6 +19,7 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 # make pnr lays out the units past 40,000 cells at these sizes, with fewer requesters,
 # entries, miss buffers or sets but every pick, CAM, queue and RAM wrapper of the full
 # unit. syn/syn.mk sets SYN_REDUCED for make pnr only, so make synth stays at full size.
+PNR_PARAMS_rfa_cache = NUM_SET 8
 PNR_PARAMS_rfa_dedupe = NUM_RID 32
 PNR_PARAMS_rfa_coh = NUM_MB 4 NUM_SNP_SLOT 2
 PNR_PARAMS_rfa_tracker = NUM_ENTRY 16
