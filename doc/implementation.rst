@@ -231,6 +231,14 @@ hold path fails ``make pnr``, because its minimum delay is missing. Ports with
 no timing path at all (input bits that no register reads, or outputs tied to a
 constant) are counted and printed.
 
+A check that cannot run fails the target. ``pnr_check.tcl`` stops on a
+missing database, constraint file, parasitics file or route log, and on a
+route log without a violation count. ``summary.py`` fails on a missing metrics
+file, a missing metric or corner, a line it cannot parse, and an error line in
+the tool log. On the rfa_regs layout we tried a missing database, a missing
+route log, a route log without a violation count, a missing metrics file, a
+missing metric and a line that does not parse, and each failed.
+
 Synthesis
 ---------
 
