@@ -490,7 +490,10 @@ commit 8d6f52f unless a note below says otherwise.
 No other unit has a finished layout with the unit budgets in this revision
 of the notes: not rfa_dedupe and rfa_resp at their reduced sizes, and not the
 units whose RTL changes in this release. rfa_dedupe has 31,187 cells after
-synthesis at ``NUM_RID`` 32.
+synthesis at ``NUM_RID`` 32. After global routing its repair left -35.2 ps of
+setup slack at WC, on the path from ``dq_commit_new`` through the pool free
+search to the ``dd_pool_idx`` register. That path needs about 530 ps after the
+port, and the budget leaves rfa_dedupe 500 ps of it.
 
 The worst setup path of rfa_regs ends at the ``rg_irq_clear`` output, which
 now leaves 1750 ps of the cycle to rfa_err instead of 700 ps. The worst setup
