@@ -231,6 +231,14 @@ hold path fails ``make pnr``, because its minimum delay is missing. Ports with
 no timing path at all (input bits that no register reads, or outputs tied to a
 constant) are counted and printed.
 
+A check that cannot run fails the target. ``pnr_check.tcl`` stops on a
+missing database, constraint file, parasitics file or route log, and on a
+route log without a violation count. ``summary.py`` fails on a missing metrics
+file, a missing metric or corner, a line it cannot parse, and an error line in
+the tool log. On the rfa_regs layout we tried a missing database, a missing
+route log, a route log without a violation count, a missing metrics file, a
+missing metric and a line that does not parse, and each failed.
+
 Synthesis
 ---------
 
@@ -497,8 +505,8 @@ full-size synthesis of the same unit.
      - parameters in ``make pnr``
    * - rfa_cache
      - 176,521
-     - 64 sets
-     - none yet, so laid out at full size or not at all
+     - ``NUM_SET`` 64
+     - ``NUM_SET`` 8
    * - rfa_tracker
      - 165,964
      - ``NUM_ENTRY`` 64
@@ -517,8 +525,9 @@ full-size synthesis of the same unit.
      - ``NUM_RID`` 32
 
 ``NUM_ENTRY`` of rfa_resp sizes the completion queue, which holds one
-completion per tracker entry and four barrier completions. rfa_cache has no
-size parameter yet.
+completion per tracker entry and four barrier completions. ``NUM_SET`` of
+rfa_cache sets the number of sets, and its submodules take their index widths
+from it.
 
 Results
 ~~~~~~~
@@ -555,6 +564,14 @@ commit 8d6f52f unless a note below says otherwise.
      - +226.2 ps, +395.6 ps
      - +79.4 ps, +29.8 ps
      - pass
+
+No other unit has a finished layout with the unit budgets in this revision
+of the notes: not rfa_dedupe and rfa_resp at their reduced sizes, and not the
+units whose RTL changes in this release. rfa_dedupe has 31,187 cells after
+synthesis at ``NUM_RID`` 32. After global routing its repair left -35.2 ps of
+setup slack at WC, on the path from ``dq_commit_new`` through the pool free
+search to the ``dd_pool_idx`` register. That path needs about 530 ps after the
+port, and the budget leaves rfa_dedupe 500 ps of it.
 
 The worst setup path of rfa_regs ends at the ``rg_irq_clear`` output, which
 now leaves 1750 ps of the cycle to rfa_err instead of 700 ps. The worst setup
