@@ -177,8 +177,12 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the registered way.
 - Layout has passed for rfa_regs and rfa_alu on this revision only. A
   layout took 30 to 70 minutes on the shared machine, and the other eight
-  units were not laid out. rfa_cache would be laid out with `NUM_SET` at 8,
-  which `syn/config.mk` does not pass yet.
+  units were not finished. rfa_dedupe at 32 requesters was still in
+  detailed routing when this revision was made, with -35.2 ps of setup slack
+  at the slow corner after global routing (`dq_commit_new` through the pool
+  free search to `dd_pool_idx`, about 530 ps after the port against the 500
+  ps its budget leaves). `syn/config.mk` now passes `NUM_SET` 8 for
+  rfa_cache, which has not been laid out.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
   and 4,932 of 9,230 with it. The limit of 68 ways that
