@@ -135,8 +135,9 @@ it, and the smoke test sees the hit answered in 12 cycles.
 - `.ci/run` on a clean clone with an empty HOME, of commit cae9bdf: `make
   lint`, `make elab`, `make test` (216 of 216), `make coverage`, `make
   formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on
-  eight cores. The commits after it change documents and the Murphi model,
-  which CI does not run.
+  eight cores. The commits after it change documents, the Murphi model and
+  the reduced layout size of rfa_cache in `syn/config.mk`, none of which CI
+  reads.
 - `make perf-hit-latency`, `make perf-contended-add` and `make
   perf-distinct-miss` on cae9bdf: 12 cycles, 1.000 and 0.126 per cycle.
 - `make model`: all 22 runs as expected (8 pass, and each of the 14
