@@ -104,7 +104,7 @@ the three `make perf-*` targets), except where a row says otherwise.
 | mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | 33 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | rumur models | pass | 22 runs: 8 pass, and each of the 14 counterexamples is found again with its fix off | `make model` |
 | CI time on the 8-core machine | about 30 minutes | 1,225 s (20 minutes) for `.ci/run` on a clean clone with an empty HOME, 5,776 s of CPU, with a whole-block synthesis and a unit layout on three cores beside it | `make ci` |
-| CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | @@FIGURE ci_2core@@ | `make ci` |
+| CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | 2,714 s (45 minutes) for `.ci/run` of cae9bdf on a clean clone with an empty HOME, 5,361 s of CPU, passing; the two cores were shared with a unit layout for most of the run | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only. A unit run alone gets the shares
@@ -170,6 +170,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   read-out requests of rfa_coh (-255.2 ps). The new s_req SYNC bound adds a
   path in rfa_ingress (-151.1 ps). The worst hold slack (-1.4 ps) is measured
   before placement, where the flow has not yet added hold buffers.
+- The flow reads ABC's delay target from the constraint file by a pattern
+  that `syn/constraint.sdc` does not match, so every synthesis so far mapped
+  without a delay target. Giving ABC the 2,350 ps period is the first thing
+  to try on the timing, and it will change every synthesis figure.
 - No unit synthesis of rfa_tracker or rfa_cache was run on this revision, so
   the unit budgets of `syn/constraint.sdc` have not been tried on them.
 - The victim pick is now a registered candidate per set (design review TR2).
@@ -183,7 +187,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   at the slow corner after global routing (`dq_commit_new` through the pool
   free search to `dd_pool_idx`, about 530 ps after the port against the 500
   ps its budget leaves). `syn/config.mk` now passes `NUM_SET` 8 for
-  rfa_cache, which has not been laid out.
+  rfa_cache, which has not been laid out. The minimum port delays are now
+  measured from a register on the clock tree, which removed the hold
+  violations that clock tree synthesis found on rfa_regs, but rfa_coh, whose
+  layout failed on them, has not been laid out again.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
   and 4,932 of 9,230 with it. The limit of 68 ways that
