@@ -113,7 +113,7 @@ on the block's own ports.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top | 617,674 and 47 RAM macros | 90,649 um2 | -1,019.9 ps | -1.4 ps | `make synth` |
+| rfa_top (dba5ef7, one RTL line before the landed revision) | 617,674 and 47 RAM macros | 90,649 um2 | -1,019.9 ps | -1.4 ps | `make synth` |
 
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit.
 A layout passes with every net routed, no router DRC violation and no
