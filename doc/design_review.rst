@@ -474,8 +474,9 @@ Review of the pipelines
 -----------------------
 
 The split tag stage, which takes the snoop match, the lookup and the victim
-pick side by side from one cycle view, and the two-cycle tracker pick with
-registered issue limits were reviewed from their notes. The reviewer had no
+pick side by side from one cycle view, and the tracker pipeline with
+registered issue limits and bank claim and a miss pick made for both
+acknowledge values were reviewed from their notes. The reviewer had no
 part in either change and read no RTL, only the requirements, the interface
 specification, the microarchitecture and implementation notes and the tables
 above. The cases worked through were:
@@ -489,7 +490,8 @@ above. The cases worked through were:
 - the stale cycles of the split picks, against DR1,
 - the hit latency, contended ADD and distinct-miss budgets.
 
-All of them were found sound except where TR1 applies.
+All of them were found sound except where TR1 applies. TR2 is a timing
+finding.
 
 .. list-table::
    :header-rows: 1
