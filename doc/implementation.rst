@@ -197,8 +197,8 @@ the constraint file:
 The list was taken from the RTL of commit 8d6f52f: an output port counts as
 combinational when Yosys finds logic between it and the unit's registers. The
 issue limits (``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``) and the claim
-(``tr_claim_*``) were combinational there. They leave registers in the
-two-cycle tracker pick that replaces it, and take the default. The shares grow
+(``tr_claim_*``) were combinational there. In the tracker pipeline
+that replaces it they leave registers, and take the default. The shares grow
 along a path so that the shares on a path across several units add up to the
 period. On the duplicate check, for example, ``dq_rid`` leaves the ingress
 register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,
