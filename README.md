@@ -103,7 +103,7 @@ the three `make perf-*` targets), except where a row says otherwise.
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass (coh_bmc4 in 192 s, tracker_prove 115 s, coh_bmc 64 s, the rest under 10 s) | `make formal` |
 | mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | 33 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | rumur models | pass | 22 runs: 8 pass, and each of the 14 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | 1,225 s (20 minutes) for `.ci/run` on a clean clone with an empty HOME, 5,776 s of CPU, with a whole-block synthesis and a unit layout on three cores beside it | `make ci` |
+| CI time on the 8-core machine | about 30 minutes | 975 s (16 minutes) for `.ci/run` of f7307a6 on a clean clone with an empty HOME and no other heavy job on the machine, and 1,225 s for cae9bdf with a whole-block synthesis and a unit layout beside it | `make ci` |
 | CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | 2,714 s (45 minutes) for `.ci/run` of cae9bdf on a clean clone with an empty HOME, 5,361 s of CPU, passing; the two cores were shared with a unit layout for most of the run | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
@@ -137,7 +137,8 @@ it, and the smoke test sees the hit answered in 12 cycles.
   formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on
   eight cores. The commits after it change documents, the Murphi model and
   the reduced layout size of rfa_cache in `syn/config.mk`, none of which CI
-  reads.
+  reads, and `.ci/run` of f7307a6 passed again in 975 s. Later commits
+  change documents only.
 - `make perf-hit-latency`, `make perf-contended-add` and `make
   perf-distinct-miss` on cae9bdf: 12 cycles, 1.000 and 0.126 per cycle.
 - `make model`: all 22 runs as expected (8 pass, and each of the 14
