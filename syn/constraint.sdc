@@ -1,7 +1,9 @@
 # CLOCK
-# 425 MHz, in the picoseconds of the ASAP7 libraries.
-set clock_period 2350
-create_clock -name clk -period $clock_period [get_ports clk]
+# 425 MHz, in the picoseconds of the ASAP7 libraries. The variable is named clk_period
+# because the flow takes ABC's delay target from a line of exactly this form. Under any
+# other name ABC maps with no delay target.
+set clk_period 2350
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # REFERENCE REGISTER
 # Port delays are measured from the clock pin of one register of the block, not from the clk
@@ -174,7 +176,7 @@ foreach group [array names input_groups] {
 
 # OUTPUT DELAYS
 foreach group [array names output_groups] {
-  set delay [expr {$group eq "link" ? $link_delay : $clock_period - $group}]
+  set delay [expr {$group eq "link" ? $link_delay : $clk_period - $group}]
   set_output_delay -max $delay -clock clk {*}$reference_args $output_groups($group)
   set_output_delay -min $link_output_min -clock clk {*}$reference_args $output_groups($group)
 }
