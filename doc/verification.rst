@@ -280,6 +280,11 @@ by side on one model. They are part of CI.
      - snoops, allocating hits and yield read-outs swept across the cycle of a
        victim pick on the same way, and across the last issues of a short
        chain while another line of the set waits
+   * - ``top_pipeline``
+     - default
+     - requests, copies, acks, snoops and misses placed one to a few cycles
+       apart on one line, one set or one resource, where a decision taken a
+       cycle late would change what the ports show
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
@@ -713,6 +718,108 @@ line, was still unanswered. The FADD test does not show at the ports that an
 integer head waited behind the bank hold. No run came near the bound, so the
 tests do not show that the bound holds for these cases.
 
+Bench top_pipeline
+~~~~~~~~~~~~~~~~~~
+
+This bench drives from the ports the cases in which a request decided one
+cycle later, or a tag-state update seen one cycle late, would change an
+outcome. Every flit and snoop is placed at a fixed cycle, and a case fails
+when one did not leave in its planned cycle, so the offsets named below are
+those seen on ``s_req`` and ``s_snp``. The misses of a trial have a home
+latency of 24 cycles. Each trial works on lines that no earlier trial has
+touched, so the home image is the value of the line when the trial starts,
+and each response is compared at once with the serial execution of the
+trial's requests in arrival order. The end checks then run as in every other
+bench.
+
+A test runs all its cases and logs one line per case, starting with
+``PIPELINE`` and naming the case, then fails with the names of the failed
+cases. A failure of one of the environment's own checks (a response that
+differs from an earlier one, a response that no copy asked for) stops the
+test and names the case it came from.
+
+.. list-table:: Tests of top_pipeline
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - test_same_line_different_requesters
+     - two requests to one line from two requesters 1 to 4 cycles apart (one
+       word, a CAS whose compare value holds only in arrival order, SWAP then
+       LOAD, both halves of a granule, two granules) and five runs of three or
+       four, on a held line and on a missing one, which must be acquired once
+   * - test_copy_behind_original
+     - copies 1 to 4 cycles behind the original and a copy behind a copy, one
+       with another requester's request between original and copy, one for a
+       sequence above base
+   * - test_ack_covers_previous_sequence
+     - sequence 1 with ack 1 sent 1 to 4 cycles after sequence 0, while 0 is
+       in flight (PROT_ERR_COUNT rises by one and 0 still replays), or while a
+       copy of the DONE sequence 0 is replayed, by a request or an ACK flit,
+       also with the replay held for want of ``m_rsp`` credits while
+       sequence 1 is captured
+   * - test_admission_tracker_full
+     - 61 entries wait for two grants that the home node holds for 700
+       cycles, then a burst of ten flits takes the last three entries and is
+       answered RETRY after them, except a copy (merged), a bad opcode
+       (PROTOCOL_ERROR) and BAR_QUERY (admitted, it takes no entry), and a
+       second burst finds the tracker full
+   * - test_admission_pool_reserve
+     - 190 DONE sequences leave 66 entries free. A request above base must be
+       admitted with 65 free and refused with 64. The same holds 1 to 4 cycles
+       after an ACK that makes a refused sequence base or frees the 65th
+       entry, and for a flit whose own ack does it.
+   * - test_admission_pool_full
+     - 254 DONE sequences, then the last two entries taken back to back, and a
+       base request right after an ACK, or with its own ack, that frees one
+       entry of the full pool
+   * - test_snoop_offsets_around_request
+     - a snoop of a held line from 3 cycles before to 15 cycles after an ADD,
+       a CAS and a chain of four, a snoop 0 to 15 cycles after the GRANT of a
+       missing line with two ADDs queued, and the snoop generator on two hot
+       lines
+   * - test_set_pressure_and_miss_bursts
+     - 6 and 20 misses to distinct sets in consecutive cycles, 6 to a full
+       set, 8 to one set with repeated lines, misses and hits alternating in a
+       full set, each new line acquired once, and five hot lines in one set
+       with ten misses to new lines of the set sent 1 to 7 cycles after a
+       WRITEBACK or an ACQUIRE_UNIQUE of a hot line
+   * - test_chain_end_meets_new_request
+     - a chain of one, three or five operations on a held line, or of three on
+       a missing one, and a request from another requester 4 cycles before to
+       4 cycles after the last response of the chain (14 before for one
+       chain), placed from a calibration trial of the same chain
+
+The specification leaves some outcomes free, and the bench checks only what it
+fixes:
+
+* A copy on a held line two or more cycles behind its original may find the
+  response captured already, so one or two identical responses are accepted.
+  A copy one cycle behind, and every copy of a miss, must get no response of
+  its own.
+* The pool tests keep a model of the windows and the pool that handles each
+  flit in arrival order and gives each flit's outcome. Where the unit differs,
+  the model takes the unit's outcome, so the next case starts from the pool as
+  the unit left it.
+* A snoop must return the line after a prefix of the serial order that holds
+  every operation answered before the snoop was sent and none that arrived
+  after the answer. The hold count inside that range is free at the ports.
+  The bench logs the prefix found at each offset, so runs before and after a
+  pipeline change can be compared. On the RTL of this landing a snoop sent in
+  the same cycle as a request returned the line with that request executed.
+* When an entry frees relative to its response is not specified, so the
+  tracker tests count free entries only while none can free.
+
+test_admission_pool_full fails on the RTL of this landing and is listed in
+``dv/known_failures.txt``. With no pool entry free, a request whose own ack
+frees an entry is answered RETRY, and so is a base request that arrives one
+cycle after an ACK flit that frees one, while the request after it takes the
+entry. The specification applies the ack of a flit before its admission and
+handles flits in arrival order, so both must be admitted. The other cases of
+that test pass, and so do the other eight tests. The bench takes about 80 s
+on one core.
+
 Cover points
 ------------
 
@@ -902,6 +1009,12 @@ Not covered yet
 * Flips that pile up in one row between rewrites (three or more) are beyond
   what SECDED can correct or detect, so the fault tests put at most one flip
   pending in a row at a time. Stacked flips are out of scope.
+* The bench ``top_pipeline`` sees no internal cycle, so it does not show that
+  each one-cycle window of the request and tag stages is hit. Its offsets
+  are taken at the ports, from a calibrated chain end, a GRANT or a
+  WRITEBACK.
+* The tracker limit is not combined with the pool limits, and no barrier
+  operation is sent at a pool limit.
 * The rumur counterexamples are replayed by the bench ``top_model_cases``
   (``dv/tests/top/test_top_model_cases.py``), which is not listed in the
   table above.

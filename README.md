@@ -232,7 +232,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
 - When the pool is completely empty, admission resumes one cycle after
-  entries are freed, so a request in that cycle gets RETRY.
+  entries are freed, so a request in that cycle gets RETRY, and so does a
+  request whose own ack frees an entry. The specification admits both.
+  `top_pipeline::test_admission_pool_full` fails on it.
 - `rtl/rfa_cache.v` (754 lines) is past the 600-line guide. Some header
   parameters of the cache and tracker units still repeat defaults
   (way-state, snoop-kind, read-kind and pseudo-kind widths, the event and
