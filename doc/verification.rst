@@ -748,7 +748,9 @@ test and names the case it came from.
      - two requests to one line from two requesters 1 to 4 cycles apart (one
        word, a CAS whose compare value holds only in arrival order, SWAP then
        LOAD, both halves of a granule, two granules) and five runs of three or
-       four, on a held line and on a missing one, which must be acquired once
+       four, on a held line and on a missing one, which must be acquired once,
+       and a CAS on a missing line sent from 4 cycles before to 12 cycles after
+       the GRANT of the ADD whose miss it follows
    * - test_copy_behind_original
      - copies 1 to 4 cycles behind the original and a copy behind a copy, one
        with another requester's request between original and copy, one for a

@@ -346,14 +346,36 @@ async def same_line_trial(env, report, lines, label, offsets, ops, miss):
     await trial.settle()
     errors = trial.timing_errors() + placement_errors(trial, addr, miss)
     errors += serial_errors(image, trial.requests())
-    report.case(label, errors)
+    granted = next((cycle for cycle, line in env.home.grant_log
+                    if line == line_of(addr) and cycle >= trial.base), None)
+    note = ""
+    if miss and granted is not None:
+        note = f"last request at {arrival(trial.requests()[-1]) - granted:+d} from the GRANT"
+    report.case(label, errors, note)
+    return granted - trial.base if granted is not None else None
+
+
+FILL_OFFSETS = range(-4, 13)
+FILL_PAIR = [(D.OP_ADD, D.SIZE_64, 0, 21), (D.OP_CAS, D.SIZE_64, 0, CURRENT)]
+
+
+async def fill_sweep(env, report, lines):
+    """A second request to a missing line placed from 4 cycles before to 12 cycles after
+    the GRANT of the first one's miss, so it meets the fill and the first issue."""
+    label = "miss, GRANT calibration"
+    granted = await same_line_trial(env, report, lines, label, (0,), FILL_PAIR[:1], True)
+    require(granted is not None, "the calibration miss was never granted")
+    for offset in FILL_OFFSETS:
+        label = f"miss, ADD then CAS at {offset:+d} from the GRANT"
+        await report.guard(label, same_line_trial(env, report, lines, label,
+                                                  (0, granted + offset), FILL_PAIR, True))
 
 
 @cocotb.test()
 async def test_same_line_different_requesters(dut):
     """Two requests to one line from different requesters 1 to 4 cycles apart, and runs of
-    three and four, on a held line and on a missing one. Each must take effect in arrival
-    order."""
+    three and four, on a held line and on a missing one, and a second request swept across
+    the GRANT of the first one's miss. Each must take effect in arrival order."""
     env = await start(dut, 201)
     report = Report(env, "same line")
     lines = Lines(range(0, 32))
@@ -368,6 +390,7 @@ async def test_same_line_different_requesters(dut):
             label = f"{where}, run {name}"
             await report.guard(label, same_line_trial(env, report, lines, label, offsets, ops,
                                                       miss))
+    await report.guard("fill sweep", fill_sweep(env, report, lines))
     await report.finish()
     report.close()
 
