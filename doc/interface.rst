@@ -1122,8 +1122,11 @@ A snoop is answered according to what it matches when it arrives:
    * - a resident line with queued work
      - the snoop hold, below
 
-A snoop and a request that meet one line in the same cycle are taken snoop
-first. A request that arrives while its line is being read out for a snoop
+The ports do not fix the order of a snoop and a request for one line that
+arrive within a few cycles of each other, because each reaches the tag stage
+after its own pipeline. The snoop answer holds the line as it stands after
+some prefix of the serial order of the line's requests, and the snoop hold
+bounds how much queued work that prefix can take in. A request that arrives while its line is being read out for a snoop
 (or a yield) is queued behind the read-out and the line is acquired again for
 it. A way that is held or read out for a snoop is never taken as a victim,
 so a line answered to a snoop from the cache is never written back
