@@ -15,7 +15,9 @@ TESTS = {
     "test_top_smoke": ROOT / "dv" / "tests" / "top",
 }
 
-CONTROL = re.compile(r"(_valid|_credit|_ready|_err)$")
+# Single-bit outputs checked in a unit run. rfa_err has no valid or ready output, so the
+# interrupt is its control output.
+CONTROL = re.compile(r"(_valid|_credit|_ready|_err)$|^irq$")
 
 
 def cell_models(flow_home):
