@@ -258,9 +258,20 @@ A path that leaves one unit and enters another is therefore timed exactly
 only in the whole-block run.
 
 The flow reads the clock period for ABC from a ``set clk_period`` line or a
-literal ``-period`` value of the constraint file. Ours names the period
-``clock_period``, so ABC maps without a delay target in every run below. We
-have left this as it is, so that the runs stay comparable.
+literal ``-period`` value of the constraint file. The constraint file now
+names its period ``clk_period``, so ABC maps with a delay target of 2350 ps
+(``Setting clock period to 2350`` in the synthesis log). Every run before
+that change, including the unit runs and the earlier whole-block runs
+below, was mapped without a delay target.
+
+With the delay target, ``make synth`` of the whole block on the RTL before
+the timing redesign (commit af0a807, the landed RTL of the earlier round
+with the renamed period) gives 617,302 cells and 47 RAM macros, 90,611 um2,
+and -1,046.7 ps of setup slack at WC, against -1,019.9 ps without it. The
+worst path is the same, from ``u_cache/u_pseudo/fill_done_index`` to
+``u_tracker/u_chain/u_end/tr_chain_end_valid``, so the delay target does not
+change what limits the clock. We take this run as the starting point of the
+redesign.
 
 The unit runs below were made before the unit budgets, with 700 ps on every
 port. They were made on the shared 8-core machine with two flow cores and
