@@ -91,9 +91,10 @@ REACQ      line lost with its chain still queued, way kept with its tag
 =========  ===================================================================
 
 A way is pinned while its chain pin, fill pin or scrub pin is set, or while
-it is SNOOPED. The chain pin is set by an allocating lookup that hits the
-way, and cleared by ``tr_chain_end``. A set and a clear in one cycle leave it
-set.
+it is SNOOPED. The chain pin is set at the end of I3 for an allocated request
+whose lookup record hits the way, and cleared by ``tr_chain_end`` in the
+cycle after the chain end arrives. A clear and a set applied in one cycle
+leave it set.
 
 A victim candidate is an INV, VALID or REACQ way that is neither pinned nor
 quarantined. A PEND, HELD or SNOOPED way is never a candidate, whatever its
@@ -101,12 +102,11 @@ pins, so a chain that ends while its way is under a hold leaves the way out
 of the pick until the read-out. An empty way (INV, or REACQ without a chain)
 is taken first, then the least recently used.
 
-Same-set decisions of one cycle take effect in this order, and each later
-one sees the result of the earlier: the pipeline updates (chain ends,
-writes, scrub pins, read-outs, yield takes and, last, fill completion), the
-snoop match, the request lookup and the victim pick. The tag-stage pipeline
-below says how this order is kept without the three decisions reading each
-other.
+Changes to one way take effect in this order within a cycle: the update
+records registered in the cycle before (chain ends, writes, scrub pins,
+read-outs, yield takes and, last, fill completion), then the snoop match, the
+lookup pin and the victim pick. The tag-stage pipeline below says what each
+decision sees.
 
 Cache modules
 -------------
@@ -126,8 +126,9 @@ rfa_cache_port     bank port choice for the S5 read, fill, scrub rewrite and ALU
 rfa_cache_done     write event, completion and event outputs of S10 and S12, the
                    MON_ARM hold
 rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold arm
-rfa_cache_view     pipeline updates of the cycle applied to every way
-rfa_cache_match    snoop match and request lookup, inside the tag stage
+rfa_cache_update   update records of the tag stage, stale chain end drop
+rfa_cache_match    snoop match and its registered result
+rfa_cache_lookup   lookup records of I1 to I3, ``ca_lk_*``
 rfa_cache_victim   victim candidate of each set and the victim pick
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
@@ -165,171 +166,382 @@ The following arrays stay in flops rather than behind the RAM wrappers:
 Tag-stage pipeline
 ~~~~~~~~~~~~~~~~~~
 
-Every tag decision of a cycle is still taken in that cycle (DR2), but no
-decision reads the result of another. In the earlier RTL the snoop match,
-the victim pick and the lookup each brought their set forward through the
-decisions ahead of them, so ``co_snp_line`` reached ``ca_lk_state`` through
-all three. rfa_cache missed its port-to-port budget by 505.6 ps on that path
-(``make synth SYN_DESIGN=rfa_cache``), and we aim for about 235 ps of setup
-margin at full size.
+Every tag decision reads registers and the ports of its own request, and
+the victim pick also reads the snoop match of its cycle. The pipeline updates of a cycle are registered as update
+records at the end of the cycle in which they are produced, and they meet
+the decisions only in the next cycle. The earlier stage applied all nine
+update ports to all 256 ways ahead of the decisions, and the ports were
+themselves decided late in the cycle by the issue logic, so ``make synth``
+found paths from the fill-done register through the read-out acceptance and
+that view into the victim candidate registers (-993 ps) and into the
+tracker's chain end (-1020 ps).
 
-The stage works in three layers:
+Update records
+^^^^^^^^^^^^^^
 
-* Each way applies the pipeline updates of the cycle that name it, in the
-  order given under tag states. We call the result the cycle view. No
-  update port depends on a tag decision of the same cycle, so the cycle
-  view is computed once for every way (rfa_cache_view), before any
-  decision.
-* The snoop match and the request lookup read the four ways of their own
-  set from the cycle view, side by side (rfa_cache_match). The victim pick
-  (rfa_cache_victim) selects the candidate way that each set registered in
-  the previous cycle, by the set of ``tr_miss_line``. Only the search for
-  the miss line's own REACQ way compares tags in the pick cycle.
-* Each way applies the decisions that name it, in the order snoop match,
-  lookup pin, victim pick, to form its next state. From the next state
-  every set chooses its candidate for the following cycle (an empty way
-  first, then the replacement tree) and its ``ca_set_usable`` flag. This
-  layer ends in registers.
-
-Where two decisions, or a decision and an update, name one way, the rules
-below decide which result stands:
+The tag stage (rfa_cache_update) keeps one record per update port, each a
+valid bit, the (set, way) index and the few data bits the update needs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 55 25
+   :widths: 18 42 40
 
-   * - Meeting
-     - Rule
-     - Cost
-   * - snoop match and request lookup
-     - One line sits in at most one way of its set, so they name one way
-       exactly when ``co_snp_line`` equals ``lk_line``. The lookup then folds
-       in the snoop's result, which it computes from its own copy of the
-       way: ``ca_lk_state`` is SNOOPED after an IDLE match, HELD after a
-       CHAIN match, and unchanged otherwise. The pin is applied after the
-       snoop's state write, as before.
-     - none
-   * - snoop match and victim pick
-     - The snoop wins. If an IDLE or CHAIN match names the candidate,
-       ``ca_miss_ack`` stays low and the tracker asks again in the next
-       cycle, when the way is SNOOPED or HELD and no longer a candidate.
-     - one cycle on that miss
-   * - request lookup and victim pick
-     - An allocating hit wins. If it names the candidate and its line is not
-       the miss line, ``ca_miss_ack`` stays low. In the next cycle the way
-       carries the chain pin and the set has chosen another candidate. A hit
-       without allocation pins nothing, and no unit reads its result, so it
-       never blocks a pick.
-     - one cycle on that miss
-   * - scrub start, read-out accept or yield take, and victim pick
-     - The update wins, and ``ca_miss_ack`` stays low for that cycle.
-     - one cycle on that miss
-   * - quarantine request and victim pick
-     - A way is no candidate from the cycle in which the scan asks for it
-       until ``er_quarantine`` shows it, two cycles later, and the quarantine
-       keeps it out from then on.
-     - none, the way is lost to the set either way
-   * - a way freed in cycle C (by a read-out or a chain end) and victim
+   * - record
+     - produced by
+     - effect on the way, applied in this order
+   * - chain end
+     - ``tr_chain_end_*`` (tracker register)
+     - chain pin cleared
+   * - write, write1
+     - S10 or S12 write of an atomic
+     - dirty (status OK), uncorrectable-seen bit
+   * - scrub pin set
+     - scrub chosen by rfa_cache_issue
+     - scrub pin set
+   * - scrub pin clear
+     - S8 scrub rewrite
+     - scrub pin cleared, uncorrectable-seen bit
+   * - read-out accept
+     - read-out chosen by rfa_cache_issue
+     - PEND: read-out-due cleared, otherwise SNOOPED
+   * - read-out read
+     - S5 of a snoop or yield read-out
+     - INV (yield, chain pin cleared) or REACQ/INV by the chain pin
+   * - yield take
+     - ``ca_yld_valid`` with ``co_yld_ready``
+     - HELD, yield bit set
+   * - fill done
+     - second fill beat written
+     - VALID, or HELD after a snoop wait, fill pin cleared
+
+An update produced in cycle t is registered at the end of t. In t+1 the
+next-state logic of the way it names applies it first, in the order of the
+table, and then the decisions of t+1 that name the way, in the order snoop
+match, lookup pin, victim pick. The state registers therefore show an update
+produced in t from t+2 and a decision made in t from t+1. The cache events
+(``ca_ev_*``) are registered from the same update signals, so an event
+reaches the tracker in the cycle its record is applied.
+
+A decision of t+1 reads the state registers of the four ways of its own set
+and compares the registered records with those four ways. We call the result
+the corrected state of the set. Only the next-state logic applies the records
+to all 256 ways, and it ends in registers.
+
+Decisions
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - decision (cycle t)
+     - reads
+     - seen by others
+   * - snoop match
+     - ``co_snp_line``, corrected state of its set, the I3 lookup record
+       with ``lk_alloc``
+     - state from t+1, ``ca_snp_kind``, ``ca_snp_set``, ``ca_snp_way``
+       registers in t+1, hold arm in t+1
+   * - request lookup (I1)
+     - ``lk_line``, tags and corrected state of its set
+     - lookup record, ``ca_lk_*`` registers in I3
+   * - lookup pin (I3)
+     - I3 lookup record, ``lk_alloc``
+     - chain pin from I3+1
+   * - victim pick
+     - ``tr_miss_line``, ``tr_miss_new``, ``co_mb_ok``, registered candidate
+       of the miss set, corrected state of that set (own REACQ way), records,
+       lookup records, snoop match of t
+     - way PEND from t+1, ``ca_miss_*``, ``ca_vic_*``, ``ca_mb_*`` registers
+       in t+1
+   * - candidate and ``ca_set_usable``
+     - next state of t, replacement tree after the touches of t
+     - registers, used in t+1
+   * - yield load and keep
+     - ``tr_press_*``, corrected state of the named set, way or scan way
+     - ``ca_yld_valid`` (decode of registers), ``ca_yld_line`` register
+   * - quarantine scan
+     - corrected state of the scan way, ``er_quarantine``
+     - ``ca_qrt_*`` registers
+
+The way state that rfa_cache_issue and rfa_cache_pseudo read
+(``way_state``, ``way_rdo_due``, ``way_dirty``, ``way_victim_dirty``,
+``way_yield``) is the state registers alone, so they see an update produced
+in t from t+2. Each use only waits a cycle longer for it: a fill waits for
+the read-out-due bit to clear, a read-out of a PEND way for the fill, and a
+scrub for a way to become VALID and unpinned. The scrub can start on a way
+whose yield take is still a record, which is harmless because the yield
+read-out waits for the scrub in flight. ``way_pinned`` also marks the
+registered candidate of a set while ``tr_miss_valid`` names that set, so a
+scrub never starts on the way a victim pick can take in the same cycle.
+
+Same-cycle meetings
+^^^^^^^^^^^^^^^^^^^
+
+An update produced in t is not seen by a decision of t, and it is applied
+after that decision. In the earlier stage it came first. For every update
+and decision that can name one way in one cycle, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - meeting in t
+     - outcome
+     - check
+   * - chain end and snoop match
+     - The match still sees the chain pin, so it reports CHAIN, makes the
+       way HELD and arms the hold in t+1 for a chain that has ended. The end
+       clears the pin in t+1, and the tracker answers the hold as for an
+       empty chain (TR1). Before, the match saw the end and took the way as
+       IDLE.
+     - ``a_hold_arm_way_held``
+   * - chain end and lookup pin in I3
+     - Cannot happen. The chain end of t was picked in t-1, when a request
+       in I3 in t was in I2 and had found the chain in its CAM lookup, and
+       the tracker picks no end for a chain that a request in I1 or I2
+       joins.
+     - ``a_chain_end_not_on_new_pin``
+   * - chain end and victim pick
+     - A chain-pinned way is no candidate. The only chain end for an
+       unpinned way is the stale one after a yield read-out (RT7). It is
+       dropped as before, and a record is applied ahead of the pick anyway.
+     - ``a_victim_not_pinned``
+   * - write and victim pick
+     - Cannot happen. A chain ends only after rfa_resp has freed its last
+       entry, which follows the entry's write, so a written way is chain
+       pinned until after the write record is applied.
+     - ``a_write_not_on_victim``
+   * - scrub start and snoop match
+     - IDLE, the way goes SNOOPED, and the read-out waits for the scrub in
+       flight. Before, the match saw the scrub pin and reported CHAIN.
+     - none needed
+   * - scrub start and victim pick
+     - Prevented. ``way_pinned`` marks the candidate of a set named by
+       ``tr_miss_valid``, so rfa_cache_issue starts no scrub on it.
+     - ``a_scrub_not_on_victim``
+   * - scrub clear and snoop match
+     - The match sees the scrub pin and reports CHAIN with a hold for a way
+       without a chain, as the earlier stage did for a snoop in the cycle a
+       scrub started. The tracker answers it as an empty chain.
+     - none needed
+   * - read-out accept and snoop match
+     - The match finds HELD and reports CHAIN without an arm, as it does one
+       cycle before the accept.
+     - none needed
+   * - read-out read and snoop match
+     - The match finds SNOOPED and reports GONE, which rfa_coh answers as a
+       miss, as it answered MISS before.
+     - none needed
+   * - yield take and snoop match
+     - The match finds VALID with its chain and reports CHAIN. The way goes
+       HELD once, with its yield bit, and only the yield arms the hold: the
+       snoop arm is dropped when the yield takes the same way in the same
+       cycle. rfa_coh gets CHAIN on a way under a yield, as when the snoop
+       came one cycle later.
+     - ``a_one_arm_per_way``
+   * - fill done and snoop match
+     - The match finds PEND, sets the snoop wait and arms the hold. The fill
+       then makes the way HELD.
+     - none needed
+   * - read-out accept, read-out read, yield take or fill done and victim
        pick
-     - The way is offered from C+1, when the registered candidate includes
-       it. For a yield read-out (or a snoop read-out turned into one) this
-       is also the cycle in which the LOST event reaches the tracker, so
-       the old chain drops the way at the same clock edge at which the new
-       chain takes it.
-     - none beyond ``ca_set_usable``, which is registered already
+     - Cannot happen. These name PEND, HELD or SNOOPED ways only, and a
+       candidate is INV, VALID or REACQ in the next state it was chosen
+       from.
+     - ``a_victim_not_held``
 
-Only the order of the lookup and the victim pick differs from the earlier
-RTL, in which the victim pick came first and a lookup that hit the way it
-took in the same cycle missed. The lookup sits in I1 and cannot retry
-without stalling rfa_ingress, which would cost hit latency, and folding the
-pick into the lookup would bring the victim pick's path into ``ca_lk_*``.
-The victim pick can retry, and the hit keeps a line that its chain wants. A
-lookup of the miss line itself in the cycle of its ``ca_miss_ack`` now
-reports the cycle view (a miss, or the line's own REACQ way) rather than the
-new PEND way. The tracker's CAM finds the miss's chain then, so the request
-joins that chain and does not read ``ca_lk_*``.
+Decisions of t+1 then see the records of t. The victim pick vetoes its
+candidate when a scrub pin set, read-out accept or yield take record names
+it, because the candidate was chosen before the record existed. The snoop
+match and the yield checks read the corrected state and need no rule.
 
-The pipeline model runs this order, with the registered victim candidate
-and both retry rules, in ``pipe_1way_victim_last`` and
-``pipe_2way_victim_last`` (see the model-checking note for what those runs
-leave out).
+Lookup record
+^^^^^^^^^^^^^
 
-A hit without allocation does not block the pick, because the lookups of
-requests answered RETRY could otherwise hold back a miss for as long as the
-tracker stays full. ``lk_alloc`` is therefore on the path to
-``ca_miss_ack``, through one AND.
+The lookup moves from one combinational stage to a record kept from I1 to I3
+(rfa_cache_lookup).
 
-The replacement tree takes the lookup's touch and then the victim's touch,
-and the candidate of the next cycle is chosen from the updated tree.
+- I1: ``lk_line`` is compared with the tags of the four ways of its set,
+  counting a way that is not INV in the corrected state. Hit, way and line are
+  registered.
+- I2: the record takes the next state of its way, which holds every record
+  applied in I2 and every decision of I2 (snoop match, victim pick, pins). The
+  hit is dropped when that state is INV, or when the acknowledge made in I1
+  gave the way to another line, because a victim pick in I1 does not look at
+  the lookup. When an acknowledge made in I1 or I2 gives the record's own line
+  a way, the record takes that way. The result is registered as ``ca_lk_hit``,
+  ``ca_lk_way`` and ``ca_lk_state``, with ``ca_lk_set`` from the line.
+- I3: ``ca_lk_*`` are these registers. ``ca_lk_state`` equals the state
+  register of the way at the start of I3. At the end of I3 the chain pin of the
+  way is set when ``lk_alloc`` (an ingress register valid in I3) and
+  ``ca_lk_hit``. The snoop match of I3 counts that way as chain pinned.
+
+What the tracker gets in I3 for its new entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - change
+     - reaches the tracker
+   * - updates produced in I1 or earlier, decisions of I2 or earlier
+     - in ``ca_lk_state``
+   * - fill done or read-out read produced in I2
+     - FILL_DONE or LOST on ``ca_ev_*`` in I3, not in ``ca_lk_state``
+   * - yield take produced in I2
+     - ``ca_hold_valid[1]`` in I3, not in ``ca_lk_state`` (still VALID)
+   * - snoop match of I2
+     - in ``ca_lk_state`` (HELD, SNOOPED, or PEND with the snoop wait), and its
+       arm on ``ca_hold_valid[0]`` in I3 belongs to the same match
+   * - snoop match of I3
+     - arm on ``ca_hold_valid[0]`` in I3+1, after the entry is written, as
+       CHAIN because the pin counts
+   * - own-REACQ victim pick of I3
+     - ``ca_miss_ack`` in I3+1. The request found the missing chain in the
+       CAM, so it does not read ``ca_lk_*``
+   * - updates produced in I3 or later
+     - events and arms from I3+1 on
+
+A victim pick never takes a way named by a hitting I2 record, or by an I3
+record with ``lk_alloc``, unless it is the line's own REACQ way, which keeps
+its line. A hit in I3 without ``lk_alloc`` pins nothing and does not hold back
+a pick. The same holds for a request in I2, whose allocation is not known yet,
+so a stream of hits that are answered RETRY can delay a miss on the same way
+for as long as it lasts. To keep such a stream from holding the pick, the
+candidate chosen at the end of a cycle leaves out the way of the I2 record of
+that cycle when its set has another candidate.
+
+Miss acknowledge
+^^^^^^^^^^^^^^^^
+
+The victim pick acknowledges in cycle t when all of the following hold:
+
+- ``tr_miss_valid``, ``co_mb_ok`` (a register of rfa_coh), and not
+  ``tr_miss_new``, so the line was also presented in t-1 and the registered
+  writeback compare of rfa_coh applies to it,
+- no acknowledge was made in t-1,
+- the line's own REACQ way is found in the corrected state of its set, or the
+  registered candidate of the set is usable, is not quarantined or asked for,
+  is named by no scrub pin set, read-out accept or yield take record, is not
+  taken by the snoop match of t, and is not named by a hitting lookup record
+  as above.
+
+``ca_miss_ack``, ``ca_miss_set``, ``ca_miss_way``, ``ca_vic_valid``,
+``ca_vic_line``, ``ca_mb_alloc`` and ``ca_mb_set``, ``ca_mb_way``,
+``ca_mb_line`` are registered at the end of t, so the tracker and rfa_coh see
+them in t+1 (``ca_mb_alloc`` equals ``ca_miss_ack``). The way is PEND with its
+new tag from t+1. The tracker applies the acknowledge to the chain whose miss
+it presented in t and presents another from t+2. The cache ignores the
+presentation of t+1, because it acknowledged in t. An acknowledge takes at
+least two cycles, and a new line presented after it at least one more, so
+misses are acknowledged at most every three cycles when lines change, far
+above the 0.12 per cycle of the distinct-miss target.
+
+A freed way is offered from the cycle after its record is applied. A yield
+read-out produced in C is applied in C+1, when LOST reaches the tracker, and
+the freed way is picked in C+2 at the earliest and seen by the tracker in C+3,
+two cycles after the old chain dropped it.
 
 What is left between ports:
 
-* ``co_snp_line`` to ``ca_snp_kind`` and ``ca_snp_way`` through the snoop
-  match, and to ``ca_lk_state`` only through the 46-bit line compare and a
-  3-bit mux,
-* ``lk_line`` to ``ca_lk_*`` through the tag compare,
-* ``tr_miss_line`` to ``ca_miss_way`` through the own-REACQ tag compare, to
-  ``ca_vic_line`` through a 256-way tag mux on {set, registered way}, and to
-  ``ca_miss_ack`` through the same compare, the 2-bit way compares against
-  the snoop's and the lookup's way, and an AND.
+* ``co_snp_line`` to ``ca_snp_*`` registers through the snoop match, and to the
+  ``ca_miss_*`` registers through the snoop veto,
+* ``lk_line`` to the I2 record register through the tag compare,
+* ``tr_miss_line`` to the ``ca_miss_*`` and ``ca_vic_*`` registers through a
+  set select, the own-REACQ compare and the vetoes, and to the scrub choice in
+  rfa_cache_issue through ``way_pinned``,
+* ``lk_alloc`` and ``tr_miss_new`` to registers through a few gates.
 
-The targets hold as follows:
+No port of the tag stage reaches another port in the same cycle.
 
-* Hit latency (at most 14 cycles). No stage is added, and the lookup stays
-  in I1.
-* Contended ADD (at least 0.9 per cycle). The line is hit and pinned, and
-  no victim pick or snoop names it, so nothing changes.
+Targets
+^^^^^^^
+
+* Hit latency (at most 14 cycles). The lookup result reaches the tracker in
+  I3, one cycle later, so the uncontended hit takes 13 cycles.
+* Contended ADD (at least 0.9 per cycle). The line is hit and pinned, and no
+  victim pick or snoop names it, so nothing changes.
 * Distinct-line misses (at least 0.12 per cycle). The rate is set by
-  miss-buffer occupancy (126 to 131 of the 133 cycles allowed). A retry
-  happens before ``ca_miss_ack`` takes the miss buffer, so it delays an
-  acquire by a cycle without lengthening any occupancy. Back-to-back misses
-  to one set find a new candidate in every cycle, because it is chosen from
-  the next state. In that test every request is for a new line, so no
-  lookup hits a candidate, and the home node sends no snoop while the rate
-  is measured.
-
-The bench top_targets, which the three ``make perf-*`` targets run, gives
-the same figures before and after the change: 12 cycles, 1.000 per cycle
-and 0.126 per cycle. No synthesis of the new stage has been run, so the
-paths above have no timing figure yet.
+  miss-buffer occupancy, which starts with ``ca_mb_alloc`` as before. The
+  acknowledge spacing costs a few cycles ahead of the acquire and none inside
+  the occupancy.
 
 Worked cases
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
-* DR2, a hit on an idle line in the cycle a snoop takes the way. The snoop
-  match finds VALID with no chain and moves the way to SNOOPED. The lookup
-  sees the same line and reports SNOOPED, so the tracker waits for LOST. Its
-  pin is set behind the snoop's state write, and the read-out then leaves
-  the way REACQ for the new chain, as before. If the way is its set's
-  candidate, a miss in that cycle retries on the snoop rule, and in the
-  next cycle the way is pinned.
-* DR2, a hit in the cycle a victim pick takes the way. The hit stands and
-  pins the way, and the miss retries in the next cycle on another way or
-  waits for a usable one. The earlier RTL let the victim pick win and the
-  lookup miss, after which the line was written back and acquired again.
-* A chain that ends while its way is HELD (design review TR1). The way
-  stays out of the pick because HELD is never a candidate, and after its
-  read-out it is offered from the next cycle.
-* RT7, a chain end in the cycle of a yield read-out. The read-out in cycle
-  C makes the way INV, and it is offered from C+1. The chain end picked in
-  C arrives in C+1 and is dropped, as before. Even an undropped chain end
-  would be applied ahead of the victim pick's chain pin in the way's order.
-  The tracker does not send a chain end for the way from C+1 on, because
-  it applies the LOST event of C+1 to the chain end it picks there.
-* A snoop between the read and the write of an atomic. The atomic's chain
-  keeps the way pinned, so the snoop match finds CHAIN, makes the way HELD
-  and arms the hold a cycle later. A chain end in the snoop's cycle is part
-  of the cycle view, so the match finds IDLE instead and the way goes
-  SNOOPED. In both cases the read-out waits until no atomic on the line is
-  in flight. In the second case the way may be its set's candidate, and a
-  miss in the snoop's cycle retries.
-* A yield and a new miss on one way. While the yield waits, the way is
-  VALID and either chain-pinned (a set-pressure yield) or quarantined (the
-  eviction of a quarantined way), so it is no candidate. The take makes it
-  HELD, the accepted read-out SNOOPED, and the read-out itself INV. A miss
-  in the read-out cycle C cannot take it, and a miss in C+1 can, because
-  the tracker drops the old chain's way at the end of C+1 and the new chain
-  holds it from C+2.
+* DR1, two requests for one line in consecutive cycles. Both look the line up
+  and hit the same way. In the cycle the first is in I3 it pins the way, the
+  second is in I2 and holds the way out of the pick, and the tracker links the
+  second behind the first. A snoop in either cycle sees the pin of the first,
+  in I3 through the record and from the next cycle in the state register. When
+  the line is missing, both records report a miss, or the own way once an
+  acknowledge gives it one, and the tracker links the second behind the
+  chain of the first.
+* DR2, a hit on an idle line in the cycle a snoop takes the way. A snoop in I1
+  or I2 of the request moves the way to SNOOPED, and the record shows
+  SNOOPED in I3, so the tracker waits for LOST. The pin of I3 then leaves the
+  way REACQ after the read-out. A snoop in I3 counts the pin and reports CHAIN,
+  so the way goes HELD and the tracker arms the hold on the chain that now
+  holds the request. A victim pick in I1 wins and the record drops the hit in
+  I2. A victim pick in I2 or I3 is vetoed.
+* RT7, a chain end in the cycle of a yield read-out. The read-out produced in
+  C is applied in C+1 and makes the way INV. The chain end picked in C arrives
+  in C+1 and is dropped when it is registered. Had it been kept, it would be
+  applied in C+2 ahead of any pick of C+2. The tracker sends no chain end for
+  the way from C+2 on, because it applies LOST in C+1.
+* TR1, a chain that ends while its way is HELD. HELD is never a candidate, so
+  the way stays out of the pick until its read-out. A chain end that meets a
+  snoop match in one cycle now always leaves the way HELD, which is this case.
+* TR2, the path from ``tr_miss_line`` to the acknowledge. The pick ends in
+  registers and no longer reaches another unit in the same cycle. The path
+  from the fill-done register through the issue logic ends in the record
+  registers.
+* A snoop between the read and the write of an atomic. The chain pins the way,
+  so the match reports CHAIN and the read-out waits for the atomic.
+* A yield and a new miss on one way. The yield way is VALID and chain pinned
+  (or quarantined), so it is no candidate, and a yield take record vetoes a
+  candidate chosen before it. The freed way is offered from C+2 as above.
+
+Checks
+^^^^^^
+
+The tag-stage checks sit in the bound checker of rfa_cache_tags (its
+simulation twin of the proof) and, where they need the rest of the cache, in
+that of rfa_cache. The proof (``make formal``, task cache_tags_prove) carries
+the same properties at 2 sets of 2 ways.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - check
+     - property
+   * - ``a_lookup_record_current``
+     - in I3, a hit names a way whose state register equals ``ca_lk_state``
+       and whose tag is the line's, and a miss means that no way of the set
+       holds the line outside INV
+   * - ``a_victim_not_on_lookup``
+     - a victim pick never takes the way of a hitting I2 record or of an I3
+       record with ``lk_alloc``, except the line's own REACQ way
+   * - ``a_victim_not_pinned``, ``a_victim_not_held``
+     - the picked way is INV, VALID or REACQ and unpinned in the corrected
+       state, and no veto record names it
+   * - ``a_ack_spacing``
+     - no acknowledge in two cycles in a row, and none while ``tr_miss_new``
+   * - ``a_freed_way_held_back``
+     - no pick takes a way whose read-out record is applied in the same cycle
+   * - ``a_chain_end_not_on_new_pin``
+     - a chain end never arrives in the cycle an I3 record pins its way
+   * - ``a_write_not_on_victim``
+     - no write names a way picked in the same cycle
+   * - ``a_scrub_not_on_victim``
+     - no scrub starts on a way picked in the same cycle
+   * - ``a_one_arm_per_way``
+     - the snoop arm and the yield arm of one cycle never name one way
+   * - ``a_snoop_sees_new_pin``
+     - a snoop match on the way of an I3 record with ``lk_alloc`` reports
+       CHAIN or PEND, never IDLE
 
 Coherence agent modules
 -----------------------
@@ -370,15 +582,17 @@ signal              width   from, kind  meaning
 ==================  ======  ==========  ===============================================
 lk_valid            1       ingress     a decoded request that needs a line (comb)
 lk_line             46      ingress     line address
-lk_alloc            1       ingress     the request is allocated in I2 (comb)
-ca_lk_hit           1       cache       a way holds the tag (comb)
-ca_lk_set           6       cache       set (comb)
-ca_lk_way           2       cache       way when hit (comb)
-ca_lk_state         3       cache       tag state of that way after same-cycle
-                                        decisions (comb)
+lk_alloc            1       ingress     the request is allocated, valid in I3
+ca_lk_hit           1       cache       a way holds the line, valid in I3
+ca_lk_set           6       cache       set, valid in I3
+ca_lk_way           2       cache       way when hit, valid in I3
+ca_lk_state         3       cache       state register of that way at the
+                                        start of I3
 ==================  ======  ==========  ===============================================
 
-rfa_cache sets the chain pin when ``lk_valid & lk_alloc & ca_lk_hit``. The
+rfa_cache sets the chain pin at the end of I3 when ``lk_alloc & ca_lk_hit``,
+and the tag-stage pipeline says which changes ``ca_lk_state`` already holds.
+The
 tracker gives the new entry its (set, way) and readiness from the lookup when
 it starts a chain: VALID makes the head ready, PEND waits for
 ``ca_ev_kind == FILL_DONE``, HELD starts the entry as queued behind a hold,
@@ -863,13 +1077,17 @@ tr_miss_valid     1       tracker: oldest head that needs a line, on a set with 
                           usable way or with its own REACQ way
 tr_miss_line      46
 ca_set_usable     64      cache: the set has a victim candidate (register)
+tr_miss_new       1       tracker: the miss differs from the one presented in
+                          the cycle before
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
-                          and no writeback of tr_miss_line is outstanding (comb)
-ca_miss_ack       1       cache: victim picked and MB taken (comb)
-ca_miss_set       6
-ca_miss_way       2       (comb)
-ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
-                          ca_vic_line, and the new line
+                          and no writeback of the line presented in the cycle
+                          before is outstanding (register)
+ca_miss_ack       1       cache: the miss presented in the cycle before was
+                          acknowledged (register)
+ca_miss_set       6       (register)
+ca_miss_way       2       (register)
+ca_mb_alloc       1       cache to coh, equal to ca_miss_ack, with the victim:
+                          ca_vic_valid, ca_vic_line, and the new line
 ================  ======  ======================================================
 
 On ``ca_miss_ack`` the way becomes PEND with the new tag and its fill pin,
@@ -879,9 +1097,10 @@ slot. The fill of a way waits until the read-out of its victim has read
 every bank (second review, SR2).
 
 The tracker presents a miss from its registers every cycle in which a head
-needs a line, and it never presents the chain the cache acknowledges in the
-same cycle. It picks the next miss for both values of ``ca_miss_ack`` and
-lets the acknowledge select, as given under the tracker pipeline above.
+needs a line. The cache acknowledges a miss that was presented in two
+cycles in a row, and never in the cycle after an acknowledge, as given
+under the tag-stage pipeline above. The tracker applies an acknowledge that
+it sees in t+1 to the miss it presented in t.
 
 Fills and read-outs
 -------------------
@@ -921,10 +1140,10 @@ Snoops and holds
 ----------------
 
 rfa_coh presents a snoop to the tag stage on ``co_snp_valid`` and
-``co_snp_line`` and gets, in the same cycle, ``ca_snp_kind`` (MISS, IDLE,
-CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``. The
-tag stage moves IDLE to SNOOPED and CHAIN to HELD in that cycle. GONE (REACQ
-or SNOOPED) is answered as a miss.
+``co_snp_line`` and reads, from registers in the next cycle, ``ca_snp_kind``
+(MISS, IDLE, CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``. The
+tag stage moves IDLE to SNOOPED and CHAIN to HELD at the end of the match
+cycle. GONE (REACQ or SNOOPED) is answered as a miss.
 
 One cycle after the tag stage makes a way HELD, rfa_cache arms the hold in
 the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
