@@ -38,16 +38,17 @@ module rfa_cache #(
     // MISSES
     input  wire                   tr_miss_valid,
     input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    input  wire                   tr_miss_new,
     input  wire                   co_mb_ok,
     output wire                   ca_miss_ack,
     output wire [      SET_W-1:0] ca_miss_set,
     output wire [ `RFA_WAY_W-1:0] ca_miss_way,
-    output reg                    ca_mb_alloc,
-    output reg  [      SET_W-1:0] ca_mb_set,
-    output reg  [ `RFA_WAY_W-1:0] ca_mb_way,
-    output reg  [`RFA_LINE_W-1:0] ca_mb_line,
-    output reg                    ca_vic_valid,
-    output reg  [`RFA_LINE_W-1:0] ca_vic_line,
+    output wire                   ca_mb_alloc,
+    output wire [      SET_W-1:0] ca_mb_set,
+    output wire [ `RFA_WAY_W-1:0] ca_mb_way,
+    output wire [`RFA_LINE_W-1:0] ca_mb_line,
+    output wire                   ca_vic_valid,
+    output wire [`RFA_LINE_W-1:0] ca_vic_line,
     output wire [    NUM_SET-1:0] ca_set_usable,
 
     // SET PRESSURE AND QUARANTINE
@@ -241,8 +242,6 @@ module rfa_cache #(
   wire                            scrub_pin_clear;
   wire [             INDEX_W-1:0] scrub_pin_clear_index;
   wire                            scrub_poison;
-  wire                            vic_valid;
-  wire [          RFA_LINE_W-1:0] vic_line;
 
   rfa_cache_tags #(
       .NUM_SET(NUM_SET)
@@ -266,12 +265,14 @@ module rfa_cache #(
       .ca_snp_way           (ca_snp_way),
       .tr_miss_valid        (tr_miss_valid),
       .tr_miss_line         (tr_miss_line),
+      .tr_miss_new          (tr_miss_new),
       .co_mb_ok             (co_mb_ok),
       .ca_miss_ack          (ca_miss_ack),
       .ca_miss_set          (ca_miss_set),
       .ca_miss_way          (ca_miss_way),
-      .ca_vic_valid         (vic_valid),
-      .ca_vic_line          (vic_line),
+      .ca_miss_line         (ca_mb_line),
+      .ca_vic_valid         (ca_vic_valid),
+      .ca_vic_line          (ca_vic_line),
       .ca_set_usable        (ca_set_usable),
       .tr_press_valid       (tr_press_valid),
       .tr_press_set         (tr_press_set),
@@ -315,22 +316,10 @@ module rfa_cache #(
       .way_yield            (way_yield)
   );
 
-  // Miss buffer allocation, one cycle after the acknowledge
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ca_mb_alloc <= 1'b0;
-    end else begin
-      ca_mb_alloc <= ca_miss_ack;
-    end
-  end
-
-  always @(posedge clk) begin
-    ca_mb_set    <= ca_miss_set;
-    ca_mb_way    <= ca_miss_way;
-    ca_mb_line   <= tr_miss_line;
-    ca_vic_valid <= vic_valid;
-    ca_vic_line  <= vic_line;
-  end
+  // The miss buffer is allocated with the registered acknowledge
+  assign ca_mb_alloc = ca_miss_ack;
+  assign ca_mb_set   = ca_miss_set;
+  assign ca_mb_way   = ca_miss_way;
 
   // ATOMIC STAGES (S5 TO S12)
   wire                        is_two = (is_opc == RFA_OP_CAS128);

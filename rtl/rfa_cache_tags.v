@@ -15,10 +15,10 @@ module rfa_cache_tags #(
     input wire clk,
     input wire rst_n,
 
-    // REQUEST LOOKUP (I1)
+    // REQUEST LOOKUP (I1 TO I3)
     input  wire                   lk_valid,
     input  wire [`RFA_LINE_W-1:0] lk_line,
-    input  wire                   lk_alloc,
+    input  wire                   lk_alloc,    // I3
     output wire                   ca_lk_hit,
     output wire [      SET_W-1:0] ca_lk_set,
     output wire [      WAY_W-1:0] ca_lk_way,
@@ -39,10 +39,12 @@ module rfa_cache_tags #(
     // MISS AND VICTIM
     input  wire                   tr_miss_valid,
     input  wire [`RFA_LINE_W-1:0] tr_miss_line,
+    input  wire                   tr_miss_new,
     input  wire                   co_mb_ok,
     output wire                   ca_miss_ack,
     output wire [      SET_W-1:0] ca_miss_set,
     output wire [      WAY_W-1:0] ca_miss_way,
+    output wire [`RFA_LINE_W-1:0] ca_miss_line,
     output wire                   ca_vic_valid,
     output wire [`RFA_LINE_W-1:0] ca_vic_line,
     output wire [    NUM_SET-1:0] ca_set_usable,
@@ -87,7 +89,7 @@ module rfa_cache_tags #(
     input wire [INDEX_W-1:0] scrub_pin_clear_index,
     input wire scrub_poison,
 
-    // WAY STATE TO THE PIPELINE
+    // WAY STATE TO THE PIPELINE, WITH THE UPDATE RECORDS APPLIED
     output wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,
     output wire [        NUM_WAYS_ALL-1:0] way_pinned,
     output wire [        NUM_WAYS_ALL-1:0] way_rdo_due,
@@ -97,18 +99,12 @@ module rfa_cache_tags #(
 );
 
   `include "rfa_defs.vh"
+  `include "rfa_cache_way.vh"
 
   // SIZES
   localparam integer LINE_W = RFA_LINE_W;
   localparam integer TAG_W = LINE_W - SET_W;
   localparam integer PLRU_W = NUM_WAY - 1;  // tree bits of one set
-
-  // WAY STATES
-  localparam [STATE_W-1:0] WS_INV = 3'd0;
-  localparam [STATE_W-1:0] WS_PEND = 3'd1;
-  localparam [STATE_W-1:0] WS_VALID = 3'd2;
-  localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
-  localparam [STATE_W-1:0] WS_REACQ = 3'd5;
 
   // HOLD ARM CHANNELS
   localparam integer HOLD_SNOOP = 0;
@@ -142,29 +138,8 @@ module rfa_cache_tags #(
   reg [NUM_SET*PLRU_W-1:0] plru_next;
 
   // LINE FIELDS
-  wire [SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
   wire [SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
   wire [TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
-  wire [SET_W-1:0] lk_set = lk_line[SET_W-1:0];
-
-  assign ca_lk_set   = lk_set;
-  assign ca_snp_set  = snp_set;
-  assign ca_miss_set = miss_set;
-
-  // WAY RECORD
-  // The fields of one way side by side, so that one function can step a way through the
-  // updates of a cycle.
-  localparam integer REC_STATE = 0;
-  localparam integer REC_CHAIN = REC_STATE + STATE_W;
-  localparam integer REC_FILL = REC_CHAIN + 1;
-  localparam integer REC_SCRUB = REC_FILL + 1;
-  localparam integer REC_DIRTY = REC_SCRUB + 1;
-  localparam integer REC_VICTIM_DIRTY = REC_DIRTY + 1;
-  localparam integer REC_RDO_DUE = REC_VICTIM_DIRTY + 1;
-  localparam integer REC_POISON = REC_RDO_DUE + 1;
-  localparam integer REC_YIELD = REC_POISON + 1;
-  localparam integer REC_SNP_WAIT = REC_YIELD + 1;
-  localparam integer REC_W = REC_SNP_WAIT + 1;
 
   function automatic [PLRU_W-1:0] plru_touch;
     input [PLRU_W-1:0] tree;
@@ -216,14 +191,6 @@ module rfa_cache_tags #(
     end
   endfunction
 
-  function automatic pinned_of;
-    input [REC_W-1:0] current;
-    begin
-      pinned_of = current[REC_CHAIN] || current[REC_FILL] || current[REC_SCRUB]
-                  || (current[REC_STATE+:STATE_W] == WS_SNOOPED);
-    end
-  endfunction
-
   // Victim candidates. INV and REACQ without a chain carry no line, so they go first.
   function automatic allowed_of;
     input [REC_W-1:0] current;
@@ -236,48 +203,44 @@ module rfa_cache_tags #(
     end
   endfunction
 
-  function automatic empty_of;
-    input [STATE_W-1:0] way_st;
-    begin
-      empty_of = (way_st == WS_INV) || (way_st == WS_REACQ);
+  // REGISTERED WAY RECORDS
+  wire [NUM_WAYS_ALL*REC_W-1:0] way_rec;
+  wire [NUM_WAYS_ALL*TAG_W-1:0] tag_flat;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_rec
+      assign way_rec[g*REC_W+:REC_W] = {
+        snp_wait_reg[g],
+        yield_reg[g],
+        poison_reg[g],
+        rdo_due_reg[g],
+        victim_dirty_reg[g],
+        dirty_reg[g],
+        scrub_pin_reg[g],
+        fill_pin_reg[g],
+        chain_pin_reg[g],
+        state_reg[g*STATE_W+:STATE_W]
+      };
+      assign tag_flat[g*TAG_W+:TAG_W] = tag_reg[g];
     end
-  endfunction
+  endgenerate
 
-  // CYCLE VIEW
-  // Every way applies the pipeline updates of this cycle that name it. The snoop match,
-  // the lookup and the victim pick all read this view, and none reads the result of
-  // another.
-  wire [NUM_WAYS_ALL*STATE_W-1:0] view_state;
-  wire [        NUM_WAYS_ALL-1:0] view_chain_pin;
-  wire [        NUM_WAYS_ALL-1:0] view_fill_pin;
-  wire [        NUM_WAYS_ALL-1:0] view_scrub_pin;
-  wire [        NUM_WAYS_ALL-1:0] view_dirty;
-  wire [        NUM_WAYS_ALL-1:0] view_victim_dirty;
-  wire [        NUM_WAYS_ALL-1:0] view_rdo_due;
-  wire [        NUM_WAYS_ALL-1:0] view_poison;
-  wire [        NUM_WAYS_ALL-1:0] view_yield;
-  wire [        NUM_WAYS_ALL-1:0] view_snp_wait;
-  wire                            yield_fire = ca_yld_valid && co_yld_ready;
-  wire [             INDEX_W-1:0] yield_index;
+  // UPDATE RECORDS
+  wire                       yield_fire = ca_yld_valid && co_yld_ready;
+  wire [        INDEX_W-1:0] yield_index = {ca_yld_set, ca_yld_way};
+  wire [        NUM_UPD-1:0] upd_valid;
+  wire [NUM_UPD*INDEX_W-1:0] upd_index;
+  wire [     UPD_DATA_W-1:0] upd_data;
 
-  rfa_cache_view #(
+  rfa_cache_update #(
       .NUM_SET    (NUM_SET),
       .NUM_WAY    (NUM_WAY),
       .STATE_W    (STATE_W),
       .READ_KIND_W(READ_KIND_W)
-  ) u_view (
+  ) u_update (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .way_state            (state_reg),
-      .way_chain_pin        (chain_pin_reg),
-      .way_fill_pin         (fill_pin_reg),
-      .way_scrub_pin        (scrub_pin_reg),
-      .way_dirty            (dirty_reg),
-      .way_victim_dirty     (victim_dirty_reg),
-      .way_rdo_due          (rdo_due_reg),
-      .way_poison           (poison_reg),
-      .way_yield            (yield_reg),
-      .way_snp_wait         (snp_wait_reg),
       .tr_chain_end_valid   (tr_chain_end_valid),
       .tr_chain_end_set     (tr_chain_end_set),
       .tr_chain_end_way     (tr_chain_end_way),
@@ -302,99 +265,118 @@ module rfa_cache_tags #(
       .scrub_poison         (scrub_poison),
       .yield_fire           (yield_fire),
       .yield_index          (yield_index),
-      .view_state           (view_state),
-      .view_chain_pin       (view_chain_pin),
-      .view_fill_pin        (view_fill_pin),
-      .view_scrub_pin       (view_scrub_pin),
-      .view_dirty           (view_dirty),
-      .view_victim_dirty    (view_victim_dirty),
-      .view_rdo_due         (view_rdo_due),
-      .view_poison          (view_poison),
-      .view_yield           (view_yield),
-      .view_snp_wait        (view_snp_wait)
+      .upd_valid            (upd_valid),
+      .upd_index            (upd_index),
+      .upd_data             (upd_data)
   );
 
-  wire [NUM_WAYS_ALL*REC_W-1:0] view_rec;
-  wire [NUM_WAYS_ALL*TAG_W-1:0] tag_flat;
+  // LOOKUP RECORDS
+  wire               i2_valid;
+  wire               i2_hit;
+  wire [INDEX_W-1:0] i2_index;
+  wire               i3_valid;
+  wire               victim_take;
+  wire [  WAY_W-1:0] victim_way;
+  wire               victim_line_out;
+  wire [ LINE_W-1:0] ack_line;
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_rec
-      assign view_rec[g*REC_W+:REC_W] = {
-        view_snp_wait[g],
-        view_yield[g],
-        view_poison[g],
-        view_rdo_due[g],
-        view_victim_dirty[g],
-        view_dirty[g],
-        view_scrub_pin[g],
-        view_fill_pin[g],
-        view_chain_pin[g],
-        view_state[g*STATE_W+:STATE_W]
-      };
-      assign tag_flat[g*TAG_W+:TAG_W] = tag_reg[g];
-    end
-  endgenerate
+  rfa_cache_lookup #(
+      .NUM_SET  (NUM_SET),
+      .NUM_WAY  (NUM_WAY),
+      .STATE_W  (STATE_W),
+      .REC_WIDTH(REC_W)
+  ) u_lookup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lk_valid     (lk_valid),
+      .lk_line      (lk_line),
+      .way_rec      (way_rec),
+      .way_tag      (tag_flat),
+      .upd_valid    (upd_valid),
+      .upd_index    (upd_index),
+      .upd_data     (upd_data),
+      .state_next   (state_next),
+      .snp_wait_next(snp_wait_next),
+      .victim_take  (victim_take),
+      .victim_way   (victim_way),
+      .tr_miss_line (tr_miss_line),
+      .ack_valid    (ca_miss_ack),
+      .ack_set      (ca_miss_set),
+      .ack_way      (ca_miss_way),
+      .ack_line     (ack_line),
+      .i2_valid_reg (i2_valid),
+      .i2_hit_reg   (i2_hit),
+      .i2_index     (i2_index),
+      .i3_valid_reg (i3_valid),
+      .ca_lk_hit    (ca_lk_hit),
+      .ca_lk_set    (ca_lk_set),
+      .ca_lk_way    (ca_lk_way),
+      .ca_lk_state  (ca_lk_state)
+  );
 
-  // DECISION INPUTS
-  wire    [NUM_WAYS_ALL-1:0] qrt_pending;
-  wire    [NUM_WAYS_ALL-1:0] way_blocked = er_quarantine | qrt_pending;
-  reg     [NUM_WAYS_ALL-1:0] view_idle;
-  reg     [NUM_WAYS_ALL-1:0] view_reacq;
-  reg     [     STATE_W-1:0] view_st;
-  integer                    v;
+  // The pin of an allocated I3 record is left off when a read-out read record empties the
+  // way in this cycle. LOST reaches the tracker now and takes the way from the chain, and a
+  // pin on the empty way would never be cleared.
+  wire [INDEX_W-1:0] lk_pin_index = {ca_lk_set, ca_lk_way};
+  wire [NUM_UPD-1:0] lk_pin_hits = way_hits(upd_valid, upd_index, lk_pin_index);
+  wire               i3_alloc = i3_valid && ca_lk_hit && lk_alloc;
+  wire               lk_pin = i3_alloc && !lk_pin_hits[UPD_RDO_READ];
 
-  always @(*) begin
-    for (v = 0; v < NUM_WAYS_ALL; v = v + 1) begin
-      view_st = view_state[v*STATE_W+:STATE_W];
-      view_idle[v] = (view_st == WS_VALID) && !view_chain_pin[v] && !view_scrub_pin[v]
-          && !view_yield[v];
-      view_reacq[v] = (view_st == WS_REACQ);
-    end
-  end
-
-  // NEXT STATE SUMMARY, FOR THE VICTIM CANDIDATES AND USABLE SETS
-  reg  [     NUM_SET-1:0] usable_next;
-  reg  [NUM_WAYS_ALL-1:0] allowed_next;
-  reg  [NUM_WAYS_ALL-1:0] empty_next;
-  reg  [NUM_WAYS_ALL-1:0] valid_next;
-
-  // SNOOP MATCH AND LOOKUP
-  wire                    snp_arm;
-  wire                    snp_state_write;
-  wire                    snp_wait_write;
-  wire [     STATE_W-1:0] snp_state;
+  // SNOOP MATCH
+  wire [  WAY_W-1:0] snp_way;
+  wire               snp_arm;
+  wire               snp_state_write;
+  wire               snp_wait_write;
+  wire [STATE_W-1:0] snp_state;
+  wire [  SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
+  wire [INDEX_W-1:0] snp_index = {snp_set, snp_way};
 
   rfa_cache_match #(
       .NUM_SET     (NUM_SET),
       .NUM_WAY     (NUM_WAY),
       .STATE_W     (STATE_W),
+      .REC_WIDTH   (REC_W),
       .SNOOP_KIND_W(SNOOP_KIND_W)
   ) u_match (
-      .view_state     (view_state),
-      .view_idle      (view_idle),
-      .view_snp_wait  (view_snp_wait),
-      .way_tag        (tag_flat),
-      .co_snp_valid   (co_snp_valid),
-      .co_snp_line    (co_snp_line),
-      .ca_snp_kind    (ca_snp_kind),
-      .ca_snp_way     (ca_snp_way),
-      .snp_arm        (snp_arm),
-      .snp_state_write(snp_state_write),
-      .snp_wait_write (snp_wait_write),
-      .snp_state      (snp_state),
-      .lk_line        (lk_line),
-      .ca_lk_hit      (ca_lk_hit),
-      .ca_lk_way      (ca_lk_way),
-      .ca_lk_state    (ca_lk_state)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .way_rec            (way_rec),
+      .way_tag            (tag_flat),
+      .upd_valid          (upd_valid),
+      .upd_index          (upd_index),
+      .upd_data           (upd_data),
+      .lk_pin             (lk_pin),
+      .lk_pin_index       (lk_pin_index),
+      .scrub_pin_set      (scrub_pin_set),
+      .scrub_pin_set_index(scrub_pin_set_index),
+      .co_snp_valid       (co_snp_valid),
+      .co_snp_line        (co_snp_line),
+      .yield_fire         (yield_fire),
+      .yield_index        (yield_index),
+      .snp_way            (snp_way),
+      .snp_arm            (snp_arm),
+      .snp_state_write    (snp_state_write),
+      .snp_wait_write     (snp_wait_write),
+      .snp_state          (snp_state),
+      .ca_snp_kind        (ca_snp_kind),
+      .ca_snp_set         (ca_snp_set),
+      .ca_snp_way         (ca_snp_way)
   );
 
-  wire lk_pin = lk_valid && lk_alloc && ca_lk_hit;
+  // NEXT STATE SUMMARY, FOR THE VICTIM CANDIDATES AND USABLE SETS
+  wire [NUM_WAYS_ALL-1:0] qrt_pending;
+  wire [NUM_WAYS_ALL-1:0] way_blocked = er_quarantine | qrt_pending;
+  reg  [     NUM_SET-1:0] usable_next;
+  reg  [NUM_WAYS_ALL-1:0] allowed_next;
+  reg  [NUM_WAYS_ALL-1:0] empty_next;
+  reg  [NUM_WAYS_ALL-1:0] valid_next;
 
   // VICTIM PICK
   rfa_cache_victim #(
-      .NUM_SET(NUM_SET),
-      .NUM_WAY(NUM_WAY)
+      .NUM_SET  (NUM_SET),
+      .NUM_WAY  (NUM_WAY),
+      .STATE_W  (STATE_W),
+      .REC_WIDTH(REC_W)
   ) u_victim (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -402,23 +384,33 @@ module rfa_cache_tags #(
       .next_empty         (empty_next),
       .next_valid         (valid_next),
       .next_tree          (plru_next),
-      .way_reacq          (view_reacq),
+      .way_rec            (way_rec),
       .way_tag            (tag_flat),
+      .upd_valid          (upd_valid),
+      .upd_index          (upd_index),
+      .upd_data           (upd_data),
       .set_usable         (usable_reg),
       .way_blocked        (way_blocked),
       .tr_miss_valid      (tr_miss_valid),
       .tr_miss_line       (tr_miss_line),
+      .tr_miss_new        (tr_miss_new),
       .co_mb_ok           (co_mb_ok),
+      .victim_take        (victim_take),
+      .victim_way         (victim_way),
+      .victim_line_out    (victim_line_out),
       .ca_miss_ack        (ca_miss_ack),
+      .ca_miss_set        (ca_miss_set),
       .ca_miss_way        (ca_miss_way),
+      .ack_line_reg       (ack_line),
       .ca_vic_valid       (ca_vic_valid),
       .ca_vic_line        (ca_vic_line),
-      .snp_take           (snp_state_write),
-      .snp_set            (snp_set),
-      .snp_way            (ca_snp_way),
-      .lk_pin             (lk_pin),
-      .lk_line            (lk_line),
-      .lk_way             (ca_lk_way),
+      .snp_take           (co_snp_valid && snp_state_write),
+      .snp_index          (snp_index),
+      .i2_valid           (i2_valid),
+      .i2_hit             (i2_hit),
+      .i2_index           (i2_index),
+      .i3_pin             (i3_alloc),
+      .i3_index           (lk_pin_index),
       .scrub_pin_set      (scrub_pin_set),
       .scrub_pin_set_index(scrub_pin_set_index),
       .rdo_accept_valid   (rdo_accept_valid),
@@ -427,46 +419,56 @@ module rfa_cache_tags #(
       .yield_index        (yield_index)
   );
 
+  assign ca_miss_line = ack_line;
+
   // NEXT WAY STATE
-  // After its cycle view, each way applies the decisions that name it: snoop match, lookup
-  // pin, victim pick.
-  wire    [INDEX_W-1:0] snp_index = {snp_set, ca_snp_way};
-  wire    [INDEX_W-1:0] lk_index = {lk_set, ca_lk_way};
-  wire    [INDEX_W-1:0] victim_index = {miss_set, ca_miss_way};
-  wire                  victim_write = ca_miss_ack;
-  reg     [  REC_W-1:0] way_rec;
+  // Each way applies the update records of the cycle before, then the decisions that name
+  // it: lookup pin, snoop match, victim pick.
+  wire    [INDEX_W-1:0] victim_index = {miss_set, victim_way};
+  reg     [  REC_W-1:0] view_rec                              [0:NUM_WAYS_ALL-1];
+  reg     [  REC_W-1:0] next_rec;
   reg     [ PLRU_W-1:0] set_tree;
   reg     [ PLRU_W-1:0] lk_touch;
   reg     [ PLRU_W-1:0] victim_touch;
+  integer               v;
   integer               e;
   integer               set;
 
   always @(*) begin
+    for (v = 0; v < NUM_WAYS_ALL; v = v + 1) begin
+      view_rec[v] = way_update(way_rec[v*REC_W+:REC_W],
+                               way_hits(upd_valid, upd_index, v[INDEX_W-1:0]), upd_data);
+    end
+  end
+
+  always @(*) begin
     for (e = 0; e < NUM_WAYS_ALL; e = e + 1) begin
-      way_rec = snoop_next(
-        view_rec[e*REC_W+:REC_W],
+      next_rec = view_rec[e];
+      if (lk_pin && (lk_pin_index == e[INDEX_W-1:0])) begin
+        next_rec[REC_CHAIN] = 1'b1;
+      end
+      next_rec = snoop_next(
+        next_rec,
         snp_state_write && (snp_index == e[INDEX_W-1:0]),
         snp_wait_write && (snp_index == e[INDEX_W-1:0]),
         snp_state
       );
-      if (lk_pin && (lk_index == e[INDEX_W-1:0])) begin
-        way_rec[REC_CHAIN] = 1'b1;
-      end
-      way_rec =
-          victim_next(way_rec, victim_write && (victim_index == e[INDEX_W-1:0]), ca_vic_valid);
-      state_next[e*STATE_W+:STATE_W] = way_rec[REC_STATE+:STATE_W];
-      chain_pin_next[e] = way_rec[REC_CHAIN];
-      fill_pin_next[e] = way_rec[REC_FILL];
-      scrub_pin_next[e] = way_rec[REC_SCRUB];
-      dirty_next[e] = way_rec[REC_DIRTY];
-      victim_dirty_next[e] = way_rec[REC_VICTIM_DIRTY];
-      rdo_due_next[e] = way_rec[REC_RDO_DUE];
-      poison_next[e] = way_rec[REC_POISON];
-      yield_next[e] = way_rec[REC_YIELD];
-      snp_wait_next[e] = way_rec[REC_SNP_WAIT];
-      allowed_next[e] = allowed_of(way_rec, way_blocked[e]);
-      empty_next[e] = empty_of(way_rec[REC_STATE+:STATE_W]);
-      valid_next[e] = (way_rec[REC_STATE+:STATE_W] == WS_VALID);
+      next_rec =
+          victim_next(next_rec, victim_take && (victim_index == e[INDEX_W-1:0]), victim_line_out);
+      state_next[e*STATE_W+:STATE_W] = next_rec[REC_STATE+:STATE_W];
+      chain_pin_next[e] = next_rec[REC_CHAIN];
+      fill_pin_next[e] = next_rec[REC_FILL];
+      scrub_pin_next[e] = next_rec[REC_SCRUB];
+      dirty_next[e] = next_rec[REC_DIRTY];
+      victim_dirty_next[e] = next_rec[REC_VICTIM_DIRTY];
+      rdo_due_next[e] = next_rec[REC_RDO_DUE];
+      poison_next[e] = next_rec[REC_POISON];
+      yield_next[e] = next_rec[REC_YIELD];
+      snp_wait_next[e] = next_rec[REC_SNP_WAIT];
+      allowed_next[e] = allowed_of(next_rec, way_blocked[e]);
+      empty_next[e] = (next_rec[REC_STATE+:STATE_W] == WS_INV)
+          || (next_rec[REC_STATE+:STATE_W] == WS_REACQ);
+      valid_next[e] = (next_rec[REC_STATE+:STATE_W] == WS_VALID);
     end
 
     // Lookup touch, then victim touch. Both are computed outside the branches so that no
@@ -475,11 +477,11 @@ module rfa_cache_tags #(
       usable_next[set] = allowed_next[set*NUM_WAY+:NUM_WAY] != {NUM_WAY{1'b0}};
       set_tree = plru_reg[set*PLRU_W+:PLRU_W];
       lk_touch = plru_touch(set_tree, ca_lk_way);
-      if (lk_pin && (lk_set == set[SET_W-1:0])) begin
+      if (lk_pin && (ca_lk_set == set[SET_W-1:0])) begin
         set_tree = lk_touch;
       end
-      victim_touch = plru_touch(set_tree, ca_miss_way);
-      if (victim_write && (miss_set == set[SET_W-1:0])) begin
+      victim_touch = plru_touch(set_tree, victim_way);
+      if (victim_take && (miss_set == set[SET_W-1:0])) begin
         set_tree = victim_touch;
       end
       plru_next[set*PLRU_W+:PLRU_W] = set_tree;
@@ -488,18 +490,18 @@ module rfa_cache_tags #(
 
   // SET PRESSURE YIELD AND QUARANTINE
   rfa_cache_yield #(
-      .NUM_SET(NUM_SET),
-      .NUM_WAY(NUM_WAY),
-      .STATE_W(STATE_W)
+      .NUM_SET  (NUM_SET),
+      .NUM_WAY  (NUM_WAY),
+      .STATE_W  (STATE_W),
+      .REC_WIDTH(REC_W)
   ) u_yield (
       .clk           (clk),
       .rst_n         (rst_n),
-      .way_state     (state_reg),
-      .way_chain_pin (chain_pin_reg),
-      .way_fill_pin  (fill_pin_reg),
-      .way_scrub_pin (scrub_pin_reg),
-      .way_poison    (poison_reg),
-      .way_yield     (yield_reg),
+      .way_rec       (way_rec),
+      .way_tag       (tag_flat),
+      .upd_valid     (upd_valid),
+      .upd_index     (upd_index),
+      .upd_data      (upd_data),
       .set_usable    (usable_reg),
       .er_quarantine (er_quarantine),
       .tr_press_valid(tr_press_valid),
@@ -508,15 +510,13 @@ module rfa_cache_tags #(
       .ca_yld_valid  (ca_yld_valid),
       .ca_yld_set    (ca_yld_set),
       .ca_yld_way    (ca_yld_way),
+      .ca_yld_line   (ca_yld_line),
       .co_yld_ready  (co_yld_ready),
       .ca_qrt_valid  (ca_qrt_valid),
       .ca_qrt_set    (ca_qrt_set),
       .ca_qrt_way    (ca_qrt_way),
       .qrt_pending   (qrt_pending)
   );
-
-  assign yield_index = {ca_yld_set, ca_yld_way};
-  assign ca_yld_line = {tag_reg[yield_index], ca_yld_set};
 
   // HOLD ARM
   always @(posedge clk) begin
@@ -531,7 +531,7 @@ module rfa_cache_tags #(
   always @(posedge clk) begin
     ca_hold_set[HOLD_SNOOP*SET_W+:SET_W] <= snp_set;
     ca_hold_set[HOLD_YIELD*SET_W+:SET_W] <= ca_yld_set;
-    ca_hold_way[HOLD_SNOOP*WAY_W+:WAY_W] <= ca_snp_way;
+    ca_hold_way[HOLD_SNOOP*WAY_W+:WAY_W] <= snp_way;
     ca_hold_way[HOLD_YIELD*WAY_W+:WAY_W] <= ca_yld_way;
   end
 
@@ -568,24 +568,23 @@ module rfa_cache_tags #(
 
   // Tags need no reset, since a tag is compared only in a way whose state is not INV.
   always @(posedge clk) begin
-    if (victim_write) begin
+    if (victim_take) begin
       tag_reg[victim_index] <= miss_tag;
     end
   end
 
   // OUTPUTS
   generate
-    for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_pin
-      assign way_pinned[g] = chain_pin_reg[g] || fill_pin_reg[g] || scrub_pin_reg[g]
-                             || (state_reg[g*STATE_W+:STATE_W] == WS_SNOOPED);
+    for (g = 0; g < NUM_WAYS_ALL; g = g + 1) begin : g_view
+      assign way_state[g*STATE_W+:STATE_W] = view_rec[g][REC_STATE+:STATE_W];
+      assign way_pinned[g] = pinned_of(view_rec[g]);
+      assign way_rdo_due[g] = view_rec[g][REC_RDO_DUE];
+      assign way_dirty[g] = view_rec[g][REC_DIRTY];
+      assign way_victim_dirty[g] = view_rec[g][REC_VICTIM_DIRTY];
+      assign way_yield[g] = view_rec[g][REC_YIELD];
     end
   endgenerate
 
-  assign way_state        = state_reg;
-  assign way_rdo_due      = rdo_due_reg;
-  assign way_dirty        = dirty_reg;
-  assign way_victim_dirty = victim_dirty_reg;
-  assign way_yield        = yield_reg;
-  assign ca_set_usable    = usable_reg;
+  assign ca_set_usable = usable_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Victim pick of the tag stage, read from the cycle view and the registered replacement tree.
+// Victim pick of the tag stage, from the registered candidate of each set.
 `include "rfa_widths.vh"
 
 module rfa_cache_victim #(
@@ -10,6 +10,8 @@ module rfa_cache_victim #(
     parameter integer NUM_WAYS_ALL = NUM_SET * NUM_WAY,
     parameter integer LINE_W = `RFA_LINE_W,
     parameter integer TAG_W = LINE_W - SET_W,
+    parameter integer STATE_W = 3,  // way state encoding
+    parameter integer REC_WIDTH = 12,  // bits of one way record
     parameter integer PLRU_W = NUM_WAY - 1  // tree bits of one set
 ) (
     input wire clk,
@@ -21,28 +23,40 @@ module rfa_cache_victim #(
     input wire [  NUM_WAYS_ALL-1:0] next_valid,
     input wire [NUM_SET*PLRU_W-1:0] next_tree,
 
-    // CYCLE VIEW
-    input wire [      NUM_WAYS_ALL-1:0] way_reacq,
+    // REGISTERED WAY RECORDS AND UPDATE RECORDS
+    input wire [NUM_WAYS_ALL*REC_WIDTH-1:0] way_rec,
     input wire [NUM_WAYS_ALL*TAG_W-1:0] way_tag,
-    input wire [           NUM_SET-1:0] set_usable,
-    input wire [      NUM_WAYS_ALL-1:0] way_blocked, // quarantined or asked for
+    input wire [`RFA_TAG_UPD_NUM-1:0] upd_valid,
+    input wire [`RFA_TAG_UPD_NUM*INDEX_W-1:0] upd_index,
+    input wire [`RFA_TAG_UPD_DATA_W-1:0] upd_data,
+    input wire [NUM_SET-1:0] set_usable,
+    input wire [NUM_WAYS_ALL-1:0] way_blocked,  // quarantined or asked for
 
     // MISS
     input  wire              tr_miss_valid,
     input  wire [LINE_W-1:0] tr_miss_line,
+    input  wire              tr_miss_new,
     input  wire              co_mb_ok,
-    output reg               ca_miss_ack,
-    output reg  [ WAY_W-1:0] ca_miss_way,
-    output reg               ca_vic_valid,
-    output wire [LINE_W-1:0] ca_vic_line,
+    output reg               victim_take,
+    output reg  [ WAY_W-1:0] victim_way,
+    output reg               victim_line_out, // the way holds a line to read out
 
-    // OTHER DECISIONS AND UPDATES OF THE CYCLE
+    // REGISTERED ACKNOWLEDGE
+    output reg              ca_miss_ack,
+    output reg [ SET_W-1:0] ca_miss_set,
+    output reg [ WAY_W-1:0] ca_miss_way,
+    output reg [LINE_W-1:0] ack_line_reg,
+    output reg              ca_vic_valid,
+    output reg [LINE_W-1:0] ca_vic_line,
+
+    // DECISIONS AND UPDATES THAT WIN OVER THE CANDIDATE
     input wire               snp_take,             // IDLE or CHAIN match
-    input wire [  SET_W-1:0] snp_set,
-    input wire [  WAY_W-1:0] snp_way,
-    input wire               lk_pin,
-    input wire [ LINE_W-1:0] lk_line,
-    input wire [  WAY_W-1:0] lk_way,
+    input wire [INDEX_W-1:0] snp_index,
+    input wire               i2_valid,
+    input wire               i2_hit,
+    input wire [INDEX_W-1:0] i2_index,
+    input wire               i3_pin,               // allocated I3 record that hits
+    input wire [INDEX_W-1:0] i3_index,
     input wire               scrub_pin_set,
     input wire [INDEX_W-1:0] scrub_pin_set_index,
     input wire               rdo_accept_valid,
@@ -50,6 +64,8 @@ module rfa_cache_victim #(
     input wire               yield_fire,
     input wire [INDEX_W-1:0] yield_index
 );
+
+  `include "rfa_cache_way.vh"
 
   // SIZES
   localparam integer LAST_WAY = NUM_WAY - 1;
@@ -108,25 +124,31 @@ module rfa_cache_victim #(
   // CANDIDATE OF EACH SET
   // The victim of every set is chosen a cycle ahead from the next way state, so that the
   // pick itself is a select by the set of tr_miss_line. A way freed in a cycle is offered
-  // only from the next one.
+  // only from the next one. The way of the I2 record, which is in I3 next cycle, is left
+  // out when the set has another candidate, so that a stream of hits does not hold it.
+  localparam [NUM_WAY-1:0] ONE_WAY = {{(NUM_WAY - 1) {1'b0}}, 1'b1};
+
   reg     [NUM_SET*WAY_W-1:0] cand_way_next;
-  reg     [      NUM_SET-1:0] cand_line_next;
   reg     [NUM_SET*WAY_W-1:0] cand_way_reg;
+  reg     [      NUM_SET-1:0] cand_line_next;
   reg     [      NUM_SET-1:0] cand_line_reg;  // the candidate holds a line to read out
   reg     [      NUM_WAY-1:0] set_allowed;
+  reg     [      NUM_WAY-1:0] set_kept;
   reg     [      NUM_WAY-1:0] set_empty;
-  reg     [        WAY_W-1:0] set_plru_way;
-  reg     [        WAY_W-1:0] set_empty_way;
   reg     [        WAY_W-1:0] set_way;
   integer                     cs;
 
   always @(*) begin
     for (cs = 0; cs < NUM_SET; cs = cs + 1) begin
       set_allowed = next_candidate[cs*NUM_WAY+:NUM_WAY];
+      set_kept = (i2_valid && i2_hit && (i2_index[INDEX_W-1:WAY_W] == cs[SET_W-1:0]))
+          ? (ONE_WAY << i2_index[WAY_W-1:0]) : {NUM_WAY{1'b0}};
+      if ((set_allowed & ~set_kept) != {NUM_WAY{1'b0}}) begin
+        set_allowed = set_allowed & ~set_kept;
+      end
       set_empty = set_allowed & next_empty[cs*NUM_WAY+:NUM_WAY];
-      set_plru_way = plru_pick(next_tree[cs*PLRU_W+:PLRU_W], set_allowed);
-      set_empty_way = lowest(set_empty);
-      set_way = (set_empty != {NUM_WAY{1'b0}}) ? set_empty_way : set_plru_way;
+      set_way = (set_empty != {NUM_WAY{1'b0}}) ? lowest(set_empty) :
+          plru_pick(next_tree[cs*PLRU_W+:PLRU_W], set_allowed);
       cand_way_next[cs*WAY_W+:WAY_W] = set_way;
       cand_line_next[cs] = next_valid[{cs[SET_W-1:0], set_way}];
     end
@@ -147,46 +169,69 @@ module rfa_cache_victim #(
   wire    [  TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
 
   // VICTIM OR THE LINE'S OWN REACQ WAY
+  // The snoop match of this cycle, the records of the cycle before, the pseudo-operation
+  // and the yield taken in this cycle and an allocated I3 record win over the candidate,
+  // and the tracker asks again. No acknowledge follows another, so that the tracker can show the
+  // next miss before the cache takes one.
   reg     [NUM_WAY-1:0] miss_own;
-  reg     [  WAY_W-1:0] own_way;
+  reg     [INDEX_W-1:0] mw_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [  REC_W-1:0] mw_rec;  // only the state is read
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [  WAY_W-1:0] cand_way;
   reg     [INDEX_W-1:0] cand_index;
+  reg     [NUM_UPD-1:0] cand_hits;
   reg                   cand_ok;
-  reg                   snp_conflict;
-  reg                   lk_conflict;
-  reg                   update_conflict;
+  reg                   miss_ok;
   integer               w;
 
   always @(*) begin
     for (w = 0; w < NUM_WAY; w = w + 1) begin
-      miss_own[w] = way_reacq[{miss_set, w[WAY_W-1:0]}]
-          && (way_tag[{miss_set, w[WAY_W-1:0]}*TAG_W+:TAG_W] == miss_tag);
+      mw_index = {miss_set, w[WAY_W-1:0]};
+      mw_rec = way_update(way_rec[mw_index*REC_W+:REC_W], way_hits(upd_valid, upd_index, mw_index),
+                          upd_data);
+      miss_own[w] = (mw_rec[REC_STATE+:STATE_W] == WS_REACQ)
+          && (way_tag[mw_index*TAG_W+:TAG_W] == miss_tag);
     end
-    own_way = lowest(miss_own);
     cand_way = cand_way_reg[miss_set*WAY_W+:WAY_W];
     cand_index = {miss_set, cand_way};
+    cand_hits = way_hits(upd_valid, upd_index, cand_index);
 
-    // The snoop match and an allocating hit of this cycle win over the candidate, and so
-    // do the updates that pin it or take it. The tracker then asks again in the next cycle.
-    snp_conflict = snp_take && (snp_set == miss_set) && (snp_way == cand_way);
-    lk_conflict = lk_pin && (lk_line[SET_W-1:0] == miss_set) && (lk_way == cand_way)
-        && (lk_line != tr_miss_line);
-    update_conflict = (scrub_pin_set && (scrub_pin_set_index == cand_index))
-        || (rdo_accept_valid && (rdo_accept_index == cand_index))
-        || (yield_fire && (yield_index == cand_index)) || way_blocked[cand_index];
-    cand_ok = set_usable[miss_set] && !snp_conflict && !lk_conflict && !update_conflict;
+    cand_ok = set_usable[miss_set] && !way_blocked[cand_index]
+        && !cand_hits[UPD_SCRUB_SET] && !cand_hits[UPD_RDO_ACCEPT] && !cand_hits[UPD_YIELD]
+        && !(snp_take && (snp_index == cand_index))
+        && !(i3_pin && (i3_index == cand_index))
+        && !(scrub_pin_set && (scrub_pin_set_index == cand_index))
+        && !(rdo_accept_valid && (rdo_accept_index == cand_index))
+        && !(yield_fire && (yield_index == cand_index));
+    miss_ok = tr_miss_valid && !tr_miss_new && co_mb_ok && !ca_miss_ack;
 
     if (miss_own != {NUM_WAY{1'b0}}) begin
-      ca_miss_way  = own_way;
-      ca_vic_valid = 1'b0;
-      ca_miss_ack  = tr_miss_valid && co_mb_ok;
+      victim_way      = lowest(miss_own);
+      victim_line_out = 1'b0;
+      victim_take     = miss_ok;
     end else begin
-      ca_miss_way  = cand_way;
-      ca_vic_valid = cand_line_reg[miss_set];
-      ca_miss_ack  = tr_miss_valid && co_mb_ok && cand_ok;
+      victim_way      = cand_way;
+      victim_line_out = cand_line_reg[miss_set];
+      victim_take     = miss_ok && cand_ok;
     end
   end
 
-  assign ca_vic_line = {way_tag[cand_index*TAG_W+:TAG_W], miss_set};
+  // REGISTERED ACKNOWLEDGE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ca_miss_ack <= 1'b0;
+    end else begin
+      ca_miss_ack <= victim_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    ca_miss_set  <= miss_set;
+    ca_miss_way  <= victim_way;
+    ack_line_reg <= tr_miss_line;
+    ca_vic_valid <= victim_line_out;
+    ca_vic_line  <= {way_tag[cand_index*TAG_W+:TAG_W], miss_set};
+  end
 
 endmodule

@@ -8,29 +8,32 @@ module rfa_cache_yield #(
     parameter integer WAY_W = $clog2(NUM_WAY),
     parameter integer INDEX_W = SET_W + WAY_W,
     parameter integer NUM_WAYS_ALL = NUM_SET * NUM_WAY,
-    parameter integer STATE_W = 3  // way state encoding
+    parameter integer LINE_W = `RFA_LINE_W,
+    parameter integer TAG_W = LINE_W - SET_W,
+    parameter integer STATE_W = 3,  // way state encoding
+    parameter integer REC_WIDTH = 12  // bits of one way record
 ) (
     input wire clk,
     input wire rst_n,
 
-    // WAY STATE
-    input wire [NUM_WAYS_ALL*STATE_W-1:0] way_state,
-    input wire [        NUM_WAYS_ALL-1:0] way_chain_pin,
-    input wire [        NUM_WAYS_ALL-1:0] way_fill_pin,
-    input wire [        NUM_WAYS_ALL-1:0] way_scrub_pin,
-    input wire [        NUM_WAYS_ALL-1:0] way_poison,
-    input wire [        NUM_WAYS_ALL-1:0] way_yield,
-    input wire [             NUM_SET-1:0] set_usable,
-    input wire [        NUM_WAYS_ALL-1:0] er_quarantine,
+    // REGISTERED WAY RECORDS AND UPDATE RECORDS
+    input wire [NUM_WAYS_ALL*REC_WIDTH-1:0] way_rec,
+    input wire [NUM_WAYS_ALL*TAG_W-1:0] way_tag,
+    input wire [`RFA_TAG_UPD_NUM-1:0] upd_valid,
+    input wire [`RFA_TAG_UPD_NUM*INDEX_W-1:0] upd_index,
+    input wire [`RFA_TAG_UPD_DATA_W-1:0] upd_data,
+    input wire [NUM_SET-1:0] set_usable,
+    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
 
     // SET PRESSURE
-    input  wire             tr_press_valid,
-    input  wire [SET_W-1:0] tr_press_set,
-    input  wire [WAY_W-1:0] tr_press_way,
-    output wire             ca_yld_valid,
-    output wire [SET_W-1:0] ca_yld_set,
-    output wire [WAY_W-1:0] ca_yld_way,
-    input  wire             co_yld_ready,
+    input  wire              tr_press_valid,
+    input  wire [ SET_W-1:0] tr_press_set,
+    input  wire [ WAY_W-1:0] tr_press_way,
+    output wire              ca_yld_valid,
+    output wire [ SET_W-1:0] ca_yld_set,
+    output wire [ WAY_W-1:0] ca_yld_way,
+    output reg  [LINE_W-1:0] ca_yld_line,
+    input  wire              co_yld_ready,
 
     // QUARANTINE
     output wire                    ca_qrt_valid,
@@ -39,19 +42,21 @@ module rfa_cache_yield #(
     output wire [NUM_WAYS_ALL-1:0] qrt_pending    // asked for, not yet in er_quarantine
 );
 
+  `include "rfa_cache_way.vh"
+
   // SIZES
   localparam integer COUNT_W = WAY_W + 1;
 
-  // WAY STATES
-  localparam [STATE_W-1:0] WS_VALID = 3'd2;
-  localparam [STATE_W-1:0] WS_HELD = 3'd3;
-  localparam [STATE_W-1:0] WS_SNOOPED = 3'd4;
-
-  function automatic [STATE_W-1:0] st_of;
-    input [NUM_WAYS_ALL*STATE_W-1:0] vector;
+  // A way read from its registers with this cycle's update records applied
+  function automatic [REC_W-1:0] rec_of;
+    input [NUM_WAYS_ALL*REC_W-1:0] records;
+    input [NUM_UPD-1:0] valid;
+    input [NUM_UPD*INDEX_W-1:0] indices;
+    input [UPD_DATA_W-1:0] data;
     input [INDEX_W-1:0] way_index;
     begin
-      st_of = vector[way_index*STATE_W+:STATE_W];
+      rec_of =
+          way_update(records[way_index*REC_W+:REC_W], way_hits(valid, indices, way_index), data);
     end
   endfunction
 
@@ -60,17 +65,20 @@ module rfa_cache_yield #(
   // a set with a way under a snoop hold or read-out waits for it.
   wire    [INDEX_W-1:0] press_index = {tr_press_set, tr_press_way};
   reg     [NUM_WAY-1:0] press_busy;
+  reg     [  REC_W-1:0] pw_rec;
+  reg     [  REC_W-1:0] press_rec;
   reg                   press_valid;
   integer               pw;
   always @(*) begin
     for (pw = 0; pw < NUM_WAY; pw = pw + 1) begin
-      press_busy[pw] = way_yield[{tr_press_set, pw[WAY_W-1:0]}] ||
-          (st_of(way_state, {tr_press_set, pw[WAY_W-1:0]}) == WS_HELD) ||
-          (st_of(way_state, {tr_press_set, pw[WAY_W-1:0]}) == WS_SNOOPED);
+      pw_rec = rec_of(way_rec, upd_valid, upd_index, upd_data, {tr_press_set, pw[WAY_W-1:0]});
+      press_busy[pw] = pw_rec[REC_YIELD] || (pw_rec[REC_STATE+:STATE_W] == WS_HELD)
+          || (pw_rec[REC_STATE+:STATE_W] == WS_SNOOPED);
     end
-    press_valid = tr_press_valid && !set_usable[tr_press_set] &&
-        (st_of(way_state, press_index) == WS_VALID) && way_chain_pin[press_index] && !way_fill_pin[
-        press_index] && !way_scrub_pin[press_index] && (press_busy == {NUM_WAY{1'b0}});
+    press_rec = rec_of(way_rec, upd_valid, upd_index, upd_data, press_index);
+    press_valid = tr_press_valid && !set_usable[tr_press_set]
+        && (press_rec[REC_STATE+:STATE_W] == WS_VALID) && press_rec[REC_CHAIN]
+        && !press_rec[REC_FILL] && !press_rec[REC_SCRUB] && (press_busy == {NUM_WAY{1'b0}});
   end
 
   // QUARANTINE SCAN
@@ -81,22 +89,24 @@ module rfa_cache_yield #(
   reg     [INDEX_W-1:0] qrt_index_reg;
   reg                   qrt_valid_reg;
   reg     [COUNT_W-1:0] qscan_usable;
+  reg     [  REC_W-1:0] qscan_rec;
   reg                   qrt_request;
   reg                   qrt_evict;
   reg                   qrt_open;
   integer               qw;
   always @(*) begin
+    qscan_rec = rec_of(way_rec, upd_valid, upd_index, upd_data, qscan_reg);
     qscan_usable = {COUNT_W{1'b0}};
     for (qw = 0; qw < NUM_WAY; qw = qw + 1) begin
       qrt_open = qrt_valid_reg && (qrt_index_reg == {qscan_set, qw[WAY_W-1:0]});
       qscan_usable = qscan_usable
           + {{WAY_W{1'b0}}, !er_quarantine[{qscan_set, qw[WAY_W-1:0]}] && !qrt_open};
     end
-    qrt_request = way_poison[qscan_reg] && !er_quarantine[qscan_reg] &&
-        (st_of(way_state, qscan_reg) == WS_VALID) && !way_chain_pin[qscan_reg] &&
-        !way_scrub_pin[qscan_reg] && (qscan_usable > {{WAY_W{1'b0}}, 1'b1});
-    qrt_evict = er_quarantine[qscan_reg] && (st_of(way_state, qscan_reg) == WS_VALID) &&
-        !way_chain_pin[qscan_reg] && !way_scrub_pin[qscan_reg] && !way_yield[qscan_reg];
+    qrt_request = qscan_rec[REC_POISON] && !er_quarantine[qscan_reg]
+        && (qscan_rec[REC_STATE+:STATE_W] == WS_VALID) && !qscan_rec[REC_CHAIN]
+        && !qscan_rec[REC_SCRUB] && (qscan_usable > {{WAY_W{1'b0}}, 1'b1});
+    qrt_evict = er_quarantine[qscan_reg] && (qscan_rec[REC_STATE+:STATE_W] == WS_VALID)
+        && !qscan_rec[REC_CHAIN] && !qscan_rec[REC_SCRUB] && !qscan_rec[REC_YIELD];
   end
 
   reg yield_valid_reg;
@@ -107,10 +117,10 @@ module rfa_cache_yield #(
   // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
   // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
   wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
-  wire yield_keep = (st_of(
-      way_state, yield_index
-  ) == WS_VALID) && !way_fill_pin[yield_index] && !way_scrub_pin[yield_index] &&
-      !way_yield[yield_index] && (way_chain_pin[yield_index] || yield_evict_reg);
+  wire [REC_W-1:0] yield_rec = rec_of(way_rec, upd_valid, upd_index, upd_data, yield_index);
+  wire yield_keep = (yield_rec[REC_STATE+:STATE_W] == WS_VALID) && !yield_rec[REC_FILL]
+      && !yield_rec[REC_SCRUB] && !yield_rec[REC_YIELD]
+      && (yield_rec[REC_CHAIN] || yield_evict_reg);
 
   assign ca_yld_valid = yield_valid_reg && yield_keep;
   assign ca_yld_set   = yield_set_reg;
@@ -144,11 +154,13 @@ module rfa_cache_yield #(
         yield_evict_reg <= 1'b0;
         yield_set_reg   <= tr_press_set;
         yield_way_reg   <= tr_press_way;
+        ca_yld_line     <= {way_tag[press_index*TAG_W+:TAG_W], tr_press_set};
       end else if (qrt_evict) begin
         yield_valid_reg <= 1'b1;
         yield_evict_reg <= 1'b1;
         yield_set_reg   <= qscan_set;
         yield_way_reg   <= qscan_reg[WAY_W-1:0];
+        ca_yld_line     <= {way_tag[qscan_reg*TAG_W+:TAG_W], qscan_set};
       end
 
       // The scan holds on a way that waits for the yield port.

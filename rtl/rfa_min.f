@@ -20,7 +20,8 @@ rtl/rfa_tracker_chain.v
 rtl/rfa_tracker_pick.v
 rtl/rfa_tracker.v
 rtl/rfa_cache_yield.v
-rtl/rfa_cache_view.v
+rtl/rfa_cache_update.v
+rtl/rfa_cache_lookup.v
 rtl/rfa_cache_match.v
 rtl/rfa_cache_victim.v
 rtl/rfa_cache_tags.v

@@ -247,6 +247,7 @@ module rfa_top #(
   // MISSES
   wire                               tr_miss_valid;
   wire [             RFA_LINE_W-1:0] tr_miss_line;
+  wire                               tr_miss_new;
   wire [            RFA_NUM_SET-1:0] ca_set_usable;
   wire                               co_mb_ok;
   wire                               ca_miss_ack;
@@ -600,6 +601,7 @@ module rfa_top #(
       .ca_snp_way(ca_snp_way),
       .tr_miss_valid(tr_miss_valid),
       .tr_miss_line(tr_miss_line),
+      .tr_miss_new(tr_miss_new),
       .co_mb_ok(co_mb_ok),
       .ca_miss_ack(ca_miss_ack),
       .ca_miss_set(ca_miss_set),

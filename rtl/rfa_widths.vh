@@ -72,6 +72,8 @@
 `define RFA_NUM_OP_GRAN 2        // granules one operation can touch
 `define RFA_NUM_EVENT 3          // FILL_DONE, LOST and WRITE
 `define RFA_NUM_HOLD 2           // snoop match and yield taken
+`define RFA_TAG_UPD_NUM 9        // update records of the tag stage
+`define RFA_TAG_UPD_DATA_W 5     // data bits of those records
 `define RFA_NUM_POOL_COPY 2
 `define RFA_NUM_IRQ 6
 `define RFA_NUM_COUNT 6

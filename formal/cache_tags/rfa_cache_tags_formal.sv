@@ -23,6 +23,7 @@ module rfa_cache_tags_formal #(
     input wire [      LINE_W-1:0] co_snp_line,
     input wire                    tr_miss_valid,
     input wire [      LINE_W-1:0] tr_miss_line,
+    input wire                    tr_miss_new,
     input wire                    co_mb_ok,
     input wire                    tr_press_valid,
     input wire [       SET_W-1:0] tr_press_set,
@@ -75,6 +76,7 @@ module rfa_cache_tags_formal #(
   wire                            ca_miss_ack;
   wire [               SET_W-1:0] ca_miss_set;
   wire [               WAY_W-1:0] ca_miss_way;
+  wire [              LINE_W-1:0] ca_miss_line;
   wire                            ca_vic_valid;
   wire [              LINE_W-1:0] ca_vic_line;
   wire [             NUM_SET-1:0] ca_set_usable;
@@ -111,6 +113,7 @@ module rfa_cache_tags_formal #(
       .co_snp_line          (co_snp_line),
       .tr_miss_valid        (tr_miss_valid),
       .tr_miss_line         (tr_miss_line),
+      .tr_miss_new          (tr_miss_new),
       .co_mb_ok             (co_mb_ok),
       .tr_press_valid       (tr_press_valid),
       .tr_press_set         (tr_press_set),
@@ -146,6 +149,7 @@ module rfa_cache_tags_formal #(
       .ca_miss_ack          (ca_miss_ack),
       .ca_miss_set          (ca_miss_set),
       .ca_miss_way          (ca_miss_way),
+      .ca_miss_line         (ca_miss_line),
       .ca_vic_valid         (ca_vic_valid),
       .ca_vic_line          (ca_vic_line),
       .ca_set_usable        (ca_set_usable),
@@ -178,9 +182,19 @@ module rfa_cache_tags_formal #(
   // The pipeline never sets and clears a scrub pin of one way in one cycle, fills only a
   // PEND way, accepts a read-out only for a PEND, HELD or SNOOPED way without a scrub in
   // flight, reads a snoop or yield line only once it is SNOOPED and starts a scrub only on
-  // an unpinned VALID way. The tracker asks for a line only when the set
-  // holds it in no way other than an INV or REACQ one. Lines differ only in their set and
-  // low tag bits, so that lines meet in a set.
+  // an unpinned VALID way, each as the way state it is given shows it. The tracker asks for
+  // a line only when the set holds it in no way other than an INV or REACQ one, except in
+  // the cycle after the line was acknowledged. Lines differ only in their set and low tag
+  // bits, so that lines meet in a set.
+  localparam integer UPD_SCRUB_SET = 3;
+
+  reg              ack_seen_reg;
+  reg [LINE_W-1:0] ack_line_reg;
+  always @(posedge clk) begin
+    ack_seen_reg <= rst_n && u_dut.victim_take;
+    ack_line_reg <= tr_miss_line;
+  end
+
   reg     line_present;
   integer w;
   always @(*) begin
@@ -195,13 +209,16 @@ module rfa_cache_tags_formal #(
     end
   end
 
+  wire scrub_due_here = u_dut.upd_valid[UPD_SCRUB_SET]
+      && (u_dut.upd_index[UPD_SCRUB_SET*INDEX_W+:INDEX_W] == rdo_accept_index);
+
   always @(*) begin
     assume (lk_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
     assume (co_snp_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
     assume (tr_miss_line[LINE_W-1:SET_W+USED_TAG_W] == '0);
     if (rst_n) begin
       assume (!(scrub_pin_set && scrub_pin_clear && (scrub_pin_set_index == scrub_pin_clear_index)));
-      assume (!(tr_miss_valid && line_present));
+      assume (!(tr_miss_valid && line_present && !(ack_seen_reg && (ack_line_reg == tr_miss_line))));
       assume (!fill_done_valid || (way_state[fill_done_index*STATE_W+:STATE_W] == WS_PEND));
       assume (!rdo_accept_valid || (way_state[rdo_accept_index*STATE_W+:STATE_W] == WS_PEND)
               || (way_state[rdo_accept_index*STATE_W+:STATE_W] == WS_HELD)
@@ -210,7 +227,7 @@ module rfa_cache_tags_formal #(
               || (way_state[rdo_read_index*STATE_W+:STATE_W] == WS_SNOOPED));
       assume (!scrub_pin_set || ((way_state[scrub_pin_set_index*STATE_W+:STATE_W] == WS_VALID)
               && !way_pinned[scrub_pin_set_index]));
-      assume (!rdo_accept_valid || !u_dut.scrub_pin_reg[rdo_accept_index]);
+      assume (!rdo_accept_valid || (!u_dut.scrub_pin_reg[rdo_accept_index] && !scrub_due_here));
     end
   end
 
@@ -229,34 +246,58 @@ module rfa_cache_tags_formal #(
   end
 
   wire [INDEX_W-1:0] other_way = {sym_way[INDEX_W-1:WAY_W], sym_other};
-  wire [INDEX_W-1:0] lk_index = {lk_line[SET_W-1:0], ca_lk_way};
-  wire [INDEX_W-1:0] miss_index = {tr_miss_line[SET_W-1:0], ca_miss_way};
-  wire               lk_pin = lk_valid && lk_alloc && ca_lk_hit;
+  wire               victim_here = u_dut.victim_take && (u_dut.victim_index == sym_way);
+  wire               pin_here = u_dut.lk_pin && (u_dut.lk_pin_index == sym_way);
+
+  // UPDATES OF THE CYCLE BEFORE
+  // The tag stage applies an update in the cycle after the one it was produced in. A chain
+  // end one cycle after a yield read-out of the way comes from the old chain and is dropped.
+  wire yield_read_here = rdo_read_valid && (rdo_read_kind == RK_YIELD)
+      && (rdo_read_index == sym_way);
+  reg  yield_read_here_reg;
+  reg  end_d;
+  reg  yield_read_d;
+  reg  read_d;
+  reg  fill_d;
+  reg  accept_d;
+  reg  scrub_set_d;
+  reg  scrub_clear_d;
+
+  always @(posedge clk) begin
+    yield_read_here_reg <= rst_n && yield_read_here;
+    if (!rst_n) begin
+      end_d         <= 1'b0;
+      yield_read_d  <= 1'b0;
+      read_d        <= 1'b0;
+      fill_d        <= 1'b0;
+      accept_d      <= 1'b0;
+      scrub_set_d   <= 1'b0;
+      scrub_clear_d <= 1'b0;
+    end else begin
+      end_d <= tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way)
+          && !yield_read_here_reg;
+      yield_read_d <= yield_read_here;
+      read_d <= rdo_read_valid && (rdo_read_kind != RK_VICTIM) && (rdo_read_index == sym_way);
+      fill_d <= fill_done_valid && (fill_done_index == sym_way);
+      accept_d <= rdo_accept_valid && (rdo_accept_index == sym_way);
+      scrub_set_d <= scrub_pin_set && (scrub_pin_set_index == sym_way);
+      scrub_clear_d <= scrub_pin_clear && (scrub_pin_clear_index == sym_way);
+    end
+  end
 
   // PINS SEEN FROM OUTSIDE
-  // A pin is taken by a hit with allocation or by a miss, and dropped by the chain end or
+  // A pin is taken by an allocated hit in I3 or by a miss, and dropped by the chain end or
   // a yield read-out. A fill pin lasts from the miss to the fill, a scrub pin from its set
-  // to its clear.
+  // to its clear, each from the cycle after the update.
   reg              chain_held_reg;
   reg              fill_held_reg;
   reg              scrub_held_reg;
   reg              line_known_reg;
   reg [LINE_W-1:0] line_reg;
 
-  // A chain end one cycle after a yield read-out of the way comes from the old chain and
-  // leaves the pin alone.
-  reg yield_read_here_reg;
-  always @(posedge clk) begin
-    yield_read_here_reg <= rst_n && rdo_read_valid && (rdo_read_kind == RK_YIELD)
-                           && (rdo_read_index == sym_way);
-  end
-
-  wire chain_drop = (tr_chain_end_valid && ({tr_chain_end_set, tr_chain_end_way} == sym_way)
-      && !yield_read_here_reg)
-      || (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
-  wire fill_drop = fill_done_valid && (fill_done_index == sym_way);
-  wire scrub_drop = scrub_pin_clear && (scrub_pin_clear_index == sym_way);
-  wire victim_here = ca_miss_ack && (miss_index == sym_way);
+  wire chain_pin_now = chain_held_reg && !end_d && !yield_read_d;
+  wire fill_pin_now = fill_held_reg && !fill_d;
+  wire scrub_pin_now = (scrub_held_reg || scrub_set_d) && !scrub_clear_d;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,24 +306,9 @@ module rfa_cache_tags_formal #(
       scrub_held_reg <= 1'b0;
       line_known_reg <= 1'b0;
     end else begin
-      if ((lk_pin && (lk_index == sym_way)) || victim_here) begin
-        chain_held_reg <= 1'b1;
-      end else if (chain_drop) begin
-        chain_held_reg <= 1'b0;
-      end
-
-      if (victim_here) begin
-        fill_held_reg <= 1'b1;
-      end else if (fill_drop) begin
-        fill_held_reg <= 1'b0;
-      end
-
-      if (scrub_pin_set && (scrub_pin_set_index == sym_way)) begin
-        scrub_held_reg <= 1'b1;
-      end else if (scrub_drop) begin
-        scrub_held_reg <= 1'b0;
-      end
-
+      chain_held_reg <= chain_pin_now || pin_here || victim_here;
+      fill_held_reg  <= fill_pin_now || victim_here;
+      scrub_held_reg <= scrub_pin_now;
       if (victim_here) begin
         line_known_reg <= 1'b1;
         line_reg       <= tr_miss_line;
@@ -290,16 +316,12 @@ module rfa_cache_tags_formal #(
     end
   end
 
-  // Pins dropped in this cycle are gone before the victim pick of the same cycle.
-  wire chain_pin_now = chain_held_reg && !chain_drop;
-  wire fill_pin_now = fill_held_reg && !fill_drop;
-  wire scrub_pin_now = scrub_held_reg && !scrub_drop;
-
   wire [TAG_W-1:0] tag_here = u_dut.tag_reg[sym_way];
   wire [TAG_W-1:0] tag_other = u_dut.tag_reg[other_way];
-  wire [STATE_W-1:0] state_here = way_state[sym_way*STATE_W+:STATE_W];
-  wire [STATE_W-1:0] state_other = way_state[other_way*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] state_here = u_dut.state_reg[sym_way*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] state_other = u_dut.state_reg[other_way*STATE_W+:STATE_W];
   wire [STATE_W-1:0] state_next_here = u_dut.state_next[sym_way*STATE_W+:STATE_W];
+  wire [STATE_W-1:0] view_here = way_state[sym_way*STATE_W+:STATE_W];
 
   // OWNERSHIP
   // A way holds its line Unique only in VALID and HELD, and only those states let the
@@ -308,11 +330,9 @@ module rfa_cache_tags_formal #(
   // after a fill.
   wire owned_here = (state_here == WS_VALID) || (state_here == WS_HELD);
   wire owned_next = (state_next_here == WS_VALID) || (state_next_here == WS_HELD);
-  wire fill_here = fill_done_valid && (fill_done_index == sym_way);
-  wire take_here = (co_snp_valid && (ca_snp_kind == SK_IDLE)
-                    && ({ca_snp_set, ca_snp_way} == sym_way))
-      || (rdo_accept_valid && (rdo_accept_index == sym_way) && (state_here != WS_PEND))
-      || (rdo_read_valid && (rdo_read_kind != RK_VICTIM) && (rdo_read_index == sym_way))
+  wire snoop_take_here = co_snp_valid && u_dut.snp_state_write
+      && (u_dut.snp_state == WS_SNOOPED) && (u_dut.snp_index == sym_way);
+  wire take_here = snoop_take_here || (accept_d && (state_here != WS_PEND)) || read_d
       || victim_here;
 
   reg taken_reg;
@@ -321,10 +341,24 @@ module rfa_cache_tags_formal #(
       taken_reg <= 1'b0;
     end else if (take_here) begin
       taken_reg <= 1'b1;
-    end else if (fill_here) begin
+    end else if (fill_d) begin
       taken_reg <= 1'b0;
     end
   end
+
+  // The registered candidate of the set and a read-out read record, for the induction
+  localparam integer UPD_RDO_READ = 6;
+  wire [SET_W-1:0] sym_set = sym_way[INDEX_W-1:WAY_W];
+  wire candidate_here = u_dut.usable_reg[sym_set]
+      && (u_dut.u_victim.cand_way_reg[sym_set*WAY_W+:WAY_W] == sym_way[WAY_W-1:0]);
+  localparam integer UPD_YIELD = 7;
+  localparam integer UPD_FILL = 8;
+  wire read_record_here = u_dut.upd_valid[UPD_RDO_READ]
+      && (u_dut.upd_index[UPD_RDO_READ*INDEX_W+:INDEX_W] == sym_way);
+  wire yield_record_here = u_dut.upd_valid[UPD_YIELD]
+      && (u_dut.upd_index[UPD_YIELD*INDEX_W+:INDEX_W] == sym_way);
+  wire fill_record_here = u_dut.upd_valid[UPD_FILL]
+      && (u_dut.upd_index[UPD_FILL*INDEX_W+:INDEX_W] == sym_way);
 
   reg ack_here_reg;
   always @(posedge clk) begin
@@ -334,36 +368,39 @@ module rfa_cache_tags_formal #(
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
-      a_owned_by_fill : assert (owned_here || !owned_next || fill_here);
+      a_owned_by_fill : assert (owned_here || !owned_next || fill_d);
       a_take_ends_ownership : assert (!take_here || !owned_next);
       a_taken_not_owned : assert (!taken_reg || !owned_here);
       a_state_legal : assert (state_here <= WS_REACQ);
       a_pinned_keeps_ownership :
-      assert (!owned_here || owned_next || !(chain_pin_now || scrub_pin_now)
-              || (rdo_accept_valid && (rdo_accept_index == sym_way)));
+      assert (!owned_here || owned_next || !(chain_pin_now || scrub_pin_now) || accept_d);
 
       a_victim_no_fill_pin : assert (!victim_here || !fill_pin_now);
-      a_victim_no_scrub_pin : assert (!victim_here || !scrub_pin_now);
+      a_victim_no_scrub_pin :
+      assert (!victim_here || (!scrub_pin_now
+              && !(scrub_pin_set && (scrub_pin_set_index == sym_way))));
       a_victim_own_line :
       assert (!victim_here || !chain_pin_now || (line_known_reg && (tr_miss_line == line_reg)));
       a_victim_quarantine :
       assert (!victim_here || !er_quarantine[sym_way] || (line_known_reg && (tr_miss_line == line_reg)));
-      a_one_take :
-      assert (!(victim_here && co_snp_valid && ((ca_snp_kind == SK_IDLE) || (ca_snp_kind == SK_CHAIN))
-                && ({ca_snp_set, ca_snp_way} == sym_way)));
+      a_one_take : assert (!(victim_here && co_snp_valid && u_dut.snp_state_write
+                             && (u_dut.snp_index == sym_way)));
       a_victim_not_held :
-      assert (!victim_here || (state_here == WS_INV) || (state_here == WS_VALID)
-              || (state_here == WS_REACQ));
-      a_freed_way_held_back :
-      assert (!(victim_here && rdo_read_valid && (rdo_read_kind == RK_YIELD)
-                && (rdo_read_index == sym_way)));
+      assert (!victim_here || (view_here == WS_INV) || (view_here == WS_VALID)
+              || (view_here == WS_REACQ));
+      a_freed_way_held_back : assert (!(victim_here && yield_read_d));
       a_victim_not_quarantine_due :
       assert (!(ca_qrt_valid && ({ca_qrt_set, ca_qrt_way} == sym_way)
                 && (victim_here || ack_here_reg)));
-      a_hit_same_cycle :
-      assert (!(lk_pin && ca_miss_ack && (lk_index == miss_index)) || (lk_line == tr_miss_line));
+      a_victim_not_on_lookup :
+      assert (!(victim_here && u_dut.i3_alloc && (u_dut.lk_pin_index == sym_way))
+              || (view_here == WS_REACQ));
+      a_ack_spacing : assert (!u_dut.victim_take || (!ca_miss_ack && !tr_miss_new));
+      a_snoop_sees_new_pin :
+      assert (!(pin_here && co_snp_valid && u_dut.snp_state_write && (u_dut.snp_index == sym_way))
+              || (u_dut.snp_state == WS_HELD));
       a_pinned_flag :
-      assert (!(chain_held_reg || fill_held_reg || scrub_held_reg) || way_pinned[sym_way]);
+      assert (!(chain_pin_now || fill_pin_now || scrub_pin_now) || way_pinned[sym_way]);
       a_one_way :
       assert (!((state_here != WS_INV) && (state_other != WS_INV) && (tag_here == tag_other))
                           || (sym_other == sym_way[WAY_W-1:0]));
@@ -375,20 +412,29 @@ module rfa_cache_tags_formal #(
       a_line_shadow :
       assert ((state_here == WS_INV) || (line_known_reg
               && (line_reg == {tag_here, sym_way[INDEX_W-1:WAY_W]})));
-      a_chain_pin_line : assert (!chain_held_reg || (state_here != WS_INV));
+      a_pin_not_on_empty_way : assert (!chain_held_reg || (state_here != WS_INV));
       a_scrub_pin_owned : assert (!scrub_held_reg || owned_here);
       a_fill_pin_pend : assert (fill_held_reg == (state_here == WS_PEND));
+      a_read_record_snooped : assert (!read_record_here || (state_here == WS_SNOOPED));
+      a_yield_record_owned : assert (!yield_record_here || owned_here);
+      a_fill_record_pend : assert (!fill_record_here || (state_here == WS_PEND));
+      a_candidate_allowed :
+      assert (!candidate_here || (((state_here == WS_INV) || (state_here == WS_VALID)
+              || (state_here == WS_REACQ)) && !chain_held_reg && !fill_held_reg
+              && !scrub_held_reg));
     end
   end
 
   // REACHABILITY
   always @(*) begin
     if (started && rst_n) begin
-      c_snoop_takes_idle : cover (co_snp_valid && (ca_snp_kind == SK_IDLE) && ({ca_snp_set, ca_snp_way} == sym_way));
-      c_yield_read : cover (rdo_read_valid && (rdo_read_kind == RK_YIELD) && (rdo_read_index == sym_way));
-      c_victim_of_valid : cover (victim_here && (state_here == WS_VALID));
-      c_reacquire_own_way : cover (victim_here && (state_here == WS_REACQ));
-      c_taken_refilled : cover (taken_reg && fill_here);
+      c_snoop_takes_idle : cover (snoop_take_here);
+      c_yield_read : cover (yield_read_here);
+      c_victim_of_valid : cover (victim_here && (view_here == WS_VALID));
+      c_reacquire_own_way : cover (victim_here && (view_here == WS_REACQ));
+      c_taken_refilled : cover (taken_reg && fill_d);
+      c_snoop_on_new_pin : cover (pin_here && co_snp_valid && u_dut.snp_state_write
+                                  && (u_dut.snp_index == sym_way));
     end
   end
 

@@ -27,6 +27,13 @@ MASK64 = (1 << 64) - 1
 NUM_BANK = 8
 SKIP_WINDOW = 5
 
+# TAG-STAGE PORT GROUPS
+LOOKUP_NAMES = ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state")
+SNOOP_NAMES = ("ca_snp_kind", "ca_snp_set", "ca_snp_way")
+MISS_NAMES = ("ca_miss_ack", "ca_miss_set", "ca_miss_way", "ca_vic_valid", "ca_vic_line",
+              "ca_mb_alloc", "ca_mb_line")
+MISS_DRIVE = dict(tr_miss_valid=1, co_mb_ok=1)
+
 
 def line_of(set_index, tag):
     return (tag << 6) | set_index
@@ -169,7 +176,7 @@ class CacheBench:
 
     def idle_inputs(self):
         for name in ("lk_valid", "lk_alloc", "tr_chain_end_valid", "co_snp_valid", "tr_miss_valid",
-                     "co_mb_ok", "tr_press_valid", "co_yld_ready", "is_valid", "op_valid",
+                     "tr_miss_new", "co_mb_ok", "tr_press_valid", "co_yld_ready", "is_valid", "op_valid",
                      "op_dbe", "co_fill_valid", "co_rdo_valid", "co_rdo_lose", "tr_rdo_wait"):
             self.set(name, 0)
         if not self.real_alu:
@@ -437,17 +444,53 @@ class CacheBench:
         await event.wait()
         return store
 
-    async def lookup(self, line, alloc=1):
-        return await self.comb(dict(lk_valid=1, lk_line=line, lk_alloc=alloc),
-                               ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state"))
+    async def script(self, steps):
+        """Drive one (drives, names) step per cycle in consecutive cycles and return the
+        samples of every step."""
+        stores = []
+        event = None
+        for drives, names in steps:
+            store = {}
+            event = Event()
+            self.requests.append((dict(drives), names, event, store))
+            stores.append(store)
+        await event.wait()
+        return stores
+
+    async def lookup(self, line, alloc=1, i2=None, i3=None):
+        """Look a line up in I1 and return the record of I3, where lk_alloc is driven.
+        i2 and i3 add drives to the two later cycles."""
+        stores = await self.script([(dict(lk_valid=1, lk_line=line), ()),
+                                    (dict(i2 or {}), ()),
+                                    (dict(i3 or {}, lk_alloc=alloc), LOOKUP_NAMES)])
+        return stores[-1]
 
     async def miss(self, line):
-        return await self.comb(dict(tr_miss_valid=1, tr_miss_line=line, co_mb_ok=1),
-                               ("ca_miss_ack", "ca_miss_set", "ca_miss_way"))
+        """Present a miss in two cycles, the second without tr_miss_new, and return the
+        acknowledge registered for the second."""
+        stores = await self.script([(dict(MISS_DRIVE, tr_miss_line=line, tr_miss_new=1), ()),
+                                    (dict(MISS_DRIVE, tr_miss_line=line), ()),
+                                    ({}, MISS_NAMES)])
+        return stores[-1]
+
+    async def miss_each_cycle(self, line, limit, extra=None):
+        """Present a miss in every cycle until it is acknowledged. extra(cycle) may add
+        drives to a cycle. Return the acknowledge and the cycle of its decision."""
+        await self.comb(dict(MISS_DRIVE, tr_miss_line=line, tr_miss_new=1), ())
+        for _ in range(limit):
+            drives = dict(MISS_DRIVE, tr_miss_line=line)
+            if extra is not None:
+                drives.update(extra(self.cycle + 1))
+            got = await self.comb(drives, MISS_NAMES)
+            if got["ca_miss_ack"]:
+                return got, self.cycle - 1
+        return got, None
 
     async def snoop(self, line):
-        return await self.comb(dict(co_snp_valid=1, co_snp_line=line),
-                               ("ca_snp_kind", "ca_snp_set", "ca_snp_way"))
+        """Present a snoop and return the match registered for it."""
+        stores = await self.script([(dict(co_snp_valid=1, co_snp_line=line), ()),
+                                    ({}, SNOOP_NAMES)])
+        return stores[-1]
 
     async def chain_end(self, index):
         await self.comb(dict(tr_chain_end_valid=1, tr_chain_end_set=index >> 2,
@@ -584,12 +627,15 @@ async def miss_fill_hit(dut):
     assert not got["ca_lk_hit"]
     ack = await bench.miss(line)
     assert ack["ca_miss_ack"] and ack["ca_miss_set"] == 5 and ack["ca_miss_way"] == 0
-    await bench.cycles(1)
-    assert bench.get("ca_mb_alloc") == 0 or bench.get("ca_mb_line") == line
+    assert ack["ca_mb_alloc"] and ack["ca_mb_line"] == line and not ack["ca_vic_valid"]
     got = await bench.lookup(line, alloc=0)
     assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["PEND"]
     snoop = await bench.snoop(line)
     assert snoop["ca_snp_kind"] == SK["PEND"]
+    # a chain that starts now waits behind the snoop, which takes the line after the fill
+    got = await bench.lookup(line, alloc=0)
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["HELD"], \
+        f"PEND way under a snoop wait reported {got['ca_lk_state']}"
     index = (5 << 2) | 0
     data = random.getrandbits(512)
     await bench.fill_line(index, data)
@@ -614,8 +660,7 @@ async def miss_fill_hit(dut):
     # The chain acquires the line again into its own way, with no victim
     ack = await bench.miss(line)
     assert ack["ca_miss_ack"] and ack["ca_miss_way"] == 0
-    await bench.cycles(1)
-    assert bench.get("ca_vic_valid") == 0
+    assert ack["ca_vic_valid"] == 0
     got = await bench.lookup(line, alloc=0)
     assert got["ca_lk_state"] == WS["PEND"]
 
@@ -699,8 +744,7 @@ async def victim_choice(dut):
     ack = await bench.miss(new_line)
     assert ack["ca_miss_ack"] and ack["ca_miss_way"] == expected, \
         f"victim way {ack['ca_miss_way']}, expected {expected}"
-    await bench.cycles(1)
-    assert bench.get("ca_vic_valid") == 1 and bench.get("ca_vic_line") == lines[expected]
+    assert ack["ca_vic_valid"] == 1 and ack["ca_vic_line"] == lines[expected]
     victim_index = (set_index << 2) | expected
     # The fill waits for the victim's read-out
     fill_task = cocotb.start_soon(bench.fill_line(victim_index, random.getrandbits(512)))
@@ -949,7 +993,7 @@ async def yield_dropped_by_snoop(dut):
     assert bench.get("ca_yld_valid") == 1 and bench.get("ca_yld_way") == target
     got = await bench.snoop(lines[target])
     assert got["ca_snp_kind"] == SK["CHAIN"]
-    matched = bench.cycle
+    matched = bench.cycle - 1
     for _ in range(6):
         await bench.cycles(1)
         assert bench.get("ca_yld_valid") == 0, "yield kept on a HELD way"
@@ -995,15 +1039,14 @@ async def snoop_frees_way_for_waiting_chain(dut):
     assert (bench.get("ca_set_usable") >> set_index) & 1, "freed way not usable"
     ack = await bench.miss(line_of(set_index, 0x3FE))
     assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
-    await bench.cycles(1)
-    assert bench.get("ca_vic_valid") == 0
+    assert ack["ca_vic_valid"] == 0
 
 
 @cocotb.test()
 async def chain_end_after_yield_read(dut):
-    """A miss waits for a way that a yield read-out frees and takes it in the next cycle,
-    the cycle of the LOST event. The old chain, which has not seen that event yet, ends on
-    the way in the same cycle. The miss keeps its chain pin after the fill."""
+    """A miss waits for a way that a yield read-out frees. The old chain, which has not
+    seen the LOST event yet, ends on the way in the cycle of that event. The miss takes the
+    way in the cycle after, and keeps its chain pin after the fill."""
     bench = await new_bench(dut)
     set_index = 53
     lines = [line_of(set_index, 0x340 + w) for w in range(4)]
@@ -1017,27 +1060,28 @@ async def chain_end_after_yield_read(dut):
     bench.held = dict(tr_rdo_wait=1)
     reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
 
-    # miss on every cycle until the read-out, then miss and end the old chain together
+    # miss in every cycle, and end the old chain in the cycle after the read-out
+    read_cycles = []
+
+    def stale_end(cycle):
+        if not read_cycles and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycles.append(cycle - 1)
+        if read_cycles and cycle == read_cycles[0] + 1:
+            return dict(tr_chain_end_valid=1, tr_chain_end_set=set_index,
+                        tr_chain_end_way=target)
+        return {}
+
     new_line = line_of(set_index, 0x3FD)
-    read_cycle = None
-    for _ in range(20):
-        ack = await bench.miss(new_line)
-        assert not ack["ca_miss_ack"], "a miss took the way before its LOST event"
-        if int(bench.cache.u_tags.rdo_read_valid.value):
-            read_cycle = bench.cycle
-            break
-    assert read_cycle is not None, "no read-out within 20 cycles"
-    ack = await bench.comb(dict(tr_miss_valid=1, tr_miss_line=new_line, co_mb_ok=1,
-                                tr_chain_end_valid=1, tr_chain_end_set=set_index,
-                                tr_chain_end_way=target),
-                           ("ca_miss_ack", "ca_miss_set", "ca_miss_way"))
-    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
-    taken = bench.cycle
+    ack, decided = await bench.miss_each_cycle(new_line, 40, stale_end)
     await reader
     bench.held = {}
+    assert read_cycles, "no read-out seen"
+    read_cycle = read_cycles[0]
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
     lost = [e for e in bench.events if e[1] == EV_LOST]
     assert lost and lost[-1] == (read_cycle + 1, EV_LOST, set_index, target)
-    assert taken == read_cycle + 1, "miss not taken in the cycle of the LOST event"
+    assert decided == read_cycle + 2, \
+        f"miss taken in cycle {decided}, read-out in cycle {read_cycle}"
 
     await bench.fill_line(index, random.getrandbits(512))
     await bench.cycles(8)
@@ -1050,9 +1094,10 @@ async def chain_end_after_yield_read(dut):
 @cocotb.test()
 async def yield_way_waits_for_lost(dut):
     """A set-pressure yield frees a way while a miss of the set asks in every cycle. The
-    miss gets the way only in the cycle of the LOST event, when the tracker drops it from
-    the old chain. The case needs a miss in the exact cycle of the read-out, which the
-    top-level benches do not aim at, so it is driven here."""
+    read-out record is applied in the cycle of the LOST event, so the miss gets the way
+    one cycle later, after the tracker has dropped it from the old chain. The case needs a
+    miss in the exact cycles of the read-out, which the top-level benches do not aim at, so
+    it is driven here."""
     bench = await new_bench(dut)
     set_index = 54
     lines = [line_of(set_index, 0x360 + w) for w in range(4)]
@@ -1069,19 +1114,20 @@ async def yield_way_waits_for_lost(dut):
     bench.held = {}
     reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
 
-    new_line = line_of(set_index, 0x3FB)
-    read_cycle = None
-    for _ in range(30):
-        ack = await bench.miss(new_line)
-        if ack["ca_miss_ack"]:
-            break
-        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
-            read_cycle = bench.cycle
-    assert read_cycle is not None, "no yield read-out seen"
-    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
-    assert bench.cycle == read_cycle + 1, \
-        f"miss taken in cycle {bench.cycle}, read-out in cycle {read_cycle}"
+    read_cycles = []
+
+    def watch(cycle):
+        if not read_cycles and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycles.append(cycle - 1)
+        return {}
+
+    ack, decided = await bench.miss_each_cycle(line_of(set_index, 0x3FB), 40, watch)
     await reader
+    assert read_cycles, "no yield read-out seen"
+    read_cycle = read_cycles[0]
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == target
+    assert decided == read_cycle + 2, \
+        f"miss taken in cycle {decided}, read-out in cycle {read_cycle}"
     assert (read_cycle + 1, EV_LOST, set_index, target) in bench.events
     assert (read_cycle + 1, 1) in bench.lost_yield, "LOST not marked yield"
 
@@ -1107,17 +1153,20 @@ async def no_victim_while_quarantine_due(dut):
     await bench.cycles(2)
     assert (bench.get("ca_set_usable") >> set_index) & 1
 
-    # wait until the scan stands one way before the target
+    # wait until the scan stands two ways before the target, present the miss, and let
+    # the pick decide in the cycle of the request and in the next
     scan = bench.cache.u_tags.u_yield.qscan_reg
     for _ in range(600):
         await bench.comb({}, ())
-        if int(scan.value) == target - 1:
+        if int(scan.value) == target - 2:
             break
-    assert int(scan.value) == target - 1
-    refused = []
-    for _ in range(2):
-        ack = await bench.miss(line_of(set_index, 0x7F0))
-        refused.append(not ack["ca_miss_ack"])
+    assert int(scan.value) == target - 2
+    miss_line = line_of(set_index, 0x7F0)
+    stores = await bench.script([(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ()),
+                                 (dict(MISS_DRIVE, tr_miss_line=miss_line), ()),
+                                 (dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES),
+                                 ({}, MISS_NAMES)])
+    refused = [not store["ca_miss_ack"] for store in stores[2:]]
     assert bench.qrt and bench.qrt[-1][1] == target, f"quarantine requests {bench.qrt}"
     assert all(refused), f"a miss took the way while its quarantine was due: {refused}"
     await bench.cycles(2)
@@ -1127,94 +1176,256 @@ async def no_victim_while_quarantine_due(dut):
     assert not ack["ca_miss_ack"], "a miss took the quarantined way"
 
 
-@cocotb.test()
-async def same_cycle_decisions(dut):
-    """Snoop match, lookup and victim pick of one cycle that name one way. The lookup
-    reports the state the snoop leaves, and the victim pick gives way to the snoop and to
-    an allocating hit, so the miss is refused in that cycle."""
-    bench = await new_bench(dut)
-    miss_names = ("ca_miss_ack", "ca_miss_set", "ca_miss_way")
-    snoop_names = ("ca_snp_kind", "ca_snp_set", "ca_snp_way")
-    lookup_names = ("ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state")
-
-    # snoop and lookup of an idle line
-    line = line_of(40, 0x410)
+async def idle_line(bench, line):
+    """Acquire a line and end its chain, so that it sits VALID with no pin."""
     index = await bench.acquire(line)
     await bench.chain_end(index)
-    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
-                                lk_alloc=1), snoop_names + lookup_names)
-    assert got["ca_snp_kind"] == SK["IDLE"]
-    assert got["ca_lk_hit"] and got["ca_lk_way"] == index & 3
-    assert got["ca_lk_state"] == WS["SNOOPED"], f"lookup state {got['ca_lk_state']}"
-    await bench.read_out(index, dest=0x11, lose=1)
-    got = await bench.lookup(line, alloc=0)
-    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"], "lookup pin lost"
+    await bench.cycles(2)
+    return index
 
-    # snoop and lookup of a line with a chain
+
+async def one_candidate_set(bench, set_index, tag, free_way):
+    """Fill a set and end the chain of one way only, which leaves that way as the one
+    victim candidate of the set."""
+    lines = [line_of(set_index, tag + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    await bench.chain_end(indices[free_way])
+    await bench.cycles(2)
+    return lines, indices
+
+
+@cocotb.test()
+async def lookup_record_follows_way(dut):
+    """A lookup record takes every snoop match of I1 and I2 on its way, so the tracker
+    reads in I3 the state the way has then. A snoop in I3 itself counts the pin that the
+    allocated request sets, reports CHAIN and holds the way for the new chain."""
+    bench = await new_bench(dut)
+    snoop_drive = lambda line: dict(co_snp_valid=1, co_snp_line=line)
+
+    # snoop in I1 and in I2 of a lookup of an idle line
+    for stage, tag in (("i1", 0x410), ("i2", 0x411)):
+        line = line_of(40, tag)
+        index = await idle_line(bench, line)
+        if stage == "i1":
+            stores = await bench.script([(dict(lk_valid=1, lk_line=line, **snoop_drive(line)), ()),
+                                         ({}, SNOOP_NAMES), (dict(lk_alloc=1), LOOKUP_NAMES)])
+        else:
+            stores = await bench.script([(dict(lk_valid=1, lk_line=line), ()),
+                                         (snoop_drive(line), ()),
+                                         (dict(lk_alloc=1), SNOOP_NAMES + LOOKUP_NAMES)])
+        got = dict(stores[1], **stores[2])
+        assert got["ca_snp_kind"] == SK["IDLE"], f"{stage}: snoop kind {got['ca_snp_kind']}"
+        assert got["ca_lk_hit"] and got["ca_lk_way"] == index & 3
+        assert got["ca_lk_state"] == WS["SNOOPED"], f"{stage}: lookup state {got['ca_lk_state']}"
+        await bench.read_out(index, dest=0x11, lose=1)
+        got = await bench.lookup(line, alloc=0)
+        assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["REACQ"], f"{stage}: pin lost"
+
+    # snoop in I3 of an allocated request on an idle line
+    line = line_of(41, 0x412)
+    index = await idle_line(bench, line)
+    arms = len(bench.arms)
+    got = await bench.lookup(line, alloc=1, i3=snoop_drive(line))
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["VALID"]
+    matched = bench.cycle
+    got = await bench.comb({}, SNOOP_NAMES)
+    assert got["ca_snp_kind"] == SK["CHAIN"], f"snoop in I3 reported {got['ca_snp_kind']}"
+    assert bench.arms[arms:] == [(matched + 1, 0, index)], f"hold arms {bench.arms[arms:]}"
+    state = (int(bench.cache.u_tags.state_reg.value) >> (3 * index)) & 7
+    assert state == WS["HELD"], f"way state {state} after a snoop in I3"
+
+    # the same snoop without allocation takes the idle way
+    line = line_of(41, 0x413)
+    index = await idle_line(bench, line)
+    got = await bench.lookup(line, alloc=0, i3=snoop_drive(line))
+    assert got["ca_lk_state"] == WS["VALID"]
+    got = await bench.comb({}, SNOOP_NAMES)
+    assert got["ca_snp_kind"] == SK["IDLE"]
+
+    # snoop in I1 of a lookup of a line with a chain
     line = line_of(41, 0x420)
     index = await bench.acquire(line)
     await bench.cycles(4)
-    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=line, lk_valid=1, lk_line=line,
-                                lk_alloc=1), snoop_names + lookup_names)
-    assert got["ca_snp_kind"] == SK["CHAIN"]
-    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["HELD"], \
-        f"lookup state {got['ca_lk_state']}"
+    stores = await bench.script([(dict(lk_valid=1, lk_line=line, **snoop_drive(line)), ()),
+                                 ({}, SNOOP_NAMES), (dict(lk_alloc=1), LOOKUP_NAMES)])
+    assert stores[1]["ca_snp_kind"] == SK["CHAIN"]
+    assert stores[2]["ca_lk_hit"] and stores[2]["ca_lk_state"] == WS["HELD"], \
+        f"lookup state {stores[2]['ca_lk_state']}"
+
+    # a victim pick in I1 takes the way from the lookup, which then reports a miss
+    lines, indices = await one_candidate_set(bench, 42, 0x430, 1)
+    miss_line = line_of(42, 0x4F0)
+    stores = await bench.script([(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ()),
+                                 (dict(MISS_DRIVE, tr_miss_line=miss_line, lk_valid=1,
+                                       lk_line=lines[1]), ()),
+                                 ({}, MISS_NAMES), (dict(lk_alloc=0), LOOKUP_NAMES)])
+    assert stores[2]["ca_miss_ack"] and stores[2]["ca_miss_way"] == 1
+    assert not stores[3]["ca_lk_hit"], "lookup kept a way that the victim pick of I1 took"
+
+    # a lookup of the miss line in the cycle of its acknowledge finds the new way
+    lines, indices = await one_candidate_set(bench, 43, 0x4A0, 0)
+    miss_line = line_of(43, 0x4AF)
+    stores = await bench.script([(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ()),
+                                 (dict(MISS_DRIVE, tr_miss_line=miss_line, lk_valid=1,
+                                       lk_line=miss_line), ()),
+                                 ({}, MISS_NAMES), (dict(lk_alloc=1), LOOKUP_NAMES)])
+    assert stores[2]["ca_miss_ack"]
+    assert stores[3]["ca_lk_hit"] and stores[3]["ca_lk_way"] == stores[2]["ca_miss_way"]
+    assert stores[3]["ca_lk_state"] == WS["PEND"]
+
+
+@cocotb.test()
+async def victim_vetoed_by_lookup_records(dut):
+    """The victim pick gives way to a snoop that takes its candidate in the same cycle and
+    to an allocated lookup in I3. A hit in I3 without allocation does not hold it back, and
+    a pick in I2 wins over the lookup, whose record then reports a miss."""
+    bench = await new_bench(dut)
 
     # snoop and victim pick on the one candidate way of a set
-    set_index = 42
-    lines = [line_of(set_index, 0x430 + w) for w in range(4)]
-    indices = [await bench.acquire(line) for line in lines]
-    await bench.chain_end(indices[1])
-    await bench.cycles(2)
-    got = await bench.comb(dict(co_snp_valid=1, co_snp_line=lines[1], tr_miss_valid=1,
-                                tr_miss_line=line_of(set_index, 0x4F0), co_mb_ok=1),
-                           snoop_names + miss_names)
-    assert got["ca_snp_kind"] == SK["IDLE"]
-    assert not got["ca_miss_ack"], "victim pick took the way the snoop took"
-    ack = await bench.miss(line_of(set_index, 0x4F0))
+    set_index = 44
+    lines, indices = await one_candidate_set(bench, set_index, 0x430, 1)
+    miss_line = line_of(set_index, 0x4F0)
+    stores = await bench.script([(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ()),
+                                 (dict(MISS_DRIVE, tr_miss_line=miss_line, co_snp_valid=1,
+                                       co_snp_line=lines[1]), ()),
+                                 ({}, SNOOP_NAMES + MISS_NAMES)])
+    assert stores[2]["ca_snp_kind"] == SK["IDLE"]
+    assert not stores[2]["ca_miss_ack"], "victim pick took the way the snoop took"
+    ack = await bench.miss(miss_line)
     assert not ack["ca_miss_ack"], "victim pick took a SNOOPED way"
 
-    # allocating hit and victim pick on the one candidate way of a set
-    set_index = 43
-    lines = [line_of(set_index, 0x440 + w) for w in range(4)]
-    indices = [await bench.acquire(line) for line in lines]
-    await bench.chain_end(indices[2])
-    await bench.cycles(2)
-    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=1, tr_miss_valid=1,
-                                tr_miss_line=line_of(set_index, 0x4F1), co_mb_ok=1),
-                           lookup_names + miss_names)
-    assert got["ca_lk_hit"] and got["ca_lk_way"] == indices[2] & 3
-    assert got["ca_lk_state"] == WS["VALID"]
-    assert not got["ca_miss_ack"], "victim pick took the way of a same-cycle hit"
-    ack = await bench.miss(line_of(set_index, 0x4F1))
-    assert not ack["ca_miss_ack"], "victim pick took a pinned way"
+    # allocated lookup in I3, the same without allocation, and a pick in I2
+    for set_index, alloc, decide_in, expect in ((45, 1, "i3", False), (49, 0, "i3", True),
+                                                (50, 1, "i2", True)):
+        lines, indices = await one_candidate_set(bench, set_index, 0x440, 2)
+        miss_line = line_of(set_index, 0x4F1)
+        if decide_in == "i2":
+            steps = [(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1, lk_valid=1,
+                           lk_line=lines[2]), ()),
+                     (dict(MISS_DRIVE, tr_miss_line=miss_line), ()),
+                     (dict(lk_alloc=alloc), MISS_NAMES + LOOKUP_NAMES)]
+        else:
+            steps = [(dict(lk_valid=1, lk_line=lines[2]), ()),
+                     (dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ()),
+                     (dict(MISS_DRIVE, tr_miss_line=miss_line, lk_alloc=alloc), LOOKUP_NAMES),
+                     ({}, MISS_NAMES)]
+        stores = await bench.script(steps)
+        got = dict(stores[-1])
+        for store in stores:
+            got.update({k: v for k, v in store.items() if k.startswith("ca_lk")})
+        assert bool(got["ca_miss_ack"]) == expect, \
+            f"alloc {alloc}, decided in {decide_in}: acknowledge {got['ca_miss_ack']}"
+        if decide_in == "i2":
+            assert not got["ca_lk_hit"], "lookup kept a way that the victim pick of I2 took"
+        else:
+            assert got["ca_lk_hit"] and got["ca_lk_way"] == 2
+        if expect:
+            assert got["ca_miss_way"] == 2
 
-    # a lookup without allocation pins nothing and does not hold the pick back
-    await bench.chain_end(indices[2])
+
+@cocotb.test()
+async def candidate_avoids_lookup_stream(dut):
+    """Hits on the candidate way of a set in every cycle, each answered without
+    allocation, do not keep a miss of the set from its other usable way."""
+    bench = await new_bench(dut)
+    set_index = 46
+    lines = [line_of(set_index, 0x460 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    for way in (0, 1):
+        await bench.chain_end(indices[way])
     await bench.cycles(2)
-    got = await bench.comb(dict(lk_valid=1, lk_line=lines[2], lk_alloc=0, tr_miss_valid=1,
-                                tr_miss_line=line_of(set_index, 0x4F2), co_mb_ok=1),
-                           lookup_names + miss_names)
-    assert got["ca_miss_ack"] and got["ca_miss_way"] == indices[2] & 3
+    miss_line = line_of(set_index, 0x4FE)
+    stream = dict(lk_valid=1, lk_line=lines[0])
+    bench.held = dict(stream)
+    await bench.cycles(4)
+    ack, decided = await bench.miss_each_cycle(miss_line, 12)
+    bench.held = {}
+    assert decided is not None, "a stream of hits held the miss back"
+    assert ack["ca_miss_way"] == 1, f"victim way {ack['ca_miss_way']}"
+
+
+@cocotb.test()
+async def read_out_around_new_pin(dut):
+    """A snoop read-out of an idle line meets an allocated lookup of the line in I1 to
+    I3. A read-out applied before I3 leaves the record a miss, one applied in I3 takes
+    the way from the starting chain and leaves no pin, and one applied after I3 finds
+    the pin and keeps the way REACQ. No way is ever left INV with a chain pin."""
+    bench = await new_bench(dut)
+    tags = bench.cache.u_tags
+    for offset in range(8):
+        set_index = 48 + (offset % 4)
+        line = line_of(set_index, 0x480 + offset)
+        index = await idle_line(bench, line)
+        got = await bench.snoop(line)
+        assert got["ca_snp_kind"] == SK["IDLE"]
+        reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+        while bench.rdo_req is not None:
+            await bench.cycles(1)
+        await bench.cycles(offset)
+        got = await bench.lookup(line, alloc=1)
+        await reader
+        await bench.cycles(2)
+        state = (int(tags.state_reg.value) >> (3 * index)) & 7
+        pin = (int(tags.chain_pin_reg.value) >> index) & 1
+        assert not (state == WS["INV"] and pin), f"offset {offset}: INV way left chain pinned"
+        if got["ca_lk_hit"] and pin:
+            assert state == WS["REACQ"], f"offset {offset}: pinned way in state {state}"
+        if pin:
+            await bench.chain_end(index)
+            await bench.cycles(2)
+
+
+@cocotb.test()
+async def yield_take_and_snoop_one_arm(dut):
+    """A yield taken by rfa_coh in the cycle a snoop matches its way leaves the way HELD
+    once. The snoop reports CHAIN, and only the yield arms the hold."""
+    bench = await new_bench(dut)
+    set_index = 47
+    lines = [line_of(set_index, 0x470 + w) for w in range(4)]
+    for line in lines:
+        await bench.acquire(line)
+    await bench.cycles(2)
+    target = 3
+    index = (set_index << 2) | target
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    assert bench.get("ca_yld_valid") == 1
+    bench.held = {}
+    arms = len(bench.arms)
+    stores = await bench.script([(dict(co_yld_ready=1, co_snp_valid=1, co_snp_line=lines[target]),
+                                  ("ca_yld_valid",)),
+                                 ({}, SNOOP_NAMES)])
+    taken = bench.cycle - 1
+    assert stores[0]["ca_yld_valid"] == 1
+    assert stores[1]["ca_snp_kind"] == SK["CHAIN"]
+    await bench.cycles(2)
+    assert bench.arms[arms:] == [(taken + 1, 1, index)], f"hold arms {bench.arms[arms:]}"
+    state = (int(bench.cache.u_tags.state_reg.value) >> (3 * index)) & 7
+    assert state == WS["HELD"]
+    await bench.check_line(index)
+    await bench.cycles(3)
+    assert bench.lost_yield[-1][1] == 1, "yield read-out not marked yield"
 
 
 async def miss_until_read_out(bench, index, new_line):
-    """Miss on every cycle while the way is read out, and return the cycles of the read-out
+    """Miss in every cycle while the way is read out, and return the cycles of the read-out
     and of the acknowledge."""
     reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
-    read_cycle = None
-    for _ in range(40):
-        ack = await bench.miss(new_line)
-        if ack["ca_miss_ack"]:
-            break
-        if read_cycle is None and int(bench.cache.u_tags.rdo_read_valid.value):
-            read_cycle = bench.cycle
+    read_cycles = []
+
+    def watch(cycle):
+        if not read_cycles and int(bench.cache.u_tags.rdo_read_valid.value):
+            read_cycles.append(cycle - 1)
+        return {}
+
+    ack, decided = await bench.miss_each_cycle(new_line, 60, watch)
     await reader
-    assert ack["ca_miss_ack"], "the miss was never acknowledged"
-    assert read_cycle is not None and bench.cycle > read_cycle, \
-        f"a miss took the way in cycle {bench.cycle}, before its read-out in {read_cycle}"
+    assert decided is not None, "the miss was never acknowledged"
+    assert read_cycles and decided > read_cycles[0], \
+        f"a miss took the way in cycle {decided}, before its read-out in {read_cycles}"
     assert ack["ca_miss_way"] == index & 3
-    return read_cycle, bench.cycle
+    return read_cycles[0], decided
 
 
 @cocotb.test()
