@@ -81,7 +81,12 @@ module rfa_cache_sva (
     input wire                                             write_valid,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write_index,
     input wire                                             write1_valid,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write1_index
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write1_index,
+    input wire                                             write_dirty,
+    input wire                                             rdo_read_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] rdo_read_index,
+    input wire [                                      1:0] rdo_read_kind,
+    input wire                                             ca_rdo_dirty
 );
 
   `include "rfa_defs.vh"
@@ -332,6 +337,44 @@ module rfa_cache_sva (
       victim_take |-> !(write_valid && (write_index == victim_index))
       && !(write1_valid && (write1_index == victim_index)));
 
+  // DIRTY FLAG OF A READ-OUT
+  // A line that an atomic wrote with status OK since its way was filled is read out dirty.
+  // The flag is taken in S5 of the read-out and leaves with the line three cycles later.
+  localparam integer NUM_WAYS_ALL = RFA_NUM_SET * RFA_NUM_WAY;
+  localparam [1:0] RK_VICTIM = 2'd0;
+
+  logic [NUM_WAYS_ALL-1:0] written_reg;  // written since the last fill of the way
+  logic [NUM_WAYS_ALL-1:0] victim_written_reg;  // the line that a victim pick took out
+  logic [NUM_WAYS_ALL-1:0] written_now;
+
+  always_comb begin
+    written_now = written_reg;
+    if (write_valid && write_dirty) written_now[write_index] = 1'b1;
+    if (write1_valid && write_dirty) written_now[write1_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= '0;
+      victim_written_reg <= '0;
+    end else begin
+      written_reg <= written_now;
+      if (rdo_read_valid && (rdo_read_kind != RK_VICTIM)) written_reg[rdo_read_index] <= 1'b0;
+      if (victim_take) begin
+        victim_written_reg[victim_index] <= written_now[victim_index];
+        written_reg[victim_index] <= 1'b0;
+      end
+    end
+  end
+
+  wire read_dirty_due = rdo_read_valid && ((rdo_read_kind == RK_VICTIM)
+      ? victim_written_reg[rdo_read_index] : written_reg[rdo_read_index]);
+
+  a_rdo_dirty_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_data_valid && $past(
+      read_dirty_due, 3
+  ) |-> ca_rdo_dirty);
+
   // COVERAGE
   c_fill :
   cover property (@(posedge clk) ca_fill_ready);
@@ -426,5 +469,10 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .write_valid       (write_valid),
     .write_index       (write_index),
     .write1_valid      (write1_valid),
-    .write1_index      (write1_index)
+    .write1_index      (write1_index),
+    .write_dirty       (write_dirty),
+    .rdo_read_valid    (rdo_read_valid),
+    .rdo_read_index    (rdo_read_index),
+    .rdo_read_kind     (rdo_read_kind),
+    .ca_rdo_dirty      (ca_rdo_dirty)
 );
