@@ -161,14 +161,14 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - prove
      - 4
      - PASS
-     - 3
+     - 6
    * - cache_tags_cover
      - 2 sets, 2 ways
      - smtbmc yices
      - cover
      - 16
      - PASS
-     - 3
+     - 6
 
 rfa_fifo
 --------
@@ -579,29 +579,33 @@ The tag stage is proved at 2 sets of 2 ways (``NUM_SET`` and ``NUM_WAY`` of
 the wrapper), by k-induction of depth 4. Lines differ only in their set bit
 and one tag bit, so four lines compete for the two sets. The wrapper follows
 one symbolic way and a second way of the same set, both held by assumption.
-The pipeline updates (fills, read-outs, writes and scrub pins) and the
-tracker requests are free inputs, with these assumptions:
+The pipeline updates (fills, read-outs, writes and scrub pins), the lookup and
+its ``lk_alloc``, and the tracker requests including ``tr_miss_new`` are free
+inputs, with these assumptions, each on the way state that the tag stage
+gives the pipeline (the state registers with the update records applied):
 
 * a scrub pin is never set and cleared for one way in one cycle,
 * a fill completes only in a PEND way,
 * the tracker asks for a line only while no way of its set holds it in a
-  state other than INV or REACQ,
+  state other than INV or REACQ, or in the cycle after its acknowledge,
 * a read-out is accepted only for a PEND, HELD or SNOOPED way that has no
-  scrub in flight,
+  scrub in flight (no scrub pin and no scrub pin set record),
 * a snoop or yield read-out reads a way only once it is SNOOPED,
 * a scrub starts only on a VALID way that is not pinned.
 
 The first three are asserted by the twin. The other three are asserted by
 ``rfa_cache_env_sva``, which is bound in ``rfa_top`` only, because the unit
-testbench of rfa_cache reads lines back with read-outs of VALID ways.
-The twin and ``rfa_cache_env_sva`` were run with the rfa_cache unit
-testbench (17 tests, the twin only) and with top_smoke, top_basic, top_cases,
-top_hold and top_targets (40 tests), and no assertion failed.
+testbench of rfa_cache reads lines back with read-outs of VALID ways. The
+second half of the tracker assumption and the scrub pin set record in the
+read-out assumption come with the registered update records and the
+registered acknowledge, and both only widen what the environment may do.
 
 A way holds its line Unique only in VALID and HELD, and only those states
 let an atomic issue to the way or write it. A way is taken from its line by a
 snoop that finds no chain (IDLE), an accepted read-out of a way that is not
-PEND (snoop or yield), the read-out itself, or a victim pick.
+PEND (snoop or yield), the read-out itself, or a victim pick. The wrapper keeps
+its own copy of the pins from the update ports of the cycle before and the
+decisions of the cycle, as the tag stage applies them.
 
 * ``a_owned_by_fill``: a way that is not VALID or HELD becomes so only
   through a fill.
@@ -613,47 +617,51 @@ PEND (snoop or yield), the read-out itself, or a victim pick.
   starts only when no operation on the way is in flight.
 * ``a_state_legal``: no way holds one of the two unused state codes.
 * ``a_victim_no_fill_pin``, ``a_victim_no_scrub_pin``: a way with a fill or
-  scrub pin is never picked for a miss.
+  scrub pin, or with a scrub starting in the cycle, is never picked for a
+  miss.
 * ``a_victim_own_line``: a way with a chain pin is picked only by a miss for
   its own line (the REACQ way after a snoop).
 * ``a_victim_quarantine``: a quarantined way is picked only for the line it
   already holds.
-* ``a_hit_same_cycle``: a lookup that hits and pins in the same cycle as a
-  victim pick of the same way is for the line the victim pick installs.
+* ``a_victim_not_on_lookup``: the way of an allocated I3 lookup record is
+  picked only as the line's own REACQ way.
+* ``a_snoop_sees_new_pin``: a snoop match on the way pinned in I3 reports
+  CHAIN.
+* ``a_ack_spacing``: no acknowledge in the cycle after one, and none while
+  ``tr_miss_new``.
 * ``a_pinned_flag``: every pin seen from outside shows in ``way_pinned``.
 * ``a_one_way``: two valid ways of one set never hold the same tag.
 * ``a_one_take``: an IDLE or CHAIN snoop match and a victim pick never name
   one way in one cycle.
 * ``a_victim_not_held``: a victim pick takes only an INV, VALID or REACQ way.
-* ``a_freed_way_held_back``: a way read out for a yield in a cycle is not
-  acknowledged to a miss in that cycle.
+* ``a_freed_way_held_back``: a way whose yield read-out record is applied in
+  a cycle is not acknowledged to a miss in that cycle.
 * ``a_victim_not_quarantine_due``: no victim pick names a way in the cycle its
   quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
 
-The induction closes with five more invariants, each proved with the rest:
-the pins kept by the wrapper equal the unit's own (a chain end one cycle after
-a yield read-out of its way drops no pin in either), a fill pin is held exactly
+The induction closes with these invariants, each proved with the rest: the
+pins kept by the wrapper equal the unit's own (a chain end one cycle after a
+yield read-out of its way drops no pin in either), a fill pin is held exactly
 while the way is PEND, a scrub pin only while it is VALID or HELD, a chain pin
-never on an INV way, and every way that is not INV holds the tag of the line
-its last victim pick installed. The cover task reaches, for the followed way,
-a snoop take, a yield read-out, a victim pick of a VALID way, a pick of the
-line's own REACQ way and a refill of a taken way, so the assumptions leave
-those events reachable. Two planted faults were run against the prove task
-and both failed it: a snoop read-out that leaves a chained way VALID instead
-of REACQ, and an IDLE snoop that leaves the way VALID.
+never on an INV way (``a_pin_not_on_empty_way``), every way that is not INV
+holds the tag of the line its last victim pick installed, a read-out read
+record names a SNOOPED way, a yield take record a VALID or HELD way, a fill
+done record a PEND way, and the registered candidate of a usable set is an
+INV, VALID or REACQ way without pins. The cover task reaches, for the followed
+way, a snoop take, a yield read-out, a victim pick of a VALID way, a pick of
+the line's own REACQ way, a refill of a taken way and a snoop on a way pinned
+in I3.
 
-With the last four properties in place, cache_tags_prove and cache_tags_cover
-passed in about 4 s each. The cache_tags rows of the Results table predate
-them. Three more faults
-were planted on a copy of the registered victim pick. Without the snoop veto
-on the candidate the proof fails ``a_one_take``, without the allocating-hit
-veto it fails ``a_hit_same_cycle``, and without the quarantine veto it fails
-``a_victim_quarantine``. With the scrub, read-out-accept and yield-take vetoes
-removed the proof is undecided, because induction fails and no base-case trace
-is found, so those three vetoes are not shown necessary by the proof.
-
-The same task at 2 sets of 4 ways and at 4 sets of 4 ways passed in 7 s and
-15 s. At the full 64 sets it did not finish within 600 s and is not run.
+Both tasks passed in about 6 s each on the registered tag stage. While the
+proof was brought up, its induction step failed on three same-cycle meetings
+that the plan had left open, each now handled in the RTL: a snoop match in the cycle a scrub
+starts on its way left the way SNOOPED with a scrub pin (the match now counts
+the scrub), a yield taken in the cycle of an IDLE snoop match made a SNOOPED
+way HELD (the match now counts the yield), and a yield take of a way whose
+quarantine bit dropped met a victim pick (the pick now gives way to a yield
+of its cycle). The last needs a quarantine bit that clears, which rfa_err
+never does. The runs at 2 sets of 4 ways and 4 sets of 4 ways were not
+repeated on this tag stage.
 
 In simulation, ``a_read_unique`` in the checker of rfa_cache asserts that an
 atomic in S5, its read stage, finds its way VALID or HELD, and

@@ -104,8 +104,8 @@ is taken first, then the least recently used.
 
 Changes to one way take effect in this order within a cycle: the update
 records registered in the cycle before (chain ends, writes, scrub pins,
-read-outs, yield takes and, last, fill completion), then the snoop match, the
-lookup pin and the victim pick. The tag-stage pipeline below says what each
+read-outs, yield takes and, last, fill completion), then the lookup pin, the
+snoop match and the victim pick. The tag-stage pipeline below says what each
 decision sees.
 
 Cache modules
@@ -118,7 +118,7 @@ rfa_cache is split along its stages. It keeps the atomic pipeline registers
 =================  ============================================================
 module             contents
 =================  ============================================================
-rfa_cache          pipeline wiring, miss-buffer allocation registers, data banks
+rfa_cache          pipeline wiring, data banks
 rfa_cache_stages   atomic stage registers S5 to S9, in-flight way check for
                    read-outs and scrub
 rfa_cache_port     bank port choice for the S5 read, fill, scrub rewrite and ALU
@@ -129,7 +129,8 @@ rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold ar
 rfa_cache_update   update records of the tag stage, stale chain end drop
 rfa_cache_match    snoop match and its registered result
 rfa_cache_lookup   lookup records of I1 to I3, ``ca_lk_*``
-rfa_cache_victim   victim candidate of each set and the victim pick
+rfa_cache_victim   victim candidate of each set, the victim pick and the registered
+                   acknowledge
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
 rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
@@ -166,15 +167,16 @@ The following arrays stay in flops rather than behind the RAM wrappers:
 Tag-stage pipeline
 ~~~~~~~~~~~~~~~~~~
 
-Every tag decision reads registers and the ports of its own request, and
-the victim pick also reads the snoop match of its cycle. The pipeline updates of a cycle are registered as update
-records at the end of the cycle in which they are produced, and they meet
-the decisions only in the next cycle. The earlier stage applied all nine
-update ports to all 256 ways ahead of the decisions, and the ports were
-themselves decided late in the cycle by the issue logic, so ``make synth``
-found paths from the fill-done register through the read-out acceptance and
-that view into the victim candidate registers (-993 ps) and into the
-tracker's chain end (-1020 ps).
+Every tag decision reads registers, the ports of its own request, and a few
+decodes of registers of its own cycle (the pseudo-operation and the yield
+taken in the cycle, and the lookup pin of I3). The pipeline updates of a cycle
+are registered as update records at the end of the cycle in which they are
+produced, and they meet the decisions only in the next cycle. The earlier
+stage applied all nine update ports to all 256 ways ahead of the decisions,
+and the ports were themselves decided late in the cycle by the issue logic,
+so ``make synth`` found paths from the fill-done register through the
+read-out acceptance and that view into the victim candidate registers
+(-993 ps) and into the tracker's chain end (-1020 ps).
 
 Update records
 ^^^^^^^^^^^^^^
@@ -196,13 +198,13 @@ valid bit, the (set, way) index and the few data bits the update needs.
      - S10 or S12 write of an atomic
      - dirty (status OK), uncorrectable-seen bit
    * - scrub pin set
-     - scrub chosen by rfa_cache_issue
+     - scrub taken by the pseudo pipeline
      - scrub pin set
    * - scrub pin clear
      - S8 scrub rewrite
      - scrub pin cleared, uncorrectable-seen bit
    * - read-out accept
-     - read-out chosen by rfa_cache_issue
+     - read-out taken by the pseudo pipeline
      - PEND: read-out-due cleared, otherwise SNOOPED
    * - read-out read
      - S5 of a snoop or yield read-out
@@ -216,8 +218,8 @@ valid bit, the (set, way) index and the few data bits the update needs.
 
 An update produced in cycle t is registered at the end of t. In t+1 the
 next-state logic of the way it names applies it first, in the order of the
-table, and then the decisions of t+1 that name the way, in the order snoop
-match, lookup pin, victim pick. The state registers therefore show an update
+table, and then the decisions of t+1 that name the way, in the order lookup
+pin, snoop match, victim pick. The state registers therefore show an update
 produced in t from t+2 and a decision made in t from t+1. The cache events
 (``ca_ev_*``) are registered from the same update signals, so an event
 reaches the tracker in the cycle its record is applied.
@@ -225,7 +227,12 @@ reaches the tracker in the cycle its record is applied.
 A decision of t+1 reads the state registers of the four ways of its own set
 and compares the registered records with those four ways. We call the result
 the corrected state of the set. Only the next-state logic applies the records
-to all 256 ways, and it ends in registers.
+to all 256 ways, and it ends in registers. The record layout and the update
+functions are shared by the tag-stage modules through one header
+(``rfa_cache_way.vh``).
+
+The chain end produced in the cycle of a yield read-out of its way comes from
+the old chain and is dropped when it is registered (RT7).
 
 Decisions
 ^^^^^^^^^
@@ -238,24 +245,25 @@ Decisions
      - reads
      - seen by others
    * - snoop match
-     - ``co_snp_line``, corrected state of its set, the I3 lookup record
-       with ``lk_alloc``
+     - ``co_snp_line``, corrected state of its set, the lookup pin of I3, the
+       scrub and the yield taken in t
      - state from t+1, ``ca_snp_kind``, ``ca_snp_set``, ``ca_snp_way``
        registers in t+1, hold arm in t+1
    * - request lookup (I1)
      - ``lk_line``, tags and corrected state of its set
      - lookup record, ``ca_lk_*`` registers in I3
    * - lookup pin (I3)
-     - I3 lookup record, ``lk_alloc``
+     - I3 lookup record, ``lk_alloc``, read-out read record
      - chain pin from I3+1
    * - victim pick
      - ``tr_miss_line``, ``tr_miss_new``, ``co_mb_ok``, registered candidate
        of the miss set, corrected state of that set (own REACQ way), records,
-       lookup records, snoop match of t
+       the I3 record, the snoop match, scrub, read-out accept and yield take
+       of t
      - way PEND from t+1, ``ca_miss_*``, ``ca_vic_*``, ``ca_mb_*`` registers
        in t+1
    * - candidate and ``ca_set_usable``
-     - next state of t, replacement tree after the touches of t
+     - next state of t, replacement tree after the touches of t, I2 record
      - registers, used in t+1
    * - yield load and keep
      - ``tr_press_*``, corrected state of the named set, way or scan way
@@ -264,23 +272,28 @@ Decisions
      - corrected state of the scan way, ``er_quarantine``
      - ``ca_qrt_*`` registers
 
+The scrub start and the read-out accept of t are the pseudo-operation that
+rfa_cache_issue chose in t-1 and the pseudo pipeline takes in t, so they are
+decodes of registers when the tag stage reads them. A yield is taken in a
+cycle in which ``ca_yld_valid`` (a decode of tag-stage registers) and the
+register ``co_yld_ready`` are both high.
+
 The way state that rfa_cache_issue and rfa_cache_pseudo read
-(``way_state``, ``way_rdo_due``, ``way_dirty``, ``way_victim_dirty``,
-``way_yield``) is the state registers alone, so they see an update produced
-in t from t+2. Each use only waits a cycle longer for it: a fill waits for
-the read-out-due bit to clear, a read-out of a PEND way for the fill, and a
-scrub for a way to become VALID and unpinned. The scrub can start on a way
-whose yield take is still a record, which is harmless because the yield
-read-out waits for the scrub in flight. ``way_pinned`` also marks the
-registered candidate of a set while ``tr_miss_valid`` names that set, so a
-scrub never starts on the way a victim pick can take in the same cycle.
+(``way_state``, ``way_pinned``, ``way_rdo_due``, ``way_dirty``,
+``way_victim_dirty``, ``way_yield``) is the state registers with the update
+records applied, which is the state at the start of t without the decisions
+and updates of t. The dirty flag of a read-out (``ca_rdo_dirty``, and the
+victim-dirty flag of a victim read-out) is taken from it in S5 of the
+read-out. A read-out is taken only when no atomic on the line is in flight,
+and an atomic leaves that check after its write in S10, so S5 of the
+read-out comes at least three cycles after the write record was applied.
 
 Same-cycle meetings
 ^^^^^^^^^^^^^^^^^^^
 
-An update produced in t is not seen by a decision of t, and it is applied
-after that decision. In the earlier stage it came first. For every update
-and decision that can name one way in one cycle, the outcome is:
+An update produced in t is not seen by a decision of t through the records,
+and it is applied after that decision. In the earlier stage it came first. For
+every update and decision that can name one way in one cycle, the outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +308,7 @@ and decision that can name one way in one cycle, the outcome is:
        clears the pin in t+1, and the tracker answers the hold as for an
        empty chain (TR1). Before, the match saw the end and took the way as
        IDLE.
-     - ``a_hold_arm_way_held``
+     - ``a_snoop_arm_way``
    * - chain end and lookup pin in I3
      - Cannot happen. The chain end of t was picked in t-1, when a request
        in I3 in t was in I2 and had found the chain in its CAM lookup, and
@@ -305,21 +318,26 @@ and decision that can name one way in one cycle, the outcome is:
    * - chain end and victim pick
      - A chain-pinned way is no candidate. The only chain end for an
        unpinned way is the stale one after a yield read-out (RT7). It is
-       dropped as before, and a record is applied ahead of the pick anyway.
-     - ``a_victim_not_pinned``
+       dropped, and a record is applied ahead of the pick anyway.
+     - ``a_victim_own_line``
    * - write and victim pick
      - Cannot happen. A chain ends only after rfa_resp has freed its last
        entry, which follows the entry's write, so a written way is chain
        pinned until after the write record is applied.
      - ``a_write_not_on_victim``
    * - scrub start and snoop match
-     - IDLE, the way goes SNOOPED, and the read-out waits for the scrub in
-       flight. Before, the match saw the scrub pin and reported CHAIN.
-     - none needed
-   * - scrub start and victim pick
-     - Prevented. ``way_pinned`` marks the candidate of a set named by
-       ``tr_miss_valid``, so rfa_cache_issue starts no scrub on it.
-     - ``a_scrub_not_on_victim``
+     - The match counts the scrub pin of the scrub taken in t, reports CHAIN
+       and makes the way HELD, as the earlier stage did. The read-out waits
+       for the scrub.
+     - ``a_scrub_pin_owned``
+   * - scrub start, read-out accept or yield take and victim pick
+     - The pick gives way, and the tracker asks again in t+1 (TP5). The
+       candidate of t can be a way that the scrub chosen in t-1 takes in t,
+       because an allocating hit of t-1 moved the candidate. A yield takes
+       only a chain-pinned or quarantined way, and the quarantine map of
+       rfa_err only grows, so the yield veto matters only where
+       ``er_quarantine`` is free, as in the proof.
+     - ``a_victim_no_scrub_pin``
    * - scrub clear and snoop match
      - The match sees the scrub pin and reports CHAIN with a hold for a way
        without a chain, as the earlier stage did for a snoop in the cycle a
@@ -333,22 +351,27 @@ and decision that can name one way in one cycle, the outcome is:
      - The match finds SNOOPED and reports GONE, which rfa_coh answers as a
        miss, as it answered MISS before.
      - none needed
+   * - read-out read and lookup pin in I3
+     - The read-out record empties the way in t, and LOST takes the way from
+       the starting or joining chain in t, so the pin of I3 is not applied.
+       A read-out read in t (applied in t+1) finds the pin and leaves the way
+       REACQ, and LOST of t+1 reaches the chain in the table (TP1).
+     - ``a_pin_not_on_empty_way``
    * - yield take and snoop match
-     - The match finds VALID with its chain and reports CHAIN. The way goes
-       HELD once, with its yield bit, and only the yield arms the hold: the
-       snoop arm is dropped when the yield takes the same way in the same
-       cycle. rfa_coh gets CHAIN on a way under a yield, as when the snoop
-       came one cycle later.
+     - The match counts the yield taken in t, so it finds the way HELD with
+       its yield bit and reports CHAIN without an arm. The way goes HELD once,
+       and only the yield arms the hold. rfa_coh gets CHAIN on a way under a
+       yield, as when the snoop came one cycle later. rfa_coh presents no
+       snoop in a cycle in which ``co_yld_ready`` is high, so this meets the
+       tag stage only in its own testbench.
      - ``a_one_arm_per_way``
    * - fill done and snoop match
      - The match finds PEND, sets the snoop wait and arms the hold. The fill
        then makes the way HELD.
      - none needed
-   * - read-out accept, read-out read, yield take or fill done and victim
-       pick
-     - Cannot happen. These name PEND, HELD or SNOOPED ways only, and a
-       candidate is INV, VALID or REACQ in the next state it was chosen
-       from.
+   * - fill done or read-out read and victim pick
+     - Cannot happen. These name PEND or SNOOPED ways only, and a candidate
+       is INV, VALID or REACQ in the next state it was chosen from.
      - ``a_victim_not_held``
 
 Decisions of t+1 then see the records of t. The victim pick vetoes its
@@ -366,16 +389,21 @@ The lookup moves from one combinational stage to a record kept from I1 to I3
   counting a way that is not INV in the corrected state. Hit, way and line are
   registered.
 - I2: the record takes the next state of its way, which holds every record
-  applied in I2 and every decision of I2 (snoop match, victim pick, pins). The
-  hit is dropped when that state is INV, or when the acknowledge made in I1
-  gave the way to another line, because a victim pick in I1 does not look at
-  the lookup. When an acknowledge made in I1 or I2 gives the record's own line
-  a way, the record takes that way. The result is registered as ``ca_lk_hit``,
-  ``ca_lk_way`` and ``ca_lk_state``, with ``ca_lk_set`` from the line.
+  applied in I2 and every decision of I2 (lookup pin of the request ahead,
+  snoop match, victim pick). The hit is dropped when that state is INV, or
+  when the victim pick of I1 or of I2 gives the way to another line, because
+  the pick does not look at a request before it is allocated. When the
+  acknowledge of I1 or the pick of I2 gives the record's own line a way, the
+  record takes that way. A PEND way under a snoop wait is reported HELD,
+  because its fill leaves it HELD and the snoop's read-out follows, so a
+  chain that starts on it waits for LOST rather than issuing after the fill
+  (TP6). The result is registered as ``ca_lk_hit``, ``ca_lk_way`` and
+  ``ca_lk_state``, with ``ca_lk_set`` from the line.
 - I3: ``ca_lk_*`` are these registers. ``ca_lk_state`` equals the state
-  register of the way at the start of I3. At the end of I3 the chain pin of the
-  way is set when ``lk_alloc`` (an ingress register valid in I3) and
-  ``ca_lk_hit``. The snoop match of I3 counts that way as chain pinned.
+  register of the way at the start of I3, apart from the HELD of a snoop
+  wait. At the end of I3 the chain pin of the way is set when ``lk_alloc``
+  (an ingress register valid in I3) and ``ca_lk_hit``, unless a read-out read
+  record empties the way in I3. The snoop match of I3 counts that pin.
 
 What the tracker gets in I3 for its new entry:
 
@@ -388,12 +416,17 @@ What the tracker gets in I3 for its new entry:
    * - updates produced in I1 or earlier, decisions of I2 or earlier
      - in ``ca_lk_state``
    * - fill done or read-out read produced in I2
-     - FILL_DONE or LOST on ``ca_ev_*`` in I3, not in ``ca_lk_state``
+     - FILL_DONE or LOST on ``ca_ev_*`` in I3, not in ``ca_lk_state``. A LOST
+       of I3 takes the way from the chain, and the cache sets no pin.
    * - yield take produced in I2
      - ``ca_hold_valid[1]`` in I3, not in ``ca_lk_state`` (still VALID)
+   * - read-out accept produced in I2
+     - not in ``ca_lk_state``, which shows HELD (the read-out of a hold) or
+       PEND (a victim read-out), and has no event. The chain waits for LOST
+       or FILL_DONE either way.
    * - snoop match of I2
-     - in ``ca_lk_state`` (HELD, SNOOPED, or PEND with the snoop wait), and its
-       arm on ``ca_hold_valid[0]`` in I3 belongs to the same match
+     - in ``ca_lk_state`` (HELD, SNOOPED, or HELD for a snoop wait on PEND),
+       and its arm on ``ca_hold_valid[0]`` in I3 belongs to the same match
    * - snoop match of I3
      - arm on ``ca_hold_valid[0]`` in I3+1, after the entry is written, as
        CHAIN because the pin counts
@@ -403,14 +436,13 @@ What the tracker gets in I3 for its new entry:
    * - updates produced in I3 or later
      - events and arms from I3+1 on
 
-A victim pick never takes a way named by a hitting I2 record, or by an I3
-record with ``lk_alloc``, unless it is the line's own REACQ way, which keeps
-its line. A hit in I3 without ``lk_alloc`` pins nothing and does not hold back
-a pick. The same holds for a request in I2, whose allocation is not known yet,
-so a stream of hits that are answered RETRY can delay a miss on the same way
-for as long as it lasts. To keep such a stream from holding the pick, the
-candidate chosen at the end of a cycle leaves out the way of the I2 record of
-that cycle when its set has another candidate.
+A victim pick never takes the way of an I3 record with ``lk_alloc``, unless it
+is the line's own REACQ way, which keeps its line. A hit in I2, whose
+allocation is not known yet, and a hit in I3 without ``lk_alloc`` do not hold
+the pick back, so a stream of requests answered RETRY never keeps a miss from
+the only usable way of a set (TP2). To spare a line that a request is about
+to use, the candidate chosen at the end of a cycle leaves out the way of that
+cycle's I2 record when its set has another candidate.
 
 Miss acknowledge
 ^^^^^^^^^^^^^^^^
@@ -424,8 +456,8 @@ The victim pick acknowledges in cycle t when all of the following hold:
 - the line's own REACQ way is found in the corrected state of its set, or the
   registered candidate of the set is usable, is not quarantined or asked for,
   is named by no scrub pin set, read-out accept or yield take record, is not
-  taken by the snoop match of t, and is not named by a hitting lookup record
-  as above.
+  taken by the snoop match, scrub start, read-out accept or yield take of t,
+  and is not the way of an allocated I3 record.
 
 ``ca_miss_ack``, ``ca_miss_set``, ``ca_miss_way``, ``ca_vic_valid``,
 ``ca_vic_line``, ``ca_mb_alloc`` and ``ca_mb_set``, ``ca_mb_way``,
@@ -438,22 +470,54 @@ least two cycles, and a new line presented after it at least one more, so
 misses are acknowledged at most every three cycles when lines change, far
 above the 0.12 per cycle of the distinct-miss target.
 
+A miss that waits for a miss buffer is presented in every cycle and is not
+new, so it is acknowledged in the first cycle in which ``co_mb_ok`` is high,
+and ``ca_mb_alloc`` follows one cycle later, as it followed the combinational
+acknowledge before. The tag stage therefore adds no cycle to the turnover of
+a miss buffer. The cycles that rfa_coh adds are given in its own section.
+
 A freed way is offered from the cycle after its record is applied. A yield
 read-out produced in C is applied in C+1, when LOST reaches the tracker, and
 the freed way is picked in C+2 at the earliest and seen by the tracker in C+3,
 two cycles after the old chain dropped it.
 
-What is left between ports:
-
-* ``co_snp_line`` to ``ca_snp_*`` registers through the snoop match, and to the
-  ``ca_miss_*`` registers through the snoop veto,
-* ``lk_line`` to the I2 record register through the tag compare,
-* ``tr_miss_line`` to the ``ca_miss_*`` and ``ca_vic_*`` registers through a
-  set select, the own-REACQ compare and the vetoes, and to the scrub choice in
-  rfa_cache_issue through ``way_pinned``,
-* ``lk_alloc`` and ``tr_miss_new`` to registers through a few gates.
+Boundary signals
+^^^^^^^^^^^^^^^^
 
 No port of the tag stage reaches another port in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 22 40
+
+   * - signals
+     - kind
+     - valid
+   * - ``ca_lk_hit``, ``ca_lk_set``, ``ca_lk_way``, ``ca_lk_state``
+     - register
+     - I3 of the lookup
+   * - ``ca_snp_kind``, ``ca_snp_set``, ``ca_snp_way``
+     - register
+     - the cycle after ``co_snp_line``
+   * - ``ca_miss_ack``, ``ca_miss_set``, ``ca_miss_way``, ``ca_mb_*``,
+       ``ca_vic_valid``, ``ca_vic_line``
+     - register
+     - the cycle after the decision
+   * - ``ca_hold_valid``, ``ca_hold_set``, ``ca_hold_way``
+     - register
+     - the cycle after the match or the take
+   * - ``ca_set_usable``, ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line``,
+       ``ca_qrt_*``
+     - register
+     - every cycle
+   * - ``ca_yld_valid``
+     - decode of registers (the open yield, the way record and the update
+       records of the yield's way)
+     - every cycle
+
+Inside rfa_cache, ``co_snp_line``, ``tr_miss_line``, ``tr_miss_new``,
+``co_mb_ok``, ``lk_line`` and ``lk_alloc`` each reach only registers of the
+tag stage.
 
 Targets
 ^^^^^^^
@@ -463,33 +527,33 @@ Targets
 * Contended ADD (at least 0.9 per cycle). The line is hit and pinned, and no
   victim pick or snoop names it, so nothing changes.
 * Distinct-line misses (at least 0.12 per cycle). The rate is set by
-  miss-buffer occupancy, which starts with ``ca_mb_alloc`` as before. The
-  acknowledge spacing costs a few cycles ahead of the acquire and none inside
-  the occupancy.
+  miss-buffer occupancy, which starts with ``ca_mb_alloc`` as before, and the
+  tag stage adds no cycle to it (see above).
 
 Worked cases
 ^^^^^^^^^^^^
 
 * DR1, two requests for one line in consecutive cycles. Both look the line up
-  and hit the same way. In the cycle the first is in I3 it pins the way, the
-  second is in I2 and holds the way out of the pick, and the tracker links the
-  second behind the first. A snoop in either cycle sees the pin of the first,
-  in I3 through the record and from the next cycle in the state register. When
-  the line is missing, both records report a miss, or the own way once an
-  acknowledge gives it one, and the tracker links the second behind the
-  chain of the first.
+  and hit the same way. In the cycle the first is in I3 it pins the way, and
+  the tracker links the second behind the first. A snoop in either cycle sees
+  the pin of the first, in I3 through the record and from the next cycle in
+  the state register. When the line is missing, both records report a miss,
+  or the own way once an acknowledge gives it one, and the tracker links the
+  second behind the chain of the first.
 * DR2, a hit on an idle line in the cycle a snoop takes the way. A snoop in I1
   or I2 of the request moves the way to SNOOPED, and the record shows
   SNOOPED in I3, so the tracker waits for LOST. The pin of I3 then leaves the
   way REACQ after the read-out. A snoop in I3 counts the pin and reports CHAIN,
   so the way goes HELD and the tracker arms the hold on the chain that now
-  holds the request. A victim pick in I1 wins and the record drops the hit in
-  I2. A victim pick in I2 or I3 is vetoed.
+  holds the request. A victim pick in I1 or I2 wins and the record reports a
+  miss, so an allocated request asks for the line again. A victim pick in I3
+  is vetoed when the request is allocated.
 * RT7, a chain end in the cycle of a yield read-out. The read-out produced in
   C is applied in C+1 and makes the way INV. The chain end picked in C arrives
   in C+1 and is dropped when it is registered. Had it been kept, it would be
-  applied in C+2 ahead of any pick of C+2. The tracker sends no chain end for
-  the way from C+2 on, because it applies LOST in C+1.
+  applied in C+2 ahead of any pick of C+2, and a lookup pin of C+1 on the way
+  is withheld by the read-out record. The tracker sends no chain end for the
+  way from C+2 on, because it applies LOST in C+1.
 * TR1, a chain that ends while its way is HELD. HELD is never a candidate, so
   the way stays out of the pick until its read-out. A chain end that meets a
   snoop match in one cycle now always leaves the way HELD, which is this case.
@@ -498,18 +562,20 @@ Worked cases
   from the fill-done register through the issue logic ends in the record
   registers.
 * A snoop between the read and the write of an atomic. The chain pins the way,
-  so the match reports CHAIN and the read-out waits for the atomic.
+  so the match reports CHAIN and the read-out waits for the atomic. The
+  read-out's dirty flag is taken after the write record is applied.
 * A yield and a new miss on one way. The yield way is VALID and chain pinned
-  (or quarantined), so it is no candidate, and a yield take record vetoes a
-  candidate chosen before it. The freed way is offered from C+2 as above.
+  (or quarantined), so it is no candidate, and a yield take of the cycle or a
+  yield take record vetoes a candidate chosen before it. The freed way is
+  offered from C+2 as above.
 
 Checks
 ^^^^^^
 
-The tag-stage checks sit in the bound checker of rfa_cache_tags (its
-simulation twin of the proof) and, where they need the rest of the cache, in
-that of rfa_cache. The proof (``make formal``, task cache_tags_prove) carries
-the same properties at 2 sets of 2 ways.
+The tag-stage checks sit in the bound checker of rfa_cache_tags (the
+simulation twin of the proof) and, where they need the rest of the cache or a
+rule of another unit, in that of rfa_cache. The proof (``make formal``, task
+cache_tags_prove) carries the twin's properties at 2 sets of 2 ways.
 
 .. list-table::
    :header-rows: 1
@@ -518,30 +584,35 @@ the same properties at 2 sets of 2 ways.
    * - check
      - property
    * - ``a_lookup_record_current``
-     - in I3, a hit names a way whose state register equals ``ca_lk_state``
-       and whose tag is the line's, and a miss means that no way of the set
-       holds the line outside INV
+     - in I3, a hit names a way that holds the line, with the state of its
+       register (HELD for a snoop wait on PEND), and a miss means that no way
+       of the set holds the line outside INV
    * - ``a_victim_not_on_lookup``
-     - a victim pick never takes the way of a hitting I2 record or of an I3
-       record with ``lk_alloc``, except the line's own REACQ way
-   * - ``a_victim_not_pinned``, ``a_victim_not_held``
+     - a victim pick never takes the way of an I3 record with ``lk_alloc``,
+       except the line's own REACQ way
+   * - ``a_victim_no_fill_pin``, ``a_victim_no_scrub_pin``,
+       ``a_victim_not_held``
      - the picked way is INV, VALID or REACQ and unpinned in the corrected
-       state, and no veto record names it
+       state, and no scrub starts on it in the same cycle
    * - ``a_ack_spacing``
      - no acknowledge in two cycles in a row, and none while ``tr_miss_new``
    * - ``a_freed_way_held_back``
-     - no pick takes a way whose read-out record is applied in the same cycle
-   * - ``a_chain_end_not_on_new_pin``
-     - a chain end never arrives in the cycle an I3 record pins its way
-   * - ``a_write_not_on_victim``
-     - no write names a way picked in the same cycle
-   * - ``a_scrub_not_on_victim``
-     - no scrub starts on a way picked in the same cycle
+     - no pick takes a way whose yield read-out record is applied in the same
+       cycle
+   * - ``a_pin_not_on_empty_way``
+     - no INV way carries a chain pin
+   * - ``a_snoop_sees_new_pin``
+     - a snoop match on the way pinned by an I3 record reports CHAIN or PEND,
+       never IDLE
    * - ``a_one_arm_per_way``
      - the snoop arm and the yield arm of one cycle never name one way
-   * - ``a_snoop_sees_new_pin``
-     - a snoop match on the way of an I3 record with ``lk_alloc`` reports
-       CHAIN or PEND, never IDLE
+   * - ``a_chain_end_not_on_new_pin`` (rfa_cache)
+     - a chain end never arrives in the cycle an I3 record pins its way
+   * - ``a_write_not_on_victim`` (rfa_cache)
+     - no write names a way picked in the same cycle
+   * - ``a_rdo_dirty_after_write`` (rfa_cache)
+     - a line written with status OK since its fill is read out dirty, for
+       a snoop, yield or victim read-out
 
 Coherence agent modules
 -----------------------
@@ -591,7 +662,8 @@ ca_lk_state         3       cache       state register of that way at the
 ==================  ======  ==========  ===============================================
 
 rfa_cache sets the chain pin at the end of I3 when ``lk_alloc & ca_lk_hit``,
-and the tag-stage pipeline says which changes ``ca_lk_state`` already holds.
+unless a read-out read empties the way in I3, and the tag-stage pipeline says
+which changes ``ca_lk_state`` already holds.
 The
 tracker gives the new entry its (set, way) and readiness from the lookup when
 it starts a chain: VALID makes the head ready, PEND waits for

@@ -14,8 +14,10 @@ module rfa_cache_env_sva #(
     input wire [               1:0] rdo_read_kind,
     input wire                      scrub_pin_set,
     input wire [       INDEX_W-1:0] scrub_pin_set_index,
-    input wire [NUM_WAYS_ALL*3-1:0] state_reg,
+    input wire [NUM_WAYS_ALL*3-1:0] way_state,            // with the update records applied
     input wire [  NUM_WAYS_ALL-1:0] scrub_pin_reg,
+    input wire                      scrub_record,         // scrub pin set record of the cycle
+    input wire [       INDEX_W-1:0] scrub_record_index,
     input wire [  NUM_WAYS_ALL-1:0] way_pinned
 );
 
@@ -26,24 +28,26 @@ module rfa_cache_env_sva #(
   localparam [1:0] RK_VICTIM = 2'd0;
 
   // The unit testbench of rfa_cache reads lines back with victim read-outs of VALID ways,
-  // so these checks are bound in the top level only.
+  // so these checks are bound in the top level only. They read the way state that
+  // rfa_cache_issue reads, and a scrub is in flight from its pin set record on.
   a_rdo_accept_state :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      rdo_accept_valid |-> (state_reg[rdo_accept_index*3+:3] == WS_PEND)
-      || (state_reg[rdo_accept_index*3+:3] == WS_HELD)
-      || (state_reg[rdo_accept_index*3+:3] == WS_SNOOPED));
+      rdo_accept_valid |-> (way_state[rdo_accept_index*3+:3] == WS_PEND)
+      || (way_state[rdo_accept_index*3+:3] == WS_HELD)
+      || (way_state[rdo_accept_index*3+:3] == WS_SNOOPED));
 
   a_rdo_accept_no_scrub :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      rdo_accept_valid |-> !scrub_pin_reg[rdo_accept_index]);
+      rdo_accept_valid |-> !scrub_pin_reg[rdo_accept_index]
+      && !(scrub_record && (scrub_record_index == rdo_accept_index)));
 
   a_rdo_read_snooped :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      rdo_read_valid && (rdo_read_kind != RK_VICTIM) |-> state_reg[rdo_read_index*3+:3] == WS_SNOOPED);
+      rdo_read_valid && (rdo_read_kind != RK_VICTIM) |-> way_state[rdo_read_index*3+:3] == WS_SNOOPED);
 
   a_scrub_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      scrub_pin_set |-> (state_reg[scrub_pin_set_index*3+:3] == WS_VALID)
+      scrub_pin_set |-> (way_state[scrub_pin_set_index*3+:3] == WS_VALID)
       && !way_pinned[scrub_pin_set_index]);
 
 endmodule
@@ -58,7 +62,9 @@ bind rfa_top rfa_cache_env_sva u_rfa_cache_env_sva (
     .rdo_read_kind      (u_cache.u_tags.rdo_read_kind),
     .scrub_pin_set      (u_cache.u_tags.scrub_pin_set),
     .scrub_pin_set_index(u_cache.u_tags.scrub_pin_set_index),
-    .state_reg          (u_cache.u_tags.state_reg),
+    .way_state          (u_cache.u_tags.way_state),
     .scrub_pin_reg      (u_cache.u_tags.scrub_pin_reg),
+    .scrub_record       (u_cache.u_tags.upd_valid[3]),
+    .scrub_record_index (u_cache.u_tags.upd_index[3*(RFA_SET_W+RFA_WAY_W)+:RFA_SET_W+RFA_WAY_W]),
     .way_pinned         (u_cache.u_tags.way_pinned)
 );
