@@ -1376,6 +1376,42 @@ async def read_out_around_new_pin(dut):
 
 
 @cocotb.test()
+async def scrub_start_and_victim_pick(dut):
+    """A scrub that starts on the candidate way of a set in the cycle a miss of the set
+    could take it wins, and the miss takes the way only after the scrub has rewritten it.
+    The scrub position depends on the scrub pointer, which the top-level benches cannot
+    aim at, so the cycle is chosen here from the pointer."""
+    bench = await new_bench(dut)
+    set_index = 55
+    lines, indices = await one_candidate_set(bench, set_index, 0x550, 1)
+    target = indices[1]
+    issue = bench.cache.u_issue
+    tags = bench.cache.u_tags
+    dut.cfg_scrub_interval.value = 1
+    dut.cfg_scrub_en.value = 1
+    miss_line = line_of(set_index, 0x55F)
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1, co_mb_ok=0), ())
+    met = None
+    for _ in range(4000):
+        # read the registers of the next decision, between its clock edge and its drive
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        due = int(issue.scrub_due_reg.value) and int(issue.scrub_ptr_reg.value) == target
+        got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, co_mb_ok=int(due)),
+                               ("ca_miss_ack",))
+        if due and int(tags.scrub_pin_set.value) and int(tags.scrub_pin_set_index.value) == target:
+            met = bench.cycle
+            break
+    dut.cfg_scrub_en.value = 0
+    assert met is not None, "the scrub never started on the candidate way"
+    got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, co_mb_ok=0), MISS_NAMES)
+    assert not got["ca_miss_ack"], "the victim pick took the way a scrub started on"
+    ack, decided = await bench.miss_each_cycle(miss_line, 40)
+    assert decided is not None and ack["ca_miss_way"] == target & 3
+    assert decided > met + 5, f"way taken in cycle {decided}, scrub started in cycle {met}"
+
+
+@cocotb.test()
 async def yield_take_and_snoop_one_arm(dut):
     """A yield taken by rfa_coh in the cycle a snoop matches its way leaves the way HELD
     once. The snoop reports CHAIN, and only the yield arms the hold."""
