@@ -36,6 +36,7 @@ class Monitor:
         dut = self.dut
         cache = dut.u_cache
         tracker = dut.u_tracker
+        snoop_before = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -48,10 +49,13 @@ class Monitor:
                 self.fills.append((c, s, w))
             if int(tracker.is_valid.value):
                 self.issues.append((c, int(tracker.is_set.value), int(tracker.is_way.value)))
-            if int(cache.co_snp_valid.value):
+            # The match result is registered, so it is read one cycle after the snoop and
+            # counted in the cycle of the match.
+            if snoop_before:
                 kind = int(cache.ca_snp_kind.value)
                 if kind in (CHAIN, PEND):
-                    self.matches.append((c, int(cache.ca_snp_set.value), int(cache.ca_snp_way.value), kind))
+                    self.matches.append((c - 1, int(cache.ca_snp_set.value), int(cache.ca_snp_way.value), kind))
+            snoop_before = int(cache.co_snp_valid.value)
             if int(cache.ca_rdo_ready.value) and int(cache.co_rdo_lose.value):
                 self.rdos.append((c, int(cache.co_rdo_set.value), int(cache.co_rdo_way.value)))
             if int(cache.ca_yld_valid.value) and int(cache.co_yld_ready.value):
