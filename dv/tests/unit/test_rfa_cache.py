@@ -1346,10 +1346,11 @@ async def candidate_avoids_lookup_stream(dut):
 
 @cocotb.test()
 async def read_out_around_new_pin(dut):
-    """A snoop read-out of an idle line meets an allocated lookup of the line in I1 to
-    I3. A read-out applied before I3 leaves the record a miss, one applied in I3 takes
-    the way from the starting chain and leaves no pin, and one applied after I3 finds
-    the pin and keeps the way REACQ. No way is ever left INV with a chain pin."""
+    """A snoop read-out of an idle line, and a yield read-out of a line with a chain, meet
+    an allocated lookup of the line in I1 to I3. A read-out applied before I3 leaves the
+    record a miss, one applied in I3 takes the way from the chain and leaves no pin, and a
+    snoop read-out applied after I3 finds the pin and keeps the way REACQ. No way is ever
+    left INV with a chain pin."""
     bench = await new_bench(dut)
     tags = bench.cache.u_tags
     for offset in range(8):
@@ -1373,6 +1374,34 @@ async def read_out_around_new_pin(dut):
         if pin:
             await bench.chain_end(index)
             await bench.cycles(2)
+
+    # the same around a set-pressure yield read-out of a line with a chain, which the
+    # request joins
+    for offset in range(8):
+        set_index = 8 + offset
+        lines = [line_of(set_index, 0x490 + w) for w in range(4)]
+        for line in lines:
+            await bench.acquire(line)
+        await bench.cycles(2)
+        target = 1
+        index = (set_index << 2) | target
+        bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=target,
+                          co_yld_ready=0)
+        await bench.cycles(4)
+        assert bench.get("ca_yld_valid") == 1
+        await bench.comb(dict(co_yld_ready=1), ())
+        bench.held = {}
+        reader = cocotb.start_soon(bench.read_out(index, dest=0x11, lose=1))
+        while bench.rdo_req is not None:
+            await bench.cycles(1)
+        await bench.cycles(offset)
+        await bench.lookup(lines[target], alloc=1)
+        await reader
+        await bench.cycles(2)
+        state = (int(tags.state_reg.value) >> (3 * index)) & 7
+        pin = (int(tags.chain_pin_reg.value) >> index) & 1
+        assert not (state == WS["INV"] and pin), f"yield, offset {offset}: INV way left pinned"
+        assert bench.lost_yield[-1][1] == 1, "yield read-out not marked yield"
 
 
 @cocotb.test()
