@@ -231,8 +231,8 @@ to all 256 ways, and it ends in registers. The record layout and the update
 functions are shared by the tag-stage modules through one header
 (``rfa_cache_way.vh``).
 
-The chain end produced in the cycle of a yield read-out of its way comes from
-the old chain and is dropped when it is registered (RT7).
+A chain end that arrives in the cycle after a yield read-out of its way comes
+from the old chain and is dropped when it is registered (RT7).
 
 Decisions
 ^^^^^^^^^
