@@ -265,9 +265,12 @@ Decisions
    * - candidate and ``ca_set_usable``
      - next state of t, replacement tree after the touches of t, I2 record
      - registers, used in t+1
-   * - yield load and keep
-     - ``tr_press_*``, corrected state of the named set, way or scan way
-     - ``ca_yld_valid`` (decode of registers), ``ca_yld_line`` register
+   * - yield load
+     - ``tr_press_*``, corrected state of the named set or scan way
+     - ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line`` registers
+   * - yield keep
+     - next state of the way that the yield names in the next cycle
+     - ``ca_yld_valid``, the AND of the open yield and its keep flag
    * - quarantine scan
      - corrected state of the scan way, ``er_quarantine``
      - ``ca_qrt_*`` registers
@@ -369,6 +372,14 @@ every update and decision that can name one way in one cycle, the outcome is:
      - The match finds PEND, sets the snoop wait and arms the hold. The fill
        then makes the way HELD.
      - none needed
+   * - chain end or scrub start and yield keep
+     - The keep flag of ``ca_yld_valid`` is registered from the next state,
+       so it misses the records of its cycle. A yield can then be taken on a
+       way whose chain has just ended, which empties an idle line, or whose
+       scrub has just started, and the yield's read-out waits for the scrub.
+       A snoop match of the cycle before is in the next state and withdraws
+       the yield.
+     - ``a_yield_on_valid_way``
    * - fill done or read-out read and victim pick
      - Cannot happen. These name PEND or SNOOPED ways only, and a candidate
        is INV, VALID or REACQ in the next state it was chosen from.
@@ -511,8 +522,7 @@ No port of the tag stage reaches another port in the same cycle.
      - register
      - every cycle
    * - ``ca_yld_valid``
-     - decode of registers (the open yield, the way record and the update
-       records of the yield's way)
+     - AND of two registers (the open yield and its keep flag)
      - every cycle
 
 Inside rfa_cache, ``co_snp_line``, ``tr_miss_line``, ``tr_miss_new``,

@@ -25,6 +25,13 @@ module rfa_cache_yield #(
     input wire [NUM_SET-1:0] set_usable,
     input wire [NUM_WAYS_ALL-1:0] er_quarantine,
 
+    // NEXT WAY STATE
+    input wire [NUM_WAYS_ALL*STATE_W-1:0] state_next,
+    input wire [NUM_WAYS_ALL-1:0] chain_pin_next,
+    input wire [NUM_WAYS_ALL-1:0] fill_pin_next,
+    input wire [NUM_WAYS_ALL-1:0] scrub_pin_next,
+    input wire [NUM_WAYS_ALL-1:0] yield_next,
+
     // SET PRESSURE
     input  wire              tr_press_valid,
     input  wire [ SET_W-1:0] tr_press_set,
@@ -115,14 +122,22 @@ module rfa_cache_yield #(
   reg [WAY_W-1:0] yield_way_reg;
 
   // A waiting yield is dropped when its way leaves VALID (a snoop made it HELD or
-  // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield.
+  // SNOOPED), takes a scrub pin, or loses the chain pin of a pressure yield. The keep flag
+  // is registered from the next state of the way that the yield names in the next cycle,
+  // so that ca_yld_valid leaves registers. It misses the update records of that cycle,
+  // which only lets a yield be taken on a way whose chain has just ended or whose scrub has
+  // just started. The take then empties an idle line, or its read-out waits for the scrub.
   wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
-  wire [REC_W-1:0] yield_rec = rec_of(way_rec, upd_valid, upd_index, upd_data, yield_index);
-  wire yield_keep = (yield_rec[REC_STATE+:STATE_W] == WS_VALID) && !yield_rec[REC_FILL]
-      && !yield_rec[REC_SCRUB] && !yield_rec[REC_YIELD]
-      && (yield_rec[REC_CHAIN] || yield_evict_reg);
+  wire load_press = !yield_valid_reg && press_valid;
+  wire load_evict = !yield_valid_reg && !press_valid && qrt_evict;
+  wire [INDEX_W-1:0] keep_index = load_press ? press_index : (load_evict ? qscan_reg : yield_index);
+  wire keep_evict = load_evict || (!load_press && yield_evict_reg);
+  wire keep_next = (state_next[keep_index*STATE_W+:STATE_W] == WS_VALID)
+      && !fill_pin_next[keep_index] && !scrub_pin_next[keep_index] && !yield_next[keep_index]
+      && (chain_pin_next[keep_index] || keep_evict);
+  reg yield_keep_reg;
 
-  assign ca_yld_valid = yield_valid_reg && yield_keep;
+  assign ca_yld_valid = yield_valid_reg && yield_keep_reg;
   assign ca_yld_set   = yield_set_reg;
   assign ca_yld_way   = yield_way_reg;
   assign ca_qrt_valid = qrt_valid_reg;
@@ -137,6 +152,7 @@ module rfa_cache_yield #(
   always @(posedge clk) begin
     if (!rst_n) begin
       yield_valid_reg <= 1'b0;
+      yield_keep_reg  <= 1'b0;
       yield_evict_reg <= 1'b0;
       yield_set_reg   <= {SET_W{1'b0}};
       yield_way_reg   <= {WAY_W{1'b0}};
@@ -144,9 +160,10 @@ module rfa_cache_yield #(
       qrt_index_reg   <= {INDEX_W{1'b0}};
       qscan_reg       <= {INDEX_W{1'b0}};
     end else begin
-      qrt_valid_reg <= 1'b0;
+      qrt_valid_reg  <= 1'b0;
+      yield_keep_reg <= keep_next;
       if (yield_valid_reg) begin
-        if (co_yld_ready || !yield_keep) begin
+        if (co_yld_ready || !yield_keep_reg) begin
           yield_valid_reg <= 1'b0;
         end
       end else if (press_valid) begin
