@@ -70,7 +70,23 @@ module rfa_cache_sva (
     input wire [                                      9:0] cmp_now,
     input wire                                             hold_due,
     input wire [                                     17:0] hold_cmp_reg,
-    input wire [                             `RFA_TRK_W:0] rs_cq_free
+    input wire [                             `RFA_TRK_W:0] rs_cq_free,
+    input wire                                             tr_chain_end_valid,
+    input wire [                           `RFA_SET_W-1:0] tr_chain_end_set,
+    input wire [                           `RFA_WAY_W-1:0] tr_chain_end_way,
+    input wire                                             lk_pin,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] lk_pin_index,
+    input wire                                             victim_take,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] victim_index,
+    input wire                                             write_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write_index,
+    input wire                                             write1_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write1_index,
+    input wire                                             write_dirty,
+    input wire                                             rdo_read_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] rdo_read_index,
+    input wire [                                      1:0] rdo_read_kind,
+    input wire                                             ca_rdo_dirty
 );
 
   `include "rfa_defs.vh"
@@ -308,6 +324,57 @@ module rfa_cache_sva (
       ca_hold_valid[HOLD_YIELD] |-> (way_state[{ca_hold_set[HOLD_YIELD*RFA_SET_W+:RFA_SET_W],
       ca_hold_way[HOLD_YIELD*RFA_WAY_W+:RFA_WAY_W]}*3+:3] == WS_HELD));
 
+  // TAG-STAGE MEETINGS THAT THE OTHER UNITS RULE OUT
+  // A chain end is picked only when no request joins the chain, so it never lands on the
+  // pin of an allocated request in I3.
+  a_chain_end_not_on_new_pin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_chain_end_valid && lk_pin |-> ({tr_chain_end_set, tr_chain_end_way} != lk_pin_index));
+
+  // A chain ends after its last entry is freed, so a written way is still pinned.
+  a_write_not_on_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_take |-> !(write_valid && (write_index == victim_index))
+      && !(write1_valid && (write1_index == victim_index)));
+
+  // DIRTY FLAG OF A READ-OUT
+  // A line that an atomic wrote with status OK since its way was filled is read out dirty.
+  // The flag is taken in S5 of the read-out and leaves with the line three cycles later.
+  localparam integer NUM_WAYS_ALL = RFA_NUM_SET * RFA_NUM_WAY;
+  localparam [1:0] RK_VICTIM = 2'd0;
+
+  logic [NUM_WAYS_ALL-1:0] written_reg;  // written since the last fill of the way
+  logic [NUM_WAYS_ALL-1:0] victim_written_reg;  // the line that a victim pick took out
+  logic [NUM_WAYS_ALL-1:0] written_now;
+
+  always_comb begin
+    written_now = written_reg;
+    if (write_valid && write_dirty) written_now[write_index] = 1'b1;
+    if (write1_valid && write_dirty) written_now[write1_index] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= '0;
+      victim_written_reg <= '0;
+    end else begin
+      written_reg <= written_now;
+      if (rdo_read_valid && (rdo_read_kind != RK_VICTIM)) written_reg[rdo_read_index] <= 1'b0;
+      if (victim_take) begin
+        victim_written_reg[victim_index] <= written_now[victim_index];
+        written_reg[victim_index] <= 1'b0;
+      end
+    end
+  end
+
+  wire read_dirty_due = rdo_read_valid && ((rdo_read_kind == RK_VICTIM)
+      ? victim_written_reg[rdo_read_index] : written_reg[rdo_read_index]);
+
+  a_rdo_dirty_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_data_valid && $past(
+      read_dirty_due, 3
+  ) |-> ca_rdo_dirty);
+
   // COVERAGE
   c_fill :
   cover property (@(posedge clk) ca_fill_ready);
@@ -325,71 +392,87 @@ module rfa_cache_sva (
 endmodule
 
 bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ca_rd_ok         (ca_rd_ok),
-    .ca_wr_ok_int     (ca_wr_ok_int),
-    .ca_wr_ok_fp      (ca_wr_ok_fp),
-    .ca_cmp_ok_int    (ca_cmp_ok_int),
-    .ca_cmp_ok_fp     (ca_cmp_ok_fp),
-    .is_valid         (is_valid),
-    .is_set           (is_set),
-    .is_way           (is_way),
-    .is_bank          (is_bank),
-    .is_skip_read     (is_skip_read),
-    .is_opc           (is_opc),
-    .is_offset_bank   (is_offset[OFFSET_W-1-:RFA_BANK_W]),
-    .op_valid         (op_valid),
-    .a5_valid_reg     (a5_valid_reg),
-    .a5_index_reg     (a5_index_reg),
-    .a5_bank_reg      (a5_bank_reg),
-    .a5_two_reg       (a5_two_reg),
-    .a6_valid_reg     (a6_valid_reg),
-    .a6_index_reg     (a6_index_reg),
-    .a6_bank_reg      (a6_bank_reg),
-    .a6_two_reg       (a6_two_reg),
-    .a7_valid_reg     (a7_valid_reg),
-    .a7_index_reg     (a7_index_reg),
-    .a7_bank_reg      (a7_bank_reg),
-    .a7_two_reg       (a7_two_reg),
-    .late_valid_reg   (late_valid_reg[9:8]),
-    .late_two_reg     (late_two_reg[9:8]),
-    .bank_en          (bank_en),
-    .bank_we          (bank_we),
-    .atomic_rd5       (atomic_rd5),
-    .pseudo_rd5       (pseudo_rd5),
-    .q5_kind_reg      (q5_kind),
-    .q5_beat_reg      (q5_beat),
-    .q8_kind_reg      (q8_kind),
-    .q8_wmask_reg     (q8_wmask),
-    .sel_kind         (sel_kind),
-    .scrub_ptr        (scrub_ptr),
-    .xr_need          (xr_need),
-    .xr_valid         (xr_valid),
-    .xr_gran          (xr_gran),
-    .xr_wr_en         (xr_wr_en),
-    .xr_status        (xr_status),
-    .inflight         (inflight),
-    .way_state        (way_state),
-    .ca_fill_ready    (ca_fill_ready),
-    .co_fill_set      (co_fill_set),
-    .co_fill_way      (co_fill_way),
-    .ca_rdo_ready     (ca_rdo_ready),
-    .ca_rdo_data_valid(ca_rdo_data_valid),
-    .ca_miss_ack      (ca_miss_ack),
-    .ca_yld_valid     (ca_yld_valid),
-    .co_yld_ready     (co_yld_ready),
-    .ca_yld_set       (ca_yld_set),
-    .ca_yld_way       (ca_yld_way),
-    .ca_hold_valid    (ca_hold_valid),
-    .ca_hold_set      (ca_hold_set),
-    .ca_hold_way      (ca_hold_way),
-    .co_fill_valid    (co_fill_valid),
-    .co_rdo_valid     (co_rdo_valid),
-    .busy_now         (u_issue.busy_now),
-    .kept             (u_issue.kept),
-    .cmp_now          (u_issue.cmp_now),
-    .hold_due         (u_issue.hold_due),
-    .hold_cmp_reg     (u_issue.hold_cmp_reg),
-    .rs_cq_free       (rs_cq_free)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ca_rd_ok          (ca_rd_ok),
+    .ca_wr_ok_int      (ca_wr_ok_int),
+    .ca_wr_ok_fp       (ca_wr_ok_fp),
+    .ca_cmp_ok_int     (ca_cmp_ok_int),
+    .ca_cmp_ok_fp      (ca_cmp_ok_fp),
+    .is_valid          (is_valid),
+    .is_set            (is_set),
+    .is_way            (is_way),
+    .is_bank           (is_bank),
+    .is_skip_read      (is_skip_read),
+    .is_opc            (is_opc),
+    .is_offset_bank    (is_offset[OFFSET_W-1-:RFA_BANK_W]),
+    .op_valid          (op_valid),
+    .a5_valid_reg      (a5_valid_reg),
+    .a5_index_reg      (a5_index_reg),
+    .a5_bank_reg       (a5_bank_reg),
+    .a5_two_reg        (a5_two_reg),
+    .a6_valid_reg      (a6_valid_reg),
+    .a6_index_reg      (a6_index_reg),
+    .a6_bank_reg       (a6_bank_reg),
+    .a6_two_reg        (a6_two_reg),
+    .a7_valid_reg      (a7_valid_reg),
+    .a7_index_reg      (a7_index_reg),
+    .a7_bank_reg       (a7_bank_reg),
+    .a7_two_reg        (a7_two_reg),
+    .late_valid_reg    (late_valid_reg[9:8]),
+    .late_two_reg      (late_two_reg[9:8]),
+    .bank_en           (bank_en),
+    .bank_we           (bank_we),
+    .atomic_rd5        (atomic_rd5),
+    .pseudo_rd5        (pseudo_rd5),
+    .q5_kind_reg       (q5_kind),
+    .q5_beat_reg       (q5_beat),
+    .q8_kind_reg       (q8_kind),
+    .q8_wmask_reg      (q8_wmask),
+    .sel_kind          (sel_kind),
+    .scrub_ptr         (scrub_ptr),
+    .xr_need           (xr_need),
+    .xr_valid          (xr_valid),
+    .xr_gran           (xr_gran),
+    .xr_wr_en          (xr_wr_en),
+    .xr_status         (xr_status),
+    .inflight          (inflight),
+    .way_state         (way_state),
+    .ca_fill_ready     (ca_fill_ready),
+    .co_fill_set       (co_fill_set),
+    .co_fill_way       (co_fill_way),
+    .ca_rdo_ready      (ca_rdo_ready),
+    .ca_rdo_data_valid (ca_rdo_data_valid),
+    .ca_miss_ack       (ca_miss_ack),
+    .ca_yld_valid      (ca_yld_valid),
+    .co_yld_ready      (co_yld_ready),
+    .ca_yld_set        (ca_yld_set),
+    .ca_yld_way        (ca_yld_way),
+    .ca_hold_valid     (ca_hold_valid),
+    .ca_hold_set       (ca_hold_set),
+    .ca_hold_way       (ca_hold_way),
+    .co_fill_valid     (co_fill_valid),
+    .co_rdo_valid      (co_rdo_valid),
+    .busy_now          (u_issue.busy_now),
+    .kept              (u_issue.kept),
+    .cmp_now           (u_issue.cmp_now),
+    .hold_due          (u_issue.hold_due),
+    .hold_cmp_reg      (u_issue.hold_cmp_reg),
+    .rs_cq_free        (rs_cq_free),
+    .tr_chain_end_valid(tr_chain_end_valid),
+    .tr_chain_end_set  (tr_chain_end_set),
+    .tr_chain_end_way  (tr_chain_end_way),
+    .lk_pin            (u_tags.lk_pin),
+    .lk_pin_index      (u_tags.lk_pin_index),
+    .victim_take       (u_tags.victim_take),
+    .victim_index      (u_tags.victim_index),
+    .write_valid       (write_valid),
+    .write_index       (write_index),
+    .write1_valid      (write1_valid),
+    .write1_index      (write1_index),
+    .write_dirty       (write_dirty),
+    .rdo_read_valid    (rdo_read_valid),
+    .rdo_read_index    (rdo_read_index),
+    .rdo_read_kind     (rdo_read_kind),
+    .ca_rdo_dirty      (ca_rdo_dirty)
 );
