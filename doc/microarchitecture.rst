@@ -131,6 +131,7 @@ rfa_cache_match    snoop match and request lookup, inside the tag stage
 rfa_cache_victim   victim candidate of each set and the victim pick
 rfa_cache_yield    set-pressure yield and quarantine scan, inside the tag stage
 rfa_cache_issue    bank-slot reservations, issue limits, pseudo-operation choice
+                   for the next cycle
 rfa_cache_pseudo   fill, read-out and scrub stages (pick to S8), read-out return
 rfa_cache_correct  S7 correction, write-history forwarding, SRAM error report
 =================  ============================================================
@@ -340,11 +341,14 @@ rfa_coh is split along its channels, and the writeback RAM stays at
 =============  ================================================================
 module         contents
 =============  ================================================================
-rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
-               home-channel error log
+rfa_coh        yield accept, writeback RAM, home-channel error log
 rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
-rfa_coh_mb     miss buffers, acquire order, timeouts, fill wait of snoop slots
-rfa_coh_snp    snoop slots, s_snp receiver, m_snprsp sender
+rfa_coh_mb     miss buffers, room flags (``co_mb_ok``, ``co_yld_ready``),
+               miss-line compare, acquire order, timeouts, fill wait of snoop
+               slots
+rfa_coh_snp    snoop slots with the presented and the pending snoop,
+               writeback-slot match of a snoop result, s_snp receiver,
+               m_snprsp sender
 rfa_coh_rdo    hold request register, read-out request register
 rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
                m_hreq sender
@@ -352,11 +356,33 @@ rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
 
 rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
 be built as a top at a reduced size. ``NUM_SNP_SLOT`` must be at least 2,
-because the slot index needs a bit. As a top, rfa_coh passes Verilator -Wall
-and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
-and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
-elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
-report the writeback RAM address as one bit too wide.
+because the slot index needs a bit.
+
+Every signal that rfa_coh sends to another unit leaves a register of
+rfa_coh:
+
+===================================================  ==========  =========
+signals                                              to          kind
+===================================================  ==========  =========
+``co_mb_ok``                                         cache       register
+``co_yld_ready``                                     cache       register
+``co_snp_valid``, ``co_snp_line``                    cache       register
+``co_fill_*``                                        cache       register
+``co_rdo_*``                                         cache,      register
+                                                     tracker
+``co_hold_*``, ``co_tmo_valid``, ``co_tmo_set``,     tracker     register
+``co_tmo_way``
+``co_tmo``, ``co_home_err*``, ``co_ce``, ``co_ue``,  err         register
+``co_err_syndrome``, ``co_err_row``
+===================================================  ==========  =========
+
+The cache signals that rfa_coh reads are registers of rfa_cache, except
+``ca_fill_ready`` and ``ca_rdo_ready``, which are decodes of registered
+choices against the registered fill and read-out requests of rfa_coh (see
+fills and read-outs). Inside rfa_coh, ``ca_fill_ready`` frees the fill
+register and lets the next grant beat load in the same cycle, and
+``ca_rdo_ready`` frees the read-out request register, which loads again one
+cycle later.
 
 Request lookup (I1)
 -------------------
@@ -622,8 +648,8 @@ why a chain's successor can issue in the cycle after its head. Everything
 else that the limits of cycle t+1 depend on is known in cycle t:
 
 - the reservation, claim and hold shift registers after this cycle's shift,
-- the fill, read-out or scrub chosen in cycle t, which reads or fills in
-  slot 2 of cycle t+1 (a scrub rewrites in slot 5),
+- the fill, read-out or scrub chosen in cycle t for cycle t+1, which reads
+  or fills in slot 3 of cycle t+1 (a scrub rewrites in slot 6),
 - the bank hold made in cycle t, which is now made from the registered
   claim.
 
@@ -863,8 +889,10 @@ tr_miss_valid     1       tracker: oldest head that needs a line, on a set with 
                           usable way or with its own REACQ way
 tr_miss_line      46
 ca_set_usable     64      cache: the set has a victim candidate (register)
-co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
-                          and no writeback of tr_miss_line is outstanding (comb)
+co_mb_ok          1       coh: an acknowledge in this cycle will find a miss
+                          buffer with a free writeback slot, and no writeback
+                          of the line named one cycle earlier is outstanding
+                          (register)
 ca_miss_ack       1       cache: victim picked and MB taken (comb)
 ca_miss_set       6
 ca_miss_way       2       (comb)
@@ -883,18 +911,232 @@ needs a line, and it never presents the chain the cache acknowledges in the
 same cycle. It picks the next miss for both values of ``ca_miss_ack`` and
 lets the acknowledge select, as given under the tracker pipeline above.
 
+Miss buffer room
+~~~~~~~~~~~~~~~~
+
+rfa_coh takes a miss buffer in the cycle it sees ``ca_mb_alloc``, one cycle
+after the cache decided, and writes the buffer, its writeback slot and the
+acquire at the end of that cycle. ``co_mb_ok`` and ``co_yld_ready`` are both
+registers, so in cycle t rfa_coh decides what the cache and the yield may
+take in t+1 without knowing whether the cache acknowledges in t. Three
+takers can meet on the last buffer:
+
+* the acknowledge of t, allocated at the end of t+1, which rfa_coh cannot
+  see in t but which is possible only when ``co_mb_ok`` is high in t and
+  ``ca_mb_alloc`` is low in t (the cache never acknowledges in two cycles in
+  a row),
+* a yield taken in t+1, allocated at the end of t+1,
+* the acknowledge of t+1, allocated at the end of t+2.
+
+In t rfa_coh counts the buffers that will be free with a free writeback slot
+in t+1. The count is taken from the next state of the buffers and slots, so
+a fill that completes and a writeback acknowledged in t count, and the
+allocations of t (``ca_mb_alloc`` and a yield taken in t) do not. Only
+whether the count is at least one or at least two is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - register for t+1
+     - set in t when
+   * - ``co_yld_ready``
+     - no yield is open after t, ``ca_yld_valid`` is high in t and was not
+       taken, and the count is at least one, or at least two when the
+       acknowledge of t is possible
+   * - ``co_mb_ok``
+     - the count is at least one, or at least two when a yield is waiting
+       as above, and the line compare below found nothing
+   * - line compare
+     - ``tr_miss_line`` of t matches neither a writeback slot in use, nor
+       ``ca_vic_line`` of an allocation seen in t, nor ``ca_yld_line`` of a
+       yield taken in t
+
+A waiting yield keeps ``co_mb_ok`` low while one buffer is left, so a stream
+of misses cannot starve it. The cache acknowledges in t+1 only when
+``tr_miss_new`` is low, so the line it takes is the line compared in t.
+
+With all 16 buffers busy, a buffer that frees at the end of cycle f is
+counted in f, can be taken by an acknowledge in f+1 and is written at the
+end of f+2, as in the earlier RTL.
+
+Hazards of the registered room and compare:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - case
+     - handling
+     - check
+   * - a buffer taken by a yield while an acknowledge is in flight
+     - ``co_yld_ready`` counts the acknowledge that ``co_mb_ok`` allowed
+       in the cycle before, and ``co_mb_ok`` counts a waiting yield
+     - ``a_mb_room`` (rfa_coh_mb_sva): every allocation and every yield take
+       finds its buffer free with a free writeback slot
+   * - a writeback of the miss line that starts between the compare and
+       the acknowledge
+     - the compare includes the victim and the yield line that enter the
+       writeback slots at the end of the compare cycle, and no victim enters
+       in the acknowledge cycle, because the cache does not acknowledge twice
+       in a row. A yield cannot name the miss line, because a yield takes a
+       VALID way of a chain and the miss line's chain has no such way.
+     - ``a_acquire_clear`` (rfa_coh_mb_sva): no writeback slot in use and
+       no yield taken in the allocation cycle holds ``ca_mb_line``
+   * - a writeback of the miss line that completes between the compare and
+       the acknowledge
+     - the registered compare still blocks the acknowledge for one cycle,
+       which costs that cycle and nothing else
+     - none needed
+   * - the line compared is not the line acknowledged
+     - the cache acknowledges only when the presented miss is unchanged
+     - ``a_mb_line_compared`` (rfa_coh_mb_sva): ``ca_mb_line`` equals
+       ``tr_miss_line`` of each of the two cycles before
+
+Two requests for one line in consecutive cycles (DR1) reach rfa_coh as one
+miss, because the tracker links the second behind the first. rfa_coh does
+not compare a new line with the lines of its miss buffers, and
+``a_mb_line_unique`` (rfa_coh_mb_sva) checks that no two buffers in use hold
+one line.
+
 Fills and read-outs
 -------------------
 
-rfa_coh drives fills (``co_fill_valid``, ``co_fill_set``, ``co_fill_way``,
-``co_fill_beat``, ``co_fill_data`` 256, ``co_fill_poison`` 4, with
-``ca_fill_ready``) and read-out requests (``co_rdo_valid``, ``co_rdo_set``,
-``co_rdo_way``, ``co_rdo_dest`` with a writeback-or-snoop flag and a slot
-id, with ``ca_rdo_ready``). A read-out waits until the way is filled and no
-atomic on the line is in flight. It returns the whole line in one cycle on
-``ca_rdo_data_valid``, ``ca_rdo_dest``, ``ca_rdo_data`` (512),
-``ca_rdo_poison`` (8) and ``ca_rdo_dirty``. A read-out for a snoop or yield
-then makes the way REACQ when its chain pin is set, INV otherwise.
+rfa_coh drives fills and read-out requests from registers and holds each
+request unchanged until the cache takes it. A read-out returns the whole
+line in one cycle.
+
+===================  ======  ==========  ==========================================
+signal               width   from        meaning
+===================  ======  ==========  ==========================================
+co_fill_valid        1       coh         a grant beat to write
+co_fill_set          6       coh
+co_fill_way          2       coh
+co_fill_beat         1       coh
+co_fill_data         256     coh
+co_fill_poison       4       coh         one bit per granule
+ca_fill_ready        1       cache       the beat is taken (decode)
+co_rdo_valid         1       coh         a read-out request
+co_rdo_set           6       coh
+co_rdo_way           2       coh
+co_rdo_dest          5       coh         {snoop, slot}, a writeback or snoop slot
+co_rdo_lose          1       coh         the way leaves VALID (snoop or yield)
+ca_rdo_ready         1       cache       the request is taken (decode)
+ca_rdo_data_valid    1       cache       the line of a taken read-out
+ca_rdo_dest          5       cache
+ca_rdo_data          512     cache
+ca_rdo_poison        8       cache
+ca_rdo_dirty         1       cache
+===================  ======  ==========  ==========================================
+
+A read-out waits until the way is filled and no atomic on the line is in
+flight. A read-out for a snoop or yield then makes the way REACQ when its
+chain pin is set, INV otherwise.
+
+Pseudo-operation choice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+rfa_cache_issue chooses in cycle t the fill, read-out or scrub that the
+pseudo pipeline takes in t+1, and registers the choice with the set, way and
+beat it was made for. In t+1 the ready is a decode of those registers:
+
+* ``ca_fill_ready`` is the registered fill choice, ``co_fill_valid``, and an
+  equality compare of ``co_fill_set``, ``co_fill_way`` and ``co_fill_beat``
+  with the registered ones,
+* ``ca_rdo_ready`` is the registered read-out choice and ``co_rdo_valid``.
+
+The choice of t considers:
+
+* a fill or read-out that rfa_coh presents in t and that is not taken in t,
+  because it is presented again in t+1,
+* after a beat 0 taken in t, beat 1 of the same way. rfa_coh loads the next
+  grant beat into its fill register in the cycle the cache takes a beat, so
+  beat 1 is presented in t+1 when it has arrived. If rfa_coh presents
+  anything else, the compare fails, nothing is taken and the reserved bank
+  slots stay unused for that cycle,
+* the scrub way, when a scrub is due.
+
+Priority stays fill, read-out, scrub. A choice of t reads or fills its banks
+in slot 4 counted from t (slot 3 from the cycle it is taken), and a scrub
+rewrites in slot 7. The registered issue limits of t+1 include the choice of
+t, and the claim of a fill or read-out held back by the banks still lies
+eight cycles ahead of the cycle it is made in.
+
+=====================================================  ==========
+event of one read-out                                  cycle
+=====================================================  ==========
+request loaded into the rfa_coh register               end of t-1
+presented, checked and chosen                          t
+``ca_rdo_ready``, pseudo pick, read-out accept update  t+1
+banks read                                             t+4
+line on ``ca_rdo_data_valid``                          as before,
+                                                       counted from
+                                                       t+1
+=====================================================  ==========
+
+Beat 0 of a fill is taken one cycle after it is presented. Beat 1 is
+loaded in that cycle and taken in the next, which is the cycle in which the
+earlier RTL took it, so FILL_DONE and the miss buffer's release keep their
+timing. The scrub pointer moves on in the cycle the scrub is taken, and the
+due flag clears in the cycle it is chosen.
+
+Way state in the choice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The choice reads the way state that the tag stage gives rfa_cache_issue: the
+registered way records with the registered update records applied, which is
+the state at the start of t without the decisions and updates of t. The
+in-flight checks read the atomic and pseudo stages of t. Each check is
+either unchanged in t+1 or changes only towards allowing the request, so a
+request is chosen at most one cycle later than with the state of t+1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - change in t that the choice does not see
+     - why it is harmless
+     - check
+   * - fill done, the way leaves PEND
+     - a read-out that waited for the fill is chosen one cycle later
+     - none needed
+   * - read-out accept, the victim's read-out is no longer due
+     - the fill of the way is chosen in t+1 at the earliest, taken in t+2
+       and writes in t+5, after the read-out read every bank in t+4 or
+       earlier (SR2)
+     - ``a_fill_after_victim_read`` (rfa_cache_sva)
+   * - an atomic picked in t on the way of a chosen read-out or scrub
+     - cannot happen. A read-out way is SNOOPED, PEND with its victim due,
+       or HELD with its hold done, and its chain issues nothing then. A
+       scrub way is VALID and unpinned at the start of t, and a chain that
+       pins it in t is written at the end of t and picked in t+1 at the
+       earliest, so it writes in t+8 or later, after the scrub's rewrite in
+       t+7.
+     - ``a_no_pick_on_pseudo_way`` (rfa_cache_sva) for read-outs,
+       ``a_scrub_before_chain_write`` (rfa_cache_sva) for the scrub
+   * - a snoop or victim pick in t on the scrub way
+     - the scrub runs on rows that are still the old line's. A read-out of
+       the way waits for the scrub in flight, and a fill of a new line
+       comes after its victim read-out.
+     - existing read-out and slot checks
+   * - a read-out or fill taken in t
+     - rfa_coh empties its read-out register for a cycle after a take and
+       moves its fill register to the next beat, and the choice of t leaves
+       out a request taken in t, so one request is never taken twice
+     - ``a_rdo_taken_once`` and ``a_fill_beat_taken_once``
+       (rfa_cache_sva)
+
+Because the choice is registered, the read-out accept and the scrub pin
+that the pseudo pipeline sends to the tag stage in t+1 are decodes of
+registers. The tag stage can compare them with a decision of t+1, as it
+does for the victim pick (a scrub start or read-out accept on the candidate
+way holds the acknowledge back for that cycle).
+
+The ready no longer depends on the tag stage of its own cycle, which removes
+the path from the cache's fill-done register through the choice into
+rfa_coh's read-out request registers. ``tr_rdo_wait`` keeps its meaning,
+because ``co_rdo_set`` is unchanged from the choice to the cycle the request
+is taken.
 
 Cache events
 ------------
@@ -920,11 +1162,51 @@ FADD holds the completion slot.
 Snoops and holds
 ----------------
 
-rfa_coh presents a snoop to the tag stage on ``co_snp_valid`` and
-``co_snp_line`` and gets, in the same cycle, ``ca_snp_kind`` (MISS, IDLE,
-CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``. The
-tag stage moves IDLE to SNOOPED and CHAIN to HELD in that cycle. GONE (REACQ
-or SNOOPED) is answered as a miss.
+rfa_coh presents one snoop per cycle to the tag stage on ``co_snp_valid``
+and ``co_snp_line``, both from registers. The tag stage matches it in that
+cycle, applies its state change at the end of the cycle (IDLE to SNOOPED,
+CHAIN to HELD) and registers the result, ``ca_snp_kind`` (MISS, IDLE,
+CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``, which rfa_coh reads
+in the next cycle. GONE (REACQ or SNOOPED) is answered as a miss.
+
+=====  =======================================  =================================
+cycle  rfa_coh                                  rfa_cache
+=====  =======================================  =================================
+t-1    slot picked, presentation
+       registers loaded
+t      slot in LOOK, snoop presented            match against the registered way
+                                                records, state change at the end
+                                                of t, result registered
+t+1    slot in MATCH reads the result and       hold armed on ``ca_hold_valid``
+       compares its line with the               (bit 0) for a CHAIN match
+       writeback slots, the next snoop may
+       be presented
+t+2    hold or read-out request registered
+t+3    ``co_hold_valid`` or ``co_rdo_valid``
+=====  =======================================  =================================
+
+``look_slot_reg`` names the slot presented in t and ``match_slot_reg`` the
+slot whose result arrives in t+1, so a snoop presented while the previous
+result is pending never takes that result. At most one slot is in LOOK and
+one in MATCH. The snoop answer therefore leaves one cycle later than
+before.
+
+The writeback-slot compare moves to the result cycle and reads only
+registered slots. By then the slots hold every victim that the tag stage
+picked up to t-1 and every yield taken up to t, which are exactly the lines
+that had left the tag stage by the match:
+
+* a victim picked in t cannot be the snoop's line, because a snoop match
+  that finds the candidate way IDLE or CHAIN holds the acknowledge back,
+* a yield is never taken in a cycle in which a snoop is presented (below),
+* a slot freed by WB_ACK in t no longer matches, and the tag stage answers
+  MISS for its line, so the snoop is answered as a miss as before. Because
+  the compare is made in t+1, a slot freed in t and taken again by a new
+  victim in t+1 is never mistaken for the old line.
+
+``a_snoop_result_slot`` (rfa_coh_snp_sva) checks the pending-slot rule, and
+``a_no_victim_of_snoop`` (rfa_coh_snp_sva) checks that the allocation seen
+in the result cycle does not carry the snoop's line.
 
 One cycle after the tag stage makes a way HELD, rfa_cache arms the hold in
 the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
@@ -932,14 +1214,18 @@ the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
 min(4, entries queued and not yet issued) in that cycle, so an operation
 picked in the cycle of the match is charged to it. A chain still waiting for
 its fill is counted when FILL_DONE arrives. For CHAIN and PEND, rfa_coh also
-sends ``co_hold_valid`` with (set, way), which only says that it waits. A
-checker bound to ``rfa_top`` asserts that a ``co_hold_valid`` with the same
-(set, way) follows every arm within 8 cycles. The
-tracker answers ``tr_hold_done`` with (set, way) once the budget is spent (or
-the chain is empty) and ``co_hold_valid`` has arrived, and rfa_coh then asks
-for the read-out. Entries removed by a miss timeout come off the budget
-(SR6). Counting the budget when ``co_hold_valid`` arrived, two registers
-after the match, let up to six operations run (model-checking finding MC12).
+sends ``co_hold_valid`` with (set, way), which only says that it waits. It
+now follows the arm by two cycles rather than one, and a checker bound to
+``rfa_top`` asserts that a ``co_hold_valid`` with the same (set, way)
+follows every arm within 8 cycles. The tracker answers ``tr_hold_done``
+with (set, way) once the budget is spent (or the chain is empty) and
+``co_hold_valid`` has arrived, and rfa_coh then asks for the read-out.
+Entries removed by a miss timeout come off the budget (SR6). Counting the
+budget when ``co_hold_valid`` arrived, two registers after the match, let up
+to six operations run (model-checking finding MC12).
+
+Set-pressure yield
+~~~~~~~~~~~~~~~~~~
 
 The set-pressure yield (DR5) uses the same hold. The tracker finds the oldest
 chain head that has no way on a set with no usable way, and in the next cycle
@@ -952,6 +1238,19 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
+``ca_yld_valid`` and ``co_yld_ready`` are registers, and a yield is taken in
+a cycle in which both are high. The take is an update of the tag stage,
+which decisions see from the next cycle, so it must not meet a snoop match
+in its own cycle: the match would find the way VALID with its chain pin,
+make it HELD and arm a second hold on the chain. rfa_coh therefore presents
+no snoop in a cycle in which ``co_yld_ready`` is high. The yield goes first,
+and because an open yield keeps ``co_yld_ready`` low until its read-out, a
+snoop waits at most one cycle for each yield. A snoop presented in the cycle
+after the take sees the way HELD, is not armed, and is answered from the
+yield's writeback slot. The tag stage registers ``ca_yld_valid`` from the
+way's next state, so a snoop match that takes the way in t withdraws the
+yield in t+1. ``a_no_snoop_at_yield_take`` (rfa_coh_sva) checks the rule.
+
 The LOST event reaches the tracker one cycle after the read-out, so the old
 chain still names the way in the cycle after the read-out. A miss that took
 the freed way in the read-out cycle would be named by its own chain in that
@@ -959,7 +1258,9 @@ cycle too, and two chains would name one way. The victim pick therefore
 offers a freed way only from the next cycle (see the tag-stage pipeline). A
 chain end picked in the read-out cycle also still names the way. It arrives
 in the next cycle, and the tag stage drops a chain end that names the way of
-the previous cycle's yield read-out (RT7).
+the previous cycle's yield read-out (RT7). The read-out happens at the same
+distance from the cycle it is taken as before, so the rule still names the
+right cycle.
 
 A snoop read-out also frees its way, as a yield does, when a chain of its
 set waits for a way. The tracker compares ``co_rdo_set`` with the set of
@@ -974,19 +1275,22 @@ set-pressure yield can never take a way from them. A checker bound to
 waiting head can take one, each way kept REACQ before the wait began can be
 taken back once, and one more can already be picked when the wait begins.
 
+Read-out requests of rfa_coh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 A snoop slot in the read-out state takes a line on ``ca_rdo_data_valid``
 only after rfa_coh_rdo has seen the cache take its read-out
 (``ca_rdo_ready`` with the slot's destination), and it takes one line per
 read-out. Any other line sent to a snoop destination is ignored.
 
 A held snoop on a PEND way asks for its read-out only after the miss buffer
-that fills the way has been freed (the fill wait). The buffers that a slot waits
-for are fixed in the cycle after its lookup, from the slot's registered
-(set, way), and each drops out when it frees. A buffer allocated on the way
-later is not waited for. The tag stage never offers a PEND, HELD or SNOOPED
-way as a victim, so this does not happen in the design, but without the rule
-every new allocation on the way would hold the snoop read-out back while
-writeback read-outs went ahead.
+that fills the way has been freed (the fill wait). The buffers that a slot
+waits for are fixed in the cycle after its result, from the slot's
+registered (set, way), and each drops out when it frees. A buffer allocated
+on the way later is not waited for. The tag stage never offers a PEND, HELD
+or SNOOPED way as a victim, so this does not happen in the design, but
+without the rule every new allocation on the way would hold the snoop
+read-out back while writeback read-outs went ahead.
 
 The four snoop slots of rfa_coh share the m_snprsp sender, the read-out
 request register and the writeback RAM read. Each of the three picks is
@@ -995,9 +1299,41 @@ stream of missing snoops in slot 0 kept a held snoop in slot 1 from being
 answered for as long as the stream ran (found by the small-size rfa_coh
 proof).
 
+Every input of the read-out request register is now a register of rfa_coh
+or a decode of the registered ``ca_rdo_ready``, so the request path no
+longer runs through the snoop match or the cache's choice.
+
 Timeouts go from rfa_coh to the tracker on ``co_tmo_valid`` with (set, way).
 The tracker answers every waiting entry of that chain RETRY through rfa_resp
 (``tr_tret_valid``, entry, rid, seq, pool, with ``rs_tret_ready``).
+
+Review cases on the coherence side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* DR1, two requests for one line in consecutive cycles. They make one chain
+  and one miss, so rfa_coh gets one allocation. ``a_mb_line_unique`` would
+  catch a second buffer on the line.
+* DR2, a hit on an idle line in the cycle a snoop takes the way. The match
+  makes the way SNOOPED at the end of t, and rfa_coh reads IDLE in t+1 and
+  asks for the read-out in t+2, presented in t+3. The read-out is chosen
+  only when no atomic on the line is in flight, and the new chain waits for
+  LOST, so it issues nothing on the way. When a victim pick and a hit meet
+  instead, the acknowledge is held back in the tag stage and rfa_coh sees
+  no allocation.
+* RT7, a chain end in the cycle of a yield read-out. The yield read-out is
+  chosen in t, taken in t+1 and read at the same distance from its take as
+  before, so the tag stage's drop rule for the chain end of the next cycle
+  is unchanged. rfa_coh keeps ``co_yld_ready`` low from the take until the
+  yield's hold is done, so no second yield meets the read-out.
+* TR1, a chain that ends while its way is HELD. rfa_coh holds the snoop in
+  HOLD until ``tr_hold_done`` and then asks for the read-out, which the
+  cache chooses once no atomic is in flight. A HELD way is never a victim,
+  so no allocation names it in between.
+* TR2, ``tr_miss_line`` through the victim pick. ``co_mb_ok`` was a
+  combinational compare of ``tr_miss_line`` with the writeback slots in
+  that path. It is now a register, compared with the line of the cycle
+  before, so rfa_coh adds no logic between ``tr_miss_line`` and the
+  acknowledge.
 
 Immediate responses
 -------------------
