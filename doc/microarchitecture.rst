@@ -972,8 +972,9 @@ Hazards of the registered room and compare:
    * - a buffer taken by a yield while an acknowledge is in flight
      - ``co_yld_ready`` counts the acknowledge that ``co_mb_ok`` allowed
        in the cycle before, and ``co_mb_ok`` counts a waiting yield
-     - ``a_mb_room`` (rfa_coh_mb_sva): every allocation and every yield take
-       finds its buffer free with a free writeback slot
+     - ``a_alloc_has_buffer`` and ``a_yield_has_slot`` (rfa_coh_mb_sva):
+       every allocation and every yield take finds its buffer free with a
+       free writeback slot
    * - a writeback of the miss line that starts between the compare and
        the acknowledge
      - the compare includes the victim and the yield line that enter the
@@ -996,8 +997,8 @@ Hazards of the registered room and compare:
 Two requests for one line in consecutive cycles (DR1) reach rfa_coh as one
 miss, because the tracker links the second behind the first. rfa_coh does
 not compare a new line with the lines of its miss buffers, and
-``a_mb_line_unique`` (rfa_coh_mb_sva) checks that no two buffers in use hold
-one line.
+``a_one_acquire_per_line`` (rfa_coh_mb_sva) checks that no two buffers in
+use hold one line.
 
 Fills and read-outs
 -------------------
@@ -1038,29 +1039,48 @@ Pseudo-operation choice
 
 rfa_cache_issue chooses in cycle t the fill, read-out or scrub that the
 pseudo pipeline takes in t+1, and registers the choice with the set, way and
-beat it was made for. In t+1 the ready is a decode of those registers:
+beat (or destination kind) it was made for. In t+1 the ready is a decode of
+those registers:
 
 * ``ca_fill_ready`` is the registered fill choice, ``co_fill_valid``, and an
   equality compare of ``co_fill_set``, ``co_fill_way`` and ``co_fill_beat``
   with the registered ones,
-* ``ca_rdo_ready`` is the registered read-out choice and ``co_rdo_valid``.
+* ``ca_rdo_ready`` is the registered read-out choice and ``co_rdo_valid``,
+  and for a victim read-out chosen ahead (below) an equality compare of
+  ``co_rdo_set``, ``co_rdo_way`` and the snoop bit of ``co_rdo_dest``.
 
-The choice of t considers:
+The choice of t considers, in the priority fill, read-out, scrub:
 
 * a fill or read-out that rfa_coh presents in t and that is not taken in t,
   because it is presented again in t+1,
 * after a beat 0 taken in t, beat 1 of the same way. rfa_coh loads the next
   grant beat into its fill register in the cycle the cache takes a beat, so
-  beat 1 is presented in t+1 when it has arrived. If rfa_coh presents
-  anything else, the compare fails, nothing is taken and the reserved bank
-  slots stay unused for that cycle,
+  beat 1 is presented in t+1 when it has arrived,
+* when ``ca_mb_alloc`` with a valid victim is seen in t and no read-out is
+  presented, the victim's read-out of the allocated way, which rfa_coh loads
+  in t when its read-out register is free,
 * the scrub way, when a scrub is due.
 
-Priority stays fill, read-out, scrub. A choice of t reads or fills its banks
-in slot 4 counted from t (slot 3 from the cycle it is taken), and a scrub
-rewrites in slot 7. The registered issue limits of t+1 include the choice of
-t, and the claim of a fill or read-out held back by the banks still lies
-eight cycles ahead of the cycle it is made in.
+A choice made ahead that rfa_coh does not present in t+1 fails its compare.
+Nothing is taken, and the bank slots reserved for it stay unused for that
+cycle.
+
+A choice of t reads or fills its banks in slot 4 counted from t (slot 3 from
+the cycle it is taken), and a scrub rewrites in slot 7. The registered issue
+limits of t+1 include the choice of t, and the claim of a fill or read-out
+held back by the banks still lies eight cycles ahead of the cycle it is made
+in. The scrub pointer moves on in the cycle the scrub is taken, and the due
+flag clears in the cycle it is chosen.
+
+The scrub is checked again in the cycle it is taken, against the way state
+and ``way_pinned`` of that cycle, and dropped when its way is no longer
+VALID, unpinned, unquarantined and free of a yield. ``way_pinned`` marks the
+registered victim candidate of a set named by ``tr_miss_valid``, so a scrub
+is never taken on a way that the victim pick of the same cycle can take,
+even when an allocating hit of the cycle before moved the candidate onto it
+(review finding TP5). The read-out accept and the scrub pin set that the
+pseudo pipeline sends to the tag stage are produced in the cycle the
+operation is taken.
 
 =====================================================  ==========
 event of one read-out                                  cycle
@@ -1068,75 +1088,81 @@ event of one read-out                                  cycle
 request loaded into the rfa_coh register               end of t-1
 presented, checked and chosen                          t
 ``ca_rdo_ready``, pseudo pick, read-out accept update  t+1
-banks read                                             t+4
-line on ``ca_rdo_data_valid``                          as before,
-                                                       counted from
-                                                       t+1
+banks read (S5), dirty flag taken from ``way_dirty``   t+4
+line on ``ca_rdo_data_valid``                          t+7
 =====================================================  ==========
 
-Beat 0 of a fill is taken one cycle after it is presented. Beat 1 is
-loaded in that cycle and taken in the next, which is the cycle in which the
-earlier RTL took it, so FILL_DONE and the miss buffer's release keep their
-timing. The scrub pointer moves on in the cycle the scrub is taken, and the
-due flag clears in the cycle it is chosen.
+A victim read-out chosen ahead is taken in the cycle rfa_coh first presents
+it, as in the earlier RTL. So is beat 1 of a fill. The earlier RTL took beat
+0 in the cycle it was presented and beat 1 two cycles later, and so does
+this one for beat 1, so FILL_DONE and the release of the miss buffer keep
+their cycles. Only beat 0, a snoop or yield read-out and a victim read-out
+that finds the register busy are taken one cycle later than before.
+
+One buffer turn of the distinct-miss test runs from the acknowledge to the
+next acknowledge of the same buffer, through the victim read-out, WRITEBACK
+and WB_ACK, and through the acquire, GRANT and FILL_DONE. On the coherence
+side it is as long as before: the room flag counts a buffer freed in f and
+allows the acknowledge in f+1 (as before), the victim read-out and beat 1
+keep their cycles, and beat 0 moves inside the GRANT's two-beat window. The
+run of ``make perf-distinct-miss`` on the merged branches is given in the
+verification results.
 
 Way state in the choice
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The choice reads the way state that the tag stage gives rfa_cache_issue: the
-registered way records with the registered update records applied, which is
-the state at the start of t without the decisions and updates of t. The
-in-flight checks read the atomic and pseudo stages of t. Each check is
-either unchanged in t+1 or changes only towards allowing the request, so a
-request is chosen at most one cycle later than with the state of t+1:
+The choice reads the way state that the tag stage gives rfa_cache_issue and
+rfa_cache_pseudo, which is the state registers alone. An update produced in
+u is registered at the end of u, applied in u+1 and shown from u+2, and a
+decision of u is shown from u+1. The in-flight checks read the atomic and
+pseudo stages of t and the operation taken in t. Each check either holds its
+value until t+1 or changes only towards allowing the request, so a request
+is chosen one or two cycles later than with the state of t+1, never
+wrongly:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 45 25
 
-   * - change in t that the choice does not see
+   * - change that the choice of t does not see
      - why it is harmless
      - check
-   * - fill done, the way leaves PEND
-     - a read-out that waited for the fill is chosen one cycle later
+   * - fill done in t-1 or t, the way leaves PEND
+     - a read-out that waited for the fill is chosen later
      - none needed
-   * - read-out accept, the victim's read-out is no longer due
+   * - read-out accept in t-1 or t, the victim's read-out is no longer due
      - the fill of the way is chosen in t+1 at the earliest, taken in t+2
-       and writes in t+5, after the read-out read every bank in t+4 or
+       and writes in t+5, after the read-out read every bank in t+3 or
        earlier (SR2)
      - ``a_fill_after_victim_read`` (rfa_cache_sva)
-   * - an atomic picked in t on the way of a chosen read-out or scrub
+   * - an atomic picked in t on the way of a chosen read-out
      - cannot happen. A read-out way is SNOOPED, PEND with its victim due,
-       or HELD with its hold done, and its chain issues nothing then. A
-       scrub way is VALID and unpinned at the start of t, and a chain that
-       pins it in t is written at the end of t and picked in t+1 at the
-       earliest, so it writes in t+8 or later, after the scrub's rewrite in
-       t+7.
-     - ``a_no_pick_on_pseudo_way`` (rfa_cache_sva) for read-outs,
-       ``a_scrub_before_chain_write`` (rfa_cache_sva) for the scrub
-   * - a snoop or victim pick in t on the scrub way
-     - the scrub runs on rows that are still the old line's. A read-out of
-       the way waits for the scrub in flight, and a fill of a new line
-       comes after its victim read-out.
-     - existing read-out and slot checks
+       or HELD with its hold done, and its chain issues nothing then.
+     - ``a_no_pick_on_rdo_way`` (rfa_cache_sva)
+   * - a chain pin, snoop match or victim pick in t on the scrub way, or a
+       new candidate
+     - the scrub is checked again when it is taken and dropped
+     - ``a_scrub_on_valid`` (rfa_cache_env_sva), ``a_scrub_not_on_victim``
    * - a read-out or fill taken in t
      - rfa_coh empties its read-out register for a cycle after a take and
-       moves its fill register to the next beat, and the choice of t leaves
-       out a request taken in t, so one request is never taken twice
+       moves its fill register to the next beat, the choice of t leaves out
+       a request taken in t, and the in-flight check counts the operation
+       taken in t, so one request is never taken twice
      - ``a_rdo_taken_once`` and ``a_fill_beat_taken_once``
        (rfa_cache_sva)
-
-Because the choice is registered, the read-out accept and the scrub pin
-that the pseudo pipeline sends to the tag stage in t+1 are decodes of
-registers. The tag stage can compare them with a decision of t+1, as it
-does for the victim pick (a scrub start or read-out accept on the candidate
-way holds the acknowledge back for that cycle).
+   * - the write of the last held atomic, before the read-out's dirty flag
+     - a read-out is chosen only when no atomic on the way is in flight in
+       S4 to S12, so the last write w is at most t-1 and ``way_dirty``
+       shows it from t+1. The flag is taken at the bank read in t+4
+       (review finding TP4).
+     - ``a_rdo_dirty_after_write`` (rfa_cache_sva)
 
 The ready no longer depends on the tag stage of its own cycle, which removes
 the path from the cache's fill-done register through the choice into
 rfa_coh's read-out request registers. ``tr_rdo_wait`` keeps its meaning,
 because ``co_rdo_set`` is unchanged from the choice to the cycle the request
-is taken.
+is taken. ``co_rdo_lose`` (the way leaves VALID, a snoop or yield read-out)
+is an existing rfa_coh register and is read in the take cycle as before.
 
 Cache events
 ------------
@@ -1311,8 +1337,8 @@ Review cases on the coherence side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * DR1, two requests for one line in consecutive cycles. They make one chain
-  and one miss, so rfa_coh gets one allocation. ``a_mb_line_unique`` would
-  catch a second buffer on the line.
+  and one miss, so rfa_coh gets one allocation. ``a_one_acquire_per_line``
+  would catch a second buffer on the line.
 * DR2, a hit on an idle line in the cycle a snoop takes the way. The match
   makes the way SNOOPED at the end of t, and rfa_coh reads IDLE in t+1 and
   asks for the read-out in t+2, presented in t+3. The read-out is chosen
