@@ -126,6 +126,7 @@ module rfa_coh #(
 
   // WRITEBACK SLOT STATUS
   wire [                NUM_MB-1:0] wb_free;
+  wire [                NUM_MB-1:0] wb_free_next;
   wire [                NUM_MB-1:0] wb_sent;
   wire [                NUM_MB-1:0] wb_filled;
   wire [                NUM_MB-1:0] wb_dirty;
@@ -135,7 +136,7 @@ module rfa_coh #(
 
   // MISS BUFFER PORTS
   wire [            MB_INDEX_W-1:0] alloc_slot;
-  wire                              yield_room;
+  wire                              yield_ready_next;
   wire [            MB_INDEX_W-1:0] yield_slot;
   wire                              acq_valid;
   wire [            MB_INDEX_W-1:0] acq_tag;
@@ -154,23 +155,23 @@ module rfa_coh #(
 
   // YIELD ACCEPT
   reg                               yield_busy_reg;
-  assign co_yld_ready = !yield_busy_reg && yield_room;
-  wire                   yield_accept = ca_yld_valid && co_yld_ready;
-  wire                   vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire                              yield_accept = ca_yld_valid && co_yld_ready;
+  wire                              yield_idle_next;
+  wire                              vic_alloc = ca_mb_alloc && ca_vic_valid;
 
   // GRANT CHANNEL
-  wire [ MB_INDEX_W-1:0] head_slot;
-  wire                   head_beat;
-  wire                   grant_fill;
-  wire                   retry_take;
-  wire                   credit_take;
-  wire                   wb_ack_take;
-  wire                   fill_done;
-  wire [ MB_INDEX_W-1:0] fill_slot;
-  wire                   head_par_err;
-  wire                   head_unexpected;
-  wire [HOME_TYPE_W-1:0] head_type;
-  wire [   RFA_MB_W-1:0] head_tag;
+  wire [            MB_INDEX_W-1:0] head_slot;
+  wire                              head_beat;
+  wire                              grant_fill;
+  wire                              retry_take;
+  wire                              credit_take;
+  wire                              wb_ack_take;
+  wire                              fill_done;
+  wire [            MB_INDEX_W-1:0] fill_slot;
+  wire                              head_par_err;
+  wire                              head_unexpected;
+  wire [           HOME_TYPE_W-1:0] head_type;
+  wire [              RFA_MB_W-1:0] head_tag;
 
   rfa_coh_grant #(
       .NUM_MB     (NUM_MB),
@@ -232,12 +233,16 @@ module rfa_coh #(
       .ca_vic_valid      (ca_vic_valid),
       .ca_vic_line       (ca_vic_line),
       .wb_free           (wb_free),
+      .wb_free_next      (wb_free_next),
       .miss_line_busy    (miss_line_busy),
       .alloc_slot        (alloc_slot),
-      .yield_room        (yield_room),
+      .ca_yld_valid      (ca_yld_valid),
+      .ca_yld_line       (ca_yld_line),
+      .yield_idle_next   (yield_idle_next),
+      .co_yld_ready      (co_yld_ready),
+      .yield_ready_next  (yield_ready_next),
       .yield_slot        (yield_slot),
       .yield_accept      (yield_accept),
-      .ca_yld_line       (ca_yld_line),
       .acq_valid         (acq_valid),
       .acq_tag           (acq_tag),
       .acq_line          (acq_line),
@@ -278,6 +283,7 @@ module rfa_coh #(
   wire yield_hold_ack;
   wire yield_done = yield_busy_reg && yield_hold_sent_reg && tr_hold_done_valid && (tr_hold_done_set == yield_set_reg)
                && (tr_hold_done_way == yield_way_reg);
+  assign yield_idle_next = !yield_accept && (!yield_busy_reg || yield_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -310,10 +316,7 @@ module rfa_coh #(
   end
 
   // SNOOP SLOTS
-  wire lk_wb_vic = vic_alloc && (ca_vic_line == co_snp_line);
-  wire lk_wb_yield = yield_accept && (ca_yld_line == co_snp_line);
-  wire lk_wb_hit = snp_wb_hit || lk_wb_vic || lk_wb_yield;
-  wire [            MB_INDEX_W-1:0] lk_wb_slot = snp_wb_hit ? snp_wb_slot : (lk_wb_vic ? alloc_slot : yield_slot);
+  wire [RFA_LINE_W-1:0] match_line;
 
   wire snp_rd_req;
   wire [MB_INDEX_W-1:0] snp_rd_wb;
@@ -355,8 +358,10 @@ module rfa_coh #(
       .ca_snp_kind       (ca_snp_kind),
       .ca_snp_set        (ca_snp_set),
       .ca_snp_way        (ca_snp_way),
-      .lk_wb_hit         (lk_wb_hit),
-      .lk_wb_slot        (lk_wb_slot),
+      .look_hold         (yield_ready_next),
+      .match_line        (match_line),
+      .lk_wb_hit         (snp_wb_hit),
+      .lk_wb_slot        (snp_wb_slot),
       .wb_free           (wb_free),
       .wb_filled         (wb_filled),
       .wb_dirty          (wb_dirty),
@@ -504,12 +509,13 @@ module rfa_coh #(
       .wb_ack           (wb_ack_take),
       .wb_ack_slot      (head_slot),
       .wb_free          (wb_free),
+      .wb_free_next     (wb_free_next),
       .wb_sent          (wb_sent),
       .wb_filled        (wb_filled),
       .wb_dirty         (wb_dirty),
       .miss_line        (tr_miss_line),
       .miss_line_busy   (miss_line_busy),
-      .snp_line         (co_snp_line),
+      .snp_line         (match_line),
       .snp_wb_hit       (snp_wb_hit),
       .snp_wb_slot      (snp_wb_slot),
       .snp_rd_req       (snp_rd_req),

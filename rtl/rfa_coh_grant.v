@@ -123,9 +123,11 @@ module rfa_coh_grant #(
   wire grant_expected = head_tag_known && (head_beat ? head_beat1 : head_wait);
   wire grant_take = head_valid && !head_hdr_err && head_is_grant && grant_expected;
 
-  // The fill of a way waits until its victim has been read out.
+  // The fill of a way waits until its victim has been read out. The next beat loads in the
+  // cycle the cache takes the one in the register, because the cache chooses beat 1 for the
+  // cycle after it takes beat 0.
   reg fill_valid_reg;
-  wire grant_stall = grant_take && (head_vic_pend || fill_valid_reg);
+  wire grant_stall = grant_take && (head_vic_pend || (fill_valid_reg && !ca_fill_ready));
   assign grant_fill = grant_take && !grant_stall;
   assign hgnt_pop = head_valid && !grant_stall;
 

@@ -22,14 +22,18 @@ module rfa_coh_mb #(
     input  wire                   ca_vic_valid,
     input  wire [`RFA_LINE_W-1:0] ca_vic_line,
     input  wire [     NUM_MB-1:0] wb_free,
+    input  wire [     NUM_MB-1:0] wb_free_next,
     input  wire                   miss_line_busy,
     output wire [ MB_INDEX_W-1:0] alloc_slot,
 
     // YIELD WRITEBACK SLOT
-    output wire                   yield_room,    // a slot is left after this allocation
+    input  wire                   ca_yld_valid,
+    input  wire [`RFA_LINE_W-1:0] ca_yld_line,
+    input  wire                   yield_idle_next,   // no yield open in the next cycle
+    output wire                   co_yld_ready,
+    output wire                   yield_ready_next,
     output wire [ MB_INDEX_W-1:0] yield_slot,
     input  wire                   yield_accept,
-    input  wire [`RFA_LINE_W-1:0] ca_yld_line,
 
     // ACQUIRES
     output wire                   acq_valid,
@@ -133,22 +137,57 @@ module rfa_coh_mb #(
   end
 
   // ALLOCATION
-  // ca_mb_alloc is the registered copy of the cache's miss acknowledge, so the buffer it
-  // takes is still counted free here and co_mb_ok must leave it out.
+  // ca_mb_alloc is the registered acknowledge of the cycle before. Its buffer and the
+  // writeback slot of a yield taken in the same cycle are written at the end of this one.
   wire [NUM_MB-1:0] avail = mb_free_vec & wb_free;
   wire [NUM_MB-1:0] avail_after_alloc = ca_mb_alloc ? (avail & (avail - MB_ONE)) : avail;
-  wire [NUM_MB-1:0] avail_after_yield = yield_accept ? (avail_after_alloc & (avail_after_alloc - MB_ONE))
-                                                   : avail_after_alloc;
 
   assign alloc_slot = lowest_mb(avail);
   assign yield_slot = lowest_mb(avail_after_alloc);
-  assign yield_room = |avail_after_alloc;
 
+  // ROOM FLAGS FOR THE NEXT CYCLE
+  // An acknowledge of this cycle is seen only in the next, and takes its buffer at the end
+  // of that one, together with a yield taken then. So the yield flag keeps a buffer for it
+  // whenever co_mb_ok allowed it. A waiting yield keeps a buffer back from the misses, so
+  // a stream of misses cannot starve it.
+  reg              mb_ok_reg;
+  reg              yield_ready_reg;
+  reg [NUM_MB-1:0] mb_free_next;
+
+  always @(*) begin : p_free_next
+    integer i;
+    for (i = 0; i < NUM_MB; i = i + 1) begin
+      mb_free_next[i] = (mb_state_next[i] == MB_FREE);
+    end
+  end
+
+  wire [NUM_MB-1:0] avail_next = mb_free_next & wb_free_next;
+  wire room_one = |avail_next;
+  wire room_two = |(avail_next & (avail_next - MB_ONE));
+  wire ack_possible = mb_ok_reg && !ca_mb_alloc;
+  wire yield_want = yield_idle_next && ca_yld_valid && !yield_accept;
+
+  // The line compare covers the victim and the yield line that enter a writeback slot at
+  // the end of this cycle, because the cache may acknowledge this line in the next one.
   wire vic_alloc = ca_mb_alloc && ca_vic_valid;
   wire miss_vic_match = vic_alloc && (ca_vic_line == tr_miss_line);
   wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
+  wire line_busy = miss_line_busy || miss_vic_match || miss_yield_match;
 
-  assign co_mb_ok = (|avail_after_yield) && !miss_line_busy && !miss_vic_match && !miss_yield_match;
+  assign yield_ready_next = yield_want && (ack_possible ? room_two : room_one);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mb_ok_reg       <= 1'b0;
+      yield_ready_reg <= 1'b0;
+    end else begin
+      mb_ok_reg       <= !line_busy && (yield_want ? room_two : room_one);
+      yield_ready_reg <= yield_ready_next;
+    end
+  end
+
+  assign co_mb_ok     = mb_ok_reg;
+  assign co_yld_ready = yield_ready_reg;
 
   // GRANT CHANNEL HEAD
   wire [MB_STATE_W-1:0] head_state = mb_state_reg[head_slot];

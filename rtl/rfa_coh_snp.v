@@ -31,8 +31,11 @@ module rfa_coh_snp #(
     input  wire [  `RFA_SET_W-1:0] ca_snp_set,
     input  wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
+    input  wire                   look_hold,  // a yield may be taken in the next cycle
+    output wire [`RFA_LINE_W-1:0] match_line,
+
     // WRITEBACK SLOT MATCH AND STATE
-    input wire                  lk_wb_hit,   // comb, for co_snp_line
+    input wire                  lk_wb_hit,   // comb, for match_line
     input wire [MB_INDEX_W-1:0] lk_wb_slot,
     input wire [    NUM_MB-1:0] wb_free,
     input wire [    NUM_MB-1:0] wb_filled,
@@ -87,7 +90,7 @@ module rfa_coh_snp #(
   // SNOOP SLOT STATES
   localparam [STATE_W-1:0] SS_FREE = 0;
   localparam [STATE_W-1:0] SS_NEW = 1;  // waiting for the tag stage
-  localparam [STATE_W-1:0] SS_LOOK = 2;  // in the tag stage this cycle
+  localparam [STATE_W-1:0] SS_LOOK = 2;  // presented, then waiting one cycle for the result
   localparam [STATE_W-1:0] SS_WB_WAIT = 3;  // writeback slot hit, slot not yet filled
   localparam [STATE_W-1:0] SS_WB_READ = 4;  // reading the writeback slot
   localparam [STATE_W-1:0] SS_HOLD = 5;  // chain runs out its budget
@@ -161,29 +164,52 @@ module rfa_coh_snp #(
     end
   endfunction
 
-  wire [SLOT_W-1:0] arrive_slot = lowest_slot(slot_free);
+  wire [    SLOT_W-1:0] arrive_slot = lowest_slot(slot_free);
 
   // TAG STAGE LOOKUP
-  // One snoop per cycle goes to the tag stage from a register, and its answer is taken
-  // in that same cycle.
-  reg               look_valid_reg;
-  reg  [SLOT_W-1:0] look_slot_reg;
-  wire              look_pick = |slot_new;
-  wire [SLOT_W-1:0] look_pick_slot = lowest_slot(slot_new);
+  // One snoop per cycle goes to the tag stage from registers, and the tag stage registers
+  // its answer, so the slot takes it one cycle later. The next snoop may be presented in
+  // that cycle, and match_slot_reg keeps which slot the answer belongs to. No snoop is
+  // presented in a cycle in which a yield may be taken, because the tag stage sees the
+  // take only in the cycle after.
+  reg                   look_valid_reg;
+  reg  [    SLOT_W-1:0] look_slot_reg;
+  reg  [RFA_LINE_W-1:0] look_line_reg;
+  reg                   match_valid_reg;
+  reg  [    SLOT_W-1:0] match_slot_reg;
+  wire                  look_pick = (|slot_new) && !look_hold;
+  wire [    SLOT_W-1:0] look_pick_slot = lowest_slot(slot_new);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      look_valid_reg <= 1'b0;
-      look_slot_reg  <= {SLOT_W{1'b0}};
+      look_valid_reg  <= 1'b0;
+      look_slot_reg   <= {SLOT_W{1'b0}};
+      match_valid_reg <= 1'b0;
+      match_slot_reg  <= {SLOT_W{1'b0}};
     end else begin
-      look_valid_reg <= look_pick;
-      look_slot_reg  <= look_pick_slot;
+      look_valid_reg  <= look_pick;
+      look_slot_reg   <= look_pick_slot;
+      match_valid_reg <= look_valid_reg;
+      match_slot_reg  <= look_slot_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    look_line_reg <= line_reg[look_pick_slot];
+  end
+
+  reg [NUM_SLOT-1:0] slot_match;
+  always @(*) begin : p_slot_match
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      slot_match[i] = slot_look[i] && match_valid_reg && (match_slot_reg == i[SLOT_W-1:0]);
     end
   end
 
   assign co_snp_valid = look_valid_reg;
-  assign snp_look     = slot_look;
-  assign co_snp_line  = line_reg[look_slot_reg];
+  assign co_snp_line  = look_line_reg;
+  assign snp_look     = slot_match;
+  assign match_line   = line_reg[match_slot_reg];
 
   // WRITEBACK RAM READ REQUEST
   reg                rd_busy_reg    [0:NUM_SLOT-1];  // both beats asked, data on its way
@@ -332,7 +358,9 @@ module rfa_coh_snp #(
           end
         end
         SS_LOOK: begin
-          if (lk_wb_hit) begin
+          if (!slot_match[i]) begin
+            state_next[i] = SS_LOOK;
+          end else if (lk_wb_hit) begin
             state_next[i] = SS_WB_WAIT;
           end else if (ca_snp_kind == KIND_IDLE) begin
             state_next[i] = SS_RDO;
@@ -440,7 +468,7 @@ module rfa_coh_snp #(
         line_reg[i] <= s_snp_flit[RFA_SNP_LINE_LSB+:RFA_LINE_W];
       end
 
-      if (state_reg[i] == SS_LOOK) begin
+      if (slot_match[i]) begin
         set_reg[i]       <= ca_snp_set;
         way_reg[i]       <= ca_snp_way;
         wb_reg[i]        <= lk_wb_slot;

@@ -56,6 +56,7 @@ module rfa_coh_wb #(
 
     // SLOT STATUS
     output wire [     NUM_MB-1:0] wb_free,
+    output reg  [     NUM_MB-1:0] wb_free_next,
     output wire [     NUM_MB-1:0] wb_sent,
     output wire [     NUM_MB-1:0] wb_filled,
     output wire [     NUM_MB-1:0] wb_dirty,
@@ -159,6 +160,16 @@ module rfa_coh_wb #(
       lose_vec[i] = lose_reg[i];
       miss_match[i] = (state_reg[i] != WB_FREE) && (line_reg[i] == miss_line);
       snp_match[i] = (state_reg[i] != WB_FREE) && (line_reg[i] == snp_line);
+    end
+  end
+
+  // A slot taken in this cycle is busy and a slot acknowledged in this cycle free in the next.
+  always @(*) begin : p_free_next
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      wb_free_next[i] = (free_vec[i] && !(wb_alloc && (wb_alloc_slot == i[MB_INDEX_W-1:0]))
+                      && !(wb_yield_alloc && (wb_yield_slot == i[MB_INDEX_W-1:0])))
+                      || (wb_ack && (wb_ack_slot == i[MB_INDEX_W-1:0]));
     end
   end
 

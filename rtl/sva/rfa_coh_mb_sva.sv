@@ -8,13 +8,20 @@ module rfa_coh_mb_sva #(
     input wire                          rst_n,
     input wire                          ca_mb_alloc,
     input wire [            NUM_MB-1:0] avail,
+    input wire                          yield_accept,
+    input wire [            NUM_MB-1:0] avail_after_alloc,
     input wire [    NUM_MB*STATE_W-1:0] mb_state_flat,
     input wire [NUM_MB*`RFA_LINE_W-1:0] mb_line_flat
 );
 
   // ALLOCATION
+  // The allocation and a yield taken in its cycle each find a buffer with a free
+  // writeback slot, although neither was known when the room flags were registered.
   a_alloc_has_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> (avail != '0));
+
+  a_yield_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_accept |-> (avail_after_alloc != '0));
 
   // ONE ACQUIRE PER LINE
   genvar i;
@@ -38,10 +45,12 @@ bind rfa_coh_mb rfa_coh_mb_sva #(
     .NUM_MB (NUM_MB),
     .STATE_W(MB_STATE_W)
 ) u_rfa_coh_mb_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ca_mb_alloc  (ca_mb_alloc),
-    .avail        (avail),
-    .mb_state_flat(mb_state_flat),
-    .mb_line_flat (mb_line_flat)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ca_mb_alloc      (ca_mb_alloc),
+    .avail            (avail),
+    .yield_accept     (yield_accept),
+    .avail_after_alloc(avail_after_alloc),
+    .mb_state_flat    (mb_state_flat),
+    .mb_line_flat     (mb_line_flat)
 );

@@ -21,12 +21,29 @@ module rfa_coh_sva (
     input wire [ `RFA_SET_W-1:0] co_rdo_set,
     input wire [ `RFA_WAY_W-1:0] co_rdo_way,
     input wire                   ca_yld_valid,
-    input wire                   co_yld_ready
+    input wire                   co_yld_ready,
+    input wire                   co_snp_valid,
+    input wire [`RFA_LINE_W-1:0] tr_miss_line
 );
 
   // MISS BUFFER ALLOCATION
   a_alloc_after_ok :
   assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> $past(co_mb_ok));
+
+  // The cache takes a miss only after it was shown unchanged for two cycles, so the line
+  // compare of the cycle before is the compare of the acknowledged line.
+  a_mb_line_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> (ca_mb_line == $past(
+      tr_miss_line
+  )) && (ca_mb_line == $past(
+      tr_miss_line, 2
+  )));
+
+  // SNOOP AND YIELD
+  // A yield take reaches the tag stage as an update of the next cycle, so a snoop match
+  // must not share its cycle.
+  a_no_snoop_at_yield_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(co_snp_valid && co_yld_ready));
 
   // GRANT CHANNEL
   a_hgnt_credit_kept :
@@ -90,5 +107,7 @@ bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
     .co_rdo_set    (co_rdo_set),
     .co_rdo_way    (co_rdo_way),
     .ca_yld_valid  (ca_yld_valid),
-    .co_yld_ready  (co_yld_ready)
+    .co_yld_ready  (co_yld_ready),
+    .co_snp_valid  (co_snp_valid),
+    .tr_miss_line  (tr_miss_line)
 );

@@ -147,6 +147,8 @@ class CacheBench:
         self.lost_yield = []
         self.fill_req = None
         self.rdo_req = None
+        self.fill_takes = []
+        self.rdo_takes = []
         self.requests = deque()
         self.current = None
         self.picked = []
@@ -373,12 +375,17 @@ class CacheBench:
                                          value=self.get("cp_value"), entry=self.get("cp_entry"),
                                          key=(self.get("cp_rid") << 8) | self.get("cp_pool")))
         if self.fill_req is not None and self.get("ca_fill_ready"):
+            self.fill_takes.append(self.cycle)
             self.fill_req["event"].set()
             self.fill_req = None
         if self.rdo_req is not None and self.get("ca_rdo_ready"):
+            self.rdo_takes.append(self.cycle)
             self.rdo_req["cycle"] = self.cycle
             self.rdo_req["event"].set()
-            self.rdo_req = None
+            if self.rdo_req.get("linger", 0) > 0:
+                self.rdo_req["linger"] -= 1
+            else:
+                self.rdo_req = None
         if self.current is not None:
             _, names, event, store = self.current
             store.update({name: self.get(name) for name in names})
@@ -1481,3 +1488,35 @@ async def traffic_with_misses_and_scrub(dut):
     assert any(e["ce"] for e in bench.errors) or not bench.errors
     for index in hot:
         await bench.check_line(index)
+
+
+@cocotb.test()
+async def fill_beats_in_consecutive_cycles(dut):
+    """Beat 1, presented in the cycle after beat 0 is taken, is taken in that cycle."""
+    bench = await new_bench(dut)
+    ack = await bench.miss(line_of(9, 0x77))
+    assert ack["ca_miss_ack"]
+    index = (ack["ca_miss_set"] << 2) | ack["ca_miss_way"]
+    await bench.cycles(2)
+    await bench.fill_line(index, random.getrandbits(512))
+    first, second = bench.fill_takes[-2:]
+    assert second == first + 1, f"beats taken in cycles {first} and {second}"
+    await bench.cycles(8)
+    await bench.check_line(index)
+
+
+@cocotb.test()
+async def readout_taken_once(dut):
+    """A read-out request left in place for a cycle after its take is not taken again."""
+    bench = await new_bench(dut)
+    index = await bench.acquire(line_of(12, 0x51))
+    await bench.chain_end(index)
+    await bench.cycles(4)
+    event = Event()
+    takes = len(bench.rdo_takes)
+    bench.rdo_req = dict(args=(index, 3, 0), event=event, first=0, linger=1)
+    await event.wait()
+    await bench.cycles(12)
+    bench.rdo_req = None
+    assert len(bench.rdo_takes) == takes + 1, f"read-out taken in cycles {bench.rdo_takes[takes:]}"
+    assert len([r for r in bench.rdo_data if r["dest"] == 3]) == 1

@@ -1,0 +1,463 @@
+import random
+from collections import defaultdict
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from tb.defs import D
+from tb.flits import HGNT, HREQ, SNP, SNPRSP, parity
+
+NUM_MB = 2
+
+BENCH = dict(
+    toplevel="rfa_coh",
+    sources=["rtl/rfa.f"],
+    parameters={"NUM_MB": NUM_MB},
+    defines={},
+    sva=True,
+    timeout_s=300,
+)
+
+SK = dict(MISS=0, IDLE=1, CHAIN=2, PEND=3, GONE=4)
+SNOOP_DEST = 1 << D.MB_W
+LINE_MASK = (1 << 512) - 1
+
+
+def line_data(index):
+    return random.Random(index).getrandbits(512)
+
+
+class CohBench:
+    """Drives rfa_coh at the falling edge and samples it 1 ns later.
+
+    The bench stands in for rfa_cache and rfa_tracker with the registered handshakes of
+    the microarchitecture note, and for the home node with fixed latencies. The cache
+    answers a snoop one cycle after it is presented, acknowledges a miss one cycle after
+    it decided, and takes a fill or read-out one cycle after the request was presented.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.snoop_kinds = {}
+        self.snp_out = []
+        self.snp_credits = D.SNP_CREDITS
+        self.hgnt_out = []
+        self.hgnt_credits = D.HGNT_CREDITS
+        self.due = defaultdict(list)
+        self.hreq_credit_due = []
+        self.snprsp_credit_due = []
+        self.answers = {}
+        self.answer_beats = defaultdict(list)
+        self.acquires = []
+        self.writebacks = defaultdict(dict)
+        self.wb_done = []
+        self.grant_latency = 6
+        self.hold_grants = False
+        self.hold_wb_ack = False
+        self.held_wb_acks = []
+        self.misses = []
+        self.miss_line = None
+        self.prev_miss_line = None
+        self.acked_last = False
+        self.repeat_line = None
+        self.alloc_next = None
+        self.allocs = []
+        self.yield_next = None
+        self.yield_at_ack = None
+        self.yield_taken = []
+        self.snp_result = None
+        self.fill_go = None
+        self.fills = []
+        self.rdo_go = False
+        self.rdo_taken = []
+        self.readout_requests = []
+        self.home_errors = []
+        self.snoop_at_yield = []
+        self.rdo_again = []
+        self.last_rdo_take = -10
+
+    # LOW-LEVEL DRIVE
+    def set(self, name, value):
+        getattr(self.dut, name).value = value
+
+    def get(self, name):
+        return int(getattr(self.dut, name).value)
+
+    async def start(self):
+        for name in ("cfg_miss_timeout", "m_hreq_credit", "s_hgnt_valid", "s_hgnt_flit", "s_hgnt_par",
+                     "s_snp_valid", "s_snp_flit", "s_snp_par", "m_snprsp_credit", "tr_miss_line",
+                     "ca_mb_alloc", "ca_mb_set", "ca_mb_way", "ca_mb_line", "ca_vic_valid",
+                     "ca_vic_line", "ca_fill_ready", "ca_rdo_ready", "ca_rdo_data_valid",
+                     "ca_rdo_dest", "ca_rdo_data", "ca_rdo_poison", "ca_rdo_dirty", "ca_snp_kind",
+                     "ca_snp_set", "ca_snp_way", "ca_yld_valid", "ca_yld_set", "ca_yld_way",
+                     "ca_yld_line", "tr_hold_done_valid", "tr_hold_done_set", "tr_hold_done_way"):
+            self.set(name, 0)
+        self.dut.rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start(start_high=False))
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            self.cycle += 1
+            self.drive()
+            await Timer(1, unit="ns")
+            self.sample()
+            await FallingEdge(self.dut.clk)
+
+    def at(self, delay, action):
+        self.due[self.cycle + delay].append(action)
+
+    # DRIVE
+    def drive(self):
+        for action in self.due.pop(self.cycle, []):
+            action()
+
+        snp_valid = bool(self.snp_out) and self.snp_credits > 0
+        self.set("s_snp_valid", int(snp_valid))
+        if snp_valid:
+            flit = self.snp_out.pop(0)
+            self.snp_credits -= 1
+            self.set("s_snp_flit", flit)
+            self.set("s_snp_par", parity(flit, D.SNP_PAR_W))
+
+        hgnt_valid = bool(self.hgnt_out) and self.hgnt_credits > 0
+        self.set("s_hgnt_valid", int(hgnt_valid))
+        if hgnt_valid:
+            flit = self.hgnt_out.pop(0)
+            self.hgnt_credits -= 1
+            self.set("s_hgnt_flit", flit)
+            self.set("s_hgnt_par", parity(flit, D.HGNT_PAR_W))
+
+        self.set("m_hreq_credit", int(self.pop_credit(self.hreq_credit_due)))
+        self.set("m_snprsp_credit", int(self.pop_credit(self.snprsp_credit_due)))
+
+        # Snoop result of the cycle before
+        kind, index = SK["MISS"], 0
+        if self.snp_result is not None:
+            kind, index = self.snoop_kinds.get(self.snp_result, (SK["MISS"], 0))
+        self.set("ca_snp_kind", kind)
+        self.set("ca_snp_set", index >> 2)
+        self.set("ca_snp_way", index & 3)
+
+        # Miss presented by the tracker, registered acknowledge of the cycle before
+        self.prev_miss_line = self.miss_line
+        if self.repeat_line is not None:
+            self.miss_line = self.repeat_line
+            self.repeat_line = None
+        else:
+            self.miss_line = self.misses[0]["line"] if self.misses else None
+        self.set("tr_miss_line", self.miss_line if self.miss_line is not None else 0)
+        alloc = self.alloc_next
+        self.alloc_next = None
+        self.set("ca_mb_alloc", int(alloc is not None))
+        if alloc is not None:
+            self.set("ca_mb_line", alloc["line"])
+            self.set("ca_mb_set", alloc["index"] >> 2)
+            self.set("ca_mb_way", alloc["index"] & 3)
+            self.set("ca_vic_valid", int(alloc["victim"] is not None))
+            self.set("ca_vic_line", alloc["victim"] or 0)
+            self.allocs.append((self.cycle, alloc))
+
+        # Yield register of the cache, raised in the cycle of an acknowledge when asked
+        ack_now = (self.miss_line is not None and self.miss_line == self.prev_miss_line
+                   and bool(self.misses) and self.misses[0]["line"] == self.miss_line
+                   and bool(self.get("co_mb_ok")) and not self.acked_last)
+        if ack_now and self.yield_at_ack is not None:
+            self.yield_next = self.yield_at_ack
+            self.yield_at_ack = None
+        self.set("ca_yld_valid", int(self.yield_next is not None))
+        if self.yield_next is not None:
+            self.set("ca_yld_line", self.yield_next["line"])
+            self.set("ca_yld_set", self.yield_next["index"] >> 2)
+            self.set("ca_yld_way", self.yield_next["index"] & 3)
+
+        # Fill and read-out taken one cycle after the choice
+        fill_ready = 0
+        if self.fill_go is not None and self.get("co_fill_valid"):
+            fill_ready = int(self.fill_go == self.fill_key())
+        self.set("ca_fill_ready", fill_ready)
+        self.set("ca_rdo_ready", int(self.rdo_go and bool(self.get("co_rdo_valid"))))
+
+    def pop_credit(self, queue):
+        if queue and queue[0] <= self.cycle:
+            queue.pop(0)
+            return True
+        return False
+
+    def fill_key(self):
+        return (self.get("co_fill_set") << 2 | self.get("co_fill_way"), self.get("co_fill_beat"))
+
+    # SAMPLE
+    def sample(self):
+        get = self.get
+        if get("s_snp_credit"):
+            self.snp_credits += 1
+        if get("s_hgnt_credit"):
+            self.hgnt_credits += 1
+        if get("co_home_err"):
+            self.home_errors.append(self.cycle)
+
+        # Snoop match, answered in the next cycle
+        self.snp_result = get("co_snp_line") if get("co_snp_valid") else None
+        if get("co_snp_valid") and get("co_yld_ready"):
+            self.snoop_at_yield.append(self.cycle)
+
+        # Miss acknowledge: an unchanged miss, room, and no acknowledge in the cycle before
+        # The tracker shows the next miss from the next cycle on, or the acknowledged one
+        # once more when it has none, which the cache ignores.
+        acked = False
+        if (self.miss_line is not None and self.miss_line == self.prev_miss_line
+                and self.misses and self.misses[0]["line"] == self.miss_line
+                and get("co_mb_ok") and not self.acked_last):
+            self.alloc_next = self.misses.pop(0)
+            acked = True
+            if not self.misses:
+                self.repeat_line = self.miss_line
+        self.acked_last = acked
+
+        # Yield take
+        if self.yield_next is not None and get("co_yld_ready"):
+            self.yield_taken.append((self.cycle, self.yield_next))
+            self.yield_next = None
+
+        # Fills and read-outs
+        taken = bool(get("ca_fill_ready"))
+        key = self.fill_key()
+        if taken:
+            self.fills.append((self.cycle, key, get("co_fill_data")))
+        if get("co_fill_valid") and not taken:
+            self.fill_go = key
+        elif taken and key[1] == 0:
+            self.fill_go = (key[0], 1)
+        else:
+            self.fill_go = None
+
+        rdo_taken = bool(get("ca_rdo_ready")) and bool(get("co_rdo_valid"))
+        if get("co_rdo_valid") and self.cycle == self.last_rdo_take + 1:
+            self.rdo_again.append(self.cycle)
+        if rdo_taken:
+            self.last_rdo_take = self.cycle
+            index = get("co_rdo_set") << 2 | get("co_rdo_way")
+            dest = get("co_rdo_dest")
+            self.rdo_taken.append((self.cycle, index, dest))
+            self.at(4, lambda d=dest, i=index: self.return_line(d, i))
+        self.rdo_go = bool(get("co_rdo_valid")) and not rdo_taken
+
+        if get("co_hold_valid"):
+            index = get("co_hold_set") << 2 | get("co_hold_way")
+            self.at(2, lambda i=index: self.hold_done(i))
+
+        if get("m_hreq_valid"):
+            self.on_hreq(HREQ.unpack(get("m_hreq_flit")))
+        if get("m_snprsp_valid"):
+            self.on_snprsp(SNPRSP.unpack(get("m_snprsp_flit")))
+
+    # CACHE AND TRACKER ACTIONS
+    def return_line(self, dest, index):
+        self.set("ca_rdo_data_valid", 1)
+        self.set("ca_rdo_dest", dest)
+        self.set("ca_rdo_data", line_data(index))
+        self.set("ca_rdo_poison", 0)
+        self.set("ca_rdo_dirty", 1)
+        self.at(1, lambda: self.set("ca_rdo_data_valid", 0))
+
+    def hold_done(self, index):
+        self.set("tr_hold_done_valid", 1)
+        self.set("tr_hold_done_set", index >> 2)
+        self.set("tr_hold_done_way", index & 3)
+        self.at(1, lambda: self.set("tr_hold_done_valid", 0))
+
+    # HOME NODE
+    def on_hreq(self, fields):
+        self.hreq_credit_due.append(self.cycle + 3)
+        if fields["type"] == D.HREQ_ACQUIRE:
+            self.acquires.append((self.cycle, fields["tag"], fields["line"]))
+            if not self.hold_grants:
+                self.at(self.grant_latency, lambda t=fields["tag"]: self.send_grant(t))
+        else:
+            wb = self.writebacks[(fields["tag"], fields["line"])]
+            wb[fields["beat"]] = fields["data"]
+            if fields["beat"] == 1:
+                self.wb_done.append((self.cycle, fields["tag"], fields["line"],
+                                     wb[0] | (wb[1] << 256)))
+                if self.hold_wb_ack:
+                    self.held_wb_acks.append(fields["tag"])
+                else:
+                    self.at(4, lambda t=fields["tag"]: self.send_wb_ack(t))
+
+    def send_grant(self, tag):
+        for beat in (0, 1):
+            self.hgnt_out.append(HGNT.pack(type=D.HGNT_GRANT, tag=tag, beat=beat,
+                                           data=random.getrandbits(256), poison=0))
+
+    def send_wb_ack(self, tag):
+        self.hgnt_out.append(HGNT.pack(type=D.HGNT_WB_ACK, tag=tag))
+
+    def release_grants(self):
+        self.hold_grants = False
+        for _, tag, _ in self.acquires:
+            self.send_grant(tag)
+
+    def release_wb_acks(self):
+        for tag in self.held_wb_acks:
+            self.send_wb_ack(tag)
+        self.held_wb_acks = []
+        self.hold_wb_ack = False
+
+    def on_snprsp(self, fields):
+        self.snprsp_credit_due.append(self.cycle + 2)
+        sid = fields["id"]
+        if fields["data_flag"]:
+            self.answer_beats[sid].append(fields["data"])
+            if fields["beat"] == 1:
+                beats = self.answer_beats.pop(sid)
+                self.answers[sid] = beats[0] | (beats[1] << 256)
+        else:
+            self.answers[sid] = None
+
+    # TEST-SIDE HELPERS
+    def snoop(self, sid, line, kind=D.SNP_CLEAN_INV):
+        self.snp_out.append(SNP.pack(type=kind, id=sid, line=line))
+
+    def miss(self, line, index, victim=None):
+        self.misses.append(dict(line=line, index=index, victim=victim))
+
+    def raise_yield(self, line, index):
+        self.yield_next = dict(line=line, index=index)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def until(self, condition, limit=400):
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError("condition not reached")
+
+
+async def new_bench(dut):
+    bench = CohBench(dut)
+    await bench.start()
+    await bench.cycles(2)
+    return bench
+
+
+@cocotb.test()
+async def snoop_results_back_to_back(dut):
+    """Two snoops presented in consecutive cycles each take their own registered result."""
+    bench = await new_bench(dut)
+    miss_line, idle_line, idle_index = 0x1234_5601, 0x2345_6702, (2 << 2) | 1
+    bench.snoop_kinds[idle_line] = (SK["IDLE"], idle_index)
+    bench.snoop(1, miss_line)
+    bench.snoop(2, idle_line)
+    await bench.until(lambda: 1 in bench.answers and 2 in bench.answers)
+    assert bench.answers[1] is None, "the missing snoop was answered with data"
+    assert bench.answers[2] == line_data(idle_index), "the idle snoop got the wrong line"
+    snoop_readouts = [r for r in bench.rdo_taken if r[2] & SNOOP_DEST]
+    assert [r[1] for r in snoop_readouts] == [idle_index]
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def snoop_stream_results(dut):
+    """A run of snoops with mixed results keeps every answer with its own snoop."""
+    bench = await new_bench(dut)
+    rng = random.Random(7)
+    expected = {}
+    for sid in range(24):
+        line = (sid << 8) | rng.randrange(64)
+        if rng.random() < 0.5:
+            index = ((line & 63) << 2) | rng.randrange(4)
+            bench.snoop_kinds[line] = (SK["IDLE"], index)
+            expected[sid] = line_data(index)
+        else:
+            expected[sid] = None
+        bench.snoop(sid, line)
+    await bench.until(lambda: len(bench.answers) == len(expected), limit=2000)
+    assert bench.answers == expected
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def no_snoop_in_yield_cycle(dut):
+    """A snoop is never presented in a cycle in which a yield can be taken."""
+    bench = await new_bench(dut)
+    for round_index in range(6):
+        for sid in range(4):
+            bench.snoop(round_index * 4 + sid, 0x100 * (round_index * 4 + sid + 1))
+        bench.raise_yield(0x7700 + round_index, (5 << 2) | (round_index & 3))
+        await bench.until(lambda: bench.yield_next is None)
+        await bench.until(lambda: len(bench.answers) == 4 * (round_index + 1))
+        await bench.until(lambda: len(bench.wb_done) == round_index + 1)
+    assert not bench.snoop_at_yield, f"snoop presented with co_yld_ready in {bench.snoop_at_yield}"
+    assert len(bench.yield_taken) == 6
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def yield_and_acknowledge_share_last_buffer(dut):
+    """A yield raised while an acknowledge is in flight waits for a buffer of its own."""
+    bench = await new_bench(dut)
+    bench.hold_grants = True
+    bench.hold_wb_ack = True
+    # Buffer 0 holds an acquire whose victim writeback stays unacknowledged.
+    bench.miss(0xA000, (1 << 2) | 0, victim=0xA100)
+    await bench.until(lambda: len(bench.wb_done) == 1)
+    # Buffer 1 is the last one. The yield rises in the cycle of the acknowledge.
+    bench.yield_at_ack = dict(line=0xC000, index=(3 << 2) | 0)
+    bench.miss(0xB000, (2 << 2) | 0, victim=0xB100)
+    await bench.until(lambda: len(bench.acquires) == 2)
+    await bench.cycles(40)
+    taken_slots = [a for a in bench.acquires]
+    assert len(taken_slots) == 2
+    assert len({tag for _, tag, _ in taken_slots}) == 2
+    assert not bench.yield_taken, "the yield took a writeback slot that was in use"
+    bench.release_wb_acks()
+    bench.release_grants()
+    await bench.until(lambda: bench.yield_taken)
+    await bench.until(lambda: len(bench.wb_done) == 3)
+    lines = sorted(line for _, _, line, _ in bench.wb_done)
+    assert lines == [0xA100, 0xB100, 0xC000]
+    for _, _, line, data in bench.wb_done:
+        index = {0xA100: 4, 0xB100: 8, 0xC000: 12}[line]
+        assert data == line_data(index), f"writeback of {line:#x} carries other data"
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def miss_of_victim_line_waits_for_writeback(dut):
+    """A miss on the line whose writeback starts in the same cycle waits for WB_ACK."""
+    bench = await new_bench(dut)
+    bench.hold_wb_ack = True
+    # The tracker presents the victim's line from the cycle the allocation is seen.
+    bench.miss(0xD000, (4 << 2) | 2, victim=0xE000)
+    bench.miss(0xE000, (4 << 2) | 3)
+    await bench.until(lambda: len(bench.wb_done) == 1)
+    await bench.cycles(20)
+    acquired = [line for _, _, line in bench.acquires]
+    assert acquired == [0xD000], "the victim's line was acquired during its writeback"
+    bench.release_wb_acks()
+    await bench.until(lambda: len(bench.acquires) == 2, limit=100)
+    assert bench.acquires[1][2] == 0xE000
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def readout_not_requested_twice(dut):
+    """A read-out request leaves the register in the cycle after the cache took it."""
+    bench = await new_bench(dut)
+    for sid in range(8):
+        line = 0x3000 + sid
+        bench.snoop_kinds[line] = (SK["IDLE"], (sid << 2) | (sid & 3))
+        bench.snoop(sid, line)
+    await bench.until(lambda: len(bench.answers) == 8, limit=1000)
+    assert len([r for r in bench.rdo_taken if r[2] & SNOOP_DEST]) == 8
+    assert not bench.rdo_again, f"read-out presented again in {bench.rdo_again}"
