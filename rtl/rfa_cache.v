@@ -365,6 +365,9 @@ module rfa_cache #(
   wire                        scrub_way_atomic;
   wire [         INDEX_W-1:0] rdo_index = {co_rdo_set, co_rdo_way};
   wire [         INDEX_W-1:0] scrub_ptr;
+  wire                        vic_alloc = ca_mb_alloc && ca_vic_valid;
+  wire [         INDEX_W-1:0] vic_index = {ca_mb_set, ca_mb_way};
+  wire                        vic_way_atomic;
 
   rfa_cache_stages #(
       .INDEX_W       (INDEX_W),
@@ -407,15 +410,15 @@ module rfa_cache #(
       .rdo_index       (rdo_index),
       .scrub_index     (scrub_ptr),
       .rdo_way_atomic  (rdo_way_atomic),
-      .scrub_way_atomic(scrub_way_atomic)
+      .scrub_way_atomic(scrub_way_atomic),
+      .vic_index       (vic_index),
+      .vic_way_atomic  (vic_way_atomic)
   );
 
   // Pseudo-operation chosen this cycle
   wire [      PSEUDO_KIND_W-1:0] sel_kind;
 
   // Pseudo-operation stages
-  wire [      PSEUDO_KIND_W-1:0] q3_kind;
-  wire                           q3_beat;
   wire [      PSEUDO_KIND_W-1:0] q5_kind;
   wire [            INDEX_W-1:0] q5_index;
   wire                           q5_beat;
@@ -431,6 +434,7 @@ module rfa_cache #(
   wire [           NUM_BANK-1:0] q7_wmask;
   wire                           rdo_way_pseudo;
   wire                           scrub_way_pseudo;
+  wire                           vic_way_pseudo;
   wire                           q7_read_ue;
 
   // ISSUE SLOTS AND PSEUDO-OPERATION CHOICE
@@ -440,6 +444,7 @@ module rfa_cache #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                           rdo_way_busy = rdo_way_atomic || rdo_way_pseudo;
   wire                           scrub_way_busy = scrub_way_atomic || scrub_way_pseudo;
+  wire                           vic_way_busy = vic_way_atomic || vic_way_pseudo;
 
   rfa_cache_issue #(
       .NUM_SET(NUM_SET)
@@ -451,8 +456,6 @@ module rfa_cache #(
       .is_skip_read      (is_skip_read),
       .is_two            (is_two),
       .is_fp             (is_fp),
-      .q3_kind           (q3_kind),
-      .q3_beat           (q3_beat),
       .xr_valid          (xr_valid),
       .rs_cq_free        (rs_cq_free),
       .tr_claim_valid    (tr_claim_valid),
@@ -463,8 +466,14 @@ module rfa_cache #(
       .co_fill_beat      (co_fill_beat),
       .co_rdo_valid      (co_rdo_valid),
       .rdo_index         (rdo_index),
+      .co_rdo_snoop      (co_rdo_dest[RFA_MB_W]),
       .rdo_way_busy      (rdo_way_busy),
       .scrub_way_busy    (scrub_way_busy),
+      .vic_alloc         (vic_alloc),
+      .vic_index         (vic_index),
+      .vic_way_busy      (vic_way_busy),
+      .tr_miss_valid     (tr_miss_valid),
+      .tr_miss_set       (tr_miss_line[SET_W-1:0]),
       .way_state         (way_state),
       .way_pinned        (way_pinned),
       .way_rdo_due       (way_rdo_due),
@@ -495,6 +504,7 @@ module rfa_cache #(
       .fill_index           (fill_index),
       .rdo_index            (rdo_index),
       .scrub_ptr            (scrub_ptr),
+      .vic_index            (vic_index),
       .co_fill_beat         (co_fill_beat),
       .co_fill_data         (co_fill_data),
       .co_fill_poison       (co_fill_poison),
@@ -508,8 +518,6 @@ module rfa_cache #(
       .q7_poison            (q7_poison),
       .q7_wmask             (q7_wmask),
       .q7_read_ue           (q7_read_ue),
-      .q3_kind              (q3_kind),
-      .q3_beat              (q3_beat),
       .q5_kind              (q5_kind),
       .q5_index             (q5_index),
       .q5_beat              (q5_beat),
@@ -522,6 +530,7 @@ module rfa_cache #(
       .q8_wmask             (q8_wmask),
       .rdo_way_pseudo       (rdo_way_pseudo),
       .scrub_way_pseudo     (scrub_way_pseudo),
+      .vic_way_pseudo       (vic_way_pseudo),
       .rdo_accept_valid     (rdo_accept_valid),
       .rdo_accept_index     (rdo_accept_index),
       .rdo_read_valid       (rdo_read_valid),

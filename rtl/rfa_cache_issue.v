@@ -4,6 +4,7 @@
 module rfa_cache_issue #(
     parameter integer NUM_SET = `RFA_NUM_SET,
     parameter integer NUM_WAY = `RFA_NUM_WAY,
+    parameter integer SET_W = $clog2(NUM_SET),
     parameter integer INDEX_W = $clog2(NUM_SET * NUM_WAY),
     parameter integer NUM_WAYS_ALL = NUM_SET * NUM_WAY,
     parameter integer STATE_W = 3,  // way state encoding
@@ -13,16 +14,14 @@ module rfa_cache_issue #(
     input wire clk,
     input wire rst_n,
 
-    // ISSUE REGISTER AND PSEUDO PICK OF THIS CYCLE
-    input wire                     is_valid,
-    input wire [  `RFA_BANK_W-1:0] is_bank,
-    input wire [              1:0] is_skip_read,  // per granule of a CAS128
-    input wire                     is_two,
-    input wire                     is_fp,
-    input wire [PSEUDO_KIND_W-1:0] q3_kind,
-    input wire                     q3_beat,
-    input wire                     xr_valid,
-    input wire [     `RFA_TRK_W:0] rs_cq_free,
+    // ISSUE REGISTER
+    input wire                   is_valid,
+    input wire [`RFA_BANK_W-1:0] is_bank,
+    input wire [            1:0] is_skip_read,  // per granule of a CAS128
+    input wire                   is_two,
+    input wire                   is_fp,
+    input wire                   xr_valid,
+    input wire [   `RFA_TRK_W:0] rs_cq_free,
 
     // OLDEST READY HEAD HELD BACK BY THE BANKS
     input wire                     tr_claim_valid,
@@ -35,8 +34,14 @@ module rfa_cache_issue #(
     input wire               co_fill_beat,
     input wire               co_rdo_valid,
     input wire [INDEX_W-1:0] rdo_index,
-    input wire               rdo_way_busy,   // an access to the read-out way is in flight
+    input wire               co_rdo_snoop,
+    input wire               rdo_way_busy,    // an access to the read-out way is in flight
     input wire               scrub_way_busy,
+    input wire               vic_alloc,       // rfa_coh takes a buffer with a victim now
+    input wire [INDEX_W-1:0] vic_index,
+    input wire               vic_way_busy,
+    input wire               tr_miss_valid,
+    input wire [  SET_W-1:0] tr_miss_set,
 
     // WAY STATE
     /* verilator lint_off UNUSEDSIGNAL */
@@ -91,8 +96,8 @@ module rfa_cache_issue #(
 
   // RESERVATION WINDOW
   // Slot k is the cycle k after the current one. An atomic picked now reads in slot 2 and
-  // writes in slot 7 (integer) or 9 (FADD). A pseudo-operation chosen now is picked in the
-  // next cycle, so it reads or fills in slot 3 and a scrub rewrites in slot 6.
+  // writes in slot 7 (integer) or 9 (FADD). A pseudo-operation taken now reads or fills in
+  // slot 3 and a scrub rewrites in slot 6. One chosen now is taken in the next cycle.
   localparam integer SLOTS = 10;
   localparam integer K_RD = 2;
   localparam integer K_WR_INT = 7;
@@ -109,21 +114,29 @@ module rfa_cache_issue #(
   localparam integer HOLD_W = HOLD_SLOTS * NUM_BANK;
   localparam integer BLOCKED_W = $clog2(CLAIM_AFTER + 1);
 
-  wire [  BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
+  wire [       BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
 
   // RESERVATION SHIFT REGISTER
-  reg  [  RESV_W-1:0] resv_reg;  // bank slots taken
-  reg  [  RESV_W-1:0] own_reg;  // slots held by a blocked fill or read-out
-  reg  [   SLOTS-1:0] cmp_reg;  // completion slots taken
+  reg  [       RESV_W-1:0] resv_reg;  // bank slots taken
+  reg  [       RESV_W-1:0] own_reg;  // slots held by a blocked fill or read-out
+  reg  [        SLOTS-1:0] cmp_reg;  // completion slots taken
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [  RESV_W-1:0] busy_now;  // slot 0 is kept so that the index is the distance
+  reg  [       RESV_W-1:0] busy_now;  // slot 0 is kept so that the index is the distance
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [   SLOTS-1:0] cmp_now;
-  reg  [  RESV_W-1:0] own_next;
-  reg  [NUM_BANK-1:0] is_rd_mask;
-  reg  [NUM_BANK-1:0] is_wr_mask;
-  reg  [NUM_BANK-1:0] q3_mask;
-  reg  [ COUNT_W-1:0] inflight_reg;  // atomics issued and not completed
+  reg  [        SLOTS-1:0] cmp_now;
+  reg  [       RESV_W-1:0] own_next;
+  reg  [     NUM_BANK-1:0] is_rd_mask;
+  reg  [     NUM_BANK-1:0] is_wr_mask;
+  reg  [      COUNT_W-1:0] inflight_reg;  // atomics issued and not completed
+
+  // PSEUDO-OPERATION CHOSEN IN THE CYCLE BEFORE
+  // Its slots are reserved whether or not rfa_coh presents the request it was chosen for.
+  reg  [PSEUDO_KIND_W-1:0] next_kind_reg;
+  reg  [      INDEX_W-1:0] next_fill_index_reg;
+  reg                      next_fill_beat_reg;
+  reg  [      INDEX_W-1:0] next_rdo_index_reg;
+  reg                      next_rdo_ahead_reg;  // victim read-out chosen before it was shown
+  reg  [     NUM_BANK-1:0] next_mask;
 
   always @(*) begin
     is_rd_mask = NO_BANK;
@@ -133,10 +146,10 @@ module rfa_cache_issue #(
           ((is_two && !is_skip_read[1]) ? (ONE_BANK << is_bank1) : NO_BANK);
       is_wr_mask = (ONE_BANK << is_bank) | (is_two ? (ONE_BANK << is_bank1) : NO_BANK);
     end
-    case (q3_kind)
-      PS_FILL: q3_mask = q3_beat ? BEAT1_BANKS : BEAT0_BANKS;
-      PS_RDO, PS_SCRUB: q3_mask = ALL_BANKS;
-      default: q3_mask = NO_BANK;
+    case (next_kind_reg)
+      PS_FILL: next_mask = next_fill_beat_reg ? BEAT1_BANKS : BEAT0_BANKS;
+      PS_RDO, PS_SCRUB: next_mask = ALL_BANKS;
+      default: next_mask = NO_BANK;
     endcase
 
     busy_now = resv_reg;
@@ -145,9 +158,9 @@ module rfa_cache_issue #(
         | (is_fp ? NO_BANK : is_wr_mask);
     busy_now[(K_WR_FP-1)*NUM_BANK+:NUM_BANK] = busy_now[(K_WR_FP-1)*NUM_BANK+:NUM_BANK]
         | (is_fp ? is_wr_mask : NO_BANK);
-    busy_now[(K_PS-1)*NUM_BANK+:NUM_BANK] = busy_now[(K_PS-1)*NUM_BANK+:NUM_BANK] | q3_mask;
-    if (q3_kind == PS_SCRUB) begin
-      busy_now[(K_SCRUB_WR-1)*NUM_BANK+:NUM_BANK] = ALL_BANKS;
+    busy_now[K_PS*NUM_BANK+:NUM_BANK] = busy_now[K_PS*NUM_BANK+:NUM_BANK] | next_mask;
+    if (next_kind_reg == PS_SCRUB) begin
+      busy_now[K_SCRUB_WR*NUM_BANK+:NUM_BANK] = ALL_BANKS;
     end
 
     cmp_now = cmp_reg;
@@ -165,82 +178,6 @@ module rfa_cache_issue #(
   wire [RESV_W-1:0] hold_now = hold_due ? {RESV_W{1'b0}} : hold_reg[RESV_W-1:0];
   wire [RESV_W-1:0] kept = own_reg | hold_now;  // only the slots that a check reads
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // PSEUDO-OPERATION CHOICE
-  // Priority is fill, read-out, then scrub. Atomics sit between read-outs and scrub
-  // because their slots were taken before this choice.
-  wire [NUM_BANK-1:0] fill_mask = co_fill_beat ? BEAT1_BANKS : BEAT0_BANKS;
-  wire [NUM_BANK-1:0] ps_slot = busy_now[K_PS*NUM_BANK+:NUM_BANK]
-                          | hold_now[K_PS*NUM_BANK+:NUM_BANK];
-  wire [NUM_BANK-1:0] scrub_slot = busy_now[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
-                          | kept[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
-                          | ps_slot | own_reg[K_PS*NUM_BANK+:NUM_BANK];
-
-  wire fill_ready_but_slot = co_fill_valid && !way_rdo_due[fill_index];
-  wire rdo_state_pend = (way_state[rdo_index*STATE_W+:STATE_W] == WS_PEND);
-  wire rdo_ready_but_slot = co_rdo_valid && (!rdo_state_pend || way_rdo_due[rdo_index])
-                            && !rdo_way_busy;
-  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK);
-  wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK);
-
-  reg [INDEX_W-1:0] scrub_ptr_reg;
-  reg scrub_due_reg;
-  reg [SCRUB_INTERVAL_W-1:0] scrub_count_reg;
-  wire scrub_candidate = (way_state[scrub_ptr_reg*STATE_W+:STATE_W] == WS_VALID)
-                         && !way_pinned[scrub_ptr_reg]
-                         && !er_quarantine[scrub_ptr_reg] && !way_yield[scrub_ptr_reg]
-                         && !scrub_way_busy;
-  wire scrub_go = scrub_due_reg && scrub_candidate && (scrub_slot == NO_BANK);
-
-  reg [PSEUDO_KIND_W-1:0] sel_kind_next;
-  always @(*) begin
-    if (fill_go) begin
-      sel_kind_next = PS_FILL;
-    end else if (rdo_go) begin
-      sel_kind_next = PS_RDO;
-    end else if (scrub_go) begin
-      sel_kind_next = PS_SCRUB;
-    end else begin
-      sel_kind_next = PS_NONE;
-    end
-  end
-
-  assign ca_fill_ready = fill_go;
-  assign ca_rdo_ready  = rdo_go && !fill_go;
-
-  // A blocked fill or read-out claims its banks eight cycles ahead. No atomic picked
-  // from the next cycle on can take that slot, and the claim is used five cycles later.
-  reg [NUM_BANK-1:0] claim_mask;
-  always @(*) begin
-    claim_mask = NO_BANK;
-    if (fill_ready_but_slot && !fill_go) begin
-      claim_mask = fill_mask;
-    end else if (!fill_ready_but_slot && rdo_ready_but_slot && !rdo_go) begin
-      claim_mask = ALL_BANKS;
-    end
-    if ((own_reg != {RESV_W{1'b0}}) || (((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK]
-        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)) begin
-      claim_mask = NO_BANK;
-    end
-    own_next = {NO_BANK, own_reg[RESV_W-1:NUM_BANK]};
-    own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] =
-        own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] | claim_mask;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resv_reg     <= {RESV_W{1'b0}};
-      own_reg      <= {RESV_W{1'b0}};
-      cmp_reg      <= {SLOTS{1'b0}};
-      inflight_reg <= {COUNT_W{1'b0}};
-    end else begin
-      resv_reg <= {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
-      own_reg <= own_next;
-      cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
-      inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
-          - {{(COUNT_W - 1) {1'b0}}, xr_valid};
-    end
-  end
 
   // HOLD FOR THE OLDEST BLOCKED ATOMIC
   // The oldest ready head that the banks have kept back in four picks in a row gets its banks
@@ -285,20 +222,156 @@ module rfa_cache_issue #(
     end
   end
 
-  // LIMITS FOR THE NEXT PICK
-  // The pick of this cycle takes slots one below those the next pick reads, so the next
-  // limits are built from this cycle's shifted slots, pseudo choice and hold alone.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [RESV_W-1:0] busy_after;  // only the slots that a limit reads
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [NUM_BANK-1:0] sel_mask;
+  // SLOTS AND HOLD OF THE NEXT CYCLE
   wire hold_due_after = |hold_next[K_RD*NUM_BANK+:NUM_BANK];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    RESV_W-1:0] kept_after = own_next | (hold_due_after ? {RESV_W{1'b0}}
-      : hold_next[RESV_W-1:0]);
+  wire [RESV_W-1:0] hold_after = hold_due_after ? {RESV_W{1'b0}} : hold_next[RESV_W-1:0];
+  wire [RESV_W-1:0] kept_after = own_next | hold_after;
   wire [HOLD_SLOTS-1:0] hold_cmp_after = hold_due_after ? {HOLD_SLOTS{1'b0}} : hold_cmp_next;
   wire [SLOTS-1:0] cmp_after = {1'b0, cmp_now[SLOTS-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // TAKE OF THIS CYCLE
+  // The choice of the cycle before is taken when rfa_coh presents the request it was made
+  // for. A scrub is checked again, because a way can be pinned, become the victim
+  // candidate or leave VALID in the cycle of its choice.
+  reg [INDEX_W-1:0] scrub_ptr_reg;
+  reg scrub_due_reg;
+  reg [SCRUB_INTERVAL_W-1:0] scrub_count_reg;
+  // A scrub also stays off a set that a miss is waiting on, because the scrub pin would
+  // hold the victim pick back.
+  wire scrub_set_missing = tr_miss_valid && (tr_miss_set == scrub_ptr_reg[INDEX_W-1:INDEX_W-SET_W]);
+  wire scrub_way_ok = (way_state[scrub_ptr_reg*STATE_W+:STATE_W] == WS_VALID)
+                      && !way_pinned[scrub_ptr_reg] && !er_quarantine[scrub_ptr_reg]
+                      && !way_yield[scrub_ptr_reg] && !scrub_set_missing;
+
+  assign ca_fill_ready = (next_kind_reg == PS_FILL) && co_fill_valid
+      && (fill_index == next_fill_index_reg) && (co_fill_beat == next_fill_beat_reg);
+  assign ca_rdo_ready = (next_kind_reg == PS_RDO) && co_rdo_valid
+      && (rdo_index == next_rdo_index_reg) && !(next_rdo_ahead_reg && co_rdo_snoop);
+  wire scrub_take = (next_kind_reg == PS_SCRUB) && scrub_way_ok;
+
+  reg [PSEUDO_KIND_W-1:0] take_kind;
+  reg [INDEX_W-1:0] take_index;
+  always @(*) begin
+    if (ca_fill_ready) begin
+      take_kind  = PS_FILL;
+      take_index = fill_index;
+    end else if (ca_rdo_ready) begin
+      take_kind  = PS_RDO;
+      take_index = rdo_index;
+    end else if (scrub_take) begin
+      take_kind  = PS_SCRUB;
+      take_index = scrub_ptr_reg;
+    end else begin
+      take_kind  = PS_NONE;
+      take_index = scrub_ptr_reg;
+    end
+  end
+
+  // CHOICE FOR THE NEXT CYCLE
+  // Priority is fill, read-out, then scrub. Atomics sit between read-outs and scrub
+  // because their slots were taken before this choice. A request not taken now is shown
+  // again. After beat 0, beat 1 of the same way is chosen before rfa_coh shows it, and so
+  // is the read-out of a victim whose buffer rfa_coh takes now while its read-out register
+  // is empty. A request chosen ahead that does not come leaves its slots unused.
+  wire fill_again = co_fill_valid && !ca_fill_ready;
+  wire fill_ahead = ca_fill_ready && !co_fill_beat;
+  wire fill_next_beat = fill_again ? co_fill_beat : 1'b1;
+  wire [NUM_BANK-1:0] fill_mask = fill_next_beat ? BEAT1_BANKS : BEAT0_BANKS;
+  wire rdo_again = co_rdo_valid && !ca_rdo_ready;
+  wire rdo_ahead = !co_rdo_valid && vic_alloc;
+  wire [INDEX_W-1:0] rdo_next_index = rdo_again ? rdo_index : vic_index;
+  wire rdo_next_busy = (rdo_again ? rdo_way_busy : vic_way_busy)
+                       || ((take_kind != PS_NONE) && (take_index == rdo_next_index));
+
+  wire [NUM_BANK-1:0] ps_slot = busy_now[(K_PS+1)*NUM_BANK+:NUM_BANK]
+                              | hold_after[K_PS*NUM_BANK+:NUM_BANK];
+  wire [NUM_BANK-1:0] scrub_slot = busy_now[(K_SCRUB_WR+1)*NUM_BANK+:NUM_BANK]
+                                 | kept_after[K_SCRUB_WR*NUM_BANK+:NUM_BANK]
+                                 | ps_slot | own_next[K_PS*NUM_BANK+:NUM_BANK];
+
+  wire fill_ready_but_slot = (fill_again || fill_ahead) && !way_rdo_due[fill_index];
+  wire rdo_state_pend = (way_state[rdo_next_index*STATE_W+:STATE_W] == WS_PEND);
+  wire rdo_ready_but_slot = (rdo_again || rdo_ahead)
+                            && (!rdo_state_pend || way_rdo_due[rdo_next_index]) && !rdo_next_busy;
+  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK);
+  wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK);
+
+  wire scrub_candidate = scrub_way_ok && !scrub_way_busy
+                         && !((take_kind != PS_NONE) && (take_index == scrub_ptr_reg));
+  wire scrub_go = scrub_due_reg && scrub_candidate && (scrub_slot == NO_BANK);
+
+  reg [PSEUDO_KIND_W-1:0] sel_kind_next;
+  always @(*) begin
+    if (fill_go) begin
+      sel_kind_next = PS_FILL;
+    end else if (rdo_go) begin
+      sel_kind_next = PS_RDO;
+    end else if (scrub_go) begin
+      sel_kind_next = PS_SCRUB;
+    end else begin
+      sel_kind_next = PS_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_kind_reg <= PS_NONE;
+    end else begin
+      next_kind_reg <= sel_kind_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    next_fill_index_reg <= fill_index;
+    next_fill_beat_reg  <= fill_next_beat;
+    next_rdo_index_reg  <= rdo_next_index;
+    next_rdo_ahead_reg  <= !rdo_again;
+  end
+
+  // A fill or read-out that is shown and held back by the banks claims its banks eight
+  // cycles ahead. No atomic picked from the next cycle on can take that slot, and the
+  // choice four cycles later, for the cycle after, uses it.
+  reg [NUM_BANK-1:0] claim_mask;
+  always @(*) begin
+    claim_mask = NO_BANK;
+    if (fill_again && fill_ready_but_slot && !fill_go) begin
+      claim_mask = fill_mask;
+    end else if (!fill_ready_but_slot && rdo_again && rdo_ready_but_slot && !rdo_go) begin
+      claim_mask = ALL_BANKS;
+    end
+    if ((own_reg != {RESV_W{1'b0}}) || (((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK]
+        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)) begin
+      claim_mask = NO_BANK;
+    end
+    own_next = {NO_BANK, own_reg[RESV_W-1:NUM_BANK]};
+    own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] =
+        own_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] | claim_mask;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resv_reg     <= {RESV_W{1'b0}};
+      own_reg      <= {RESV_W{1'b0}};
+      cmp_reg      <= {SLOTS{1'b0}};
+      inflight_reg <= {COUNT_W{1'b0}};
+    end else begin
+      resv_reg <= {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
+      own_reg <= own_next;
+      cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
+      inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
+          - {{(COUNT_W - 1) {1'b0}}, xr_valid};
+    end
+  end
+
+  // LIMITS FOR THE NEXT PICK
+  // The pick of this cycle takes slots one below those the next pick reads, so the next
+  // limits are built from this cycle's shifted slots, the choice and the hold alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [  RESV_W-1:0] busy_after;  // only the slots that a limit reads
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NUM_BANK-1:0] sel_mask;
 
   always @(*) begin
     case (sel_kind_next)
@@ -307,9 +380,9 @@ module rfa_cache_issue #(
       default: sel_mask = NO_BANK;
     endcase
     busy_after = {NO_BANK, busy_now[RESV_W-1:NUM_BANK]};
-    busy_after[(K_PS-1)*NUM_BANK+:NUM_BANK] = busy_after[(K_PS-1)*NUM_BANK+:NUM_BANK] | sel_mask;
+    busy_after[K_PS*NUM_BANK+:NUM_BANK] = busy_after[K_PS*NUM_BANK+:NUM_BANK] | sel_mask;
     if (sel_kind_next == PS_SCRUB) begin
-      busy_after[(K_SCRUB_WR-1)*NUM_BANK+:NUM_BANK] = ALL_BANKS;
+      busy_after[K_SCRUB_WR*NUM_BANK+:NUM_BANK] = ALL_BANKS;
     end
   end
 
@@ -360,19 +433,28 @@ module rfa_cache_issue #(
   assign ca_cmp_ok_fp  = cmp_slot_fp_reg && cq_room;
 
   // SCRUB POINTER AND INTERVAL
+  // The due flag clears when the scrub is chosen, and the pointer moves on when it is taken
+  // or dropped, so the pseudo pipeline takes the pointer it was chosen for.
   wire scrub_active = cfg_scrub_en && (cfg_scrub_interval != {SCRUB_INTERVAL_W{1'b0}});
+  wire scrub_skip = scrub_due_reg && scrub_active && !scrub_candidate && !scrub_go;
   always @(posedge clk) begin
     if (!rst_n) begin
-      scrub_ptr_reg   <= {INDEX_W{1'b0}};
+      scrub_ptr_reg <= {INDEX_W{1'b0}};
+    end else if ((next_kind_reg == PS_SCRUB) || scrub_skip) begin
+      scrub_ptr_reg <= scrub_ptr_reg + {{(INDEX_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       scrub_due_reg   <= 1'b0;
       scrub_count_reg <= {SCRUB_INTERVAL_W{1'b0}};
     end else if (!scrub_active) begin
       scrub_due_reg   <= 1'b0;
       scrub_count_reg <= cfg_scrub_interval;
     end else if (scrub_due_reg) begin
-      if ((sel_kind_next == PS_SCRUB) || !scrub_candidate) begin
+      if (scrub_go || !scrub_candidate) begin
         scrub_due_reg   <= 1'b0;
-        scrub_ptr_reg   <= scrub_ptr_reg + {{(INDEX_W - 1) {1'b0}}, 1'b1};
         scrub_count_reg <= cfg_scrub_interval;
       end
     end else if (scrub_count_reg <= {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1}) begin
@@ -382,7 +464,7 @@ module rfa_cache_issue #(
     end
   end
 
-  assign sel_kind  = sel_kind_next;
+  assign sel_kind  = take_kind;
   assign scrub_ptr = scrub_ptr_reg;
   assign inflight  = inflight_reg;
 

@@ -15,6 +15,7 @@ module rfa_cache_pseudo #(
     input wire [                INDEX_W-1:0] fill_index,
     input wire [                INDEX_W-1:0] rdo_index,
     input wire [                INDEX_W-1:0] scrub_ptr,
+    input wire [                INDEX_W-1:0] vic_index,
     input wire                               co_fill_beat,
     input wire [            `RFA_BEAT_W-1:0] co_fill_data,
     input wire [`RFA_BEAT_W/`RFA_GRAN_W-1:0] co_fill_poison,
@@ -34,8 +35,6 @@ module rfa_cache_pseudo #(
     input wire                                     q7_read_ue,
 
     // STAGES SEEN BY THE BANKS AND THE ISSUE STAGE
-    output wire [PSEUDO_KIND_W-1:0] q3_kind,
-    output wire q3_beat,
     output wire [PSEUDO_KIND_W-1:0] q5_kind,
     output wire [INDEX_W-1:0] q5_index,
     output wire q5_beat,
@@ -48,6 +47,7 @@ module rfa_cache_pseudo #(
     output wire [`RFA_NUM_BANK-1:0] q8_wmask,
     output wire rdo_way_pseudo,  // a pseudo-operation on the way is in flight
     output wire scrub_way_pseudo,
+    output wire vic_way_pseudo,
 
     // TAG UPDATES
     output wire                   rdo_accept_valid,
@@ -147,6 +147,7 @@ module rfa_cache_pseudo #(
 
   assign rdo_way_pseudo   = pseudo_on_way(rdo_index);
   assign scrub_way_pseudo = pseudo_on_way(scrub_ptr);
+  assign vic_way_pseudo   = pseudo_on_way(vic_index);
 
   // PIPELINE REGISTERS
   wire [READ_KIND_W-1:0] rdo_kind_now = !co_rdo_lose ? RK_VICTIM : (way_yield[rdo_index] ? RK_YIELD : RK_SNOOP);
@@ -247,8 +248,6 @@ module rfa_cache_pseudo #(
   assign scrub_poison = q8_scrub_ue_reg;
 
   // STAGES SEEN OUTSIDE
-  assign q3_kind = q3_kind_reg;
-  assign q3_beat = q3_beat_reg;
   assign q5_kind = q5_kind_reg;
   assign q5_index = q5_index_reg;
   assign q5_beat = q5_beat_reg;

@@ -54,7 +54,9 @@ module rfa_cache_stages #(
     input  wire [INDEX_W-1:0] rdo_index,
     input  wire [INDEX_W-1:0] scrub_index,
     output wire               rdo_way_atomic,
-    output wire               scrub_way_atomic
+    output wire               scrub_way_atomic,
+    input  wire [INDEX_W-1:0] vic_index,
+    output wire               vic_way_atomic
 );
 
   `include "rfa_defs.vh"
@@ -153,5 +155,6 @@ module rfa_cache_stages #(
 
   assign rdo_way_atomic   = atomic_on_way(rdo_index);
   assign scrub_way_atomic = atomic_on_way(scrub_index);
+  assign vic_way_atomic   = atomic_on_way(vic_index);
 
 endmodule

@@ -349,6 +349,8 @@ class CacheBench:
             self.set("co_fill_beat", beat)
             self.set("co_fill_data", data)
             self.set("co_fill_poison", poison)
+        if self.rdo_req is not None and self.cycle > self.rdo_req.get("until", self.cycle):
+            self.rdo_req = None
         if self.rdo_req is not None and self.cycle >= self.rdo_req["first"]:
             index, dest, lose = self.rdo_req["args"]
             self.set("co_rdo_valid", 1)
@@ -382,9 +384,9 @@ class CacheBench:
             self.rdo_takes.append(self.cycle)
             self.rdo_req["cycle"] = self.cycle
             self.rdo_req["event"].set()
-            if self.rdo_req.get("linger", 0) > 0:
-                self.rdo_req["linger"] -= 1
-            else:
+            if self.rdo_req.get("linger", 0) > 0 and "until" not in self.rdo_req:
+                self.rdo_req["until"] = self.cycle + self.rdo_req["linger"]
+            elif "until" not in self.rdo_req:
                 self.rdo_req = None
         if self.current is not None:
             _, names, event, store = self.current
