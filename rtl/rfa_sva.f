@@ -13,6 +13,7 @@ rtl/sva/rfa_dedupe_sva.sv
 rtl/sva/rfa_tracker_age_sva.sv
 rtl/sva/rfa_tracker_sva.sv
 rtl/sva/rfa_cache_sva.sv
+rtl/sva/rfa_cache_pseudo_sva.sv
 rtl/sva/rfa_alu_sva.sv
 rtl/sva/rfa_coh_snp_sva.sv
 rtl/sva/rfa_coh_mb_sva.sv

@@ -70,28 +70,7 @@ module rfa_cache_sva (
     input wire [                                      9:0] cmp_now,
     input wire                                             hold_due,
     input wire [                                     17:0] hold_cmp_reg,
-    input wire [                             `RFA_TRK_W:0] rs_cq_free,
-    input wire                                             co_fill_beat,
-    input wire [                           `RFA_SET_W-1:0] co_rdo_set,
-    input wire [                           `RFA_WAY_W-1:0] co_rdo_way,
-    input wire [                                      1:0] q3_kind_reg,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] q3_index_reg,
-    input wire [                                      1:0] q4_kind_reg,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] q4_index_reg,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] q5_index_reg,
-    input wire                                             write_valid,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write_index,
-    input wire                                             write_dirty,
-    input wire                                             write1_valid,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] write1_index,
-    input wire                                             fill_done_valid,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] fill_done_index,
-    input wire                                             ca_mb_alloc,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] mb_index,
-    input wire                                             rdo_read_valid,
-    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] rdo_read_index,
-    input wire [                                      1:0] rdo_read_kind,
-    input wire                                             ca_rdo_dirty
+    input wire [                             `RFA_TRK_W:0] rs_cq_free
 );
 
   `include "rfa_defs.vh"
@@ -106,9 +85,7 @@ module rfa_cache_sva (
   localparam [2:0] WS_VALID = 3'd2;
   localparam [2:0] WS_HELD = 3'd3;
   localparam [1:0] PS_FILL = 2'd1;
-  localparam [1:0] PS_RDO = 2'd2;
   localparam [1:0] PS_SCRUB = 2'd3;
-  localparam [1:0] RK_VICTIM = 2'd0;
 
   // ACCESSES PER BANK
   logic [7:0] fill_wr;
@@ -305,51 +282,6 @@ module rfa_cache_sva (
   a_rdo_data_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_ready |-> ##6 ca_rdo_data_valid);
 
-  // The choice is registered a cycle ahead of the take, so a request taken in one cycle
-  // must not be taken again in the next.
-  a_rdo_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ca_rdo_ready |=> !(ca_rdo_ready && $stable(
-      {co_rdo_set, co_rdo_way}
-  )));
-
-  a_fill_beat_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ca_fill_ready |=> !(ca_fill_ready && $stable(
-      {co_fill_set, co_fill_way, co_fill_beat}
-  )));
-
-  // A fill writes its way only after a read-out of that way taken earlier has read it.
-  a_fill_after_victim_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (q5_kind_reg == PS_FILL) |-> !((q4_kind_reg == PS_RDO) && (q4_index_reg == q5_index_reg))
-      && !((q3_kind_reg == PS_RDO) && (q3_index_reg == q5_index_reg)));
-
-  // READ-OUT DIRTY FLAG
-  // A line that an atomic wrote with status OK since its fill is read out dirty. The flag
-  // of a victim read-out belongs to the line that the acknowledge replaced.
-  logic [RFA_NUM_SET*RFA_NUM_WAY-1:0] written_reg;
-  logic [RFA_NUM_SET*RFA_NUM_WAY-1:0] victim_written_reg;
-  logic read_expect_dirty;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      written_reg <= '0;
-      victim_written_reg <= '0;
-    end else begin
-      if (ca_mb_alloc) begin
-        victim_written_reg[mb_index] <= written_reg[mb_index];
-        written_reg[mb_index] <= 1'b0;
-      end
-      if (fill_done_valid) written_reg[fill_done_index] <= 1'b0;
-      if (write_valid && write_dirty) written_reg[write_index] <= 1'b1;
-      if (write1_valid && write_dirty) written_reg[write1_index] <= 1'b1;
-    end
-  end
-  assign read_expect_dirty = (rdo_read_kind == RK_VICTIM) ? victim_written_reg[rdo_read_index]
-      : written_reg[rdo_read_index];
-
-  a_rdo_dirty_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdo_read_valid && read_expect_dirty |-> ##3 ca_rdo_dirty);
-
   a_scrub_valid_way :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sel_kind == PS_SCRUB) |-> (way_state[scrub_ptr*3+:3] == WS_VALID));
@@ -459,26 +391,5 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .cmp_now          (u_issue.cmp_now),
     .hold_due         (u_issue.hold_due),
     .hold_cmp_reg     (u_issue.hold_cmp_reg),
-    .rs_cq_free       (rs_cq_free),
-    .co_fill_beat     (co_fill_beat),
-    .co_rdo_set       (co_rdo_set),
-    .co_rdo_way       (co_rdo_way),
-    .q3_kind_reg      (u_pseudo.q3_kind_reg),
-    .q3_index_reg     (u_pseudo.q3_index_reg),
-    .q4_kind_reg      (u_pseudo.q4_kind_reg),
-    .q4_index_reg     (u_pseudo.q4_index_reg),
-    .q5_index_reg     (q5_index),
-    .write_valid      (write_valid),
-    .write_index      (write_index),
-    .write_dirty      (write_dirty),
-    .write1_valid     (write1_valid),
-    .write1_index     (write1_index),
-    .fill_done_valid  (fill_done_valid),
-    .fill_done_index  (fill_done_index),
-    .ca_mb_alloc      (ca_mb_alloc),
-    .mb_index         ({ca_mb_set, ca_mb_way}),
-    .rdo_read_valid   (rdo_read_valid),
-    .rdo_read_index   (rdo_read_index),
-    .rdo_read_kind    (rdo_read_kind),
-    .ca_rdo_dirty     (ca_rdo_dirty)
+    .rs_cq_free       (rs_cq_free)
 );
