@@ -183,10 +183,15 @@ module rfa_coh_wb #(
   assign snp_wb_hit     = |snp_match;
   assign snp_wb_slot    = lowest_slot(snp_match);
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SLOT*RFA_LINE_W-1:0] line_flat;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar g;
   generate
     for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_set_way
       assign wb_rdo_set_way[SET_WAY_W*g+:SET_WAY_W] = {set_reg[g], way_reg[g]};
+      assign line_flat[RFA_LINE_W*g+:RFA_LINE_W]    = line_reg[g];
     end
   endgenerate
 

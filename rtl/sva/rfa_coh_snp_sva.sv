@@ -12,6 +12,11 @@ module rfa_coh_snp_sva #(
     input wire                send_active_reg,
     input wire [NUM_SLOT-1:0] slot_answer,
     input wire [  SLOT_W-1:0] send_slot_reg,
+    input wire                co_snp_valid,
+    input wire [NUM_SLOT-1:0] slot_look,
+    input wire                match_valid_reg,
+    input wire [  SLOT_W-1:0] match_slot_reg,
+    input wire [  SLOT_W-1:0] look_slot_reg,
     input wire                m_snprsp_valid,
     input wire [         1:0] m_snprsp_flags    // {beat, data flag}
 );
@@ -19,6 +24,20 @@ module rfa_coh_snp_sva #(
   // SNOOP CREDITS
   a_slot_for_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) s_snp_valid |-> (slot_free != '0));
+
+  // PENDING RESULT
+  // The result of a snoop arrives one cycle after it was presented, while the next snoop
+  // may be presented, so each belongs to its own slot.
+  a_snoop_result_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid_reg |-> slot_look[match_slot_reg]);
+
+  a_snoop_look_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_snp_valid |-> slot_look[look_slot_reg] && !(match_valid_reg && (match_slot_reg == look_slot_reg)));
+
+  a_result_follows_look :
+  assert property (@(posedge clk) disable iff (!rst_n) co_snp_valid |=> match_valid_reg);
 
   // RESPONSE SENDER
   a_send_credit :
@@ -58,6 +77,11 @@ bind rfa_coh_snp rfa_coh_snp_sva #(
     .send_active_reg(send_active_reg),
     .slot_answer    (slot_answer),
     .send_slot_reg  (send_slot_reg),
+    .co_snp_valid   (co_snp_valid),
+    .slot_look      (slot_look),
+    .match_valid_reg(match_valid_reg),
+    .match_slot_reg (match_slot_reg),
+    .look_slot_reg  (look_slot_reg),
     .m_snprsp_valid (m_snprsp_valid),
     .m_snprsp_flags ({m_snprsp_flit[RFA_SNPRSP_BEAT_LSB], m_snprsp_flit[RFA_SNPRSP_DATA_FLAG_LSB]})
 );

@@ -1,29 +1,38 @@
 // Assertions for rfa_coh.
 `include "rfa_widths.vh"
-module rfa_coh_sva (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   co_mb_ok,
-    input wire                   ca_mb_alloc,
-    input wire [`RFA_LINE_W-1:0] ca_mb_line,
-    input wire                   s_hgnt_valid,
-    input wire                   hgnt_full,
-    input wire                   grant_fill,
-    input wire                   grant_vic_pend,
-    input wire                   co_fill_valid,
-    input wire                   ca_fill_ready,
-    input wire [ `RFA_SET_W-1:0] co_fill_set,
-    input wire [ `RFA_WAY_W-1:0] co_fill_way,
-    input wire                   co_fill_beat,
-    input wire                   co_rdo_valid,
-    input wire                   ca_rdo_ready,
-    input wire [    `RFA_MB_W:0] co_rdo_dest,
-    input wire [ `RFA_SET_W-1:0] co_rdo_set,
-    input wire [ `RFA_WAY_W-1:0] co_rdo_way,
-    input wire                   ca_yld_valid,
-    input wire                   co_yld_ready,
-    input wire                   co_snp_valid,
-    input wire [`RFA_LINE_W-1:0] tr_miss_line
+module rfa_coh_sva #(
+    parameter integer NUM_MB = 16
+) (
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          co_mb_ok,
+    input wire                          ca_mb_alloc,
+    input wire [       `RFA_LINE_W-1:0] ca_mb_line,
+    input wire                          s_hgnt_valid,
+    input wire                          hgnt_full,
+    input wire                          grant_fill,
+    input wire                          grant_vic_pend,
+    input wire                          co_fill_valid,
+    input wire                          ca_fill_ready,
+    input wire [        `RFA_SET_W-1:0] co_fill_set,
+    input wire [        `RFA_WAY_W-1:0] co_fill_way,
+    input wire                          co_fill_beat,
+    input wire                          co_rdo_valid,
+    input wire                          ca_rdo_ready,
+    input wire [           `RFA_MB_W:0] co_rdo_dest,
+    input wire [        `RFA_SET_W-1:0] co_rdo_set,
+    input wire [        `RFA_WAY_W-1:0] co_rdo_way,
+    input wire                          ca_yld_valid,
+    input wire                          co_yld_ready,
+    input wire                          co_snp_valid,
+    input wire [       `RFA_LINE_W-1:0] tr_miss_line,
+    input wire                          ca_vic_valid,
+    input wire [       `RFA_LINE_W-1:0] ca_vic_line,
+    input wire [       `RFA_LINE_W-1:0] ca_yld_line,
+    input wire [            NUM_MB-1:0] wb_free,
+    input wire [NUM_MB*`RFA_LINE_W-1:0] wb_line_flat,
+    input wire                          match_valid,
+    input wire [       `RFA_LINE_W-1:0] match_line
 );
 
   // MISS BUFFER ALLOCATION
@@ -38,6 +47,26 @@ module rfa_coh_sva (
   )) && (ca_mb_line == $past(
       tr_miss_line, 2
   )));
+
+  // No acquire is sent for a line whose writeback is outstanding or starts with it.
+  logic acquire_over_writeback;
+  always_comb begin
+    acquire_over_writeback = ca_yld_valid && co_yld_ready && (ca_yld_line == ca_mb_line);
+    for (int i = 0; i < NUM_MB; i++) begin
+      acquire_over_writeback = acquire_over_writeback
+          || (!wb_free[i] && (wb_line_flat[`RFA_LINE_W*i+:`RFA_LINE_W] == ca_mb_line));
+    end
+  end
+
+  a_acquire_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_mb_alloc |-> !acquire_over_writeback);
+
+  // A victim picked in the cycle of a snoop match is never the snoop's line, because the
+  // match holds the acknowledge back, so the writeback-slot compare of the result cycle
+  // needs no allocation of that cycle.
+  a_no_victim_of_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && ca_mb_alloc && ca_vic_valid |-> (ca_vic_line != match_line));
 
   // SNOOP AND YIELD
   // A yield take reaches the tag stage as an update of the next cycle, so a snoop match
@@ -86,7 +115,9 @@ module rfa_coh_sva (
 
 endmodule
 
-bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
+bind rfa_coh rfa_coh_sva #(
+    .NUM_MB(NUM_MB)
+) u_rfa_coh_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .co_mb_ok      (co_mb_ok),
@@ -109,5 +140,12 @@ bind rfa_coh rfa_coh_sva u_rfa_coh_sva (
     .ca_yld_valid  (ca_yld_valid),
     .co_yld_ready  (co_yld_ready),
     .co_snp_valid  (co_snp_valid),
-    .tr_miss_line  (tr_miss_line)
+    .tr_miss_line  (tr_miss_line),
+    .ca_vic_valid  (ca_vic_valid),
+    .ca_vic_line   (ca_vic_line),
+    .ca_yld_line   (ca_yld_line),
+    .wb_free       (wb_free),
+    .wb_line_flat  (u_wb.line_flat),
+    .match_valid   (u_snp.match_valid_reg),
+    .match_line    (match_line)
 );
