@@ -982,7 +982,7 @@ Hazards of the registered room and compare:
        in the acknowledge cycle, because the cache does not acknowledge twice
        in a row. A yield cannot name the miss line, because a yield takes a
        VALID way of a chain and the miss line's chain has no such way.
-     - ``a_acquire_clear`` (rfa_coh_mb_sva): no writeback slot in use and
+     - ``a_acquire_clear`` (rfa_coh_sva): no writeback slot in use and
        no yield taken in the allocation cycle holds ``ca_mb_line``
    * - a writeback of the miss line that completes between the compare and
        the acknowledge
@@ -991,7 +991,7 @@ Hazards of the registered room and compare:
      - none needed
    * - the line compared is not the line acknowledged
      - the cache acknowledges only when the presented miss is unchanged
-     - ``a_mb_line_compared`` (rfa_coh_mb_sva): ``ca_mb_line`` equals
+     - ``a_mb_line_compared`` (rfa_coh_sva): ``ca_mb_line`` equals
        ``tr_miss_line`` of each of the two cycles before
 
 Two requests for one line in consecutive cycles (DR1) reach rfa_coh as one
@@ -1074,13 +1074,16 @@ flag clears in the cycle it is chosen.
 
 The scrub is checked again in the cycle it is taken, against the way state
 and ``way_pinned`` of that cycle, and dropped when its way is no longer
-VALID, unpinned, unquarantined and free of a yield. ``way_pinned`` marks the
-registered victim candidate of a set named by ``tr_miss_valid``, so a scrub
-is never taken on a way that the victim pick of the same cycle can take,
-even when an allocating hit of the cycle before moved the candidate onto it
-(review finding TP5). The read-out accept and the scrub pin set that the
-pseudo pipeline sends to the tag stage are produced in the cycle the
-operation is taken.
+VALID, unpinned, unquarantined and free of a yield, or when
+``tr_miss_valid`` names its set. A dropped scrub moves the pointer on, and
+the way is scrubbed in the next round. So a scrub is never taken on a way
+that the victim pick of the same cycle can take, even when an allocating
+hit of the cycle before moved the candidate onto it (review finding TP5).
+The set check alone is enough for that. ``way_pinned`` also marks the
+registered candidate of a set named by ``tr_miss_valid``, which keeps the
+scrub off the candidate one cycle earlier, in the choice. The read-out
+accept and the scrub pin set that the pseudo pipeline sends to the tag
+stage are produced in the cycle the operation is taken.
 
 =====================================================  ==========
 event of one read-out                                  cycle
@@ -1134,11 +1137,11 @@ wrongly:
      - the fill of the way is chosen in t+1 at the earliest, taken in t+2
        and writes in t+5, after the read-out read every bank in t+3 or
        earlier (SR2)
-     - ``a_fill_after_victim_read`` (rfa_cache_sva)
+     - ``a_fill_after_victim_read`` (rfa_cache_pseudo_sva)
    * - an atomic picked in t on the way of a chosen read-out
      - cannot happen. A read-out way is SNOOPED, PEND with its victim due,
        or HELD with its hold done, and its chain issues nothing then.
-     - ``a_no_pick_on_rdo_way`` (rfa_cache_sva)
+     - ``a_no_pick_on_rdo_way`` (rfa_cache_env_sva)
    * - a chain pin, snoop match or victim pick in t on the scrub way, or a
        new candidate
      - the scrub is checked again when it is taken and dropped
@@ -1149,13 +1152,13 @@ wrongly:
        a request taken in t, and the in-flight check counts the operation
        taken in t, so one request is never taken twice
      - ``a_rdo_taken_once`` and ``a_fill_beat_taken_once``
-       (rfa_cache_sva)
+       (rfa_cache_pseudo_sva)
    * - the write of the last held atomic, before the read-out's dirty flag
      - a read-out is chosen only when no atomic on the way is in flight in
        S4 to S12, so the last write w is at most t-1 and ``way_dirty``
        shows it from t+1. The flag is taken at the bank read in t+4
        (review finding TP4).
-     - ``a_rdo_dirty_after_write`` (rfa_cache_sva)
+     - ``a_rdo_dirty_after_write`` (rfa_cache_pseudo_sva)
 
 The ready no longer depends on the tag stage of its own cycle, which removes
 the path from the cache's fill-done register through the choice into
@@ -1203,7 +1206,7 @@ t-1    slot picked, presentation
 t      slot in LOOK, snoop presented            match against the registered way
                                                 records, state change at the end
                                                 of t, result registered
-t+1    slot in MATCH reads the result and       hold armed on ``ca_hold_valid``
+t+1    slot still in LOOK reads the result and  hold armed on ``ca_hold_valid``
        compares its line with the               (bit 0) for a CHAIN match
        writeback slots, the next snoop may
        be presented
@@ -1213,9 +1216,9 @@ t+3    ``co_hold_valid`` or ``co_rdo_valid``
 
 ``look_slot_reg`` names the slot presented in t and ``match_slot_reg`` the
 slot whose result arrives in t+1, so a snoop presented while the previous
-result is pending never takes that result. At most one slot is in LOOK and
-one in MATCH. The snoop answer therefore leaves one cycle later than
-before.
+result is pending never takes that result. A slot stays in LOOK for both
+cycles, so at most two slots are in LOOK, one presented and one waiting for
+its result. The snoop answer therefore leaves one cycle later than before.
 
 The writeback-slot compare moves to the result cycle and reads only
 registered slots. By then the slots hold every victim that the tag stage
@@ -1230,9 +1233,10 @@ that had left the tag stage by the match:
   the compare is made in t+1, a slot freed in t and taken again by a new
   victim in t+1 is never mistaken for the old line.
 
-``a_snoop_result_slot`` (rfa_coh_snp_sva) checks the pending-slot rule, and
-``a_no_victim_of_snoop`` (rfa_coh_snp_sva) checks that the allocation seen
-in the result cycle does not carry the snoop's line.
+``a_snoop_result_slot`` and ``a_snoop_look_slot`` (rfa_coh_snp_sva) check
+the pending-slot rule, and ``a_no_victim_of_snoop`` (rfa_coh_sva) checks
+that the allocation seen in the result cycle does not carry the snoop's
+line.
 
 One cycle after the tag stage makes a way HELD, rfa_cache arms the hold in
 the tracker on ``ca_hold_valid`` (bit 0 for a snoop, bit 1 for a yield) with
