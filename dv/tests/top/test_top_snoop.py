@@ -83,3 +83,25 @@ async def test_snoop_miss_answered_without_data(dut):
     for tag in range(10, 14):
         await expect_miss_answer(env, line_of(line_addr(33, tag)), KINDS[tag % 2])
     await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_on_clean_line_with_one_add(dut):
+    """A snoop lands on a freshly granted clean line at every cycle around the write of
+    its one queued ADD, so the read-out follows the write by 0 to a few cycles. The add
+    must reach the home image, whatever the snoop type."""
+    env = await make_env(dut, NAME, seed=67, options=OPTIONS, home_latency=(30, 30))
+    env.add_requesters(2, timeout=4000)
+    for delay in range(32):
+        addr = line_addr(34 + (delay % 8), 1 + delay)
+        line = line_of(addr)
+        env.counter(addr)
+        env.requester(delay % 2).push(D.OP_ADD, D.SIZE_64, addr, delay + 1)
+        await env.run(until=lambda: line in env.home.owned, max_cycles=2000,
+                      what=f"grant of line {line:#x}")
+        await env.run(cycles=delay)
+        if not env.home.snoop(env.cycle, line, KINDS[delay % 2]):
+            raise TestFailure(f"snoop on line {line:#x} was not sent")
+        await env.run(until=lambda: not env.home.snoops, max_cycles=2000,
+                      what=f"answer to the snoop on line {line:#x}")
+    await env.finish()
