@@ -61,9 +61,9 @@ Results
 
 The times are wall-clock seconds on the 8-core build machine shared with
 other jobs, so they vary between runs. The coh_bmc and coh_bmc4 rows come
-from runs of those two tasks side by side, on the wrapper without the cache
-assumptions (see rfa_coh below), and the other rows from one ``make formal``
-run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
+from one run of each task on the revision that registers the snoop result,
+on the wrapper without the cache assumptions (see rfa_coh below), and the
+other rows from one ``make formal`` run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
 task passed, and the longest were coh_bmc4 (341 s), tracker_prove
 (111 s) and coh_bmc (97 s), all run side by side.
 
@@ -140,14 +140,14 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - bmc
      - 50
      - PASS
-     - 89
+     - 31
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
      - 70
      - PASS
-     - 277
+     - 193
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -361,22 +361,24 @@ Properties:
      - 29
      - 50
      - starting by cycle 19
-     - 89
+     - 31
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - 54
      - 70
      - starting by cycle 14
-     - 277
+     - 193
 
-A hold cannot start before cycle 4, and a run of depth N follows a hold with
+A hold cannot start before cycle 5, because the tag stage answers a snoop
+one cycle after it is presented, and a run of depth N follows a hold with
 bound B to its end only if the hold starts by cycle N - B - 2. Holds that
 start later, after a longer history of other snoops, are not checked to
-their end. With a bound of 28 the 2-slot task fails at
-step 41, also on the wrapper without the cache assumptions. With a bound of
-53 the 4-slot task failed at step 68 on the earlier wrapper, and that run was
-not repeated. Both bounds were therefore the worst case within their depths
-when last measured.
+their end. With a bound of 28 the 2-slot task failed at step 41, also on
+the wrapper without the cache assumptions, and with a bound of 53 the
+4-slot task failed at step 68 on the earlier wrapper. Both runs were made
+before the snoop result was registered and were not repeated, so the two
+bounds are known to hold but not known to be the worst case on this
+revision.
 
 Neither bound is proved without a depth limit. An unbounded run with
 ``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
