@@ -1107,9 +1107,13 @@ next acknowledge of the same buffer, through the victim read-out, WRITEBACK
 and WB_ACK, and through the acquire, GRANT and FILL_DONE. On the coherence
 side it is as long as before: the room flag counts a buffer freed in f and
 allows the acknowledge in f+1 (as before), the victim read-out and beat 1
-keep their cycles, and beat 0 moves inside the GRANT's two-beat window. The
-run of ``make perf-distinct-miss`` on the merged branches is given in the
-verification results.
+keep their cycles, and beat 0 moves inside the GRANT's two-beat window.
+Run on the whole design with the registered request stage, tag stage and
+tracker, the bench top_targets measured 0.127 distinct-line misses per cycle
+(0.126 before), which puts the mean buffer turn at 16 / 0.127, about 126
+cycles. The turn was derived from the rate and not traced buffer by buffer.
+The same run measured a hit latency of 13 cycles and 1.000 contended ADDs per
+cycle.
 
 Way state in the choice
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb.defs import D
 from tb.flits import SNP
@@ -92,6 +93,8 @@ async def test_snoop_on_clean_line_with_one_add(dut):
     must reach the home image, whatever the snoop type."""
     env = await make_env(dut, NAME, seed=67, options=OPTIONS, home_latency=(30, 30))
     env.add_requesters(2, timeout=4000)
+    gaps = []
+    cocotb.start_soon(watch_write_to_readout(dut, gaps))
     for delay in range(32):
         addr = line_addr(34 + (delay % 8), 1 + delay)
         line = line_of(addr)
@@ -105,3 +108,23 @@ async def test_snoop_on_clean_line_with_one_add(dut):
         await env.run(until=lambda: not env.home.snoops, max_cycles=2000,
                       what=f"answer to the snoop on line {line:#x}")
     await env.finish()
+    # A read-out is chosen at the earliest in the cycle after the last write, and taken in
+    # the cycle after that.
+    if not gaps or min(gaps) > 2:
+        raise TestFailure(f"no read-out was taken right behind a write, gaps {sorted(set(gaps))}")
+
+
+async def watch_write_to_readout(dut, gaps):
+    """Cycles from the last atomic write of a way to the take of its read-out."""
+    cache = dut.u_cache
+    last_write = {}
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        if int(cache.write_valid.value):
+            last_write[int(cache.write_index.value)] = cycle
+        if int(cache.rdo_accept_valid.value):
+            index = int(cache.rdo_accept_index.value)
+            if index in last_write:
+                gaps.append(cycle - last_write.pop(index))
