@@ -247,7 +247,8 @@ by side on one model. They are part of CI.
      - options left out
    * - ``top_snoop``
      - default
-     - snoops that find nothing in the unit
+     - snoops that find nothing in the unit, and a snoop at every cycle
+       around the write of the one ADD queued on a clean line
    * - ``top_replay``
      - default
      - ACK flits and replays while m_rsp is stalled
