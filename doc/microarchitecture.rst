@@ -1231,7 +1231,8 @@ that had left the tag stage by the match:
 
 * a victim picked in t cannot be the snoop's line, because a snoop match
   that finds the candidate way IDLE or CHAIN holds the acknowledge back,
-* a yield is never taken in a cycle in which a snoop is presented (below),
+* a yield taken in t, in the snoop's own cycle or before, holds its
+  writeback slot from t+1 (below),
 * a slot freed by WB_ACK in t no longer matches, and the tag stage answers
   MISS for its line, so the snoop is answered as a miss as before. Because
   the compare is made in t+1, a slot freed in t and taken again by a new
@@ -1272,18 +1273,18 @@ clears its chain pin and flags the LOST event with ``ca_ev_lost_yield``, and
 the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
-``ca_yld_valid`` and ``co_yld_ready`` are registers, and a yield is taken in
-a cycle in which both are high. The take is an update of the tag stage,
-which decisions see from the next cycle, so it must not meet a snoop match
-in its own cycle: the match would find the way VALID with its chain pin,
-make it HELD and arm a second hold on the chain. rfa_coh therefore presents
-no snoop in a cycle in which ``co_yld_ready`` is high. The yield goes first,
-and because an open yield keeps ``co_yld_ready`` low until its read-out, a
-snoop waits at most one cycle for each yield. A snoop presented in the cycle
-after the take sees the way HELD, is not armed, and is answered from the
-yield's writeback slot. The tag stage registers ``ca_yld_valid`` from the
-way's next state, so a snoop match that takes the way in t withdraws the
-yield in t+1. ``a_no_snoop_at_yield_take`` (rfa_coh_sva) checks the rule.
+``co_yld_ready`` is a register of rfa_coh, and a yield is taken in a cycle
+in which it and ``ca_yld_valid`` are high. The take is an update of the tag
+stage, which decisions see from the next cycle, so a snoop matched in the
+take cycle still finds the way VALID with its chain pin and reports CHAIN.
+The tag stage makes the way HELD once and arms only the yield's hold. In
+rfa_coh the result arrives in the next cycle, when the yield's writeback
+slot already holds the line, so the slot compare finds it and the snoop is
+answered from that slot, as a snoop one cycle later is. rfa_coh sends no
+hold request and no read-out for it. ``a_snoop_sees_yield_slot``
+(rfa_coh_sva) checks that the compare finds the slot. A snoop match that
+takes the way one cycle or more before the take withdraws the yield, because
+the tag stage forms ``ca_yld_valid`` from the state that holds the match.
 
 The LOST event reaches the tracker one cycle after the read-out, so the old
 chain still names the way in the cycle after the read-out. A miss that took

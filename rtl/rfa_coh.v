@@ -136,7 +136,6 @@ module rfa_coh #(
 
   // MISS BUFFER PORTS
   wire [            MB_INDEX_W-1:0] alloc_slot;
-  wire                              yield_ready_next;
   wire [            MB_INDEX_W-1:0] yield_slot;
   wire                              acq_valid;
   wire [            MB_INDEX_W-1:0] acq_tag;
@@ -240,7 +239,6 @@ module rfa_coh #(
       .ca_yld_line       (ca_yld_line),
       .yield_idle_next   (yield_idle_next),
       .co_yld_ready      (co_yld_ready),
-      .yield_ready_next  (yield_ready_next),
       .yield_slot        (yield_slot),
       .yield_accept      (yield_accept),
       .acq_valid         (acq_valid),
@@ -358,7 +356,6 @@ module rfa_coh #(
       .ca_snp_kind       (ca_snp_kind),
       .ca_snp_set        (ca_snp_set),
       .ca_snp_way        (ca_snp_way),
-      .look_hold         (yield_ready_next),
       .match_line        (match_line),
       .lk_wb_hit         (snp_wb_hit),
       .lk_wb_slot        (snp_wb_slot),

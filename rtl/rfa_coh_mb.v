@@ -29,9 +29,8 @@ module rfa_coh_mb #(
     // YIELD WRITEBACK SLOT
     input  wire                   ca_yld_valid,
     input  wire [`RFA_LINE_W-1:0] ca_yld_line,
-    input  wire                   yield_idle_next,   // no yield open in the next cycle
+    input  wire                   yield_idle_next,  // no yield open in the next cycle
     output wire                   co_yld_ready,
-    output wire                   yield_ready_next,
     output wire [ MB_INDEX_W-1:0] yield_slot,
     input  wire                   yield_accept,
 
@@ -174,7 +173,7 @@ module rfa_coh_mb #(
   wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
   wire line_busy = miss_line_busy || miss_vic_match || miss_yield_match;
 
-  assign yield_ready_next = yield_want && (ack_possible ? room_two : room_one);
+  wire yield_ready_next = yield_want && (ack_possible ? room_two : room_one);
 
   always @(posedge clk) begin
     if (!rst_n) begin

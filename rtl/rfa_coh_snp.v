@@ -31,7 +31,6 @@ module rfa_coh_snp #(
     input  wire [  `RFA_SET_W-1:0] ca_snp_set,
     input  wire [  `RFA_WAY_W-1:0] ca_snp_way,
 
-    input  wire                   look_hold,  // a yield may be taken in the next cycle
     output wire [`RFA_LINE_W-1:0] match_line,
 
     // WRITEBACK SLOT MATCH AND STATE
@@ -169,15 +168,13 @@ module rfa_coh_snp #(
   // TAG STAGE LOOKUP
   // One snoop per cycle goes to the tag stage from registers, and the tag stage registers
   // its answer, so the slot takes it one cycle later. The next snoop may be presented in
-  // that cycle, and match_slot_reg keeps which slot the answer belongs to. No snoop is
-  // presented in a cycle in which a yield may be taken, because the tag stage sees the
-  // take only in the cycle after.
+  // that cycle, and match_slot_reg keeps which slot the answer belongs to.
   reg                   look_valid_reg;
   reg  [    SLOT_W-1:0] look_slot_reg;
   reg  [RFA_LINE_W-1:0] look_line_reg;
   reg                   match_valid_reg;
   reg  [    SLOT_W-1:0] match_slot_reg;
-  wire                  look_pick = (|slot_new) && !look_hold;
+  wire                  look_pick = |slot_new;
   wire [    SLOT_W-1:0] look_pick_slot = lowest_slot(slot_new);
 
   always @(posedge clk) begin

@@ -25,6 +25,7 @@ module rfa_coh_sva #(
     input wire                          ca_yld_valid,
     input wire                          co_yld_ready,
     input wire                          co_snp_valid,
+    input wire [       `RFA_LINE_W-1:0] co_snp_line,
     input wire [       `RFA_LINE_W-1:0] tr_miss_line,
     input wire                          ca_vic_valid,
     input wire [       `RFA_LINE_W-1:0] ca_vic_line,
@@ -32,6 +33,7 @@ module rfa_coh_sva #(
     input wire [            NUM_MB-1:0] wb_free,
     input wire [NUM_MB*`RFA_LINE_W-1:0] wb_line_flat,
     input wire                          match_valid,
+    input wire                          snp_wb_hit,
     input wire [       `RFA_LINE_W-1:0] match_line
 );
 
@@ -69,10 +71,13 @@ module rfa_coh_sva #(
       match_valid && ca_mb_alloc && ca_vic_valid |-> (ca_vic_line != match_line));
 
   // SNOOP AND YIELD
-  // A yield take reaches the tag stage as an update of the next cycle, so a snoop match
-  // must not share its cycle.
-  a_no_snoop_at_yield_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(co_snp_valid && co_yld_ready));
+  // A snoop matched in the cycle of a yield take of its line finds the way still VALID in
+  // the tag stage, and is answered from the yield's writeback slot, which the compare of
+  // the result cycle finds.
+  a_snoop_sees_yield_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      co_snp_valid && ca_yld_valid && co_yld_ready && (ca_yld_line == co_snp_line)
+      |=> snp_wb_hit);
 
   // GRANT CHANNEL
   a_hgnt_credit_kept :
@@ -140,6 +145,7 @@ bind rfa_coh rfa_coh_sva #(
     .ca_yld_valid  (ca_yld_valid),
     .co_yld_ready  (co_yld_ready),
     .co_snp_valid  (co_snp_valid),
+    .co_snp_line   (co_snp_line),
     .tr_miss_line  (tr_miss_line),
     .ca_vic_valid  (ca_vic_valid),
     .ca_vic_line   (ca_vic_line),
@@ -147,5 +153,6 @@ bind rfa_coh rfa_coh_sva #(
     .wb_free       (wb_free),
     .wb_line_flat  (u_wb.line_flat),
     .match_valid   (u_snp.match_valid_reg),
+    .snp_wb_hit    (snp_wb_hit),
     .match_line    (match_line)
 );

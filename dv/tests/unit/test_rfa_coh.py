@@ -74,7 +74,7 @@ class CohBench:
         self.rdo_taken = []
         self.readout_requests = []
         self.home_errors = []
-        self.snoop_at_yield = []
+        self.snoop_at_take = []
         self.rdo_again = []
         self.last_rdo_take = -10
 
@@ -205,8 +205,9 @@ class CohBench:
 
         # Snoop match, answered in the next cycle
         self.snp_result = get("co_snp_line") if get("co_snp_valid") else None
-        if get("co_snp_valid") and get("co_yld_ready"):
-            self.snoop_at_yield.append(self.cycle)
+        if (get("co_snp_valid") and get("co_yld_ready") and self.yield_next is not None
+                and get("co_snp_line") == self.yield_next["line"]):
+            self.snoop_at_take.append(self.cycle)
 
         # Miss acknowledge: an unchanged miss, room, and no acknowledge in the cycle before
         # The tracker shows the next miss from the next cycle on, or the acknowledged one
@@ -221,9 +222,12 @@ class CohBench:
                 self.repeat_line = self.miss_line
         self.acked_last = acked
 
-        # Yield take
+        # Yield take. A snoop match on the yield's way in another cycle withdraws the yield.
         if self.yield_next is not None and get("co_yld_ready"):
             self.yield_taken.append((self.cycle, self.yield_next))
+            self.yield_next = None
+        elif (self.yield_next is not None and get("co_snp_valid")
+                and get("co_snp_line") == self.yield_next["line"]):
             self.yield_next = None
 
         # Fills and read-outs
@@ -387,18 +391,30 @@ async def snoop_stream_results(dut):
 
 
 @cocotb.test()
-async def no_snoop_in_yield_cycle(dut):
-    """A snoop is never presented in a cycle in which a yield can be taken."""
+async def snoop_in_yield_take_cycle(dut):
+    """A snoop of the yield's line matched in the cycle of the take is answered from the
+    yield's writeback slot, with no read-out of its own."""
     bench = await new_bench(dut)
-    for round_index in range(6):
-        for sid in range(4):
-            bench.snoop(round_index * 4 + sid, 0x100 * (round_index * 4 + sid + 1))
-        bench.raise_yield(0x7700 + round_index, (5 << 2) | (round_index & 3))
-        await bench.until(lambda: bench.yield_next is None)
-        await bench.until(lambda: len(bench.answers) == 4 * (round_index + 1))
-        await bench.until(lambda: len(bench.wb_done) == round_index + 1)
-    assert not bench.snoop_at_yield, f"snoop presented with co_yld_ready in {bench.snoop_at_yield}"
-    assert len(bench.yield_taken) == 6
+    bench.hold_wb_ack = True
+    met = 0
+    for delay in range(6):
+        line, index = 0x7700 + delay, (5 << 2) | (delay & 3)
+        bench.snoop_kinds[line] = (SK["CHAIN"], index)
+        takes, readouts = len(bench.snoop_at_take), len(bench.rdo_taken)
+        bench.snoop(delay, line)
+        await bench.cycles(delay)
+        bench.raise_yield(line, index)
+        await bench.until(lambda: delay in bench.answers)
+        if len(bench.snoop_at_take) > takes:
+            met += 1
+            assert bench.answers[delay] == line_data(index), f"snoop {delay} got other data"
+            assert not [r for r in bench.rdo_taken[readouts:] if r[2] & SNOOP_DEST], \
+                f"snoop {delay} asked for a read-out of its own"
+        bench.release_wb_acks()
+        bench.hold_wb_ack = True
+        bench.yield_next = None
+        await bench.cycles(40)
+    assert met, "no snoop was matched in the cycle of a yield take"
     assert not bench.home_errors
 
 
