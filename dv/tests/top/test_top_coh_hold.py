@@ -136,19 +136,21 @@ async def test_hold_request_behind_yield(dut):
 
     # TIMED SNOOPS
     # The miss takes slot 0 and is answered at once, the first held snoop takes slot 1, and
-    # the second arrives in slot 0 just after it frees. The first meets the yield in the tag
-    # stage and the second follows it, so its hold request waits behind both.
+    # the second arrives in slot 0 just after it frees. The tag stage answers each snoop one
+    # cycle after it is presented, so the first is presented in the cycle before the yield
+    # is taken, and its hold request meets the yield's. The second follows it in slot 0, so
+    # the first waits behind both.
     def ready():
         return view.yield_waits_for_room() and all(
             env.accepted_unanswered(line_of(addr)) >= 4 for addr in snoop_pair)
 
     await env.run(until=ready, max_cycles=20000, what="yield waiting beside queued work")
-    fire = env.cycle + 6
+    fire = env.cycle + 8
     first_line, second_line = (line_of(addr) for addr in snoop_pair)
-    env.at(fire - 5, lambda: miss_snoop(env, line_of(line_addr(MISS_SET, 0x100))))
-    env.at(fire - 2, lambda: require(env.home.snoop(env.cycle, first_line, D.SNP_INV_RET_DIRTY),
+    env.at(fire - 7, lambda: miss_snoop(env, line_of(line_addr(MISS_SET, 0x100))))
+    env.at(fire - 3, lambda: require(env.home.snoop(env.cycle, first_line, D.SNP_INV_RET_DIRTY),
                                      "first snoop line not owned"))
-    env.at(fire - 1, lambda: require(env.home.snoop(env.cycle, second_line, D.SNP_INV_RET_DIRTY),
+    env.at(fire - 2, lambda: require(env.home.snoop(env.cycle, second_line, D.SNP_INV_RET_DIRTY),
                                      "second snoop line not owned"))
     env.at(fire - RELEASE_TO_YIELD, lambda: gate.release_one(env.cycle))
     fired = []
