@@ -140,14 +140,14 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - bmc
      - 50
      - PASS
-     - 31
+     - 33
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
      - 70
      - PASS
-     - 193
+     - 161
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -361,13 +361,13 @@ Properties:
      - 29
      - 50
      - starting by cycle 19
-     - 31
+     - 33
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - 54
      - 70
      - starting by cycle 14
-     - 193
+     - 161
 
 A hold cannot start before cycle 5, because the tag stage answers a snoop
 one cycle after it is presented, and a run of depth N follows a hold with
