@@ -1145,7 +1145,7 @@ wrongly:
    * - an atomic picked in t on the way of a chosen read-out
      - cannot happen. A read-out way is SNOOPED, PEND with its victim due,
        or HELD with its hold done, and its chain issues nothing then.
-     - ``a_no_pick_on_rdo_way`` (rfa_cache_env_sva)
+     - ``a_no_pick_on_rdo_way`` (rfa_cache_pseudo_sva)
    * - a chain pin, snoop match or victim pick in t on the scrub way, or a
        new candidate
      - the scrub is checked again when it is taken and dropped

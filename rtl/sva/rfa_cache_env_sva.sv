@@ -16,9 +16,7 @@ module rfa_cache_env_sva #(
     input wire [       INDEX_W-1:0] scrub_pin_set_index,
     input wire [NUM_WAYS_ALL*3-1:0] state_reg,
     input wire [  NUM_WAYS_ALL-1:0] scrub_pin_reg,
-    input wire [  NUM_WAYS_ALL-1:0] way_pinned,
-    input wire                      is_valid,
-    input wire [       INDEX_W-1:0] is_index
+    input wire [  NUM_WAYS_ALL-1:0] way_pinned
 );
 
   localparam [2:0] WS_PEND = 3'd1;
@@ -38,12 +36,6 @@ module rfa_cache_env_sva #(
   a_rdo_accept_no_scrub :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       rdo_accept_valid |-> !scrub_pin_reg[rdo_accept_index]);
-
-  // The read-out was chosen a cycle before it is taken, so the pick of that cycle was not
-  // in its in-flight check. That pick can never name the read-out's way.
-  a_no_pick_on_rdo_way :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      rdo_accept_valid |-> !(is_valid && (is_index == rdo_accept_index)));
 
   a_rdo_read_snooped :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -68,7 +60,5 @@ bind rfa_top rfa_cache_env_sva u_rfa_cache_env_sva (
     .scrub_pin_set_index(u_cache.u_tags.scrub_pin_set_index),
     .state_reg          (u_cache.u_tags.state_reg),
     .scrub_pin_reg      (u_cache.u_tags.scrub_pin_reg),
-    .way_pinned         (u_cache.u_tags.way_pinned),
-    .is_valid           (u_cache.is_valid),
-    .is_index           ({u_cache.is_set, u_cache.is_way})
+    .way_pinned         (u_cache.u_tags.way_pinned)
 );

@@ -12,6 +12,9 @@ module rfa_cache_pseudo_sva #(
     input wire               co_fill_beat,
     input wire               ca_rdo_ready,
     input wire [INDEX_W-1:0] rdo_index,
+    input wire               rdo_accept_valid,
+    input wire               is_valid,
+    input wire [INDEX_W-1:0] is_index,
     input wire [        1:0] q3_kind_reg,
     input wire [INDEX_W-1:0] q3_index_reg,
     input wire [        1:0] q4_kind_reg,
@@ -49,6 +52,12 @@ module rfa_cache_pseudo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ca_fill_ready |=> !(ca_fill_ready && $stable(
       {fill_index, co_fill_beat}
   )));
+
+  // The read-out was chosen a cycle before it is taken, so the pick of that cycle was not
+  // in its in-flight check. That pick can never name the read-out's way.
+  a_no_pick_on_rdo_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdo_accept_valid |-> !(is_valid && (is_index == rdo_index)));
 
   // FILL AFTER THE VICTIM READ
   // A fill writes its way only after a read-out of that way taken earlier has read it.
@@ -96,30 +105,33 @@ module rfa_cache_pseudo_sva #(
 endmodule
 
 bind rfa_cache rfa_cache_pseudo_sva u_rfa_cache_pseudo_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ca_fill_ready  (ca_fill_ready),
-    .fill_index     (fill_index),
-    .co_fill_beat   (co_fill_beat),
-    .ca_rdo_ready   (ca_rdo_ready),
-    .rdo_index      (rdo_index),
-    .q3_kind_reg    (u_pseudo.q3_kind_reg),
-    .q3_index_reg   (u_pseudo.q3_index_reg),
-    .q4_kind_reg    (u_pseudo.q4_kind_reg),
-    .q4_index_reg   (u_pseudo.q4_index_reg),
-    .q5_kind_reg    (q5_kind),
-    .q5_index_reg   (q5_index),
-    .write_valid    (write_valid),
-    .write_index    (write_index),
-    .write_dirty    (write_dirty),
-    .write1_valid   (write1_valid),
-    .write1_index   (write1_index),
-    .fill_done_valid(fill_done_valid),
-    .fill_done_index(fill_done_index),
-    .ca_mb_alloc    (ca_mb_alloc),
-    .mb_index       ({ca_mb_set, ca_mb_way}),
-    .rdo_read_valid (rdo_read_valid),
-    .rdo_read_index (rdo_read_index),
-    .rdo_read_kind  (rdo_read_kind),
-    .ca_rdo_dirty   (ca_rdo_dirty)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ca_fill_ready   (ca_fill_ready),
+    .fill_index      (fill_index),
+    .co_fill_beat    (co_fill_beat),
+    .ca_rdo_ready    (ca_rdo_ready),
+    .rdo_index       (rdo_index),
+    .rdo_accept_valid(rdo_accept_valid),
+    .is_valid        (is_valid),
+    .is_index        ({is_set, is_way}),
+    .q3_kind_reg     (u_pseudo.q3_kind_reg),
+    .q3_index_reg    (u_pseudo.q3_index_reg),
+    .q4_kind_reg     (u_pseudo.q4_kind_reg),
+    .q4_index_reg    (u_pseudo.q4_index_reg),
+    .q5_kind_reg     (q5_kind),
+    .q5_index_reg    (q5_index),
+    .write_valid     (write_valid),
+    .write_index     (write_index),
+    .write_dirty     (write_dirty),
+    .write1_valid    (write1_valid),
+    .write1_index    (write1_index),
+    .fill_done_valid (fill_done_valid),
+    .fill_done_index (fill_done_index),
+    .ca_mb_alloc     (ca_mb_alloc),
+    .mb_index        ({ca_mb_set, ca_mb_way}),
+    .rdo_read_valid  (rdo_read_valid),
+    .rdo_read_index  (rdo_read_index),
+    .rdo_read_kind   (rdo_read_kind),
+    .ca_rdo_dirty    (ca_rdo_dirty)
 );
