@@ -889,15 +889,17 @@ tr_miss_valid     1       tracker: oldest head that needs a line, on a set with 
                           usable way or with its own REACQ way
 tr_miss_line      46
 ca_set_usable     64      cache: the set has a victim candidate (register)
-co_mb_ok          1       coh: an acknowledge in this cycle will find a miss
-                          buffer with a free writeback slot, and no writeback
-                          of the line named one cycle earlier is outstanding
-                          (register)
-ca_miss_ack       1       cache: victim picked and MB taken (comb)
-ca_miss_set       6
-ca_miss_way       2       (comb)
-ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
-                          ca_vic_line, and the new line
+tr_miss_new       1       tracker: the miss differs from the one presented in
+                          the cycle before
+co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
+                          and no writeback of the line presented in the cycle
+                          before is outstanding (register)
+ca_miss_ack       1       cache: the miss presented in the cycle before was
+                          acknowledged (register)
+ca_miss_set       6       (register)
+ca_miss_way       2       (register)
+ca_mb_alloc       1       cache to coh, equal to ca_miss_ack, with the victim:
+                          ca_vic_valid, ca_vic_line, and the new line
 ================  ======  ======================================================
 
 On ``ca_miss_ack`` the way becomes PEND with the new tag and its fill pin,
@@ -1195,12 +1197,11 @@ FADD holds the completion slot.
 Snoops and holds
 ----------------
 
-rfa_coh presents one snoop per cycle to the tag stage on ``co_snp_valid``
-and ``co_snp_line``, both from registers. The tag stage matches it in that
-cycle, applies its state change at the end of the cycle (IDLE to SNOOPED,
-CHAIN to HELD) and registers the result, ``ca_snp_kind`` (MISS, IDLE,
-CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``, which rfa_coh reads
-in the next cycle. GONE (REACQ or SNOOPED) is answered as a miss.
+rfa_coh presents a snoop to the tag stage on ``co_snp_valid`` and
+``co_snp_line`` and reads, from registers in the next cycle, ``ca_snp_kind``
+(MISS, IDLE, CHAIN, PEND, GONE), ``ca_snp_set`` and ``ca_snp_way``. The
+tag stage moves IDLE to SNOOPED and CHAIN to HELD at the end of the match
+cycle. GONE (REACQ or SNOOPED) is answered as a miss.
 
 =====  =======================================  =================================
 cycle  rfa_coh                                  rfa_cache
