@@ -56,6 +56,7 @@ module rfa_coh_wb #(
 
     // SLOT STATUS
     output wire [     NUM_MB-1:0] wb_free,
+    output reg  [     NUM_MB-1:0] wb_free_next,
     output wire [     NUM_MB-1:0] wb_sent,
     output wire [     NUM_MB-1:0] wb_filled,
     output wire [     NUM_MB-1:0] wb_dirty,
@@ -162,6 +163,16 @@ module rfa_coh_wb #(
     end
   end
 
+  // A slot taken in this cycle is busy and a slot acknowledged in this cycle free in the next.
+  always @(*) begin : p_free_next
+    integer i;
+    for (i = 0; i < NUM_SLOT; i = i + 1) begin
+      wb_free_next[i] = (free_vec[i] && !(wb_alloc && (wb_alloc_slot == i[MB_INDEX_W-1:0]))
+                      && !(wb_yield_alloc && (wb_yield_slot == i[MB_INDEX_W-1:0])))
+                      || (wb_ack && (wb_ack_slot == i[MB_INDEX_W-1:0]));
+    end
+  end
+
   assign wb_free        = free_vec;
   assign wb_sent        = sent_vec;
   assign wb_filled      = filled_vec;
@@ -172,10 +183,15 @@ module rfa_coh_wb #(
   assign snp_wb_hit     = |snp_match;
   assign snp_wb_slot    = lowest_slot(snp_match);
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SLOT*RFA_LINE_W-1:0] line_flat;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar g;
   generate
     for (g = 0; g < NUM_SLOT; g = g + 1) begin : g_set_way
       assign wb_rdo_set_way[SET_WAY_W*g+:SET_WAY_W] = {set_reg[g], way_reg[g]};
+      assign line_flat[RFA_LINE_W*g+:RFA_LINE_W]    = line_reg[g];
     end
   endgenerate
 

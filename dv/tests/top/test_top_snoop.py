@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb.defs import D
 from tb.flits import SNP
@@ -83,3 +84,47 @@ async def test_snoop_miss_answered_without_data(dut):
     for tag in range(10, 14):
         await expect_miss_answer(env, line_of(line_addr(33, tag)), KINDS[tag % 2])
     await env.finish()
+
+
+@cocotb.test()
+async def test_snoop_on_clean_line_with_one_add(dut):
+    """A snoop lands on a freshly granted clean line at every cycle around the write of
+    its one queued ADD, so the read-out follows the write by 0 to a few cycles. The add
+    must reach the home image, whatever the snoop type."""
+    env = await make_env(dut, NAME, seed=67, options=OPTIONS, home_latency=(30, 30))
+    env.add_requesters(2, timeout=4000)
+    gaps = []
+    cocotb.start_soon(watch_write_to_readout(dut, gaps))
+    for delay in range(32):
+        addr = line_addr(34 + (delay % 8), 1 + delay)
+        line = line_of(addr)
+        env.counter(addr)
+        env.requester(delay % 2).push(D.OP_ADD, D.SIZE_64, addr, delay + 1)
+        await env.run(until=lambda: line in env.home.owned, max_cycles=2000,
+                      what=f"grant of line {line:#x}")
+        await env.run(cycles=delay)
+        if not env.home.snoop(env.cycle, line, KINDS[delay % 2]):
+            raise TestFailure(f"snoop on line {line:#x} was not sent")
+        await env.run(until=lambda: not env.home.snoops, max_cycles=2000,
+                      what=f"answer to the snoop on line {line:#x}")
+    await env.finish()
+    # A read-out is chosen at the earliest in the cycle after the last write, and taken in
+    # the cycle after that.
+    if not gaps or min(gaps) > 2:
+        raise TestFailure(f"no read-out was taken right behind a write, gaps {sorted(set(gaps))}")
+
+
+async def watch_write_to_readout(dut, gaps):
+    """Cycles from the last atomic write of a way to the take of its read-out."""
+    cache = dut.u_cache
+    last_write = {}
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        if int(cache.write_valid.value):
+            last_write[int(cache.write_index.value)] = cycle
+        if int(cache.rdo_accept_valid.value):
+            index = int(cache.rdo_accept_index.value)
+            if index in last_write:
+                gaps.append(cycle - last_write.pop(index))
