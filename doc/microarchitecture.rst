@@ -361,28 +361,155 @@ report the writeback RAM address as one bit too wide.
 Request lookup (I1)
 -------------------
 
-rfa_ingress drives the lookup to rfa_tracker and rfa_cache. The tracker's CAM
-result and the cache's tag result both go to the tracker, which registers
-them into I2 with the allocation.
+rfa_ingress drives the lookup in I1 from its head register. rfa_tracker and
+rfa_cache each register what they find, and the tracker writes the entry at
+the end of I3 from those registers and the allocation.
 
-==================  ======  ==========  ===============================================
-signal              width   from, kind  meaning
-==================  ======  ==========  ===============================================
-lk_valid            1       ingress     a decoded request that needs a line (comb)
-lk_line             46      ingress     line address
-lk_alloc            1       ingress     the request is allocated in I2 (comb)
-ca_lk_hit           1       cache       a way holds the tag (comb)
-ca_lk_set           6       cache       set (comb)
-ca_lk_way           2       cache       way when hit (comb)
-ca_lk_state         3       cache       tag state of that way after same-cycle
-                                        decisions (comb)
-==================  ======  ==========  ===============================================
+==================  ======  ==================  ==========================================
+signal              width   from, kind          meaning
+==================  ======  ==================  ==========================================
+lk_valid            1       ingress, decode     a request that needs a line is in I1
+lk_line             46      ingress, decode     line address
+lk_alloc            1       ingress, register   the request in I3 is allocated (cache only)
+ca_lk_hit           1       cache, register     the lookup record of the request in I3 hits
+ca_lk_set           6       cache, register     set of the line
+ca_lk_way           2       cache, register     way when hit
+ca_lk_state         3       cache, register     tag state of that way, kept up to date
+                                                through I2
+==================  ======  ==================  ==========================================
 
-rfa_cache sets the chain pin when ``lk_valid & lk_alloc & ca_lk_hit``. The
-tracker gives the new entry its (set, way) and readiness from the lookup when
-it starts a chain: VALID makes the head ready, PEND waits for
-``ca_ev_kind == FILL_DONE``, HELD starts the entry as queued behind a hold,
-SNOOPED waits for ``LOST``, REACQ and a miss ask for a line.
+The tracker no longer takes ``lk_alloc``. It learns of an allocation from
+``al_valid`` in I3.
+
+Tracker stages
+~~~~~~~~~~~~~~
+
+We follow one request R, with R' one cycle behind it and R'' two cycles
+behind it.
+
+* I1. The line CAM compares ``lk_line`` with the line of every valid chain.
+  When the allocation of the same cycle (R'' ahead, in I3) starts a chain,
+  its line is compared too, and a match names that chain. The hit, the
+  chain and the line are registered.
+* I2. The registered result is compared with the allocation of this cycle
+  (R in I3). When R starts a chain for the same line, R' names R's chain.
+  The outcome, join or start, and the chain are registered into I3.
+* I3. With ``al_valid`` the entry is written at the end of the cycle into
+  the slot of the entry pick register, with its operands. A joining entry
+  links behind its chain's tail. A starting entry takes the slot of the
+  chain pick register and its line state from ``ca_lk_*`` and the events of
+  I3 (below). The entry can be picked for issue in the next cycle.
+
+Where the request behind finds the chain of the request ahead:
+
+==========================  ========================================
+distance from R to R'       where R' finds R's chain
+==========================  ========================================
+1 cycle                     I2 compare with the I3 allocation
+2 cycles                    I1 compare with the I3 allocation
+3 cycles or more            line CAM
+==========================  ========================================
+
+Only an allocation that starts a chain is compared. An allocation that joins
+a chain leaves it in the CAM, where the request behind finds it directly. If
+R is not allocated (``al_valid`` low in its I3), no compare matches, and R'
+starts its own chain or joins the one it found. A request that joins a chain
+never reads ``ca_lk_*``.
+
+The entry pick and chain pick registers hold the lowest free entry and the
+lowest free chain slot after the allocation, the frees and the chain end of
+the cycle. The I3 allocation takes them as they are, because an entry or
+slot taken in I3 is marked at the same edge at which the next pick is
+registered.
+
+Allocation room
+~~~~~~~~~~~~~~~
+
+The tracker registers two room flags at the end of every cycle, from the
+entries and chain slots that are free after that cycle's allocation, frees
+and chain end.
+
+================  =========  ===================================================
+signal            kind       meaning (tracker to ingress)
+================  =========  ===================================================
+tr_alloc_ok       register   at least one entry and one chain slot are free
+tr_alloc_two_ok   register   at least two entries and two chain slots are free
+================  =========  ===================================================
+
+In the next cycle rfa_ingress admits the request in I2 with
+``tr_alloc_two_ok`` when its own I3 register holds an allocation, and with
+``tr_alloc_ok`` otherwise. Frees of the cycle in which the flags are read
+are not counted, so the check can be one cycle late but is never generous.
+Two requests to one line share a chain slot, and the flags still count two.
+That costs a RETRY only while the tracker has a single chain slot left.
+
+Chain end and joining requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A chain is released on ``tr_chain_end`` when its live count is zero, no hold
+done is owed, no hold waits for a fill and no hold request matches it, as
+before. It is now also released only when no request in I1, I2 or I3 names
+it:
+
+* in I1, a lookup (``lk_valid``) that hits it in the CAM,
+* in I2, the registered result of a lookup that hit it,
+* in I3, the allocation that joins it.
+
+Admission is decided in I2, so an I1 hit keeps the chain whether the request
+is admitted or not, and a request answered RETRY can delay a release by up
+to three cycles. The chain leaves the CAM at the edge that registers its
+end, so a lookup in the next cycle starts a new chain. That lookup's record
+sees the chain end (it names the way), and its pin is set at the end of its
+I3, at least two cycles after the tag stage applied the end.
+``a_end_not_joined`` (rfa_tracker_sva) asserts that no released chain is
+named by a request in I1 to I3, and ``a_join_live_chain`` that a joining
+allocation finds its chain valid.
+
+Lookup record and events
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker reads ``ca_lk_*`` only in I3 and only for an entry that starts a
+chain. The tag stage and the tracker split the changes to the record's way
+as follows, so that none is lost or applied twice:
+
+* ``ca_lk_state`` holds every tag decision of I1 and I2 that names the way
+  (snoop match, victim pick, read-out accept, yield take) and every update
+  that the tag decisions of I2 see. An event (FILL_DONE, LOST, hold arm)
+  reaches the tracker in the first cycle in which tag decisions see its
+  change, so every change whose event came in I2 or earlier is in the
+  record.
+* A change whose event reaches the tracker in I3 may or may not be in the
+  record. The tracker applies the FILL_DONE, LOST and arm events of I3, and
+  ``co_hold_valid`` and ``co_tmo_valid`` of I3, to the starting chain by
+  (``ca_lk_set``, ``ca_lk_way``), as it does for chains in the table. Each
+  is harmless when the record already holds its change. FILL_DONE only
+  moves a chain that waits for its fill, LOST only a chain that holds its
+  line or waits for LOST, and an arm only a chain with no hold.
+* Every change from I4 on reaches the chain as an event in I4 or later,
+  when the chain is in the table and matches by (set, way).
+* The chain pin is set at the end of I3, so in I3 the tag stage counts an
+  allocating hit record as the pin of its way. A snoop match in I3 then
+  finds CHAIN, the way goes HELD, and the arm of I4 reaches the new chain,
+  which counts its budget as any chain does. A read-out of the way in I3
+  leaves it REACQ, and no victim pick or scrub start takes it.
+
+The state of a starting chain comes from the record:
+
+===============  ===========================================  ============
+``ca_lk_state``  chain line state                             own way
+===============  ===========================================  ============
+VALID            line held, the head is ready                 yes
+PEND             waits for FILL_DONE                          yes
+HELD, SNOOPED    waits for LOST, no budget (hold done)        yes
+REACQ            asks for a line                              yes
+INV or a miss    asks for a line                              no
+===============  ===========================================  ============
+
+A record whose line has a miss acknowledged while the request is in I1 to
+I3 is never read, because the line's chain is then in the CAM. It needs a
+queued head to ask for a line, and after the acknowledge it keeps its
+entries at least until the fill or a miss timeout, far longer than three
+cycles.
 
 Allocation (I2)
 ---------------
@@ -553,13 +680,15 @@ Tracker pipeline
 ~~~~~~~~~~~~~~~~
 
 The tracker must meet 2.35 ns at the slow corner with about 235 ps of setup
-margin at full size. Two paths crossed the boundary with the cache late in
-the cycle. The issue limits ran through the issue pick into a chain's queued
-count, and the miss acknowledge ran through the miss pick into the miss line
-register. We keep every age pick in one cycle and move what feeds it to
-registers, so no stage is added and every pick sees the values it saw
-before. The two cache signals that stay combinational, the miss
-acknowledge and the lookup result, meet only a few gates in the tracker.
+margin at full size. Every signal it sends to another unit leaves a tracker
+register, and every signal it receives leaves a register of its sender or a
+small decode of registers, so no decision of another unit reaches a tracker
+register in the same cycle. The request stage is described under the
+request lookup above. The two picks that once met late cache signals now
+meet registers: the issue limits (below) and the miss acknowledge (see the
+miss handshake).
+
+Inputs and the tracker logic behind them:
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +696,17 @@ acknowledge and the lookup result, meet only a few gates in the tracker.
    * - signal
      - driven from
      - tracker logic behind it
+   * - ``lk_valid``, ``lk_line``
+     - decode of the ingress head register
+     - line CAM, I1 compare with the I3 allocation, join guard of the
+       chain end, I2 registers
+   * - ``al_*``
+     - ingress I3 registers
+     - entry write, operand RAM write, I1 and I2 compares
+   * - ``ca_lk_hit``, ``ca_lk_set``, ``ca_lk_way``, ``ca_lk_state``
+     - registers of the tag stage, valid in I3
+     - state decode, compare with the events of I3, next state of a
+       starting chain
    * - ``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``
      - register of rfa_cache_issue
      - issue pick, bank claim pick
@@ -576,39 +716,50 @@ acknowledge and the lookup result, meet only a few gates in the tracker.
    * - ``ca_set_usable``
      - register of the tag stage
      - miss, wait and yield picks
-   * - ``ca_miss_ack``, ``ca_miss_way``
-     - victim pick (comb)
+   * - ``ca_miss_ack``, ``ca_miss_set``, ``ca_miss_way``
+     - registers of the tag stage, one cycle after the acknowledge
      - a 2:1 select in front of the miss registers, next state of the
-       acknowledged chain
-   * - ``ca_lk_hit``, ``ca_lk_set``, ``ca_lk_way``, ``ca_lk_state``
-     - tag lookup in I1 (comb)
-     - way state decode, compare with the FILL_DONE and LOST events, I2
-       registers
+       chain presented in the previous cycle
    * - ``ca_ev_*``, ``ca_ev_lost_yield``, ``ca_hold_*``
-     - registers
+     - registers of rfa_cache
      - chain update
+
+Outputs, all of them registers. Each takes the default share of 470 ps for
+the clock to output and the wire, so none needs its own entry in the share
+list of the synthesis constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - kind
+     - share
+   * - ``tr_alloc_ok``, ``tr_alloc_two_ok``
+     - register
+     - 470 ps
+   * - ``tr_miss_valid``, ``tr_miss_line``, ``tr_miss_new``
+     - register
+     - 470 ps
+   * - ``is_*`` (``is_bank`` is a slice of the offset register)
+     - register
+     - 470 ps
    * - ``tr_claim_*``
-     - register of the tracker
-     - (in the cache) hold count and held slots
-   * - ``is_*``, ``tr_miss_*``, ``tr_press_*``, ``tr_rdo_wait``,
-       ``tr_chain_end_*``, ``tr_hold_done_*``
-     - registers of the tracker
-     -
+     - register
+     - 470 ps
+   * - ``op_valid``, ``op_opnd``, ``op_dbe``
+     - register after the operand RAM check
+     - 470 ps
+   * - ``tr_press_*``, ``tr_rdo_wait``, ``tr_chain_end_*``,
+       ``tr_hold_done_*``, ``tr_tret_*``
+     - register
+     - 470 ps
+   * - ``tr_ce``, ``tr_ue``, ``tr_err_syndrome``, ``tr_err_row``
+     - register
+     - 470 ps
 
-The two combinational groups have a budget of 300 ps of tracker logic each,
-including the setup of the register they end in. A unit run alone gives
-each signal between units the sender's share of the period, so the limits
-and the claim take the share of a register output and ``ca_miss_ack`` keeps
-the late share of a signal that crosses the victim pick.
-
-On the cache side, the whole victim pick once lay between ``tr_miss_line``
-and ``ca_miss_ack``, about 1.4 ns in the tag stage run alone and more than
-the cache's share of that path in a unit layout of rfa_cache. The tag stage
-now registers a victim candidate for each set (see the tag-stage pipeline),
-which leaves a tag compare and a few gates on that path. The tracker side
-does not depend on how the cache produces the acknowledge, because a victim
-retry only leaves ``ca_miss_ack`` low, and the tracker then shows the
-oldest miss again.
+The tracker no longer receives the late shares of ``lk_alloc`` (1850 ps),
+``ca_lk_hit``, ``ca_lk_way``, ``ca_lk_state`` (2000 ps), ``ca_miss_ack`` and
+``ca_miss_way`` (1950 ps). Their senders give the new figures.
 
 Issue limits one cycle ahead
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -649,69 +800,154 @@ the hold with the fourth. The hold is made in the same cycle as before,
 counted from the first pick that held the head back, and
 ``a_blocked_head_issues`` keeps its bound of 15 cycles.
 
-Miss pick for both acknowledge values
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Miss handshake
+^^^^^^^^^^^^^^
 
-The miss pick must not name the chain that the cache acknowledges in the
-same cycle, and ``ca_miss_ack`` comes from the victim pick. Two age picks
-run side by side on registered requests: the oldest head that needs a line,
-and the oldest one on a chain other than the chain named by ``tr_miss_*``.
-``ca_miss_ack`` selects the second. This is the pick the tracker made
-before, cycle for cycle, with one more age pick over 64 entries.
+The tracker presents a miss from registers and keeps the one it presented
+in the previous cycle, so that it knows which chain a late acknowledge
+names.
+
+==================  ============================================================
+register            contents
+==================  ============================================================
+miss valid, line    the presented miss (``tr_miss_valid``, ``tr_miss_line``)
+miss chain          its chain
+miss new            ``tr_miss_new``, the chain differs from the one presented
+                    in the previous cycle, or none was presented then
+last valid, chain   the miss presented in the previous cycle
+==================  ============================================================
+
+In every cycle the tracker picks the oldest head that needs a line, on a set
+with a usable way or with its own REACQ way (MC11), from registered chain
+state and ``ca_set_usable``. Two age picks run side by side, the oldest of
+all and the oldest other than the last chain. ``ca_miss_ack`` is the cache's
+acknowledge of the miss presented in the previous cycle. It selects the
+second pick and applies the acknowledge to the last chain, which then waits
+for its fill on (``ca_miss_set``, ``ca_miss_way``). That chain is never
+presented again from the next cycle on. Its presentation in the cycle of the
+acknowledge is ignored by the cache, which never acknowledges two cycles in
+a row.
+
+A miss presented with ``tr_miss_new`` is presented again in the next cycle
+while its chain still needs a line, even when an older head has become
+eligible. The cache acknowledges only a miss that is not new. Without this
+rule two heads whose sets are usable in alternate cycles could swap places
+in every cycle and never be acknowledged.
+
+Two misses A and B waiting together run as follows:
+
+=====  ===============  ===================================================
+cycle  presented        event
+=====  ===============  ===================================================
+t0     A, new
+t1     A                the cache acknowledges A and registers it
+t2     A                the tracker sees the acknowledge, A waits for its
+                        fill, the pick leaves A out
+t3     B, new
+t4     B                the cache acknowledges B
+=====  ===============  ===================================================
+
+That is one acknowledge every three cycles while misses wait, against 0.12
+per cycle needed. A miss that finds a free miss buffer is acknowledged at
+the earliest in the second cycle it is presented, one cycle later than
+before.
+
+The acknowledged chain cannot change between its presentation and the
+acknowledge. A chain that needs a line has a queued head and live entries,
+so it is neither released nor reused. A timeout names a way with a fill
+pending, a LOST event changes only a chain that holds its line or waits for
+LOST, and an arm only a chain on a way that a snoop or yield can take, none
+of which is a chain that asks for a line. An allocation in I3 can link an
+entry into it in the same cycle, which adds to its queue and leaves its line
+state alone.
 
 Stale-cycle hazards
 ^^^^^^^^^^^^^^^^^^^
 
-Each split leaves a cycle in which one side acts on older information. We
-handle and assert them as follows:
+Each register on the boundary leaves a cycle in which one side acts on older
+information. We handle and assert them as follows (checks in rfa_tracker_sva
+unless another checker is named):
 
-- The registered bank and completion limits miss the pick of the cycle in
-  which they are computed. That pick never takes a slot the next pick
-  reads, as shown above. ``a_limits_exact`` (rfa_cache_sva) compares every
-  registered limit with the limit computed from the reservation state of
-  its own cycle, and the existing slot checks stay in place.
-- The room flags miss a completion-queue entry freed in the cycle they are
-  registered. The check is then one entry short, never one too generous.
-  ``a_cq_room`` (rfa_cache_sva) asserts that the atomics in flight never
-  exceed ``rs_cq_free``.
-- The cache makes a bank hold from a claim one cycle old. If the head
-  issues in the hold cycle, or an older head becomes ready, the hold opens
-  for whichever head is eligible eight cycles later, at the usual cost of
-  one write slot and one pick of a stream on the held bank, and
-  ``a_blocked_head_issues`` bounds the wait.
-- The miss pick has no stale cycle, because both outcomes are computed.
-  ``a_miss_not_repeated`` (rfa_tracker_sva) asserts that a miss
-  acknowledged in one cycle is not presented again in the next.
+.. list-table::
+   :header-rows: 1
 
-Same-cycle cases
-^^^^^^^^^^^^^^^^
+   * - hazard
+     - handling
+     - check
+   * - two requests to one line in consecutive cycles, or two cycles apart
+     - I2 compare and I1 compare with the I3 allocation
+     - ``a_one_chain_per_line``, ``a_line_order``
+   * - a chain end while a request to its line is in I1, I2 or I3
+     - the join guard of the chain end
+     - ``a_end_not_joined``, ``a_join_live_chain``
+   * - the lookup record one cycle older than the entry write
+     - I3 events applied to the starting chain, allocating record counted as
+       a pin in I3 by the tag stage
+     - ``a_ready_chain_owns_way`` (rfa_way_wait_sva, bound to ``rfa_top``)
+   * - room flags registered a cycle before the admission
+     - two flags, the second for an allocation ahead in I3
+     - ``a_alloc_free_entry``, ``a_room_flags``
+   * - the acknowledge seen one cycle after the presentation
+     - the last chain register, two picks selected by the acknowledge
+     - ``a_miss_ack_needs_line``, ``a_miss_not_repeated``
+   * - a new miss replaced before it could be acknowledged
+     - a new miss is kept for one more cycle
+     - ``a_miss_new_exact``, ``a_new_miss_kept``
+   * - a yield and a new miss on one way
+     - LOST reaches the old chain a cycle before the acknowledge reaches the
+       new one
+     - ``a_chain_way_unique``
+   * - issue limits and the bank claim, as before
+     - registered limits, claim one cycle late
+     - ``a_limits_exact``, ``a_cq_room`` (rfa_cache_sva),
+       ``a_blocked_head_issues``
+
+Worked cases in the tracker
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 We worked the following cases through the new pipeline:
 
-- DR2, a request that hits a way while a snoop or a victim pick takes it.
-  Every tag decision stays in the one tag stage, and the lookup result still
-  reaches I2 in the same cycle, so the new entry's readiness is unchanged.
-- RT7, a chain end picked in the cycle of a yield read-out. The chain end
-  is registered as before and the tag stage still drops a chain end that
-  names the way of the previous cycle's yield read-out. The tag stage now
-  holds a freed way back for one cycle, so a new miss can take it at the
-  earliest in the cycle in which LOST reaches the tracker. The old chain
-  drops the way at the end of that cycle and the new chain takes it at the
-  same edge, so no cycle has two chains on the way.
-- A snoop between the read and the write of an atomic. The hold is armed
-  and counted as before, and the read-out waits for the atomic in flight.
-  The read-out's bank slots enter the registered limits through the
-  pseudo-operation chosen in the cycle before, as they entered the
-  combinational limits.
-- A request that joins a chain while the chain ends. A chain end is picked
-  only when no request joins the chain in I1 or I2, and the chain leaves the
-  line CAM at the edge that registers the end. A request in the next cycle
-  starts a new chain from the lookup, which pins the way in the cycle the
-  end clears it, and a pin and a clear in one cycle leave the pin set.
-- A yield and a new miss on one way. The read-out in cycle R frees the way,
-  the tag stage offers it to a victim pick from R+1, and LOST with
-  ``ca_ev_lost_yield`` reaches the tracker in R+1. An acknowledge in R+1
-  gives the new chain the way at the edge that takes it from the old one.
+- DR1, two requests for one line. One cycle apart, R' in I2 compares its
+  registered CAM result with R in I3 and names R's new chain. Two cycles
+  apart, R'' in I1 compares with R in I3. From three cycles on R's chain is
+  in the CAM. If R joined an old chain, the CAM finds that chain for both.
+  If R is answered RETRY, R' starts its own chain. A copy of one sequence
+  is classified by rfa_dedupe and rfa_ingress and takes no entry when it is
+  a MERGE.
+- DR2, a request that hits an idle line while a snoop or victim pick takes
+  the way. A snoop in I1 or I2 is in the record, which then reads SNOOPED,
+  and the new chain waits for LOST. A snoop in I3 finds CHAIN through the
+  allocating record and the way goes HELD, so the new chain counts a budget
+  from the arm of I4 and the read-out waits for its atomics. A victim pick
+  in I1 that takes the way turns the record into a miss, and the chain asks
+  for the line again. A victim pick in I2 or I3 never takes a way named by
+  a hitting record.
+- A chain end and a request to its line. The end is not picked while a
+  request in I1 to I3 names the chain. A lookup after the end starts a new
+  chain, and its pin is set after the tag stage has applied the end.
+- A chain end and a victim pick on one way. The tracker sends an end only
+  for a chain with no live entry and no joining request, and the pin clear
+  reaches the tag stage one cycle later as an update record (see the
+  tag-stage pipeline for the pick).
+- RT7, a chain end picked in the cycle C of a yield read-out. The end
+  arrives at the tag stage in C+1, which drops it. In C+1 the tracker
+  applies the LOST event to the end it picks, so it sends none for the way.
+  The freed way is offered to the victim pick from C+1, and an acknowledge
+  made then reaches the tracker in C+2, a cycle after the old chain dropped
+  the way.
+- A yield and a new miss on one way. As in RT7, the old chain drops the way
+  at the end of C+1 and the new chain takes it at the end of C+2 at the
+  earliest, so no cycle has two chains on the way.
+- TR1, a chain that ends while its way is HELD. A HELD way is no victim
+  candidate. A request that starts a new chain on the line reads HELD in
+  its record and waits for LOST with no budget.
+- TR2, the miss path. ``tr_miss_line`` and ``tr_miss_new`` leave tracker
+  registers, the cache decides against its registered candidate and
+  registers the acknowledge, and in the tracker ``ca_miss_ack`` only
+  selects between two picks.
+- A snoop between the read and the write of an atomic. The atomic's chain
+  pins the way, the snoop finds CHAIN, and the hold is armed and counted
+  one cycle after the match as before.
 
 Messages after a yield read-out
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -752,36 +988,32 @@ that cycle. The checks named below are bound to ``rfa_top``.
 Cycle targets
 ^^^^^^^^^^^^^
 
-No pick moves to another stage. We ran the bench ``top_targets``, which
-holds the tests of ``make perf-hit-latency``, ``make perf-contended-add``
-and ``make perf-distinct-miss``, on the new RTL merged with the new tag
-stage.
+The request stage adds one cycle, I3, and the pick and everything after it
+are unchanged. These are the expected figures. They have not been measured
+on this pipeline yet.
 
 .. list-table::
    :header-rows: 1
 
    * - target
      - before
-     - after
+     - expected
      - why
    * - hit latency, at most 14 cycles
      - 12 cycles
-     - 12 cycles
-     - the pick stays in S3
+     - 13 cycles
+     - the entry is written at the end of I3 and picked in the next cycle
    * - contended 64-bit ADD, at least 0.9 per cycle
      - 1.000
      - 1.000
-     - the limits are exact and the successor is eligible in the next cycle
+     - each request links behind the one ahead through the I2 compare, and a
+       successor is eligible in the cycle after its head
    * - distinct-line misses, at least 0.12 per cycle
      - 0.126
-     - 0.126
-     - the miss pick is cycle for cycle the same, and miss-buffer occupancy
-       does not change
-   * - fault seeds, no lost or duplicated update
-     - all pass
-     - not run
-     - no change is expected, the benches ``top_faults_seed1`` to
-       ``top_faults_seed8`` were not run for this change
+     - to be measured
+     - one acknowledge every three cycles is far above the rate, but the
+       acquire leaves one or two cycles later than before and miss-buffer
+       occupancy sets the rate with about 2% margin
 
 The completion-queue room can be one entry short for a cycle. The queue
 holds 64 completions and at most nine atomics are in flight, so the
@@ -860,14 +1092,18 @@ Misses
 signal            width   meaning
 ================  ======  ======================================================
 tr_miss_valid     1       tracker: oldest head that needs a line, on a set with a
-                          usable way or with its own REACQ way
-tr_miss_line      46
+                          usable way or with its own REACQ way (register)
+tr_miss_line      46      (register)
+tr_miss_new       1       tracker: the presented miss differs from the one of the
+                          previous cycle (register)
 ca_set_usable     64      cache: the set has a victim candidate (register)
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
-                          and no writeback of tr_miss_line is outstanding (comb)
-ca_miss_ack       1       cache: victim picked and MB taken (comb)
-ca_miss_set       6
-ca_miss_way       2       (comb)
+                          and no writeback of the line presented in the previous
+                          cycle is outstanding (register)
+ca_miss_ack       1       cache: victim picked and MB taken (register, one cycle
+                          after the acknowledge)
+ca_miss_set       6       (register)
+ca_miss_way       2       (register)
 ca_mb_alloc       1       cache to coh, with the victim: ca_vic_valid,
                           ca_vic_line, and the new line
 ================  ======  ======================================================
@@ -878,10 +1114,12 @@ valid victim, asks for the victim's read-out into that buffer's writeback
 slot. The fill of a way waits until the read-out of its victim has read
 every bank (second review, SR2).
 
-The tracker presents a miss from its registers every cycle in which a head
-needs a line, and it never presents the chain the cache acknowledges in the
-same cycle. It picks the next miss for both values of ``ca_miss_ack`` and
-lets the acknowledge select, as given under the tracker pipeline above.
+The tracker presents a miss from its registers in every cycle in which a
+head needs a line. It applies ``ca_miss_ack`` to the miss it presented in
+the previous cycle and never presents that miss again from the cycle after
+the acknowledge. A new miss is kept for one more cycle, so that the cache
+has a cycle in which it may acknowledge it. The tracker pipeline gives the
+registers and an example.
 
 Fills and read-outs
 -------------------
