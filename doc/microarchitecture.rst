@@ -485,6 +485,10 @@ as follows, so that none is lost or applied twice:
   is harmless when the record already holds its change. FILL_DONE only
   moves a chain that waits for its fill, LOST only a chain that holds its
   line or waits for LOST, and an arm only a chain with no hold.
+* A LOST event of I3 takes the way from the starting chain, whether or not
+  it was a yield. Its read-out came before the end of I3, when no chain pin
+  was set on the way (the line had no chain, and the pin of a chain that
+  ended is cleared before the lookup's I2), so it left the way INV.
 * Every change from I4 on reaches the chain as an event in I4 or later,
   when the chain is in the table and matches by (set, way).
 * The chain pin is set at the end of I3, so in I3 the tag stage counts an
