@@ -369,13 +369,15 @@ the end of I3 from those registers and the allocation.
 signal              width   from, kind          meaning
 ==================  ======  ==================  ==========================================
 lk_valid            1       ingress, decode     a request that needs a line is in I1
-lk_line             46      ingress, decode     line address
+lk_line             46      ingress, register   line address
 lk_alloc            1       ingress, register   the request in I3 is allocated (cache only)
 ca_lk_hit           1       cache, register     the lookup record of the request in I3 hits
 ca_lk_set           6       cache, register     set of the line
 ca_lk_way           2       cache, register     way when hit
 ca_lk_state         3       cache, register     tag state of that way, kept up to date
                                                 through I2
+ca_lk_snoop_wait    1       cache, register     the way is PEND and a snoop waits for
+                                                its fill
 ==================  ======  ==================  ==========================================
 
 The tracker no longer takes ``lk_alloc``. It learns of an allocation from
@@ -433,11 +435,11 @@ and chain end.
 signal            kind       meaning (tracker to ingress)
 ================  =========  ===================================================
 tr_alloc_ok       register   at least one entry and one chain slot are free
-tr_alloc_two_ok   register   at least two entries and two chain slots are free
+tr_alloc_ok2      register   at least two entries and two chain slots are free
 ================  =========  ===================================================
 
 In the next cycle rfa_ingress admits the request in I2 with
-``tr_alloc_two_ok`` when its own I3 register holds an allocation, and with
+``tr_alloc_ok2`` when its own I3 register holds an allocation, and with
 ``tr_alloc_ok`` otherwise. Frees of the cycle in which the flags are read
 are not counted, so the check can be one cycle late but is never generous.
 Two requests to one line share a chain slot, and the flags still count two.
@@ -448,66 +450,115 @@ Chain end and joining requests
 
 A chain is released on ``tr_chain_end`` when its live count is zero, no hold
 done is owed, no hold waits for a fill and no hold request matches it, as
-before. It is now also released only when no request in I1, I2 or I3 names
-it:
+before. It is now also released only when no request in I1, I2 or I3 that
+can still be allocated names it:
 
-* in I1, a lookup (``lk_valid``) that hits it in the CAM,
-* in I2, the registered result of a lookup that hit it,
+* in I1, a lookup (``lk_valid``) that hits it in the CAM, while an entry is
+  free after the cycle,
+* in I2, the registered result of a lookup that hit it, while the room flag
+  that rfa_ingress selects in this cycle is high (``tr_alloc_ok2`` when
+  ``al_valid``, else ``tr_alloc_ok``),
 * in I3, the allocation that joins it.
 
-Admission is decided in I2, so an I1 hit keeps the chain whether the request
-is admitted or not, and a request answered RETRY can delay a release by up
-to three cycles. The chain leaves the CAM at the edge that registers its
-end, so a lookup in the next cycle starts a new chain. That lookup's record
-sees the chain end (it names the way), and its pin is set at the end of its
-I3, at least two cycles after the tag stage applied the end.
-``a_end_not_joined`` (rfa_tracker_sva) asserts that no released chain is
-named by a request in I1 to I3, and ``a_join_live_chain`` that a joining
-allocation finds its chain valid.
+The I2 condition is exactly the tracker's part of the admission, so a
+request that the room flags refuse never holds a chain. The I1 condition is
+looser and only delays a release. When the tracker is full, no lookup holds
+a chain, so a stream of requests answered RETRY for a full tracker cannot
+keep an empty chain and the pin of its way (design review TP2). A request
+refused for another reason (pool room, a copy of a sequence) still delays a
+release by up to three cycles, and a stream of them delays it for as long as
+it lasts. An empty chain has no head and is never named by the set-pressure
+yield.
+
+The chain leaves the CAM at the edge that registers its end. A lookup in the
+next cycle starts a new chain, and its pin is set at the end of its I3, after
+the tag stage has applied the end. A request in I2 whose chain ended is
+never admitted, because its room flag was low when the end was picked.
+``a_lookup_chain_live`` (rfa_tracker_sva) asserts that a request in I2 that
+the room flags admit still names a valid chain of its line, and
+``a_join_live_chain`` that a joining allocation finds its chain valid.
 
 Lookup record and events
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tracker reads ``ca_lk_*`` only in I3 and only for an entry that starts a
-chain. The tag stage and the tracker split the changes to the record's way
-as follows, so that none is lost or applied twice:
+chain. An update produced in cycle t is applied to the way in t+1, and its
+event (FILL_DONE, LOST) reaches the tracker in t+1. A snoop match or yield
+take of t is armed on ``ca_hold_valid`` in t+1. The record and the events of
+I3 split every change to the record's way as follows, and this table is the
+same in the tag-stage pipeline:
 
-* ``ca_lk_state`` holds every tag decision of I1 and I2 that names the way
-  (snoop match, victim pick, read-out accept, yield take) and every update
-  that the tag decisions of I2 see. An event (FILL_DONE, LOST, hold arm)
-  reaches the tracker in the first cycle in which tag decisions see its
-  change, so every change whose event came in I2 or earlier is in the
-  record.
-* A change whose event reaches the tracker in I3 may or may not be in the
-  record. The tracker applies the FILL_DONE, LOST and arm events of I3, and
-  ``co_hold_valid`` and ``co_tmo_valid`` of I3, to the starting chain by
-  (``ca_lk_set``, ``ca_lk_way``), as it does for chains in the table. Each
-  is harmless when the record already holds its change. FILL_DONE only
-  moves a chain that waits for its fill, LOST only a chain that holds its
-  line or waits for LOST, and an arm only a chain with no hold.
-* A LOST event of I3 takes the way from the starting chain, whether or not
-  it was a yield. Its read-out came before the end of I3, when no chain pin
-  was set on the way (the line had no chain, and the pin of a chain that
-  ended is cleared before the lookup's I2), so it left the way INV.
-* Every change from I4 on reaches the chain as an event in I4 or later,
-  when the chain is in the table and matches by (set, way).
-* The chain pin is set at the end of I3, so in I3 the tag stage counts an
-  allocating hit record as the pin of its way. A snoop match in I3 then
-  finds CHAIN, the way goes HELD, and the arm of I4 reaches the new chain,
-  which counts its budget as any chain does. A read-out of the way in I3
-  leaves it REACQ, and no victim pick or scrub start takes it.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - change to the way
+     - reaches the tracker
+     - tracker in I3
+   * - update produced in I1 or earlier, decision of I2 or earlier
+     - in ``ca_lk_state``
+     - state decode below
+   * - fill done produced in I2
+     - FILL_DONE in I3, not in the record (PEND)
+     - applied to the starting chain
+   * - read-out read produced in I2
+     - LOST in I3, not in the record (SNOOPED), and the lookup pin of I3 is
+       not set
+     - takes the way from the starting chain, yield or not
+   * - read-out accept produced in I2
+     - not in the record (HELD), no event
+     - none, HELD and SNOOPED decode alike
+   * - yield take produced in I2
+     - arm on ``ca_hold_valid[1]`` in I3, not in the record (VALID)
+     - applied, the budget is counted with no entry queued
+   * - snoop match of I2
+     - in the record (HELD, SNOOPED, or PEND with ``ca_lk_snoop_wait``),
+       and its arm in I3
+     - the arm finds a hold already set and changes nothing
+   * - snoop match of I3
+     - arm in I4 as CHAIN, because the tag stage counts the allocating
+       record as a pin in I3
+     - none, the chain takes the arm in I4
+   * - update produced in I3 or later
+     - events and arms from I4 on
+     - none, the chain is in the table then
+
+The tracker applies the FILL_DONE, LOST and arm events of I3, and
+``co_hold_valid`` and ``co_tmo_valid`` of I3, to the starting chain by
+(``ca_lk_set``, ``ca_lk_way``), as it does for chains in the table. FILL_DONE
+only moves a chain that waits for its fill, LOST only a chain that holds its
+line or waits for LOST, and an arm only a chain with no hold.
+
+A LOST event of I3 takes the way from a starting chain whether or not it was
+a yield. Its read-out came before the end of I3, when no chain pin was set
+on the way (the line had no chain, and the pin of a chain that ended is
+cleared before the lookup's I2), so it left the way INV. The tag stage must
+then not set the lookup pin of I3 on that way, or the way would stay INV and
+pinned with no chain naming it (design review TP1). A yield LOST of I3 takes
+the way from a joined chain as from any chain, and the same rule keeps the
+pin off.
 
 The state of a starting chain comes from the record:
 
-===============  ===========================================  ============
-``ca_lk_state``  chain line state                             own way
-===============  ===========================================  ============
-VALID            line held, the head is ready                 yes
-PEND             waits for FILL_DONE                          yes
-HELD, SNOOPED    waits for LOST, no budget (hold done)        yes
-REACQ            asks for a line                              yes
-INV or a miss    asks for a line                              no
-===============  ===========================================  ============
+=====================  =============================================  =======
+``ca_lk_state``        chain line state and hold                      own way
+=====================  =============================================  =======
+VALID                  line held, the head is ready                   yes
+PEND                   waits for FILL_DONE                            yes
+PEND with snoop wait   waits for FILL_DONE, hold counted at the fill  yes
+HELD, SNOOPED          waits for LOST, no budget (hold done)          yes
+REACQ                  asks for a line                                yes
+INV or a miss          asks for a line                                no
+=====================  =============================================  =======
+
+``ca_lk_snoop_wait`` carries a snoop that matched the PEND way before the
+chain existed, for example after a miss timeout emptied the line's last
+chain (design review TP6). Its arm and hold request found no chain, so the
+new chain starts with its hold waiting for the fill, and FILL_DONE counts a
+budget of at most four from the entries queued then. A hold request that
+rfa_coh sends after the chain starts is matched as usual. One that came
+earlier was answered as for an empty chain, and the chain then sends no done
+of its own but still stops issuing when its budget is spent.
 
 A record whose line has a miss acknowledged while the request is in I1 to
 I3 is never read, because the line's chain is then in the CAM. It needs a
@@ -738,7 +789,7 @@ list of the synthesis constraints.
    * - signal
      - kind
      - share
-   * - ``tr_alloc_ok``, ``tr_alloc_two_ok``
+   * - ``tr_alloc_ok``, ``tr_alloc_ok2``
      - register
      - 470 ps
    * - ``tr_miss_valid``, ``tr_miss_line``, ``tr_miss_new``
@@ -882,8 +933,8 @@ unless another checker is named):
      - I2 compare and I1 compare with the I3 allocation
      - ``a_one_chain_per_line``, ``a_line_order``
    * - a chain end while a request to its line is in I1, I2 or I3
-     - the join guard of the chain end
-     - ``a_end_not_joined``, ``a_join_live_chain``
+     - the join guard of the chain end, for requests the room flags admit
+     - ``a_end_not_joined``, ``a_lookup_chain_live``, ``a_join_live_chain``
    * - the lookup record one cycle older than the entry write
      - I3 events applied to the starting chain, allocating record counted as
        a pin in I3 by the tag stage
@@ -898,9 +949,15 @@ unless another checker is named):
      - a new miss is kept for one more cycle
      - ``a_miss_new_exact``, ``a_new_miss_kept``
    * - a yield and a new miss on one way
-     - LOST reaches the old chain a cycle before the acknowledge reaches the
-       new one
-     - ``a_chain_way_unique``
+     - LOST reaches the old chain two cycles before the acknowledge reaches
+       the new one
+     - ``a_chain_way_unique``, ``a_yield_way_dropped``
+   * - a read-out read of I2 against the lookup pin of I3
+     - LOST of I3 takes the way from the new chain, the tag stage sets no pin
+     - ``a_yield_way_dropped``, ``a_ready_chain_owns_way``
+   * - a snoop on a PEND way before its chain starts
+     - ``ca_lk_snoop_wait`` starts the chain with its hold counted at the fill
+     - ``a_ready_chain_owns_way``
    * - issue limits and the bank claim, as before
      - registered limits, claim one cycle late
      - ``a_limits_exact``, ``a_cq_room`` (rfa_cache_sva),
@@ -927,21 +984,29 @@ We worked the following cases through the new pipeline:
   for the line again. A victim pick in I2 or I3 never takes a way named by
   a hitting record.
 - A chain end and a request to its line. The end is not picked while a
-  request in I1 to I3 names the chain. A lookup after the end starts a new
-  chain, and its pin is set after the tag stage has applied the end.
+  request in I1 to I3 that the room flags still admit names the chain. A
+  lookup after the end starts a new chain, and its pin is set after the tag
+  stage has applied the end.
 - A chain end and a victim pick on one way. The tracker sends an end only
-  for a chain with no live entry and no joining request, and the pin clear
-  reaches the tag stage one cycle later as an update record (see the
-  tag-stage pipeline for the pick).
-- RT7, a chain end picked in the cycle C of a yield read-out. The end
-  arrives at the tag stage in C+1, which drops it. In C+1 the tracker
-  applies the LOST event to the end it picks, so it sends none for the way.
-  The freed way is offered to the victim pick from C+1, and an acknowledge
-  made then reaches the tracker in C+2, a cycle after the old chain dropped
-  the way.
+  for a chain with no live entry and no joining request, and the tag stage
+  applies the pin clear one cycle after it arrives, as an update record
+  (see the tag-stage pipeline for the pick).
+- RT7, a chain end picked in the cycle C in which a yield read-out reads
+  its banks. The read-out record is applied in C+1, where LOST reaches the
+  tracker and the chain end arrives at the tag stage, which drops it. In
+  C+1 the tracker applies the LOST event to the end it picks, so it sends
+  none for the way. The freed way is offered to the victim pick from C+2,
+  and an acknowledge made then reaches the tracker in C+3, two cycles after
+  the old chain dropped the way.
 - A yield and a new miss on one way. As in RT7, the old chain drops the way
-  at the end of C+1 and the new chain takes it at the end of C+2 at the
+  at the end of C+1 and the new chain takes it at the end of C+3 at the
   earliest, so no cycle has two chains on the way.
+- A read-out read in the I2 of a request for the line (design review TP1).
+  LOST of I3 takes the way from the starting or joined chain, and the tag
+  stage sets no lookup pin on the emptied way.
+- A snoop that waits on a PEND way before the line's chain starts (design
+  review TP6). The record carries the snoop wait, and the chain counts its
+  budget at FILL_DONE.
 - TR1, a chain that ends while its way is HELD. A HELD way is no victim
   candidate. A request that starts a new chain on the line reads HELD in
   its record and waits for LOST with no budget.
