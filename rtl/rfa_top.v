@@ -108,9 +108,13 @@ module rfa_top #(
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
   wire [            WAY_STATE_W-1:0] ca_lk_state;
+  wire                               ca_lk_snoop_wait;
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               tr_alloc_ok2;  // for the I2 admission of rfa_ingress
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               al_valid;
   wire [              RFA_RID_W-1:0] al_rid;
   wire [              RFA_SEQ_W-1:0] al_seq;
@@ -247,6 +251,9 @@ module rfa_top #(
   // MISSES
   wire                               tr_miss_valid;
   wire [             RFA_LINE_W-1:0] tr_miss_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               tr_miss_new;  // for the miss acknowledge of rfa_cache
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [            RFA_NUM_SET-1:0] ca_set_usable;
   wire                               co_mb_ok;
   wire                               ca_miss_ack;
@@ -497,12 +504,13 @@ module rfa_top #(
       .rst_n(rst_n),
       .lk_valid(lk_valid),
       .lk_line(lk_line),
-      .lk_alloc(lk_alloc),
       .ca_lk_hit(ca_lk_hit),
       .ca_lk_set(ca_lk_set),
       .ca_lk_way(ca_lk_way),
       .ca_lk_state(ca_lk_state),
+      .ca_lk_snoop_wait(ca_lk_snoop_wait),
       .tr_alloc_ok(tr_alloc_ok),
+      .tr_alloc_ok2(tr_alloc_ok2),
       .al_valid(al_valid),
       .al_rid(al_rid),
       .al_seq(al_seq),
@@ -539,6 +547,7 @@ module rfa_top #(
       .rs_free_entry(rs_free_entry),
       .tr_miss_valid(tr_miss_valid),
       .tr_miss_line(tr_miss_line),
+      .tr_miss_new(tr_miss_new),
       .ca_set_usable(ca_set_usable),
       .ca_miss_ack(ca_miss_ack),
       .ca_miss_set(ca_miss_set),
@@ -578,6 +587,9 @@ module rfa_top #(
       .tr_err_syndrome(tr_err_syndrome),
       .tr_err_row(tr_err_row)
   );
+
+  // The tag stage of this revision reports no snoop wait with its lookup.
+  assign ca_lk_snoop_wait = 1'b0;
 
   // CACHE
   rfa_cache u_cache (

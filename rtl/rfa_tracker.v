@@ -16,21 +16,24 @@ module rfa_tracker #(
     // LINE LOOKUP (I1)
     input wire                   lk_valid,
     input wire [`RFA_LINE_W-1:0] lk_line,
-    input wire                   lk_alloc,
+
+    // LOOKUP RECORD OF THE CACHE (I3)
     input wire                   ca_lk_hit,
     input wire [ `RFA_SET_W-1:0] ca_lk_set,
     input wire [ `RFA_WAY_W-1:0] ca_lk_way,
     input wire [WAY_STATE_W-1:0] ca_lk_state,
+    input wire                   ca_lk_snoop_wait, // PEND with a snoop waiting for the fill
 
-    // ALLOCATION (I2)
-    output wire                   tr_alloc_ok,
+    // ALLOCATION (I3)
+    output wire                   tr_alloc_ok,   // one entry and chain slot free
+    output wire                   tr_alloc_ok2,  // two of each
     input  wire                   al_valid,
     input  wire [ `RFA_RID_W-1:0] al_rid,
     input  wire [ `RFA_SEQ_W-1:0] al_seq,
     input  wire [ `RFA_OPC_W-1:0] al_opc,
     input  wire [`RFA_SIZE_W-1:0] al_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`RFA_ADDR_W-1:0] al_addr,      // offset kept, line from the lookup
+    input  wire [`RFA_ADDR_W-1:0] al_addr,       // offset kept, line from the lookup
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`RFA_OPND_W-1:0] al_opnd,
     input  wire [`RFA_POOL_W-1:0] al_pool,
@@ -74,6 +77,7 @@ module rfa_tracker #(
     // MISS REQUEST
     output wire                    tr_miss_valid,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
+    output wire                    tr_miss_new,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
     input  wire                    ca_miss_ack,
     input  wire [  `RFA_SET_W-1:0] ca_miss_set,
@@ -155,13 +159,6 @@ module rfa_tracker #(
     end
   endfunction
 
-  function [IW-1:0] lowest;
-    input [N-1:0] vector;
-    begin
-      lowest = encode(vector & (~vector + {{(N - 1) {1'b0}}, 1'b1}));
-    end
-  endfunction
-
   // ENTRY STATE
   reg  [           N-1:0] en_valid_reg;
   reg  [           N-1:0] en_head_reg;
@@ -185,10 +182,10 @@ module rfa_tracker #(
   reg  [        N*IW-1:0] en_chain_next;
   reg  [        N*IW-1:0] en_next_next;
 
-  // I2 STAGE
-  reg  [          IW-1:0] i2_entry_reg;
-  reg  [          IW-1:0] entry_pick_reg;  // entry for the next I1 request
+  // ALLOCATION ROOM
+  reg  [          IW-1:0] entry_pick_reg;  // entry of the next I3 allocation
   reg                     alloc_ok_reg;
+  reg                     alloc_ok2_reg;
 
   // ISSUE REGISTER
   reg                     is_valid_reg;
@@ -211,10 +208,11 @@ module rfa_tracker #(
   reg  [  RFA_POOL_W-1:0] tret_pool_reg;
 
   wire                    alloc = al_valid;
-  wire                    i1_take = lk_valid && lk_alloc;
 
   // CHAIN TABLE
-  wire                    chain_avail_any;
+  wire                    entry_room_next;
+  wire                    chain_avail_one;
+  wire                    chain_avail_two;
   wire [          IW-1:0] alloc_chain;
   wire                    alloc_is_head;
   wire [          IW-1:0] link_tail;
@@ -232,7 +230,8 @@ module rfa_tracker #(
   wire [          IW-1:0] miss_pick_chain;
   wire                    miss_other_valid;
   wire [          IW-1:0] miss_other_chain;
-  wire [          IW-1:0] miss_shown_chain;
+  wire                    miss_last_valid;
+  wire [          IW-1:0] miss_last_chain;
   wire                    wait_pick_valid;
   wire [          IW-1:0] wait_pick_chain;
   wire                    yield_pick_any;
@@ -255,14 +254,18 @@ module rfa_tracker #(
       .rst_n             (rst_n),
       .lk_valid          (lk_valid),
       .lk_line           (lk_line),
-      .lk_alloc          (lk_alloc),
       .ca_lk_hit         (ca_lk_hit),
       .ca_lk_set         (ca_lk_set),
       .ca_lk_way         (ca_lk_way),
       .ca_lk_state       (ca_lk_state),
-      .chain_avail_any   (chain_avail_any),
+      .ca_lk_snoop_wait  (ca_lk_snoop_wait),
+      .alloc_ok_reg      (alloc_ok_reg),
+      .alloc_ok2_reg     (alloc_ok2_reg),
+      .entry_room_next   (entry_room_next),
+      .chain_avail_one   (chain_avail_one),
+      .chain_avail_two   (chain_avail_two),
       .alloc_valid       (alloc),
-      .alloc_entry       (i2_entry_reg),
+      .alloc_entry       (entry_pick_reg),
       .alloc_chain       (alloc_chain),
       .alloc_is_head     (alloc_is_head),
       .link_tail         (link_tail),
@@ -278,9 +281,11 @@ module rfa_tracker #(
       .miss_pick_chain   (miss_pick_chain),
       .miss_other_valid  (miss_other_valid),
       .miss_other_chain  (miss_other_chain),
-      .miss_shown_chain  (miss_shown_chain),
+      .miss_last_valid   (miss_last_valid),
+      .miss_last_chain   (miss_last_chain),
       .tr_miss_valid     (tr_miss_valid),
       .tr_miss_line      (tr_miss_line),
+      .tr_miss_new       (tr_miss_new),
       .ca_set_usable     (ca_set_usable),
       .ca_miss_ack       (ca_miss_ack),
       .ca_miss_set       (ca_miss_set),
@@ -341,7 +346,7 @@ module rfa_tracker #(
       .clk             (clk),
       .rst_n           (rst_n),
       .alloc_valid     (alloc),
-      .alloc_entry     (i2_entry_reg),
+      .alloc_entry     (entry_pick_reg),
       .en_valid_reg    (en_valid_reg),
       .en_head_reg     (en_head_reg),
       .en_tail_reg     (en_tail_reg),
@@ -373,8 +378,8 @@ module rfa_tracker #(
       .pick_rid        (pick_rid),
       .pick_seq        (pick_seq),
       .pick_pool       (pick_pool),
-      .miss_shown_valid(tr_miss_valid),
-      .miss_shown_chain(miss_shown_chain),
+      .miss_last_valid (miss_last_valid),
+      .miss_last_chain (miss_last_chain),
       .miss_pick_valid (miss_pick_valid),
       .miss_pick_chain (miss_pick_chain),
       .miss_other_valid(miss_other_valid),
@@ -427,7 +432,7 @@ module rfa_tracker #(
     en_next_next   = en_next_reg;
 
     for (e = 0; e < N; e = e + 1) begin
-      alloc_here[e] = alloc && (i2_entry_reg == e[IW-1:0]);
+      alloc_here[e] = alloc && (entry_pick_reg == e[IW-1:0]);
       if (alloc_here[e]) begin
         en_valid_next[e] = 1'b1;
         en_chain_next[e*IW+:IW] = alloc_chain;
@@ -458,7 +463,7 @@ module rfa_tracker #(
       // The tail is written only while it is still queued, because an issued tail may
       // already be freed and reused by another chain.
       if (link_behind && (link_tail == e[IW-1:0])) begin
-        en_next_next[e*IW+:IW] = i2_entry_reg;
+        en_next_next[e*IW+:IW] = entry_pick_reg;
         en_tail_next[e] = 1'b0;
       end
       if (alloc_here[e]) begin
@@ -467,9 +472,20 @@ module rfa_tracker #(
     end
   end
 
-  // FREE ENTRY FOR THE NEXT REQUEST
-  wire [N-1:0] entry_taken = i1_take ? ({{(N - 1) {1'b0}}, 1'b1} << entry_pick_reg) : {N{1'b0}};
-  wire [N-1:0] entry_avail = ~en_valid_next & ~entry_taken;
+  // FREE ENTRY FOR THE NEXT ALLOCATION
+  // An entry taken in I3 is marked at the edge that registers the next pick, so one pick
+  // register is enough. The valid bits after this cycle are formed apart from the entry
+  // update, because the chain end reads them and the entry update reads the chain table.
+  localparam [N-1:0] ONE_ENTRY = {{(N - 1) {1'b0}}, 1'b1};
+
+  wire [N-1:0] alloc_onehot = alloc ? (ONE_ENTRY << entry_pick_reg) : {N{1'b0}};
+  wire [N-1:0] free_onehot = rs_free_valid ? (ONE_ENTRY << rs_free_entry) : {N{1'b0}};
+  wire [N-1:0] tret_onehot = tret_handshake ? (ONE_ENTRY << tret_entry_reg) : {N{1'b0}};
+  wire [N-1:0] entry_avail = ~((en_valid_reg | alloc_onehot) & ~free_onehot & ~tret_onehot);
+  wire [N-1:0] entry_low_onehot = entry_avail & (~entry_avail + ONE_ENTRY);
+  wire entry_two = |(entry_avail & ~entry_low_onehot);
+
+  assign entry_room_next = |entry_avail;
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -481,9 +497,9 @@ module rfa_tracker #(
       en_tret_reg <= {N{1'b0}};
       en_chain_reg <= {N * IW{1'b0}};
       en_next_reg <= {N * IW{1'b0}};
-      i2_entry_reg <= {IW{1'b0}};
       entry_pick_reg <= {IW{1'b0}};
       alloc_ok_reg <= 1'b1;  // every entry and chain slot is free after reset
+      alloc_ok2_reg <= 1'b1;
       is_valid_reg <= 1'b0;
       tret_valid_reg <= 1'b0;
     end else begin
@@ -494,9 +510,9 @@ module rfa_tracker #(
       en_tret_reg <= en_tret_next;
       en_chain_reg <= en_chain_next;
       en_next_reg <= en_next_next;
-      i2_entry_reg <= entry_pick_reg;
-      entry_pick_reg <= lowest(entry_avail);
-      alloc_ok_reg <= (|entry_avail) && chain_avail_any;
+      entry_pick_reg <= encode(entry_low_onehot);
+      alloc_ok_reg <= entry_room_next && chain_avail_one;
+      alloc_ok2_reg <= entry_two && chain_avail_two;
       is_valid_reg <= pick_valid;
       if (tret_load) begin
         tret_valid_reg <= 1'b1;
@@ -547,7 +563,7 @@ module rfa_tracker #(
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_en      (alloc),
-      .wr_entry   (i2_entry_reg),
+      .wr_entry   (entry_pick_reg),
       .wr_opnd    (al_opnd),
       .rd_en      (is_valid_reg),
       .rd_entry   (is_entry_reg),
@@ -562,6 +578,7 @@ module rfa_tracker #(
 
   // OUTPUTS
   assign tr_alloc_ok = alloc_ok_reg;
+  assign tr_alloc_ok2 = alloc_ok2_reg;
 
   assign is_valid = is_valid_reg;
   assign is_entry = is_entry_reg;

@@ -31,11 +31,13 @@ module rfa_tracker_ask #(
     input  wire                    miss_other_valid,
     input  wire [     ENTRY_W-1:0] miss_other_chain,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
-    input  wire                    ca_miss_ack,
-    output wire                    miss_ack,          // the cache took the presented miss
-    output reg  [     ENTRY_W-1:0] miss_chain_reg,
+    input  wire                    ca_miss_ack,       // for the miss shown in the last cycle
+    output wire                    miss_ack,
+    output reg                     last_valid_reg,    // the miss shown in the last cycle
+    output reg  [     ENTRY_W-1:0] last_chain_reg,
     output wire                    tr_miss_valid,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
+    output wire                    tr_miss_new,
 
     // SET PRESSURE
     input  wire                  wait_pick_valid,
@@ -72,16 +74,18 @@ module rfa_tracker_ask #(
   localparam [ASK_W-1:0] ASK_YIELD = 2'd3;
 
   // OUTPUT REGISTERS
-  reg              miss_valid_reg;
-  reg [LINE_W-1:0] miss_line_reg;
-  reg              press_wait_valid_reg;
-  reg [ SET_W-1:0] press_wait_set_reg;
-  reg              press_valid_reg;
-  reg [ SET_W-1:0] press_set_reg;
-  reg [ WAY_W-1:0] press_way_reg;
-  reg              rdo_wait_reg;
+  reg               miss_valid_reg;
+  reg [ENTRY_W-1:0] miss_chain_reg;
+  reg [ LINE_W-1:0] miss_line_reg;
+  reg               miss_new_reg;
+  reg               press_wait_valid_reg;
+  reg [  SET_W-1:0] press_wait_set_reg;
+  reg               press_valid_reg;
+  reg [  SET_W-1:0] press_set_reg;
+  reg [  WAY_W-1:0] press_way_reg;
+  reg               rdo_wait_reg;
 
-  assign miss_ack = ca_miss_ack && miss_valid_reg;
+  assign miss_ack = ca_miss_ack && last_valid_reg;
 
   // PER-CHAIN TERMS
   reg [N-1:0] line_ready;  // valid, line held
@@ -143,17 +147,29 @@ module rfa_tracker_ask #(
   // The oldest head of a chain running on the waiting set is named for the yield.
   wire yield_pick_valid = yield_pick_any && !ca_set_usable[press_wait_set_reg];
 
+  // NEXT MISS
+  // The cache takes only a miss that is not new, so a new one is shown again while its
+  // chain needs a line. Otherwise the oldest miss is picked both with and without the one
+  // shown in the last cycle, and the acknowledge of that one selects.
+  wire miss_keep = miss_valid_reg && miss_new_reg && line_needed[miss_chain_reg];
+  wire miss_valid_next = miss_keep || (miss_ack ? miss_other_valid : miss_pick_valid);
+  wire [ENTRY_W-1:0] miss_chain_next = miss_keep ? miss_chain_reg
+      : (miss_ack ? miss_other_chain : miss_pick_chain);
+  wire miss_new_next = miss_valid_next && !(miss_valid_reg && (miss_chain_next == miss_chain_reg));
+
   // REGISTERS
-  // The next miss is picked both for and against an acknowledge of the one shown now, and
-  // ca_miss_ack, which comes late from the victim pick, only selects between the two.
   always @(posedge clk) begin
     if (!rst_n) begin
       miss_valid_reg       <= 1'b0;
+      miss_new_reg         <= 1'b0;
+      last_valid_reg       <= 1'b0;
       press_wait_valid_reg <= 1'b0;
       press_valid_reg      <= 1'b0;
       rdo_wait_reg         <= 1'b0;
     end else begin
-      miss_valid_reg       <= miss_ack ? miss_other_valid : miss_pick_valid;
+      miss_valid_reg       <= miss_valid_next;
+      miss_new_reg         <= miss_new_next;
+      last_valid_reg       <= miss_valid_reg;
       press_wait_valid_reg <= wait_pick_valid;
       press_valid_reg      <= press_wait_valid_reg && yield_pick_valid;
       rdo_wait_reg         <= rdo_wait_any;
@@ -161,9 +177,9 @@ module rfa_tracker_ask #(
   end
 
   always @(posedge clk) begin
-    miss_chain_reg <= miss_ack ? miss_other_chain : miss_pick_chain;
-    miss_line_reg <= miss_ack ? ch_line_reg[miss_other_chain*LINE_W+:LINE_W]
-        : ch_line_reg[miss_pick_chain*LINE_W+:LINE_W];
+    miss_chain_reg <= miss_chain_next;
+    miss_line_reg <= ch_line_reg[miss_chain_next*LINE_W+:LINE_W];
+    last_chain_reg <= miss_chain_reg;
     press_wait_set_reg <= ch_set_reg[wait_pick_chain*SET_W+:SET_W];
     press_set_reg <= press_wait_set_reg;
     press_way_reg <= ch_way_reg[yield_pick_chain*WAY_W+:WAY_W];
@@ -172,6 +188,7 @@ module rfa_tracker_ask #(
   // OUTPUTS
   assign tr_miss_valid  = miss_valid_reg;
   assign tr_miss_line   = miss_line_reg;
+  assign tr_miss_new    = miss_new_reg;
   assign tr_press_valid = press_valid_reg;
   assign tr_press_set   = press_set_reg;
   assign tr_press_way   = press_way_reg;

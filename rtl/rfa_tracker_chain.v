@@ -12,17 +12,23 @@ module rfa_tracker_chain #(
     input wire clk,
     input wire rst_n,
 
-    // LINE LOOKUP (I1)
-    input  wire                   lk_valid,
-    input  wire [`RFA_LINE_W-1:0] lk_line,
-    input  wire                   lk_alloc,
-    input  wire                   ca_lk_hit,
-    input  wire [ `RFA_SET_W-1:0] ca_lk_set,
-    input  wire [ `RFA_WAY_W-1:0] ca_lk_way,
-    input  wire [WAY_STATE_W-1:0] ca_lk_state,
-    output wire                   chain_avail_any, // a chain slot is free for the next request
+    // LINE LOOKUP (I1) AND LOOKUP RECORD (I3)
+    input wire                   lk_valid,
+    input wire [`RFA_LINE_W-1:0] lk_line,
+    input wire                   ca_lk_hit,
+    input wire [ `RFA_SET_W-1:0] ca_lk_set,
+    input wire [ `RFA_WAY_W-1:0] ca_lk_way,
+    input wire [WAY_STATE_W-1:0] ca_lk_state,
+    input wire                   ca_lk_snoop_wait,
 
-    // ALLOCATION (I2)
+    // ROOM
+    input  wire alloc_ok_reg,
+    input  wire alloc_ok2_reg,
+    input  wire entry_room_next,
+    output wire chain_avail_one,  // chain slots free after this cycle
+    output wire chain_avail_two,
+
+    // ALLOCATION (I3)
     input  wire               alloc_valid,
     input  wire [ENTRY_W-1:0] alloc_entry,
     output wire [ENTRY_W-1:0] alloc_chain,
@@ -44,9 +50,11 @@ module rfa_tracker_chain #(
     input  wire [     ENTRY_W-1:0] miss_pick_chain,
     input  wire                    miss_other_valid,
     input  wire [     ENTRY_W-1:0] miss_other_chain,
-    output wire [     ENTRY_W-1:0] miss_shown_chain,
+    output wire                    miss_last_valid,
+    output wire [     ENTRY_W-1:0] miss_last_chain,
     output wire                    tr_miss_valid,
     output wire [ `RFA_LINE_W-1:0] tr_miss_line,
+    output wire                    tr_miss_new,
     input  wire [`RFA_NUM_SET-1:0] ca_set_usable,
     input  wire                    ca_miss_ack,
     input  wire [  `RFA_SET_W-1:0] ca_miss_set,
@@ -166,23 +174,21 @@ module rfa_tracker_chain #(
   reg  [         N-1:0] ch_done_req_next;
   reg  [         N-1:0] ch_hold_ack_next;
 
-  // LOOKUP AND I2 STAGE
+  // LOOKUP, I2 AND I3 STAGES
   wire [         N-1:0] i1_hold_chain;
-  wire                  i2_start_reg;
-  wire [   ENTRY_W-1:0] i2_chain_reg;
-  wire [    LINE_W-1:0] i2_line_reg;
-  wire [     SET_W-1:0] i2_set_reg;
-  wire [     WAY_W-1:0] i2_way_reg;
-  wire                  i2_has_way_reg;
-  wire [      LS_W-1:0] i2_state_reg;
-  wire [    HOLD_W-1:0] i2_hold_reg;
+  wire [         N-1:0] i2_hold_chain;
+  wire                  i3_start_reg;
+  wire [   ENTRY_W-1:0] i3_chain;
+  wire [    LINE_W-1:0] i3_line_reg;
+  wire                  i3_has_way;
+  wire [      LS_W-1:0] i3_state;
+  wire [    HOLD_W-1:0] i3_hold;
   wire [         N-1:0] end_pick_onehot;
 
   rfa_tracker_lookup #(
       .NUM_ENTRY  (NUM_ENTRY),
       .ENTRY_W    (ENTRY_W),
       .WAY_STATE_W(WAY_STATE_W),
-      .NUM_EVENT  (NUM_EVENT),
       .LS_W       (LS_W),
       .HOLD_W     (HOLD_W)
   ) u_lookup (
@@ -190,34 +196,30 @@ module rfa_tracker_chain #(
       .rst_n           (rst_n),
       .lk_valid        (lk_valid),
       .lk_line         (lk_line),
-      .lk_alloc        (lk_alloc),
       .ca_lk_hit       (ca_lk_hit),
-      .ca_lk_set       (ca_lk_set),
-      .ca_lk_way       (ca_lk_way),
       .ca_lk_state     (ca_lk_state),
-      .ca_ev_valid     (ca_ev_valid),
-      .ca_ev_set       (ca_ev_set),
-      .ca_ev_way       (ca_ev_way),
-      .ca_ev_lost_yield(ca_ev_lost_yield),
+      .ca_lk_snoop_wait(ca_lk_snoop_wait),
       .alloc_valid     (alloc_valid),
+      .alloc_ok_reg    (alloc_ok_reg),
+      .alloc_ok2_reg   (alloc_ok2_reg),
+      .entry_room_next (entry_room_next),
       .ch_valid_reg    (ch_valid_reg),
       .ch_line_reg     (ch_line_reg),
       .end_pick_onehot (end_pick_onehot),
       .i1_hold_chain   (i1_hold_chain),
-      .chain_avail_any (chain_avail_any),
-      .i2_start_reg    (i2_start_reg),
-      .i2_chain_reg    (i2_chain_reg),
-      .i2_line_reg     (i2_line_reg),
-      .i2_set_reg      (i2_set_reg),
-      .i2_way_reg      (i2_way_reg),
-      .i2_has_way_reg  (i2_has_way_reg),
-      .i2_state_reg    (i2_state_reg),
-      .i2_hold_reg     (i2_hold_reg)
+      .i2_hold_chain   (i2_hold_chain),
+      .chain_avail_one (chain_avail_one),
+      .chain_avail_two (chain_avail_two),
+      .i3_start_reg    (i3_start_reg),
+      .i3_line_reg     (i3_line_reg),
+      .i3_chain        (i3_chain),
+      .i3_has_way      (i3_has_way),
+      .i3_state        (i3_state),
+      .i3_hold         (i3_hold)
   );
 
   // CHAIN REQUESTS
-  wire               miss_ack;
-  wire [ENTRY_W-1:0] miss_chain_reg;
+  wire miss_ack;
 
   rfa_tracker_ask #(
       .NUM_ENTRY(NUM_ENTRY),
@@ -245,9 +247,11 @@ module rfa_tracker_chain #(
       .ca_set_usable    (ca_set_usable),
       .ca_miss_ack      (ca_miss_ack),
       .miss_ack         (miss_ack),
-      .miss_chain_reg   (miss_chain_reg),
+      .last_valid_reg   (miss_last_valid),
+      .last_chain_reg   (miss_last_chain),
       .tr_miss_valid    (tr_miss_valid),
       .tr_miss_line     (tr_miss_line),
+      .tr_miss_new      (tr_miss_new),
       .wait_pick_valid  (wait_pick_valid),
       .wait_pick_chain  (wait_pick_chain),
       .yield_pick_any   (yield_pick_any),
@@ -284,12 +288,13 @@ module rfa_tracker_chain #(
       .ch_live_reg       (ch_live_reg),
       .ch_done_req_reg   (ch_done_req_reg),
       .alloc_valid       (alloc_valid),
-      .i2_start_reg      (i2_start_reg),
-      .i2_chain_reg      (i2_chain_reg),
-      .i2_set_reg        (i2_set_reg),
-      .i2_way_reg        (i2_way_reg),
-      .i2_has_way_reg    (i2_has_way_reg),
+      .i3_start_reg      (i3_start_reg),
+      .i3_chain          (i3_chain),
+      .start_set         (ca_lk_set),
+      .start_way         (ca_lk_way),
+      .start_has_way     (i3_has_way),
       .i1_hold_chain     (i1_hold_chain),
+      .i2_hold_chain     (i2_hold_chain),
       .ca_hold_valid     (ca_hold_valid),
       .ca_hold_set       (ca_hold_set),
       .ca_hold_way       (ca_hold_way),
@@ -315,20 +320,18 @@ module rfa_tracker_chain #(
       .tr_hold_done_way  (tr_hold_done_way)
   );
 
-  assign miss_shown_chain = miss_chain_reg;
-
   // ISSUE AND LINK
   assign pick_set = ch_set_reg[pick_chain*SET_W+:SET_W];
   assign pick_way = ch_way_reg[pick_chain*WAY_W+:WAY_W];
-  assign alloc_chain = i2_chain_reg;
-  assign link_tail = ch_tail_reg[i2_chain_reg*ENTRY_W+:ENTRY_W];
+  assign alloc_chain = i3_chain;
+  assign link_tail = ch_tail_reg[i3_chain*ENTRY_W+:ENTRY_W];
 
   // The new entry heads its chain unless a queued entry is left after this cycle's issue.
-  wire i2_issued = pick_valid && (pick_chain == i2_chain_reg);
-  wire i2_head_valid = !i2_start_reg && ch_head_valid_reg[i2_chain_reg];
+  wire i3_issued = pick_valid && (pick_chain == i3_chain);
+  wire i3_head_valid = !i3_start_reg && ch_head_valid_reg[i3_chain];
 
-  assign alloc_is_head = alloc_valid && !(i2_issued ? !pick_is_tail : i2_head_valid);
-  assign link_behind   = alloc_valid && !i2_start_reg && !alloc_is_head;
+  assign alloc_is_head = alloc_valid && !(i3_issued ? !pick_is_tail : i3_head_valid);
+  assign link_behind   = alloc_valid && !i3_start_reg && !alloc_is_head;
 
   // CHAIN UPDATE
   reg                  cur_valid;
@@ -386,20 +389,20 @@ module rfa_tracker_chain #(
     ch_hold_ack_next = ch_hold_ack_reg;
 
     for (c = 0; c < N; c = c + 1) begin
-      start_here = alloc_valid && i2_start_reg && (i2_chain_reg == c[ENTRY_W-1:0]);
-      link_here = alloc_valid && (i2_chain_reg == c[ENTRY_W-1:0]);
+      start_here = alloc_valid && i3_start_reg && (i3_chain == c[ENTRY_W-1:0]);
+      link_here = alloc_valid && (i3_chain == c[ENTRY_W-1:0]);
       issue_here = pick_valid && (pick_chain == c[ENTRY_W-1:0]);
-      acked_here = miss_ack && (miss_chain_reg == c[ENTRY_W-1:0]);
+      acked_here = miss_ack && (miss_last_chain == c[ENTRY_W-1:0]);
       freed_here = rs_free_valid && (free_chain == c[ENTRY_W-1:0]);
       retried_here = tret_handshake && (tret_chain == c[ENTRY_W-1:0]);
 
-      // current values, a chain started in I2 taking its lookup result
+      // current values, a chain started in I3 taking its lookup record
       cur_valid = ch_valid_reg[c] || start_here;
-      cur_set = start_here ? i2_set_reg : ch_set_reg[c*SET_W+:SET_W];
-      cur_way = start_here ? i2_way_reg : ch_way_reg[c*WAY_W+:WAY_W];
-      cur_has_way = start_here ? i2_has_way_reg : ch_has_way_reg[c];
-      cur_state = start_here ? i2_state_reg : ch_state_reg[c*LS_W+:LS_W];
-      cur_hold = start_here ? i2_hold_reg : ch_hold_reg[c*HOLD_W+:HOLD_W];
+      cur_set = start_here ? ca_lk_set : ch_set_reg[c*SET_W+:SET_W];
+      cur_way = start_here ? ca_lk_way : ch_way_reg[c*WAY_W+:WAY_W];
+      cur_has_way = start_here ? i3_has_way : ch_has_way_reg[c];
+      cur_state = start_here ? i3_state : ch_state_reg[c*LS_W+:LS_W];
+      cur_hold = start_here ? i3_hold : ch_hold_reg[c*HOLD_W+:HOLD_W];
       cur_budget = start_here ? {BUDGET_W{1'b0}} : ch_budget_reg[c*BUDGET_W+:BUDGET_W];
       cur_head_valid = start_here ? 1'b0 : ch_head_valid_reg[c];
       cur_live = start_here ? {COUNT_W{1'b0}} : ch_live_reg[c*COUNT_W+:COUNT_W];
@@ -423,7 +426,7 @@ module rfa_tracker_chain #(
 
       if (start_here) begin
         ch_valid_next[c] = 1'b1;
-        ch_line_next[c*LINE_W+:LINE_W] = i2_line_reg;
+        ch_line_next[c*LINE_W+:LINE_W] = i3_line_reg;
       end
 
       // cache events
@@ -438,7 +441,9 @@ module rfa_tracker_chain #(
         cur_hold   = HOLD_NONE;
         cur_budget = {BUDGET_W{1'b0}};
         cur_ack    = 1'b0;
-        if (ca_ev_lost_yield) begin
+        // A read-out before the end of I3 found no chain pin on the way of a new chain and
+        // left it INV, so a new chain loses its way to any LOST.
+        if (ca_ev_lost_yield || start_here) begin
           cur_has_way = 1'b0;
         end
       end

@@ -21,14 +21,15 @@ module rfa_tracker_end #(
     input wire [   NUM_ENTRY*COUNT_W-1:0] ch_live_reg,
     input wire [           NUM_ENTRY-1:0] ch_done_req_reg,
 
-    // I2 ALLOCATION AND I1 JOIN
+    // I3 ALLOCATION AND LOOKUPS THAT HOLD A CHAIN
     input wire                  alloc_valid,
-    input wire                  i2_start_reg,
-    input wire [   ENTRY_W-1:0] i2_chain_reg,
-    input wire [`RFA_SET_W-1:0] i2_set_reg,
-    input wire [`RFA_WAY_W-1:0] i2_way_reg,
-    input wire                  i2_has_way_reg,
+    input wire                  i3_start_reg,
+    input wire [   ENTRY_W-1:0] i3_chain,
+    input wire [`RFA_SET_W-1:0] start_set,
+    input wire [`RFA_WAY_W-1:0] start_way,
+    input wire                  start_has_way,
     input wire [ NUM_ENTRY-1:0] i1_hold_chain,
+    input wire [ NUM_ENTRY-1:0] i2_hold_chain,
 
     // HOLD AND TIMEOUT MESSAGES
     input wire [           NUM_HOLD-1:0] ca_hold_valid,
@@ -89,7 +90,7 @@ module rfa_tracker_end #(
   endfunction
 
   // CHAIN MATCHES
-  // A chain started in I2 is matched with its lookup result.
+  // A chain started in I3 is matched with its lookup record.
   reg [    N-1:0] end_candidate;
   reg             match_start;
   reg             match_valid;
@@ -106,11 +107,11 @@ module rfa_tracker_end #(
     tmo_hit = {N{1'b0}};
     end_candidate = {N{1'b0}};
     for (c = 0; c < N; c = c + 1) begin
-      match_start = alloc_valid && i2_start_reg && (i2_chain_reg == c[ENTRY_W-1:0]);
+      match_start = alloc_valid && i3_start_reg && (i3_chain == c[ENTRY_W-1:0]);
       match_valid = ch_valid_reg[c] || match_start;
-      match_set = match_start ? i2_set_reg : ch_set_reg[c*SET_W+:SET_W];
-      match_way = match_start ? i2_way_reg : ch_way_reg[c*WAY_W+:WAY_W];
-      match_has_way = match_start ? i2_has_way_reg : ch_has_way_reg[c];
+      match_set = match_start ? start_set : ch_set_reg[c*SET_W+:SET_W];
+      match_way = match_start ? start_way : ch_way_reg[c*WAY_W+:WAY_W];
+      match_has_way = match_start ? start_has_way : ch_has_way_reg[c];
 
       snoop_arm = ca_hold_valid[HOLD_SNOOP]
           && (ca_hold_set[HOLD_SNOOP*SET_W+:SET_W] == match_set)
@@ -125,12 +126,12 @@ module rfa_tracker_end #(
       tmo_hit[c] = match_valid && match_has_way && co_tmo_valid
           && (co_tmo_set == match_set) && (co_tmo_way == match_way);
 
-      // a chain with no entries left is released unless a request joins it now
+      // a chain with no entries left is released unless a request in I1 to I3 may join it
       // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
       // resends link behind the hold and the snoop is answered after the fill.
       end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
-          && !ch_done_req_reg[c] && !(alloc_valid && (i2_chain_reg == c[ENTRY_W-1:0]))
-          && !i1_hold_chain[c] && !hold_hit[c]
+          && !ch_done_req_reg[c] && !(alloc_valid && (i3_chain == c[ENTRY_W-1:0]))
+          && !i1_hold_chain[c] && !i2_hold_chain[c] && !hold_hit[c]
           && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
     end
   end

@@ -53,11 +53,11 @@ module rfa_tracker_pick #(
     output reg  [`RFA_POOL_W-1:0] pick_pool,
 
     // MISS AND SET PRESSURE PICKS
-    input  wire               miss_shown_valid,  // the miss presented to the cache now
-    input  wire [ENTRY_W-1:0] miss_shown_chain,
+    input  wire               miss_last_valid,   // the miss shown in the last cycle
+    input  wire [ENTRY_W-1:0] miss_last_chain,
     output wire               miss_pick_valid,
     output reg  [ENTRY_W-1:0] miss_pick_chain,
-    output wire               miss_other_valid,  // the pick if the cache takes that miss
+    output wire               miss_other_valid,  // the pick if the cache took that miss
     output reg  [ENTRY_W-1:0] miss_other_chain,
     output wire               wait_pick_valid,
     output reg  [ENTRY_W-1:0] wait_pick_chain,
@@ -187,7 +187,7 @@ module rfa_tracker_pick #(
       entry_ask = chain_ask[en_chain_reg[e*IW+:IW]*ASK_W+:ASK_W];
       miss_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_LINE);
       miss_other_request[e] = miss_request[e]
-          && !(miss_shown_valid && (en_chain_reg[e*IW+:IW] == miss_shown_chain));
+          && !(miss_last_valid && (en_chain_reg[e*IW+:IW] == miss_last_chain));
       wait_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_WAIT);
       yield_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_YIELD);
     end

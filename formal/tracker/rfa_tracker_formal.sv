@@ -10,11 +10,12 @@ module rfa_tracker_formal #(
     input wire                     rst_n,
     input wire                     lk_valid,
     input wire [  `RFA_LINE_W-1:0] lk_line,
-    input wire                     lk_alloc,
+    input wire                     admit,            // ingress admits the request in I2
     input wire                     ca_lk_hit,
     input wire [   `RFA_SET_W-1:0] ca_lk_set,
     input wire [   `RFA_WAY_W-1:0] ca_lk_way,
     input wire [              2:0] ca_lk_state,
+    input wire                     ca_lk_snoop_wait,
     input wire [   `RFA_RID_W-1:0] al_rid,
     input wire [   `RFA_SEQ_W-1:0] al_seq,
     input wire [   `RFA_OPC_W-1:0] al_opc,
@@ -60,6 +61,7 @@ module rfa_tracker_formal #(
   localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
 
   wire                        tr_alloc_ok;
+  wire                        tr_alloc_ok2;
   wire                        is_valid;
   wire [              IW-1:0] is_entry;
   wire [              SW-1:0] is_set;
@@ -77,6 +79,7 @@ module rfa_tracker_formal #(
   wire                        op_dbe;
   wire                        tr_miss_valid;
   wire [              LW-1:0] tr_miss_line;
+  wire                        tr_miss_new;
   wire                        tr_press_valid;
   wire [              SW-1:0] tr_press_set;
   wire [              WW-1:0] tr_press_way;
@@ -97,7 +100,8 @@ module rfa_tracker_formal #(
   wire [RFA_OPND_CHECK_W-1:0] tr_err_syndrome;
   wire [              IW-1:0] tr_err_row;
 
-  // I2 VALID
+  // I2 AND I3 OF THE INGRESS
+  reg                         i2_look_reg;
   reg                         al_valid;
 
   rfa_tracker #(
@@ -107,12 +111,13 @@ module rfa_tracker_formal #(
       .rst_n             (rst_n),
       .lk_valid          (lk_valid),
       .lk_line           (lk_line),
-      .lk_alloc          (lk_alloc),
       .ca_lk_hit         (ca_lk_hit),
       .ca_lk_set         (ca_lk_set),
       .ca_lk_way         (ca_lk_way),
       .ca_lk_state       (ca_lk_state),
+      .ca_lk_snoop_wait  (ca_lk_snoop_wait),
       .tr_alloc_ok       (tr_alloc_ok),
+      .tr_alloc_ok2      (tr_alloc_ok2),
       .al_valid          (al_valid),
       .al_rid            (al_rid),
       .al_seq            (al_seq),
@@ -145,6 +150,7 @@ module rfa_tracker_formal #(
       .rs_free_entry     (rs_free_entry),
       .tr_miss_valid     (tr_miss_valid),
       .tr_miss_line      (tr_miss_line),
+      .tr_miss_new       (tr_miss_new),
       .ca_set_usable     (ca_set_usable),
       .ca_miss_ack       (ca_miss_ack),
       .ca_miss_set       (ca_miss_set),
@@ -209,16 +215,22 @@ module rfa_tracker_formal #(
   wire [      N-1:0] ch_has_way = u_dut.u_chain.ch_has_way_reg;
   wire [   N*SW-1:0] ch_set = u_dut.u_chain.ch_set_reg;
   wire [   N*WW-1:0] ch_way = u_dut.u_chain.ch_way_reg;
-  wire               i2_start = u_dut.u_chain.i2_start_reg;
-  wire [     IW-1:0] i2_chain = u_dut.u_chain.i2_chain_reg;
-  wire [     LW-1:0] i2_line = u_dut.u_chain.i2_line_reg;
-  wire               i2_has_way = u_dut.u_chain.i2_has_way_reg;
-  wire [     SW-1:0] i2_set = u_dut.u_chain.i2_set_reg;
-  wire [     WW-1:0] i2_way = u_dut.u_chain.i2_way_reg;
+  wire               i2_valid = u_dut.u_chain.u_lookup.i2_valid_reg;
+  wire               i2_hit = u_dut.u_chain.u_lookup.i2_hit_reg;
+  wire [     IW-1:0] i2_chain = u_dut.u_chain.u_lookup.i2_chain_reg;
+  wire [     LW-1:0] i2_line = u_dut.u_chain.u_lookup.i2_line_reg;
+  wire               i3_start = u_dut.u_chain.u_lookup.i3_start_reg;
+  wire [     IW-1:0] i3_chain = u_dut.u_chain.i3_chain;
+  wire [     LW-1:0] i3_line = u_dut.u_chain.u_lookup.i3_line_reg;
+  wire               i3_has_way = u_dut.u_chain.i3_has_way;
   wire [     IW-1:0] chain_pick = u_dut.u_chain.u_lookup.chain_pick_reg;
-  wire [     IW-1:0] alloc_entry = u_dut.i2_entry_reg;
-  wire [     IW-1:0] entry_pick = u_dut.entry_pick_reg;
+  wire [     IW-1:0] alloc_entry = u_dut.entry_pick_reg;
   wire               alloc_ok = u_dut.alloc_ok_reg;
+  wire               alloc_ok2 = u_dut.alloc_ok2_reg;
+  wire [    2*N-1:0] ch_state = u_dut.u_chain.ch_state_reg;
+  wire               miss_last_valid = u_dut.u_chain.u_ask.last_valid_reg;
+  wire [     IW-1:0] miss_chain = u_dut.u_chain.u_ask.miss_chain_reg;
+  wire [     IW-1:0] miss_last_chain = u_dut.u_chain.u_ask.last_chain_reg;
   wire               tret_valid = u_dut.tret_valid_reg;
   wire [     IW-1:0] tret_entry = u_dut.tret_entry_reg;
   wire [      N-1:0] removed_next = u_dut.en_tret_next & ~u_dut.en_tret_reg;
@@ -231,16 +243,25 @@ module rfa_tracker_formal #(
   wire [      N-1:0] issue_request = u_dut.u_pick.issue_request;
 
   // ENVIRONMENT
-  // Ingress allocates in I2 exactly the request it looked up with lk_alloc in I1, and only
-  // with tr_alloc_ok. rfa_resp frees an entry once, after it has issued.
+  // Ingress allocates in I3 the request it looked up two cycles before, when it admitted it
+  // in I2 with the room flag for one entry, or for two behind an allocation in I3. The
+  // cache acknowledges a miss that was shown and not new, never twice in a row, one cycle
+  // after its decision. rfa_resp frees an entry once, after it has issued.
   reg  [      N-1:0] issued_reg;
+  reg                ack_ok_reg;
+  reg  [     SW-1:0] ack_set_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      al_valid <= 1'b0;
+      i2_look_reg <= 1'b0;
+      al_valid    <= 1'b0;
+      ack_ok_reg  <= 1'b0;
     end else begin
-      al_valid <= lk_valid && lk_alloc;
+      i2_look_reg <= lk_valid;
+      al_valid    <= i2_look_reg && admit && (al_valid ? tr_alloc_ok2 : tr_alloc_ok);
+      ack_ok_reg  <= tr_miss_valid && !tr_miss_new && !ca_miss_ack;
     end
+    ack_set_reg <= tr_miss_line[SW-1:0];
   end
 
   always @(posedge clk) begin
@@ -252,10 +273,10 @@ module rfa_tracker_formal #(
     end
   end
 
-  // The cache never hands one way to two live chains, including a chain started in I2, and
-  // a lookup hit names a way that no chain of another line holds. Without these, one
-  // timeout or hold matches two chains. The tag stage keeps a freed way from the victim
-  // pick until the tracker has had the LOST event, so there is no cycle of overlap.
+  // The cache never hands one way to two live chains, including a chain started in I3, and
+  // a lookup record that hits names a way that no chain of another line holds. Without
+  // these, one timeout or hold matches two chains. The tag stage keeps a freed way from the
+  // victim pick until the tracker has had the LOST event, so there is no cycle of overlap.
   reg     ways_unique;
   reg     lookup_way_free;
   integer a;
@@ -271,17 +292,10 @@ module rfa_tracker_formal #(
         end
       end
     end
-    for (a = 0; a < N; a = a + 1) begin
-      if (al_valid && i2_start && i2_has_way && ch_valid[a] && ch_has_way[a]
-          && (ch_set[a*SW+:SW] == i2_set) && (ch_way[a*WW+:WW] == i2_way)) begin
-        ways_unique = 1'b0;
-      end
-    end
-    lookup_way_free = !(al_valid && i2_start && i2_has_way && (i2_set == ca_lk_set)
-                        && (i2_way == ca_lk_way) && (i2_line != lk_line));
+    lookup_way_free = 1'b1;
     for (a = 0; a < N; a = a + 1) begin
       if (ch_valid[a] && ch_has_way[a] && (ch_set[a*SW+:SW] == ca_lk_set)
-          && (ch_way[a*WW+:WW] == ca_lk_way) && (ch_line[a*LW+:LW] != lk_line)) begin
+          && (ch_way[a*WW+:WW] == ca_lk_way) && (ch_line[a*LW+:LW] != i3_line)) begin
         lookup_way_free = 1'b0;
       end
     end
@@ -290,11 +304,10 @@ module rfa_tracker_formal #(
   always @(*) begin
     if (rst_n) begin
       assume (ways_unique);
-      assume (!(lk_valid && ca_lk_hit && (ca_lk_state != RFA_WS_INV)) || lookup_way_free);
+      assume (!(al_valid && i3_start && i3_has_way) || lookup_way_free);
       assume (lk_line[LW-1:LINE_SEL_W] == {(LW - LINE_SEL_W) {1'b0}});
-      assume (!lk_valid || (ca_lk_set == lk_line[SW-1:0]));
-      assume (!ca_miss_ack || (ca_miss_set == tr_miss_line[SW-1:0]));
-      assume (!lk_alloc || (lk_valid && tr_alloc_ok));
+      assume (!al_valid || (ca_lk_set == i3_line[SW-1:0]));
+      assume (!ca_miss_ack || (ack_ok_reg && (ca_miss_set == ack_set_reg)));
       assume (!rs_free_valid || issued_reg[rs_free_entry]);
       assume (!(rs_free_valid && tret_free && (rs_free_entry == tr_tret_entry)));
       assume ((issue_request & ~(en_valid & en_head)) == {N{1'b0}});
@@ -326,7 +339,7 @@ module rfa_tracker_formal #(
         end
         if (al_valid && (alloc_entry == e[IW-1:0])) begin
           waiting_reg[e] <= !removed_next[e];
-          line_reg[e*LW+:LW] <= i2_line;
+          line_reg[e*LW+:LW] <= i3_line;
           for (f = 0; f < N; f = f + 1) begin
             prior_reg[e*N+f] <= (f != e);
             prior_reg[f*N+e] <= 1'b0;
@@ -358,7 +371,13 @@ module rfa_tracker_formal #(
   reg             tail_ok;
   reg             link_ok;
   reg             count_ok;
-  reg             i2_ok;
+  reg             lookup_ok;
+  reg             i3_ok;
+  reg             room_ok;
+  reg             miss_ok;
+  reg             shown_ok;
+  reg [CNT_W-1:0] free_entries;
+  reg [CNT_W-1:0] free_chains;
   reg             pick_ok;
   reg             release_ok;
   reg             age_ok;
@@ -379,7 +398,11 @@ module rfa_tracker_formal #(
     tail_ok = 1'b1;
     link_ok = 1'b1;
     count_ok = 1'b1;
-    i2_ok = 1'b1;
+    lookup_ok = 1'b1;
+    i3_ok = 1'b1;
+    room_ok = 1'b1;
+    miss_ok = 1'b1;
+    shown_ok = 1'b1;
     pick_ok = 1'b1;
     release_ok = 1'b1;
     age_ok = 1'b1;
@@ -495,23 +518,56 @@ module rfa_tracker_formal #(
       end
     end
 
-    // I2 allocation and the next free entry and chain slot
+    // lookup carried into I2, allocation in I3
+    if (i2_valid && (i2_line[LW-1:LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}})) lookup_ok = 1'b0;
+    if (i2_valid && i2_hit && (al_valid ? alloc_ok2 : alloc_ok)
+        && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) begin
+      lookup_ok = 1'b0;
+    end
+    for (a = 0; a < N; a = a + 1) begin
+      if (i2_valid && !i2_hit && ch_valid[a] && (ch_line[a*LW+:LW] == i2_line)) lookup_ok = 1'b0;
+    end
+    if (i2_valid != i2_look_reg) lookup_ok = 1'b0;
     if (al_valid) begin
-      if (i2_line[LW-1:LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}}) i2_ok = 1'b0;
-      if (en_valid[alloc_entry]) i2_ok = 1'b0;
-      if (!i2_start && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) begin
-        i2_ok = 1'b0;
+      if (i3_line[LW-1:LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}}) i3_ok = 1'b0;
+      if (en_valid[alloc_entry]) i3_ok = 1'b0;
+      if (!i3_start && (!ch_valid[i3_chain] || (ch_line[i3_chain*LW+:LW] != i3_line))) begin
+        i3_ok = 1'b0;
       end
-      if (i2_start && ch_valid[i2_chain]) i2_ok = 1'b0;
+      if (i3_start && ch_valid[i3_chain]) i3_ok = 1'b0;
       for (a = 0; a < N; a = a + 1) begin
-        if (i2_start && ch_valid[a] && (ch_line[a*LW+:LW] == i2_line)) i2_ok = 1'b0;
+        if (i3_start && ch_valid[a] && (ch_line[a*LW+:LW] == i3_line)) i3_ok = 1'b0;
       end
     end
-    if (alloc_ok) begin
-      if (en_valid[entry_pick] || (al_valid && (alloc_entry == entry_pick))) i2_ok = 1'b0;
-      if (ch_valid[chain_pick] || (al_valid && i2_start && (i2_chain == chain_pick))) begin
-        i2_ok = 1'b0;
-      end
+
+    // room flags and picks
+    free_entries = {CNT_W{1'b0}};
+    free_chains  = {CNT_W{1'b0}};
+    for (a = 0; a < N; a = a + 1) begin
+      if (!en_valid[a]) free_entries = free_entries + 1'b1;
+      if (!ch_valid[a]) free_chains = free_chains + 1'b1;
+    end
+    if (alloc_ok != ((free_entries != 0) && (free_chains != 0))) room_ok = 1'b0;
+    if (alloc_ok2 != ((free_entries > 1) && (free_chains > 1))) room_ok = 1'b0;
+    if (alloc_ok && (en_valid[alloc_entry] || ch_valid[chain_pick])) room_ok = 1'b0;
+
+    // the miss shown now still needs a line, and it is new unless it was shown before
+    if (tr_miss_valid && !(ch_valid[miss_chain] && (ch_state[2*miss_chain+:2] == 2'd3)
+                           && (ch_live[miss_chain*CNT_W+:CNT_W] != {CNT_W{1'b0}}))) begin
+      shown_ok = 1'b0;
+    end
+    if (tr_miss_new != (tr_miss_valid && !(miss_last_valid && (miss_last_chain == miss_chain)))) begin
+      shown_ok = 1'b0;
+    end
+
+    // the acknowledge names the miss shown before it, which still needs a line
+    if (ack_ok_reg && !(miss_last_valid && ch_valid[miss_last_chain]
+                        && (ch_state[2*miss_last_chain+:2] == 2'd3))) begin
+      shown_ok = 1'b0;
+    end
+    if (ca_miss_ack && !(miss_last_valid && ch_valid[miss_last_chain]
+                         && (ch_state[2*miss_last_chain+:2] == 2'd3))) begin
+      miss_ok = 1'b0;
     end
 
     // only a queued chain head issues
@@ -540,15 +596,29 @@ module rfa_tracker_formal #(
       a_chain_tail : assert (tail_ok);
       a_chain_links : assert (link_ok);
       a_chain_counts : assert (count_ok);
-      a_i2_alloc : assert (i2_ok);
+      a_lookup_chain_live : assert (lookup_ok);
+      a_join_live_chain : assert (i3_ok);
+      a_room_flags : assert (room_ok);
+      a_miss_ack_needs_line : assert (miss_ok);
+      a_miss_shown : assert (shown_ok);
       a_prior_order : assert (prior_ok);
       a_age_order : assert (age_ok);
     end
   end
 
   // REACHABILITY
-  // An issue with a younger entry of its line waiting behind it, and a timeout that removes
-  // a waiting entry.
+  // A request that joins the chain started by the request one cycle ahead, an acknowledged
+  // miss, an issue with a younger entry of its line waiting behind it, and a timeout that
+  // removes a waiting entry.
+  reg start_before_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_before_reg <= 1'b0;
+    end else begin
+      start_before_reg <= al_valid && i3_start;
+    end
+  end
+
   reg behind_waits;
   always @(*) begin
     behind_waits = 1'b0;
@@ -565,6 +635,8 @@ module rfa_tracker_formal #(
       c_issue_with_younger_waiting : cover (behind_waits);
       c_timeout_removal : cover (removed_next != {N{1'b0}});
       c_tracker_full : cover (en_valid == {N{1'b1}});
+      c_miss_acknowledged : cover (ca_miss_ack);
+      c_join_behind_start : cover (al_valid && !i3_start && start_before_reg);
     end
   end
 

@@ -8,23 +8,25 @@ module rfa_tracker_formal_sva #(
     input wire                             clk,
     input wire                             rst_n,
     input wire                             lk_valid,
-    input wire [          `RFA_LINE_W-1:0] lk_line,
-    input wire                             ca_lk_hit,
     input wire [           `RFA_SET_W-1:0] ca_lk_set,
     input wire [           `RFA_WAY_W-1:0] ca_lk_way,
-    input wire [                      2:0] ca_lk_state,
-    input wire                             i2_start_reg,
-    input wire                             i2_has_way_reg,
-    input wire [           `RFA_SET_W-1:0] i2_set_reg,
-    input wire [           `RFA_WAY_W-1:0] i2_way_reg,
+    input wire                             i3_start,
+    input wire                             i3_has_way,
+    input wire [              ENTRY_W-1:0] i3_chain,
+    input wire [          `RFA_LINE_W-1:0] i3_line,
     input wire                             ca_miss_ack,
     input wire [           `RFA_SET_W-1:0] ca_miss_set,
-    input wire [           `RFA_SET_W-1:0] miss_line_set,
-    input wire                             lk_alloc,
+    input wire                             tr_miss_valid,
+    input wire [          `RFA_LINE_W-1:0] tr_miss_line,
+    input wire                             tr_miss_new,
+    input wire                             miss_last_valid,
+    input wire [              ENTRY_W-1:0] miss_last_chain,
+    input wire [          2*NUM_ENTRY-1:0] ch_state_reg,
     input wire                             tr_alloc_ok,
+    input wire                             tr_alloc_ok2,
     input wire                             al_valid,
-    input wire [              ENTRY_W-1:0] i2_entry_reg,
-    input wire [          `RFA_LINE_W-1:0] i2_line_reg,
+    input wire [              ENTRY_W-1:0] alloc_entry,
+    input wire [              ENTRY_W-1:0] chain_pick,
     input wire                             pick_valid,
     input wire [              ENTRY_W-1:0] pick_entry,
     input wire [            NUM_ENTRY-1:0] en_valid_reg,
@@ -64,7 +66,6 @@ module rfa_tracker_formal_sva #(
   reg     [LW-1:0] line_reg                                   [0:N-1];
   reg     [  31:0] stamp_reg                                  [0:N-1];
   reg     [  31:0] age_reg;
-  reg              lookup_alloc_reg;
 
   wire    [ N-1:0] removed = en_tret_next & ~en_tret_reg;
   wire             tret_free = tr_tret_valid && rs_tret_ready;
@@ -79,7 +80,7 @@ module rfa_tracker_formal_sva #(
     older_found = 1'b0;
     older_entry = {IW{1'b0}};
     for (e = 0; e < N; e = e + 1) begin
-      if (pending_reg[e] && !gone[e] && (line_reg[e] == i2_line_reg)
+      if (pending_reg[e] && !gone[e] && (line_reg[e] == i3_line)
           && (!older_found || (stamp_reg[e] > stamp_reg[older_entry]))) begin
         older_found = 1'b1;
         older_entry = e[IW-1:0];
@@ -89,14 +90,12 @@ module rfa_tracker_formal_sva #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg      <= '0;
-      issued_reg       <= '0;
-      freed_reg        <= '0;
-      pred_valid_reg   <= '0;
-      age_reg          <= '0;
-      lookup_alloc_reg <= 1'b0;
+      pending_reg    <= '0;
+      issued_reg     <= '0;
+      freed_reg      <= '0;
+      pred_valid_reg <= '0;
+      age_reg        <= '0;
     end else begin
-      lookup_alloc_reg <= lk_valid && lk_alloc;
       for (e = 0; e < N; e = e + 1) begin
         if (gone[e]) pending_reg[e] <= 1'b0;
         if (pred_valid_reg[e] && gone[pred_reg[e]]) pred_valid_reg[e] <= 1'b0;
@@ -108,13 +107,13 @@ module rfa_tracker_formal_sva #(
       end
       if (tret_free) freed_reg[tr_tret_entry] <= 1'b1;
       if (al_valid) begin
-        pending_reg[i2_entry_reg]    <= !gone[i2_entry_reg];
-        freed_reg[i2_entry_reg]      <= 1'b0;
-        pred_valid_reg[i2_entry_reg] <= older_found;
-        pred_reg[i2_entry_reg]       <= older_entry;
-        line_reg[i2_entry_reg]       <= i2_line_reg;
-        stamp_reg[i2_entry_reg]      <= age_reg;
-        age_reg                      <= age_reg + 32'd1;
+        pending_reg[alloc_entry]    <= !gone[alloc_entry];
+        freed_reg[alloc_entry]      <= 1'b0;
+        pred_valid_reg[alloc_entry] <= older_found;
+        pred_reg[alloc_entry]       <= older_entry;
+        line_reg[alloc_entry]       <= i3_line;
+        stamp_reg[alloc_entry]      <= age_reg;
+        age_reg                     <= age_reg + 32'd1;
       end
     end
   end
@@ -159,30 +158,50 @@ module rfa_tracker_formal_sva #(
   end
 
   // LOOKUP WAY
-  reg start_way_free;
+  // Only a record that starts a chain is read, in I3. Its way must be held by no chain,
+  // because one timeout or hold would then match both.
+  reg lookup_way_free;
   always @(*) begin
-    start_way_free = 1'b1;
+    lookup_way_free = 1'b1;
     for (c = 0; c < N; c = c + 1) begin
-      if (al_valid && i2_start_reg && i2_has_way_reg && ch_valid_reg[c] && ch_has_way_reg[c]
-          && (ch_set_reg[c*SW+:SW] == i2_set_reg) && (ch_way_reg[c*WW+:WW] == i2_way_reg)) begin
-        start_way_free = 1'b0;
+      if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == ca_lk_set)
+          && (ch_way_reg[c*WW+:WW] == ca_lk_way)) begin
+        lookup_way_free = 1'b0;
       end
     end
   end
 
-  // The I2 lookup counts only when it allocates, because a lookup without lk_alloc pins
-  // nothing and its way can be taken as a victim for the next lookup's line.
-  reg lookup_way_free;
+  // ROOM AND THE MISS ACKNOWLEDGE
+  localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
+  localparam [1:0] LS_NEED = 2'd3;
+
+  reg [CNT_W-1:0] free_entries;
+  reg [CNT_W-1:0] free_chains;
+  reg             room_ok;
+  reg             ack_ok_reg;
+  reg [   SW-1:0] ack_set_reg;
+  reg [   LW-1:0] ack_line_reg;
 
   always @(*) begin
-    lookup_way_free = !(al_valid && i2_start_reg && i2_has_way_reg && (i2_set_reg == ca_lk_set)
-                        && (i2_way_reg == ca_lk_way) && (i2_line_reg != lk_line));
+    free_entries = '0;
+    free_chains  = '0;
     for (c = 0; c < N; c = c + 1) begin
-      if (ch_valid_reg[c] && ch_has_way_reg[c] && (ch_set_reg[c*SW+:SW] == ca_lk_set)
-          && (ch_way_reg[c*WW+:WW] == ca_lk_way) && (ch_line_reg[c*LW+:LW] != lk_line)) begin
-        lookup_way_free = 1'b0;
-      end
+      if (!en_valid_reg[c]) free_entries = free_entries + 1'b1;
+      if (!ch_valid_reg[c]) free_chains = free_chains + 1'b1;
     end
+    room_ok = (tr_alloc_ok == ((free_entries != '0) && (free_chains != '0)))
+        && (tr_alloc_ok2 == ((free_entries > 1) && (free_chains > 1)))
+        && !(tr_alloc_ok && (en_valid_reg[alloc_entry] || ch_valid_reg[chain_pick]));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_ok_reg <= 1'b0;
+    end else begin
+      ack_ok_reg <= tr_miss_valid && !tr_miss_new && !ca_miss_ack;
+    end
+    ack_set_reg  <= tr_miss_line[SW-1:0];
+    ack_line_reg <= tr_miss_line;
   end
 
   // PROPERTIES
@@ -204,7 +223,20 @@ module rfa_tracker_formal_sva #(
 
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      al_valid |-> !en_valid_reg[i2_entry_reg]);
+      al_valid |-> !en_valid_reg[alloc_entry]);
+
+  a_join_live_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      al_valid && !i3_start |-> ch_valid_reg[i3_chain] && (ch_line_reg[i3_chain*LW+:LW] == i3_line));
+
+  a_room_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) room_ok);
+
+  a_miss_ack_needs_line :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack |-> miss_last_valid && ch_valid_reg[miss_last_chain]
+      && (ch_state_reg[2*miss_last_chain+:2] == LS_NEED)
+      && (ch_line_reg[miss_last_chain*LW+:LW] == ack_line_reg));
 
   a_tret_once :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -224,31 +256,31 @@ module rfa_tracker_formal_sva #(
       !(rs_free_valid && tret_free && (rs_free_entry == tr_tret_entry)));
 
   a_alloc_follows_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) al_valid == lookup_alloc_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) al_valid |-> $past(
+      lk_valid, 2
+  ));
+
+  a_alloc_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 al_valid |-> $past(
+      al_valid ? tr_alloc_ok2 : tr_alloc_ok
+  ));
+
+  a_miss_ack_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack |-> ack_ok_reg && (ca_miss_set == ack_set_reg));
 
   // Two live chains on one (set, way) would both take a timeout, hold or fill meant for
   // one of them.
   a_chain_way_unique :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ways_unique);
 
-  a_start_way_unique :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) start_way_free);
-
   a_lookup_way_free :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_valid && ca_lk_hit && (ca_lk_state != 3'd0) |-> lookup_way_free);
+      al_valid && i3_start && i3_has_way |-> lookup_way_free);
 
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_valid |-> ca_lk_set == lk_line[SW-1:0]);
-
-  a_miss_set :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      ca_miss_ack |-> ca_miss_set == miss_line_set);
-
-  a_lookup_alloc_ok :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      lk_alloc |-> lk_valid && tr_alloc_ok);
+      al_valid |-> ca_lk_set == i3_line[SW-1:0]);
 
 endmodule
 
@@ -256,42 +288,44 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .NUM_ENTRY(NUM_ENTRY),
     .ENTRY_W  (ENTRY_W)
 ) u_rfa_tracker_formal_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .lk_valid      (lk_valid),
-    .lk_line       (lk_line),
-    .ca_lk_hit     (ca_lk_hit),
-    .ca_lk_set     (ca_lk_set),
-    .ca_lk_way     (ca_lk_way),
-    .ca_lk_state   (ca_lk_state),
-    .i2_start_reg  (u_chain.i2_start_reg),
-    .i2_has_way_reg(u_chain.i2_has_way_reg),
-    .i2_set_reg    (u_chain.i2_set_reg),
-    .i2_way_reg    (u_chain.i2_way_reg),
-    .ca_miss_ack   (ca_miss_ack),
-    .ca_miss_set   (ca_miss_set),
-    .miss_line_set (tr_miss_line[RFA_SET_W-1:0]),
-    .lk_alloc      (lk_alloc),
-    .tr_alloc_ok   (tr_alloc_ok),
-    .al_valid      (al_valid),
-    .i2_entry_reg  (i2_entry_reg),
-    .i2_line_reg   (u_chain.i2_line_reg),
-    .pick_valid    (pick_valid),
-    .pick_entry    (pick_entry),
-    .en_valid_reg  (en_valid_reg),
-    .en_head_reg   (en_head_reg),
-    .en_queued_reg (en_queued_reg),
-    .en_tret_reg   (en_tret_reg),
-    .en_tret_next  (en_tret_next),
-    .ch_valid_reg  (u_chain.ch_valid_reg),
-    .ch_line_reg   (u_chain.ch_line_reg),
-    .ch_tail_reg   (u_chain.ch_tail_reg),
-    .ch_has_way_reg(u_chain.ch_has_way_reg),
-    .ch_set_reg    (u_chain.ch_set_reg),
-    .ch_way_reg    (u_chain.ch_way_reg),
-    .rs_free_valid (rs_free_valid),
-    .rs_free_entry (rs_free_entry),
-    .tr_tret_valid (tr_tret_valid),
-    .tr_tret_entry (tr_tret_entry),
-    .rs_tret_ready (rs_tret_ready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lk_valid       (lk_valid),
+    .ca_lk_set      (ca_lk_set),
+    .ca_lk_way      (ca_lk_way),
+    .i3_start       (u_chain.u_lookup.i3_start_reg),
+    .i3_has_way     (u_chain.i3_has_way),
+    .i3_chain       (u_chain.i3_chain),
+    .i3_line        (u_chain.u_lookup.i3_line_reg),
+    .ca_miss_ack    (ca_miss_ack),
+    .ca_miss_set    (ca_miss_set),
+    .tr_miss_valid  (tr_miss_valid),
+    .tr_miss_line   (tr_miss_line),
+    .tr_miss_new    (tr_miss_new),
+    .miss_last_valid(u_chain.u_ask.last_valid_reg),
+    .miss_last_chain(u_chain.u_ask.last_chain_reg),
+    .ch_state_reg   (u_chain.ch_state_reg),
+    .tr_alloc_ok    (tr_alloc_ok),
+    .tr_alloc_ok2   (tr_alloc_ok2),
+    .al_valid       (al_valid),
+    .alloc_entry    (entry_pick_reg),
+    .chain_pick     (u_chain.u_lookup.chain_pick_reg),
+    .pick_valid     (pick_valid),
+    .pick_entry     (pick_entry),
+    .en_valid_reg   (en_valid_reg),
+    .en_head_reg    (en_head_reg),
+    .en_queued_reg  (en_queued_reg),
+    .en_tret_reg    (en_tret_reg),
+    .en_tret_next   (en_tret_next),
+    .ch_valid_reg   (u_chain.ch_valid_reg),
+    .ch_line_reg    (u_chain.ch_line_reg),
+    .ch_tail_reg    (u_chain.ch_tail_reg),
+    .ch_has_way_reg (u_chain.ch_has_way_reg),
+    .ch_set_reg     (u_chain.ch_set_reg),
+    .ch_way_reg     (u_chain.ch_way_reg),
+    .rs_free_valid  (rs_free_valid),
+    .rs_free_entry  (rs_free_entry),
+    .tr_tret_valid  (tr_tret_valid),
+    .tr_tret_entry  (tr_tret_entry),
+    .rs_tret_ready  (rs_tret_ready)
 );

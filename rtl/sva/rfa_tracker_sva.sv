@@ -8,10 +8,10 @@ module rfa_tracker_sva #(
     input wire clk,
     input wire rst_n,
     input wire lk_valid,
-    input wire lk_alloc,
     input wire tr_alloc_ok,
+    input wire tr_alloc_ok2,
     input wire al_valid,
-    input wire [ENTRY_W-1:0] i2_entry,
+    input wire [ENTRY_W-1:0] alloc_entry,
     input wire [NUM_ENTRY-1:0] en_valid,
     input wire [NUM_ENTRY-1:0] en_head,
     input wire [NUM_ENTRY-1:0] en_queued,
@@ -25,7 +25,11 @@ module rfa_tracker_sva #(
     input wire rs_free_valid,
     input wire [ENTRY_W-1:0] rs_free_entry,
     input wire tr_miss_valid,
+    input wire [`RFA_LINE_W-1:0] tr_miss_line,
+    input wire tr_miss_new,
     input wire [ENTRY_W-1:0] miss_chain,
+    input wire last_valid,
+    input wire [ENTRY_W-1:0] last_chain,
     input wire ca_miss_ack,
     input wire tr_tret_valid,
     input wire [ENTRY_W-1:0] tr_tret_entry,
@@ -47,6 +51,9 @@ module rfa_tracker_sva #(
     input wire [NUM_ENTRY-1:0] ch_valid,
     input wire [NUM_ENTRY-1:0] ch_has_way,
     input wire [NUM_ENTRY-1:0] ch_head_valid,
+    input wire [2*NUM_ENTRY-1:0] ch_state,
+    input wire [NUM_ENTRY*`RFA_SET_W-1:0] ch_set,
+    input wire [NUM_ENTRY*`RFA_WAY_W-1:0] ch_way,
 
     // CHAIN INTEGRITY
     input wire                                     pick_valid,
@@ -59,10 +66,13 @@ module rfa_tracker_sva #(
     input wire [            NUM_ENTRY*ENTRY_W-1:0] ch_tail,
     input wire [NUM_ENTRY*$clog2(NUM_ENTRY+1)-1:0] ch_live,
     input wire [NUM_ENTRY*$clog2(NUM_ENTRY+1)-1:0] ch_queued,
-    input wire                                     i2_start,
+    input wire                                     i2_valid,
+    input wire                                     i2_hit,
     input wire [                      ENTRY_W-1:0] i2_chain,
     input wire [                  `RFA_LINE_W-1:0] i2_line,
-    input wire [                      ENTRY_W-1:0] entry_pick,
+    input wire                                     i3_start,
+    input wire [                      ENTRY_W-1:0] i3_chain,
+    input wire [                  `RFA_LINE_W-1:0] i3_line,
     input wire [                      ENTRY_W-1:0] chain_pick,
     input wire [          NUM_ENTRY*NUM_ENTRY-1:0] older
 );
@@ -79,19 +89,49 @@ module rfa_tracker_sva #(
   };
 
   // ALLOCATION
+  // A request is allocated in its I3, two cycles after its lookup, and ingress admits it in
+  // I2 with the room flag for one entry, or for two when the request ahead is allocated.
   a_alloc_follows_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (al_valid == $past(
-      lk_valid && lk_alloc
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> $past(lk_valid, 2));
 
   a_alloc_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (lk_valid && lk_alloc) |-> tr_alloc_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 al_valid |-> $past(
+      al_valid ? tr_alloc_ok2 : tr_alloc_ok
+  ));
 
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> !en_valid[i2_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> !en_valid[alloc_entry]);
+
+  a_room_flags_nested :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_ok2 |-> tr_alloc_ok);
 
   a_cam_one_chain_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> $onehot0(cam_hit));
+
+  // A lookup carried into I2 that the room flags admit, and the allocation of I3, must
+  // still name a chain of their line, so no chain may end while such a request names it.
+  wire i2_room = al_valid ? tr_alloc_ok2 : tr_alloc_ok;
+
+  a_lookup_chain_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i2_valid && i2_hit && i2_room
+      |-> ch_valid[i2_chain] && (ch_line[i2_chain*`RFA_LINE_W+:`RFA_LINE_W] == i2_line));
+
+  a_join_live_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_valid && !i3_start
+      |-> ch_valid[i3_chain] && (ch_line[i3_chain*`RFA_LINE_W+:`RFA_LINE_W] == i3_line));
+
+  wire [NUM_ENTRY-1:0] lookup_names =
+      ((i2_valid && i2_hit && i2_room) ? (NUM_ENTRY'(1) << i2_chain) : '0)
+      | ((al_valid && !i3_start) ? (NUM_ENTRY'(1) << i3_chain) : '0);
+
+  a_end_not_joined :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      ch_valid
+  ) & ~ch_valid & $past(
+      lookup_names
+  )) == '0));
 
   // ISSUE
   a_pick_onehot :
@@ -127,17 +167,50 @@ module rfa_tracker_sva #(
       rs_free_valid && tr_tret_valid |-> rs_free_entry != tr_tret_entry);
 
   // MISS REQUEST
+  // The cache acknowledges a miss shown and not new, never in two cycles in a row, and the
+  // tracker sees that acknowledge one cycle later.
+  localparam [1:0] LS_NEED = 2'd3;
+
+  wire [NUM_ENTRY-1:0] line_needed;
+  genvar c;
+  for (c = 0; c < NUM_ENTRY; c = c + 1) begin : gen_needed
+    assign line_needed[c] = ch_valid[c] && (ch_state[2*c+:2] == LS_NEED) && ch_head_valid[c];
+  end
+
   a_miss_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(miss_grant));
 
-  a_miss_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ca_miss_ack |-> tr_miss_valid);
+  a_miss_ack_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ca_miss_ack |-> $past(
+      tr_miss_valid && !tr_miss_new && !ca_miss_ack
+  ));
+
+  a_miss_ack_needs_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_miss_ack |-> last_valid && ch_valid[last_chain] && (ch_state[2*last_chain+:2] == LS_NEED)
+      && (ch_line[last_chain*`RFA_LINE_W+:`RFA_LINE_W] == $past(
+      tr_miss_line
+  )));
 
   a_miss_not_repeated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ca_miss_ack |=> !(tr_miss_valid && (miss_chain == $past(
-      miss_chain
+      ##1 ca_miss_ack |=> !(tr_miss_valid && (tr_miss_line == $past(
+      tr_miss_line, 2
   ))));
+
+  a_miss_new_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 tr_miss_new == (tr_miss_valid && !($past(
+      tr_miss_valid
+  ) && ($past(
+      miss_chain
+  ) == miss_chain))));
+
+  a_new_miss_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_miss_valid && tr_miss_new && line_needed[miss_chain]
+      |=> tr_miss_valid && !tr_miss_new && $stable(
+      tr_miss_line
+  ));
 
   a_miss_chain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +242,32 @@ module rfa_tracker_sva #(
       && (chain_end_index == $past(
       lost_index
   ))));
+
+  // A yield read-out takes the way from its chain at the LOST event, before the next miss
+  // can give it to another chain.
+  reg                                 yield_lost_reg;
+  reg     [`RFA_SET_W+`RFA_WAY_W-1:0] yield_index_reg;
+  reg     [            NUM_ENTRY-1:0] on_lost_way;
+  integer                             w;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      yield_lost_reg <= 1'b0;
+    end else begin
+      yield_lost_reg <= lost_valid && ca_ev_lost_yield;
+    end
+    yield_index_reg <= lost_index;
+  end
+
+  always @(*) begin
+    for (w = 0; w < NUM_ENTRY; w = w + 1) begin
+      on_lost_way[w] = ch_valid[w] && ch_has_way[w]
+          && ({ch_set[w*`RFA_SET_W+:`RFA_SET_W], ch_way[w*`RFA_WAY_W+:`RFA_WAY_W]} == yield_index_reg);
+    end
+  end
+
+  a_yield_way_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) yield_lost_reg |-> (on_lost_way == '0));
 
   a_press_needs_chains :
   assert property (@(posedge clk) disable iff (!rst_n) tr_press_valid |-> $past(
@@ -212,11 +311,11 @@ module rfa_tracker_sva #(
       end
       if (tret_free) freed_reg[tr_tret_entry] <= 1'b1;
       if (al_valid) begin
-        waiting_reg[i2_entry] <= !removed[i2_entry];
-        freed_reg[i2_entry]   <= 1'b0;
-        line_reg[i2_entry]    <= i2_line;
-        stamp_reg[i2_entry]   <= count_reg;
-        count_reg             <= count_reg + 32'd1;
+        waiting_reg[alloc_entry] <= !removed[alloc_entry];
+        freed_reg[alloc_entry]   <= 1'b0;
+        line_reg[alloc_entry]    <= i3_line;
+        stamp_reg[alloc_entry]   <= count_reg;
+        count_reg                <= count_reg + 32'd1;
       end
     end
   end
@@ -235,7 +334,7 @@ module rfa_tracker_sva #(
   reg             tail_ok;
   reg             link_ok;
   reg             count_ok;
-  reg             i2_ok;
+  reg             i3_ok;
   reg             age_ok;
   reg             release_ok;
 
@@ -248,7 +347,7 @@ module rfa_tracker_sva #(
     tail_ok = 1'b1;
     link_ok = 1'b1;
     count_ok = 1'b1;
-    i2_ok = 1'b1;
+    i3_ok = 1'b1;
     age_ok = 1'b1;
     release_ok = 1'b1;
     for (e = 0; e < N; e = e + 1) begin
@@ -331,18 +430,15 @@ module rfa_tracker_sva #(
       end
     end
 
-    // I2 allocation and the next free entry and chain slot
+    // I3 allocation and the next free entry and chain slot
     if (al_valid) begin
-      if (!i2_start && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) i2_ok = 1'b0;
-      if (i2_start && ch_valid[i2_chain]) i2_ok = 1'b0;
+      if (!i3_start && (!ch_valid[i3_chain] || (ch_line[i3_chain*LW+:LW] != i3_line))) i3_ok = 1'b0;
+      if (i3_start && ch_valid[i3_chain]) i3_ok = 1'b0;
       for (e = 0; e < N; e = e + 1) begin
-        if (i2_start && ch_valid[e] && (ch_line[e*LW+:LW] == i2_line)) i2_ok = 1'b0;
+        if (i3_start && ch_valid[e] && (ch_line[e*LW+:LW] == i3_line)) i3_ok = 1'b0;
       end
     end
-    if (tr_alloc_ok) begin
-      if (en_valid[entry_pick] || (al_valid && (i2_entry == entry_pick))) i2_ok = 1'b0;
-      if (ch_valid[chain_pick] || (al_valid && i2_start && (i2_chain == chain_pick))) i2_ok = 1'b0;
-    end
+    if (tr_alloc_ok && (en_valid[alloc_entry] || ch_valid[chain_pick])) i3_ok = 1'b0;
 
     // released once, by one path
     if (tret_free && (!en_valid[tr_tret_entry] || freed_reg[tr_tret_entry] || issued_reg[tr_tret_entry])) begin
@@ -380,8 +476,8 @@ module rfa_tracker_sva #(
   a_chain_counts :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count_ok);
 
-  a_i2_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) i2_ok);
+  a_i3_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) i3_ok);
 
   a_age_order :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) age_ok);
@@ -411,10 +507,10 @@ bind rfa_tracker rfa_tracker_sva #(
     .clk               (clk),
     .rst_n             (rst_n),
     .lk_valid          (lk_valid),
-    .lk_alloc          (lk_alloc),
     .tr_alloc_ok       (tr_alloc_ok),
+    .tr_alloc_ok2      (tr_alloc_ok2),
     .al_valid          (al_valid),
-    .i2_entry          (i2_entry_reg),
+    .alloc_entry       (entry_pick_reg),
     .en_valid          (en_valid_reg),
     .en_head           (en_head_reg),
     .en_queued         (en_queued_reg),
@@ -428,7 +524,11 @@ bind rfa_tracker rfa_tracker_sva #(
     .rs_free_valid     (rs_free_valid),
     .rs_free_entry     (rs_free_entry),
     .tr_miss_valid     (tr_miss_valid),
-    .miss_chain        (u_chain.miss_chain_reg),
+    .tr_miss_line      (tr_miss_line),
+    .tr_miss_new       (tr_miss_new),
+    .miss_chain        (u_chain.u_ask.miss_chain_reg),
+    .last_valid        (u_chain.u_ask.last_valid_reg),
+    .last_chain        (u_chain.u_ask.last_chain_reg),
     .ca_miss_ack       (ca_miss_ack),
     .tr_tret_valid     (tr_tret_valid),
     .tr_tret_entry     (tr_tret_entry),
@@ -448,6 +548,9 @@ bind rfa_tracker rfa_tracker_sva #(
     .ch_valid          (u_chain.ch_valid_reg),
     .ch_has_way        (u_chain.ch_has_way_reg),
     .ch_head_valid     (u_chain.ch_head_valid_reg),
+    .ch_state          (u_chain.ch_state_reg),
+    .ch_set            (u_chain.ch_set_reg),
+    .ch_way            (u_chain.ch_way_reg),
     .pick_valid        (pick_valid),
     .pick_entry        (pick_entry),
     .en_tret           (en_tret_reg),
@@ -458,10 +561,13 @@ bind rfa_tracker rfa_tracker_sva #(
     .ch_tail           (u_chain.ch_tail_reg),
     .ch_live           (u_chain.ch_live_reg),
     .ch_queued         (u_chain.ch_queued_reg),
-    .i2_start          (u_chain.i2_start_reg),
-    .i2_chain          (u_chain.i2_chain_reg),
-    .i2_line           (u_chain.i2_line_reg),
-    .entry_pick        (entry_pick_reg),
+    .i2_valid          (u_chain.u_lookup.i2_valid_reg),
+    .i2_hit            (u_chain.u_lookup.i2_hit_reg),
+    .i2_chain          (u_chain.u_lookup.i2_chain_reg),
+    .i2_line           (u_chain.u_lookup.i2_line_reg),
+    .i3_start          (u_chain.u_lookup.i3_start_reg),
+    .i3_chain          (u_chain.i3_chain),
+    .i3_line           (u_chain.u_lookup.i3_line_reg),
     .chain_pick        (u_chain.u_lookup.chain_pick_reg),
     .older             (u_pick.u_age.older_reg)
 );

@@ -13,8 +13,11 @@ module rfa_way_wait_sva #(
     input wire [           NUM_CHAIN-1:0] ch_head_valid_reg,
     input wire [           NUM_CHAIN-1:0] ch_has_way_reg,
     input wire [NUM_CHAIN*`RFA_SET_W-1:0] ch_set_reg,
-    input wire                            miss_valid_reg,
-    input wire [             CHAIN_W-1:0] miss_chain_reg,
+    input wire [NUM_CHAIN*`RFA_WAY_W-1:0] ch_way_reg,
+    input wire [         2*NUM_CHAIN-1:0] ch_hold_reg,
+    input wire [      3*NUM_WAYS_ALL-1:0] way_state,
+    input wire                            last_valid_reg,
+    input wire [             CHAIN_W-1:0] last_chain_reg,
     input wire                            ca_miss_ack,
     input wire [          `RFA_SET_W-1:0] ca_miss_set,
     input wire                            rdo_read_valid,
@@ -44,7 +47,8 @@ module rfa_way_wait_sva #(
   localparam integer COUNT_W = $clog2(AHEAD_LIMIT + 2);
 
   // WAYS HANDED OUT AHEAD OF EACH WAITING CHAIN
-  wire                    miss_ack = ca_miss_ack && miss_valid_reg;
+  // The acknowledge names the miss shown in the cycle before it.
+  wire                    miss_ack = ca_miss_ack && last_valid_reg;
   reg     [NUM_CHAIN-1:0] waiting;
   reg     [  COUNT_W-1:0] ahead_reg                                [0:NUM_CHAIN-1];
   reg     [  COUNT_W-1:0] most_ahead;
@@ -66,7 +70,7 @@ module rfa_way_wait_sva #(
       for (c = 0; c < NUM_CHAIN; c = c + 1) begin
         if (!waiting[c]) begin
           ahead_reg[c] <= '0;
-        end else if (miss_ack && (miss_chain_reg != c[CHAIN_W-1:0])
+        end else if (miss_ack && (last_chain_reg != c[CHAIN_W-1:0])
                      && (ca_miss_set == ch_set_reg[c*SET_W+:SET_W]) && (ahead_reg[c] != '1)) begin
           ahead_reg[c] <= ahead_reg[c] + 1'b1;
         end
@@ -77,6 +81,34 @@ module rfa_way_wait_sva #(
   // PROPERTIES
   a_way_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(most_ahead) <= AHEAD_LIMIT);
+
+  // CHAINS THAT MAY ISSUE HOLD THEIR LINE
+  // A chain that holds its line with no hold or a running budget may issue, so its way must
+  // be VALID or HELD. A new chain takes its line state from a lookup record one cycle older
+  // than its entry, and this checks that no change to the way was lost on the way.
+  localparam [1:0] LS_READY = 2'd0;
+  localparam [1:0] HOLD_NONE = 2'd0;
+  localparam [1:0] HOLD_RUN = 2'd2;
+  localparam [2:0] WS_VALID = 3'd2;
+  localparam [2:0] WS_HELD = 3'd3;
+
+  reg [NUM_CHAIN-1:0] may_issue_off_line;
+  reg [  INDEX_W-1:0] chain_index;
+  reg [          2:0] chain_way_state;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CHAIN; c = c + 1) begin
+      chain_index = {ch_set_reg[c*SET_W+:SET_W], ch_way_reg[c*`RFA_WAY_W+:`RFA_WAY_W]};
+      chain_way_state = way_state[chain_index*3+:3];
+      may_issue_off_line[c] = ch_valid_reg[c] && ch_has_way_reg[c]
+          && (ch_state_reg[2*c+:2] == LS_READY)
+          && ((ch_hold_reg[2*c+:2] == HOLD_NONE) || (ch_hold_reg[2*c+:2] == HOLD_RUN))
+          && (chain_way_state != WS_VALID) && (chain_way_state != WS_HELD);
+    end
+  end
+
+  a_ready_chain_owns_way :
+  assert property (@(posedge clk) disable iff (!rst_n) may_issue_off_line == '0);
 
   // MESSAGES AFTER A YIELD READ-OUT
   // The old chain still names a yielded way in the cycle after the read-out. No message of
@@ -139,8 +171,11 @@ bind rfa_top rfa_way_wait_sva u_rfa_way_wait_sva (
     .ch_head_valid_reg (u_tracker.u_chain.ch_head_valid_reg),
     .ch_has_way_reg    (u_tracker.u_chain.ch_has_way_reg),
     .ch_set_reg        (u_tracker.u_chain.ch_set_reg),
-    .miss_valid_reg    (u_tracker.tr_miss_valid),
-    .miss_chain_reg    (u_tracker.u_chain.miss_chain_reg),
+    .ch_way_reg        (u_tracker.u_chain.ch_way_reg),
+    .ch_hold_reg       (u_tracker.u_chain.ch_hold_reg),
+    .way_state         (u_cache.u_tags.state_reg),
+    .last_valid_reg    (u_tracker.u_chain.u_ask.last_valid_reg),
+    .last_chain_reg    (u_tracker.u_chain.u_ask.last_chain_reg),
     .ca_miss_ack       (ca_miss_ack),
     .ca_miss_set       (ca_miss_set),
     .rdo_read_valid    (u_cache.u_tags.rdo_read_valid),

@@ -178,9 +178,13 @@ class TrackerModel:
             self.hold[line] = "run"
 
 
+PULSED = ("lk_valid", "al_valid", "ca_miss_ack", "ca_ev_valid", "ca_ev_lost_yield",
+          "rs_free_valid", "ca_hold_valid", "co_hold_valid", "co_tmo_valid", "ca_lk_snoop_wait")
+
+
 async def reset(dut, start_clock=True):
-    for name in ("lk_valid", "lk_alloc", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way",
-                 "ca_lk_state", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
+    for name in ("lk_valid", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state",
+                 "ca_lk_snoop_wait", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
                  "al_opnd", "al_pool", "ca_rd_ok", "ca_wr_ok_int", "ca_wr_ok_fp", "ca_cmp_ok_int",
                  "ca_cmp_ok_fp", "rs_free_valid", "rs_free_entry", "ca_set_usable", "ca_miss_ack",
                  "ca_miss_set", "ca_miss_way", "ca_ev_valid", "ca_ev_set", "ca_ev_way",
@@ -197,6 +201,24 @@ async def reset(dut, start_clock=True):
     dut.rst_n.value = 1
 
 
+def drive_allocation(dut, request):
+    dut.al_rid.value = request.rid
+    dut.al_seq.value = request.seq
+    dut.al_opc.value = request.opc
+    dut.al_size.value = request.size
+    dut.al_addr.value = (line_address(request.line) << 6) | request.offset
+    dut.al_opnd.value = request.operand
+    dut.al_pool.value = request.pool
+
+
+def drive_record(dut, line, state):
+    """The lookup record of the request in I3, as the tag stage registers it."""
+    dut.ca_lk_hit.value = int(state != TAG_INV)
+    dut.ca_lk_set.value = LINE_PLACES[line][0]
+    dut.ca_lk_way.value = LINE_PLACES[line][1]
+    dut.ca_lk_state.value = state
+
+
 def random_request(tag, line, rng, ops):
     opc = rng.choice(ops)
     if opc == D.OP_CAS128:
@@ -209,6 +231,10 @@ def random_request(tag, line, rng, ops):
     return Request(tag, line, opc, size, offset, rng.getrandbits(256))
 
 
+def line_needs_way(model, line, state):
+    return bool(model.queued[line]) and state[line] in (TAG_INV, TAG_REACQ)
+
+
 async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tmo=0.004,
                      full_limits=False, free_delay=(7, 20), p_arm=0.0, p_unusable=0.0):
     rng = random.Random(seed)
@@ -216,22 +242,25 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
     await reset(dut)
 
     tag = 1
-    i2_request = None
-    i2_was_hit = None
+    i2_request = None  # looked up in the last cycle, admitted or not in this one
+    i3_request = None  # admitted, allocated in this cycle
     expected_issue = None
-    expected_miss = None
+    expected_miss = None  # line presented in this cycle
+    expected_new = False
+    ack_due = None  # line the cache acknowledged in the last cycle
     issued = []  # (free_cycle, request)
     fills = {}  # line -> cycle of FILL_DONE
     losts = {}  # line -> cycle of LOST
     operands = []  # (cycle due, request)
     by_tag = {}
     stats = dict(issues=0, holds=0, timeouts=0, misses=0, bypass=0, rets=0, dones=0, arms=0,
-                 yields=0, presses=0)
+                 yields=0, presses=0, kept=0)
     acks = {}  # line -> cycle of the co_hold that follows an arm
     press_wait = [None]  # set named by the waiter stage, one per cycle
     press_expected = [None]  # (set, way) expected on tr_press, one per cycle
     line_issue_order = {l: [] for l in lines}
     line_alloc_order = {l: [] for l in lines}
+    recent_i3 = []  # lines allocated in the last cycles, for the stale-chain allowance
 
     for cycle in range(cycles):
         draining = cycle > cycles - 400
@@ -271,9 +300,12 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         if expected_miss is None:
             assert not dut.tr_miss_valid.value, f"cycle {cycle}: unexpected miss request"
         else:
-            assert dut.tr_miss_valid.value, f"cycle {cycle}: miss request for {expected_miss.tag} missing"
+            assert dut.tr_miss_valid.value, f"cycle {cycle}: miss request for line {expected_miss} missing"
             got_line = ADDRESS_LINE[int(dut.tr_miss_line.value)]
-            assert got_line == expected_miss.line
+            assert got_line == expected_miss, \
+                f"cycle {cycle}: miss for line {got_line}, expected {expected_miss}"
+            assert bool(dut.tr_miss_new.value) == expected_new, \
+                f"cycle {cycle}: tr_miss_new {int(dut.tr_miss_new.value)}, expected {int(expected_new)}"
 
         expected_press = press_expected.pop(0)
         if expected_press is None:
@@ -312,6 +344,15 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
             assert int(dut.tr_tret_pool.value) == match[0].pool
             if tret_ready:
                 tret_done = match[0]
+
+        alloc_ok = bool(dut.tr_alloc_ok.value)
+        alloc_ok2 = bool(dut.tr_alloc_ok2.value)
+        assert alloc_ok or not alloc_ok2, f"cycle {cycle}: room for two but not for one"
+        live = sum(len(s) for s in model.live.values())
+        if not alloc_ok:
+            assert live >= NUM_ENTRIES - 2, f"cycle {cycle}: alloc_ok low with {live} live"
+        if not alloc_ok2:
+            assert live >= NUM_ENTRIES - 3, f"cycle {cycle}: alloc_ok2 low with {live} live"
 
         # STIMULUS
         limits = (
@@ -371,21 +412,25 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
             else:
                 model.state[lost_line] = TAG_REACQ if model.live[lost_line] else TAG_INV
             model.yielded[lost_line] = False
+        state_events = dict(model.state)
 
-        # miss acknowledgment
-        acked_line = None
-        if dut.tr_miss_valid.value and rng.random() < 0.5:
-            acked_line = ADDRESS_LINE[int(dut.tr_miss_line.value)]
+        # miss acknowledge, registered by the cache in the cycle after its decision
+        acked_line = ack_due
+        dut.ca_miss_ack.value = int(acked_line is not None)
+        if acked_line is not None:
             assert model.state[acked_line] in (TAG_INV, TAG_REACQ)
-            dut.ca_miss_ack.value = 1
             dut.ca_miss_set.value = LINE_PLACES[acked_line][0]
             dut.ca_miss_way.value = LINE_PLACES[acked_line][1]
             model.state[acked_line] = TAG_PEND
             model.no_way[acked_line] = False
             fills[acked_line] = cycle + rng.randint(3, 40)
             stats["misses"] += 1
-        else:
-            dut.ca_miss_ack.value = 0
+        ack_due = None
+        if expected_miss is not None and not expected_new and acked_line is None:
+            set_index = LINE_PLACES[expected_miss][0]
+            takeable = (usable >> set_index) & 1 or state_before[expected_miss] == TAG_REACQ
+            if takeable and rng.random() < 0.5:
+                ack_due = expected_miss
 
         # hold, either armed by the tag stage and sent by rfa_coh later, or sent alone
         hold_line = None
@@ -428,7 +473,7 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         tmo_line = None
         if rng.random() < p_tmo:
             candidates = [l for l in lines if model.state[l] == TAG_PEND and l != fill_line
-                          and model.hold[l] is None and l != hold_line]
+                          and model.hold[l] is None and l != hold_line and l != acked_line]
             if candidates:
                 tmo_line = rng.choice(candidates)
         dut.co_tmo_valid.value = int(tmo_line is not None)
@@ -448,17 +493,16 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         dut.rs_free_entry.value = free_request.entry if free_request else 0
         dut.rs_tret_ready.value = int(tret_ready)
 
-        # allocation in I2
-        dut.al_valid.value = int(i2_request is not None)
-        if i2_request is not None:
-            r = i2_request
-            dut.al_rid.value = r.rid
-            dut.al_seq.value = r.seq
-            dut.al_opc.value = r.opc
-            dut.al_size.value = r.size
-            dut.al_addr.value = (line_address(r.line) << 6) | r.offset
-            dut.al_opnd.value = r.operand
-            dut.al_pool.value = r.pool
+        # allocation in I3, with a record that may or may not hold this cycle's events
+        dut.al_valid.value = int(i3_request is not None)
+        if i3_request is not None:
+            drive_allocation(dut, i3_request)
+            line = i3_request.line
+            drive_record(dut, line, rng.choice([state_before[line], state_events[line]]))
+
+        # admission in I2, two entries needed when the request ahead is allocated now
+        room = alloc_ok2 if i3_request is not None else alloc_ok
+        take = i2_request is not None and room and rng.random() < 0.95
 
         # lookup in I1
         new_request = None
@@ -467,44 +511,35 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
             new_request = random_request(tag, line, rng, ops)
             tag += 1
         dut.lk_valid.value = int(new_request is not None)
-        take = new_request is not None and bool(dut.tr_alloc_ok.value) and rng.random() < 0.95
-        dut.lk_alloc.value = int(take)
         if new_request is not None:
-            line = new_request.line
-            dut.lk_line.value = line_address(line)
-            state = model.state[line]
-            dut.ca_lk_hit.value = int(state != TAG_INV)
-            dut.ca_lk_set.value = LINE_PLACES[line][0]
-            dut.ca_lk_way.value = LINE_PLACES[line][1]
-            dut.ca_lk_state.value = state
-        if not dut.tr_alloc_ok.value:
-            live = sum(len(s) for s in model.live.values()) + (i2_request is not None)
-            assert live >= NUM_ENTRIES - 2, f"cycle {cycle}: alloc_ok low with {live} live"
+            dut.lk_line.value = line_address(new_request.line)
 
         await ReadOnly()
 
         # CHAIN LOOKUP
-        # The hit has no port of its own, so the CAM result with the I2 bypass is read inside.
-        if new_request is not None:
-            line = new_request.line
-            model_hit = bool(model.live[line]) or (i2_request is not None and i2_request.line == line)
-            got_hit = bool(dut.u_chain.u_lookup.lk_hit.value)
-            if model_hit:
-                assert got_hit, f"cycle {cycle}: chain hit missing for line {line}"
-            elif got_hit:
-                assert cycle - model.last_free[line] <= 4, f"cycle {cycle}: stale chain hit"
-            if i2_request is not None and i2_request.line == line and not model.live[line]:
+        # Whether the allocation starts a chain has no port of its own, so it is read inside.
+        # A chain may outlive its last entry for a few cycles while lookups name it.
+        if i3_request is not None:
+            line = i3_request.line
+            starts = bool(dut.u_chain.u_lookup.i3_start_reg.value)
+            if model.live[line]:
+                assert not starts, f"cycle {cycle}: second chain for line {line}"
+            elif not starts:
+                recent = cycle - model.last_free[line] <= 6 or line in recent_i3
+                assert recent, f"cycle {cycle}: stale chain joined for line {line}"
                 stats["bypass"] += 1
 
         if TRACE:
             dut._log.info(
-                "c%d i1=%s take=%d i2=%s fill=%s lost=%s ack=%s hold=%s arm=%s hack=%s tmo=%s free=%s "
-                "exp=%s states=%s q=%s", cycle,
-                (new_request.tag, new_request.line) if new_request else None, take,
-                (i2_request.tag, i2_request.line) if i2_request else None, fill_line, lost_line,
-                acked_line, hold_line, arm_line, ack_line, tmo_line, free_request.tag if free_request else None,
-                expected_issue[0].tag if expected_issue else None, model.state,
-                {l: [r.tag for r in q] for l, q in model.queued.items() if q})
+                "c%d i1=%s i2=%s take=%d i3=%s fill=%s lost=%s ack=%s hold=%s arm=%s hack=%s "
+                "tmo=%s free=%s exp=%s miss=%s/%d states=%s q=%s", cycle,
+                (new_request.tag, new_request.line) if new_request else None,
+                (i2_request.tag, i2_request.line) if i2_request else None, take,
+                (i3_request.tag, i3_request.line) if i3_request else None, fill_line, lost_line,
+                acked_line, hold_line, arm_line, ack_line, tmo_line,
+                free_request.tag if free_request else None,
+                expected_issue[0].tag if expected_issue else None, expected_miss, expected_new,
+                model.state, {l: [r.tag for r in q] for l, q in model.queued.items() if q})
 
         # MODEL STEP
         # set pressure: the waiter stage reads this cycle's state, the yield stage the next
@@ -517,7 +552,17 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         press_wait.append(LINE_PLACES[waiter.line][0] if waiter is not None else None)
 
         expected_issue = next_issue
-        expected_miss = model.miss_candidate(usable, acked_line, state_before)
+
+        # A new miss is shown again while its chain needs a line, else the oldest miss that
+        # can take a way, leaving out the one acknowledged now.
+        shown = expected_miss
+        if shown is not None and expected_new and line_needs_way(model, shown, state_before):
+            expected_new = False
+            stats["kept"] += 1
+        else:
+            pick = model.miss_candidate(usable, acked_line, state_before)
+            expected_miss = pick.line if pick is not None else None
+            expected_new = expected_miss is not None and expected_miss != shown
 
         if fill_line is not None and model.hold[fill_line] == "pend":
             model.start_budget(fill_line, len(model.queued[fill_line]))
@@ -555,7 +600,7 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
                 model.hold[hold_line] = "pend"
             else:
                 model.state[hold_line] = TAG_HELD
-                if model.live[hold_line] or (i2_request is not None and i2_request.line == hold_line):
+                if model.live[hold_line] or (i3_request is not None and i3_request.line == hold_line):
                     model.start_budget(hold_line, len(model.queued[hold_line]))
                 else:
                     model.hold[hold_line] = "done"
@@ -563,8 +608,8 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
         if ack_line is not None:
             model.acked[ack_line] = True
             model.note_done(ack_line)
-        if i2_request is not None:
-            r = i2_request
+        if i3_request is not None:
+            r = i3_request
             r.alloc_cycle = cycle
             model.queued[r.line].append(r)
             model.live[r.line].add(r)
@@ -584,7 +629,9 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
             line_alloc_order[tret_done.line].remove(tret_done.tag)
             stats["rets"] += 1
 
-        i2_request = new_request if take else None
+        recent_i3 = [i3_request.line] if i3_request is not None else []
+        i3_request = i2_request if take else None
+        i2_request = new_request
 
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -657,23 +704,13 @@ async def one_request(dut, request, flip_mask):
     dut.ca_cmp_ok_int.value = 1
     dut.ca_cmp_ok_fp.value = 1
     dut.lk_valid.value = 1
-    dut.lk_alloc.value = 1
     dut.lk_line.value = line_address(request.line)
-    dut.ca_lk_hit.value = 1
-    dut.ca_lk_set.value = LINE_PLACES[request.line][0]
-    dut.ca_lk_way.value = LINE_PLACES[request.line][1]
-    dut.ca_lk_state.value = TAG_VALID
     await FallingEdge(dut.clk)
     dut.lk_valid.value = 0
-    dut.lk_alloc.value = 0
+    await FallingEdge(dut.clk)
     dut.al_valid.value = 1
-    dut.al_rid.value = request.rid
-    dut.al_seq.value = request.seq
-    dut.al_opc.value = request.opc
-    dut.al_size.value = request.size
-    dut.al_addr.value = (line_address(request.line) << 6) | request.offset
-    dut.al_opnd.value = request.operand
-    dut.al_pool.value = request.pool
+    drive_allocation(dut, request)
+    drive_record(dut, request.line, TAG_VALID)
     await FallingEdge(dut.clk)
     dut.al_valid.value = 0
     ram = dut.u_opnd.u_opnd_ram
@@ -706,3 +743,304 @@ async def operand_ram_errors(dut):
     double = Request(3, 0, D.OP_ADD, D.SIZE_64, 8, operand)
     got = await one_request(dut, double, (1 << 3) | (1 << 200))
     assert got[1:] == (1, 0, 1, 0), f"double flip: {got}"
+
+
+# DIRECTED HAZARD CASES
+# Each case drives the ports cycle by cycle from a schedule, and a small cache model answers
+# misses: it acknowledges a miss that is shown and not new, never in two cycles in a row, and
+# the tracker sees the acknowledge one cycle later.
+
+class Directed:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.schedule = {}
+        self.usable = (1 << 64) - 1
+        self.usable_at = {}
+        self.ack_ways = {}  # line -> way the cache gives it
+        self.ack_allowed = lambda cycle, line: True
+        self.ack_due = None
+        self.acked = []  # (cycle seen, line)
+        self.shown = []  # (cycle, line, new)
+        self.issues = []  # (cycle, tag, set, way)
+        self.ends = []  # (cycle, set, way)
+        self.entry_of = {}  # tag -> entry
+        self.requests = {}
+        self.tag = 1
+
+    def at(self, cycle, **values):
+        self.schedule.setdefault(cycle, []).append(values)
+
+    def request(self, cycle, line, state, admit=True, opc=D.OP_ADD, snoop_wait=0):
+        """Look a request up in cycle, allocate it two cycles later with this record."""
+        request = Request(self.tag, line, opc, D.SIZE_64, 8, self.tag * 0x1111)
+        self.tag += 1
+        self.requests[request.tag] = request
+        self.at(cycle, lk_valid=1, lk_line=line_address(line))
+        if admit:
+            self.at(cycle + 2, alloc=request, record=(line, state), ca_lk_snoop_wait=snoop_wait)
+        return request
+
+    def free(self, cycle, request):
+        self.at(cycle, free=request)
+
+    def event(self, cycle, channel, line, way=None, lost_yield=False):
+        self.at(cycle, event=(channel, line, way, lost_yield))
+
+    async def run(self, cycles, start_clock=True):
+        dut = self.dut
+        await reset(dut, start_clock)
+        for name in ("ca_rd_ok", "ca_wr_ok_int", "ca_wr_ok_fp"):
+            getattr(dut, name).value = 0xFF
+        dut.ca_cmp_ok_int.value = 1
+        dut.ca_cmp_ok_fp.value = 1
+        dut.rs_tret_ready.value = 1
+        for _ in range(cycles):
+            self.observe()
+            self.stimulate()
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+    def observe(self):
+        dut = self.dut
+        cycle = self.cycle
+        if dut.is_valid.value:
+            tag = int(dut.is_rid.value) | (int(dut.is_seq.value) << 7)
+            self.entry_of[tag] = int(dut.is_entry.value)
+            self.issues.append((cycle, tag, int(dut.is_set.value), int(dut.is_way.value)))
+        if dut.tr_chain_end_valid.value:
+            self.ends.append((cycle, int(dut.tr_chain_end_set.value), int(dut.tr_chain_end_way.value)))
+        self.shown_now = None
+        self.new_now = False
+        if dut.tr_miss_valid.value:
+            self.shown_now = ADDRESS_LINE[int(dut.tr_miss_line.value)]
+            self.new_now = bool(dut.tr_miss_new.value)
+            self.shown.append((cycle, self.shown_now, self.new_now))
+
+    def stimulate(self):
+        dut = self.dut
+        cycle = self.cycle
+        for name in PULSED:
+            getattr(dut, name).value = 0
+
+        # the acknowledge decided in the last cycle
+        if self.ack_due is not None:
+            line, way = self.ack_due
+            dut.ca_miss_ack.value = 1
+            dut.ca_miss_set.value = LINE_PLACES[line][0]
+            dut.ca_miss_way.value = way
+            self.acked.append((cycle, line))
+            self.ack_due = None
+        elif self.shown_now is not None and not self.new_now \
+                and self.ack_allowed(cycle, self.shown_now):
+            line = self.shown_now
+            self.ack_due = (line, self.ack_ways.get(line, LINE_PLACES[line][1]))
+        if cycle in self.usable_at:
+            self.usable = self.usable_at[cycle]
+        dut.ca_set_usable.value = self.usable
+
+        ev_valid = ev_set = ev_way = 0
+        for values in self.schedule.get(cycle, []):
+            for name, value in values.items():
+                if name == "alloc":
+                    dut.al_valid.value = 1
+                    drive_allocation(dut, value)
+                elif name == "record":
+                    drive_record(dut, *value)
+                elif name == "free":
+                    dut.rs_free_valid.value = 1
+                    dut.rs_free_entry.value = self.entry_of[value.tag]
+                elif name == "event":
+                    channel, line, way, lost_yield = value
+                    way = LINE_PLACES[line][1] if way is None else way
+                    ev_valid |= 1 << channel
+                    ev_set |= LINE_PLACES[line][0] << (6 * channel)
+                    ev_way |= way << (2 * channel)
+                    if lost_yield:
+                        dut.ca_ev_lost_yield.value = 1
+                else:
+                    getattr(dut, name).value = value
+        dut.ca_ev_valid.value = ev_valid
+        dut.ca_ev_set.value = ev_set
+        dut.ca_ev_way.value = ev_way
+
+    def issue_of(self, request):
+        found = [item for item in self.issues if item[1] == request.tag]
+        assert len(found) == 1, f"tag {request.tag} issued {len(found)} times"
+        return found[0]
+
+
+@cocotb.test()
+async def same_line_one_and_two_cycles_apart(dut):
+    """Two requests for one missing line, one, two and three cycles apart, also with the
+    first answered RETRY: one chain, one miss, issue in order on the filled way."""
+    first_run = True
+    for gap in (1, 2, 3):
+        for admit_first in (True, False):
+            bench = Directed(dut)
+            line = 0
+            first = bench.request(2, line, TAG_INV, admit=admit_first)
+            second = bench.request(2 + gap, line, TAG_INV)
+            bench.ack_allowed = lambda cycle, shown: not bench.acked and not bench.ack_due
+            bench.event(30, EV_FILL, line)
+            await bench.run(45, start_clock=first_run)
+            first_run = False
+            assert len(bench.acked) == 1, f"gap {gap}: {len(bench.acked)} misses acknowledged"
+            ack_cycle = bench.acked[0][0]
+            late = [item for item in bench.shown if item[0] > ack_cycle]
+            assert not late, f"gap {gap}: line shown again after its acknowledge: {late}"
+            place = LINE_PLACES[line]
+            second_issue = bench.issue_of(second)
+            assert second_issue[2:] == place and second_issue[0] > 30
+            if admit_first:
+                first_issue = bench.issue_of(first)
+                assert first_issue[2:] == place and first_issue[0] < second_issue[0]
+
+
+@cocotb.test()
+async def chain_end_with_request_in_flight(dut):
+    """The last entry of a chain is freed while the next request for its line is in I1, I2
+    or I3. The chain must stay until that request is done as well."""
+    for stage in (1, 2, 3):
+        bench = Directed(dut)
+        line = 1
+        first = bench.request(2, line, TAG_VALID)
+        free_cycle = 12
+        # the chain could end in the cycle after the free
+        second = bench.request(free_cycle + 1 - (stage - 1), line, TAG_VALID)
+        bench.free(free_cycle, first)
+        bench.at(30, free=second)
+        await bench.run(40, start_clock=(stage == 1))
+        place = LINE_PLACES[line]
+        issue = bench.issue_of(second)
+        assert issue[2:] == place, f"stage I{stage}: issued on {issue[2:]}"
+        early = [item for item in bench.ends if item[0] <= 30]
+        assert not early, f"stage I{stage}: chain end {early} while a request joined it"
+        assert [item[1:] for item in bench.ends] == [place], f"stage I{stage}: ends {bench.ends}"
+
+
+@cocotb.test()
+async def miss_ack_after_the_shown_miss_changed(dut):
+    """The cache acknowledges A, and in the next cycle the tracker shows an older miss B
+    whose set became usable. The acknowledge belongs to A, and B is still shown."""
+    bench = Directed(dut)
+    line_b = 3  # set 9, allocated first
+    line_a = 1  # set 5
+    request_b = bench.request(2, line_b, TAG_INV)
+    request_a = bench.request(3, line_a, TAG_INV)
+    bench.usable = ((1 << 64) - 1) & ~(1 << 9)
+    state = {}
+
+    def allow(cycle, shown):
+        # acknowledge A once, in the cycle set 9 comes back, then B once
+        if shown == line_a and "a" not in state:
+            state["a"] = cycle
+            bench.usable_at[cycle] = (1 << 64) - 1
+            return True
+        if shown == line_b and "b" not in state:
+            state["b"] = cycle
+            return True
+        return False
+
+    bench.ack_allowed = allow
+    bench.event(25, EV_FILL, line_a)
+    bench.event(28, EV_FILL, line_b)
+    await bench.run(40)
+    assert [line for _, line in bench.acked] == [line_a, line_b], f"acknowledged {bench.acked}"
+    seen_a = bench.acked[0][0]
+    shown_after = [(cycle, line, new) for cycle, line, new in bench.shown if cycle >= seen_a]
+    assert shown_after[0] == (seen_a, line_b, True), f"shown {shown_after[:3]}"
+    assert shown_after[1] == (seen_a + 1, line_b, False), f"shown {shown_after[:3]}"
+    assert all(line != line_a for _, line, _ in bench.shown if _ > seen_a), "A shown again"
+    assert bench.issue_of(request_a)[2:] == LINE_PLACES[line_a]
+    assert bench.issue_of(request_b)[2:] == LINE_PLACES[line_b]
+
+
+@cocotb.test()
+async def yield_read_out_and_new_miss_on_one_way(dut):
+    """A yield takes way (5, 0) from the chain of line 0, and the next miss of set 5 gets
+    that way two cycles later. The old chain must never send a chain end for the way."""
+    bench = Directed(dut)
+    old_line = 0  # (5, 0)
+    new_line = 2  # set 5, missing
+    old = bench.request(2, old_line, TAG_VALID)
+    # yield taken in cycle 9, armed in 10, hold request from rfa_coh in 11
+    bench.at(10, ca_hold_valid=0b10, ca_hold_set=5 << 6, ca_hold_way=0 << 2)
+    bench.at(11, co_hold_valid=1, co_hold_set=5, co_hold_way=0)
+    # read-out in 15, LOST with the yield flag in 16, the old entry freed then too
+    bench.event(16, EV_LOST, old_line, lost_yield=True)
+    bench.free(16, old)
+    new = bench.request(10, new_line, TAG_INV)
+    bench.ack_ways[new_line] = 0
+    bench.ack_allowed = lambda cycle, shown: cycle >= 16 and shown == new_line
+    bench.event(24, EV_FILL, new_line, way=0)
+    bench.at(34, free=new)
+    await bench.run(45)
+    seen = bench.acked[0][0]
+    assert seen == 17, f"acknowledge seen in {seen}"
+    stale = [item for item in bench.ends if item[1:] == (5, 0) and item[0] < 34]
+    assert not stale, f"chain end {stale} for the yielded way"
+    assert bench.issue_of(new)[2:] == (5, 0)
+
+
+@cocotb.test()
+async def empty_chain_ends_while_tracker_full(dut):
+    """The last entry of line 1 is freed, two other requests fill the tracker, and a lookup
+    of line 1 arrives in every cycle and is never admitted. The empty chain must end once
+    the tracker is full, and not hold its way for as long as the lookups come."""
+    bench = Directed(dut)
+    hot_line = 1
+    waiting_line = 3  # missing and never acknowledged, so its entries stay
+    bench.ack_allowed = lambda cycle, shown: False
+    first = bench.request(2, hot_line, TAG_VALID)
+    for index in range(NUM_ENTRIES - 2):
+        bench.request(4 + index, waiting_line, TAG_INV)
+    free_cycle = NUM_ENTRIES + 10
+    bench.free(free_cycle, first)
+    bench.request(free_cycle - 1, waiting_line, TAG_INV)
+    bench.request(free_cycle, waiting_line, TAG_INV)
+    for cycle in range(free_cycle - 3, free_cycle + 40):
+        if cycle not in (free_cycle - 1, free_cycle):
+            bench.request(cycle, hot_line, TAG_VALID, admit=False)
+    await bench.run(free_cycle + 45)
+    place = LINE_PLACES[hot_line]
+    ends = [cycle for cycle, *where in bench.ends if tuple(where) == place]
+    assert ends, "the empty chain never ended"
+    assert ends[0] <= free_cycle + 6, f"chain end in {ends[0]}, the tracker was full from {free_cycle + 2}"
+
+
+@cocotb.test()
+async def snoop_wait_on_a_pend_record(dut):
+    """A snoop matched the PEND way of line 1 before its chain started. Six requests join,
+    and after FILL_DONE only four may issue until the read-out takes the line."""
+    bench = Directed(dut)
+    line = 1
+    joined = [bench.request(2, line, TAG_PEND, snoop_wait=1)]
+    joined += [bench.request(3 + index, line, TAG_PEND) for index in range(5)]
+    bench.event(20, EV_FILL, line)
+    bench.at(22, co_hold_valid=1, co_hold_set=LINE_PLACES[line][0], co_hold_way=LINE_PLACES[line][1])
+    await bench.run(40)
+    issued = [tag for _, tag, *_ in bench.issues]
+    assert len(issued) == HOLD_OPS, f"{len(issued)} operations issued under the snoop"
+    assert issued == [request.tag for request in joined[:HOLD_OPS]]
+
+
+
+@cocotb.test()
+async def lost_in_i3_takes_the_way_of_a_new_chain(dut):
+    """The snoop read-out of line 1 reads its banks in the I2 of the line's first request,
+    so the record shows SNOOPED and LOST arrives in I3. No chain pin held the way, so it is
+    INV, and the new chain must wait for a usable way of set 5 like any missing line."""
+    bench = Directed(dut)
+    line = 1
+    set_index = LINE_PLACES[line][0]
+    bench.usable = ((1 << 64) - 1) & ~(1 << set_index)
+    bench.usable_at[30] = (1 << 64) - 1
+    bench.ack_allowed = lambda cycle, shown: False
+    bench.request(2, line, TAG_SNOOPED)
+    bench.event(4, EV_LOST, line)
+    await bench.run(40)
+    early = [item for item in bench.shown if item[0] <= 30]
+    assert not early, f"miss shown while set {set_index} had no usable way: {early[:3]}"
+    assert any(shown == line for _, shown, _ in bench.shown), "miss never shown"
