@@ -464,22 +464,31 @@ chain slots, the age matrix and every entry index follow it. We prove it with
 4 entries, and the wrapper lets a lookup name only two lines. That is the
 smallest build in which requests to one line queue behind each other while
 another line runs beside them. The task ``prove`` is unbounded, by
-k-induction of depth 1, and takes 50 to 70 s of process time.
+k-induction of depth 1, and took 102 s of process time on this revision, run
+alone.
 
 The wrapper keeps its own record of every entry: whether it still waits to
 issue, the line it was allocated for, and the allocation order of all
-entries as a 4 x 4 matrix (``prior_reg``). Cache lookups, cache events,
-holds, timeouts and frees are free inputs, with these assumptions, each
-asserted by the twin:
+entries as a 4 x 4 matrix (``prior_reg``). Cache lookup records, cache
+events, holds, timeouts, frees and the miss acknowledge are free inputs, with
+these assumptions, each asserted by the twin:
 
-* ingress allocates in I2 exactly the request that was looked up with
-  ``lk_alloc`` in I1, and only with ``tr_alloc_ok``,
+* ingress allocates in I3 only a request it looked up two cycles before,
+  and admits it in I2 only with ``tr_alloc_ok``, or with ``tr_alloc_ok2``
+  when the request ahead is allocated in that cycle,
+* the cache acknowledges only a miss that was shown and not new in the
+  cycle before, never in two cycles in a row, and names the set of that
+  miss's line,
 * rfa_resp frees an entry through ``rs_free`` only once, after it has issued,
   and never in the cycle its timeout RETRY is taken,
-* no two valid chains that hold a way hold the same (set, way), and a chain
-  being started in I2 holds none that a valid chain holds,
-* a lookup hit names a way that no chain of another line holds, and the
-  lookup and miss sets are taken from the line.
+* no two valid chains that hold a way hold the same (set, way), and the
+  lookup record of a chain started in I3 names a way that no valid chain
+  holds, in the set of its line.
+
+The two first assumptions state the request stage and miss handshake of the
+timing redesign (see the tracker pipeline in the microarchitecture notes)
+and replace the earlier ones for an allocation in I2 and an acknowledge in
+the cycle of the presentation.
 
 The script cuts the issue requests of the pick (``cutpoint``), and the
 wrapper only assumes that an entry asks to issue while it is a valid chain
@@ -495,37 +504,11 @@ lower-numbered one. The other chain is left with queued entries and no head,
 and a request that then links behind it becomes a second head and issues
 ahead of the older entry. The real tag stage gives a way to one line at a
 time, and the RTL drops a chain's way on a LOST event from a yield read-out.
-The twin asserts ``a_chain_way_unique``, ``a_start_way_unique`` and
-``a_lookup_way_free``, so simulation will show it if another path leads
-there.
-
-The chain being started in I2 counts for the lookup assumption only while
-``al_valid`` is high, as in the wrapper. A lookup without ``lk_alloc`` sets no
-chain pin, so in the next cycle a miss can take that unpinned way as its
-victim, and a lookup of the missing line then hits it as PEND through the
-victim tag. The I2 register still names the old line in that cycle, but no
-entry is allocated for it and no chain will hold the way. A first version of
-the twin left ``al_valid`` out of this term and failed in
-``top_faults_seed1``, ``top_faults_seed3`` and ``top_faults_seed8``. In the
-trace of seed 3 (cycle 24,580), quarantine had left one usable way in set 16,
-a lookup of line 0x90 without ``lk_alloc`` hit it, and in the next cycle the
-miss of line 0xd0 took it while a lookup of 0xd0 hit it as PEND.
-
-The way assumption allows no overlap at all. The LOST event that drops a
-freed way from its old chain reaches the tracker one cycle after the
-read-out, so the tag stage offers a way freed by a read-out or a chain end to
-the victim pick only from the next cycle. A lookup of the miss line in the
-cycle of its acknowledge reports the way as the cycle view has it (a miss, or
-the line's own REACQ way), not the new PEND way. An earlier tag stage handed
-the freed way to a miss in the read-out cycle, and the wrapper and the twin
-then accepted two chains on one (set, way) while a yield LOST event named it
-and no timeout did. ``top_faults_seed8`` needed that allowance at cycle
-15,725 (lines 0xd2 and 0x52 on set 18, way 0), and
-``test_dr6_misses_to_pinned_set`` needed the matching lookup allowance
-(cycle 2,402, lines 0x68 and 0xa8 on set 40, way 1, freed by a snoop
-read-out). The twin now asserts the tight form in every top-level bench.
-The tracker_prove row of the Results table was measured before the
-assumption was tightened, and no run of the tightened proof is reported here.
+The twin asserts ``a_chain_way_unique`` and ``a_lookup_way_free``, so
+simulation will show it if another path leads there. The tracker reads a
+lookup record only for a chain it starts in I3, so only that record is
+constrained. The earlier stage read the lookup of I1, and its twin needed an
+allowance for lookups without allocation, which no longer arise.
 
 Properties:
 
@@ -549,28 +532,39 @@ Properties:
   holds every waiting entry of the chain.
 * ``a_chain_counts``: the queued and live counts of a chain equal its waiting
   and valid entries.
-* ``a_entry_flags``, ``a_i2_alloc``, ``a_age_order``, ``a_prior_order``: the
-  lemmas that make the induction close. The wrapper's record of waiting
+* ``a_lookup_chain_live``: a lookup carried into I2 that the room flags admit
+  names a valid chain of its line if it hit, and no valid chain holds its
+  line if it missed.
+* ``a_join_live_chain``: the entry allocated in I3 is free, a chain it joins
+  is valid and holds its line, and a chain it starts is free while no valid
+  chain holds the line.
+* ``a_room_flags``: ``tr_alloc_ok`` and ``tr_alloc_ok2`` equal one and two
+  free entries and chain slots, and the entry and chain slot offered to the
+  next allocation are free.
+* ``a_miss_ack_needs_line``: an acknowledge names the chain shown in the
+  cycle before, which still asks for a line.
+* ``a_entry_flags``, ``a_miss_shown``, ``a_age_order``, ``a_prior_order``:
+  the lemmas that make the induction close. The wrapper's record of waiting
   entries equals ``en_queued``, and the head, timeout-RETRY and issued flags
-  agree. The entry allocated in I2 is free, a chain it joins is valid and holds
-  its line, and a chain it starts is free while no valid chain holds the
-  line. The entry and chain slot offered to the next request are free. The
+  agree. The miss shown asks for a line and has live entries, and
+  ``tr_miss_new`` says whether it differs from the one shown before. The
   age matrix orders every two valid entries as they were allocated, and the
   wrapper's own order is a strict total order.
 
 Two more tasks run the same wrapper to a depth of 8 and are not part of
 ``make formal``. The task ``cover`` shows that the assumptions leave the
-interesting cases reachable: an issue while a younger entry of the same line
-waits (step 4), a timeout that removes a waiting entry (step 2) and all four
-entries valid (step 6). It takes a few seconds. The task ``bmc`` was used to
-check that the proof sees planted faults. A copy whose chain tail is never
-updated fails ``a_chain_tail`` at step 4, and a copy whose age matrix records
-no older entry fails ``a_age_order`` at step 4.
+interesting cases reachable: a timeout that removes a waiting entry (step 3),
+an allocation that joins the chain started one cycle before (step 4), an
+issue while a younger entry of the same line waits (step 5), all four entries
+valid and an acknowledged miss (step 7). It takes a few seconds. The task
+``bmc`` was used on the earlier revision to check that the proof sees planted
+faults (a chain tail never updated, an age matrix that records no older
+entry). It was not run on this revision.
 
 Every property above is also written as concurrent SVA in the checker of the
 unit, ``rfa_tracker_sva``, which keeps an allocation stamp per entry instead
-of the matrix and checks all 64 entries. The environment assertions stay in
-the twin ``rfa_tracker_formal_sva``.
+of the matrix and checks all 64 entries. The environment assertions, the room
+flags and the acknowledge rule stay in the twin ``rfa_tracker_formal_sva``.
 
 rfa_cache_tags
 --------------

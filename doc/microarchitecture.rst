@@ -941,17 +941,18 @@ unless another checker is named):
      - ``a_ready_chain_owns_way`` (rfa_way_wait_sva, bound to ``rfa_top``)
    * - room flags registered a cycle before the admission
      - two flags, the second for an allocation ahead in I3
-     - ``a_alloc_free_entry``, ``a_room_flags``
+     - ``a_alloc_free_entry``, ``a_room_flags_nested``, ``a_room_flags``
+       (rfa_tracker_formal_sva)
    * - the acknowledge seen one cycle after the presentation
      - the last chain register, two picks selected by the acknowledge
-     - ``a_miss_ack_needs_line``, ``a_miss_not_repeated``
+     - ``a_miss_ack_rule``, ``a_miss_ack_needs_line``, ``a_miss_not_repeated``
    * - a new miss replaced before it could be acknowledged
      - a new miss is kept for one more cycle
      - ``a_miss_new_exact``, ``a_new_miss_kept``
    * - a yield and a new miss on one way
      - LOST reaches the old chain two cycles before the acknowledge reaches
        the new one
-     - ``a_chain_way_unique``, ``a_yield_way_dropped``
+     - ``a_chain_way_unique`` (rfa_tracker_formal_sva), ``a_yield_way_dropped``
    * - a read-out read of I2 against the lookup pin of I3
      - LOST of I3 takes the way from the new chain, the tag stage sets no pin
      - ``a_yield_way_dropped``, ``a_ready_chain_owns_way``

@@ -117,6 +117,18 @@ module rfa_tracker_sva #(
       i2_valid && i2_hit && i2_room
       |-> ch_valid[i2_chain] && (ch_line[i2_chain*`RFA_LINE_W+:`RFA_LINE_W] == i2_line));
 
+  reg i2_line_free;
+  integer l;
+  always @(*) begin
+    i2_line_free = 1'b1;
+    for (l = 0; l < NUM_ENTRY; l = l + 1) begin
+      if (ch_valid[l] && (ch_line[l*`RFA_LINE_W+:`RFA_LINE_W] == i2_line)) i2_line_free = 1'b0;
+    end
+  end
+
+  a_lookup_miss_no_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) i2_valid && !i2_hit |-> i2_line_free);
+
   a_join_live_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
       al_valid && !i3_start
@@ -211,6 +223,15 @@ module rfa_tracker_sva #(
       |=> tr_miss_valid && !tr_miss_new && $stable(
       tr_miss_line
   ));
+
+  a_miss_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_miss_valid |-> ch_valid[miss_chain] && (ch_state[2*miss_chain+:2] == LS_NEED)
+      && (ch_live[miss_chain*$clog2(
+      NUM_ENTRY+1
+  )+:$clog2(
+      NUM_ENTRY+1
+  )] != '0));
 
   a_miss_chain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
