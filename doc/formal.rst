@@ -464,7 +464,7 @@ chain slots, the age matrix and every entry index follow it. We prove it with
 4 entries, and the wrapper lets a lookup name only two lines. That is the
 smallest build in which requests to one line queue behind each other while
 another line runs beside them. The task ``prove`` is unbounded, by
-k-induction of depth 1, and took 102 s of process time on this revision, run
+k-induction of depth 1, and took 96 s of process time on this revision, run
 alone.
 
 The wrapper keeps its own record of every entry: whether it still waits to
@@ -473,9 +473,9 @@ entries as a 4 x 4 matrix (``prior_reg``). Cache lookup records, cache
 events, holds, timeouts, frees and the miss acknowledge are free inputs, with
 these assumptions, each asserted by the twin:
 
-* ingress allocates in I3 only a request it looked up two cycles before,
-  and admits it in I2 only with ``tr_alloc_ok``, or with ``tr_alloc_ok2``
-  when the request ahead is allocated in that cycle,
+* ingress admits a request in I2 (``lk_admit``) only with ``tr_alloc_ok``,
+  or with ``tr_alloc_two_ok`` when the request ahead is allocated in that
+  cycle, and allocates in I3 exactly the request it admitted,
 * the cache acknowledges only a miss that was shown and not new in the
   cycle before, never in two cycles in a row, and names the set of that
   miss's line,
@@ -532,13 +532,13 @@ Properties:
   holds every waiting entry of the chain.
 * ``a_chain_counts``: the queued and live counts of a chain equal its waiting
   and valid entries.
-* ``a_lookup_chain_live``: a lookup carried into I2 that the room flags admit
-  names a valid chain of its line if it hit, and no valid chain holds its
-  line if it missed.
+* ``a_lookup_chain_live``: a lookup carried into I2 that hit a chain that is
+  still valid names a chain of its line. Otherwise no valid chain holds its
+  line, so a request whose chain ended while it was in I1 can start one.
 * ``a_join_live_chain``: the entry allocated in I3 is free, a chain it joins
   is valid and holds its line, and a chain it starts is free while no valid
   chain holds the line.
-* ``a_room_flags``: ``tr_alloc_ok`` and ``tr_alloc_ok2`` equal one and two
+* ``a_room_flags``: ``tr_alloc_ok`` and ``tr_alloc_two_ok`` equal one and two
   free entries and chain slots, and the entry and chain slot offered to the
   next allocation are free.
 * ``a_miss_ack_needs_line``: an acknowledge names the chain shown in the

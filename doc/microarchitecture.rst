@@ -370,6 +370,7 @@ signal              width   from, kind          meaning
 ==================  ======  ==================  ==========================================
 lk_valid            1       ingress, decode     a request that needs a line is in I1
 lk_line             46      ingress, register   line address
+lk_admit            1       ingress, decode     the request in I2 is admitted
 lk_alloc            1       ingress, register   the request in I3 is allocated (cache only)
 ca_lk_hit           1       cache, register     the lookup record of the request in I3 hits
 ca_lk_set           6       cache, register     set of the line
@@ -380,8 +381,8 @@ ca_lk_snoop_wait    1       cache, register     the way is PEND and a snoop wait
                                                 its fill
 ==================  ======  ==================  ==========================================
 
-The tracker no longer takes ``lk_alloc``. It learns of an allocation from
-``al_valid`` in I3.
+The tracker no longer takes ``lk_alloc``. It learns of an admission from
+``lk_admit`` in I2 and of the allocation from ``al_valid`` in I3.
 
 Tracker stages
 ~~~~~~~~~~~~~~
@@ -435,11 +436,11 @@ and chain end.
 signal            kind       meaning (tracker to ingress)
 ================  =========  ===================================================
 tr_alloc_ok       register   at least one entry and one chain slot are free
-tr_alloc_ok2      register   at least two entries and two chain slots are free
+tr_alloc_two_ok   register   at least two entries and two chain slots are free
 ================  =========  ===================================================
 
 In the next cycle rfa_ingress admits the request in I2 with
-``tr_alloc_ok2`` when its own I3 register holds an allocation, and with
+``tr_alloc_two_ok`` when its own I3 register holds an allocation, and with
 ``tr_alloc_ok`` otherwise. Frees of the cycle in which the flags are read
 are not counted, so the check can be one cycle late but is never generous.
 Two requests to one line share a chain slot, and the flags still count two.
@@ -450,32 +451,30 @@ Chain end and joining requests
 
 A chain is released on ``tr_chain_end`` when its live count is zero, no hold
 done is owed, no hold waits for a fill and no hold request matches it, as
-before. It is now also released only when no request in I1, I2 or I3 that
-can still be allocated names it:
+before. It is now also released only when no admitted request names it:
 
-* in I1, a lookup (``lk_valid``) that hits it in the CAM, while an entry is
-  free after the cycle,
-* in I2, the registered result of a lookup that hit it, while the room flag
-  that rfa_ingress selects in this cycle is high (``tr_alloc_ok2`` when
-  ``al_valid``, else ``tr_alloc_ok``),
+* in I2, the registered result of a lookup that hit it, with ``lk_admit``,
 * in I3, the allocation that joins it.
 
-The I2 condition is exactly the tracker's part of the admission, so a
-request that the room flags refuse never holds a chain. The I1 condition is
-looser and only delays a release. When the tracker is full, no lookup holds
-a chain, so a stream of requests answered RETRY for a full tracker cannot
-keep an empty chain and the pin of its way (design review TP2). A request
-refused for another reason (pool room, a copy of a sequence) still delays a
-release by up to three cycles, and a stream of them delays it for as long as
-it lasts. An empty chain has no head and is never named by the set-pressure
-yield.
+A request in I1 holds no chain, because its admission is not known yet. If
+its chain ends in that cycle, the request finds the chain slot invalid in I2
+(a compare of its registered chain with ``ch_valid_reg``) and starts a new
+chain, unless the allocation in I3 starts one for the same line, which it
+then joins. The end is picked in I1 and sent in I2, and the tag stage
+applies it in I3 ahead of the lookup pin of I3, so the new chain's pin
+stands. Its record still hits the way.
 
-The chain leaves the CAM at the edge that registers its end. A lookup in the
-next cycle starts a new chain, and its pin is set at the end of its I3, after
-the tag stage has applied the end. A request in I2 whose chain ended is
-never admitted, because its room flag was low when the end was picked.
-``a_lookup_chain_live`` (rfa_tracker_sva) asserts that a request in I2 that
-the room flags admit still names a valid chain of its line, and
+Requests answered RETRY or merged never hold a chain, so a stream of them
+cannot keep an empty chain and the pin of its way (design review TP2). An
+empty chain has no head and is never named by the set-pressure yield, and
+with this rule it never needs to be.
+
+The chain leaves the CAM at the edge that registers its end, so a lookup in
+the next cycle starts a new chain, whose pin is set at the end of its I3,
+after the tag stage has applied the end. ``a_end_not_joined``
+(rfa_tracker_sva) asserts that no chain ends while an admitted request in
+I2 or the allocation of I3 names it, ``a_lookup_chain_live`` that a lookup
+in I2 whose chain is valid names a chain of its line, and
 ``a_join_live_chain`` that a joining allocation finds its chain valid.
 
 Lookup record and events
@@ -752,9 +751,11 @@ Inputs and the tracker logic behind them:
      - driven from
      - tracker logic behind it
    * - ``lk_valid``, ``lk_line``
-     - decode of the ingress head register
-     - line CAM, I1 compare with the I3 allocation, join guard of the
-       chain end, I2 registers
+     - ingress head register, through a small decode for ``lk_valid``
+     - line CAM, I1 compare with the I3 allocation, I2 registers
+   * - ``lk_admit``
+     - decode of ingress registers and registered room flags, about 300 ps
+     - join guard of the chain end
    * - ``al_*``
      - ingress I3 registers
      - entry write, operand RAM write, I1 and I2 compares
@@ -789,7 +790,7 @@ list of the synthesis constraints.
    * - signal
      - kind
      - share
-   * - ``tr_alloc_ok``, ``tr_alloc_ok2``
+   * - ``tr_alloc_ok``, ``tr_alloc_two_ok``
      - register
      - 470 ps
    * - ``tr_miss_valid``, ``tr_miss_line``, ``tr_miss_new``
@@ -933,7 +934,8 @@ unless another checker is named):
      - I2 compare and I1 compare with the I3 allocation
      - ``a_one_chain_per_line``, ``a_line_order``
    * - a chain end while a request to its line is in I1, I2 or I3
-     - the join guard of the chain end, for requests the room flags admit
+     - the join guard of the chain end for admitted requests in I2 and I3, a
+       new chain for a request in I1
      - ``a_end_not_joined``, ``a_lookup_chain_live``, ``a_join_live_chain``
    * - the lookup record one cycle older than the entry write
      - I3 events applied to the starting chain, allocating record counted as
@@ -984,10 +986,10 @@ We worked the following cases through the new pipeline:
   in I1 that takes the way turns the record into a miss, and the chain asks
   for the line again. A victim pick in I2 or I3 never takes a way named by
   a hitting record.
-- A chain end and a request to its line. The end is not picked while a
-  request in I1 to I3 that the room flags still admit names the chain. A
-  lookup after the end starts a new chain, and its pin is set after the tag
-  stage has applied the end.
+- A chain end and a request to its line. The end is not picked while an
+  admitted request in I2 or I3 names the chain. A request in I1 whose chain
+  ends, and a lookup after the end, start a new chain, and its pin is set
+  after the tag stage has applied the end.
 - A chain end and a victim pick on one way. The tracker sends an end only
   for a chain with no live entry and no joining request, and the tag stage
   applies the pin clear one cycle after it arrives, as an update record

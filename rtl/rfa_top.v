@@ -103,6 +103,7 @@ module rfa_top #(
   // REQUEST LOOKUP (I1)
   wire                               lk_valid;
   wire [             RFA_LINE_W-1:0] lk_line;
+  wire                               lk_admit;
   wire                               lk_alloc;
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
@@ -113,7 +114,7 @@ module rfa_top #(
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                               tr_alloc_ok2;  // for the I2 admission of rfa_ingress
+  wire                               tr_alloc_two_ok;  // for the I2 admission of rfa_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   wire                               al_valid;
   wire [              RFA_RID_W-1:0] al_rid;
@@ -509,8 +510,9 @@ module rfa_top #(
       .ca_lk_way(ca_lk_way),
       .ca_lk_state(ca_lk_state),
       .ca_lk_snoop_wait(ca_lk_snoop_wait),
+      .lk_admit(lk_admit),
       .tr_alloc_ok(tr_alloc_ok),
-      .tr_alloc_ok2(tr_alloc_ok2),
+      .tr_alloc_two_ok(tr_alloc_two_ok),
       .al_valid(al_valid),
       .al_rid(al_rid),
       .al_seq(al_seq),
@@ -588,7 +590,9 @@ module rfa_top #(
       .tr_err_row(tr_err_row)
   );
 
-  // The tag stage of this revision reports no snoop wait with its lookup.
+  // This revision of rfa_ingress sends no I2 admission, and its tag stage reports no
+  // snoop wait with the lookup.
+  assign lk_admit = 1'b1;
   assign ca_lk_snoop_wait = 1'b0;
 
   // CACHE

@@ -24,16 +24,17 @@ module rfa_tracker #(
     input wire [WAY_STATE_W-1:0] ca_lk_state,
     input wire                   ca_lk_snoop_wait, // PEND with a snoop waiting for the fill
 
-    // ALLOCATION (I3)
-    output wire                   tr_alloc_ok,   // one entry and chain slot free
-    output wire                   tr_alloc_ok2,  // two of each
+    // ADMISSION (I2) AND ALLOCATION (I3)
+    input  wire                   lk_admit,
+    output wire                   tr_alloc_ok,      // one entry and chain slot free
+    output wire                   tr_alloc_two_ok,  // two of each
     input  wire                   al_valid,
     input  wire [ `RFA_RID_W-1:0] al_rid,
     input  wire [ `RFA_SEQ_W-1:0] al_seq,
     input  wire [ `RFA_OPC_W-1:0] al_opc,
     input  wire [`RFA_SIZE_W-1:0] al_size,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`RFA_ADDR_W-1:0] al_addr,       // offset kept, line from the lookup
+    input  wire [`RFA_ADDR_W-1:0] al_addr,          // offset kept, line from the lookup
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`RFA_OPND_W-1:0] al_opnd,
     input  wire [`RFA_POOL_W-1:0] al_pool,
@@ -185,7 +186,7 @@ module rfa_tracker #(
   // ALLOCATION ROOM
   reg  [          IW-1:0] entry_pick_reg;  // entry of the next I3 allocation
   reg                     alloc_ok_reg;
-  reg                     alloc_ok2_reg;
+  reg                     alloc_two_ok_reg;
 
   // ISSUE REGISTER
   reg                     is_valid_reg;
@@ -210,7 +211,6 @@ module rfa_tracker #(
   wire                    alloc = al_valid;
 
   // CHAIN TABLE
-  wire                    entry_room_next;
   wire                    chain_avail_one;
   wire                    chain_avail_two;
   wire [          IW-1:0] alloc_chain;
@@ -259,9 +259,7 @@ module rfa_tracker #(
       .ca_lk_way         (ca_lk_way),
       .ca_lk_state       (ca_lk_state),
       .ca_lk_snoop_wait  (ca_lk_snoop_wait),
-      .alloc_ok_reg      (alloc_ok_reg),
-      .alloc_ok2_reg     (alloc_ok2_reg),
-      .entry_room_next   (entry_room_next),
+      .lk_admit          (lk_admit),
       .chain_avail_one   (chain_avail_one),
       .chain_avail_two   (chain_avail_two),
       .alloc_valid       (alloc),
@@ -474,18 +472,11 @@ module rfa_tracker #(
 
   // FREE ENTRY FOR THE NEXT ALLOCATION
   // An entry taken in I3 is marked at the edge that registers the next pick, so one pick
-  // register is enough. The valid bits after this cycle are formed apart from the entry
-  // update, because the chain end reads them and the entry update reads the chain table.
-  localparam [N-1:0] ONE_ENTRY = {{(N - 1) {1'b0}}, 1'b1};
-
-  wire [N-1:0] alloc_onehot = alloc ? (ONE_ENTRY << entry_pick_reg) : {N{1'b0}};
-  wire [N-1:0] free_onehot = rs_free_valid ? (ONE_ENTRY << rs_free_entry) : {N{1'b0}};
-  wire [N-1:0] tret_onehot = tret_handshake ? (ONE_ENTRY << tret_entry_reg) : {N{1'b0}};
-  wire [N-1:0] entry_avail = ~((en_valid_reg | alloc_onehot) & ~free_onehot & ~tret_onehot);
-  wire [N-1:0] entry_low_onehot = entry_avail & (~entry_avail + ONE_ENTRY);
+  // register is enough.
+  wire [N-1:0] entry_avail = ~en_valid_next;
+  wire [N-1:0] entry_low_onehot = entry_avail & (~entry_avail + {{(N - 1) {1'b0}}, 1'b1});
   wire entry_two = |(entry_avail & ~entry_low_onehot);
-
-  assign entry_room_next = |entry_avail;
+  wire entry_room = |entry_avail;
 
   // SEQUENTIAL STATE
   always @(posedge clk) begin
@@ -499,7 +490,7 @@ module rfa_tracker #(
       en_next_reg <= {N * IW{1'b0}};
       entry_pick_reg <= {IW{1'b0}};
       alloc_ok_reg <= 1'b1;  // every entry and chain slot is free after reset
-      alloc_ok2_reg <= 1'b1;
+      alloc_two_ok_reg <= 1'b1;
       is_valid_reg <= 1'b0;
       tret_valid_reg <= 1'b0;
     end else begin
@@ -511,8 +502,8 @@ module rfa_tracker #(
       en_chain_reg <= en_chain_next;
       en_next_reg <= en_next_next;
       entry_pick_reg <= encode(entry_low_onehot);
-      alloc_ok_reg <= entry_room_next && chain_avail_one;
-      alloc_ok2_reg <= entry_two && chain_avail_two;
+      alloc_ok_reg <= entry_room && chain_avail_one;
+      alloc_two_ok_reg <= entry_two && chain_avail_two;
       is_valid_reg <= pick_valid;
       if (tret_load) begin
         tret_valid_reg <= 1'b1;
@@ -578,7 +569,7 @@ module rfa_tracker #(
 
   // OUTPUTS
   assign tr_alloc_ok = alloc_ok_reg;
-  assign tr_alloc_ok2 = alloc_ok2_reg;
+  assign tr_alloc_two_ok = alloc_two_ok_reg;
 
   assign is_valid = is_valid_reg;
   assign is_entry = is_entry_reg;

@@ -21,20 +21,16 @@ module rfa_tracker_chain #(
     input wire [WAY_STATE_W-1:0] ca_lk_state,
     input wire                   ca_lk_snoop_wait,
 
-    // ROOM
-    input  wire alloc_ok_reg,
-    input  wire alloc_ok2_reg,
-    input  wire entry_room_next,
-    output wire chain_avail_one,  // chain slots free after this cycle
-    output wire chain_avail_two,
-
-    // ALLOCATION (I3)
+    // ADMISSION (I2) AND ALLOCATION (I3)
+    input  wire               lk_admit,
+    output wire               chain_avail_one,  // chain slots free after this cycle
+    output wire               chain_avail_two,
     input  wire               alloc_valid,
     input  wire [ENTRY_W-1:0] alloc_entry,
     output wire [ENTRY_W-1:0] alloc_chain,
     output wire               alloc_is_head,
-    output wire [ENTRY_W-1:0] link_tail,      // tail the new entry links behind
-    output wire               link_behind,    // while it is still queued
+    output wire [ENTRY_W-1:0] link_tail,        // tail the new entry links behind
+    output wire               link_behind,      // while it is still queued
 
     // ISSUE
     input  wire                       pick_valid,
@@ -175,7 +171,6 @@ module rfa_tracker_chain #(
   reg  [         N-1:0] ch_hold_ack_next;
 
   // LOOKUP, I2 AND I3 STAGES
-  wire [         N-1:0] i1_hold_chain;
   wire [         N-1:0] i2_hold_chain;
   wire                  i3_start_reg;
   wire [   ENTRY_W-1:0] i3_chain;
@@ -199,14 +194,11 @@ module rfa_tracker_chain #(
       .ca_lk_hit       (ca_lk_hit),
       .ca_lk_state     (ca_lk_state),
       .ca_lk_snoop_wait(ca_lk_snoop_wait),
+      .lk_admit        (lk_admit),
       .alloc_valid     (alloc_valid),
-      .alloc_ok_reg    (alloc_ok_reg),
-      .alloc_ok2_reg   (alloc_ok2_reg),
-      .entry_room_next (entry_room_next),
       .ch_valid_reg    (ch_valid_reg),
       .ch_line_reg     (ch_line_reg),
       .end_pick_onehot (end_pick_onehot),
-      .i1_hold_chain   (i1_hold_chain),
       .i2_hold_chain   (i2_hold_chain),
       .chain_avail_one (chain_avail_one),
       .chain_avail_two (chain_avail_two),
@@ -293,7 +285,6 @@ module rfa_tracker_chain #(
       .start_set         (ca_lk_set),
       .start_way         (ca_lk_way),
       .start_has_way     (i3_has_way),
-      .i1_hold_chain     (i1_hold_chain),
       .i2_hold_chain     (i2_hold_chain),
       .ca_hold_valid     (ca_hold_valid),
       .ca_hold_set       (ca_hold_set),

@@ -21,14 +21,13 @@ module rfa_tracker_end #(
     input wire [   NUM_ENTRY*COUNT_W-1:0] ch_live_reg,
     input wire [           NUM_ENTRY-1:0] ch_done_req_reg,
 
-    // I3 ALLOCATION AND LOOKUPS THAT HOLD A CHAIN
+    // I3 ALLOCATION AND THE I2 LOOKUP THAT HOLDS A CHAIN
     input wire                  alloc_valid,
     input wire                  i3_start_reg,
     input wire [   ENTRY_W-1:0] i3_chain,
     input wire [`RFA_SET_W-1:0] start_set,
     input wire [`RFA_WAY_W-1:0] start_way,
     input wire                  start_has_way,
-    input wire [ NUM_ENTRY-1:0] i1_hold_chain,
     input wire [ NUM_ENTRY-1:0] i2_hold_chain,
 
     // HOLD AND TIMEOUT MESSAGES
@@ -126,12 +125,12 @@ module rfa_tracker_end #(
       tmo_hit[c] = match_valid && match_has_way && co_tmo_valid
           && (co_tmo_set == match_set) && (co_tmo_way == match_way);
 
-      // a chain with no entries left is released unless a request in I1 to I3 may join it
+      // a chain with no entries left is released unless an admitted request joins it
       // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
       // resends link behind the hold and the snoop is answered after the fill.
       end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
           && !ch_done_req_reg[c] && !(alloc_valid && (i3_chain == c[ENTRY_W-1:0]))
-          && !i1_hold_chain[c] && !i2_hold_chain[c] && !hold_hit[c]
+          && !i2_hold_chain[c] && !hold_hit[c]
           && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
     end
   end

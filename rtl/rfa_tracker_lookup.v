@@ -20,19 +20,16 @@ module rfa_tracker_lookup #(
     input wire [WAY_STATE_W-1:0] ca_lk_state,
     input wire                   ca_lk_snoop_wait,
 
-    // ROOM
+    // ADMISSION (I2) AND ALLOCATION (I3)
+    input wire lk_admit,
     input wire alloc_valid,
-    input wire alloc_ok_reg,    // room flags of this cycle, as rfa_ingress reads them
-    input wire alloc_ok2_reg,
-    input wire entry_room_next, // an entry is free after this cycle
 
     // CHAIN TABLE
     input wire [            NUM_ENTRY-1:0] ch_valid_reg,
     input wire [NUM_ENTRY*`RFA_LINE_W-1:0] ch_line_reg,
     input wire [            NUM_ENTRY-1:0] end_pick_onehot, // chain released this cycle
 
-    // LOOKUPS THAT HOLD A CHAIN
-    output wire [NUM_ENTRY-1:0] i1_hold_chain,
+    // LOOKUP THAT HOLDS A CHAIN
     output wire [NUM_ENTRY-1:0] i2_hold_chain,
     output wire                 chain_avail_one,  // chain slots free after this cycle
     output wire                 chain_avail_two,
@@ -108,18 +105,18 @@ module rfa_tracker_lookup #(
   wire lk_hit = (|cam_hit) || i1_joins_i3;
   wire [ENTRY_W-1:0] lk_chain = i1_joins_i3 ? chain_pick_reg : encode(cam_hit);
 
-  // I2 COMPARE WITH THE I3 ALLOCATION
-  wire i2_joins_i3 = i3_new && !i2_hit_reg && (i3_line_reg == i2_line_reg);
+  // I2 CHAIN CHECK AND COMPARE WITH THE I3 ALLOCATION
+  // A chain may end while a lookup that hit it is in I1, because admission is decided only
+  // in I2. Such a request starts a new chain, and its pin is set after the end is applied.
+  wire i2_hit_live = i2_hit_reg && ch_valid_reg[i2_chain_reg];
+  wire i2_joins_i3 = i3_new && !i2_hit_live && (i3_line_reg == i2_line_reg);
 
   assign i3_chain = i3_start_reg ? chain_pick_reg : i3_chain_reg;
 
-  // LOOKUPS THAT HOLD A CHAIN
-  // Only a request that the room flags can still admit keeps its chain from ending. In I2
-  // that is the flag rfa_ingress selects now, and in I1 an entry left after this cycle.
-  wire i2_room = alloc_valid ? alloc_ok2_reg : alloc_ok_reg;
-
-  assign i1_hold_chain = (lk_valid && entry_room_next) ? cam_hit : {N{1'b0}};
-  assign i2_hold_chain = (i2_valid_reg && i2_hit_reg && i2_room)
+  // LOOKUP THAT HOLDS A CHAIN
+  // Only a request that rfa_ingress admits keeps its chain from ending, so requests that
+  // are answered RETRY or merged never hold an empty chain and the pin of its way.
+  assign i2_hold_chain = (i2_valid_reg && i2_hit_live && lk_admit)
       ? (ONE_CHAIN << i2_chain_reg) : {N{1'b0}};
 
   // STATE OF A NEW CHAIN
@@ -177,7 +174,7 @@ module rfa_tracker_lookup #(
       i2_valid_reg   <= lk_valid;
       i2_hit_reg     <= lk_hit;
       i2_chain_reg   <= lk_chain;
-      i3_start_reg   <= !(i2_hit_reg || i2_joins_i3);
+      i3_start_reg   <= !(i2_hit_live || i2_joins_i3);
       i3_chain_reg   <= i2_joins_i3 ? chain_pick_reg : i2_chain_reg;
       chain_pick_reg <= chain_pick_next;
     end

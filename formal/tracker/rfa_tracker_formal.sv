@@ -61,7 +61,7 @@ module rfa_tracker_formal #(
   localparam integer CNT_W = $clog2(NUM_ENTRY + 1);
 
   wire                        tr_alloc_ok;
-  wire                        tr_alloc_ok2;
+  wire                        tr_alloc_two_ok;
   wire                        is_valid;
   wire [              IW-1:0] is_entry;
   wire [              SW-1:0] is_set;
@@ -103,6 +103,7 @@ module rfa_tracker_formal #(
   // I2 AND I3 OF THE INGRESS
   reg                         i2_look_reg;
   reg                         al_valid;
+  wire                        lk_admit = i2_look_reg && admit && (al_valid ? tr_alloc_two_ok : tr_alloc_ok);
 
   rfa_tracker #(
       .NUM_ENTRY(NUM_ENTRY)
@@ -111,13 +112,14 @@ module rfa_tracker_formal #(
       .rst_n             (rst_n),
       .lk_valid          (lk_valid),
       .lk_line           (lk_line),
+      .lk_admit          (lk_admit),
       .ca_lk_hit         (ca_lk_hit),
       .ca_lk_set         (ca_lk_set),
       .ca_lk_way         (ca_lk_way),
       .ca_lk_state       (ca_lk_state),
       .ca_lk_snoop_wait  (ca_lk_snoop_wait),
       .tr_alloc_ok       (tr_alloc_ok),
-      .tr_alloc_ok2      (tr_alloc_ok2),
+      .tr_alloc_two_ok      (tr_alloc_two_ok),
       .al_valid          (al_valid),
       .al_rid            (al_rid),
       .al_seq            (al_seq),
@@ -226,7 +228,7 @@ module rfa_tracker_formal #(
   wire [     IW-1:0] chain_pick = u_dut.u_chain.u_lookup.chain_pick_reg;
   wire [     IW-1:0] alloc_entry = u_dut.entry_pick_reg;
   wire               alloc_ok = u_dut.alloc_ok_reg;
-  wire               alloc_ok2 = u_dut.alloc_ok2_reg;
+  wire               alloc_two_ok = u_dut.alloc_two_ok_reg;
   wire [    2*N-1:0] ch_state = u_dut.u_chain.ch_state_reg;
   wire               miss_last_valid = u_dut.u_chain.u_ask.last_valid_reg;
   wire [     IW-1:0] miss_chain = u_dut.u_chain.u_ask.miss_chain_reg;
@@ -243,8 +245,8 @@ module rfa_tracker_formal #(
   wire [      N-1:0] issue_request = u_dut.u_pick.issue_request;
 
   // ENVIRONMENT
-  // Ingress allocates in I3 the request it looked up two cycles before, when it admitted it
-  // in I2 with the room flag for one entry, or for two behind an allocation in I3. The
+  // Ingress admits a request in I2 with the room flag for one entry, or for two behind an
+  // allocation in I3, sends the admission on lk_admit and allocates the request in I3. The
   // cache acknowledges a miss that was shown and not new, never twice in a row, one cycle
   // after its decision. rfa_resp frees an entry once, after it has issued.
   reg  [      N-1:0] issued_reg;
@@ -258,7 +260,7 @@ module rfa_tracker_formal #(
       ack_ok_reg  <= 1'b0;
     end else begin
       i2_look_reg <= lk_valid;
-      al_valid    <= i2_look_reg && admit && (al_valid ? tr_alloc_ok2 : tr_alloc_ok);
+      al_valid    <= lk_admit;
       ack_ok_reg  <= tr_miss_valid && !tr_miss_new && !ca_miss_ack;
     end
     ack_set_reg <= tr_miss_line[SW-1:0];
@@ -520,12 +522,14 @@ module rfa_tracker_formal #(
 
     // lookup carried into I2, allocation in I3
     if (i2_valid && (i2_line[LW-1:LINE_SEL_W] != {(LW - LINE_SEL_W) {1'b0}})) lookup_ok = 1'b0;
-    if (i2_valid && i2_hit && (al_valid ? alloc_ok2 : alloc_ok)
-        && (!ch_valid[i2_chain] || (ch_line[i2_chain*LW+:LW] != i2_line))) begin
+    if (i2_valid && i2_hit && ch_valid[i2_chain] && (ch_line[i2_chain*LW+:LW] != i2_line)) begin
       lookup_ok = 1'b0;
     end
     for (a = 0; a < N; a = a + 1) begin
-      if (i2_valid && !i2_hit && ch_valid[a] && (ch_line[a*LW+:LW] == i2_line)) lookup_ok = 1'b0;
+      if (i2_valid && !(i2_hit && ch_valid[i2_chain]) && ch_valid[a]
+          && (ch_line[a*LW+:LW] == i2_line)) begin
+        lookup_ok = 1'b0;
+      end
     end
     if (i2_valid != i2_look_reg) lookup_ok = 1'b0;
     if (al_valid) begin
@@ -548,7 +552,7 @@ module rfa_tracker_formal #(
       if (!ch_valid[a]) free_chains = free_chains + 1'b1;
     end
     if (alloc_ok != ((free_entries != 0) && (free_chains != 0))) room_ok = 1'b0;
-    if (alloc_ok2 != ((free_entries > 1) && (free_chains > 1))) room_ok = 1'b0;
+    if (alloc_two_ok != ((free_entries > 1) && (free_chains > 1))) room_ok = 1'b0;
     if (alloc_ok && (en_valid[alloc_entry] || ch_valid[chain_pick])) room_ok = 1'b0;
 
     // the miss shown now still needs a line, and it is new unless it was shown before

@@ -8,6 +8,7 @@ module rfa_tracker_formal_sva #(
     input wire                             clk,
     input wire                             rst_n,
     input wire                             lk_valid,
+    input wire                             lk_admit,
     input wire [           `RFA_SET_W-1:0] ca_lk_set,
     input wire [           `RFA_WAY_W-1:0] ca_lk_way,
     input wire                             i3_start,
@@ -23,7 +24,7 @@ module rfa_tracker_formal_sva #(
     input wire [              ENTRY_W-1:0] miss_last_chain,
     input wire [          2*NUM_ENTRY-1:0] ch_state_reg,
     input wire                             tr_alloc_ok,
-    input wire                             tr_alloc_ok2,
+    input wire                             tr_alloc_two_ok,
     input wire                             al_valid,
     input wire [              ENTRY_W-1:0] alloc_entry,
     input wire [              ENTRY_W-1:0] chain_pick,
@@ -190,7 +191,7 @@ module rfa_tracker_formal_sva #(
       if (!ch_valid_reg[c]) free_chains = free_chains + 1'b1;
     end
     room_ok = (tr_alloc_ok == ((free_entries != '0) && (free_chains != '0)))
-        && (tr_alloc_ok2 == ((free_entries > 1) && (free_chains > 1)))
+        && (tr_alloc_two_ok == ((free_entries > 1) && (free_chains > 1)))
         && !(tr_alloc_ok && (en_valid_reg[alloc_entry] || ch_valid_reg[chain_pick]));
   end
 
@@ -260,10 +261,15 @@ module rfa_tracker_formal_sva #(
       lk_valid, 2
   ));
 
-  a_alloc_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 al_valid |-> $past(
-      al_valid ? tr_alloc_ok2 : tr_alloc_ok
+  a_alloc_follows_admit :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 al_valid == $past(
+      lk_admit
   ));
+
+  a_admit_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 lk_admit |-> $past(
+      lk_valid
+  ) && (al_valid ? tr_alloc_two_ok : tr_alloc_ok));
 
   a_miss_ack_rule :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -291,6 +297,7 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .clk            (clk),
     .rst_n          (rst_n),
     .lk_valid       (lk_valid),
+    .lk_admit       (lk_admit),
     .ca_lk_set      (ca_lk_set),
     .ca_lk_way      (ca_lk_way),
     .i3_start       (u_chain.u_lookup.i3_start_reg),
@@ -306,7 +313,7 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .miss_last_chain(u_chain.u_ask.last_chain_reg),
     .ch_state_reg   (u_chain.ch_state_reg),
     .tr_alloc_ok    (tr_alloc_ok),
-    .tr_alloc_ok2   (tr_alloc_ok2),
+    .tr_alloc_two_ok(tr_alloc_two_ok),
     .al_valid       (al_valid),
     .alloc_entry    (entry_pick_reg),
     .chain_pick     (u_chain.u_lookup.chain_pick_reg),

@@ -8,8 +8,9 @@ module rfa_tracker_sva #(
     input wire clk,
     input wire rst_n,
     input wire lk_valid,
+    input wire lk_admit,
     input wire tr_alloc_ok,
-    input wire tr_alloc_ok2,
+    input wire tr_alloc_two_ok,
     input wire al_valid,
     input wire [ENTRY_W-1:0] alloc_entry,
     input wire [NUM_ENTRY-1:0] en_valid,
@@ -96,26 +97,47 @@ module rfa_tracker_sva #(
 
   a_alloc_only_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 al_valid |-> $past(
-      al_valid ? tr_alloc_ok2 : tr_alloc_ok
+      al_valid ? tr_alloc_two_ok : tr_alloc_ok
   ));
 
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> !en_valid[alloc_entry]);
 
   a_room_flags_nested :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_ok2 |-> tr_alloc_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_two_ok |-> tr_alloc_ok);
 
   a_cam_one_chain_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> $onehot0(cam_hit));
 
-  // A lookup carried into I2 that the room flags admit, and the allocation of I3, must
-  // still name a chain of their line, so no chain may end while such a request names it.
-  wire i2_room = al_valid ? tr_alloc_ok2 : tr_alloc_ok;
-
+  // A lookup carried into I2 whose chain is still valid names a chain of its line, and no
+  // chain ends while an admitted request in I2 or the allocation of I3 names it. A chain may
+  // end while a lookup is in I1, and that request then starts a new chain.
   a_lookup_chain_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i2_valid && i2_hit && i2_room
-      |-> ch_valid[i2_chain] && (ch_line[i2_chain*`RFA_LINE_W+:`RFA_LINE_W] == i2_line));
+      i2_valid && i2_hit && ch_valid[i2_chain]
+      |-> (ch_line[i2_chain*`RFA_LINE_W+:`RFA_LINE_W] == i2_line));
+
+  wire [NUM_ENTRY-1:0] lookup_names =
+      ((i2_valid && i2_hit && lk_admit && ch_valid[i2_chain]) ? (NUM_ENTRY'(1) << i2_chain) : '0)
+      | ((al_valid && !i3_start) ? (NUM_ENTRY'(1) << i3_chain) : '0);
+
+  reg [NUM_ENTRY-1:0] names_reg;
+  reg [NUM_ENTRY-1:0] chains_reg;
+  reg names_valid_reg;
+
+  always @(posedge clk) begin
+    names_reg  <= lookup_names;
+    chains_reg <= ch_valid;
+    if (!rst_n) begin
+      names_valid_reg <= 1'b0;
+    end else begin
+      names_valid_reg <= 1'b1;
+    end
+  end
+
+  a_end_not_joined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      names_valid_reg |-> ((chains_reg & ~ch_valid & names_reg) == '0));
 
   reg i2_line_free;
   integer l;
@@ -127,23 +149,13 @@ module rfa_tracker_sva #(
   end
 
   a_lookup_miss_no_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) i2_valid && !i2_hit |-> i2_line_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i2_valid && !(i2_hit && ch_valid[i2_chain]) |-> i2_line_free);
 
   a_join_live_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
       al_valid && !i3_start
       |-> ch_valid[i3_chain] && (ch_line[i3_chain*`RFA_LINE_W+:`RFA_LINE_W] == i3_line));
-
-  wire [NUM_ENTRY-1:0] lookup_names =
-      ((i2_valid && i2_hit && i2_room) ? (NUM_ENTRY'(1) << i2_chain) : '0)
-      | ((al_valid && !i3_start) ? (NUM_ENTRY'(1) << i3_chain) : '0);
-
-  a_end_not_joined :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
-      ch_valid
-  ) & ~ch_valid & $past(
-      lookup_names
-  )) == '0));
 
   // ISSUE
   a_pick_onehot :
@@ -528,8 +540,9 @@ bind rfa_tracker rfa_tracker_sva #(
     .clk               (clk),
     .rst_n             (rst_n),
     .lk_valid          (lk_valid),
+    .lk_admit          (lk_admit),
     .tr_alloc_ok       (tr_alloc_ok),
-    .tr_alloc_ok2      (tr_alloc_ok2),
+    .tr_alloc_two_ok   (tr_alloc_two_ok),
     .al_valid          (al_valid),
     .alloc_entry       (entry_pick_reg),
     .en_valid          (en_valid_reg),

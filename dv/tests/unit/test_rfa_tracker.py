@@ -178,13 +178,14 @@ class TrackerModel:
             self.hold[line] = "run"
 
 
-PULSED = ("lk_valid", "al_valid", "ca_miss_ack", "ca_ev_valid", "ca_ev_lost_yield",
-          "rs_free_valid", "ca_hold_valid", "co_hold_valid", "co_tmo_valid", "ca_lk_snoop_wait")
+PULSED = ("lk_valid", "lk_admit", "al_valid", "ca_miss_ack", "ca_ev_valid",
+          "ca_ev_lost_yield", "rs_free_valid", "ca_hold_valid", "co_hold_valid", "co_tmo_valid",
+          "ca_lk_snoop_wait")
 
 
 async def reset(dut, start_clock=True):
-    for name in ("lk_valid", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way", "ca_lk_state",
-                 "ca_lk_snoop_wait", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
+    for name in ("lk_valid", "lk_admit", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way",
+                 "ca_lk_state", "ca_lk_snoop_wait", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
                  "al_opnd", "al_pool", "ca_rd_ok", "ca_wr_ok_int", "ca_wr_ok_fp", "ca_cmp_ok_int",
                  "ca_cmp_ok_fp", "rs_free_valid", "rs_free_entry", "ca_set_usable", "ca_miss_ack",
                  "ca_miss_set", "ca_miss_way", "ca_ev_valid", "ca_ev_set", "ca_ev_way",
@@ -346,13 +347,13 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
                 tret_done = match[0]
 
         alloc_ok = bool(dut.tr_alloc_ok.value)
-        alloc_ok2 = bool(dut.tr_alloc_ok2.value)
-        assert alloc_ok or not alloc_ok2, f"cycle {cycle}: room for two but not for one"
+        alloc_two_ok = bool(dut.tr_alloc_two_ok.value)
+        assert alloc_ok or not alloc_two_ok, f"cycle {cycle}: room for two but not for one"
         live = sum(len(s) for s in model.live.values())
         if not alloc_ok:
             assert live >= NUM_ENTRIES - 2, f"cycle {cycle}: alloc_ok low with {live} live"
-        if not alloc_ok2:
-            assert live >= NUM_ENTRIES - 3, f"cycle {cycle}: alloc_ok2 low with {live} live"
+        if not alloc_two_ok:
+            assert live >= NUM_ENTRIES - 3, f"cycle {cycle}: alloc_two_ok low with {live} live"
 
         # STIMULUS
         limits = (
@@ -501,8 +502,9 @@ async def run_random(dut, seed, cycles, lines, ops, p_req=0.6, p_hold=0.01, p_tm
             drive_record(dut, line, rng.choice([state_before[line], state_events[line]]))
 
         # admission in I2, two entries needed when the request ahead is allocated now
-        room = alloc_ok2 if i3_request is not None else alloc_ok
+        room = alloc_two_ok if i3_request is not None else alloc_ok
         take = i2_request is not None and room and rng.random() < 0.95
+        dut.lk_admit.value = int(take)
 
         # lookup in I1
         new_request = None
@@ -707,7 +709,9 @@ async def one_request(dut, request, flip_mask):
     dut.lk_line.value = line_address(request.line)
     await FallingEdge(dut.clk)
     dut.lk_valid.value = 0
+    dut.lk_admit.value = 1
     await FallingEdge(dut.clk)
+    dut.lk_admit.value = 0
     dut.al_valid.value = 1
     drive_allocation(dut, request)
     drive_record(dut, request.line, TAG_VALID)
@@ -778,6 +782,7 @@ class Directed:
         self.requests[request.tag] = request
         self.at(cycle, lk_valid=1, lk_line=line_address(line))
         if admit:
+            self.at(cycle + 1, lk_admit=1)
             self.at(cycle + 2, alloc=request, record=(line, state), ca_lk_snoop_wait=snoop_wait)
         return request
 
@@ -901,23 +906,30 @@ async def same_line_one_and_two_cycles_apart(dut):
 @cocotb.test()
 async def chain_end_with_request_in_flight(dut):
     """The last entry of a chain is freed while the next request for its line is in I1, I2
-    or I3. The chain must stay until that request is done as well."""
+    or I3. From I2 on the admitted request keeps the chain. In I1 its admission is not known
+    yet, so the chain may end, and the request then starts a new chain on the same way."""
     for stage in (1, 2, 3):
         bench = Directed(dut)
         line = 1
         first = bench.request(2, line, TAG_VALID)
         free_cycle = 12
         # the chain could end in the cycle after the free
-        second = bench.request(free_cycle + 1 - (stage - 1), line, TAG_VALID)
+        lookup_cycle = free_cycle + 1 - (stage - 1)
+        second = bench.request(lookup_cycle, line, TAG_VALID)
         bench.free(free_cycle, first)
         bench.at(30, free=second)
         await bench.run(40, start_clock=(stage == 1))
         place = LINE_PLACES[line]
         issue = bench.issue_of(second)
         assert issue[2:] == place, f"stage I{stage}: issued on {issue[2:]}"
-        early = [item for item in bench.ends if item[0] <= 30]
-        assert not early, f"stage I{stage}: chain end {early} while a request joined it"
-        assert [item[1:] for item in bench.ends] == [place], f"stage I{stage}: ends {bench.ends}"
+        assert all(tuple(where) == place for _, *where in bench.ends), f"ends {bench.ends}"
+        early = [cycle for cycle, *_ in bench.ends if cycle <= 30]
+        if stage == 1:
+            # the end arrives before the new chain pins the way at the end of its I3
+            assert early == [lookup_cycle + 1], f"stage I1: ends {bench.ends}"
+        else:
+            assert not early, f"stage I{stage}: chain end {early} while a request joined it"
+        assert [cycle for cycle, *_ in bench.ends if cycle > 30], f"stage I{stage}: no final end"
 
 
 @cocotb.test()
@@ -985,29 +997,20 @@ async def yield_read_out_and_new_miss_on_one_way(dut):
 
 
 @cocotb.test()
-async def empty_chain_ends_while_tracker_full(dut):
-    """The last entry of line 1 is freed, two other requests fill the tracker, and a lookup
-    of line 1 arrives in every cycle and is never admitted. The empty chain must end once
-    the tracker is full, and not hold its way for as long as the lookups come."""
+async def empty_chain_ends_under_refused_lookups(dut):
+    """The last entry of line 1 is freed while a lookup of line 1 arrives in every cycle and
+    is never admitted. The empty chain must end and not hold its way for as long as the
+    lookups come."""
     bench = Directed(dut)
-    hot_line = 1
-    waiting_line = 3  # missing and never acknowledged, so its entries stay
-    bench.ack_allowed = lambda cycle, shown: False
-    first = bench.request(2, hot_line, TAG_VALID)
-    for index in range(NUM_ENTRIES - 2):
-        bench.request(4 + index, waiting_line, TAG_INV)
-    free_cycle = NUM_ENTRIES + 10
+    line = 1
+    first = bench.request(2, line, TAG_VALID)
+    free_cycle = 12
     bench.free(free_cycle, first)
-    bench.request(free_cycle - 1, waiting_line, TAG_INV)
-    bench.request(free_cycle, waiting_line, TAG_INV)
-    for cycle in range(free_cycle - 3, free_cycle + 40):
-        if cycle not in (free_cycle - 1, free_cycle):
-            bench.request(cycle, hot_line, TAG_VALID, admit=False)
-    await bench.run(free_cycle + 45)
-    place = LINE_PLACES[hot_line]
-    ends = [cycle for cycle, *where in bench.ends if tuple(where) == place]
-    assert ends, "the empty chain never ended"
-    assert ends[0] <= free_cycle + 6, f"chain end in {ends[0]}, the tracker was full from {free_cycle + 2}"
+    for cycle in range(free_cycle - 3, free_cycle + 30):
+        bench.request(cycle, line, TAG_VALID, admit=False)
+    await bench.run(free_cycle + 35)
+    ends = [cycle for cycle, *where in bench.ends if tuple(where) == LINE_PLACES[line]]
+    assert ends == [free_cycle + 2], f"chain ends {ends}, the last entry was freed in {free_cycle}"
 
 
 @cocotb.test()
