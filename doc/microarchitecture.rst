@@ -1061,15 +1061,17 @@ Cycle targets
 ^^^^^^^^^^^^^
 
 The request stage adds one cycle, I3, and the pick and everything after it
-are unchanged. These are the expected figures. They have not been measured
-on this pipeline yet.
+are unchanged. We ran the bench ``top_targets``, which holds the tests of
+``make perf-hit-latency``, ``make perf-contended-add`` and ``make
+perf-distinct-miss``, on this tracker merged with the registered request
+stage, tag stage and coherence agent.
 
 .. list-table::
    :header-rows: 1
 
    * - target
      - before
-     - expected
+     - after
      - why
    * - hit latency, at most 14 cycles
      - 12 cycles
@@ -1082,10 +1084,14 @@ on this pipeline yet.
        successor is eligible in the cycle after its head
    * - distinct-line misses, at least 0.12 per cycle
      - 0.126
-     - to be measured
-     - one acknowledge every three cycles is far above the rate, but the
-       acquire leaves one or two cycles later than before and miss-buffer
-       occupancy sets the rate with about 2% margin
+     - 0.127
+     - one acknowledge every three cycles is far above the rate, and
+       miss-buffer occupancy still sets it
+   * - fault seeds, no lost or duplicated update
+     - all pass
+     - not run
+     - the benches ``top_faults_seed1`` to ``top_faults_seed8`` were not run
+       for this change
 
 The completion-queue room can be one entry short for a cycle. The queue
 holds 64 completions and at most nine atomics are in flight, so the
