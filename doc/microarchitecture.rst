@@ -484,8 +484,8 @@ The tracker reads ``ca_lk_*`` only in I3 and only for an entry that starts a
 chain. An update produced in cycle t is applied to the way in t+1, and its
 event (FILL_DONE, LOST) reaches the tracker in t+1. A snoop match or yield
 take of t is armed on ``ca_hold_valid`` in t+1. The record and the events of
-I3 split every change to the record's way as follows, and this table is the
-same in the tag-stage pipeline:
+I3 split every change to the record's way as follows, and the tag-stage
+pipeline must give the same split:
 
 .. list-table::
    :header-rows: 1
@@ -957,7 +957,8 @@ unless another checker is named):
      - ``a_chain_way_unique`` (rfa_tracker_formal_sva), ``a_yield_way_dropped``
    * - a read-out read of I2 against the lookup pin of I3
      - LOST of I3 takes the way from the new chain, the tag stage sets no pin
-     - ``a_yield_way_dropped``, ``a_ready_chain_owns_way``
+     - ``a_yield_way_dropped``, ``a_ready_chain_owns_way`` and
+       ``a_pinned_way_owned`` (rfa_way_wait_sva)
    * - a snoop on a PEND way before its chain starts
      - ``ca_lk_snoop_wait`` starts the chain with its hold counted at the fill
      - ``a_ready_chain_owns_way``

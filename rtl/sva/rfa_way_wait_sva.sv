@@ -16,6 +16,7 @@ module rfa_way_wait_sva #(
     input wire [NUM_CHAIN*`RFA_WAY_W-1:0] ch_way_reg,
     input wire [         2*NUM_CHAIN-1:0] ch_hold_reg,
     input wire [      3*NUM_WAYS_ALL-1:0] way_state,
+    input wire [        NUM_WAYS_ALL-1:0] chain_pin,
     input wire                            last_valid_reg,
     input wire [             CHAIN_W-1:0] last_chain_reg,
     input wire                            ca_miss_ack,
@@ -110,6 +111,44 @@ module rfa_way_wait_sva #(
   a_ready_chain_owns_way :
   assert property (@(posedge clk) disable iff (!rst_n) may_issue_off_line == '0);
 
+  // PINNED WAYS HAVE A CHAIN
+  // A chain pin with no chain naming its way is lost capacity, and a set that loses every
+  // way hangs. The pin outlives its chain by two cycles after a chain end (sent one cycle
+  // after the end, applied as an update record in the next) and by one after a miss
+  // acknowledge, so a third such cycle in a row is an error.
+  localparam integer UNOWNED_LIMIT = 3;
+
+  reg     [NUM_WAYS_ALL-1:0] way_owned;
+  reg     [             1:0] unowned_reg[0:NUM_WAYS_ALL-1];
+  reg                        pin_orphan;
+  integer                    w;
+
+  always @(*) begin
+    way_owned = '0;
+    for (c = 0; c < NUM_CHAIN; c = c + 1) begin
+      if (ch_valid_reg[c] && ch_has_way_reg[c]) begin
+        way_owned[{ch_set_reg[c*SET_W+:SET_W], ch_way_reg[c*`RFA_WAY_W+:`RFA_WAY_W]}] = 1'b1;
+      end
+    end
+    pin_orphan = 1'b0;
+    for (w = 0; w < NUM_WAYS_ALL; w = w + 1) begin
+      if (int'(unowned_reg[w]) >= UNOWNED_LIMIT) pin_orphan = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < NUM_WAYS_ALL; w = w + 1) begin
+      if (!rst_n || !chain_pin[w] || way_owned[w]) begin
+        unowned_reg[w] <= 2'd0;
+      end else if (unowned_reg[w] != 2'd3) begin
+        unowned_reg[w] <= unowned_reg[w] + 2'd1;
+      end
+    end
+  end
+
+  a_pinned_way_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !pin_orphan);
+
   // MESSAGES AFTER A YIELD READ-OUT
   // The old chain still names a yielded way in the cycle after the read-out. No message of
   // the tracker may name that way then, apart from the chain end that the tag stage drops.
@@ -174,6 +213,7 @@ bind rfa_top rfa_way_wait_sva u_rfa_way_wait_sva (
     .ch_way_reg        (u_tracker.u_chain.ch_way_reg),
     .ch_hold_reg       (u_tracker.u_chain.ch_hold_reg),
     .way_state         (u_cache.u_tags.state_reg),
+    .chain_pin         (u_cache.u_tags.chain_pin_reg),
     .last_valid_reg    (u_tracker.u_chain.u_ask.last_valid_reg),
     .last_chain_reg    (u_tracker.u_chain.u_ask.last_chain_reg),
     .ca_miss_ack       (ca_miss_ack),
