@@ -103,14 +103,19 @@ module rfa_top #(
   // REQUEST LOOKUP (I1)
   wire                               lk_valid;
   wire [             RFA_LINE_W-1:0] lk_line;
+  wire                               lk_admit;
   wire                               lk_alloc;
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
   wire [            WAY_STATE_W-1:0] ca_lk_state;
+  wire                               ca_lk_snoop_wait;
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               tr_alloc_two_ok;  // for the I2 admission of rfa_ingress
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                               al_valid;
   wire [              RFA_RID_W-1:0] al_rid;
   wire [              RFA_SEQ_W-1:0] al_seq;
@@ -498,12 +503,14 @@ module rfa_top #(
       .rst_n(rst_n),
       .lk_valid(lk_valid),
       .lk_line(lk_line),
-      .lk_alloc(lk_alloc),
       .ca_lk_hit(ca_lk_hit),
       .ca_lk_set(ca_lk_set),
       .ca_lk_way(ca_lk_way),
       .ca_lk_state(ca_lk_state),
+      .ca_lk_snoop_wait(ca_lk_snoop_wait),
+      .lk_admit(lk_admit),
       .tr_alloc_ok(tr_alloc_ok),
+      .tr_alloc_two_ok(tr_alloc_two_ok),
       .al_valid(al_valid),
       .al_rid(al_rid),
       .al_seq(al_seq),
@@ -540,6 +547,7 @@ module rfa_top #(
       .rs_free_entry(rs_free_entry),
       .tr_miss_valid(tr_miss_valid),
       .tr_miss_line(tr_miss_line),
+      .tr_miss_new(tr_miss_new),
       .ca_set_usable(ca_set_usable),
       .ca_miss_ack(ca_miss_ack),
       .ca_miss_set(ca_miss_set),
@@ -579,6 +587,11 @@ module rfa_top #(
       .tr_err_syndrome(tr_err_syndrome),
       .tr_err_row(tr_err_row)
   );
+
+  // This revision of rfa_ingress sends no I2 admission, and its tag stage reports no
+  // snoop wait with the lookup.
+  assign lk_admit = 1'b1;
+  assign ca_lk_snoop_wait = 1'b0;
 
   // CACHE
   rfa_cache u_cache (
