@@ -937,7 +937,9 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    ``base`` and 64 or fewer pool entries are free (the pool reserve). A
    barrier operation is also answered RETRY while the barrier table is being
    cleared after reset or its queue is nearly full (see Barrier operations).
-   Otherwise it is admitted and its slot becomes IN_FLIGHT.
+   Otherwise it is admitted and its slot becomes IN_FLIGHT. Free pool
+   entries are counted after the request's own ack and after every earlier
+   NEW request on ``s_req`` has taken its entry.
 
 RETRY and PROTOCOL_ERROR are never captured and leave the slot FREE, so a
 resend after RETRY is NEW. Every executed outcome (OK, CMP_FAIL, POISONED) is

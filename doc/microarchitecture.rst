@@ -25,10 +25,14 @@ uncontended hit are:
 =====  =========  ===============================================================
 stage  unit       work
 =====  =========  ===============================================================
-I0     ingress    flit captured in the input register (FIFO bypassed when empty)
-I1     ingress    parity, decode, legality, dedupe classification, line CAM,
-                  tag lookup and pin, allocation decision, window state update
-I2     tracker    entry written, operands written, entry ready
+I0     ingress    flit captured in the head register (FIFO bypassed when empty)
+I1     ingress    decode from the head register. Dedupe applies the ack and
+                  registers its answer, the tracker and the cache register
+                  their lookups.
+I2     ingress    admission from registers, decision registered
+I3     ingress    allocation, barrier operation, dedupe commit and ``lk_alloc``
+                  driven from registers. Entry and operands written, chain pin
+                  set.
 S3     tracker    pick (oldest eligible ready head)
 S4     cache      issue register, bank reservation, operand RAM read starts
 S5     cache      data SRAM read presented (skipped when forwarding)
@@ -40,14 +44,18 @@ S10    cache      integer write, completion to rfa_resp
 S11    resp       pool capture, m_rsp flit registered out
 =====  =========  ===============================================================
 
+The S stages keep the names they had when the request stage ended in I2, so
+for an uncontended hit stage Sn falls in cycle n + 1. The response flit is
+on ``m_rsp`` in cycle 13.
+
 FADD runs four ALU stages (S8 to S11), writes in S12 and completes in S12.
 CAS128 is an integer-class operation on two granules (banks ``b`` and
 ``b+1``, ``b`` even).
 
-The dedupe window state is updated at the end of I1, so the request behind
-needs no bypass for (rid, seq). The line CAM does need one, because the entry
-is written in I2: the request in I1 compares its line with the I2 allocation
-as well as with the stored entries (design-review finding DR1).
+Every decision of the request stage reads registers. A request one or two
+cycles behind another sees the other's outcome through a compare with a
+stage register or a bypass of the commit of the cycle, as given under
+Request stage (I1 to I3).
 
 Ownership of state
 ------------------
@@ -55,7 +63,9 @@ Ownership of state
 =====================================  ==========
 state                                  owner
 =====================================  ==========
-input FIFO, s_req credits, SYNC count  rfa_ingress
+input FIFO, s_req credits, SYNC        rfa_ingress
+count, request stage registers,
+immediate queue
 window base and slot states, pool      rfa_dedupe
 owners, both pool RAM copies
 entries, line CAM, chains, age         rfa_tracker
@@ -358,43 +368,349 @@ and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
 elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
 report the writeback RAM address as one bit too wide.
 
+Request stage (I1 to I3)
+------------------------
+
+A request spends three cycles between the head register and its tracker
+entry, and no decision in them reads a signal that another unit computes in
+the same cycle. rfa_dedupe, rfa_tracker and rfa_cache register their answers
+at the end of I1, rfa_ingress decides in I2 from those registers and its own,
+and every command to another unit leaves an ingress register in I3.
+
+For a request R we call R' the request one cycle ahead of it and R'' the one
+two cycles ahead. In R's I1, R' is in I2 and R'' is in I3.
+
+* I0. The flit enters the head register from the input FIFO, or straight
+  from ``s_req`` when the FIFO is empty. rfa_ingress loads the head register
+  only when the immediate queue and the replay queue have room for this flit
+  and for every flit in I1 and I2 (see Launch rule below).
+* I1. The head register drives ``dq_*``, ``lk_valid`` and ``lk_line``
+  through the decode alone. The flit moves on to I2 in every cycle it is
+  valid, so ``dq_valid`` is the head valid register and the flit's ``s_req``
+  credit is returned as it leaves. rfa_dedupe applies the ack at the end of
+  I1 and registers its answer.
+* I2. rfa_ingress holds the flit in its I2 register with the decode
+  registered in I1 and decides from registers (see Admission). The decision
+  is registered into I3. A RETRY or PROTOCOL_ERROR goes into the immediate
+  queue at the end of I2.
+* I3. The I3 registers drive ``al_*``, ``bo_*``, ``lk_alloc`` and the
+  dedupe commit with the (rid, seq, pool entry) it applies to. rfa_dedupe
+  applies the commit at the end of I3, the tracker writes the entry and the
+  cache sets the chain pin.
+
+The request stage adds one cycle to every request, so the uncontended hit
+takes 13 cycles against the limit of 14. The head still moves once per
+cycle, so the contended ADD keeps its rate of one request per cycle.
+
+Dedupe answer
+~~~~~~~~~~~~~
+
+rfa_dedupe takes ``dq_valid`` as "a flit leaves I1". For every such flit,
+ACK included and whatever the outcome in I2, it applies the ack at the end of
+I1: DONE slots from ``base`` on are released, their pool entries freed and
+``base`` advanced. The request's own classification and reserve rule see its
+ack applied, as the interface specification orders it.
+
+The class is taken from the window registers, with two changes made in the
+same cycle:
+
+* the release of the request's own ack (a released slot reads FREE),
+* the commit of this cycle (R'' in I3). A NEW commit of the request's
+  (rid, slot) makes the slot read IN_FLIGHT.
+
+The commit of R' arrives in the next cycle and is not seen. rfa_ingress
+corrects for it in I2.
+
+rfa_dedupe offers a pool entry and registers it as ``dd_pool_idx``. The
+offer reads registers and the commit of the cycle only. In order of
+preference it is:
+
+#. the lowest free entry other than the entry offered in the previous cycle
+   (R' may take it) and the entry committed in this cycle,
+#. the lowest entry freed by the request's own ack. Without this choice a
+   request whose ack frees the last entries of an empty pool would be
+   answered RETRY.
+#. the entry offered in the previous cycle, if it is not the entry committed
+   in this cycle. The request can use it only when R' does not commit.
+
+The room flags count the pool exactly. With ``A`` the free entries, plus the
+entries the request's own ack frees, less one when this cycle commits a NEW
+request, and with the reserve of 64:
+
+================  ===========================  ===========================
+flag              sequence at ``base``         other sequence
+================  ===========================  ===========================
+dd_pool_ok        ``A >= 1``                   ``A > 64``
+dd_pool_ok_taken  ``A >= 2``                   ``A > 65``
+================  ===========================  ===========================
+
+``dd_pool_ok`` is the room when R' takes no entry and ``dd_pool_ok_taken``
+the room when it takes one. In either case the offered entry is free at the
+request's commit. The first two choices differ from every entry that R'' and
+R' can commit. The third is taken only when the first two are empty, which
+leaves ``A`` at 1 at most, so ``dd_pool_ok_taken`` is low and the request
+uses the entry only if R' does not. Entries freed by a cancel
+(``rs_cancel_*``) are offered from the next cycle.
+
+Admission (I2)
+~~~~~~~~~~~~~~
+
+rfa_ingress takes the registered dedupe answer and corrects it against its own
+I3 register, which holds R' and its decision. A request that dedupe called
+NEW and whose (rid, seq) equals that of a NEW commit in I3 is a MERGE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - outcome
+     - condition in I2
+   * - MERGE, flit dropped
+     - class MERGE, or class NEW with the (rid, seq) of a NEW commit in I3
+   * - REPLAY, committed in I3
+     - class REPLAY
+   * - PROTOCOL_ERROR
+     - class OUTSIDE, or class NEW and not a legal request
+   * - RETRY
+     - class NEW, legal, and the pool flag, or the tracker flag for an
+       atomic, or ``sy_bar_ready`` for a barrier operation, is low
+   * - admitted
+     - class NEW, legal, and the flags are high
+
+The pool flag is ``dd_pool_ok_taken`` when I3 commits a NEW request and
+``dd_pool_ok`` otherwise. The tracker flag is ``tr_alloc_ok2`` when I3
+allocates (``al_valid``) and ``tr_alloc_ok`` otherwise. An ACK flit has its
+ack applied in I1 and does nothing in I2 but raise ``ig_ack_err`` when
+``dd_ack_err`` is set.
+
+Launch rule
+~~~~~~~~~~~
+
+A flit in I1 or I2 never stalls, so the room it may need in I2 and I3 is
+taken before it enters the head register. rfa_ingress loads the head
+register in cycle t only when both of the following hold:
+
+* immediate queue: its 4 entries hold at least one free entry for every
+  flit in I1 and I2 other than an ACK, plus one for the new flit,
+* replay queue: ``dd_rpl_free`` is at least the replay commit in I3, plus
+  one for a flit in I2 of class REPLAY, plus one for a flit in I1 other than
+  an ACK, plus one for the new flit.
+
+Both counts come from registers. ``dd_rpl_free`` is a register of rfa_dedupe
+that holds the free entries of its replay request queue, which now has 8
+entries, so a replay waiting in it does not slow the head. A queue that
+empties in cycle t is seen in t+1, which can hold the head one cycle.
+
+Signals
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - signal
+     - width
+     - from, kind
+     - meaning
+   * - ``dq_valid``
+     - 1
+     - ingress, register
+     - a flit leaves I1 (the head valid register)
+   * - ``dq_rid``, ``dq_seq``, ``dq_ack``
+     - 7, 8, 8
+     - ingress, register
+     - fields of the head register
+   * - ``dq_ack_only``
+     - 1
+     - ingress, decode
+     - ACK opcode, no classification
+   * - ``dd_class``
+     - 2
+     - dedupe, register
+     - NEW, MERGE, REPLAY or OUTSIDE, valid in I2
+   * - ``dd_pool_idx``
+     - 8
+     - dedupe, register
+     - the offered entry, valid in I2
+   * - ``dd_pool_ok``, ``dd_pool_ok_taken``
+     - 1, 1
+     - dedupe, register
+     - pool room when R' takes no entry and when it takes one, reserve rule
+       included, valid in I2
+   * - ``dd_ack_err``
+     - 1
+     - dedupe, register
+     - the ack stopped at a FREE or IN_FLIGHT slot or past the window, valid
+       in I2
+   * - ``dd_rpl_free``
+     - 4
+     - dedupe, register
+     - free entries of the replay request queue
+   * - ``dq_commit_new``
+     - 1
+     - ingress, register
+     - in I3: mark the slot IN_FLIGHT and take the pool entry
+   * - ``dq_commit_replay``
+     - 1
+     - ingress, register
+     - in I3: queue a replay of the DONE slot
+   * - ``dq_commit_rid``, ``dq_commit_seq``, ``dq_commit_pool``
+     - 7, 8, 8
+     - ingress, register
+     - the request and pool entry of the commit
+   * - ``lk_valid``
+     - 1
+     - ingress, decode
+     - in I1: a legal atomic, LOAD or MON_ARM that needs a line
+   * - ``lk_line``
+     - 46
+     - ingress, register
+     - in I1: line address
+   * - ``lk_alloc``
+     - 1
+     - ingress, register
+     - in I3: the request is allocated (equal to ``al_valid``)
+   * - ``tr_alloc_ok``, ``tr_alloc_ok2``
+     - 1, 1
+     - tracker, register
+     - in I2: an entry is free for the request when the I3 request does not
+       allocate, and when it does (two free)
+   * - ``al_*``
+     -
+     - ingress, register
+     - in I3: the allocation, as listed under Allocation (I3)
+   * - ``bo_*``
+     -
+     - ingress, register
+     - in I3: a barrier operation
+   * - ``sy_bar_ready``
+     - 1
+     - sync, register
+     - read in I2
+
+The two tracker flags are registered at the end of I1 from the free entries
+after the allocation of that cycle, and rfa_ingress selects between them by
+its I3 register in I2. An entry freed in I2 is seen a cycle late, so the
+check can be short by an entry, never generous.
+``sy_bar_ready`` is read one cycle before ``bo_valid``, as it was in the
+earlier pipeline, so the room rfa_sync keeps for two uncounted operations
+still covers it.
+
+Hazards
+~~~~~~~
+
+Every case below is a decision that sees state one or two cycles old. Each
+is handled as given and checked by the named assertion, in rfa_ingress_sva
+or rfa_dedupe_sva unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - case
+     - handling
+     - assertion
+   * - copy of a NEW request one cycle behind it
+     - dedupe sees the slot FREE, and rfa_ingress turns the NEW into a MERGE
+       by the compare with its I3 register
+     - ``a_copy_behind_merged``, ``a_commit_slot_free``
+   * - copy two cycles behind
+     - the commit of R'' is bypassed into the classification, so the copy
+       reads IN_FLIGHT and is a MERGE
+     - ``a_commit_slot_free``
+   * - copy three or more cycles behind
+     - the commit is in the window registers
+     - ``a_commit_slot_free``
+   * - a later sequence of the same requester with an ack that covers the
+       NEW sequence ahead
+     - the ack stops at the slot, which reads FREE until its commit (IN_FLIGHT
+       in the earlier pipeline). Either way the release stops there and the
+       ack is a protocol error, and ``base`` never passes a slot with a
+       commit pending.
+     - ``a_commit_slot_free`` (the committed slot is FREE and inside the
+       window)
+   * - an ack behind a REPLAY that covers the replayed sequence
+     - the slot is released before the replay is queued in I3. The replay
+       read finds the slot no longer DONE and drops the replay, which the
+       requester has acknowledged.
+     - ``a_replay_data`` (rfa_dedupe_formal_sva)
+   * - two NEW requests in consecutive cycles that both need the last pool
+       entries
+     - two flags selected by the I3 commit, an offer that excludes the
+       previous offer and the commit of the cycle, and the previous offer as
+       the last choice
+     - ``a_commit_entry_free``, ``a_pool_flags_exact``,
+       ``a_pool_flag_selected``
+   * - two atomics in consecutive cycles that both need the last tracker entry
+     - two tracker flags selected by ``al_valid``
+     - ``a_alloc_flag_selected``, and the tracker's own check that it never
+       allocates a busy entry
+   * - the request's own ack frees entries of an empty pool
+     - the third choice of the offer
+     - ``a_pool_flags_exact``
+   * - capture in the cycle of a copy's I1
+     - the copy reads IN_FLIGHT and is merged. The original's response leaves
+       after the capture, so it answers the copy.
+     - ``a_capture_in_flight``
+   * - cancel in the cycle of a copy's I1
+     - the copy reads IN_FLIGHT and is merged, and the RETRY of the cancel
+       answers it. The freed entry is offered from the next cycle.
+     - ``a_cancel_in_flight``
+   * - replay or immediate response needing room in I2 or I3
+     - reserved by the launch rule
+     - ``a_replay_room``, ``a_imm_room``, ``a_head_moves``
+
+Worked cases
+~~~~~~~~~~~~
+
+* DR1, an original and its copy back to back. In cycle c the original R is
+  in I1 and dedupe registers NEW. In c+1 the copy is in I1 and also gets NEW,
+  because R's commit is applied at the end of c+2. In c+2 R commits from I3,
+  and the copy in I2 matches R's (rid, seq) in the I3 register and is
+  dropped as a MERGE. With one flit between them the copy is in I1 in c+2,
+  when R's commit is bypassed, and with two or more it reads the window
+  registers.
+* DR1, two requests for one line back to back. rfa_ingress takes no part.
+  The line compare is made by the tracker in I2 against the I3 allocation,
+  as given under Request lookup (I1).
+* DR2. ``lk_alloc`` is now the I3 register, so the chain pin is set at the
+  end of I3 from a lookup record that the cache keeps current through I2.
+  ``lk_alloc`` no longer reaches ``ca_miss_ack`` from a decision of the same
+  cycle.
+* RT7, TR1 and TR2 do not involve the request stage.
+
 Request lookup (I1)
 -------------------
 
-rfa_ingress drives the lookup to rfa_tracker and rfa_cache. The tracker's CAM
-result and the cache's tag result both go to the tracker, which registers
-them into I2 with the allocation.
+rfa_ingress drives the lookup in I1 from the head register and ``lk_alloc``
+in I3 from its I3 register. The tracker and the cache register their results
+at the end of I1.
 
-==================  ======  ==========  ===============================================
-signal              width   from, kind  meaning
-==================  ======  ==========  ===============================================
-lk_valid            1       ingress     a decoded request that needs a line (comb)
-lk_line             46      ingress     line address
-lk_alloc            1       ingress     the request is allocated in I2 (comb)
-ca_lk_hit           1       cache       a way holds the tag (comb)
-ca_lk_set           6       cache       set (comb)
-ca_lk_way           2       cache       way when hit (comb)
-ca_lk_state         3       cache       tag state of that way after same-cycle
-                                        decisions (comb)
-==================  ======  ==========  ===============================================
+==================  ======  =====================  =====================================
+signal              width   from, kind             meaning
+==================  ======  =====================  =====================================
+lk_valid            1       ingress, decode        in I1: a decoded request that needs a
+                                                   line
+lk_line             46      ingress, register      in I1: line address
+lk_alloc            1       ingress, register      in I3: the request is allocated
+ca_lk_hit           1       cache, register        in I3: a way holds the tag
+ca_lk_set           6       cache, register        in I3: set
+ca_lk_way           2       cache, register        in I3: way when hit
+ca_lk_state         3       cache, register        in I3: tag state of that way
+==================  ======  =====================  =====================================
 
-rfa_cache sets the chain pin when ``lk_valid & lk_alloc & ca_lk_hit``. The
-tracker gives the new entry its (set, way) and readiness from the lookup when
-it starts a chain: VALID makes the head ready, PEND waits for
-``ca_ev_kind == FILL_DONE``, HELD starts the entry as queued behind a hold,
-SNOOPED waits for ``LOST``, REACQ and a miss ask for a line.
+rfa_cache sets the chain pin at the end of I3 when ``lk_alloc`` is set and
+its I3 lookup record hits. The tracker gives the new entry its (set, way) and
+readiness from the lookup when it starts a chain: VALID makes the head ready,
+PEND waits for ``ca_ev_kind == FILL_DONE``, HELD starts the entry as queued
+behind a hold, SNOOPED waits for ``LOST``, REACQ and a miss ask for a line.
 
-Allocation (I2)
+Allocation (I3)
 ---------------
-
-rfa_ingress decides in I1 from ``tr_alloc_ok`` (at least one entry is free
-after the I2 allocation), the dedupe answer and legality, and drives the
-allocation from its I2 register.
 
 ============  ======  ==========  ==============================================
 signal        width   from        meaning
 ============  ======  ==========  ==============================================
-tr_alloc_ok   1       tracker     an entry can be allocated in the next I2
 al_valid      1       ingress     allocate an entry
 al_rid        7       ingress
 al_seq        8       ingress
@@ -402,37 +718,16 @@ al_opc        5       ingress
 al_size       2       ingress
 al_addr       52      ingress
 al_opnd       256     ingress     operands, written to the operand RAM
-al_pool       8       ingress     pool entry reserved in I1
+al_pool       8       ingress     pool entry offered to the request in I1
 ============  ======  ==========  ==============================================
 
-Barrier operations take no entry. They go from the ingress I2 register to
+Barrier operations take no entry. They go from the ingress I3 register to
 rfa_sync on ``bo_valid``, ``bo_rid``, ``bo_seq``, ``bo_opc``, ``bo_opnd``
 (16 bits) and ``bo_pool``. ``sy_bar_ready`` (rfa_sync) is low while the
 clearing walk runs, and rfa_ingress answers RETRY then.
 
-Deduplication (I1)
-------------------
-
-=================  ======  ==========  ===============================================
-signal             width   from        meaning
-=================  ======  ==========  ===============================================
-dq_valid           1       ingress     classify (comb)
-dq_rid             7       ingress
-dq_seq             8       ingress
-dq_ack             8       ingress     cumulative ack, applied first
-dq_ack_only        1       ingress     ACK opcode, no classification (comb)
-dd_class           2       dedupe      NEW, MERGE, REPLAY or OUTSIDE (comb)
-dd_pool_ok         1       dedupe      a pool entry may be reserved, reserve rule
-                                       included (comb)
-dd_pool_idx        8       dedupe      the entry that would be reserved
-dd_ack_err         1       dedupe      the ack covered an IN_FLIGHT or FREE slot (comb)
-dq_commit_new      1       ingress     mark IN_FLIGHT and reserve dd_pool_idx (comb)
-dq_commit_replay   1       ingress     start a replay of the DONE slot (comb)
-=================  ======  ==========  ===============================================
-
-``dq_commit_new`` is asserted only with ``dd_class == NEW``, ``dd_pool_ok``
-and (for non-barrier operations) ``tr_alloc_ok``. Every update lands at the
-end of I1.
+Capture, cancel and replay
+--------------------------
 
 Capture and release, from rfa_resp:
 
@@ -451,6 +746,11 @@ rs_cancel_rid      7
 rs_cancel_seq      8
 rs_cancel_pool     8
 =================  ======  ===============================================
+
+A capture, a cancel, the release of one flit's ack and a commit can land on
+one requester's window in one cycle. They change different slots (a capture
+or cancel an IN_FLIGHT slot, a release a DONE slot, a commit a FREE slot), so
+their order does not matter.
 
 Replays, from rfa_dedupe to rfa_resp, valid and ready: ``dd_rpl_valid``,
 ``dd_rpl_rid``, ``dd_rpl_seq``, ``dd_rpl_status``, ``dd_rpl_value``,
@@ -1004,6 +1304,9 @@ Immediate responses
 
 RETRY and PROTOCOL_ERROR from rfa_ingress go to rfa_resp on ``ig_imm_valid``,
 ``ig_imm_rid``, ``ig_imm_seq`` and ``ig_imm_status`` with ``rs_imm_ready``.
+They leave the head of a 4-entry immediate queue in rfa_ingress, which the
+I2 decision fills and whose room the launch rule reserves, so a full queue
+holds flits in the input buffer and never a flit in I1 or I2.
 m_rsp priority is completions, then timeout retries, then replays, then
 immediate responses, then a SYNC flit. An immediate response that has waited
 32 cycles goes ahead of all of them, so a stream of completions cannot hold
@@ -1025,7 +1328,14 @@ parameters:
   its credit, and keeps the SYNC count. The balance is signed, so a SYNC count
   that is behind withholds credits. The receiver also keeps the owed count of
   the interface specification (Corrupted SYNC on ``s_req``), bounds each SYNC
-  step by it, and drops a flit that arrives while every credit is owed.
+  step by it, and drops a flit that arrives while every credit is owed. The
+  head register frees its buffer in every cycle it is valid, so the freed
+  buffer is the head valid register. The owed count register takes a credit
+  off when the credit register returns it, and the count that the SYNC
+  bounds and the overfill check read is that register less the credit
+  register. The owed count is then updated from registers only, where it
+  used to wait for the credit decision of the cycle and, through the freed
+  buffer, for the admission decision.
 - ``s_hgnt`` (rfa_coh) drops nothing and keeps no balance
   (``KEEP_BALANCE`` = 0), so each freed grant queue entry returns its credit
   directly. The slice errors are queued with the flit, and the head logic
