@@ -478,10 +478,21 @@ NEW and whose (rid, seq) equals that of a NEW commit in I3 is a MERGE.
      - class NEW, legal, and the flags are high
 
 The pool flag is ``dd_pool_ok_taken`` when I3 commits a NEW request and
-``dd_pool_ok`` otherwise. The tracker flag is ``tr_alloc_ok2`` when I3
+``dd_pool_ok`` otherwise. The tracker flag is ``tr_alloc_two_ok`` when I3
 allocates (``al_valid``) and ``tr_alloc_ok`` otherwise. An ACK flit has its
 ack applied in I1 and does nothing in I2 but raise ``ig_ack_err`` when
 ``dd_ack_err`` is set.
+
+The decision for an atomic is also sent in I2 as ``lk_admit``, so that the
+cache and the tracker count only requests that will be allocated when they
+keep a way or a chain for a request in I2. A lookup record of a request
+answered RETRY or merged must not hold a way, because a stream of such
+requests could otherwise keep a miss waiting for as long as it lasts (review
+finding TP2). ``lk_admit`` is a decode of ingress registers and of
+registered flags of rfa_dedupe and rfa_tracker: the class compare, the
+(rid, seq) compare with I3, legality and two 2:1 flag selects. It leaves
+rfa_ingress about 300 ps into the cycle. ``lk_alloc`` in I3 is ``lk_admit``
+registered.
 
 Launch rule
 ~~~~~~~~~~~
@@ -566,11 +577,15 @@ Signals
      - 46
      - ingress, register
      - in I1: line address
+   * - ``lk_admit``
+     - 1
+     - ingress, decode
+     - in I2: the request in I2 is admitted and allocates in I3
    * - ``lk_alloc``
      - 1
      - ingress, register
      - in I3: the request is allocated (equal to ``al_valid``)
-   * - ``tr_alloc_ok``, ``tr_alloc_ok2``
+   * - ``tr_alloc_ok``, ``tr_alloc_two_ok``
      - 1, 1
      - tracker, register
      - in I2: an entry is free for the request when the I3 request does not
@@ -630,10 +645,13 @@ or rfa_dedupe_sva unless the row says otherwise.
      - ``a_commit_slot_free`` (the committed slot is FREE and inside the
        window)
    * - an ack behind a REPLAY that covers the replayed sequence
-     - the slot is released before the replay is queued in I3. The replay
-       read finds the slot no longer DONE and drops the replay, which the
-       requester has acknowledged.
-     - ``a_replay_data`` (rfa_dedupe_formal_sva)
+     - the slot is released before the replay is queued in I3, or while it
+       waits. The replay read sends only a sequence that is inside the
+       window with its slot DONE. A released sequence is below ``base``, so
+       its replay is dropped even when the slot is DONE again for the
+       sequence 8 later (review finding TP3). The requester has
+       acknowledged the response.
+     - ``a_replay_in_window``, ``a_replay_seq`` (rfa_dedupe_formal_sva)
    * - two NEW requests in consecutive cycles that both need the last pool
        entries
      - two flags selected by the I3 commit, an offer that excludes the
@@ -659,6 +677,10 @@ or rfa_dedupe_sva unless the row says otherwise.
    * - replay or immediate response needing room in I2 or I3
      - reserved by the launch rule
      - ``a_replay_room``, ``a_imm_room``, ``a_head_moves``
+   * - a request in I2 that will not be allocated, seen by the cache or the
+       tracker
+     - ``lk_admit`` tells them in I2, and ``lk_alloc`` follows it in I3
+     - ``a_admit_sent``, ``a_alloc_follows_admit``
 
 Worked cases
 ~~~~~~~~~~~~
@@ -678,6 +700,12 @@ Worked cases
   ``lk_alloc`` no longer reaches ``ca_miss_ack`` from a decision of the same
   cycle.
 * RT7, TR1 and TR2 do not involve the request stage.
+* TP2, a full tracker and a request stream answered RETRY to the line of
+  the last usable way of a set. The requests leave I2 with ``lk_admit``
+  low, so their lookup records hold no way and keep no chain.
+* TP3, a replay queued for sequence s while the next flit releases s and
+  s+8 is admitted and captured into the same slot. The replay read finds
+  s outside the window and drops it.
 
 Request lookup (I1)
 -------------------
@@ -692,6 +720,7 @@ signal              width   from, kind             meaning
 lk_valid            1       ingress, decode        in I1: a decoded request that needs a
                                                    line
 lk_line             46      ingress, register      in I1: line address
+lk_admit            1       ingress, decode        in I2: the request is admitted
 lk_alloc            1       ingress, register      in I3: the request is allocated
 ca_lk_hit           1       cache, register        in I3: a way holds the tag
 ca_lk_set           6       cache, register        in I3: set
