@@ -531,10 +531,6 @@ Signals
      - 7, 8, 8
      - ingress, register
      - fields of the head register
-   * - ``dq_ack_only``
-     - 1
-     - ingress, decode
-     - ACK opcode, no classification
    * - ``dd_class``
      - 2
      - dedupe, register

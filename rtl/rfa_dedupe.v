@@ -7,24 +7,31 @@ module rfa_dedupe #(
     parameter integer NUM_POOL     = `RFA_NUM_POOL,
     parameter integer POOL_W       = $clog2(NUM_POOL),
     parameter integer POOL_RESERVE = `RFA_POOL_RESERVE,
-    parameter integer CLASS_W      = `RFA_DQ_CLASS_W
+    parameter integer CLASS_W      = `RFA_DQ_CLASS_W,
+    parameter integer REPLAY_DEPTH = `RFA_REPLAY_DEPTH,
+    parameter integer RPL_FREE_W   = $clog2(REPLAY_DEPTH + 1)  // derived, leave at default
 ) (
     input wire clk,
     input wire rst_n,
 
-    // CLASSIFICATION FROM INGRESS
-    input  wire                  dq_valid,          // flit leaves I1, apply its ack and commits
+    // CLASSIFICATION FROM INGRESS (I1)
+    input  wire                  dq_valid,          // flit leaves I1, apply its ack
     input  wire [     RID_W-1:0] dq_rid,
     input  wire [`RFA_SEQ_W-1:0] dq_seq,
     input  wire [`RFA_SEQ_W-1:0] dq_ack,
-    input  wire                  dq_ack_only,
-    input  wire                  dq_commit_new,
-    input  wire                  dq_commit_replay,
     output reg  [   CLASS_W-1:0] dd_class,
-    output wire                  dd_pool_ok,
-    output wire [    POOL_W-1:0] dd_pool_idx,
-    output wire                  dd_ack_err,
-    output wire                  dd_rpl_room,
+    output reg                   dd_pool_ok,        // room when the request ahead takes no entry
+    output reg                   dd_pool_ok_taken,  // room when it takes one
+    output reg  [    POOL_W-1:0] dd_pool_idx,
+    output reg                   dd_ack_err,
+    output reg  [RPL_FREE_W-1:0] dd_rpl_free,
+
+    // COMMITS FROM INGRESS (I3)
+    input wire                  dq_commit_new,
+    input wire                  dq_commit_replay,
+    input wire [     RID_W-1:0] dq_commit_rid,
+    input wire [`RFA_SEQ_W-1:0] dq_commit_seq,
+    input wire [    POOL_W-1:0] dq_commit_pool,
 
     // CAPTURE AND CANCEL FROM RESP
     input  wire                     rs_cap_valid,
@@ -75,11 +82,13 @@ module rfa_dedupe #(
   localparam integer POOL_WORD_W = RFA_POOL_DATA_W + RFA_POOL_CHECK_W;
   localparam integer REPLAY_REQ_W = RID_W + SEQ_W;
   localparam integer REPLAY_OUT_W = RID_W + SEQ_W + RFA_STATUS_W + RFA_VALUE_W;
-  localparam integer REPLAY_DEPTH = 4;
   localparam integer REPLAY_OUT_DEPTH = 4;
-  localparam integer REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
   localparam integer OUT_COUNT_W = $clog2(REPLAY_OUT_DEPTH + 1);
-  localparam [FREE_W-1:0] RESERVE_LIMIT = POOL_RESERVE[FREE_W-1:0];
+  localparam [FREE_W:0] RESERVE_LIMIT = POOL_RESERVE[FREE_W:0];
+  localparam [FREE_W:0] ROOM_ONE = {{FREE_W{1'b0}}, 1'b1};
+  localparam [FREE_W:0] ROOM_TWO = ROOM_ONE + ROOM_ONE;
+  localparam [RPL_FREE_W-1:0] RPL_ALL = REPLAY_DEPTH[RPL_FREE_W-1:0];
+  localparam [RPL_FREE_W-1:0] RPL_ONE = {{(RPL_FREE_W - 1) {1'b0}}, 1'b1};
   localparam [FREE_W-1:0] POOL_ALL = NUM_POOL[FREE_W-1:0];
   localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
   localparam [OUT_COUNT_W:0] OUT_LIMIT = REPLAY_OUT_DEPTH[OUT_COUNT_W:0];
@@ -97,8 +106,7 @@ module rfa_dedupe #(
   reg [NUM_POOL-1:0] pool_free_next;
   reg [FREE_W-1:0] free_count_reg;
   reg [FREE_W-1:0] free_count_next;
-  reg [POOL_W-1:0] pick_reg;
-  reg pick_valid_reg;
+  reg offer_valid_reg;
 
   // REQUESTER DECODE
   // The requester's window is read through its one-hot select rather than an indexed
@@ -106,6 +114,7 @@ module rfa_dedupe #(
   reg [NUM_RID-1:0] rid_select;
   reg [NUM_RID-1:0] cap_rid_select;
   reg [NUM_RID-1:0] cancel_rid_select;
+  reg [NUM_RID-1:0] commit_rid_select;
   reg [SEQ_W-1:0] cur_base;
   reg [SLOTS_W-1:0] cur_slots;
 
@@ -117,6 +126,7 @@ module rfa_dedupe #(
       rid_select[r] = (dq_rid == r[RID_W-1:0]);
       cap_rid_select[r] = (rs_cap_rid == r[RID_W-1:0]);
       cancel_rid_select[r] = (rs_cancel_rid == r[RID_W-1:0]);
+      commit_rid_select[r] = (dq_commit_rid == r[RID_W-1:0]);
       cur_base = cur_base | (base_reg[r*SEQ_W+:SEQ_W] & {SEQ_W{rid_select[r]}});
       cur_slots = cur_slots | (slot_state_reg[r*SLOTS_W+:SLOTS_W] & {SLOTS_W{rid_select[r]}});
     end
@@ -157,33 +167,36 @@ module rfa_dedupe #(
     end
   end
 
-  assign dd_ack_err = ack_live && (ack_dist > {{(SEQ_W - COUNT_W) {1'b0}}, release_count});
+  wire ack_err = ack_live && (ack_dist > {{(SEQ_W - COUNT_W) {1'b0}}, release_count});
 
   wire [SEQ_W-1:0] new_base = cur_base + {{(SEQ_W - COUNT_W) {1'b0}}, release_count};
   wire [SEQ_W-1:0] seq_dist = dq_seq - new_base;
   wire [SLOT_W-1:0] seq_slot = dq_seq[SLOT_W-1:0];
   wire seq_released = release_mask[seq_slot];
-  wire [STATE_W-1:0] seq_state = seq_released ? SLOT_FREE : cur_slots[seq_slot*STATE_W+:STATE_W];
 
+  // The commit of this cycle lands at its end, so it is bypassed for a copy two flits behind.
+  wire commit_same = dq_commit_new && (dq_commit_rid == dq_rid) && (dq_commit_seq == dq_seq);
+
+  reg [STATE_W-1:0] seq_state;
+  reg [CLASS_W-1:0] class_next;
   always @(*) begin
+    if (seq_released) begin
+      seq_state = SLOT_FREE;
+    end else if (commit_same) begin
+      seq_state = SLOT_IN_FLIGHT;
+    end else begin
+      seq_state = cur_slots[seq_slot*STATE_W+:STATE_W];
+    end
     if (seq_dist >= WINDOW_SEQ) begin
-      dd_class = CLASS_OUTSIDE;
+      class_next = CLASS_OUTSIDE;
     end else begin
       case (seq_state)
-        SLOT_IN_FLIGHT: dd_class = CLASS_MERGE;
-        SLOT_DONE: dd_class = CLASS_REPLAY;
-        default: dd_class = CLASS_NEW;
+        SLOT_IN_FLIGHT: class_next = CLASS_MERGE;
+        SLOT_DONE: class_next = CLASS_REPLAY;
+        default: class_next = CLASS_NEW;
       endcase
     end
   end
-
-  // Entries released by this ack count toward the reserve, but the pick was made a cycle
-  // ahead, so an empty pool admits again only one cycle after entries come back.
-  wire [FREE_W-1:0] free_after = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_count};
-  wire              seq_is_base = (seq_dist == {SEQ_W{1'b0}});
-
-  assign dd_pool_ok  = pick_valid_reg && (seq_is_base || (free_after > RESERVE_LIMIT));
-  assign dd_pool_idx = pick_reg;
 
   integer s;
   always @(*) begin
@@ -191,9 +204,6 @@ module rfa_dedupe #(
     for (s = 0; s < WINDOW; s = s + 1) begin
       if (release_mask[s]) begin
         new_slots[s*STATE_W+:STATE_W] = SLOT_FREE;
-      end
-      if (dq_commit_new && !dq_ack_only && (seq_slot == s[SLOT_W-1:0])) begin
-        new_slots[s*STATE_W+:STATE_W] = SLOT_IN_FLIGHT;
       end
     end
   end
@@ -203,6 +213,7 @@ module rfa_dedupe #(
   wire replay_read;
   wire [SLOT_W-1:0] cap_slot = rs_cap_seq[SLOT_W-1:0];
   wire [SLOT_W-1:0] cancel_slot = rs_cancel_seq[SLOT_W-1:0];
+  wire [SLOT_W-1:0] commit_slot = dq_commit_seq[SLOT_W-1:0];
 
   // WINDOW UPDATE
   always @(*) begin : p_window_next
@@ -216,6 +227,9 @@ module rfa_dedupe #(
         slot_state_next[r*SLOTS_W+:SLOTS_W] = new_slots;
       end
       for (w = 0; w < WINDOW; w = w + 1) begin
+        if (dq_commit_new && commit_rid_select[r] && (commit_slot == w[SLOT_W-1:0])) begin
+          slot_state_next[r*SLOTS_W+w*STATE_W+:STATE_W] = SLOT_IN_FLIGHT;
+        end
         if (cap_fire && cap_rid_select[r] && (cap_slot == w[SLOT_W-1:0])) begin
           slot_state_next[r*SLOTS_W+w*STATE_W+:STATE_W] = SLOT_DONE;
         end
@@ -236,38 +250,40 @@ module rfa_dedupe #(
     end
   end
 
-  // POOL RELEASE, CANCEL AND RESERVE
-  wire                   reserve = dq_commit_new;
-  reg     [NUM_POOL-1:0] pick_select;
+  // POOL RELEASE, CANCEL AND COMMIT
+  reg     [NUM_POOL-1:0] release_entry;  // owned by a slot that this ack releases
+  reg     [NUM_POOL-1:0] offer_select;
+  reg     [NUM_POOL-1:0] commit_select;
   integer                e;
 
   always @(*) begin
     pool_free_next = pool_free_reg;
     for (e = 0; e < NUM_POOL; e = e + 1) begin
-      pick_select[e] = (pick_reg == e[POOL_W-1:0]);
-      if (dq_valid && !pool_free_reg[e]
-          && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
-          && release_mask[owner_slot_reg[e*SLOT_W+:SLOT_W]]) begin
+      offer_select[e] = offer_valid_reg && (dd_pool_idx == e[POOL_W-1:0]);
+      commit_select[e] = dq_commit_new && (dq_commit_pool == e[POOL_W-1:0]);
+      release_entry[e] = dq_valid && !pool_free_reg[e]
+                      && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
+                      && release_mask[owner_slot_reg[e*SLOT_W+:SLOT_W]];
+      if (release_entry[e]) begin
         pool_free_next[e] = 1'b1;
       end
       if (rs_cancel_valid && (rs_cancel_pool == e[POOL_W-1:0])) begin
         pool_free_next[e] = 1'b1;
       end
-      if (reserve && pick_select[e]) begin
+      if (commit_select[e]) begin
         pool_free_next[e] = 1'b0;
       end
     end
   end
 
+  wire [COUNT_W-1:0] release_taken = dq_valid ? release_count : {COUNT_W{1'b0}};
+
   always @(*) begin
-    free_count_next = free_count_reg;
-    if (dq_valid) begin
-      free_count_next = free_count_next + {{(FREE_W - COUNT_W) {1'b0}}, release_count};
-    end
+    free_count_next = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_taken};
     if (rs_cancel_valid) begin
       free_count_next = free_count_next + 1'b1;
     end
-    if (reserve) begin
+    if (dq_commit_new) begin
       free_count_next = free_count_next - 1'b1;
     end
   end
@@ -275,16 +291,18 @@ module rfa_dedupe #(
   always @(posedge clk) begin : p_owner_write
     integer o;
     for (o = 0; o < NUM_POOL; o = o + 1) begin
-      if (reserve && pick_select[o]) begin
-        owner_rid_reg[o*RID_W+:RID_W]    <= dq_rid;
-        owner_slot_reg[o*SLOT_W+:SLOT_W] <= seq_slot;
+      if (commit_select[o]) begin
+        owner_rid_reg[o*RID_W+:RID_W]    <= dq_commit_rid;
+        owner_slot_reg[o*SLOT_W+:SLOT_W] <= commit_slot;
       end
     end
   end
 
-  // FREE-ENTRY PICK
-  // The next pick excludes the current one, so it stays correct when the current one is
-  // reserved this cycle, and it never waits on the late reserve decision.
+  // POOL OFFER
+  // The request ahead may still take the previous offer, and the commit of this cycle takes
+  // its entry at the end of it, so both are left out of the first choice. Entries that this
+  // flit's own ack frees come second. The previous offer comes last and is usable only when
+  // the request ahead does not commit, which the room flags account for.
   function [POOL_W:0] first_set;  // {found, index}
     input [NUM_POOL-1:0] vector;
     integer i;
@@ -298,22 +316,51 @@ module rfa_dedupe #(
     end
   endfunction
 
-  wire [NUM_POOL-1:0] pick_mask = pick_select & {NUM_POOL{pick_valid_reg}};
-  wire [POOL_W:0] candidate = first_set(pool_free_reg & ~pick_mask);
+  wire [POOL_W:0] free_first = first_set(pool_free_reg & ~offer_select & ~commit_select);
+  wire [POOL_W:0] own_first = first_set(release_entry);
+  wire offer_again = offer_valid_reg && !(dq_commit_new && (dq_commit_pool == dd_pool_idx));
+  wire offer_early = free_first[POOL_W] || own_first[POOL_W];
 
+  reg [POOL_W-1:0] offer_next;
+  always @(*) begin
+    if (free_first[POOL_W]) begin
+      offer_next = free_first[POOL_W-1:0];
+    end else if (own_first[POOL_W]) begin
+      offer_next = own_first[POOL_W-1:0];
+    end else begin
+      offer_next = dd_pool_idx;
+    end
+  end
+
+  // POOL ROOM
+  // Free entries for this request: the free count, the entries its ack frees, less the
+  // entry committed in this cycle. The reserve applies to a sequence other than the base.
+  wire [FREE_W:0] room = {1'b0, free_count_reg} + {{(FREE_W + 1 - COUNT_W) {1'b0}}, release_taken}
+                       - {{FREE_W{1'b0}}, dq_commit_new};
+  wire seq_is_base = (seq_dist == {SEQ_W{1'b0}});
+  wire room_alone = seq_is_base ? (room >= ROOM_ONE) : (room > RESERVE_LIMIT);
+  wire room_taken = seq_is_base ? (room >= ROOM_TWO) : (room > RESERVE_LIMIT + ROOM_ONE);
+
+  // ANSWER REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      pool_free_reg  <= {NUM_POOL{1'b1}};
-      free_count_reg <= POOL_ALL;
-      pick_reg       <= {POOL_W{1'b0}};
-      pick_valid_reg <= 1'b0;
+      pool_free_reg    <= {NUM_POOL{1'b1}};
+      free_count_reg   <= POOL_ALL;
+      offer_valid_reg  <= 1'b0;
+      dd_pool_idx      <= {POOL_W{1'b0}};
+      dd_pool_ok       <= 1'b0;
+      dd_pool_ok_taken <= 1'b0;
+      dd_ack_err       <= 1'b0;
+      dd_class         <= CLASS_NEW;
     end else begin
-      pool_free_reg  <= pool_free_next;
-      free_count_reg <= free_count_next;
-      if (reserve || !pick_valid_reg) begin
-        pick_reg       <= candidate[POOL_W-1:0];
-        pick_valid_reg <= candidate[POOL_W];
-      end
+      pool_free_reg    <= pool_free_next;
+      free_count_reg   <= free_count_next;
+      offer_valid_reg  <= offer_early || offer_again;
+      dd_pool_idx      <= offer_next;
+      dd_pool_ok       <= room_alone;
+      dd_pool_ok_taken <= room_taken;
+      dd_ack_err       <= dq_valid && ack_err;
+      dd_class         <= class_next;
     end
   end
 
@@ -321,7 +368,7 @@ module rfa_dedupe #(
   wire [REPLAY_REQ_W-1:0] replay_head;
   wire replay_full;
   wire replay_empty;
-  wire [REPLAY_COUNT_W-1:0] replay_count;
+  wire [RPL_FREE_W-1:0] replay_count;
   wire replay_issue;
 
   rfa_fifo #(
@@ -330,8 +377,8 @@ module rfa_dedupe #(
   ) u_replay_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (dq_valid && dq_commit_replay),
-      .push_data({dq_rid, dq_seq}),
+      .push     (dq_commit_replay),
+      .push_data({dq_commit_rid, dq_commit_seq}),
       .pop      (replay_issue),
       .head     (replay_head),
       .full     (replay_full),
@@ -339,11 +386,21 @@ module rfa_dedupe #(
       .count    (replay_count)
   );
 
-  assign dd_rpl_room = !replay_full;
+  // Free entries are registered, so ingress can reserve them for the flits in I1 and I2.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dd_rpl_free <= RPL_ALL;
+    end else if (dq_commit_replay && !replay_issue) begin
+      dd_rpl_free <= dd_rpl_free - RPL_ONE;
+    end else if (replay_issue && !dq_commit_replay) begin
+      dd_rpl_free <= dd_rpl_free + RPL_ONE;
+    end
+  end
 
   // REPLAY READ (R0)
-  // A replay whose slot was released or reused since it was queued is dropped, because the
-  // requester has already acknowledged the response.
+  // A replay is sent only while its sequence is inside the window with its slot DONE. A
+  // sequence released since it was queued is below the base, so a slot that is DONE again
+  // for the sequence 8 later does not match, and the requester has acknowledged the response.
   wire [  RID_W-1:0] head_rid = replay_head[REPLAY_REQ_W-1:SEQ_W];
   wire [  SEQ_W-1:0] head_seq = replay_head[SEQ_W-1:0];
   wire [ SLOT_W-1:0] head_slot = head_seq[SLOT_W-1:0];
@@ -543,6 +600,6 @@ module rfa_dedupe #(
   assign dd_rpl_value  = out_head[RFA_VALUE_W-1:0];
 
   // Counts and full flags are checked by the bound assertions only.
-  wire unused_ok = &{1'b0, replay_count, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
+  wire unused_ok = &{1'b0, replay_count, replay_full, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
 
 endmodule

@@ -5,6 +5,7 @@ module rfa_ingress #(
     parameter integer ENABLE_CAS128 = 1,
     parameter integer ENABLE_SYNC = 1,
     parameter integer DQ_CLASS_W = `RFA_DQ_CLASS_W,
+    parameter integer RPL_FREE_W = `RFA_RPL_FREE_W,
     parameter integer BAR_OPND_W = `RFA_BAR_W + `RFA_GEN_W  // derived, leave at default
 ) (
     input wire clk,
@@ -16,13 +17,15 @@ module rfa_ingress #(
     input  wire [`RFA_REQ_PAR_W-1:0] s_req_par,
     output wire                      s_req_credit,
 
-    // LOOKUP (I1)
+    // LOOKUP (I1) AND ADMISSION (I2)
     output wire                   lk_valid,
     output wire [`RFA_LINE_W-1:0] lk_line,
+    output wire                   lk_admit,
     output wire                   lk_alloc,
 
-    // ALLOCATION (I2)
+    // ALLOCATION (I3)
     input  wire                   tr_alloc_ok,
+    input  wire                   tr_alloc_two_ok,
     output reg                    al_valid,
     output reg  [ `RFA_RID_W-1:0] al_rid,
     output reg  [ `RFA_SEQ_W-1:0] al_seq,
@@ -32,21 +35,24 @@ module rfa_ingress #(
     output reg  [`RFA_OPND_W-1:0] al_opnd,
     output reg  [`RFA_POOL_W-1:0] al_pool,
 
-    // DEDUPLICATION (I1)
+    // DEDUPLICATION (I1 ANSWER IN I2, COMMIT IN I3)
     output wire                   dq_valid,
     output wire [ `RFA_RID_W-1:0] dq_rid,
     output wire [ `RFA_SEQ_W-1:0] dq_seq,
     output wire [ `RFA_SEQ_W-1:0] dq_ack,
-    output wire                   dq_ack_only,
-    output wire                   dq_commit_new,
-    output wire                   dq_commit_replay,
     input  wire [ DQ_CLASS_W-1:0] dd_class,
     input  wire                   dd_pool_ok,
+    input  wire                   dd_pool_ok_taken,
     input  wire [`RFA_POOL_W-1:0] dd_pool_idx,
     input  wire                   dd_ack_err,
-    input  wire                   dd_rpl_room,
+    input  wire [ RPL_FREE_W-1:0] dd_rpl_free,
+    output reg                    dq_commit_new,
+    output reg                    dq_commit_replay,
+    output reg  [ `RFA_RID_W-1:0] dq_commit_rid,
+    output reg  [ `RFA_SEQ_W-1:0] dq_commit_seq,
+    output reg  [`RFA_POOL_W-1:0] dq_commit_pool,
 
-    // BARRIER OPERATIONS (I2)
+    // BARRIER OPERATIONS (I3)
     input  wire                   sy_bar_ready,
     output reg                    bo_valid,
     output reg  [ `RFA_RID_W-1:0] bo_rid,
@@ -56,10 +62,10 @@ module rfa_ingress #(
     output reg  [`RFA_POOL_W-1:0] bo_pool,
 
     // IMMEDIATE RESPONSES
-    output reg                      ig_imm_valid,
-    output reg  [   `RFA_RID_W-1:0] ig_imm_rid,
-    output reg  [   `RFA_SEQ_W-1:0] ig_imm_seq,
-    output reg  [`RFA_STATUS_W-1:0] ig_imm_status,
+    output wire                     ig_imm_valid,
+    output wire [   `RFA_RID_W-1:0] ig_imm_rid,
+    output wire [   `RFA_SEQ_W-1:0] ig_imm_seq,
+    output wire [`RFA_STATUS_W-1:0] ig_imm_status,
     input  wire                     rs_imm_ready,
 
     // ERROR PULSES
@@ -77,9 +83,12 @@ module rfa_ingress #(
   localparam integer BUF_W = RFA_REQ_W;
   localparam integer BALANCE_W = RFA_SEQ_W + 2;  // signed, room for a SYNC delta and a return
   localparam integer FIFO_CNT_W = $clog2(RFA_REQ_CREDITS + 1);
+  localparam integer IMM_CNT_W = $clog2(RFA_IMM_DEPTH + 1);
+  localparam integer IMM_W = RFA_RID_W + RFA_SEQ_W + RFA_STATUS_W;
   localparam integer ALIGN_32_W = 2;  // address bits that must be zero
   localparam integer ALIGN_64_W = 3;
   localparam integer ALIGN_128_W = 4;
+  localparam [IMM_CNT_W:0] IMM_ROOM = RFA_IMM_DEPTH[IMM_CNT_W:0];
 
   // REQUEST LINK
   wire credited_in;
@@ -112,17 +121,21 @@ module rfa_ingress #(
       .rx_free     (head_fire)
   );
 
-  // INPUT BUFFER
+  // INPUT BUFFER (I0)
+  // The head register is I1 and moves on in every cycle it is valid. A flit is launched into
+  // it only when the queues behind hold room for it and for the flits in I1 and I2.
   wire [BUF_W-1:0] fifo_head;
   wire fifo_full;
   wire fifo_empty;
   wire [FIFO_CNT_W-1:0] fifo_count;
+  wire launch_ok;
   reg head_valid_reg;
   reg [BUF_W-1:0] head_reg;
 
-  wire head_free = !head_valid_reg || head_fire;
-  wire fifo_pop = head_free && !fifo_empty;
-  wire bypass = credited_in && head_free && fifo_empty;
+  assign head_fire = head_valid_reg;
+
+  wire fifo_pop = launch_ok && !fifo_empty;
+  wire bypass = credited_in && launch_ok && fifo_empty;
   wire fifo_push = credited_in && !bypass;
 
   rfa_fifo #(
@@ -144,7 +157,7 @@ module rfa_ingress #(
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
     end else begin
-      head_valid_reg <= fifo_pop || bypass || (head_valid_reg && !head_fire);
+      head_valid_reg <= fifo_pop || bypass;
     end
   end
 
@@ -187,82 +200,151 @@ module rfa_ingress #(
   wire wide_ok = is_cas128 && (size == RFA_SIZE_128);
   wire bar_ok = is_bar && (size == RFA_SIZE_32) && (addr == {RFA_ADDR_W{1'b0}});
   wire line_legal = (word_ok || wide_ok) && align_ok;
-  wire legal = line_legal || bar_ok;
 
-  // ADMISSION (I1)
-  wire flit_good = head_valid_reg;
-  wire seq_op = flit_good && !is_ack;
-  wire class_new = (dd_class == CLASS_NEW);
-  wire class_replay = (dd_class == CLASS_REPLAY);
-  wire class_outside = (dd_class == CLASS_OUTSIDE);
-  wire resources_ok = dd_pool_ok && (bar_ok ? sy_bar_ready : tr_alloc_ok);
+  assign dq_valid = head_valid_reg;
+  assign dq_rid   = rid;
+  assign dq_seq   = seq;
+  assign dq_ack   = ack;
 
-  wire admit = seq_op && class_new && legal && resources_ok;
-  wire send_prot_err = seq_op && (class_outside || (class_new && !legal));
-  wire send_retry = seq_op && class_new && legal && !resources_ok;
-  wire need_imm = send_prot_err || send_retry;
-  wire imm_room = !ig_imm_valid || rs_imm_ready;
-  wire replay_wait = seq_op && class_replay && !dd_rpl_room;
+  assign lk_valid = head_valid_reg && line_legal;
+  assign lk_line  = addr[RFA_ADDR_W-1:RFA_ADDR_W-RFA_LINE_W];
 
-  // Only the immediate path and the replay queue may hold the head, never a snoop.
-  assign head_fire = head_valid_reg && !(need_imm && !imm_room) && !replay_wait;
+  // I2 REGISTER
+  reg                  i2_valid_reg;
+  reg                  i2_ack_reg;
+  reg                  i2_line_reg;  // a legal atomic, LOAD or MON_ARM
+  reg                  i2_bar_reg;  // a legal barrier operation
+  reg [ RFA_RID_W-1:0] i2_rid_reg;
+  reg [ RFA_SEQ_W-1:0] i2_seq_reg;
+  reg [ RFA_OPC_W-1:0] i2_opc_reg;
+  reg [RFA_SIZE_W-1:0] i2_size_reg;
+  reg [RFA_ADDR_W-1:0] i2_addr_reg;
+  reg [RFA_OPND_W-1:0] i2_opnd_reg;
 
-  assign dq_valid = head_fire;
-  assign dq_rid = rid;
-  assign dq_seq = seq;
-  assign dq_ack = ack;
-  assign dq_ack_only = is_ack;
-  assign dq_commit_new = admit;
-  assign dq_commit_replay = seq_op && class_replay && dd_rpl_room;
-
-  assign lk_valid = flit_good && line_legal;
-  assign lk_line = addr[RFA_ADDR_W-1:RFA_ADDR_W-RFA_LINE_W];
-  assign lk_alloc = admit && line_legal;
-
-  // ALLOCATION REGISTER (I2)
   always @(posedge clk) begin
     if (!rst_n) begin
-      al_valid <= 1'b0;
-      bo_valid <= 1'b0;
+      i2_valid_reg <= 1'b0;
     end else begin
-      al_valid <= admit && line_legal;
-      bo_valid <= admit && bar_ok;
+      i2_valid_reg <= head_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_valid_reg) begin
+      i2_ack_reg  <= is_ack;
+      i2_line_reg <= line_legal;
+      i2_bar_reg  <= bar_ok;
+      i2_rid_reg  <= rid;
+      i2_seq_reg  <= seq;
+      i2_opc_reg  <= opc;
+      i2_size_reg <= size;
+      i2_addr_reg <= addr;
+      i2_opnd_reg <= opnd;
+    end
+  end
+
+  // ADMISSION (I2)
+  // Dedupe could not see the commit of the request one flit ahead, which is in I3 now. A
+  // NEW request of the same (rid, seq) is a copy of it and is merged.
+  wire seq_op = i2_valid_reg && !i2_ack_reg;
+  wire line_op = i2_line_reg;
+  wire copy_ahead = dq_commit_new && (dq_commit_rid == i2_rid_reg) && (dq_commit_seq == i2_seq_reg);
+  wire class_new = (dd_class == CLASS_NEW) && !copy_ahead;
+  wire class_replay = (dd_class == CLASS_REPLAY);
+  wire class_outside = (dd_class == CLASS_OUTSIDE);
+  wire legal = i2_line_reg || i2_bar_reg;
+  wire pool_room = dq_commit_new ? dd_pool_ok_taken : dd_pool_ok;
+  wire track_room = al_valid ? tr_alloc_two_ok : tr_alloc_ok;
+  wire resources_ok = pool_room && (i2_bar_reg ? sy_bar_ready : track_room);
+
+  wire admit = seq_op && class_new && legal && resources_ok;
+  wire replay = seq_op && class_replay;
+  wire send_prot_err = seq_op && (class_outside || (class_new && !legal));
+  wire send_retry = seq_op && class_new && legal && !resources_ok;
+  wire imm_push = send_prot_err || send_retry;
+
+  assign lk_admit = admit && line_op;
+  assign lk_alloc = al_valid;
+
+  // I3 REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      al_valid         <= 1'b0;
+      bo_valid         <= 1'b0;
+      dq_commit_new    <= 1'b0;
+      dq_commit_replay <= 1'b0;
+    end else begin
+      al_valid         <= admit && line_op;
+      bo_valid         <= admit && i2_bar_reg;
+      dq_commit_new    <= admit;
+      dq_commit_replay <= replay;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_op) begin
+      dq_commit_rid  <= i2_rid_reg;
+      dq_commit_seq  <= i2_seq_reg;
+      dq_commit_pool <= dd_pool_idx;
     end
   end
 
   always @(posedge clk) begin
     if (admit) begin
-      al_rid  <= rid;
-      al_seq  <= seq;
-      al_opc  <= opc;
-      al_size <= size;
-      al_addr <= addr;
-      al_opnd <= opnd;
+      al_rid  <= i2_rid_reg;
+      al_seq  <= i2_seq_reg;
+      al_opc  <= i2_opc_reg;
+      al_size <= i2_size_reg;
+      al_addr <= i2_addr_reg;
+      al_opnd <= i2_opnd_reg;
       al_pool <= dd_pool_idx;
-      bo_rid  <= rid;
-      bo_seq  <= seq;
-      bo_opc  <= opc;
-      bo_opnd <= opnd[BAR_OPND_W-1:0];
+      bo_rid  <= i2_rid_reg;
+      bo_seq  <= i2_seq_reg;
+      bo_opc  <= i2_opc_reg;
+      bo_opnd <= i2_opnd_reg[BAR_OPND_W-1:0];
       bo_pool <= dd_pool_idx;
     end
   end
 
-  // IMMEDIATE RESPONSE REGISTER
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ig_imm_valid <= 1'b0;
-    end else begin
-      ig_imm_valid <= (head_fire && need_imm) || (ig_imm_valid && !rs_imm_ready);
-    end
-  end
+  // IMMEDIATE QUEUE
+  wire [IMM_W-1:0] imm_head;
+  wire imm_full;
+  wire imm_empty;
+  wire [IMM_CNT_W-1:0] imm_count;
+  wire [RFA_STATUS_W-1:0] imm_status = send_prot_err ? RFA_ST_PROT_ERR : RFA_ST_RETRY;
 
-  always @(posedge clk) begin
-    if (head_fire && need_imm) begin
-      ig_imm_rid    <= rid;
-      ig_imm_seq    <= seq;
-      ig_imm_status <= send_prot_err ? RFA_ST_PROT_ERR : RFA_ST_RETRY;
-    end
-  end
+  rfa_fifo #(
+      .DEPTH(RFA_IMM_DEPTH),
+      .WIDTH(IMM_W)
+  ) u_imm_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (imm_push),
+      .push_data({i2_rid_reg, i2_seq_reg, imm_status}),
+      .pop      (ig_imm_valid && rs_imm_ready),
+      .head     (imm_head),
+      .full     (imm_full),
+      .empty    (imm_empty),
+      .count    (imm_count)
+  );
+
+  assign ig_imm_valid  = !imm_empty;
+  assign ig_imm_rid    = imm_head[IMM_W-1-:RFA_RID_W];
+  assign ig_imm_seq    = imm_head[RFA_STATUS_W+:RFA_SEQ_W];
+  assign ig_imm_status = imm_head[RFA_STATUS_W-1:0];
+
+  // LAUNCH RULE
+  // Every flit in I1 or I2 other than an ACK may still need an immediate response, and one
+  // in I2 of class REPLAY or in I1 a replay. Pops that free room in the same cycle are not
+  // counted, so a queue that drains is seen one cycle late.
+  wire i1_seq_op = head_valid_reg && !is_ack;
+  wire [IMM_CNT_W:0] imm_need = {1'b0, imm_count} + {{IMM_CNT_W{1'b0}}, i1_seq_op}
+                              + {{IMM_CNT_W{1'b0}}, seq_op} + {{IMM_CNT_W{1'b0}}, 1'b1};
+  wire [RPL_FREE_W:0] rpl_need = {{RPL_FREE_W{1'b0}}, dq_commit_replay}
+                               + {{RPL_FREE_W{1'b0}}, replay}
+                               + {{RPL_FREE_W{1'b0}}, i1_seq_op} + {{RPL_FREE_W{1'b0}}, 1'b1};
+
+  assign launch_ok = (imm_need <= IMM_ROOM) && (rpl_need <= {1'b0, dd_rpl_free});
 
   // ERROR PULSES
   always @(posedge clk) begin
@@ -272,13 +354,14 @@ module rfa_ingress #(
       ig_ack_err  <= 1'b0;
     end else begin
       ig_par_err  <= in_par_drop;
-      ig_prot_err <= head_fire && send_prot_err;
-      ig_ack_err  <= dq_valid && dd_ack_err;
+      ig_prot_err <= send_prot_err;
+      ig_ack_err  <= i2_valid_reg && dd_ack_err;
     end
   end
 
-  // The buffer holds one flit beyond the credits, so its full flag only feeds assertions.
+  // The input buffer holds one flit beyond the credits and the immediate queue is reserved
+  // ahead, so their full flags only feed assertions.
   // A parity error drops the whole flit, whichever slice it is in.
-  wire unused_ok = &{1'b0, fifo_full, fifo_count, in_slice_err};
+  wire unused_ok = &{1'b0, fifo_full, fifo_count, imm_full, in_slice_err};
 
 endmodule

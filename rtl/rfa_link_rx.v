@@ -68,6 +68,7 @@ module rfa_link_rx #(
   // SYNC COUNT
   wire [BALANCE_W-1:0] sync_delta;
   wire credit_next;
+  reg credit_reg;
   wire drop_return = (DROP_CREDIT != 0) && rx_drop;
 
   generate
@@ -77,14 +78,19 @@ module rfa_link_rx #(
       reg [COUNT_W-1:0] sync_room_reg;  // lost flits the SYNC may claim back
       reg [COUNT_W-1:0] sync_spare_reg;  // credits the SYNC may withhold
       reg [COUNT_W-1:0] rcv_count_reg;
-      reg [BALANCE_W-1:0] owed_reg;  // signed, counted flits not yet paid back
+      reg [BALANCE_W-1:0] owed_reg;  // signed, counted flits not yet on the credit wire
+
+      // A credit counts as returned in the cycle it is on the wire, so the owed count seen
+      // here is the register less the credit register. The register itself then takes the
+      // return from the credit register and never waits for the credit decision.
+      wire [BALANCE_W-1:0] owed = owed_reg - {{(BALANCE_W - 1) {1'b0}}, credit_reg};
 
       // The sender holds no credit when it sends a SYNC, so CREDITS less the owed count is the
       // number of flits lost since the last one. A flit that arrives while every credit is
       // owed had no credit, and only a SYNC misread as a credited flit can do that.
-      wire owed_full = !owed_reg[BALANCE_W-1] && (owed_reg >= BALANCE_CREDITS);
-      wire [COUNT_W-1:0] room = COUNT_CREDITS - owed_reg[COUNT_W-1:0];
-      wire [COUNT_W-1:0] spare = COUNT_CREDITS + owed_reg[COUNT_W-1:0];
+      wire owed_full = !owed[BALANCE_W-1] && (owed >= BALANCE_CREDITS);
+      wire [COUNT_W-1:0] room = COUNT_CREDITS - owed[COUNT_W-1:0];
+      wire [COUNT_W-1:0] spare = COUNT_CREDITS + owed[COUNT_W-1:0];
 
       assign overfill = !par_err && !is_sync && owed_full;
 
@@ -126,7 +132,7 @@ module rfa_link_rx #(
           owed_reg      <= owed_reg + sync_delta
                          + (rx_valid ? BALANCE_ONE : BALANCE_ZERO)
                          + (drop_return ? BALANCE_ONE : BALANCE_ZERO)
-                         - (credit_next ? BALANCE_ONE : BALANCE_ZERO);
+                         - (credit_reg ? BALANCE_ONE : BALANCE_ZERO);
         end
       end
     end else begin : g_no_sync
@@ -138,7 +144,6 @@ module rfa_link_rx #(
   endgenerate
 
   // CREDIT RETURN
-  reg credit_reg;
 
   generate
     if (KEEP_BALANCE != 0) begin : g_balance

@@ -103,6 +103,7 @@ module rfa_top #(
   // REQUEST LOOKUP (I1)
   wire                               lk_valid;
   wire [             RFA_LINE_W-1:0] lk_line;
+  wire                               lk_admit;
   wire                               lk_alloc;
   wire                               ca_lk_hit;
   wire [              RFA_SET_W-1:0] ca_lk_set;
@@ -111,6 +112,7 @@ module rfa_top #(
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
+  wire                               tr_alloc_two_ok;
   wire                               al_valid;
   wire [              RFA_RID_W-1:0] al_rid;
   wire [              RFA_SEQ_W-1:0] al_seq;
@@ -125,14 +127,17 @@ module rfa_top #(
   wire [              RFA_RID_W-1:0] dq_rid;
   wire [              RFA_SEQ_W-1:0] dq_seq;
   wire [              RFA_SEQ_W-1:0] dq_ack;
-  wire                               dq_ack_only;
   wire                               dq_commit_new;
   wire                               dq_commit_replay;
+  wire [              RFA_RID_W-1:0] dq_commit_rid;
+  wire [              RFA_SEQ_W-1:0] dq_commit_seq;
+  wire [             RFA_POOL_W-1:0] dq_commit_pool;
   wire [             DQ_CLASS_W-1:0] dd_class;
   wire                               dd_pool_ok;
+  wire                               dd_pool_ok_taken;
   wire [             RFA_POOL_W-1:0] dd_pool_idx;
   wire                               dd_ack_err;
-  wire                               dd_rpl_room;
+  wire [         RFA_RPL_FREE_W-1:0] dd_rpl_free;
 
   // BARRIER OPERATIONS
   wire                               sy_bar_ready;
@@ -412,8 +417,10 @@ module rfa_top #(
       .s_req_credit(s_req_credit),
       .lk_valid(lk_valid),
       .lk_line(lk_line),
+      .lk_admit(lk_admit),
       .lk_alloc(lk_alloc),
       .tr_alloc_ok(tr_alloc_ok),
+      .tr_alloc_two_ok(tr_alloc_two_ok),
       .al_valid(al_valid),
       .al_rid(al_rid),
       .al_seq(al_seq),
@@ -426,14 +433,17 @@ module rfa_top #(
       .dq_rid(dq_rid),
       .dq_seq(dq_seq),
       .dq_ack(dq_ack),
-      .dq_ack_only(dq_ack_only),
-      .dq_commit_new(dq_commit_new),
-      .dq_commit_replay(dq_commit_replay),
       .dd_class(dd_class),
       .dd_pool_ok(dd_pool_ok),
+      .dd_pool_ok_taken(dd_pool_ok_taken),
       .dd_pool_idx(dd_pool_idx),
       .dd_ack_err(dd_ack_err),
-      .dd_rpl_room(dd_rpl_room),
+      .dd_rpl_free(dd_rpl_free),
+      .dq_commit_new(dq_commit_new),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid(dq_commit_rid),
+      .dq_commit_seq(dq_commit_seq),
+      .dq_commit_pool(dq_commit_pool),
       .sy_bar_ready(sy_bar_ready),
       .bo_valid(bo_valid),
       .bo_rid(bo_rid),
@@ -451,6 +461,11 @@ module rfa_top #(
       .ig_ack_err(ig_ack_err)
   );
 
+  // The tracker and the cache of this revision take neither the second room flag nor the I2
+  // admission.
+  assign tr_alloc_two_ok = 1'b0;
+  wire unused_admit = &{1'b0, lk_admit};
+
   // DEDUPLICATION
   rfa_dedupe u_dedupe (
       .clk(clk),
@@ -459,14 +474,17 @@ module rfa_top #(
       .dq_rid(dq_rid),
       .dq_seq(dq_seq),
       .dq_ack(dq_ack),
-      .dq_ack_only(dq_ack_only),
-      .dq_commit_new(dq_commit_new),
-      .dq_commit_replay(dq_commit_replay),
       .dd_class(dd_class),
       .dd_pool_ok(dd_pool_ok),
+      .dd_pool_ok_taken(dd_pool_ok_taken),
       .dd_pool_idx(dd_pool_idx),
       .dd_ack_err(dd_ack_err),
-      .dd_rpl_room(dd_rpl_room),
+      .dd_rpl_free(dd_rpl_free),
+      .dq_commit_new(dq_commit_new),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid(dq_commit_rid),
+      .dq_commit_seq(dq_commit_seq),
+      .dq_commit_pool(dq_commit_pool),
       .rs_cap_valid(rs_cap_valid),
       .rs_cap_rid(rs_cap_rid),
       .rs_cap_seq(rs_cap_seq),

@@ -67,6 +67,9 @@
 `define RFA_WAY_STATE_W 3
 `define RFA_SNOOP_KIND_W 3
 `define RFA_DQ_CLASS_W 2
+`define RFA_REPLAY_DEPTH 8         // replay requests queued in rfa_dedupe
+`define RFA_RPL_FREE_W 4
+`define RFA_IMM_DEPTH 4            // immediate responses queued in rfa_ingress
 `define RFA_HOME_TYPE_W 2
 `define RFA_ALU_TAG_W 40         // carried through the ALU untouched
 `define RFA_NUM_OP_GRAN 2        // granules one operation can touch

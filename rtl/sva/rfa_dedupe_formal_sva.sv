@@ -20,14 +20,18 @@ module rfa_dedupe_formal_sva #(
     input wire [    NUM_POOL*RID_W-1:0] owner_rid_reg,
     input wire [   NUM_POOL*SLOT_W-1:0] owner_slot_reg,
     input wire [            FREE_W-1:0] free_count_reg,
-    input wire [            POOL_W-1:0] pick_reg,
-    input wire                          pick_valid_reg,
+    input wire [            POOL_W-1:0] dd_pool_idx,
+    input wire                          offer_valid_reg,
+    input wire                          dd_pool_ok,
     input wire [            WINDOW-1:0] release_mask,
     input wire [           COUNT_W-1:0] release_count,
     input wire                          dq_valid,
     input wire [             RID_W-1:0] dq_rid,
     input wire [        `RFA_SEQ_W-1:0] dq_seq,
     input wire                          dq_commit_new,
+    input wire [             RID_W-1:0] dq_commit_rid,
+    input wire [        `RFA_SEQ_W-1:0] dq_commit_seq,
+    input wire [            POOL_W-1:0] dq_commit_pool,
     input wire                          rs_cancel_valid,
     input wire [             RID_W-1:0] rs_cancel_rid,
     input wire [            SLOT_W-1:0] rs_cancel_slot,
@@ -38,6 +42,8 @@ module rfa_dedupe_formal_sva #(
     input wire [  `RFA_POOL_DATA_W-1:0] cap_word,
     input wire                          r2_valid_reg,
     input wire [      RID_W+SLOT_W-1:0] replay_pair,
+    input wire                          replay_read,
+    input wire [  RID_W+`RFA_SEQ_W-1:0] replay_head,
     input wire [  `RFA_POOL_DATA_W-1:0] chosen,
     input wire                          double0,
     input wire                          double1
@@ -51,16 +57,16 @@ module rfa_dedupe_formal_sva #(
   // SHADOW OF EVERY (RID, SLOT)
   // The proof follows one symbolic pair. Here every pair has its own live bit and the entry
   // reserved for it, taken from the commits, acks and cancels alone.
-  reg     [        NUM_PAIR-1:0] live_reg;
-  reg     [          POOL_W-1:0] entry_reg                                     [0:NUM_PAIR-1];
-  reg     [           SEQ_W-1:0] seq_reg                                       [0:NUM_PAIR-1];
-  reg     [`RFA_POOL_DATA_W-1:0] word_reg                                      [0:NUM_PAIR-1];
-  reg     [          PAIR_W-1:0] walk_pair_reg;
-  reg     [          POOL_W-1:0] walk_entry_reg;
+  reg [NUM_PAIR-1:0] live_reg;
+  reg [POOL_W-1:0] entry_reg[0:NUM_PAIR-1];
+  reg [SEQ_W-1:0] seq_reg[0:NUM_PAIR-1];
+  reg [`RFA_POOL_DATA_W-1:0] word_reg[0:NUM_PAIR-1];
+  reg [PAIR_W-1:0] walk_pair_reg;
+  reg [POOL_W-1:0] walk_entry_reg;
 
-  wire    [          PAIR_W-1:0] commit_pair = {dq_rid, dq_seq[SLOT_W-1:0]};
-  wire    [          PAIR_W-1:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
-  integer                        s;
+  wire [PAIR_W-1:0] commit_pair = {dq_commit_rid, dq_commit_seq[SLOT_W-1:0]};
+  wire [PAIR_W-1:0] cancel_pair = {rs_cancel_rid, rs_cancel_slot};
+  integer s;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -79,8 +85,8 @@ module rfa_dedupe_formal_sva #(
       if (cap_fire) word_reg[{rs_cap_rid, rs_cap_slot}] <= cap_word;
       if (dq_commit_new) begin
         live_reg[commit_pair]  <= 1'b1;
-        entry_reg[commit_pair] <= pick_reg;
-        seq_reg[commit_pair]   <= dq_seq;
+        entry_reg[commit_pair] <= dq_commit_pool;
+        seq_reg[commit_pair]   <= dq_commit_seq;
       end
     end
   end
@@ -96,8 +102,11 @@ module rfa_dedupe_formal_sva #(
     owner_rid_reg[walk_entry_reg*RID_W+:RID_W], owner_slot_reg[walk_entry_reg*SLOT_W+:SLOT_W]
   };
 
-  wire commit_released = dq_valid && release_mask[dq_seq[SLOT_W-1:0]];
+  wire commit_released = dq_valid && (dq_rid == dq_commit_rid)
+      && release_mask[dq_commit_seq[SLOT_W-1:0]];
   wire [SEQ_W-1:0] seq_dist = dq_seq - base_reg[dq_rid*SEQ_W+:SEQ_W] - SEQ_W'(release_count);
+  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(release_count)
+      - (FREE_W + 1)'(dq_commit_new);  // for a flit in I1, with its own ack applied
 
   // A live pair holds the one sequence of its slot inside the window, so the check per
   // pair is the check per (rid, seq).
@@ -119,6 +128,13 @@ module rfa_dedupe_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r2_valid_reg && !(double0 && double1) |-> chosen == word_reg[replay_pair]);
 
+  // A replay reads the sequence that its pair holds, never one released before it.
+  wire [PAIR_W-1:0] read_pair = {replay_head[RID_W+SEQ_W-1:SEQ_W], replay_head[SLOT_W-1:0]};
+
+  a_replay_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_read |-> live_reg[read_pair] && (seq_reg[read_pair] == replay_head[SEQ_W-1:0]));
+
   a_live_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       live_reg[walk_pair_reg] == (walk_state != SLOT_FREE));
@@ -138,12 +154,15 @@ module rfa_dedupe_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rs_cancel_valid |-> live_reg[cancel_pair] && (rs_cancel_pool == entry_reg[cancel_pair]));
 
+  // The room answered for a sequence other than the base keeps the reserve.
   a_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dq_commit_new && (seq_dist != '0) |-> int'(free_count_reg) + int'(release_count) > POOL_RESERVE);
+      dq_valid && (seq_dist != '0) |=> !dd_pool_ok || $past(
+      int'(room) > POOL_RESERVE
+  ));
 
-  a_pick_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> pool_free_reg[pick_reg]);
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid_reg |-> pool_free_reg[dd_pool_idx]);
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) == $countones(
@@ -176,14 +195,18 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .owner_rid_reg  (owner_rid_reg),
     .owner_slot_reg (owner_slot_reg),
     .free_count_reg (free_count_reg),
-    .pick_reg       (pick_reg),
-    .pick_valid_reg (pick_valid_reg),
+    .dd_pool_idx    (dd_pool_idx),
+    .offer_valid_reg(offer_valid_reg),
+    .dd_pool_ok     (dd_pool_ok),
     .release_mask   (release_mask),
     .release_count  (release_count),
     .dq_valid       (dq_valid),
     .dq_rid         (dq_rid),
     .dq_seq         (dq_seq),
     .dq_commit_new  (dq_commit_new),
+    .dq_commit_rid  (dq_commit_rid),
+    .dq_commit_seq  (dq_commit_seq),
+    .dq_commit_pool (dq_commit_pool),
     .rs_cancel_valid(rs_cancel_valid),
     .rs_cancel_rid  (rs_cancel_rid),
     .rs_cancel_slot (cancel_slot),
@@ -194,6 +217,8 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .cap_word       (cap_word),
     .r2_valid_reg   (r2_valid_reg),
     .replay_pair    ({r2_req_reg[REPLAY_REQ_W-1:SEQ_W], r2_req_reg[SLOT_W-1:0]}),
+    .replay_read    (replay_read),
+    .replay_head    (replay_head),
     .chosen         (chosen),
     .double0        (double0),
     .double1        (double1)

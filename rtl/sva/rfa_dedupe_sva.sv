@@ -8,60 +8,101 @@ module rfa_dedupe_sva #(
     parameter integer NUM_POOL     = 256,
     parameter integer POOL_W       = 8,
     parameter integer FREE_W       = 9,
-    parameter integer POOL_RESERVE = 64
+    parameter integer COUNT_W      = 4,
+    parameter integer POOL_RESERVE = 64,
+    parameter integer REPLAY_DEPTH = 8,
+    parameter integer RPL_FREE_W   = 4
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire [NUM_RID*WINDOW*2-1:0] slot_state_reg,
-    input wire [        NUM_POOL-1:0] pool_free_reg,
-    input wire [          FREE_W-1:0] free_count_reg,
-    input wire [          POOL_W-1:0] pick_reg,
-    input wire                        pick_valid_reg,
-    input wire                        reserve,
-    input wire                        dq_valid,
-    input wire                        dq_commit_new,
-    input wire                        dq_commit_replay,
-    input wire [                 1:0] dd_class,
-    input wire                        dd_pool_ok,
-    input wire                        dd_rpl_room,
-    input wire                        cap_fire,
-    input wire                        replay_read,
-    input wire [           RID_W-1:0] rs_cap_rid,
-    input wire [          SLOT_W-1:0] rs_cap_slot,
-    input wire [          POOL_W-1:0] rs_cap_pool,
-    input wire                        rs_cancel_valid,
-    input wire [           RID_W-1:0] rs_cancel_rid,
-    input wire [          SLOT_W-1:0] rs_cancel_slot,
-    input wire [          POOL_W-1:0] rs_cancel_pool,
-    input wire                        dd_rpl_valid,
-    input wire                        rs_rpl_ready,
-    input wire [           RID_W-1:0] dd_rpl_rid,
-    input wire [      `RFA_SEQ_W-1:0] dd_rpl_seq,
-    input wire [   `RFA_STATUS_W-1:0] dd_rpl_status
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire [  NUM_RID*WINDOW*2-1:0] slot_state_reg,
+    input wire [NUM_RID*`RFA_SEQ_W-1:0] base_reg,
+    input wire [          NUM_POOL-1:0] pool_free_reg,
+    input wire [            FREE_W-1:0] free_count_reg,
+    input wire [           COUNT_W-1:0] release_count,
+    input wire                          seq_is_base,
+    input wire                          dq_valid,
+    input wire [             RID_W-1:0] dq_rid,
+    input wire [        `RFA_SEQ_W-1:0] dq_seq,
+    input wire                          dq_commit_new,
+    input wire                          dq_commit_replay,
+    input wire [             RID_W-1:0] dq_commit_rid,
+    input wire [        `RFA_SEQ_W-1:0] dq_commit_seq,
+    input wire [            POOL_W-1:0] dq_commit_pool,
+    input wire                          dd_pool_ok,
+    input wire                          dd_pool_ok_taken,
+    input wire [            POOL_W-1:0] dd_pool_idx,
+    input wire                          offer_valid_reg,
+    input wire                          offer_early,       // the offer is one R' cannot take
+    input wire [        RPL_FREE_W-1:0] dd_rpl_free,
+    input wire                          replay_full,
+    input wire [        RPL_FREE_W-1:0] replay_count,
+    input wire                          cap_fire,
+    input wire                          replay_read,
+    input wire [  RID_W+`RFA_SEQ_W-1:0] replay_head,
+    input wire [             RID_W-1:0] rs_cap_rid,
+    input wire [            SLOT_W-1:0] rs_cap_slot,
+    input wire [            POOL_W-1:0] rs_cap_pool,
+    input wire                          rs_cancel_valid,
+    input wire [             RID_W-1:0] rs_cancel_rid,
+    input wire [            SLOT_W-1:0] rs_cancel_slot,
+    input wire [            POOL_W-1:0] rs_cancel_pool,
+    input wire                          dd_rpl_valid,
+    input wire                          rs_rpl_ready,
+    input wire [             RID_W-1:0] dd_rpl_rid,
+    input wire [        `RFA_SEQ_W-1:0] dd_rpl_seq,
+    input wire [     `RFA_STATUS_W-1:0] dd_rpl_status
 );
 
+  localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_IN_FLIGHT = 2'd1;
+  localparam integer SEQ_W = `RFA_SEQ_W;
 
   wire [1:0] cap_state = slot_state_reg[rs_cap_rid*WINDOW*2+rs_cap_slot*2+:2];
   wire [1:0] cancel_state = slot_state_reg[rs_cancel_rid*WINDOW*2+rs_cancel_slot*2+:2];
+  wire [SLOT_W-1:0] commit_slot = dq_commit_seq[SLOT_W-1:0];
+  wire [1:0] commit_state = slot_state_reg[dq_commit_rid*WINDOW*2+commit_slot*2+:2];
+  wire [SEQ_W-1:0] commit_dist = dq_commit_seq - base_reg[dq_commit_rid*SEQ_W+:SEQ_W];
+
+  // Pool room of the request in I1, counted from the registers as the specification counts it
+  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(dq_valid ? release_count : '0)
+      - (FREE_W + 1)'(dq_commit_new);
+  wire room_alone = seq_is_base ? (int'(room) >= 1) : (int'(room) > POOL_RESERVE);
+  wire room_taken = seq_is_base ? (int'(room) >= 2) : (int'(room) > POOL_RESERVE + 1);
 
   // POOL ACCOUNTING
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count_reg == $countones(pool_free_reg));
 
-  a_pick_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid_reg |-> pool_free_reg[pick_reg]);
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid_reg |-> pool_free_reg[dd_pool_idx]);
 
-  a_reserve_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve |-> pick_valid_reg && dd_pool_ok);
+  a_pool_flags_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_valid |=> (dd_pool_ok == $past(
+      room_alone
+  )) && (dd_pool_ok_taken == $past(
+      room_taken
+  )));
+
+  // An offer backs each flag: any offer for the request alone, and one that the request ahead
+  // cannot take when it takes an entry.
+  a_offer_backs_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_pool_ok |-> offer_valid_reg);
+
+  a_offer_backs_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 dd_pool_ok_taken |-> $past(offer_early));
 
   // COMMITS
-  a_commit_new :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_commit_new |-> dq_valid && (dd_class == 2'd0));
-
-  a_commit_replay :
+  // Covers the copies one, two and three cycles behind and an ack past a pending commit.
+  a_commit_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dq_commit_replay |-> dq_valid && (dd_class == 2'd2) && dd_rpl_room);
+      dq_commit_new |-> (commit_state == SLOT_FREE) && (int'(commit_dist) < WINDOW));
+
+  a_commit_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_commit_new |-> pool_free_reg[dq_commit_pool]);
+
+  a_commit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dq_commit_new && dq_commit_replay));
 
   // CAPTURE AND CANCEL
   a_capture_in_flight :
@@ -77,7 +118,20 @@ module rfa_dedupe_sva #(
   a_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(cap_fire && replay_read));
 
-  // REPLAY HANDSHAKE
+  // REPLAY QUEUE
+  a_replay_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_commit_replay |-> !replay_full);
+
+  // A released sequence is below the base even when its slot is DONE for a later one.
+  wire [RID_W-1:0] replay_rid = replay_head[RID_W+SEQ_W-1:SEQ_W];
+  wire [SEQ_W-1:0] replay_dist = replay_head[SEQ_W-1:0] - base_reg[replay_rid*SEQ_W+:SEQ_W];
+
+  a_replay_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_read |-> int'(replay_dist) < WINDOW);
+
+  a_replay_free :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(dd_rpl_free) + int'(replay_count) == REPLAY_DEPTH);
+
   a_replay_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       dd_rpl_valid && !rs_rpl_ready |=> dd_rpl_valid && $stable(
@@ -98,6 +152,16 @@ module rfa_dedupe_sva #(
   c_reserve_limit :
   cover property (@(posedge clk) disable iff (!rst_n) dq_valid && (int'(free_count_reg) <= POOL_RESERVE));
 
+  c_commit_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dq_valid && dq_commit_new && (dq_rid == dq_commit_rid) && (dq_seq == dq_commit_seq));
+
+  c_offer_late :
+  cover property (@(posedge clk) disable iff (!rst_n) dq_valid && !offer_early && dd_pool_ok);
+
+  c_replay_full :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_full);
+
 endmodule
 
 bind rfa_dedupe rfa_dedupe_sva #(
@@ -108,24 +172,38 @@ bind rfa_dedupe rfa_dedupe_sva #(
     .NUM_POOL    (NUM_POOL),
     .POOL_W      (POOL_W),
     .FREE_W      (FREE_W),
-    .POOL_RESERVE(POOL_RESERVE)
+    .COUNT_W     (COUNT_W),
+    .POOL_RESERVE(POOL_RESERVE),
+    .REPLAY_DEPTH(REPLAY_DEPTH),
+    .RPL_FREE_W  (RPL_FREE_W)
 ) u_rfa_dedupe_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .slot_state_reg  (slot_state_reg),
+    .base_reg        (base_reg),
     .pool_free_reg   (pool_free_reg),
     .free_count_reg  (free_count_reg),
-    .pick_reg        (pick_reg),
-    .pick_valid_reg  (pick_valid_reg),
-    .reserve         (reserve),
+    .release_count   (release_count),
+    .seq_is_base     (seq_is_base),
     .dq_valid        (dq_valid),
+    .dq_rid          (dq_rid),
+    .dq_seq          (dq_seq),
     .dq_commit_new   (dq_commit_new),
     .dq_commit_replay(dq_commit_replay),
-    .dd_class        (dd_class),
+    .dq_commit_rid   (dq_commit_rid),
+    .dq_commit_seq   (dq_commit_seq),
+    .dq_commit_pool  (dq_commit_pool),
     .dd_pool_ok      (dd_pool_ok),
-    .dd_rpl_room     (dd_rpl_room),
+    .dd_pool_ok_taken(dd_pool_ok_taken),
+    .dd_pool_idx     (dd_pool_idx),
+    .offer_valid_reg (offer_valid_reg),
+    .offer_early     (offer_early),
+    .dd_rpl_free     (dd_rpl_free),
+    .replay_full     (replay_full),
+    .replay_count    (replay_count),
     .cap_fire        (cap_fire),
     .replay_read     (replay_read),
+    .replay_head     (replay_head),
     .rs_cap_rid      (rs_cap_rid),
     .rs_cap_slot     (cap_slot),
     .rs_cap_pool     (rs_cap_pool),

@@ -231,8 +231,6 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   flip pending per row.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
-- When the pool is completely empty, admission resumes one cycle after
-  entries are freed, so a request in that cycle gets RETRY.
 - `rtl/rfa_cache.v` (754 lines) is past the 600-line guide. Some header
   parameters of the cache and tracker units still repeat defaults
   (way-state, snoop-kind, read-kind and pseudo-kind widths, the event and
