@@ -16,8 +16,8 @@ module rfa_dedupe_formal #(
     input wire [   `RFA_SEQ_W-1:0] dq_seq,
     input wire [   `RFA_SEQ_W-1:0] dq_ack,
     input wire                     dq_ack_only,
-    input wire                     dq_commit_new,
-    input wire                     dq_commit_replay,
+    input wire                     take_new,     // ingress admits a NEW request it may admit
+    input wire                     take_replay,  // ingress queues a REPLAY with room for it
     input wire                     rs_cap_valid,
     input wire [        RID_W-1:0] rs_cap_rid,
     input wire [   `RFA_SEQ_W-1:0] rs_cap_seq,
@@ -50,9 +50,10 @@ module rfa_dedupe_formal #(
 
   wire [         CLASS_W-1:0] dd_class;
   wire                        dd_pool_ok;
+  wire                        dd_pool_ok_taken;
   wire [          POOL_W-1:0] dd_pool_idx;
   wire                        dd_ack_err;
-  wire                        dd_rpl_room;
+  wire [                 3:0] dd_rpl_free;
   wire                        dd_cap_ready;
   wire                        dd_rpl_valid;
   wire [           RID_W-1:0] dd_rpl_rid;
@@ -64,6 +65,16 @@ module rfa_dedupe_formal #(
   wire [RFA_POOL_CHECK_W-1:0] dd_syndrome0;
   wire [RFA_POOL_CHECK_W-1:0] dd_syndrome1;
   wire [          POOL_W-1:0] dd_err_row;
+
+  // I2 and I3 registers of rfa_ingress
+  reg i2_valid_reg;
+  reg [RID_W-1:0] i2_rid_reg;
+  reg [SEQ_W-1:0] i2_seq_reg;
+  reg dq_commit_new;
+  reg dq_commit_replay;
+  reg [RID_W-1:0] dq_commit_rid;
+  reg [SEQ_W-1:0] dq_commit_seq;
+  reg [POOL_W-1:0] dq_commit_pool;
 
   rfa_dedupe #(
       .NUM_RID     (NUM_RID),
@@ -77,14 +88,17 @@ module rfa_dedupe_formal #(
       .dq_rid          (dq_rid),
       .dq_seq          (dq_seq),
       .dq_ack          (dq_ack),
-      .dq_ack_only     (dq_ack_only),
-      .dq_commit_new   (dq_commit_new),
-      .dq_commit_replay(dq_commit_replay),
       .dd_class        (dd_class),
       .dd_pool_ok      (dd_pool_ok),
+      .dd_pool_ok_taken(dd_pool_ok_taken),
       .dd_pool_idx     (dd_pool_idx),
       .dd_ack_err      (dd_ack_err),
-      .dd_rpl_room     (dd_rpl_room),
+      .dd_rpl_free     (dd_rpl_free),
+      .dq_commit_new   (dq_commit_new),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid   (dq_commit_rid),
+      .dq_commit_seq   (dq_commit_seq),
+      .dq_commit_pool  (dq_commit_pool),
       .rs_cap_valid    (rs_cap_valid),
       .rs_cap_rid      (rs_cap_rid),
       .rs_cap_seq      (rs_cap_seq),
@@ -112,6 +126,8 @@ module rfa_dedupe_formal #(
   // RESET AT START
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
+  reg started_reg;  // one cycle out of reset, so the registered answers are defined
+  always @(posedge clk) started_reg <= rst_n;
   always @(*) begin
     if (!started) assume (!rst_n);
   end
@@ -125,8 +141,8 @@ module rfa_dedupe_formal #(
   wire [         FREE_W-1:0] free_count = u_dut.free_count_reg;
   wire [         WINDOW-1:0] release_mask = u_dut.release_mask;
   wire [        COUNT_W-1:0] release_count = u_dut.release_count;
-  wire [         POOL_W-1:0] pick = u_dut.pick_reg;
-  wire                       pick_valid = u_dut.pick_valid_reg;
+  wire [         POOL_W-1:0] offer = u_dut.dd_pool_idx;
+  wire                       offer_valid = u_dut.offer_valid_reg;
 
   function automatic [STATE_W-1:0] state_of;
     input [NUM_RID*SLOTS_W-1:0] states;
@@ -150,18 +166,46 @@ module rfa_dedupe_formal #(
     end
   endfunction
 
+  // INGRESS
+  // The I2 and I3 registers of rfa_ingress, with the admission left to the solver where the
+  // tracker or a legality check could refuse it. A replay is queued only with room, which the
+  // launch rule of rfa_ingress reserves.
+
+  wire copy_ahead = dq_commit_new && (dq_commit_rid == i2_rid_reg) && (dq_commit_seq == i2_seq_reg);
+  wire pool_room = dq_commit_new ? dd_pool_ok_taken : dd_pool_ok;
+  wire admit = i2_valid_reg && (dd_class == CLASS_NEW) && !copy_ahead && pool_room && take_new;
+  wire replay = i2_valid_reg && (dd_class == CLASS_REPLAY) && take_replay
+      && ({1'b0, dd_rpl_free} > {4'd0, dq_commit_replay});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i2_valid_reg     <= 1'b0;
+      dq_commit_new    <= 1'b0;
+      dq_commit_replay <= 1'b0;
+    end else begin
+      i2_valid_reg     <= dq_valid && !dq_ack_only;
+      dq_commit_new    <= admit;
+      dq_commit_replay <= replay;
+    end
+  end
+
+  always @(posedge clk) begin
+    i2_rid_reg     <= dq_rid;
+    i2_seq_reg     <= dq_seq;
+    dq_commit_rid  <= i2_rid_reg;
+    dq_commit_seq  <= i2_seq_reg;
+    dq_commit_pool <= dd_pool_idx;
+  end
+
   // ENVIRONMENT
-  // Ingress commits only what the classification allows, and rfa_resp captures or cancels
-  // only an in-flight slot with the pool entry that was reserved for it.
+  // rfa_resp captures or cancels only an in-flight slot with the pool entry that was
+  // reserved for it.
   wire [SLOT_W-1:0] cap_slot = rs_cap_seq[SLOT_W-1:0];
   wire [SLOT_W-1:0] cancel_slot = rs_cancel_seq[SLOT_W-1:0];
   wire cap_fire = rs_cap_valid && dd_cap_ready;
 
   always @(*) begin
     if (rst_n) begin
-      assume (!dq_commit_new || (dq_valid && (dd_class == CLASS_NEW) && dd_pool_ok && !dq_ack_only));
-      assume (!dq_commit_replay || (dq_valid && (dd_class == CLASS_REPLAY) && dd_rpl_room
-                                    && !dq_ack_only && !dq_commit_new));
       assume (!rs_cap_valid || ((state_of(
           slot_state, rs_cap_rid, cap_slot
       ) == SLOT_IN_FLIGHT) && owned_by(
@@ -191,7 +235,7 @@ module rfa_dedupe_formal #(
   wire [STATE_W-1:0] sym_state = state_of(slot_state, sym_rid, sym_slot);
   wire [SEQ_W-1:0] sym_dist = sym_seq - base[sym_rid*SEQ_W+:SEQ_W];
   wire sym_in_window = (sym_dist < WINDOW_SEQ);
-  wire sym_commit = dq_commit_new && (dq_rid == sym_rid) && (dq_seq == sym_seq);
+  wire sym_commit = dq_commit_new && (dq_commit_rid == sym_rid) && (dq_commit_seq == sym_seq);
   wire sym_release = dq_valid && (dq_rid == sym_rid) && release_mask[sym_slot];
   wire sym_cancel = rs_cancel_valid && (rs_cancel_rid == sym_rid) && (cancel_slot == sym_slot);
   wire sym_capture = cap_fire && (rs_cap_rid == sym_rid) && (cap_slot == sym_slot);
@@ -211,7 +255,7 @@ module rfa_dedupe_formal #(
     end else if (sym_commit) begin
       sym_live_reg     <= 1'b1;
       sym_captured_reg <= 1'b0;
-      sym_entry_reg    <= pick;
+      sym_entry_reg    <= dq_commit_pool;
     end else if (sym_release || sym_cancel) begin
       sym_live_reg     <= 1'b0;
       sym_captured_reg <= 1'b0;
@@ -245,6 +289,44 @@ module rfa_dedupe_formal #(
     count_match = ({{(32 - FREE_W) {1'b0}}, free_count} == $countones(pool_free));
   end
 
+  // Every entry in use belongs to a live slot, every live slot owns exactly one entry, and
+  // no slot holds the unused state.
+  reg owners_live;
+  reg slots_owned;
+  integer pe;
+  integer pr;
+  integer ps;
+  integer owned;
+  always @(*) begin
+    owners_live = 1'b1;
+    slots_owned = 1'b1;
+    for (pe = 0; pe < NUM_POOL; pe = pe + 1) begin
+      if (!pool_free[pe] && (state_of(
+              slot_state, owner_rid[pe*RID_W+:RID_W], owner_slot[pe*SLOT_W+:SLOT_W]
+          ) == SLOT_FREE)) begin
+        owners_live = 1'b0;
+      end
+    end
+    for (pr = 0; pr < NUM_RID; pr = pr + 1) begin
+      for (ps = 0; ps < WINDOW; ps = ps + 1) begin
+        owned = 0;
+        for (pe = 0; pe < NUM_POOL; pe = pe + 1) begin
+          if (owned_by(pool_free, owner_rid, owner_slot, pe[POOL_W-1:0], pr[RID_W-1:0],
+                       ps[SLOT_W-1:0])) begin
+            owned = owned + 1;
+          end
+        end
+        if ((state_of(slot_state, pr[RID_W-1:0], ps[SLOT_W-1:0]) == SLOT_FREE) ? (owned != 0)
+            : (owned != 1)) begin
+          slots_owned = 1'b0;
+        end
+        if (state_of(slot_state, pr[RID_W-1:0], ps[SLOT_W-1:0]) == 2'd3) begin
+          slots_owned = 1'b0;
+        end
+      end
+    end
+  end
+
   // REPLAY READS OF THE FOLLOWED SEQUENCE
   wire [REQ_W-1:0] sym_req = {sym_rid, sym_seq};
   wire replay_read = u_dut.replay_read;
@@ -263,9 +345,29 @@ module rfa_dedupe_formal #(
   wire [POOL_WORD_W-1:0] ram1_entry = u_dut.u_pool_ram1.mem[sym_entry_reg];
 
   // RESERVE RULE
-  // The base is taken after this request's own ack has been applied.
+  // The base is taken after this request's own ack has been applied, and the room counts the
+  // entries that ack frees less the entry committed in the same cycle.
   wire [SEQ_W-1:0] seq_dist = dq_seq - base[dq_rid*SEQ_W+:SEQ_W] - {{(SEQ_W - COUNT_W) {1'b0}}, release_count};
   wire non_base = (seq_dist != {SEQ_W{1'b0}});
+  wire [FREE_W:0] room = {1'b0, free_count} + {{(FREE_W + 1 - COUNT_W) {1'b0}}, release_count}
+      - {{FREE_W{1'b0}}, dq_commit_new};
+  reg reserve_kept_reg;
+  always @(posedge clk) begin
+    reserve_kept_reg <= !dq_valid || !non_base || (room > POOL_RESERVE);
+  end
+
+  // The followed sequence in I2 is not live when dedupe called it NEW and I3 does not hold it.
+  wire i2_sym = i2_valid_reg && (i2_rid_reg == sym_rid) && (i2_seq_reg == sym_seq);
+  wire i3_sym = dq_commit_new && (dq_commit_rid == sym_rid) && (dq_commit_seq == sym_seq);
+
+  // A request dedupe called NEW keeps a FREE slot inside its window until its commit.
+  wire i2_new = i2_valid_reg && (dd_class == CLASS_NEW) && !copy_ahead;
+  wire [SEQ_W-1:0] i2_dist = i2_seq_reg - base[i2_rid_reg*SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] i3_dist = dq_commit_seq - base[dq_commit_rid*SEQ_W+:SEQ_W];
+  wire i2_free = (state_of(slot_state, i2_rid_reg, i2_seq_reg[SLOT_W-1:0]) == SLOT_FREE)
+      && (i2_dist < WINDOW_SEQ);
+  wire i3_free = (state_of(slot_state, dq_commit_rid, dq_commit_seq[SLOT_W-1:0]) == SLOT_FREE)
+      && (i3_dist < WINDOW_SEQ);
 
   // PROPERTIES
   always @(*) begin
@@ -292,10 +394,18 @@ module rfa_dedupe_formal #(
       a_read_stage1 :
       assert (!r1_sym || ((u_dut.u_pool_ram0.array_rdata_reg == expect1_row_reg)
                           && (u_dut.u_pool_ram1.array_rdata_reg == expect1_row_reg)));
-      a_reserve :
-      assert (!(dq_commit_new && non_base)
-              || ({{(FREE_W - COUNT_W) {1'b0}}, release_count} + free_count > POOL_RESERVE));
-      a_pick_free : assert (!pick_valid || pool_free[pick]);
+      a_reserve : assert (!started_reg || !dd_pool_ok || reserve_kept_reg);
+      a_offer_free : assert (!offer_valid || pool_free[offer]);
+      a_commit_free : assert (!dq_commit_new || pool_free[dq_commit_pool]);
+      a_count_match : assert (count_match);
+      a_i2_free : assert (!i2_new || i2_free);
+      a_i3_free : assert (!dq_commit_new || i3_free);
+      a_owners_live : assert (owners_live);
+      a_slots_owned : assert (slots_owned);
+      a_room_offer : assert (!dd_pool_ok || offer_valid);
+      a_taken_alone : assert (!dd_pool_ok_taken || dd_pool_ok);
+      a_taken_offer : assert (!(dd_pool_ok_taken && dq_commit_new) || (offer != dq_commit_pool));
+      a_i2_new : assert (!(i2_sym && (dd_class == CLASS_NEW) && !i3_sym) || !sym_live_reg);
     end
   end
 
