@@ -538,18 +538,30 @@ async def replay_queue_full(dut):
 
 # RANDOM TRAFFIC
 
+def good_ack(window, rid):
+    """The first sequence from the base without a response, as a requester acknowledges."""
+    base = window.base[rid]
+    count = 0
+    while count < WINDOW and window.slot[rid][(base + count) % WINDOW] == DONE:
+        count += 1
+    return (base + count) & 0xFF
+
+
 def random_flit(rng, bench, rid, next_seq):
     base = bench.window.base[rid]
     choice = rng.random()
     if choice < 0.1:
-        return Flit(rid, 0, (base + rng.randrange(0, 4)) & 0xFF, opc=D.OP_ACK)
+        return Flit(rid, 0, good_ack(bench.window, rid), opc=D.OP_ACK)
     if choice < 0.35 and next_seq[rid] != base:
         seq = (base + rng.randrange(0, (next_seq[rid] - base) & 0xFF)) & 0xFF
     else:
         seq = next_seq[rid]
         if ((seq + 1 - base) & 0xFF) < WINDOW:
             next_seq[rid] = (seq + 1) & 0xFF
-    ack = (base + rng.randrange(0, 3)) & 0xFF
+    if rng.random() < 0.8:
+        ack = good_ack(bench.window, rid)
+    else:
+        ack = (base + rng.randrange(0, 3)) & 0xFF
     opc = rng.choice([D.OP_ADD] * 6 + [D.OP_SWAP, D.OP_BAR_ARRIVE])
     size = D.SIZE_32 if opc in BARRIER_OPS else rng.choice([D.SIZE_64] * 9 + [D.SIZE_128])
     return Flit(rid, seq, ack, opc=opc, size=size)
@@ -568,6 +580,13 @@ async def random_run(dut, seed, rids, count, **rates):
     bench.cap_rate = 0.5
     await bench.drain()
     bench.check()
+    counts = {}
+    for flit in bench.outcomes:
+        counts[flit.outcome] = counts.get(flit.outcome, 0) + 1
+    dut._log.info(f"outcomes {sorted(counts.items())}, {len(bench.replays)} replays sent, "
+                  f"{bench.ack_errors} ack errors")
+    for outcome in ("admit", "merge", "replay", "retry", "prot"):
+        assert counts.get(outcome, 0) > 0, f"no {outcome} in the run"
     return bench
 
 
@@ -583,3 +602,23 @@ async def random_few_requesters(dut):
 async def random_one_requester(dut):
     """Random traffic from one requester, so that its flits meet in every stage."""
     await random_run(dut, 32, [5], 5000, cap_rate=0.4, cancel_rate=0.02, tracker_rate=0.8)
+
+
+@cocotb.test()
+async def replay_after_release_and_reuse(dut):
+    """A queued replay of s whose slot is released and then holds s + 8 is dropped."""
+    bench = await start(dut)
+    bench.push(Flit(9, 0, 0))
+    await bench.drain()
+    await bench.capture_all()
+    bench.rpl_ready_rate = 0.0
+    copy, reuse = Flit(9, 0, 0), Flit(9, WINDOW, 1)
+    bench.push(copy, reuse)
+    await bench.drain()
+    assert (copy.outcome, reuse.outcome) == ("replay", "admit")
+    await bench.capture_all()
+    assert bench.window.slot[9][0] == DONE
+    bench.rpl_ready_rate = 1.0
+    await bench.run(60)
+    assert not [r for r in bench.replays if r[:2] == (9, 0)], f"replays {bench.replays}"
+    bench.check()
