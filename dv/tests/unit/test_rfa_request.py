@@ -608,10 +608,12 @@ async def random_one_requester(dut):
 async def replay_after_release_and_reuse(dut):
     """A queued replay of s whose slot is released and then holds s + 8 is dropped."""
     bench = await start(dut)
-    bench.push(Flit(9, 0, 0))
+    bench.push(*[Flit(9, seq, 0) for seq in range(6)])
     await bench.drain()
     await bench.capture_all()
+    # replays of 1 to 5 fill the read pipe, so the replay of 0 waits in the request queue
     bench.rpl_ready_rate = 0.0
+    bench.push(*[Flit(9, seq, 0) for seq in range(1, 6)])
     copy, reuse = Flit(9, 0, 0), Flit(9, WINDOW, 1)
     bench.push(copy, reuse)
     await bench.drain()
