@@ -281,6 +281,39 @@ by side on one model. They are part of CI.
        victim pick on the same way, and across the last issues of a short
        chain while another line of the set waits
 
+The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
+wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
+judges every flit in the order it leaves I1, as the interface specification
+orders the ack, the class and the pool reserve, and checks every allocation,
+commit, immediate response, ack error and replay against it. Captures and
+cancels take effect at the end of their cycle.
+
+.. list-table:: Tests of rfa_request
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - copy_behind_at_gaps
+     - a copy one to four flits behind its NEW original is merged
+   * - ack_covers_sequence_ahead
+     - an ack that covers the NEW or the REPLAY sequence one flit ahead
+   * - last_pool_entries
+     - two requests back to back with one and two pool entries left, with the
+       request ahead refused, and a request whose own ack frees an entry of
+       an empty pool
+   * - last_tracker_entry
+     - two atomics back to back with room for one in the tracker
+   * - immediate_queue_full, replay_queue_full
+     - the head waits while rfa_resp takes no immediate response or replay,
+       and nothing is lost
+   * - replay_after_release_and_reuse
+     - a queued replay of s whose slot is released and then holds s + 8 is
+       dropped
+   * - random_few_requesters, random_one_requester
+     - random copies, acks, captures, cancels and refusals, with every outcome
+       reached
+
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
 SWAP, a passing CAS) or a read (LOAD, a failing CAS) arrives one to six cycles
