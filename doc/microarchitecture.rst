@@ -490,10 +490,10 @@ answered RETRY or merged must not hold a way, because a stream of such
 requests could otherwise keep a miss waiting for as long as it lasts (review
 finding TP2). ``lk_admit`` is a decode of ingress registers and of
 registered flags of rfa_dedupe and rfa_tracker: the class compare, the
-(rid, seq) compare with I3, legality and two 2:1 flag selects. ``make synth
-SYN_DESIGN=rfa_ingress`` puts about 230 ps of logic between the flag inputs
-and the port, so with flags that arrive 470 ps after the edge, as a register
-output does, ``lk_admit`` is valid after about 700 ps. ``lk_alloc`` in I3 is
+(rid, seq) compare with I3, legality and two 2:1 flag selects. The flags of
+the other units enter last. With flags that arrive 470 ps after the edge, as
+a register output does, ``make synth SYN_DESIGN=rfa_ingress`` meets a share of
+700 ps for ``lk_admit`` with more than 120 ps to spare. ``lk_alloc`` in I3 is
 ``lk_admit`` registered.
 
 Launch rule

@@ -263,7 +263,10 @@ module rfa_ingress #(
   wire send_retry = seq_op && class_new && legal && !resources_ok;
   wire imm_push = send_prot_err || send_retry;
 
-  assign lk_admit = admit && line_op;
+  // The same decision for an atomic, with the flags of other units last because they arrive
+  // last.
+  wire admit_early = seq_op && line_op && !copy_ahead;
+  assign lk_admit = admit_early && (dd_class == CLASS_NEW) && pool_room && track_room;
   assign lk_alloc = al_valid;
 
   // I3 REGISTERS

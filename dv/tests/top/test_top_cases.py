@@ -84,6 +84,34 @@ async def test_dr1_original_plus_copy(dut):
 
 
 @cocotb.test()
+async def test_copy_gaps_and_covering_ack(dut):
+    """Copies one, two and three flits behind their original, and an ack over the one ahead."""
+    env = await make_env(dut, NAME, seed=24, options=OPTIONS)
+    raw = env.raw(5)
+    line = line_addr(14, 1)
+    env.counter(line)
+    seq = 0
+    for gap in (1, 2, 3):
+        # the original, gap - 1 later sequences of the same requester, then the copy
+        original = raw.send(seq, seq, D.OP_ADD, D.SIZE_64, line, 1)
+        others = [raw.send(seq + k, seq, D.OP_ADD, D.SIZE_64, line, 1) for k in range(1, gap)]
+        raw.resend(original)
+        await settle(env, [original] + others)
+        await env.run(cycles=40)
+        require(len(original.responses) >= 1, f"gap {gap}: original not answered")
+        seq += gap
+    # a later sequence whose ack covers the NEW sequence one flit ahead of it
+    ahead = raw.send(seq, seq, D.OP_ADD, D.SIZE_64, line, 1)
+    behind = raw.send(seq + 1, seq + 1, D.OP_ADD, D.SIZE_64, line, 1)
+    await settle(env, [ahead, behind])
+    count = await env.read_reg("PROT_ERR_COUNT")
+    require(count == 1, f"PROT_ERR_COUNT {count}, expected 1 for the ack over a pending slot")
+    raw.send_ack(seq + 2)
+    await env.run(cycles=40)
+    await env.finish()
+
+
+@cocotb.test()
 async def test_dr2_snoop_same_cycle_as_hit(dut):
     """A snoop, and a victim pick, in the same cycle as a hit on the line."""
     env = await make_env(dut, NAME, seed=23, options=OPTIONS)
