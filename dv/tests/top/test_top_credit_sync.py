@@ -69,7 +69,9 @@ def count_bits(count, value, limit):
 
 
 def ahead_bits(count):
-    return count_bits(count, 0, 64)
+    # Any step below 128 reads as ahead. How many flits the unit takes before the mesh runs
+    # dry depends on its queues, so the count is not fixed.
+    return count_bits(count, 0, 127)
 
 
 def behind_bits(count):
