@@ -333,8 +333,8 @@ module rfa_dedupe #(
   end
 
   // POOL ROOM
-  // Free entries for this request: the free count, the entries its ack frees, less the
-  // entry committed in this cycle. The reserve applies to a sequence other than the base.
+  // The room counts the free entries and those this flit's ack frees, less the entry
+  // committed in this cycle. The reserve applies to a sequence other than the base.
   wire [FREE_W:0] room = {1'b0, free_count_reg} + {{(FREE_W + 1 - COUNT_W) {1'b0}}, release_taken}
                        - {{FREE_W{1'b0}}, dq_commit_new};
   wire seq_is_base = (seq_dist == {SEQ_W{1'b0}});

@@ -337,9 +337,9 @@ module rfa_ingress #(
   assign ig_imm_status = imm_head[RFA_STATUS_W-1:0];
 
   // LAUNCH RULE
-  // Every flit in I1 or I2 other than an ACK may still need an immediate response, and one
-  // in I2 of class REPLAY or in I1 a replay. Pops that free room in the same cycle are not
-  // counted, so a queue that drains is seen one cycle late.
+  // Every flit in I1 or I2 other than an ACK may still need an immediate response. A replay
+  // can come from the commit in I3, a REPLAY in I2 or any flit in I1. Pops of the cycle are
+  // not counted, so room that frees is seen a cycle late.
   wire i1_seq_op = head_valid_reg && !is_ack;
   wire [IMM_CNT_W:0] imm_need = {1'b0, imm_count} + {{IMM_CNT_W{1'b0}}, i1_seq_op}
                               + {{IMM_CNT_W{1'b0}}, seq_op} + {{IMM_CNT_W{1'b0}}, 1'b1};
