@@ -113,9 +113,7 @@ module rfa_top #(
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                               tr_alloc_two_ok;  // for the I2 admission of rfa_ingress
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                               tr_alloc_two_ok;
   wire                               al_valid;
   wire [              RFA_RID_W-1:0] al_rid;
   wire [              RFA_SEQ_W-1:0] al_seq;
@@ -130,14 +128,17 @@ module rfa_top #(
   wire [              RFA_RID_W-1:0] dq_rid;
   wire [              RFA_SEQ_W-1:0] dq_seq;
   wire [              RFA_SEQ_W-1:0] dq_ack;
-  wire                               dq_ack_only;
   wire                               dq_commit_new;
   wire                               dq_commit_replay;
+  wire [              RFA_RID_W-1:0] dq_commit_rid;
+  wire [              RFA_SEQ_W-1:0] dq_commit_seq;
+  wire [             RFA_POOL_W-1:0] dq_commit_pool;
   wire [             DQ_CLASS_W-1:0] dd_class;
   wire                               dd_pool_ok;
+  wire                               dd_pool_ok_taken;
   wire [             RFA_POOL_W-1:0] dd_pool_idx;
   wire                               dd_ack_err;
-  wire                               dd_rpl_room;
+  wire [         RFA_RPL_FREE_W-1:0] dd_rpl_free;
 
   // BARRIER OPERATIONS
   wire                               sy_bar_ready;
@@ -418,8 +419,10 @@ module rfa_top #(
       .s_req_credit(s_req_credit),
       .lk_valid(lk_valid),
       .lk_line(lk_line),
+      .lk_admit(lk_admit),
       .lk_alloc(lk_alloc),
       .tr_alloc_ok(tr_alloc_ok),
+      .tr_alloc_two_ok(tr_alloc_two_ok),
       .al_valid(al_valid),
       .al_rid(al_rid),
       .al_seq(al_seq),
@@ -432,14 +435,17 @@ module rfa_top #(
       .dq_rid(dq_rid),
       .dq_seq(dq_seq),
       .dq_ack(dq_ack),
-      .dq_ack_only(dq_ack_only),
-      .dq_commit_new(dq_commit_new),
-      .dq_commit_replay(dq_commit_replay),
       .dd_class(dd_class),
       .dd_pool_ok(dd_pool_ok),
+      .dd_pool_ok_taken(dd_pool_ok_taken),
       .dd_pool_idx(dd_pool_idx),
       .dd_ack_err(dd_ack_err),
-      .dd_rpl_room(dd_rpl_room),
+      .dd_rpl_free(dd_rpl_free),
+      .dq_commit_new(dq_commit_new),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid(dq_commit_rid),
+      .dq_commit_seq(dq_commit_seq),
+      .dq_commit_pool(dq_commit_pool),
       .sy_bar_ready(sy_bar_ready),
       .bo_valid(bo_valid),
       .bo_rid(bo_rid),
@@ -465,14 +471,17 @@ module rfa_top #(
       .dq_rid(dq_rid),
       .dq_seq(dq_seq),
       .dq_ack(dq_ack),
-      .dq_ack_only(dq_ack_only),
-      .dq_commit_new(dq_commit_new),
-      .dq_commit_replay(dq_commit_replay),
       .dd_class(dd_class),
       .dd_pool_ok(dd_pool_ok),
+      .dd_pool_ok_taken(dd_pool_ok_taken),
       .dd_pool_idx(dd_pool_idx),
       .dd_ack_err(dd_ack_err),
-      .dd_rpl_room(dd_rpl_room),
+      .dd_rpl_free(dd_rpl_free),
+      .dq_commit_new(dq_commit_new),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid(dq_commit_rid),
+      .dq_commit_seq(dq_commit_seq),
+      .dq_commit_pool(dq_commit_pool),
       .rs_cap_valid(rs_cap_valid),
       .rs_cap_rid(rs_cap_rid),
       .rs_cap_seq(rs_cap_seq),
@@ -588,9 +597,6 @@ module rfa_top #(
       .tr_err_row(tr_err_row)
   );
 
-  // This revision of rfa_ingress sends no I2 admission, and its tag stage reports no
-  // snoop wait with the lookup.
-  assign lk_admit = 1'b1;
   assign ca_lk_snoop_wait = 1'b0;
 
   // CACHE
