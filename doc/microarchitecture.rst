@@ -1436,8 +1436,6 @@ ca_lk_set           6       cache, register     set of the line
 ca_lk_way           2       cache, register     way when hit
 ca_lk_state         3       cache, register     tag state of that way, kept up to date
                                                 through I2
-ca_lk_snoop_wait    1       cache, register     the way is PEND and a snoop waits for
-                                                its fill
 ==================  ======  ==================  ==========================================
 
 rfa_cache sets the chain pin at the end of I3 when ``lk_alloc`` is set and
@@ -1572,7 +1570,7 @@ pipeline must give the same split:
      - arm on ``ca_hold_valid[1]`` in I3, not in the record (VALID)
      - applied, the budget is counted with no entry queued
    * - snoop match of I2
-     - in the record (HELD, SNOOPED, or PEND with ``ca_lk_snoop_wait``),
+     - in the record (HELD, SNOOPED, or HELD for a snoop wait on PEND),
        and its arm in I3
      - the arm finds a hold already set and changes nothing
    * - snoop match of I3
@@ -1605,20 +1603,17 @@ The state of a starting chain comes from the record:
 =====================  =============================================  =======
 VALID                  line held, the head is ready                   yes
 PEND                   waits for FILL_DONE                            yes
-PEND with snoop wait   waits for FILL_DONE, hold counted at the fill  yes
 HELD, SNOOPED          waits for LOST, no budget (hold done)          yes
 REACQ                  asks for a line                                yes
 INV or a miss          asks for a line                                no
 =====================  =============================================  =======
 
-``ca_lk_snoop_wait`` carries a snoop that matched the PEND way before the
-chain existed, for example after a miss timeout emptied the line's last
-chain (design review TP6). Its arm and hold request found no chain, so the
-new chain starts with its hold waiting for the fill, and FILL_DONE counts a
-budget of at most four from the entries queued then. A hold request that
-rfa_coh sends after the chain starts is matched as usual. One that came
-earlier was answered as for an empty chain, and the chain then sends no done
-of its own but still stops issuing when its budget is spent.
+A snoop that matched the PEND way before the chain existed, for example
+after a miss timeout emptied the line's last chain, is reported by the tag
+stage as HELD (design review TP6). Its arm and hold request found no chain,
+and the fill leaves the way HELD, so the new chain starts waiting for LOST
+with no budget and runs nothing on this ownership. The read-out makes the
+way REACQ, and the chain acquires the line again.
 
 A record whose line has a miss acknowledged while the request is in I1 to
 I3 is never read, because the line's chain is then in the CAM. It needs a
@@ -2000,7 +1995,7 @@ unless another checker is named):
      - ``a_yield_way_dropped``, ``a_ready_chain_owns_way`` and
        ``a_pinned_way_owned`` (rfa_way_wait_sva)
    * - a snoop on a PEND way before its chain starts
-     - ``ca_lk_snoop_wait`` starts the chain with its hold counted at the fill
+     - the record reads HELD, and the chain waits for LOST with no budget
      - ``a_ready_chain_owns_way``
    * - issue limits and the bank claim, as before
      - registered limits, claim one cycle late
@@ -2049,8 +2044,8 @@ We worked the following cases through the new pipeline:
   LOST of I3 takes the way from the starting or joined chain, and the tag
   stage sets no lookup pin on the emptied way.
 - A snoop that waits on a PEND way before the line's chain starts (design
-  review TP6). The record carries the snoop wait, and the chain counts its
-  budget at FILL_DONE.
+  review TP6). The record reads HELD, and the chain runs nothing until the
+  read-out has taken the line and it acquires it again.
 - TR1, a chain that ends while its way is HELD. A HELD way is no victim
   candidate. A request that starts a new chain on the line reads HELD in
   its record and waits for LOST with no budget.

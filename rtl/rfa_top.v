@@ -109,7 +109,6 @@ module rfa_top #(
   wire [              RFA_SET_W-1:0] ca_lk_set;
   wire [              RFA_WAY_W-1:0] ca_lk_way;
   wire [            WAY_STATE_W-1:0] ca_lk_state;
-  wire                               ca_lk_snoop_wait;
 
   // ALLOCATION (I2)
   wire                               tr_alloc_ok;
@@ -516,7 +515,6 @@ module rfa_top #(
       .ca_lk_set(ca_lk_set),
       .ca_lk_way(ca_lk_way),
       .ca_lk_state(ca_lk_state),
-      .ca_lk_snoop_wait(ca_lk_snoop_wait),
       .lk_admit(lk_admit),
       .tr_alloc_ok(tr_alloc_ok),
       .tr_alloc_two_ok(tr_alloc_two_ok),
@@ -597,7 +595,6 @@ module rfa_top #(
       .tr_err_row(tr_err_row)
   );
 
-  assign ca_lk_snoop_wait = 1'b0;
 
   // CACHE
   rfa_cache u_cache (

@@ -22,7 +22,6 @@ module rfa_tracker #(
     input wire [ `RFA_SET_W-1:0] ca_lk_set,
     input wire [ `RFA_WAY_W-1:0] ca_lk_way,
     input wire [WAY_STATE_W-1:0] ca_lk_state,
-    input wire                   ca_lk_snoop_wait, // PEND with a snoop waiting for the fill
 
     // ADMISSION (I2) AND ALLOCATION (I3)
     input  wire                   lk_admit,
@@ -258,7 +257,6 @@ module rfa_tracker #(
       .ca_lk_set         (ca_lk_set),
       .ca_lk_way         (ca_lk_way),
       .ca_lk_state       (ca_lk_state),
-      .ca_lk_snoop_wait  (ca_lk_snoop_wait),
       .lk_admit          (lk_admit),
       .chain_avail_one   (chain_avail_one),
       .chain_avail_two   (chain_avail_two),

@@ -19,7 +19,6 @@ module rfa_tracker_chain #(
     input wire [ `RFA_SET_W-1:0] ca_lk_set,
     input wire [ `RFA_WAY_W-1:0] ca_lk_way,
     input wire [WAY_STATE_W-1:0] ca_lk_state,
-    input wire                   ca_lk_snoop_wait,
 
     // ADMISSION (I2) AND ALLOCATION (I3)
     input  wire               lk_admit,
@@ -187,27 +186,26 @@ module rfa_tracker_chain #(
       .LS_W       (LS_W),
       .HOLD_W     (HOLD_W)
   ) u_lookup (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lk_valid        (lk_valid),
-      .lk_line         (lk_line),
-      .ca_lk_hit       (ca_lk_hit),
-      .ca_lk_state     (ca_lk_state),
-      .ca_lk_snoop_wait(ca_lk_snoop_wait),
-      .lk_admit        (lk_admit),
-      .alloc_valid     (alloc_valid),
-      .ch_valid_reg    (ch_valid_reg),
-      .ch_line_reg     (ch_line_reg),
-      .end_pick_onehot (end_pick_onehot),
-      .i2_hold_chain   (i2_hold_chain),
-      .chain_avail_one (chain_avail_one),
-      .chain_avail_two (chain_avail_two),
-      .i3_start_reg    (i3_start_reg),
-      .i3_line_reg     (i3_line_reg),
-      .i3_chain        (i3_chain),
-      .i3_has_way      (i3_has_way),
-      .i3_state        (i3_state),
-      .i3_hold         (i3_hold)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lk_valid       (lk_valid),
+      .lk_line        (lk_line),
+      .ca_lk_hit      (ca_lk_hit),
+      .ca_lk_state    (ca_lk_state),
+      .lk_admit       (lk_admit),
+      .alloc_valid    (alloc_valid),
+      .ch_valid_reg   (ch_valid_reg),
+      .ch_line_reg    (ch_line_reg),
+      .end_pick_onehot(end_pick_onehot),
+      .i2_hold_chain  (i2_hold_chain),
+      .chain_avail_one(chain_avail_one),
+      .chain_avail_two(chain_avail_two),
+      .i3_start_reg   (i3_start_reg),
+      .i3_line_reg    (i3_line_reg),
+      .i3_chain       (i3_chain),
+      .i3_has_way     (i3_has_way),
+      .i3_state       (i3_state),
+      .i3_hold        (i3_hold)
   );
 
   // CHAIN REQUESTS

@@ -18,7 +18,6 @@ module rfa_tracker_lookup #(
     // LOOKUP RECORD OF THE CACHE (I3)
     input wire                   ca_lk_hit,
     input wire [WAY_STATE_W-1:0] ca_lk_state,
-    input wire                   ca_lk_snoop_wait,
 
     // ADMISSION (I2) AND ALLOCATION (I3)
     input wire lk_admit,
@@ -63,7 +62,6 @@ module rfa_tracker_lookup #(
   localparam [LS_W-1:0] LS_LOST = 2'd2;
   localparam [LS_W-1:0] LS_NEED = 2'd3;
   localparam [HOLD_W-1:0] HOLD_NONE = 2'd0;
-  localparam [HOLD_W-1:0] HOLD_PEND = 2'd1;
   localparam [HOLD_W-1:0] HOLD_DONE = 2'd3;
 
   // I2 AND I3 REGISTERS
@@ -128,12 +126,7 @@ module rfa_tracker_lookup #(
     if (ca_lk_hit) begin
       case (ca_lk_state)
         TAG_VALID: i3_state = LS_READY;
-        TAG_PEND: begin
-          i3_state = LS_FILL;
-          if (ca_lk_snoop_wait) begin
-            i3_hold = HOLD_PEND;
-          end
-        end
+        TAG_PEND:  i3_state = LS_FILL;
         TAG_HELD, TAG_SNOOPED: begin
           i3_state = LS_LOST;
           i3_hold  = HOLD_DONE;

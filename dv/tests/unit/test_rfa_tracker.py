@@ -179,13 +179,12 @@ class TrackerModel:
 
 
 PULSED = ("lk_valid", "lk_admit", "al_valid", "ca_miss_ack", "ca_ev_valid",
-          "ca_ev_lost_yield", "rs_free_valid", "ca_hold_valid", "co_hold_valid", "co_tmo_valid",
-          "ca_lk_snoop_wait")
+          "ca_ev_lost_yield", "rs_free_valid", "ca_hold_valid", "co_hold_valid", "co_tmo_valid")
 
 
 async def reset(dut, start_clock=True):
     for name in ("lk_valid", "lk_admit", "al_valid", "ca_lk_hit", "ca_lk_set", "ca_lk_way",
-                 "ca_lk_state", "ca_lk_snoop_wait", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
+                 "ca_lk_state", "lk_line", "al_rid", "al_seq", "al_opc", "al_size", "al_addr",
                  "al_opnd", "al_pool", "ca_rd_ok", "ca_wr_ok_int", "ca_wr_ok_fp", "ca_cmp_ok_int",
                  "ca_cmp_ok_fp", "rs_free_valid", "rs_free_entry", "ca_set_usable", "ca_miss_ack",
                  "ca_miss_set", "ca_miss_way", "ca_ev_valid", "ca_ev_set", "ca_ev_way",
@@ -775,7 +774,7 @@ class Directed:
     def at(self, cycle, **values):
         self.schedule.setdefault(cycle, []).append(values)
 
-    def request(self, cycle, line, state, admit=True, opc=D.OP_ADD, snoop_wait=0):
+    def request(self, cycle, line, state, admit=True, opc=D.OP_ADD):
         """Look a request up in cycle, allocate it two cycles later with this record."""
         request = Request(self.tag, line, opc, D.SIZE_64, 8, self.tag * 0x1111)
         self.tag += 1
@@ -783,7 +782,7 @@ class Directed:
         self.at(cycle, lk_valid=1, lk_line=line_address(line))
         if admit:
             self.at(cycle + 1, lk_admit=1)
-            self.at(cycle + 2, alloc=request, record=(line, state), ca_lk_snoop_wait=snoop_wait)
+            self.at(cycle + 2, alloc=request, record=(line, state))
         return request
 
     def free(self, cycle, request):
@@ -1015,18 +1014,18 @@ async def empty_chain_ends_under_refused_lookups(dut):
 
 @cocotb.test()
 async def snoop_wait_on_a_pend_record(dut):
-    """A snoop matched the PEND way of line 1 before its chain started. Six requests join,
-    and after FILL_DONE only four may issue until the read-out takes the line."""
+    """A snoop matched the PEND way of line 1 before its chain started, so the cache reports
+    the record HELD. Six requests join, and none may issue after FILL_DONE, because the
+    read-out takes the line before the chain owns it again."""
     bench = Directed(dut)
     line = 1
-    joined = [bench.request(2, line, TAG_PEND, snoop_wait=1)]
-    joined += [bench.request(3 + index, line, TAG_PEND) for index in range(5)]
+    joined = [bench.request(2, line, TAG_HELD)]
+    joined += [bench.request(3 + index, line, TAG_HELD) for index in range(5)]
     bench.event(20, EV_FILL, line)
     bench.at(22, co_hold_valid=1, co_hold_set=LINE_PLACES[line][0], co_hold_way=LINE_PLACES[line][1])
     await bench.run(40)
     issued = [tag for _, tag, *_ in bench.issues]
-    assert len(issued) == HOLD_OPS, f"{len(issued)} operations issued under the snoop"
-    assert issued == [request.tag for request in joined[:HOLD_OPS]]
+    assert not issued, f"{len(issued)} operations issued under the snoop"
 
 
 
