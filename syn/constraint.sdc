@@ -39,38 +39,24 @@ set link_output_min -20
 # A unit synthesized or laid out alone has ports to its neighbours as well. Each such signal
 # gets a split of the period between sender and receiver. The number below is the sender's
 # share, the time after the clock edge at which the signal is valid at the sender's port, and
-# the receiver keeps the rest. A signal that leaves a register gets 470 ps (20%) for the
-# clock to output and the wire. The signals listed below are combinational in the sender, or
-# pass through one unit into another, and their share grows along the path so that the
-# shares on a path across several units add up to the period. Unlisted signals take the
-# default. The minimum delays are those of the link ports.
-# Some shares follow the arrival times of the whole-block run before placement rather
-# than the logic depth: dq_rid, dq_seq and dq_ack leave registers next to the port and get
-# 250 ps, while the yield, miss buffer, snoop, duplicate check and capture signals arrive
-# later than their depth suggests.
+# the receiver keeps the rest. Every signal between units leaves a register of its sender or a
+# small decode of registers, so a share is at most 700 ps (30% of the period). A signal that
+# leaves a register gets 470 ps (20%) for the clock to output and the wire, and unlisted
+# signals take that default. The minimum delays are those of the link ports.
+# dq_rid, dq_seq and dq_ack leave a register next to the port and get 250 ps, to leave the
+# window check in rfa_dedupe more of the cycle.
+# Two signals of rfa_resp keep a larger share, as timing exceptions. rs_cap_* are read from the
+# 68-entry completion queue by the capture pointer (750 ps), and rs_rpl_ready follows
+# dd_cap_ready through the completion-first arbitration (1000 ps). rfa_dedupe only writes its
+# pool RAM and its replay register with them, and the whole-block run measures both arrivals.
 set unit_default_share 470
 array set unit_share {
-  lk_line             470
-  lk_valid            600
-  lk_alloc            1850
-  ca_lk_set           600
-  ca_lk_hit           2000
-  ca_lk_way           2000
-  ca_lk_state         2000
-
   dq_rid              250
   dq_seq              250
   dq_ack              250
-  dd_pool_idx         470
-  dq_ack_only         600
-  dd_class            1550
-  dd_pool_ok          1550
-  dd_ack_err          1550
-  dq_valid            1850
-  dq_commit_new       1850
-  dq_commit_replay    1850
+  lk_valid            600
+  lk_admit            700
 
-  dd_rpl_room         550
   dd_rpl_valid        550
   dd_rpl_rid          550
   dd_rpl_seq          550
@@ -103,20 +89,9 @@ array set unit_share {
   cp_pool             600
   cp_status           600
   cp_value            600
-
-  ca_yld_valid        750
-  ca_yld_line         750
-  co_yld_ready        900
-  co_mb_ok            1250
-  ca_miss_ack         1950
-  ca_miss_way         1950
-  ca_miss_set         600
-  co_snp_line         450
-  ca_snp_set          600
-  ca_snp_kind         1750
-  ca_snp_way          1750
+  ca_yld_valid        500
   ca_fill_ready       700
-  ca_rdo_ready        900
+  ca_rdo_ready        700
 
   rg_irq_clear        600
   rg_count_clear      600
