@@ -1,54 +1,82 @@
--- Cycle model of the tag stage, tracker chains, snoop hold and cache pipeline.
+-- Cycle model of the request stage, tag stage, tracker chains, misses and snoop hold.
 
 -- SIZES AND FIX SWITCHES
 const
   NUM_TRK : 3;
+  NUM_CHAIN : 2;
   NUM_WAY : 2;
   NUM_LINE : 2;          -- both lines map to the one set
+  NUM_MB : 1;            -- miss buffers, each with its writeback slot
+  WB_ACK_LATE : false;   -- a writeback slot waits for WB_ACK after its read-out
   MAX_REQ : 4;           -- requests offered in one run
+  MAX_COPY : 1;          -- retransmitted copies in one run
   MAX_SNOOP : 2;
   MAX_TIMEOUT : 1;
   HOLD_OPS : 2;          -- snoop hold count, cut down from 4
-  HOLD_DELAY : 0;        -- cycles from a snoop match to the count of its hold budget
   MAX_VER : MAX_REQ;
   HIDE_VICTIM_COVER : false;     -- no victims with two ways and two lines
 
-  FIX_ALLOC_BYPASS : true;       -- cycle-2 to cycle-1 line bypass
-  FIX_SEQ_BYPASS : true;         -- cycle-2 to cycle-1 (rid, seq) bypass
-  MAX_COPY : 1;                  -- retransmitted copies in one run
-  LOOKUP_FIRST : false;          -- tag stage order: lookup, snoop, victim
-  VICTIM_LAST : false;           -- tag stage order: snoop, lookup, registered victim pick
-                                 -- (with neither: snoop, victim, lookup)
-  FIX_SNOOP_RETRY : true;        -- the pick retries on a candidate this cycle's snoop took
-  FIX_LOOKUP_RETRY : true;       -- the pick retries on a candidate this cycle's lookup hit
-  FIX_SAME_CYCLE_PIN : true;     -- the lookup sees the same cycle's victim pick and pins
+  FIX_LINK_BEHIND : true;        -- I2 joins the chain that the I3 allocation starts
+  FIX_ALLOC_BYPASS : true;       -- I1 CAM compares with the I3 allocation
+  FIX_COMMIT_BYPASS : true;      -- dedupe classifies against the I3 commit
+  FIX_MERGE_CORRECTION : true;   -- I2 turns NEW into MERGE against the I3 commit
+  FIX_END_GUARD : true;          -- no chain end while a request in I1 to I3 names it
+  FIX_RECORD_UPDATE : true;      -- the lookup record follows its way through I2
+  FIX_RECORD_VETO : true;        -- no victim on the way of an allocating I3 record
+  FIX_RECORD_PIN : true;         -- the snoop match counts an allocating I3 record as a chain pin
+  FIX_I3_EVENTS : true;          -- events of I3 reach the chain that I3 starts
+  FIX_READ_PIN : true;           -- no I3 pin on a way that a read-out read of the cycle empties
+  FIX_WAIT_CARRY : true;         -- a snoop wait on a PEND way reaches a chain that starts on it
+  WAIT_AS_HELD : true;           -- the record reports that way HELD, else the chain starts held
+  FIX_SNOOP_VETO : true;         -- no victim on a way that the snoop match of the cycle takes
+  FIX_MISS_NEW : true;           -- no acknowledge while tr_miss_new
+  FIX_ACK_GAP : true;            -- no acknowledge in the cycle after one
+  FIX_SNOOP_PIN : true;          -- a HELD or SNOOPED way is never a victim
   FIX_FORWARD : true;            -- same-granule read skip and forwarding
-  FIX_TIMEOUT_PIN : true;        -- timed-out miss keeps buffer and fill pin
-  FIX_SNOOP_PIN : true;          -- a snoop read-out pins its way
+  FIX_TIMEOUT_PIN : true;        -- a timed-out miss keeps its buffer and fill pin
   FIX_MISS_SKIP_BLOCKED : true;  -- a head with no usable way does not block younger ones
 
 type
   Trk : 0..NUM_TRK - 1;
+  Chain : 0..NUM_CHAIN - 1;
   Way : 0..NUM_WAY - 1;
   Line : 0..NUM_LINE - 1;
+  Mb : 0..NUM_MB - 1;
+  MbPick : 0..NUM_MB;    -- NUM_MB names none
   Ver : 0..MAX_VER;
   Order : 0..MAX_REQ;
-  Alloc : 0..MAX_REQ + MAX_COPY;
   Stage : 0..2;          -- read, execute, write
+  Budget : 0..HOLD_OPS;
 
+  WayState : enum { W_INV, W_PEND, W_VALID, W_HELD, W_SNOOPED, W_REACQ };
+  LineState : enum { L_HOLDS, L_WAIT_FILL, L_WAIT_LOST, L_NEED };
+  SnpKind : enum { K_MISS, K_IDLE, K_CHAIN, K_PEND, K_GONE };
+  SnpPhase : enum { SNP_IDLE, SNP_MATCH, SNP_WAIT_FILL, SNP_WAIT_WB, SNP_HOLD, SNP_READOUT };
   OpKind : enum { OP_ATOMIC, OP_FILL, OP_READOUT };
-  SnpPhase : enum { SNP_IDLE, SNP_WAIT_FILL, SNP_WAIT_WB, SNP_HOLD, SNP_READOUT };
-  Retry : enum { RETRY_NONE, RETRY_SNOOP, RETRY_LOOKUP };
   Input : enum { IN_NONE, IN_LINE0, IN_LINE1, IN_COPY };  -- IN_COPY resends the last request
-  WayFlags : array [Way] of boolean;
+  GrantPick : 0..NUM_MB + 1;  -- NUM_MB names none, NUM_MB + 1 the late grant
+  Mark : enum { MARK_NONE, MARK_LINK_BEHIND, MARK_ALLOC_BYPASS, MARK_COMMIT_BYPASS,
+                MARK_MERGE_CORRECTION, MARK_RECORD_VETO, MARK_SNOOP_VETO, MARK_I3_EVENT,
+                MARK_RECORD_DROP, MARK_RECORD_PIN, MARK_END_HELD, MARK_OWN_WAY };
 
-  TagArray : array [Way] of record
-    present : boolean;
-    line : Line;
-    valid : boolean;     -- holds the Unique copy
-    fill_due : boolean;
-    readout_due : boolean;
-    lookup_pin : boolean;
+  WayRecord : record
+    state : WayState;
+    line : Line;         -- undefined when INV
+    chain_pin : boolean;
+    snoop_wait : boolean;
+    rdo_due : boolean;   -- victim read-out still to be accepted
+  end;
+  WayArray : array [Way] of WayRecord;
+
+  WayUpdate : record     -- one update record of the tag stage
+    valid : boolean;
+    way : Way;
+  end;
+
+  Lookup : record
+    hit : boolean;
+    way : Way;
+    state : WayState;
   end;
 
   Op : record
@@ -57,42 +85,80 @@ type
     line : Line;
     entry : Trk;
     skip_read : boolean;
-    victim : boolean;    -- read-out of a victim rather than for a snoop
+    victim : Mb;         -- writeback slot of a victim read-out, undefined for a snoop
     value : Ver;
     order : Order;
   end;
 
 var
-  -- CYCLE 2 REGISTER
-  c2 : record
+  -- REQUEST STAGE
+  i2 : record
     valid : boolean;
     line : Line;
-    entry : Trk;
-    prev : Trk;          -- undefined when it starts a chain
-    hit_way : Way;       -- undefined on a miss
     order : Order;
-    alloc : Alloc;
+    merge : boolean;     -- dedupe class is not NEW
+    cam_hit : boolean;
+    cam_chain : Chain;
+    rec : Lookup;
+  end;
+  i3 : record
+    valid : boolean;     -- allocated, committed, lk_alloc
+    line : Line;
+    order : Order;
+    join : boolean;
+    chain : Chain;       -- chain joined, undefined when it starts one
+    rec : Lookup;
   end;
 
   -- TRACKER
   trk : array [Trk] of record
     valid : boolean;
-    line : Line;
+    chain : Chain;
     prev : Trk;          -- undefined at the chain head
-    way : Way;           -- undefined until the line has a way
     issued : boolean;
     order : Order;       -- request identity and age
-    alloc : Alloc;       -- allocation serial, finds the chain tail
   end;
+  ch : array [Chain] of record
+    valid : boolean;
+    line : Line;
+    way : Way;           -- undefined until the chain has a way
+    state : LineState;
+    held : boolean;      -- the snoop hold is armed on the chain
+  end;
+  alloc_ok : boolean;    -- tr_alloc_ok
+  alloc_two_ok : boolean;
+  miss : record          -- tr_miss_*
+    valid : boolean;
+    chain : Chain;
+    line : Line;
+    new : boolean;
+  end;
+  last : record          -- the miss presented in the cycle before
+    valid : boolean;
+    chain : Chain;
+  end;
+  chain_end : WayUpdate; -- tr_chain_end
 
-  -- TAGS AND DATA
-  tag : TagArray;
-  candidate : Way;       -- victim candidate registered from the next state, undefined if none
+  -- TAG STAGE
+  way : WayArray;        -- state registers
   data : array [Way] of Ver;
   forward_row : array [Way] of Ver;
+  candidate : Way;       -- undefined when the set has none
+  rec_end : WayUpdate;
+  rec_accept : WayUpdate;
+  rec_read : WayUpdate;
+  rec_fill : WayUpdate;
+  ack : record           -- ca_miss_*, ca_vic_*, ca_mb_alloc
+    valid : boolean;
+    way : Way;
+    line : Line;
+    victim : boolean;
+    victim_line : Line;
+  end;
 
-  -- MISS BUFFER, WRITEBACK SLOT, SNOOP SLOT
-  mb : record
+  -- COHERENCE AGENT
+  mb_ok : boolean;       -- co_mb_ok
+  mb : array [Mb] of record
     busy : boolean;
     way : Way;
     line : Line;
@@ -105,17 +171,22 @@ var
     line : Line;
     granted : boolean;
   end;
-  wb : record
+  wb : array [Mb] of record
     busy : boolean;
+    way : Way;
     line : Line;
+    taken : boolean;     -- read-out taken by the cache
+    written : boolean;   -- data out, WB_ACK owed
   end;
   snp : record
     phase : SnpPhase;
     line : Line;
+    kind : SnpKind;      -- registered match result
     way : Way;
-    count : 0..HOLD_OPS;
-    delay : 0..HOLD_DELAY;   -- budget not yet counted, issue runs unchecked
-    ops : 0..NUM_TRK;        -- ghost, atomics issued on the line since the match
+    armed : boolean;     -- a hold budget runs on the way
+    count : Budget;
+    limit : Budget;      -- ghost, atomics allowed after the match
+    ops : 0..NUM_TRK;    -- ghost, atomics issued on the line since the match
   end;
 
   -- PIPELINE
@@ -131,7 +202,6 @@ var
   latest : array [Line] of Ver;
   written_order : array [Line] of Order;
   next_order : Order;
-  next_alloc : Alloc;
   last_line : Line;
   seen : array [Order] of boolean;         -- dedupe slot not FREE
   executed : array [Order] of boolean;
@@ -139,64 +209,75 @@ var
   offered : 0..MAX_REQ;
   snoops : 0..MAX_SNOOP;
   timeouts : 0..MAX_TIMEOUT;
-  retry : Retry;                           -- why this cycle's victim pick retried
+  mark : Mark;                             -- a case reached in this cycle, for the covers
 
 -- HELPERS
-function present_in(tags : TagArray; l : Line) : boolean;
+function way_of(ways : WayArray; l : Line; var w : Way) : boolean;
 begin
-  return exists w : Way do tags[w].present & tags[w].line = l endexists;
-end;
-
-function way_in(tags : TagArray; l : Line) : Way;
-begin
-  for w : Way do
-    if tags[w].present & tags[w].line = l then
-      return w;
+  for v : Way do
+    if ways[v].state != W_INV then
+      if ways[v].line = l then
+        w := v;
+        return true;
+      endif;
     endif;
   endfor;
-  error "line not present";
+  return false;
 end;
 
-function line_present(l : Line) : boolean;
+function chain_of_line(l : Line; var c : Chain) : boolean;
 begin
-  return present_in(tag, l);
+  for d : Chain do
+    if ch[d].valid then
+      if ch[d].line = l then
+        c := d;
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
 end;
 
-function way_of_line(l : Line) : Way;
+function on_way(c : Chain; w : Way) : boolean;
 begin
-  return way_in(tag, l);
+  return ch[c].valid & !isundefined(ch[c].way) & ch[c].way = w;
 end;
 
-function line_valid(l : Line) : boolean;
-begin
-  return exists w : Way do tag[w].present & tag[w].line = l & tag[w].valid endexists;
-end;
-
-function has_successor(t : Trk) : boolean;
-begin
-  return exists u : Trk do
-    trk[u].valid & !isundefined(trk[u].prev) & trk[u].prev = t
-  endexists;
-end;
-
-function chain_busy(l : Line) : boolean;
-begin
-  return exists t : Trk do trk[t].valid & trk[t].line = l endexists;
-end;
-
-function queued(l : Line) : 0..NUM_TRK;
+function queued_on(w : Way) : 0..NUM_TRK;
 var n : 0..NUM_TRK;
 begin
   n := 0;
   for t : Trk do
-    if trk[t].valid & trk[t].line = l & !trk[t].issued then
-      n := n + 1;
+    if trk[t].valid & !trk[t].issued then
+      if on_way(trk[t].chain, w) then
+        n := n + 1;
+      endif;
     endif;
   endfor;
   return n;
 end;
 
-function hold_count(q : 0..NUM_TRK) : 0..HOLD_OPS;
+-- Entries waiting on the chains of way w that the snoop hold is armed on
+function queued_held(w : Way) : 0..NUM_TRK;
+var n : 0..NUM_TRK;
+begin
+  n := 0;
+  for t : Trk do
+    if trk[t].valid & !trk[t].issued then
+      if on_way(trk[t].chain, w) & ch[trk[t].chain].held then
+        n := n + 1;
+      endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+function live(c : Chain) : boolean;
+begin
+  return exists t : Trk do trk[t].valid & trk[t].chain = c endexists;
+end;
+
+function budget(q : 0..NUM_TRK) : Budget;
 begin
   if q < HOLD_OPS then
     return q;
@@ -210,66 +291,103 @@ begin
   return exists s : Stage do pipe_valid[s] & pipe[s].way = w endexists;
 end;
 
-function pinned(w : Way) : boolean;
+function pinned(r : WayRecord) : boolean;
 begin
-  return tag[w].fill_due | tag[w].readout_due
-    | ((FIX_SAME_CYCLE_PIN | !LOOKUP_FIRST) & tag[w].lookup_pin)
-    | ((FIX_SAME_CYCLE_PIN | !LOOKUP_FIRST) & c2.valid & !isundefined(c2.hit_way)
-       & c2.hit_way = w)
-    | (tag[w].present & chain_busy(tag[w].line))
-    | (FIX_SNOOP_PIN & (snp.phase = SNP_READOUT | snp.phase = SNP_HOLD) & snp.way = w);
+  return r.chain_pin | r.state = W_PEND | (FIX_SNOOP_PIN & r.state = W_SNOOPED);
 end;
 
-function entry_free(t : Trk) : boolean;
+function holds_line(r : WayRecord) : boolean;
 begin
-  return !trk[t].valid & !(c2.valid & c2.entry = t);
+  return r.state = W_VALID | r.state = W_HELD | r.state = W_SNOOPED;
+end;
+
+function usable(r : WayRecord) : boolean;
+begin
+  return (r.state = W_INV | r.state = W_REACQ
+          | (FIX_SNOOP_PIN & r.state = W_VALID) | (!FIX_SNOOP_PIN & holds_line(r)))
+    & !pinned(r);
+end;
+
+function empty(r : WayRecord) : boolean;
+begin
+  return r.state = W_INV | (r.state = W_REACQ & !r.chain_pin);
+end;
+
+function hold_blocks(c : Chain) : boolean;
+begin
+  return ch[c].held & snp.phase != SNP_IDLE & snp.armed & snp.count = 0;
+end;
+
+function hold_done() : boolean;
+begin
+  return !snp.armed | snp.count = 0 | queued_held(snp.way) = 0;
 end;
 
 function idle() : boolean;
 begin
-  return !c2.valid & !mb.busy & !late.busy & !wb.busy & snp.phase = SNP_IDLE
+  return !i2.valid & !i3.valid & !ack.valid & !late.busy & snp.phase = SNP_IDLE
+    & (forall m : Mb do !mb[m].busy & !wb[m].busy endforall)
     & (forall t : Trk do !trk[t].valid endforall)
     & (forall s : Stage do !pipe_valid[s] endforall);
 end;
 
-function can_get_way(t : Trk) : boolean;
+procedure clear_update(var u : WayUpdate);
 begin
-  return !isundefined(trk[t].way)
-    | (exists w : Way do
-         !tag[w].present | (tag[w].valid & !pinned(w) & !wb.busy)
-       endexists);
+  undefine u;
+  u.valid := false;
 end;
 
--- The registered candidate stands for the set's usable flag. The writeback slot is
--- checked in the pick cycle.
-function set_usable(t : Trk) : boolean;
+procedure set_update(var u : WayUpdate; w : Way);
 begin
-  return !isundefined(trk[t].way)
-    | (!isundefined(candidate) & (!tag[candidate].present | !wb.busy));
+  u.valid := true;
+  u.way := w;
 end;
 
-procedure free_tracker(t : Trk);
+procedure clear_way(var r : WayRecord);
+begin
+  undefine r;
+  r.state := W_INV;
+  r.chain_pin := false;
+  r.snoop_wait := false;
+  r.rdo_due := false;
+end;
+
+procedure free_entry(t : Trk);
 begin
   undefine trk[t];
   trk[t].valid := false;
 end;
 
-procedure drop_way(w : Way);
+procedure free_chain(c : Chain);
 begin
-  undefine tag[w];
-  tag[w].present := false;
-  tag[w].valid := false;
-  tag[w].fill_due := false;
-  tag[w].readout_due := false;
-  tag[w].lookup_pin := false;
-  undefine data[w];
-  undefine forward_row[w];
+  undefine ch[c];
+  ch[c].valid := false;
 end;
 
 procedure snoop_done();
 begin
   undefine snp;
   snp.phase := SNP_IDLE;
+  for c : Chain do
+    if ch[c].valid then
+      ch[c].held := false;
+    endif;
+  endfor;
+end;
+
+-- Arm the hold on every chain of way w, and on the chain that I3 starts on it
+procedure arm_way(w : Way; var arm_start : boolean);
+begin
+  for c : Chain do
+    if on_way(c, w) then
+      ch[c].held := true;
+    endif;
+  endfor;
+  if i3.valid & !i3.join & i3.rec.hit then
+    if i3.rec.way = w then
+      arm_start := true;
+    endif;
+  endif;
 end;
 
 procedure issue_op(var op : Op; var valid : boolean; k : OpKind; w : Way; l : Line);
@@ -279,305 +397,50 @@ begin
   op.way := w;
   op.line := l;
   op.skip_read := false;
-  op.victim := false;
   valid := true;
 end;
 
--- TAG STAGE
--- Request lookup (cycle 1) and allocation of the previous request (cycle 2). The CAM
--- sees the tracker before this cycle's allocation, and the tag compare uses seen_tags.
-procedure tag_lookup(req : Input; seen_tags : TagArray);
-var
-  l : Line;
-  t : Trk;
-  best : Trk;
-  best_valid : boolean;
-  found : boolean;
-  merged : boolean;
+-- Retire every waiting entry of the chain on way w, answered RETRY.
+procedure retry_waiting(w : Way);
 begin
-  for v : Way do
-    tag[v].lookup_pin := false;
+  for t : Trk do
+    if trk[t].valid & !trk[t].issued then
+      if on_way(trk[t].chain, w) & ch[trk[t].chain].state = L_WAIT_FILL then
+        seen[trk[t].order] := false;
+        free_entry(t);
+      endif;
+    endif;
   endfor;
-  found := false;
-  best_valid := false;
-  merged := false;
-  if req = IN_COPY then
-    copies := copies + 1;
-    l := last_line;
-    -- window check against the stored slot and the request in cycle 2
-    merged := seen[next_order]
-      | (FIX_SEQ_BYPASS & c2.valid & c2.order = next_order);
-  endif;
-  if req != IN_NONE & !merged then
-    offered := offered + 1;
-    if req = IN_LINE0 then l := 0; elsif req = IN_LINE1 then l := 1; endif;
-    for u : Trk do
-      if !found & entry_free(u) then
-        t := u;
-        found := true;
-      endif;
-    endfor;
-    if found then
-      if FIX_ALLOC_BYPASS & c2.valid & c2.line = l then
-        best := c2.entry;
-        best_valid := true;
-      else
-        for u : Trk do
-          if trk[u].valid & trk[u].line = l then
-            if !best_valid then
-              best := u;
-              best_valid := true;
-            elsif trk[u].alloc > trk[best].alloc then
-              best := u;
-            endif;
-          endif;
-        endfor;
-      endif;
-    endif;
-  endif;
-
-  -- CYCLE 2: ALLOCATE
-  if c2.valid then
-    seen[c2.order] := true;
-    trk[c2.entry].valid := true;
-    trk[c2.entry].line := c2.line;
-    trk[c2.entry].issued := false;
-    trk[c2.entry].order := c2.order;
-    trk[c2.entry].alloc := c2.alloc;
-    if !isundefined(c2.hit_way) then
-      trk[c2.entry].way := c2.hit_way;
-    elsif !isundefined(c2.prev) then
-      if trk[c2.prev].valid & !isundefined(trk[c2.prev].way) then
-        trk[c2.entry].way := trk[c2.prev].way;
-      endif;
-    endif;
-    if !isundefined(c2.prev) then
-      if trk[c2.prev].valid & !trk[c2.prev].issued then
-        trk[c2.entry].prev := c2.prev;
-      endif;
-    endif;
-  endif;
-  undefine c2;
-  c2.valid := false;
-
-  -- load the new c2
-  if req != IN_NONE & !merged & found then
-    if req != IN_COPY then
-      next_order := next_order + 1;
-      last_line := l;
-    endif;
-    next_alloc := next_alloc + 1;
-    c2.valid := true;
-    c2.line := l;
-    c2.entry := t;
-    c2.order := next_order;
-    c2.alloc := next_alloc;
-    if best_valid then
-      c2.prev := best;
-    endif;
-    if present_in(seen_tags, l) then
-      c2.hit_way := way_in(seen_tags, l);
-      tag[c2.hit_way].lookup_pin := true;
-    endif;
-
-  endif;
 end;
 
--- Snoop match
-procedure snoop_match(snoop : Input);
-var
-  l : Line;
+-- Line state of a chain that starts from an I3 lookup record
+procedure start_state(c : Chain; r : Lookup);
 begin
-  if snoop != IN_NONE then
-    snoops := snoops + 1;
-    if snoop = IN_LINE0 then l := 0; else l := 1; endif;
-    if wb.busy & wb.line = l then
-      snp.phase := SNP_WAIT_WB;
-      snp.line := l;
-    elsif line_present(l) & tag[way_of_line(l)].fill_due then
-      snp.phase := SNP_WAIT_FILL;
-      snp.line := l;
-    elsif line_valid(l) then
-      snp.line := l;
-      snp.way := way_of_line(l);
-      snp.phase := SNP_HOLD;
-      snp.ops := 0;
-      snp.delay := 0;
-      if pinned(snp.way) then
-        snp.count := hold_count(queued(l) + ((c2.valid & c2.line = l) ? 1 : 0));
-        snp.delay := HOLD_DELAY;
-      else
-        snp.count := 0;
-      endif;
+  ch[c].held := false;
+  if !r.hit then
+    undefine ch[c].way;
+    ch[c].state := L_NEED;
+  else
+    ch[c].way := r.way;
+    switch r.state
+    case W_VALID:
+      ch[c].state := L_HOLDS;
+    case W_PEND:
+      ch[c].state := L_WAIT_FILL;
+    case W_HELD, W_SNOOPED:
+      ch[c].state := L_WAIT_LOST;
     else
-      -- the grant is on its way but not yet taken
-      if mb.busy & mb.line = l then
-        snp.phase := SNP_WAIT_FILL;
-        snp.line := l;
-      else
-        home_unit[l] := false;
-      endif;
-    endif;
+      ch[c].state := L_NEED;
+    endswitch;
   endif;
 end;
 
-procedure start_miss(l : Line; w : Way);
-begin
-  for u : Trk do
-    if trk[u].valid & trk[u].line = l then
-      trk[u].way := w;
-    endif;
-  endfor;
-  tag[w].present := true;
-  tag[w].line := l;
-  tag[w].valid := false;
-  tag[w].fill_due := true;
-  mb.busy := true;
-  mb.way := w;
-  mb.line := l;
-  mb.granted := false;
-  mb.timed_out := false;
-  home_unit[l] := true;
-end;
-
--- Victim pick and acquire, oldest waiting head first
-procedure victim_pick();
-var
-  l : Line;
-  w : Way;
-  best : Trk;
-  best_valid : boolean;
-  found : boolean;
-begin
-  if !mb.busy & !late.busy then
-    best_valid := false;
-    for u : Trk do
-      if trk[u].valid & isundefined(trk[u].prev) & !trk[u].issued
-         & (isundefined(trk[u].way)
-            | (!tag[trk[u].way].valid & !tag[trk[u].way].fill_due))
-         & !(wb.busy & wb.line = trk[u].line)
-         & (!FIX_MISS_SKIP_BLOCKED | can_get_way(u)) then
-        if !best_valid then
-          best := u;
-          best_valid := true;
-        elsif trk[u].order < trk[best].order then
-          best := u;
-        endif;
-      endif;
-    endfor;
-    if best_valid then
-      l := trk[best].line;
-      found := false;
-      if !isundefined(trk[best].way) then
-        w := trk[best].way;
-        found := true;
-      else
-        for v : Way do
-          if !found & !tag[v].present then
-            w := v;
-            found := true;
-          endif;
-        endfor;
-        for v : Way do
-          if !found & tag[v].valid & !pinned(v) & !wb.busy then
-            w := v;
-            found := true;
-            wb.busy := true;
-            wb.line := tag[v].line;
-            tag[v].readout_due := true;
-          endif;
-        endfor;
-      endif;
-      if found then
-        start_miss(l, w);
-      endif;
-    endif;
-  endif;
-end;
-
--- Victim pick from the candidate registered in the previous cycle, after the snoop
--- match and the lookup. Only the own REACQ way is searched in the pick cycle.
-procedure victim_pick_registered(lost : WayFlags; snooped : boolean);
-var
-  l : Line;
-  w : Way;
-  best : Trk;
-  best_valid : boolean;
-  found : boolean;
-begin
-  if !mb.busy & !late.busy then
-    best_valid := false;
-    for u : Trk do
-      if trk[u].valid & isundefined(trk[u].prev) & !trk[u].issued
-         & (isundefined(trk[u].way)
-            | (!tag[trk[u].way].valid & !tag[trk[u].way].fill_due & !lost[trk[u].way]))
-         & !(wb.busy & wb.line = trk[u].line)
-         & (!FIX_MISS_SKIP_BLOCKED | set_usable(u)) then
-        if !best_valid then
-          best := u;
-          best_valid := true;
-        elsif trk[u].order < trk[best].order then
-          best := u;
-        endif;
-      endif;
-    endfor;
-    if best_valid then
-      l := trk[best].line;
-      found := false;
-      if !isundefined(trk[best].way) then
-        w := trk[best].way;
-        found := true;
-      elsif !isundefined(candidate) then
-        if FIX_SNOOP_RETRY & snooped & snp.phase = SNP_HOLD & snp.way = candidate then
-          retry := RETRY_SNOOP;
-        elsif FIX_LOOKUP_RETRY & c2.valid & !isundefined(c2.hit_way)
-              & c2.hit_way = candidate & c2.line != l then
-          retry := RETRY_LOOKUP;
-        elsif !tag[candidate].present then
-          w := candidate;
-          found := true;
-        elsif !wb.busy then
-          assert !(FIX_SNOOP_RETRY & FIX_LOOKUP_RETRY)
-            | (tag[candidate].valid & !pinned(candidate))
-            "registered victim candidate no longer usable";
-          w := candidate;
-          found := true;
-          wb.busy := true;
-          wb.line := tag[w].line;
-          tag[w].readout_due := true;
-        endif;
-      endif;
-      if found then
-        start_miss(l, w);
-      endif;
-    endif;
-  endif;
-end;
-
--- Candidate for the next cycle's pick, an empty way first
-procedure register_candidate();
-var
-  found : boolean;
-begin
-  undefine candidate;
-  found := false;
-  for v : Way do
-    if !found & !tag[v].present then
-      candidate := v;
-      found := true;
-    endif;
-  endfor;
-  for v : Way do
-    if !found & tag[v].valid & !pinned(v) then
-      candidate := v;
-      found := true;
-    endif;
-  endfor;
-end;
 
 -- CLOCK
--- One rule firing is one cycle, the ruleset chooses the cycle's inputs.
-ruleset req : Input; snoop : Input; grant : boolean; timeout : boolean do
+-- One rule firing is one cycle, and the ruleset chooses the cycle's inputs. The request
+-- input is the flit in I1. Decisions read registers and the corrected state, and their
+-- results are written behind them.
+ruleset req : Input; snoop : Input; grant : GrantPick; timeout : MbPick; wb_ack : MbPick do
 rule "clock"
   (req != IN_NONE -> offered < MAX_REQ)
   & (req = IN_COPY -> (next_order > 0 & copies < MAX_COPY))
@@ -585,28 +448,154 @@ rule "clock"
   & (snoop = IN_LINE0 -> (snoops < MAX_SNOOP & home_unit[0]))
   & (snoop = IN_LINE1 -> (snoops < MAX_SNOOP & home_unit[1]))
   & (snoop != IN_NONE -> snp.phase = SNP_IDLE)
-  & (timeout -> (timeouts < MAX_TIMEOUT & mb.busy & !mb.granted & !mb.timed_out))
-  & (grant -> ((mb.busy & !mb.granted) | (late.busy & !late.granted)))
+  & (timeout != NUM_MB -> (timeouts < MAX_TIMEOUT & mb[timeout].busy
+                           & !mb[timeout].granted & !mb[timeout].timed_out))
+  & (grant < NUM_MB -> (mb[grant].busy & !mb[grant].granted))
+  & (grant = NUM_MB + 1 -> (late.busy & !late.granted))
+  & (wb_ack != NUM_MB -> (WB_ACK_LATE & wb[wb_ack].busy & wb[wb_ack].written))
 ==>
 var
-  w : Way;
+  raw : WayArray;        -- state registers
+  view : WayArray;       -- corrected state, as the tag decisions read it
+  ev_fill : WayUpdate;   -- FILL_DONE
+  ev_lost : WayUpdate;   -- LOST
+  ack_in : boolean;      -- acknowledge of the miss presented in the cycle before
+  was_match : boolean;
+  new_accept : WayUpdate;
+  new_read : WayUpdate;
+  new_fill : WayUpdate;
+  done_valid : boolean;
+  done_entry : Trk;      -- entry whose atomic is written
   op : Op;
   issue : Op;
   issue_valid : boolean;
   best : Trk;
   best_valid : boolean;
   in_value : Ver;
-  tags_before_pick : TagArray;
-  lost : WayFlags;       -- own way read out this cycle, the chain sees LOST next cycle
+  w : Way;
+  found : boolean;
+  l : Line;
+  order : Order;
+  i1_merge : boolean;
+  cam_hit : boolean;
+  cam_chain : Chain;
+  i1_rec : Lookup;
+  kind : SnpKind;
+  snp_way : Way;
+  snp_took : boolean;
+  i3_pin_way : Way;      -- way of the allocating I3 record, undefined if none
+  ack_now : boolean;
+  victim_way : Way;
+  victim_valid : boolean;
+  victim_line : Line;
+  own : boolean;
+  end_chain : Chain;
+  end_valid : boolean;
+  end_way : Way;         -- undefined when the ended chain has no way
+  i2_rec_way : Way;      -- way of the hitting I2 record, left out of the next candidate
+  start_chain : Chain;   -- chain pick register
+  entry : Trk;
+  c : Chain;
+  pick : Chain;
+  pick_valid : boolean;
+  pick_order : Order;
+  admitted : boolean;
+  room : boolean;
+  arm_start : boolean;   -- the snoop arms the chain that I3 starts
+  free_after : 0..NUM_TRK;
+  next_i3_join : boolean;
+  next_i3_chain : Chain;
+  tail : boolean;
+  n : 0..NUM_TRK;
+  free_trk : 0..NUM_TRK;
+  free_chain_count : 0..NUM_CHAIN;
 begin
-  retry := RETRY_NONE;
-  for v : Way do
-    lost[v] := false;
+  mark := MARK_NONE;
+  arm_start := false;
+  done_valid := false;
+  undefine done_entry;
+  clear_update(new_accept);
+  clear_update(new_read);
+  clear_update(new_fill);
+  raw := way;
+  ev_fill := rec_fill;
+  ev_lost := rec_read;
+  ack_in := ack.valid;
+  was_match := snp.phase = SNP_MATCH;
+  undefine start_chain;
+  for d : Chain do
+    if !ch[d].valid & isundefined(start_chain) then
+      start_chain := d;
+    endif;
   endfor;
 
+  undefine i3_pin_way;
+  if i3.valid & i3.rec.hit then
+    i3_pin_way := i3.rec.way;
+  endif;
+
+  -- I2 admission from registers, also sent to the tag stage and tracker (lk_admit)
+  if i3.valid then
+    room := alloc_two_ok;
+  else
+    room := alloc_ok;
+  endif;
+  admitted := i2.valid & !i2.merge & room
+    & !(FIX_MERGE_CORRECTION & i3.valid & i3.order = i2.order);
+
+  -- UPDATE RECORDS OF THE CYCLE BEFORE, AHEAD OF THE DECISIONS
+  if rec_end.valid then
+    way[rec_end.way].chain_pin := false;
+  endif;
+  if rec_accept.valid then
+    if way[rec_accept.way].state = W_PEND then
+      way[rec_accept.way].rdo_due := false;
+    else
+      way[rec_accept.way].state := W_SNOOPED;
+    endif;
+  endif;
+  if rec_read.valid then
+    undefine data[rec_read.way];
+    undefine forward_row[rec_read.way];
+    if way[rec_read.way].chain_pin then
+      way[rec_read.way].state := W_REACQ;
+    else
+      clear_way(way[rec_read.way]);
+    endif;
+  endif;
+  if rec_fill.valid then
+    assert way[rec_fill.way].state = W_PEND "fill done on a way that is not PEND";
+    if way[rec_fill.way].snoop_wait then
+      -- the tracker counts the budget of the held chain when FILL_DONE arrives
+      way[rec_fill.way].state := W_HELD;
+      way[rec_fill.way].snoop_wait := false;
+      snp.armed := true;
+      snp.count := budget(queued_held(rec_fill.way));
+      snp.limit := snp.count;
+      snp.ops := 0;
+      if snp.phase = SNP_WAIT_FILL then
+        snp.phase := SNP_HOLD;
+      endif;
+    else
+      way[rec_fill.way].state := W_VALID;
+    endif;
+  endif;
+  clear_update(rec_accept);
+  clear_update(rec_read);
+  clear_update(rec_fill);
+  view := way;
+
   -- READ STAGE (before this cycle's write)
-  if pipe_valid[0] & pipe[0].kind != OP_FILL & !pipe[0].skip_read then
-    pipe[0].value := data[pipe[0].way];
+  if pipe_valid[0] then
+    if pipe[0].kind = OP_READOUT then
+      assert unique[pipe[0].line] "read-out of a line not held";
+      pipe[0].value := data[pipe[0].way];
+      if isundefined(pipe[0].victim) then
+        set_update(new_read, pipe[0].way);
+      endif;
+    elsif pipe[0].kind = OP_ATOMIC & !pipe[0].skip_read then
+      pipe[0].value := data[pipe[0].way];
+    endif;
   endif;
 
   -- EXECUTE STAGE
@@ -626,8 +615,9 @@ begin
     op := pipe[2];
     switch op.kind
     case OP_ATOMIC:
-      assert tag[op.way].present & tag[op.way].line = op.line
-        & tag[op.way].valid & unique[op.line] "write to a way not held Unique";
+      assert (view[op.way].state = W_VALID | view[op.way].state = W_HELD
+              | view[op.way].state = W_SNOOPED) "write to a way not held Unique";
+      assert view[op.way].line = op.line & unique[op.line] "write to a way not held Unique";
       assert op.value = latest[op.line] + 1 "write differs from the serial replay";
       assert !executed[op.order] "sequence executed twice";
       executed[op.order] := true;
@@ -635,46 +625,32 @@ begin
       written_order[op.line] := op.order;
       latest[op.line] := op.value;
       data[op.way] := op.value;
-      free_tracker(op.entry);
+      done_valid := true;
+      done_entry := op.entry;
     case OP_FILL:
-      assert tag[op.way].present & tag[op.way].line = op.line & tag[op.way].fill_due
+      assert view[op.way].state = W_PEND & view[op.way].line = op.line
         "fill into a way reserved for another line";
       assert op.value = latest[op.line] "fill brings stale data";
       data[op.way] := op.value;
-      tag[op.way].valid := true;
-      tag[op.way].fill_due := false;
       unique[op.line] := true;
-      if snp.phase = SNP_WAIT_FILL & snp.line = op.line then
-        snp.phase := SNP_HOLD;
-        snp.way := op.way;
-        snp.count := hold_count(queued(op.line));
-        snp.delay := 0;
-        snp.ops := 0;
-      endif;
+      set_update(new_fill, op.way);
     case OP_READOUT:
       assert unique[op.line] "read-out of a line not held";
+      assert op.value = latest[op.line] "read-out of stale data";
       mem[op.line] := op.value;
       home_unit[op.line] := false;
       unique[op.line] := false;
-      if !op.victim then
+      if isundefined(op.victim) then
         snoop_done();
-      endif;
-      if op.victim then
-        undefine wb;
-        wb.busy := false;
+      else
+        if WB_ACK_LATE then
+          wb[op.victim].written := true;
+        else
+          undefine wb[op.victim];
+          wb[op.victim].busy := false;
+        endif;
         if snp.phase = SNP_WAIT_WB & snp.line = op.line then
           snoop_done();
-        endif;
-      endif;
-      if tag[op.way].present & tag[op.way].line = op.line then
-        if chain_busy(op.line) | (c2.valid & c2.line = op.line) then
-          -- tag kept and pinned, the chain acquires the line again
-          tag[op.way].valid := false;
-          lost[op.way] := true;
-          undefine data[op.way];
-          undefine forward_row[op.way];
-        else
-          drop_way(op.way);
         endif;
       endif;
     endswitch;
@@ -694,71 +670,130 @@ begin
     undefine pipe[2];
   endif;
 
-  -- ISSUE: fills, then read-outs, then the oldest ready atomic
+  -- SNOOP MATCH
+  snp_took := false;
+  if snoop != IN_NONE then
+    snoops := snoops + 1;
+    if snoop = IN_LINE0 then l := 0; else l := 1; endif;
+    undefine snp;
+    snp.phase := SNP_MATCH;
+    snp.line := l;
+    snp.armed := false;
+    snp.limit := 0;
+    snp.ops := 0;
+    if !way_of(view, l, snp_way) then
+      kind := K_MISS;
+    else
+      snp.way := snp_way;
+      switch view[snp_way].state
+      case W_PEND:
+        kind := K_PEND;
+        way[snp_way].snoop_wait := true;
+        arm_way(snp_way, arm_start);
+      case W_VALID:
+        if view[snp_way].chain_pin
+           | (FIX_RECORD_PIN & !isundefined(i3_pin_way) & i3_pin_way = snp_way) then
+          if !view[snp_way].chain_pin then
+            mark := MARK_RECORD_PIN;
+          endif;
+          kind := K_CHAIN;
+          way[snp_way].state := W_HELD;
+          n := queued_on(snp_way);
+          if !isundefined(i3_pin_way) & i3_pin_way = snp_way & !i3.join then
+            n := n + 1;
+          elsif i3.valid & i3.join then
+            if on_way(i3.chain, snp_way) then
+              n := n + 1;
+            endif;
+          endif;
+          arm_way(snp_way, arm_start);
+          snp.armed := true;
+          snp.count := budget(n);
+          snp.limit := snp.count;
+        else
+          kind := K_IDLE;
+          way[snp_way].state := W_SNOOPED;
+        endif;
+        snp_took := true;
+      case W_HELD:
+        kind := K_CHAIN;
+      else
+        kind := K_GONE;
+      endswitch;
+    endif;
+    snp.kind := kind;
+  endif;
+
+  -- ISSUE: fills, then read-outs, then the oldest ready atomic, from the way state at the
+  -- start of the cycle
   issue_valid := false;
   undefine issue;
-  if mb.busy & mb.granted & !tag[mb.way].readout_due then
-    issue_op(issue, issue_valid, OP_FILL, mb.way, mb.line);
-    issue.value := mem[mb.line];
-    undefine mb;
-    mb.busy := false;
-  elsif late.busy & late.granted then
+  for b : Mb do
+    if !issue_valid & mb[b].busy & mb[b].granted & !view[mb[b].way].rdo_due then
+      issue_op(issue, issue_valid, OP_FILL, mb[b].way, mb[b].line);
+      issue.value := mem[mb[b].line];
+      undefine mb[b];
+      mb[b].busy := false;
+    endif;
+  endfor;
+  if !issue_valid & late.busy & late.granted then
     issue_op(issue, issue_valid, OP_FILL, late.way, late.line);
     issue.value := mem[late.line];
     undefine late;
     late.busy := false;
   endif;
-  if !issue_valid then
-    for v : Way do
-      if !issue_valid & tag[v].readout_due & !in_flight_on(v) then
-        issue_op(issue, issue_valid, OP_READOUT, v, wb.line);
-        issue.victim := true;
-        tag[v].readout_due := false;
-      endif;
-    endfor;
-  endif;
-  if !issue_valid & snp.phase = SNP_HOLD & snp.delay = 0
-     & (snp.count = 0 | queued(snp.line) + ((c2.valid & c2.line = snp.line) ? 1 : 0) = 0)
+  for b : Mb do
+    if !issue_valid & wb[b].busy & !wb[b].taken & !in_flight_on(wb[b].way) then
+      issue_op(issue, issue_valid, OP_READOUT, wb[b].way, wb[b].line);
+      issue.victim := b;
+      wb[b].taken := true;
+      set_update(new_accept, wb[b].way);
+    endif;
+  endfor;
+  if !issue_valid & snp.phase = SNP_HOLD & !was_match & hold_done()
      & !in_flight_on(snp.way) then
     issue_op(issue, issue_valid, OP_READOUT, snp.way, snp.line);
     snp.phase := SNP_READOUT;
+    set_update(new_accept, snp.way);
   endif;
   if !issue_valid then
     best_valid := false;
-    for u : Trk do
-      if trk[u].valid & isundefined(trk[u].prev) & !trk[u].issued
-         & !isundefined(trk[u].way) & tag[trk[u].way].valid
-         & !(snp.phase = SNP_HOLD & snp.way = trk[u].way & snp.count = 0 & snp.delay = 0)
-         & !(snp.phase = SNP_READOUT & snp.way = trk[u].way) then
-        if !best_valid then
-          best := u;
-          best_valid := true;
-        elsif trk[u].order < trk[best].order then
-          best := u;
+    for t : Trk do
+      if trk[t].valid & isundefined(trk[t].prev) & !trk[t].issued then
+        c := trk[t].chain;
+        if ch[c].valid & ch[c].state = L_HOLDS & !hold_blocks(c) then
+          if !best_valid then
+            best := t;
+            best_valid := true;
+          elsif trk[t].order < trk[best].order then
+            best := t;
+          endif;
         endif;
       endif;
     endfor;
     if best_valid then
-      w := trk[best].way;
-      issue_op(issue, issue_valid, OP_ATOMIC, w, trk[best].line);
+      c := trk[best].chain;
+      w := ch[c].way;
+      issue_op(issue, issue_valid, OP_ATOMIC, w, ch[c].line);
       issue.entry := best;
       issue.order := trk[best].order;
       -- an older op on the granule has not written yet, so skip the read
       issue.skip_read := FIX_FORWARD
-        & (exists s : Stage do s > 0 & pipe_valid[s] & pipe[s].kind = OP_ATOMIC
+        & (exists s : Stage do pipe_valid[s] & pipe[s].kind = OP_ATOMIC
                                & pipe[s].way = w endexists);
       trk[best].issued := true;
-      if snp.phase = SNP_HOLD & snp.line = trk[best].line then
-        assert snp.ops < HOLD_OPS "more operations after the snoop than the hold count";
+      if snp.phase != SNP_IDLE & snp.line = ch[c].line then
         snp.ops := snp.ops + 1;
-        if snp.delay = 0 then
+        assert snp.ops <= snp.limit "more operations after the snoop than the hold count";
+        if snp.armed & ch[c].held then
           snp.count := snp.count - 1;
         endif;
       endif;
-      -- head moves on issue
       for u : Trk do
-        if trk[u].valid & !isundefined(trk[u].prev) & trk[u].prev = best then
-          undefine trk[u].prev;
+        if trk[u].valid & !isundefined(trk[u].prev) then
+          if trk[u].prev = best then
+            undefine trk[u].prev;
+          endif;
         endif;
       endfor;
     endif;
@@ -768,98 +803,538 @@ begin
     pipe_valid[0] := true;
   endif;
 
-  -- HOLD BUDGET COUNTED LATE
-  if snp.phase = SNP_HOLD & snp.delay > 0 then
-    snp.delay := snp.delay - 1;
-    if snp.delay = 0 then
-      snp.count := hold_count(queued(snp.line));
+  -- SNOOP RESULT, read by rfa_coh one cycle after the match
+  if was_match then
+    switch snp.kind
+    case K_MISS, K_GONE:
+      found := false;
+      for b : Mb do
+        if wb[b].busy & wb[b].line = snp.line then
+          found := true;
+          if !wb[b].written then
+            snp.phase := SNP_WAIT_WB;
+          endif;
+        endif;
+      endfor;
+      if !found then
+        home_unit[snp.line] := false;
+      endif;
+      if snp.phase = SNP_MATCH then
+        snoop_done();
+      endif;
+    case K_IDLE, K_CHAIN:
+      snp.phase := SNP_HOLD;
+    case K_PEND:
+      if snp.armed then
+        snp.phase := SNP_HOLD;
+      else
+        snp.phase := SNP_WAIT_FILL;
+      endif;
+    endswitch;
+  endif;
+
+  -- VICTIM PICK for the miss presented in this cycle
+  ack_now := false;
+  victim_valid := false;
+  own := false;
+  if miss.valid & mb_ok & !(FIX_MISS_NEW & miss.new) & !(FIX_ACK_GAP & ack.valid) then
+    if way_of(view, miss.line, w) then
+      own := view[w].state = W_REACQ;
+    endif;
+    if own then
+      ack_now := true;
+      victim_way := w;
+      mark := MARK_OWN_WAY;
+    elsif !isundefined(candidate) then
+      if FIX_SNOOP_VETO & snp_took & snp_way = candidate then
+        mark := MARK_SNOOP_VETO;
+      elsif FIX_RECORD_VETO & !isundefined(i3_pin_way) & i3_pin_way = candidate then
+        mark := MARK_RECORD_VETO;
+      else
+        assert !(FIX_SNOOP_VETO & FIX_RECORD_VETO) | usable(view[candidate])
+          "victim not usable in the corrected state";
+        ack_now := true;
+        victim_way := candidate;
+        if holds_line(view[candidate]) then
+          victim_valid := true;
+          victim_line := view[candidate].line;
+        endif;
+      endif;
     endif;
   endif;
 
-  -- MISS TIMEOUT
-  if timeout then
-    timeouts := timeouts + 1;
-    for u : Trk do
-      if trk[u].valid & trk[u].line = mb.line & !trk[u].issued then
-        -- answered RETRY, the slot is FREE again
-        seen[trk[u].order] := false;
-        free_tracker(u);
+  -- I1: DEDUPE CLASS, TAG LOOKUP AND LINE CAM
+  i1_merge := false;
+  cam_hit := false;
+  undefine cam_chain;
+  undefine i1_rec;
+  i1_rec.hit := false;
+  if req != IN_NONE then
+    offered := offered + 1;
+    if req = IN_COPY then
+      copies := copies + 1;
+      l := last_line;
+      order := next_order;
+    else
+      if req = IN_LINE0 then l := 0; else l := 1; endif;
+      next_order := next_order + 1;
+      order := next_order;
+      last_line := l;
+    endif;
+    i1_merge := seen[order] | (FIX_COMMIT_BYPASS & i3.valid & i3.order = order);
+    if !seen[order] & i1_merge then
+      mark := MARK_COMMIT_BYPASS;
+    endif;
+    if way_of(view, l, w) then
+      i1_rec.hit := true;
+      i1_rec.way := w;
+      i1_rec.state := view[w].state;
+    endif;
+    cam_hit := chain_of_line(l, cam_chain);
+    if FIX_ALLOC_BYPASS & i3.valid & !i3.join & i3.line = l then
+      cam_hit := true;
+      cam_chain := start_chain;
+      mark := MARK_ALLOC_BYPASS;
+    endif;
+  endif;
+
+  -- NEXT STATE OF THE DECISIONS
+  if ack_now then
+    way[victim_way].state := W_PEND;
+    way[victim_way].line := miss.line;
+    way[victim_way].chain_pin := true;
+    way[victim_way].snoop_wait := false;
+    way[victim_way].rdo_due := victim_valid;
+    if !victim_valid then
+      undefine data[victim_way];
+      undefine forward_row[victim_way];
+    endif;
+  endif;
+  if !isundefined(i3_pin_way) then
+    if !(FIX_READ_PIN & ev_lost.valid & ev_lost.way = i3_pin_way) then
+      way[i3_pin_way].chain_pin := true;
+    endif;
+  endif;
+
+  -- the I2 record takes the next state of its way
+  if i2.valid & FIX_RECORD_UPDATE then
+    if i2.rec.hit then
+      if way[i2.rec.way].state = W_INV then
+        undefine i2.rec;
+        i2.rec.hit := false;
+        mark := MARK_RECORD_DROP;
+      elsif way[i2.rec.way].line != i2.line then
+        undefine i2.rec;
+        i2.rec.hit := false;
+        mark := MARK_RECORD_DROP;
+      else
+        i2.rec.state := way[i2.rec.way].state;
+        if FIX_WAIT_CARRY & WAIT_AS_HELD & way[i2.rec.way].state = W_PEND
+           & way[i2.rec.way].snoop_wait then
+          i2.rec.state := W_HELD;
+        endif;
+      endif;
+    endif;
+    if !i2.rec.hit & ack_now & miss.line = i2.line then
+      i2.rec.hit := true;
+      i2.rec.way := victim_way;
+      i2.rec.state := W_PEND;
+    elsif !i2.rec.hit & ack.valid & ack.line = i2.line then
+      i2.rec.hit := true;
+      i2.rec.way := ack.way;
+      i2.rec.state := way[ack.way].state;
+    endif;
+  endif;
+
+  -- TRACKER DECISIONS, from its registers
+  -- chain end, not while a request in I1 to I3 names the chain
+  free_after := 0;
+  for t : Trk do
+    if !trk[t].valid then
+      free_after := free_after + 1;
+    endif;
+  endfor;
+  if i3.valid then
+    free_after := free_after - 1;
+  endif;
+  if done_valid then
+    free_after := free_after + 1;
+  endif;
+  end_valid := false;
+  for d : Chain do
+    if !end_valid & ch[d].valid & !live(d) & !(i3.valid & i3.join & i3.chain = d)
+       & !(FIX_END_GUARD & ((i2.valid & i2.cam_hit & room & i2.cam_chain = d)
+                            | (cam_hit & free_after > 0 & cam_chain = d))) then
+      end_chain := d;
+      end_valid := true;
+    endif;
+  endfor;
+  undefine end_way;
+  if end_valid & !isundefined(ch[end_chain].way) then
+    end_way := ch[end_chain].way;
+    if view[end_way].state = W_HELD then
+      mark := MARK_END_HELD;
+    endif;
+  endif;
+
+  -- miss for the next cycle. A new miss is kept one more cycle, and an acknowledged one
+  -- is left out.
+  pick_valid := false;
+  if miss.valid & miss.new & !(ack_in & last.chain = miss.chain) then
+    if ch[miss.chain].valid & ch[miss.chain].state = L_NEED then
+      pick := miss.chain;
+      pick_valid := true;
+    endif;
+  endif;
+  if !pick_valid then
+    for t : Trk do
+      if trk[t].valid & isundefined(trk[t].prev) & !trk[t].issued then
+        c := trk[t].chain;
+        if ch[c].valid & ch[c].state = L_NEED & !(ack_in & last.chain = c)
+           & (!FIX_MISS_SKIP_BLOCKED | !isundefined(candidate) | !isundefined(ch[c].way)) then
+          if !pick_valid then
+            pick := c;
+            pick_order := trk[t].order;
+            pick_valid := true;
+          elsif trk[t].order < pick_order then
+            pick := c;
+            pick_order := trk[t].order;
+          endif;
+        endif;
       endif;
     endfor;
-    if c2.valid & c2.line = mb.line then
-      -- the entry being allocated is answered RETRY as well
-      seen[c2.order] := false;
-      undefine c2;
-      c2.valid := false;
+  endif;
+
+  -- TRACKER UPDATES
+  -- entry of I3, and the state of a chain it starts
+  if i3.valid then
+    undefine entry;
+    for t : Trk do
+      if !trk[t].valid & isundefined(entry) then
+        entry := t;
+      endif;
+    endfor;
+    assert !isundefined(entry) "allocation without a free entry";
+    if i3.join then
+      c := i3.chain;
+      assert ch[c].valid & ch[c].line = i3.line "join of a released chain";
+    else
+      assert !isundefined(start_chain) "allocation without a free chain";
+      c := start_chain;
+      ch[c].valid := true;
+      ch[c].line := i3.line;
+      start_state(c, i3.rec);
+      if arm_start then
+        ch[c].held := true;
+      endif;
+      if FIX_WAIT_CARRY & !WAIT_AS_HELD & i3.rec.hit then
+        if raw[i3.rec.way].state = W_PEND & raw[i3.rec.way].snoop_wait then
+          ch[c].held := true;
+        endif;
+      endif;
+      if FIX_I3_EVENTS & !isundefined(ch[c].way) then
+        if ev_fill.valid & ev_fill.way = ch[c].way & ch[c].state = L_WAIT_FILL then
+          ch[c].state := L_HOLDS;
+          mark := MARK_I3_EVENT;
+        endif;
+        if ev_lost.valid & ev_lost.way = ch[c].way
+           & (ch[c].state = L_HOLDS | ch[c].state = L_WAIT_LOST) then
+          -- the read-out found no pin, so the way is empty
+          ch[c].state := L_NEED;
+          undefine ch[c].way;
+          mark := MARK_I3_EVENT;
+        endif;
+      endif;
     endif;
+    for t : Trk do
+      if trk[t].valid & !trk[t].issued & trk[t].chain = c then
+        tail := true;
+        for u : Trk do
+          if trk[u].valid & !isundefined(trk[u].prev) then
+            if trk[u].prev = t then
+              tail := false;
+            endif;
+          endif;
+        endfor;
+        if tail then
+          trk[entry].prev := t;
+        endif;
+      endif;
+    endfor;
+    trk[entry].valid := true;
+    trk[entry].chain := c;
+    trk[entry].issued := false;
+    trk[entry].order := i3.order;
+    seen[i3.order] := true;
+  endif;
+
+  -- events and the acknowledge on chains already in the table
+  for d : Chain do
+    if ch[d].valid & !isundefined(ch[d].way) & !(i3.valid & !i3.join & d = start_chain) then
+      if ev_fill.valid & ev_fill.way = ch[d].way & ch[d].state = L_WAIT_FILL then
+        ch[d].state := L_HOLDS;
+      endif;
+      if ev_lost.valid & ev_lost.way = ch[d].way
+         & (ch[d].state = L_HOLDS | ch[d].state = L_WAIT_LOST) then
+        ch[d].state := L_NEED;
+      endif;
+    endif;
+  endfor;
+  if ack_in then
+    assert last.valid "acknowledge without a presented miss";
+    assert ch[last.chain].valid & ch[last.chain].state = L_NEED
+      "acknowledge of a chain that needs no line";
+    ch[last.chain].way := ack.way;
+    ch[last.chain].state := L_WAIT_FILL;
+  endif;
+
+  -- miss timeout: the waiting entries are answered RETRY
+  if timeout != NUM_MB then
+    timeouts := timeouts + 1;
+    retry_waiting(mb[timeout].way);
     if FIX_TIMEOUT_PIN then
-      mb.timed_out := true;
+      mb[timeout].timed_out := true;
     else
       late.busy := true;
-      late.way := mb.way;
-      late.line := mb.line;
+      late.way := mb[timeout].way;
+      late.line := mb[timeout].line;
       late.granted := false;
-      tag[mb.way].fill_due := false;
-      if !chain_busy(mb.line) then
-        drop_way(mb.way);
+      w := mb[timeout].way;
+      if way[w].chain_pin then
+        way[w].state := W_REACQ;
+      else
+        clear_way(way[w]);
       endif;
-      undefine mb;
-      mb.busy := false;
+      for d : Chain do
+        if on_way(d, w) & ch[d].state = L_WAIT_FILL then
+          ch[d].state := L_NEED;
+        endif;
+      endfor;
+      undefine mb[timeout];
+      mb[timeout].busy := false;
     endif;
   endif;
 
-  -- GRANT
-  if grant then
-    if mb.busy & !mb.granted then
-      mb.granted := true;
+  if done_valid then
+    free_entry(done_entry);
+  endif;
+  if end_valid then
+    free_chain(end_chain);
+  endif;
+
+  -- COHERENCE AGENT
+  if ack_in then
+    found := false;
+    for b : Mb do
+      assert !(wb[b].busy & wb[b].line = ack.line)
+        "acquire of a line whose writeback is outstanding";
+    endfor;
+    for b : Mb do
+      if !found & !mb[b].busy & !wb[b].busy then
+        found := true;
+        mb[b].busy := true;
+        mb[b].way := ack.way;
+        mb[b].line := ack.line;
+        mb[b].granted := false;
+        mb[b].timed_out := false;
+        if ack.victim then
+          wb[b].busy := true;
+          wb[b].way := ack.way;
+          wb[b].line := ack.victim_line;
+          wb[b].taken := false;
+          wb[b].written := false;
+        endif;
+      endif;
+    endfor;
+    assert found "miss buffer taken twice";
+    home_unit[ack.line] := true;
+  endif;
+  if grant < NUM_MB then
+    mb[grant].granted := true;
+  elsif grant = NUM_MB + 1 then
+    late.granted := true;
+  endif;
+  if wb_ack != NUM_MB then
+    undefine wb[wb_ack];
+    wb[wb_ack].busy := false;
+  endif;
+  -- co_mb_ok for the next cycle, against the line presented in this one
+  mb_ok := !late.busy & (exists b : Mb do !mb[b].busy & !wb[b].busy endexists)
+    & !(miss.valid & (exists b : Mb do wb[b].busy & wb[b].line = miss.line endexists));
+
+  -- REQUEST STAGE
+  undefine i2_rec_way;
+  if i2.valid & i2.rec.hit then
+    i2_rec_way := i2.rec.way;
+  endif;
+
+  -- I2 admission, from registers and the I3 register
+  next_i3_join := false;
+  undefine next_i3_chain;
+  if i2.valid & !i2.merge then
+    if FIX_MERGE_CORRECTION & i3.valid & i3.order = i2.order then
+      mark := MARK_MERGE_CORRECTION;
+    endif;
+    if FIX_LINK_BEHIND & i3.valid & !i3.join & i3.line = i2.line then
+      next_i3_join := true;
+      next_i3_chain := start_chain;
+      mark := MARK_LINK_BEHIND;
+    elsif i2.cam_hit then
+      next_i3_join := true;
+      next_i3_chain := i2.cam_chain;
+    endif;
+  endif;
+  if admitted then
+    i3.valid := true;
+    i3.line := i2.line;
+    i3.order := i2.order;
+    i3.join := next_i3_join;
+    if next_i3_join then
+      i3.chain := next_i3_chain;
     else
-      late.granted := true;
+      undefine i3.chain;
     endif;
-  endif;
-
-  -- TAG STAGE (fill completion was applied at the write stage)
-  if VICTIM_LAST then
-    snoop_match(snoop);
-    tag_lookup(req, tag);
-    victim_pick_registered(lost, snoop != IN_NONE);
-    register_candidate();
-  elsif LOOKUP_FIRST then
-    tag_lookup(req, tag);
-    snoop_match(snoop);
-    victim_pick();
+    i3.rec := i2.rec;
   else
-    snoop_match(snoop);
-    tags_before_pick := tag;
-    victim_pick();
-    if FIX_SAME_CYCLE_PIN then
-      tag_lookup(req, tag);
-    else
-      tag_lookup(req, tags_before_pick);
-    endif;
+    undefine i3;
+    i3.valid := false;
   endif;
+  if req != IN_NONE then
+    i2.valid := true;
+    i2.line := l;
+    i2.order := order;
+    i2.merge := i1_merge;
+    i2.cam_hit := cam_hit;
+    if cam_hit then
+      i2.cam_chain := cam_chain;
+    else
+      undefine i2.cam_chain;
+    endif;
+    i2.rec := i1_rec;
+  else
+    undefine i2;
+    i2.valid := false;
+  endif;
+
+  -- TAG STAGE REGISTERS
+  -- An empty way first. The way of the I2 record is taken only when nothing else is usable.
+  undefine candidate;
+  for pass : 0..1 do
+    for v : Way do
+      if isundefined(candidate) & empty(way[v]) & usable(way[v])
+         & (pass = 1 | isundefined(i2_rec_way) | i2_rec_way != v) then
+        candidate := v;
+      endif;
+    endfor;
+    for v : Way do
+      if isundefined(candidate) & usable(way[v])
+         & (pass = 1 | isundefined(i2_rec_way) | i2_rec_way != v) then
+        candidate := v;
+      endif;
+    endfor;
+  endfor;
+  rec_end := chain_end;
+  clear_update(chain_end);
+  if !isundefined(end_way) then
+    set_update(chain_end, end_way);
+  endif;
+  rec_accept := new_accept;
+  rec_read := new_read;
+  rec_fill := new_fill;
+  if ack_now then
+    ack.valid := true;
+    ack.way := victim_way;
+    ack.line := miss.line;
+    ack.victim := victim_valid;
+    if victim_valid then
+      ack.victim_line := victim_line;
+    else
+      undefine ack.victim_line;
+    endif;
+  else
+    undefine ack;
+    ack.valid := false;
+  endif;
+
+  -- TRACKER REGISTERS
+  last.valid := miss.valid;
+  if miss.valid then
+    last.chain := miss.chain;
+  else
+    undefine last.chain;
+  endif;
+  if pick_valid then
+    miss.new := !miss.valid | miss.chain != pick;
+    miss.valid := true;
+    miss.chain := pick;
+    miss.line := ch[pick].line;
+  else
+    undefine miss;
+    miss.valid := false;
+  endif;
+  free_trk := 0;
+  for t : Trk do
+    if !trk[t].valid then
+      free_trk := free_trk + 1;
+    endif;
+  endfor;
+  free_chain_count := 0;
+  for d : Chain do
+    if !ch[d].valid then
+      free_chain_count := free_chain_count + 1;
+    endif;
+  endfor;
+  alloc_ok := free_trk >= 1 & free_chain_count >= 1;
+  alloc_two_ok := free_trk >= 2 & free_chain_count >= 2;
 end;
 end;
 
 -- START
 startstate
 begin
-  undefine c2;
-  c2.valid := false;
+  undefine i2;
+  i2.valid := false;
+  undefine i3;
+  i3.valid := false;
   for t : Trk do
+    undefine trk[t];
     trk[t].valid := false;
   endfor;
-  for w : Way do
-    tag[w].present := false;
-    tag[w].valid := false;
-    tag[w].fill_due := false;
-    tag[w].readout_due := false;
-    tag[w].lookup_pin := false;
+  for c : Chain do
+    undefine ch[c];
+    ch[c].valid := false;
   endfor;
-  mb.busy := false;
+  alloc_ok := true;
+  alloc_two_ok := true;
+  undefine miss;
+  miss.valid := false;
+  undefine last;
+  last.valid := false;
+  clear_update(chain_end);
+  for w : Way do
+    clear_way(way[w]);
+  endfor;
+  undefine data;
+  undefine forward_row;
+  candidate := 0;
+  clear_update(rec_end);
+  clear_update(rec_accept);
+  clear_update(rec_read);
+  clear_update(rec_fill);
+  undefine ack;
+  ack.valid := false;
+  mb_ok := true;
+  for m : Mb do
+    undefine mb[m];
+    mb[m].busy := false;
+    undefine wb[m];
+    wb[m].busy := false;
+  endfor;
   undefine late;
   late.busy := false;
-  wb.busy := false;
+  undefine snp;
   snp.phase := SNP_IDLE;
+  undefine pipe;
   for s : Stage do
     pipe_valid[s] := false;
   endfor;
@@ -871,7 +1346,7 @@ begin
     written_order[l] := 0;
   endfor;
   next_order := 0;
-  next_alloc := 0;
+  undefine last_line;
   for o : Order do
     seen[o] := false;
     executed[o] := false;
@@ -880,19 +1355,24 @@ begin
   offered := 0;
   snoops := 0;
   timeouts := 0;
-  retry := RETRY_NONE;
-  undefine candidate;
-  if VICTIM_LAST then
-    register_candidate();
-  endif;
+  mark := MARK_NONE;
 end;
 
 -- PROPERTIES
-invariant "one chain head per line"
-  forall t : Trk do forall u : Trk do
-    (t != u & trk[t].valid & trk[u].valid & trk[t].line = trk[u].line
-     & !trk[t].issued & !trk[u].issued)
-    -> !(isundefined(trk[t].prev) & isundefined(trk[u].prev))
+invariant "one chain per line"
+  forall c : Chain do forall d : Chain do
+    (c != d & ch[c].valid & ch[d].valid) -> ch[c].line != ch[d].line
+  endforall endforall;
+
+invariant "two chains on one way"
+  forall c : Chain do forall d : Chain do
+    (c != d & ch[c].valid & ch[d].valid & !isundefined(ch[c].way)
+     & !isundefined(ch[d].way)) -> ch[c].way != ch[d].way
+  endforall endforall;
+
+invariant "line in two ways"
+  forall v : Way do forall w : Way do
+    (v != w & way[v].state != W_INV & way[w].state != W_INV) -> way[v].line != way[w].line
   endforall endforall;
 
 invariant "unit Unique only with the home record"
@@ -900,34 +1380,37 @@ invariant "unit Unique only with the home record"
 
 invariant "resident data is the latest"
   forall w : Way do
-    (tag[w].present & tag[w].valid) -> data[w] = latest[tag[w].line]
-      | exists s : Stage do pipe_valid[s] & pipe[s].way = w & pipe[s].kind = OP_ATOMIC endexists
+    (way[w].state = W_VALID | way[w].state = W_HELD | way[w].state = W_SNOOPED)
+    -> (data[w] = latest[way[w].line]
+        | exists s : Stage do pipe_valid[s] & pipe[s].way = w & pipe[s].kind = OP_ATOMIC
+          endexists)
   endforall;
 
 liveness "the unit drains"
   idle();
 
 -- REACHABILITY
-cover "snoop held behind queued ops" snp.phase = SNP_HOLD & snp.count > 0;
+cover "snoop held behind queued ops" snp.phase = SNP_HOLD & snp.armed & snp.count > 0;
 cover "snoop waits for a fill" snp.phase = SNP_WAIT_FILL;
 cover "snoop waits for a victim read-out" HIDE_VICTIM_COVER | snp.phase = SNP_WAIT_WB;
-cover "victim read-out pending" HIDE_VICTIM_COVER | wb.busy;
-cover "read skipped for forwarding" exists s : Stage do pipe_valid[s] & pipe[s].skip_read endexists;
-cover "late grant after timeout" mb.busy & mb.timed_out & mb.granted;
-cover "every way valid" forall w : Way do tag[w].valid endforall;
-cover "snoop hits the lookup cycle" c2.valid & snp.phase = SNP_HOLD & snp.line = c2.line;
-cover "chain of three" forall t : Trk do trk[t].valid & trk[t].line = 0 endforall;
+cover "victim read-out pending" HIDE_VICTIM_COVER | exists m : Mb do wb[m].busy endexists;
+cover "read skipped for forwarding"
+  exists s : Stage do pipe_valid[s] & pipe[s].skip_read endexists;
+cover "late grant after timeout" MAX_TIMEOUT = 0 |
+  exists m : Mb do mb[m].busy & mb[m].timed_out & mb[m].granted endexists;
+cover "every way valid" forall w : Way do way[w].state = W_VALID endforall;
+cover "chain of three" forall t : Trk do trk[t].valid & trk[t].chain = trk[0].chain endforall;
 cover "copy offered" copies = MAX_COPY;
-cover "request meets a snoop on an idle line"
-  snp.phase = SNP_HOLD & snp.count = 0 & c2.valid & c2.line = snp.line
-  & !isundefined(c2.hit_way);
-cover "victim pick retries on a snoop"
-  !VICTIM_LAST | HIDE_VICTIM_COVER | retry = RETRY_SNOOP;
-cover "victim pick retries on a lookup hit"
-  !VICTIM_LAST | HIDE_VICTIM_COVER | retry = RETRY_LOOKUP;
-cover "chain acquires its own way again"
-  LOOKUP_FIRST | exists t : Trk do
-    trk[t].valid & !isundefined(trk[t].way) & tag[trk[t].way].present
-    & tag[trk[t].way].line = trk[t].line & !tag[trk[t].way].valid
-    & !tag[trk[t].way].fill_due
-  endexists;
+cover "I2 links behind the I3 allocation" mark = MARK_LINK_BEHIND;
+cover "I1 finds the chain of the I3 allocation" mark = MARK_ALLOC_BYPASS;
+cover "copy merged by the commit bypass" mark = MARK_COMMIT_BYPASS;
+cover "copy merged by the I2 correction" mark = MARK_MERGE_CORRECTION;
+cover "victim pick held back by a lookup record"
+  HIDE_VICTIM_COVER | mark = MARK_RECORD_VETO;
+cover "victim pick held back by the snoop match"
+  HIDE_VICTIM_COVER | mark = MARK_SNOOP_VETO;
+cover "event of I3 applied to a new chain" !FIX_I3_EVENTS | mark = MARK_I3_EVENT;
+cover "lookup record dropped in I2" mark = MARK_RECORD_DROP;
+cover "snoop match counts the I3 record as a pin" mark = MARK_RECORD_PIN;
+cover "chain ends while its way is held" mark = MARK_END_HELD;
+cover "chain takes its own way again" mark = MARK_OWN_WAY;
