@@ -180,200 +180,287 @@ Pipeline model
 What it models
 ~~~~~~~~~~~~~~
 
-One rule firing is one clock cycle, and the ruleset chooses that cycle's
-inputs: a request (line A, line B, or a copy of the last request), a snoop,
-a grant, a miss timeout. Within a cycle the model does, in order:
+The pipeline model follows the registered pipeline of the microarchitecture
+note, cycle by cycle: the request stage I1 to I3, the tag stage with its
+update records and lookup records, the tracker's chains, the registered miss
+acknowledge and the snoop result read one cycle after the match. Every
+decision reads registers, or the corrected state of the tag stage, and its
+result is seen from the next cycle.
 
-#. The read stage reads the data array, before this cycle's write.
-#. The execute stage adds one. An op that skipped its read takes the row
-   forwarded from the last op on the granule.
-#. The write stage writes the data array, frees the tracker entry, or
-   completes a fill or read-out.
-#. Issue, with fills first, then read-outs, then the oldest ready chain
-   head. A successor becomes head when its predecessor issues and is ready
-   in the next cycle. An op issued while an older op on its granule has
-   not written skips the SRAM read.
-#. Miss timeout and grant arrival.
-#. Snoop match. A snoop that hits a way with a chain (including the
-   request in cycle 2, whose lookup pinned the way in the previous cycle)
-   holds with count min(hold, queued), where queued counts the entries not
-   yet issued including the one in cycle 2. A snoop that hits an idle line
-   reads it out at once.
-#. Victim pick and acquire for the oldest waiting chain head. It sees the
-   snoop's pin from this cycle.
-#. Cycle 1: the line CAM and the (rid, seq) check against the stored
-   tracker and the request in cycle 2, and the tag compare. The compare
-   sees the tag written by this cycle's victim pick, and a hit pins the
-   way.
-#. Cycle 2: the previous cycle's request is allocated.
+One rule firing is one clock cycle. The ruleset chooses that cycle's inputs:
+the flit in I1 (line A, line B, a copy of the last request, or none), a
+snoop, a grant for one miss buffer, a miss timeout and, in the runs with two
+miss buffers, a WB_ACK. Within a cycle the model does, in order:
 
-By default the snoop match, victim pick and lookup follow the order of the
-earlier RTL, in which fill completion, snoop match, victim pick and request
-lookup were taken in that order and each saw the results of the earlier
-ones. (Fill completion is the write stage above.) A request whose lookup
-hits a line that a snoop took in the same cycle is therefore not counted
-in the hold. It joins the chain behind the read-out, and the chain acquires
-the line again in the same way. The model was first written with the
-lookup ahead of the snoop match and the victim pick. That order is kept
-behind the constant ``LOOKUP_FIRST``, and run ``pipe_1way_lookup_first``
-still runs it. The order of the current RTL is described below.
+#. The update records registered in the cycle before are applied to the way
+   state in the order chain end, read-out accept, read-out read, fill done.
+   The result is the corrected state, which the tag decisions and the issue
+   logic read. The fill done and read-out read records are also the
+   FILL_DONE and LOST events of the tracker.
+#. The read, execute and write stages. The write of a fill and the read of a
+   snoop read-out produce update records.
+#. The snoop match, against the corrected state with the lookup pin of I3
+   counted. It makes an IDLE way SNOOPED and a CHAIN way HELD, arms the hold
+   on the chains of the way, the chain that I3 starts on it included, and
+   counts the budget from their queued entries and the I3 entry. A PEND way
+   gets the snoop wait and the same arm, and the budget is counted when
+   FILL_DONE arrives. The result is registered.
+#. Issue, from the corrected state and the tracker's registers: a fill, a
+   victim or snoop read-out (which produces a read-out accept record), or
+   the oldest ready head. A head is ready when its chain holds its line and
+   no hold with a spent budget is armed on the chain.
+#. The snoop slot reads the result of the match of the cycle before and
+   waits for a fill, for a writeback, or for the hold to be done.
+#. The victim pick for the miss that the tracker presents from its
+   registers, as given under miss acknowledge in the microarchitecture note:
+   the line's own REACQ way, or the registered candidate unless a veto
+   applies. The acknowledge is registered.
+#. I1: the dedupe class against the window and the I3 commit, the tag
+   lookup into a record, and the line CAM with the I3 allocation compared.
+#. The next state of the decisions. The acknowledged way goes PEND with the
+   new line and its chain pin, and the I3 record pins its way unless a
+   read-out read record of the cycle emptied it. The I2 record takes the
+   next state of its way, and a PEND way under a snoop wait reads HELD.
+#. The tracker picks a chain end and the miss for the next cycle from its
+   registers, then writes the I3 entry (a starting chain takes its state
+   from ``ca_lk_*`` and the events of I3) and applies the events, the
+   acknowledge and the timeout.
+#. rfa_coh takes a miss buffer and writeback slot for the acknowledge seen
+   in this cycle and registers ``co_mb_ok`` for the next cycle against the
+   line presented in this one.
+#. I2 admission from registers (``lk_admit``). The I2 CAM result is
+   compared with the I3 allocation, and the stage registers move on.
+#. The set registers its candidate from the next state, an empty way first,
+   and leaves out the way of the I2 record when another way is usable.
 
-The tables are the tracker (valid, line, chain predecessor, way, issued,
-age), the cycle-2 register, the tags (present, valid, fill due, read-out
-due, lookup pin), the data array, the forwarded row, the miss buffer, the
-writeback slot, the snoop slot (waiting for a fill, waiting for a victim
-read-out, holding with a count, reading out) and the three pipeline
-registers. The home node grants after any delay and takes read-out data into
-memory.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
 
-Registered victim pick
-~~~~~~~~~~~~~~~~~~~~~~
+   * - table
+     - contents
+   * - request stage
+     - I2 (line, identity, dedupe class, CAM result, lookup record), I3
+       (allocation and commit, join or start, lookup record)
+   * - tracker
+     - entries (chain, predecessor, issued, identity and age), chains (line,
+       way, line state, hold), ``tr_alloc_ok`` and ``tr_alloc_ok2``, the
+       presented miss with ``tr_miss_new`` and the miss of the cycle
+       before, ``tr_chain_end``
+   * - tag stage
+     - way state (INV, PEND, VALID, HELD, SNOOPED, REACQ, line, chain pin,
+       snoop wait, victim read-out due), data, forwarded row, registered
+       candidate, four update records, registered acknowledge with its
+       victim
+   * - rfa_coh
+     - ``co_mb_ok``, miss buffers, writeback slots, the grant owed to a
+       released buffer, the snoop slot (result pending, waiting for a fill,
+       waiting for a writeback, holding, reading out) with its budget
+   * - pipeline and home
+     - read, execute and write stages, memory and the home node's owner
+       record
 
-The current RTL takes the snoop match, the request lookup and the victim
-pick in that order, and the pick chooses from a candidate that each set
-registered in the previous cycle (Microarchitecture, Tag-stage pipeline).
-The constant ``VICTIM_LAST`` puts the model in this order, and the runs
-whose names contain ``victim_last`` use it. Steps 6 to 9 of the cycle above
-then become:
+Each rule of the notes that a run turns off is a constant:
 
-6. Snoop match, unchanged.
-7. Cycle 1 lookup. The tag compare sees the tags before the pick, so a
-   request for the miss line in the pick cycle misses, or hits the line's
-   own REACQ way, and joins the miss's chain through the CAM. An allocating
-   hit pins the way.
-8. Cycle 2 allocation, unchanged. The entry allocated here can be the head
-   that the pick serves in the same cycle.
-9. Victim pick for the oldest waiting chain head. It takes the head's own
-   REACQ way, which is the only way searched in the pick cycle, or else the
-   registered candidate. The pick retries, and no miss starts in that
-   cycle, if this cycle's snoop match took the candidate
-   (``FIX_SNOOP_RETRY``) or an allocating hit for a line other than the miss
-   line pinned it (``FIX_LOOKUP_RETRY``).
-10. The set registers its candidate for the next cycle from the next state:
-    an empty way first, else the lowest valid way that is not pinned.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-A way freed in cycle C, by a chain end or a read-out, is offered to the
-pick from C+1, which follows from the registered candidate. A way that a
-snoop read-out leaves REACQ in cycle C is not taken as its chain's own way
-before C+1 either, because the tracker learns of the loss in C+1.
+   * - constant
+     - rule
+   * - ``FIX_LINK_BEHIND``
+     - the I2 CAM result is compared with the I3 allocation that starts a
+       chain, and the request joins that chain
+   * - ``FIX_ALLOC_BYPASS``
+     - the I1 CAM lookup compares with the I3 allocation
+   * - ``FIX_COMMIT_BYPASS``
+     - rfa_dedupe classifies against the commit of I3
+   * - ``FIX_MERGE_CORRECTION``
+     - I2 turns a NEW with the (rid, seq) of the NEW commit in I3 into a
+       MERGE
+   * - ``FIX_END_GUARD``
+     - no chain end while a request in I1 to I3 that can still be allocated
+       names the chain
+   * - ``FIX_RECORD_UPDATE``
+     - the I2 record takes the next state of its way, drops the hit on an INV
+       way or a way given to another line, and takes the way of an
+       acknowledge of its own line
+   * - ``FIX_RECORD_VETO``
+     - no victim on the way of an allocating I3 record, except the line's
+       own REACQ way
+   * - ``FIX_RECORD_PIN``
+     - the snoop match counts an allocating I3 record as a chain pin
+   * - ``FIX_I3_EVENTS``
+     - FILL_DONE and LOST of I3 reach the chain that I3 starts, and LOST
+       takes its way
+   * - ``FIX_READ_PIN``
+     - no lookup pin of I3 on a way that a read-out read record of the same
+       cycle empties (design review TP1)
+   * - ``FIX_WAIT_CARRY``
+     - a chain that starts on a PEND way with a snoop wait does not issue
+       outside the hold (design review TP6). The tag-stage note reports the
+       way HELD in the record, so the chain waits for LOST, and the model
+       runs that. With ``WAIT_AS_HELD`` off it runs the tracker note's rule
+       instead, in which ``ca_lk_snoop_wait`` starts the chain under the hold
+       with its budget counted at FILL_DONE.
+   * - ``FIX_SNOOP_VETO``
+     - no victim on a way that the snoop match of the cycle takes
+   * - ``FIX_MISS_NEW``
+     - no acknowledge while ``tr_miss_new``
+   * - ``FIX_ACK_GAP``
+     - no acknowledge in the cycle after one
+   * - ``FIX_SNOOP_PIN``
+     - a HELD or SNOOPED way is never a victim candidate
+   * - ``FIX_FORWARD``
+     - same-granule read skip and forwarding
+   * - ``FIX_TIMEOUT_PIN``
+     - a timed-out miss keeps its buffer and fill pin until the late grant
+   * - ``FIX_MISS_SKIP_BLOCKED``
+     - a head whose set has no usable way does not block younger heads
 
-Both retry rules came with the RTL change, not from a counterexample of
-this model. The runs ``victim_last_snoop_retry`` and
-``victim_last_lookup_retry`` turn one off each and require the violation
-that follows. With both on, an assertion in the pick checks that nothing
-else in the cycle makes a registered candidate that holds a line unusable
-(``registered victim candidate no longer usable``).
+Runs of the earlier orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier model ran three tag-stage orders of the combinational stage
+(the earlier RTL order, lookup first, and the registered victim pick after
+the snoop match and the lookup). None of them exists in the registered
+pipeline, so their rows are gone: ``pipe_2way_hold1``,
+``pipe_1way_lookup_first``, ``pipe_2way_victim_last``,
+``pipe_1way_victim_last``, ``victim_last_snoop_retry``,
+``victim_last_lookup_retry`` and ``mc12_hold_count_late``. The rules behind
+them carry over as follows:
+
+- MC5 and MC6 run at the new distance. The bypass from the allocation and
+  from the commit is needed two cycles apart, and one cycle apart the I2
+  compares do the work (MC14, MC15).
+- MC7 and the lookup retry of the registered pick became the record veto.
+  The snoop retry became the snoop veto (MC20).
+- MC10 is now the rule that a HELD or SNOOPED way is never a candidate.
+- MC12 was a fault of the RTL's hold arm. The model counts the budget in
+  the match cycle as the specification requires, and the late count is no
+  longer modeled. The RTL test of MC12 stays.
 
 Sizes
 ~~~~~
 
-One set, two lines, one granule per line, three tracker entries, one miss
-buffer, one snoop slot, a hold count of two, four requests, one copy, two
-snoops and one timeout in a run. Run ``pipe_2way`` has two ways, and run
-``pipe_2way_hold1`` is the same with a hold count of one, the size at which
-finding MC12 shows. With two lines and two ways no victim is ever read
-out, so run ``pipe_1way`` has one usable way (the other three of a real
-set quarantined or pinned) to cover victims, writeback slots and snoops
-against them. The registered pick runs at both sizes, as
-``pipe_2way_victim_last`` and ``pipe_1way_victim_last``. At two ways no
-way that holds a line is ever the candidate, so both retry rules act only
-in the one-way run.
+One set, two lines, one granule per line, three tracker entries, two chain
+slots, a hold count of two, four requests, one copy, two snoops and one miss
+timeout in a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - size
+   * - ``pipe_1way``
+     - one usable way (the other three of a real set quarantined or pinned),
+       one miss buffer, so victims, writeback slots and snoops against them
+       are reached
+   * - ``pipe_2way``
+     - two ways and no miss timeout. With the timeout it took 231 s on one
+       core, too close to the limit. Two lines fit in two ways, so no
+       victim is read out, and the victim covers are hidden.
+   * - ``pipe_1way_mb2``
+     - one usable way, two miss buffers whose writeback slots wait for
+       WB_ACK, and three requests. With four it ran past five minutes. This
+       is the only run in which the line compare of ``co_mb_ok`` acts.
 
 Left out
 ~~~~~~~~
 
-- Bank reservations, the other operation classes (SMIN, SMAX, UMIN and UMAX
-  with their bubble, FADD, CAS128), scrub, completion-queue credits and
-  response capture.
-- More than one miss buffer. With one, a fill never competes with another
-  fill for issue, so the victim read-out always issues before its own fill.
-  The ordering of a fill after its way's victim read-out is not checked
-  under contention.
-- The set-pressure yield. Chains are finite, so progress does not depend on
-  it at these sizes.
+- The pseudo-operation choice one cycle ahead of its take. Fills,
+  read-outs and atomics share one issue slot, which reads the state
+  registers, and a read-out is taken in the cycle it is chosen. The snoop
+  slot asks for a read-out one cycle after it reads a result, and a held
+  snoop as soon as its hold is done. Each is earlier than in the RTL, which
+  widens the orders the model reaches but misses any fault that needs the
+  RTL's longer distances.
+- ``tr_hold_done``, ``co_hold_valid`` and the arm on ``ca_hold_valid`` as
+  separate messages. The budget is counted in the match cycle and charged
+  for every operation picked from that cycle on, and the snoop slot reads
+  the budget and the queued entries directly.
+- The hold terms of the chain end. A chain ends when it has no live entry
+  and no request names it, without waiting for a hold done or a hold
+  request.
+- Yields, scrub, quarantine, the write record and the dirty bit, so the
+  yield case of TP1 and the cases of TP4 and TP5 are not checked.
+- The response path, the pool and replay. The dedupe window is one flag per
+  request identity, set at the I3 commit and cleared by a RETRY after a miss
+  timeout. A request refused for tracker room is dropped without an answer,
+  so the case of TP3 is not reached.
+- Streams. A run offers at most four requests, so a stream of refused
+  requests that holds a way or a chain (TP2) cannot be expressed. The
+  admission rule of TP2 is modeled as written.
+- More than one miss buffer outside ``pipe_1way_mb2``, more than one set,
+  the replacement tree and the set-pressure yield. ``ca_set_usable`` is the
+  valid bit of the registered candidate.
 - The hold count of four, cut to two so that it bites with three entries.
-- A second beat. The miss buffer is released when its fill issues.
 - The pipeline depth. The model has three stages (read, execute, write) and
   a one-cycle SRAM read, where the RTL issues in S4, reads over S5 and S6 and
   writes in S10, or S12 for FADD. Forwarding and the read skip are checked
   only at the model's distances.
-- Responses and the deduplication window. A request that finds no free
-  tracker entry is dropped without an answer, and a copy is only ever of the
-  last request, so replay, RETRY and the pool are not modeled.
-- The home-node messages. The home never answers RETRY, and a read-out writes
-  memory at once with no WRITEBACK or WB_ACK.
-- Snoop types and the dirty flag. Every snoop that holds or hits a line reads
-  it out.
-- Poison, SRAM errors, quarantine and reset.
-- In the registered pick, the replacement tree (the candidate is the lowest
-  usable way, and at these sizes there is never a choice between two valid
-  ways), the set-pressure yield, scrub starts and quarantine requests. The
-  rules of the tag stage for a yield read-out, a scrub start, a read-out
-  accept and a quarantine request meeting the pick are therefore not
-  checked. Only snoop read-outs and chain ends free a way.
-- In the registered pick, more than one set, so a miss to one set never
-  follows a miss to another, and back-to-back misses to one set never
-  occur with one miss buffer.
-- ``ca_lk_state``. The lookup reports no SNOOPED or HELD state to the
-  tracker. A request that hits a way that a snoop took in the same cycle
-  joins the chain and waits for it to acquire the line again, in every
-  order.
+- The home-node messages. The home never answers RETRY, and a read-out
+  writes memory at once. A WRITEBACK waits for WB_ACK only in the runs with
+  two miss buffers.
+- Snoop types, poison, SRAM errors and reset. Every snoop that holds or hits
+  a line reads it out.
 
 Properties
 ~~~~~~~~~~
 
-- Ownership: an atomic writes only to a way whose tag is its line, valid and
-  held Unique. A fill writes only into a way reserved for its line, and a
-  read-out reads only a line the unit holds.
+- Ownership: an atomic writes only to a way that holds its line Unique
+  (VALID, HELD or SNOOPED). A fill writes only into a PEND way reserved for
+  its line. A read-out reads only a line the unit holds. A line sits in at
+  most one way, and a way belongs to at most one chain.
 - Data: each write equals the serial replay, one more than the last value
-  written to the line, and the data of a valid way is the latest unless an
-  op on it is in flight.
-- Order: same-line writes in allocation order, at most one unissued chain
-  head per line, and each request identity executes at most once.
-- Hold: at most the hold count of atomics on a line issue after a snoop
-  matches it and before its read-out (a ghost count checked at issue).
+  written to the line, and the data of a way that holds its line is the
+  latest unless an atomic on it is in flight.
+- Order: same-line writes in allocation order, at most one chain per line,
+  each request identity executes at most once, and a joining allocation
+  finds its chain valid.
+- Hold: after a snoop matches a line, at most the budget of the match (none
+  for an idle line) of atomics on it issue before its read-out.
+- Misses: every acknowledge finds a miss buffer with a free writeback slot,
+  no acquire is sent for a line whose writeback is outstanding, and an
+  acknowledge names a chain that still needs a line. With every veto on,
+  the candidate a pick takes is usable in the corrected state.
 - Deadlock: from every state the unit can drain (no entry, no miss, no
   snoop, empty pipeline).
-- Registered pick: a candidate that holds a line is still valid and
-  unpinned when the pick takes it, given both retry rules.
 
-Choices where the plan is silent
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Choices where the notes are silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Fixed priority inside the tag stage, as in the earlier RTL: fill
-  completion, then the snoop match, then the victim pick, then the request
-  lookup. The victim-last runs use the current order.
-- In the registered pick the writeback slot is checked in the pick cycle,
-  not when the candidate is registered, because the slot is not part of the
-  way state. A head whose only candidate holds a line waits while the slot
-  is busy.
-- A request in cycle 2 counts as queued for a snoop that matches in that
-  cycle, because its lookup pinned the way in the cycle before. A request
-  in cycle 1 does not, because its lookup comes after the match.
-- The hold budget is counted in the cycle of the match, as the
-  specification's snoop hold rule states (``HOLD_DELAY = 0``). Run
-  ``mc12_hold_count_late`` counts it two cycles later, as we read the RTL.
-- A held snoop reads the line out only when its count is spent or the chain
-  has nothing left to issue, counting the request in cycle 2, and only
-  after every op in flight on the way has written.
-- The victim is an empty way if there is one, else the lowest unpinned
-  valid way.
-- A request in cycle 2 for a line whose miss times out is answered RETRY
-  with the waiting entries.
-- An entry allocated behind a chain without a way takes the way when the
-  victim is picked.
+- The chain pick register is the lowest chain slot free at the start of the
+  cycle, and the entry pick the lowest free entry.
+- The I1 guard of the chain end counts a CAM hit while an entry is free
+  after the cycle, the I2 guard a registered hit while the selected room
+  flag is high.
+- A FILL_DONE that arrives in the I3 of a chain's first entry counts the
+  budget without that entry, so the chain issues nothing before the
+  read-out.
+- A miss timeout answers RETRY for the waiting entries of the way's chain,
+  the entry that I3 writes onto that chain in the same cycle included.
+- ``co_mb_ok`` also counts the grant still owed to a released miss buffer
+  (the runs with ``FIX_TIMEOUT_PIN`` off).
+- The victim of a candidate that holds its line is read out into the
+  writeback slot of the buffer the acknowledge takes. An empty candidate
+  (INV, or REACQ without a chain pin) needs no read-out.
 
 Results
 -------
 
-The figures below are from one run of ``make model`` on a shared machine.
-Every run gave its expected result. The whole target took 9 min 22 s on one
-core, of which the 22 verifiers ran for about 350 s and the rest went to
-generating and compiling them. States are
-the verifier's own count, and seconds are the wall time of the verifier
-alone. For a counterexample run the states are those explored until the
-violation was reported, and the last column is the message the script
-requires.
+The figures below are from one run of ``make model`` on a shared machine,
+of the model files as committed. Every one of the 27 runs gave its expected
+result: the five passing runs found no violation and reached every cover of
+their run, and each of the 22 runs with a rule off reported its violation.
+The whole target took 19 min 40 s on one core, of which the verifiers ran
+for 812 s and the rest went to generating and compiling them. States are the
+verifier's own count, and seconds are the wall time of the verifier alone.
+For a counterexample run the states are those explored until the violation
+was reported, and the last column is the message the script requires. A
+liveness violation is reported only after the whole state space has been
+explored, so those runs take as long as a passing run.
 
 .. list-table::
    :header-rows: 1
@@ -387,52 +474,22 @@ requires.
    * - msg
      - all on
      - 2,328,467
-     - 103.3
+     - 96.6
      - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 21.0
-     - no property violated
-   * - pipe_2way
-     - all on
-     - 466,061
-     - 29.1
-     - no property violated
-   * - pipe_1way
-     - all on
-     - 232,195
-     - 14.9
-     - no property violated
-   * - pipe_2way_hold1
-     - all on
-     - 456,811
-     - 30.9
-     - no property violated
-   * - pipe_1way_lookup_first
-     - all on
-     - 229,623
-     - 14.5
-     - no property violated
-   * - pipe_2way_victim_last
-     - all on
-     - 468,653
-     - 38.1
-     - no property violated
-   * - pipe_1way_victim_last
-     - all on
-     - 235,445
-     - 24.0
+     - 20.7
      - no property violated
    * - mc1_wb_discard
      - ``FIX_WB_DISCARD`` off
      - 474,811
-     - 7.9
+     - 7.3
      - latest value kept at quiescence
    * - mc2_wb_ack_hold
      - ``FIX_WB_ACK_HOLD`` off
      - 1,992,092
-     - 39.0
+     - 40.5
      - deadlock
    * - mc3_req_order
      - ``FIX_REQ_ORDER`` off
@@ -444,97 +501,152 @@ requires.
      - 809
      - 0.0
      - GRANT without a waiting miss buffer
+   * - pipe_1way
+     - all on
+     - 662,683
+     - 143.7
+     - no property violated
+   * - pipe_2way
+     - all on
+     - 462,061
+     - 83.9
+     - no property violated
+   * - pipe_1way_mb2
+     - all on
+     - 107,729
+     - 33.6
+     - no property violated
    * - mc5_alloc_bypass
      - ``FIX_ALLOC_BYPASS`` off
-     - 15
+     - 152
      - 0.0
-     - one chain head per line
-   * - mc6_seq_bypass
-     - ``FIX_SEQ_BYPASS`` off
-     - 80,343
-     - 3.0
+     - one chain per line
+   * - mc6_commit_bypass
+     - ``FIX_COMMIT_BYPASS`` off
+     - 59,610
+     - 3.3
      - sequence executed twice
-   * - mc7_same_cycle_pin
-     - ``FIX_SAME_CYCLE_PIN`` off
-     - 88,199
-     - 3.5
-     - write to a way not held Unique
+   * - mc7_record_veto
+     - ``FIX_RECORD_VETO`` off
+     - 43,828
+     - 2.6
+     - two chains on one way
    * - mc8_forward
      - ``FIX_FORWARD`` off
-     - 60,122
-     - 2.4
+     - 49,619
+     - 2.8
      - write differs from the serial replay
    * - mc9_pipe_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
-     - 13,189
-     - 0.5
+     - 57,929
+     - 2.5
      - fill into a way reserved for another line
    * - mc10_snoop_pin
      - ``FIX_SNOOP_PIN`` off
-     - 49,557
-     - 1.7
+     - 65,142
+     - 3.4
      - read-out of a line not held
    * - mc11_miss_skip
      - ``FIX_MISS_SKIP_BLOCKED`` off
-     - 202,337
-     - 15.1
+     - 682,299
+     - 154.8
      - liveness property
-   * - mc12_hold_count_late
-     - all on, ``HOLD_DELAY = 2``
-     - 26,947
-     - 0.7
+   * - mc13_read_pin
+     - ``FIX_READ_PIN`` off
+     - 663,393
+     - 140.5
+     - liveness property
+   * - mc14_link_behind
+     - ``FIX_LINK_BEHIND`` off
+     - 56
+     - 0.0
+     - one chain per line
+   * - mc15_merge_correction
+     - ``FIX_MERGE_CORRECTION`` off
+     - 54,792
+     - 3.2
+     - sequence executed twice
+   * - mc16_end_guard
+     - ``FIX_END_GUARD`` off
+     - 5,974
+     - 0.3
+     - join of a released chain
+   * - mc17_record_update
+     - ``FIX_RECORD_UPDATE`` off
+     - 28,282
+     - 1.5
      - more operations after the snoop than the hold count
-   * - victim_last_snoop_retry
-     - ``FIX_SNOOP_RETRY`` off
-     - 61,009
-     - 1.9
+   * - mc18_record_pin
+     - ``FIX_RECORD_PIN`` off
+     - 28,038
+     - 1.6
+     - more operations after the snoop than the hold count
+   * - mc19_i3_events
+     - ``FIX_I3_EVENTS`` off
+     - 58,626
+     - 3.2
+     - two chains on one way
+   * - mc20_snoop_veto
+     - ``FIX_SNOOP_VETO`` off
+     - 110,441
+     - 5.6
      - read-out of a line not held
-   * - victim_last_lookup_retry
-     - ``FIX_LOOKUP_RETRY`` off
-     - 91,808
-     - 2.5
-     - write to a way not held Unique
+   * - mc21_ack_gap
+     - ``FIX_ACK_GAP`` off
+     - 477
+     - 0.1
+     - line in two ways
+   * - mc22_miss_new
+     - ``FIX_MISS_NEW`` off
+     - 448,609
+     - 57.6
+     - acquire of a line whose writeback is outstanding
+   * - mc23_wait_carry
+     - ``FIX_WAIT_CARRY`` off
+     - 28,215
+     - 1.9
+     - more operations after the snoop than the hold count
 
-The pipeline runs use the earlier RTL's tag-stage order, except
-``pipe_1way_lookup_first`` and the four runs whose names contain
-``victim_last``. The runs kept from before give the same state counts as
-before the registered pick was added to the model. The pipeline runs' state
-counts include the ghost count of operations after a snoop match. The cover
-for a chain that acquires its own way again is not reached in the
-lookup-first order at one way, so that run leaves it out.
+The message model is unchanged, and its six runs give the same state counts
+as before. ``pipe_1way`` also passes with ``WAIT_AS_HELD`` off, that is with
+the tracker note's rule for a snoop wait on a PEND way (661,401 states,
+142 s), so either rule closes MC23. That run is not a row of the script.
 
-The registered pick found no counterexample. Both victim-last runs passed
-with every fix on and reached every cover of their run. The one-way run
-reached both retries, and the two-way run hides the victim covers, as
-``pipe_2way`` does. The two runs with a retry rule off report the violation
-that the earlier order showed in MC10 and MC7:
-
-- Without ``FIX_SNOOP_RETRY``, A is resident and idle in the one usable
-  way, which is the registered candidate. A request for B allocates, and in
-  the cycle of its pick a snoop for A matches and queues the read-out. The
-  pick takes the same way and queues a victim read-out of A. The snoop
-  read-out gives A up, and the victim read-out then reads a line the unit
-  no longer holds.
-- Without ``FIX_LOOKUP_RETRY``, the set-up is the same, and in B's pick
-  cycle a request for A hits the candidate and pins it. The pick takes the
-  way anyway, B's fill makes it valid for B, and the op on A writes into
-  B's line.
-
-The case file ``model_same_cycle_pin.txt`` sends the request for A at four
-offsets after B's request. ``model_snoop_pin.txt`` sends the snoop for A one
-cycle ahead of B's request, and no case file sends it in B's pick cycle. We
-have not checked which of these offsets reach B's pick cycle in the RTL.
+In ``pipe_1way`` and ``pipe_1way_mb2`` the covers show that the model
+reaches the link behind the I3 allocation, the I1
+compare with it, the commit bypass, the I2 merge correction, both vetoes of
+the victim pick, an event of I3 applied to a new chain, a record that drops
+its hit in I2, a snoop match that counts the I3 pin, a chain that ends while
+its way is HELD, a chain that takes its own way again, a late grant after a
+miss timeout and a chain of three entries. ``pipe_2way`` hides the covers of
+victims and vetoes, which two lines in two ways never need, and has no miss
+timeout.
 
 Findings
 --------
 
 Findings MC1, MC2 and MC4 to MC9 reproduce faults already fixed in the plan
 or decided for the home node, and they show that the models see those
-faults. MC3, MC10 and MC11 are new rules. MC12 was a fault in the RTL, found by reading it, against the snoop hold
-rule of the specification. It is fixed: the cache arms the hold in the
-tracker one cycle after the match, and the white-box test
-test_mc12_hold_count_late (bench top_hold) counts the operations that run
-after each match.
+faults. MC3, MC10 and MC11 are new rules. MC12 was a fault in the RTL, found
+by reading it, against the snoop hold rule of the specification. It is
+fixed: the cache arms the hold in the tracker one cycle after the match, and
+the white-box test test_mc12_hold_count_late (bench top_hold) counts the
+operations that run after each match. Its run is gone with the earlier
+orders.
+
+MC5 to MC7 and MC10 now run in the registered pipeline, and their rows give
+the new trace. MC14 to MC23 are the rules of the registered pipeline, each
+shown with its rule off. MC13 is a fault of the notes as first written,
+which the pipeline model reached with every rule of the notes on. It is the
+same fault as design review finding TP1, and its fix (``FIX_READ_PIN``) is
+the one the review gave. MC23 is design review finding TP6, which the model
+did not reach before its rule was added, because the first version of the
+model armed every chain of a way at FILL_DONE.
+
+The traces below reach an idle resident line the shortest way the verifier
+found, a miss whose only entry is answered RETRY after a miss timeout and
+whose late fill then leaves the line resident with no chain. A completed
+chain leaves the same state, and the case files use that.
 
 .. list-table::
    :header-rows: 1
@@ -579,29 +691,32 @@ after each match.
        (``FIX_TIMEOUT_PIN`` in the message model).
      - ``model_msg_timeout_pin.txt``
    * - MC5
-     - Two requests for A in consecutive cycles. The second reads the CAM
-       before the first is allocated, so both start chains and two heads
-       exist for one line.
-     - Cycle-2 to cycle-1 bypass for the line (``FIX_ALLOC_BYPASS``).
-     - ``model_alloc_bypass.txt``
+     - Two requests for A two cycles apart. The second reads the line CAM
+       in the cycle the first is in I3, before its entry is written, so
+       both start a chain for A.
+     - The I1 lookup compares with the I3 allocation
+       (``FIX_ALLOC_BYPASS``). One cycle apart the I2 compare does it
+       (MC14).
+     - ``model_alloc_bypass.txt``, ``model_link_behind.txt``
    * - MC6
-     - A request to resident A, and a copy of it in the next cycle. The
-       copy finds its slot FREE in the stored state and is allocated
-       again, so the sequence executes twice.
-     - Cycle-2 to cycle-1 bypass for (rid, seq) (``FIX_SEQ_BYPASS``).
-     - ``model_seq_bypass.txt``
+     - A request to resident A, and a copy of it two cycles behind. The copy
+       is classified in the cycle the original commits in I3, finds its
+       slot FREE and is allocated again, so the sequence executes twice.
+     - rfa_dedupe classifies against the commit of the cycle
+       (``FIX_COMMIT_BYPASS``). One cycle behind, the I2 correction does it
+       (MC15).
+     - ``model_seq_bypass.txt``, ``model_copy_behind.txt``
    * - MC7
-     - One usable way holds A with an empty chain. A request for B waits
-       for a way, and in the cycle its victim pick takes A's way a request
-       for A is looked up. The lookup compares against the tags from before
-       the pick and hits the way. The A entry keeps the way, and once B's
-       fill makes it valid the A op writes into B's line.
-     - The lookup compares against the tag that the victim pick writes in
-       the same cycle, so A misses, and a hit pins the way for every later
-       decision (``FIX_SAME_CYCLE_PIN``). In the lookup-first order the same
-       constant makes the hit pin the way ahead of the snoop match and the
-       victim pick.
-     - ``model_same_cycle_pin.txt``
+     - One usable way holds A with an empty chain, and it is the candidate.
+       A request for B waits for a way, and a request for A is in I3 with an
+       allocating hit on A's way in the cycle B's pick takes that way. A's
+       chain starts ready on a way that is now PEND for B, so two chains
+       name one way, and A's op would write into B's line.
+     - A victim pick never takes the way of an allocating I3 record
+       (``FIX_RECORD_VETO``). A pick in I1 or I2 wins, and the I2 record
+       then reports a miss. In the earlier orders the rule was the
+       same-cycle pin and the lookup retry.
+     - ``model_same_cycle_pin.txt``, ``model_record_veto.txt``
    * - MC8
      - Two adds to A issue back to back. The second reads the SRAM before
        the first has written and writes a value one too low.
@@ -622,7 +737,9 @@ after each match.
        the victim read-out then reads a line the unit no longer holds and
        would write it back.
      - A way with a snoop holding or reading it out counts as pinned for
-       victim selection (``FIX_SNOOP_PIN``).
+       victim selection (``FIX_SNOOP_PIN``). In the registered pipeline a
+       HELD or SNOOPED way is never a candidate, and the run lets both be
+       one. The verifier then reports the second read-out of A.
      - ``model_snoop_pin.txt``
    * - MC11
      - One usable way holds A. A request for B waits for a way. A snoop
@@ -649,6 +766,101 @@ after each match.
        rfa_coh registers it again, and rfa_tracker counts the budget when
        it arrives. Nothing stops issue on a HELD way meanwhile.
      - ``model_hold_count_late.txt``
+   * - MC13
+     - One usable way holds A with an empty chain. A snoop for A matches
+       IDLE and its read-out is taken. A request for A is looked up two
+       cycles after the take, so its record is SNOOPED, and the read-out
+       reads the banks in the request's I2. In its I3 the read-out record
+       makes the way INV (no chain pin yet), LOST takes the way from the new
+       chain, and then the lookup pin of I3 sets the chain pin of the INV
+       way. Expected, from the tracker note: the chain asks for a line and
+       gets one. Seen: the way stays INV and pinned with no chain naming
+       it, so it is never a candidate, the miss for A is never
+       acknowledged and the unit does not drain. With more ways the set
+       loses that way until reset.
+     - The lookup pin of I3 is not set on a way that a read-out read record
+       of the same cycle empties (``FIX_READ_PIN``, design review TP1).
+     - ``model_read_pin.txt``
+   * - MC14
+     - Two requests for A in consecutive cycles. The second's CAM lookup
+       runs in the cycle the first is in I2, so it misses, and both start a
+       chain for A.
+     - The I2 CAM result is compared with the I3 allocation, and the second
+       joins the chain that the first starts (``FIX_LINK_BEHIND``).
+     - ``model_link_behind.txt``
+   * - MC15
+     - A request to A and a copy of it one cycle behind. The copy is
+       classified NEW in the cycle the original is in I2, and the original
+       commits a cycle later, so the copy is admitted and executes again.
+     - A NEW request in I2 with the (rid, seq) of the NEW commit in I3 is a
+       MERGE (``FIX_MERGE_CORRECTION``).
+     - ``model_copy_behind.txt``
+   * - MC16
+     - A's chain loses its only entry (here to a miss timeout) while a new
+       request for A is in I1 and hits A's chain in the CAM. The chain ends
+       while the request is in I2, and in I3 the request joins a released
+       chain.
+     - No chain end while a request in I1 to I3 that can still be allocated
+       names the chain (``FIX_END_GUARD``).
+     - ``model_end_guard.txt``
+   * - MC17
+     - A is resident and idle. A request for A is looked up in the cycle a
+       snoop for A matches IDLE. The record of I1 says VALID. Without the
+       update in I2 the chain starts ready on a SNOOPED way, and its ADD
+       issues after the snoop took the line, with no budget.
+     - The I2 record takes the next state of its way (``FIX_RECORD_UPDATE``).
+     - ``model_snoop_meets_lookup.txt``
+   * - MC18
+     - A is resident and idle. A snoop for A matches in the I3 of a request
+       that hits A. The way has no chain pin yet, so the match finds IDLE and
+       arms nothing. The new chain starts ready and its ADD issues after the
+       snoop, with no budget.
+     - The snoop match counts an allocating I3 record as a chain pin
+       (``FIX_RECORD_PIN``), so it finds CHAIN and arms the new chain.
+     - ``model_snoop_meets_lookup.txt``
+   * - MC19
+     - A snoop read-out of idle A reads the banks in the I2 of the first
+       request for A, as in MC13. The record says SNOOPED, and LOST arrives
+       in I3. Without the events of I3 the new chain keeps the way and waits
+       for a LOST that has passed. The way is INV, B's miss takes it, and
+       two chains name one way.
+     - The FILL_DONE and LOST events of I3 reach the chain that I3 starts,
+       and LOST takes its way (``FIX_I3_EVENTS``).
+     - ``model_read_pin.txt``
+   * - MC20
+     - One usable way holds A with an empty chain, and it is the candidate.
+       A request for B waits for a way, and a snoop for A matches IDLE in the
+       cycle B's pick takes the way. The snoop read-out and the victim
+       read-out of A both run, and the second reads a line the unit no
+       longer holds.
+     - A victim pick never takes a way that the snoop match of the cycle
+       takes (``FIX_SNOOP_VETO``).
+     - ``model_snoop_veto.txt``
+   * - MC21
+     - Two ways. The miss for A is acknowledged in t. The tracker sees the
+       acknowledge in t+1 and still presents A in t+1. Without the gap the
+       cache acknowledges A again on the next candidate, and A is PEND in
+       two ways.
+     - No acknowledge in the cycle after one (``FIX_ACK_GAP``).
+     - ``model_ack_gap.txt``
+   * - MC22
+     - Two miss buffers. B's miss evicts A, and A's writeback slot waits for
+       WB_ACK. A request for A then presents A as a new miss. ``co_mb_ok``
+       of that cycle was registered against the line of the cycle before,
+       when no miss was presented. Without the rule the cache acknowledges
+       at once, and rfa_coh sends ACQUIRE_UNIQUE for A while A's WRITEBACK
+       is outstanding.
+     - No acknowledge while ``tr_miss_new`` (``FIX_MISS_NEW``).
+     - ``model_miss_new.txt``
+   * - MC23
+     - A's miss times out and its entry is answered RETRY, so A's chain ends
+       with the way still PEND. A snoop for A matches the PEND way and finds
+       no chain to arm. A request for A then starts a chain from a PEND
+       record with the snoop wait. FILL_DONE makes the chain ready with no
+       hold, and its ADD issues after the snoop, against a budget of none.
+     - The record reports a PEND way under a snoop wait as HELD, so the
+       chain waits for LOST (``FIX_WAIT_CARRY``, design review TP6).
+     - ``model_wait_carry.txt``
 
 Case files
 ----------
@@ -692,3 +904,50 @@ replays.
    * - ``expect ...``
      - what the test checks; ``adds`` is the number of executed ADDs the
        final memory image must show
+
+Tests of the registered pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bench ``top_model_cases`` replays MC1 to MC11 from the case files above.
+The cases of the registered pipeline need the tests below, which are not
+written yet. Each sweeps the offset at which the two events meet, because the
+model's distances are shorter than the RTL's (see what the pipeline model
+leaves out).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 52
+
+   * - finding
+     - case
+     - test
+   * - MC5, MC14
+     - ``model_link_behind.txt``
+     - ``top_model_cases::test_mc14_link_behind``
+   * - MC6, MC15
+     - ``model_copy_behind.txt``
+     - ``top_model_cases::test_mc15_copy_behind``
+   * - MC7
+     - ``model_record_veto.txt``
+     - ``top_model_cases::test_mc7_record_veto``
+   * - MC13, MC19
+     - ``model_read_pin.txt``
+     - ``top_model_cases::test_mc13_read_pin``
+   * - MC16
+     - ``model_end_guard.txt``
+     - ``top_model_cases::test_mc16_end_guard``
+   * - MC17, MC18
+     - ``model_snoop_meets_lookup.txt``
+     - ``top_model_cases::test_mc17_snoop_meets_lookup``
+   * - MC20
+     - ``model_snoop_veto.txt``
+     - ``top_model_cases::test_mc20_snoop_veto``
+   * - MC21
+     - ``model_ack_gap.txt``
+     - ``top_model_cases::test_mc21_ack_gap``
+   * - MC22
+     - ``model_miss_new.txt``
+     - ``top_model_cases::test_mc22_miss_new``
+   * - MC23
+     - ``model_wait_carry.txt``
+     - ``top_model_cases::test_mc23_wait_carry``
