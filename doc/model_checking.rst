@@ -358,9 +358,10 @@ timeout in a run.
        one miss buffer, so victims, writeback slots and snoops against them
        are reached
    * - ``pipe_2way``
-     - two ways and no miss timeout. With the timeout it took 231 s on one
-       core, too close to the limit. Two lines fit in two ways, so no
-       victim is read out, and the victim covers are hidden.
+     - two ways and no miss timeout. With the timeout it passed in 248 s on
+       one core (1,440,673 states), too close to the limit on a shared
+       machine. Two lines fit in two ways, so no victim is read out, and the
+       victim covers are hidden.
    * - ``pipe_1way_mb2``
      - one usable way, two miss buffers whose writeback slots wait for
        WB_ACK, and three requests. With four it ran past five minutes. This

@@ -400,7 +400,7 @@ begin
   valid := true;
 end;
 
--- Retire every waiting entry of the chain on way w, answered RETRY.
+-- Waiting entries of the chain on way w, answered RETRY
 procedure retry_waiting(w : Way);
 begin
   for t : Trk do
@@ -534,7 +534,7 @@ begin
     i3_pin_way := i3.rec.way;
   endif;
 
-  -- I2 admission from registers, also sent to the tag stage and tracker (lk_admit)
+  -- I2 admission (lk_admit), from registers
   if i3.valid then
     room := alloc_two_ok;
   else
@@ -1168,7 +1168,7 @@ begin
     i2_rec_way := i2.rec.way;
   endif;
 
-  -- I2 admission, from registers and the I3 register
+  -- I2 link behind the I3 allocation
   next_i3_join := false;
   undefine next_i3_chain;
   if i2.valid & !i2.merge then
