@@ -279,8 +279,12 @@ Each rule of the notes that a run turns off is a constant:
      - I2 turns a NEW with the (rid, seq) of the NEW commit in I3 into a
        MERGE
    * - ``FIX_END_GUARD``
-     - no chain end while a request in I1 to I3 that can still be allocated
-       names the chain
+     - no chain end while an admitted request in I2 (``lk_admit``) names the
+       chain. The allocation in I3 that joins a chain always keeps it.
+   * - ``FIX_END_RESTART``
+     - a request whose chain ended in its I1 finds the chain slot invalid in
+       I2 and starts a new chain, or joins the one that I3 starts for its
+       line
    * - ``FIX_RECORD_UPDATE``
      - the I2 record takes the next state of its way, drops the hit on an INV
        way or a way given to another line, and takes the way of an
@@ -358,10 +362,11 @@ timeout in a run.
        one miss buffer, so victims, writeback slots and snoops against them
        are reached
    * - ``pipe_2way``
-     - two ways and no miss timeout. With the timeout it passed in 248 s on
-       one core (1,440,673 states), too close to the limit on a shared
-       machine. Two lines fit in two ways, so no victim is read out, and the
-       victim covers are hidden.
+     - two ways and no miss timeout. With the timeout an earlier revision
+       of the model passed in 248 s on one core (1,440,673 states), and the
+       committed one ran past the 300 s limit on the shared machine. Two
+       lines fit in two ways, so no victim is read out, and the victim covers
+       are hidden.
    * - ``pipe_1way_mb2``
      - one usable way, two miss buffers whose writeback slots wait for
        WB_ACK, and three requests. With four it ran past five minutes. This
@@ -434,9 +439,6 @@ Choices where the notes are silent
 
 - The chain pick register is the lowest chain slot free at the start of the
   cycle, and the entry pick the lowest free entry.
-- The I1 guard of the chain end counts a CAM hit while an entry is free
-  after the cycle, the I2 guard a registered hit while the selected room
-  flag is high.
 - A FILL_DONE that arrives in the I3 of a chain's first entry counts the
   budget without that entry, so the chain issues nothing before the
   read-out.
@@ -452,12 +454,13 @@ Results
 -------
 
 The figures below are from one run of ``make model`` on a shared machine,
-of the model files as committed. Every one of the 27 runs gave its expected
+of the model files as committed. Every one of the 28 runs gave its expected
 result: the five passing runs found no violation and reached every cover of
-their run, and each of the 22 runs with a rule off reported its violation.
-The whole target took 19 min 40 s on one core, of which the verifiers ran
-for 812 s and the rest went to generating and compiling them. States are the
-verifier's own count, and seconds are the wall time of the verifier alone.
+their run, and each of the 23 runs with a rule off reported its violation.
+The whole target took 22 min 39 s on one core of a loaded machine, of which
+the verifiers ran for 902 s and the rest went to generating and compiling
+them. States are the verifier's own count, and seconds are the wall time of
+the verifier alone.
 For a counterexample run the states are those explored until the violation
 was reported, and the last column is the message the script requires. A
 liveness violation is reported only after the whole state space has been
@@ -475,27 +478,27 @@ explored, so those runs take as long as a passing run.
    * - msg
      - all on
      - 2,328,467
-     - 96.6
+     - 142.4
      - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 20.7
+     - 33.6
      - no property violated
    * - mc1_wb_discard
      - ``FIX_WB_DISCARD`` off
      - 474,811
-     - 7.3
+     - 13.3
      - latest value kept at quiescence
    * - mc2_wb_ack_hold
      - ``FIX_WB_ACK_HOLD`` off
      - 1,992,092
-     - 40.5
+     - 61.2
      - deadlock
    * - mc3_req_order
      - ``FIX_REQ_ORDER`` off
      - 29,960
-     - 0.4
+     - 0.6
      - second response differs from the first
    * - mc4_msg_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
@@ -504,18 +507,18 @@ explored, so those runs take as long as a passing run.
      - GRANT without a waiting miss buffer
    * - pipe_1way
      - all on
-     - 662,683
-     - 143.7
+     - 663,093
+     - 155.1
      - no property violated
    * - pipe_2way
      - all on
-     - 462,061
-     - 83.9
+     - 465,835
+     - 85.6
      - no property violated
    * - pipe_1way_mb2
      - all on
-     - 107,729
-     - 33.6
+     - 107,645
+     - 41.3
      - no property violated
    * - mc5_alloc_bypass
      - ``FIX_ALLOC_BYPASS`` off
@@ -524,38 +527,38 @@ explored, so those runs take as long as a passing run.
      - one chain per line
    * - mc6_commit_bypass
      - ``FIX_COMMIT_BYPASS`` off
-     - 59,610
-     - 3.3
+     - 59,216
+     - 4.6
      - sequence executed twice
    * - mc7_record_veto
      - ``FIX_RECORD_VETO`` off
-     - 43,828
-     - 2.6
+     - 43,512
+     - 2.5
      - two chains on one way
    * - mc8_forward
      - ``FIX_FORWARD`` off
-     - 49,619
-     - 2.8
+     - 49,191
+     - 2.7
      - write differs from the serial replay
    * - mc9_pipe_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
-     - 57,929
-     - 2.5
+     - 62,093
+     - 3.5
      - fill into a way reserved for another line
    * - mc10_snoop_pin
      - ``FIX_SNOOP_PIN`` off
-     - 65,142
+     - 64,725
      - 3.4
      - read-out of a line not held
    * - mc11_miss_skip
      - ``FIX_MISS_SKIP_BLOCKED`` off
-     - 682,299
-     - 154.8
+     - 681,385
+     - 151.3
      - liveness property
    * - mc13_read_pin
      - ``FIX_READ_PIN`` off
-     - 663,393
-     - 140.5
+     - 663,801
+     - 133.7
      - liveness property
    * - mc14_link_behind
      - ``FIX_LINK_BEHIND`` off
@@ -564,8 +567,8 @@ explored, so those runs take as long as a passing run.
      - one chain per line
    * - mc15_merge_correction
      - ``FIX_MERGE_CORRECTION`` off
-     - 54,792
-     - 3.2
+     - 54,432
+     - 2.9
      - sequence executed twice
    * - mc16_end_guard
      - ``FIX_END_GUARD`` off
@@ -574,44 +577,51 @@ explored, so those runs take as long as a passing run.
      - join of a released chain
    * - mc17_record_update
      - ``FIX_RECORD_UPDATE`` off
-     - 28,282
-     - 1.5
+     - 28,532
+     - 1.7
      - more operations after the snoop than the hold count
    * - mc18_record_pin
      - ``FIX_RECORD_PIN`` off
-     - 28,038
-     - 1.6
+     - 28,288
+     - 1.9
      - more operations after the snoop than the hold count
    * - mc19_i3_events
      - ``FIX_I3_EVENTS`` off
-     - 58,626
-     - 3.2
+     - 58,202
+     - 3.6
      - two chains on one way
    * - mc20_snoop_veto
      - ``FIX_SNOOP_VETO`` off
-     - 110,441
-     - 5.6
+     - 110,975
+     - 6.4
      - read-out of a line not held
    * - mc21_ack_gap
      - ``FIX_ACK_GAP`` off
      - 477
-     - 0.1
+     - 0.0
      - line in two ways
    * - mc22_miss_new
      - ``FIX_MISS_NEW`` off
-     - 448,609
-     - 57.6
+     - 451,026
+     - 48.1
      - acquire of a line whose writeback is outstanding
    * - mc23_wait_carry
      - ``FIX_WAIT_CARRY`` off
-     - 28,215
-     - 1.9
+     - 28,465
+     - 1.6
      - more operations after the snoop than the hold count
+   * - mc24_end_restart
+     - ``FIX_END_RESTART`` off
+     - 10,384
+     - 0.5
+     - join of a released chain
 
 The message model is unchanged, and its six runs give the same state counts
-as before. ``pipe_1way`` also passes with ``WAIT_AS_HELD`` off, that is with
-the tracker note's rule for a snoop wait on a PEND way (661,401 states,
-142 s), so either rule closes MC23. That run is not a row of the script.
+as before. An earlier revision of ``pipe_1way``, before ``FIX_END_RESTART``,
+also passed with ``WAIT_AS_HELD`` off, that is with the tracker note's rule
+for a snoop wait on a PEND way (661,401 states, 142 s), so either rule closed
+MC23 there. That run is not a row of the script and was not repeated on the
+committed model.
 
 In ``pipe_1way`` and ``pipe_1way_mb2`` the covers show that the model
 reaches the link behind the I3 allocation, the I1
@@ -636,7 +646,7 @@ operations that run after each match. Its run is gone with the earlier
 orders.
 
 MC5 to MC7 and MC10 now run in the registered pipeline, and their rows give
-the new trace. MC14 to MC23 are the rules of the registered pipeline, each
+the new trace. MC14 to MC24 are the rules of the registered pipeline, each
 shown with its rule off. MC13 is a fault of the notes as first written,
 which the pipeline model reached with every rule of the notes on. It is the
 same fault as design review finding TP1, and its fix (``FIX_READ_PIN``) is
@@ -798,10 +808,10 @@ chain leaves the same state, and the case files use that.
      - ``model_copy_behind.txt``
    * - MC16
      - A's chain loses its only entry (here to a miss timeout) while a new
-       request for A is in I1 and hits A's chain in the CAM. The chain ends
-       while the request is in I2, and in I3 the request joins a released
+       request for A hits A's chain in the CAM. The chain ends while the
+       request is admitted in I2, and in I3 the request joins a released
        chain.
-     - No chain end while a request in I1 to I3 that can still be allocated
+     - No chain end while an admitted request in I2 or the allocation in I3
        names the chain (``FIX_END_GUARD``).
      - ``model_end_guard.txt``
    * - MC17
@@ -862,6 +872,15 @@ chain leaves the same state, and the case files use that.
      - The record reports a PEND way under a snoop wait as HELD, so the
        chain waits for LOST (``FIX_WAIT_CARRY``, design review TP6).
      - ``model_wait_carry.txt``
+   * - MC24
+     - A's chain loses its only entry (here to a miss timeout) and ends in the
+       cycle a new request for A hits it in the CAM in I1. The I1 request
+       holds no chain, so the end is allowed. Without the restart the
+       request joins the released chain in I3.
+     - A request in I2 whose chain slot is no longer valid starts a new
+       chain, or joins the one that I3 starts for its line
+       (``FIX_END_RESTART``).
+     - ``model_end_guard.txt``
 
 Case files
 ----------
@@ -934,7 +953,7 @@ leaves out).
    * - MC13, MC19
      - ``model_read_pin.txt``
      - ``top_model_cases::test_mc13_read_pin``
-   * - MC16
+   * - MC16, MC24
      - ``model_end_guard.txt``
      - ``top_model_cases::test_mc16_end_guard``
    * - MC17, MC18

@@ -20,7 +20,8 @@ const
   FIX_ALLOC_BYPASS : true;       -- I1 CAM compares with the I3 allocation
   FIX_COMMIT_BYPASS : true;      -- dedupe classifies against the I3 commit
   FIX_MERGE_CORRECTION : true;   -- I2 turns NEW into MERGE against the I3 commit
-  FIX_END_GUARD : true;          -- no chain end while a request in I1 to I3 names it
+  FIX_END_GUARD : true;          -- no chain end while an admitted request in I2 names it
+  FIX_END_RESTART : true;        -- I2 starts a new chain when its chain ended in its I1
   FIX_RECORD_UPDATE : true;      -- the lookup record follows its way through I2
   FIX_RECORD_VETO : true;        -- no victim on the way of an allocating I3 record
   FIX_RECORD_PIN : true;         -- the snoop match counts an allocating I3 record as a chain pin
@@ -57,7 +58,8 @@ type
   GrantPick : 0..NUM_MB + 1;  -- NUM_MB names none, NUM_MB + 1 the late grant
   Mark : enum { MARK_NONE, MARK_LINK_BEHIND, MARK_ALLOC_BYPASS, MARK_COMMIT_BYPASS,
                 MARK_MERGE_CORRECTION, MARK_RECORD_VETO, MARK_SNOOP_VETO, MARK_I3_EVENT,
-                MARK_RECORD_DROP, MARK_RECORD_PIN, MARK_END_HELD, MARK_OWN_WAY };
+                MARK_RECORD_DROP, MARK_RECORD_PIN, MARK_END_HELD, MARK_OWN_WAY,
+                MARK_END_RESTART };
 
   WayRecord : record
     state : WayState;
@@ -502,7 +504,7 @@ var
   admitted : boolean;
   room : boolean;
   arm_start : boolean;   -- the snoop arms the chain that I3 starts
-  free_after : 0..NUM_TRK;
+  cam_live : boolean;    -- the chain of the I2 lookup is still valid
   next_i3_join : boolean;
   next_i3_chain : Chain;
   tail : boolean;
@@ -542,6 +544,10 @@ begin
   endif;
   admitted := i2.valid & !i2.merge & room
     & !(FIX_MERGE_CORRECTION & i3.valid & i3.order = i2.order);
+  cam_live := false;
+  if i2.valid & i2.cam_hit then
+    cam_live := ch[i2.cam_chain].valid;
+  endif;
 
   -- UPDATE RECORDS OF THE CYCLE BEFORE, AHEAD OF THE DECISIONS
   if rec_end.valid then
@@ -947,24 +953,11 @@ begin
   endif;
 
   -- TRACKER DECISIONS, from its registers
-  -- chain end, not while a request in I1 to I3 names the chain
-  free_after := 0;
-  for t : Trk do
-    if !trk[t].valid then
-      free_after := free_after + 1;
-    endif;
-  endfor;
-  if i3.valid then
-    free_after := free_after - 1;
-  endif;
-  if done_valid then
-    free_after := free_after + 1;
-  endif;
+  -- chain end, not while an admitted request in I2 or the allocation in I3 names the chain
   end_valid := false;
   for d : Chain do
     if !end_valid & ch[d].valid & !live(d) & !(i3.valid & i3.join & i3.chain = d)
-       & !(FIX_END_GUARD & ((i2.valid & i2.cam_hit & room & i2.cam_chain = d)
-                            | (cam_hit & free_after > 0 & cam_chain = d))) then
+       & !(FIX_END_GUARD & admitted & i2.cam_hit & i2.cam_chain = d) then
       end_chain := d;
       end_valid := true;
     endif;
@@ -1179,9 +1172,11 @@ begin
       next_i3_join := true;
       next_i3_chain := start_chain;
       mark := MARK_LINK_BEHIND;
-    elsif i2.cam_hit then
+    elsif i2.cam_hit & (cam_live | !FIX_END_RESTART) then
       next_i3_join := true;
       next_i3_chain := i2.cam_chain;
+    elsif i2.cam_hit then
+      mark := MARK_END_RESTART;
     endif;
   endif;
   if admitted then
@@ -1414,3 +1409,5 @@ cover "lookup record dropped in I2" mark = MARK_RECORD_DROP;
 cover "snoop match counts the I3 record as a pin" mark = MARK_RECORD_PIN;
 cover "chain ends while its way is held" mark = MARK_END_HELD;
 cover "chain takes its own way again" mark = MARK_OWN_WAY;
+cover "request starts a new chain when its chain ended in its I1"
+  !FIX_END_RESTART | mark = MARK_END_RESTART;

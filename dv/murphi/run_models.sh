@@ -45,6 +45,7 @@ runs=(
   "rfa_pipe|mc21_ack_gap|FIX_ACK_GAP=false,HIDE_VICTIM_COVER=true,MAX_TIMEOUT=0|--deadlock-detection off|line in two ways"
   "rfa_pipe|mc22_miss_new|FIX_MISS_NEW=false,NUM_WAY=1,NUM_MB=2,WB_ACK_LATE=true|--deadlock-detection off|acquire of a line whose writeback is outstanding"
   "rfa_pipe|mc23_wait_carry|FIX_WAIT_CARRY=false,NUM_WAY=1|--deadlock-detection off|more operations after the snoop than the hold count"
+  "rfa_pipe|mc24_end_restart|FIX_END_RESTART=false,NUM_WAY=1|--deadlock-detection off|join of a released chain"
 )
 
 status=0

@@ -71,7 +71,7 @@ once (default the number of cores).
 | `make formal` | the SymbiYosys proofs in `formal/` | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
 | `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
-| `make model` | the 27 rumur runs of the two models in `dv/murphi`, about twenty minutes on one core. It needs the `rumur` package and a C compiler. | no |
+| `make model` | the 28 rumur runs of the two models in `dv/murphi`, about twenty minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`). | no |
 | `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. | no |
 | `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist. | no |
@@ -102,7 +102,7 @@ the three `make perf-*` targets), except where a row says otherwise.
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass (coh_bmc4 in 192 s, tracker_prove 115 s, coh_bmc 64 s, the rest under 10 s) | `make formal` |
 | mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | 33 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
-| rumur models | pass | 27 runs: 5 pass, and each of the 22 counterexamples is found again with its fix off | `make model` |
+| rumur models | pass | 28 runs: 5 pass, and each of the 23 counterexamples is found again with its fix off | `make model` |
 | CI time on the 8-core machine | about 30 minutes | 975 s (16 minutes) for `.ci/run` of f7307a6 on a clean clone with an empty HOME and no other heavy job on the machine, and 1,225 s for cae9bdf with a whole-block synthesis and a unit layout beside it | `make ci` |
 | CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | 2,714 s (45 minutes) for `.ci/run` of cae9bdf on a clean clone with an empty HOME, 5,361 s of CPU, passing; the two cores were shared with a unit layout for most of the run | `make ci` |
 
@@ -141,8 +141,8 @@ it, and the smoke test sees the hit answered in 12 cycles.
   change documents only.
 - `make perf-hit-latency`, `make perf-contended-add` and `make
   perf-distinct-miss` on cae9bdf: 12 cycles, 1.000 and 0.126 per cycle.
-- `make model` on the committed model files: all 27 runs as expected (5
-  pass, and each of the 22 counterexamples is found with its fix off), with
+- `make model` on the committed model files: all 28 runs as expected (5
+  pass, and each of the 23 counterexamples is found with its fix off), with
   the pipeline model in the registered pipeline of the timing changes.
 - `make synth` of the whole block: once on the revision before the timing
   changes (-1,013.2 ps) and once on the merged timing changes (-1,019.9 ps,
