@@ -617,11 +617,9 @@ explored, so those runs take as long as a passing run.
      - join of a released chain
 
 The message model is unchanged, and its six runs give the same state counts
-as before. An earlier revision of ``pipe_1way``, before ``FIX_END_RESTART``,
-also passed with ``WAIT_AS_HELD`` off, that is with the tracker note's rule
-for a snoop wait on a PEND way (661,401 states, 142 s), so either rule closed
-MC23 there. That run is not a row of the script and was not repeated on the
-committed model.
+as before. ``pipe_1way`` also passes with ``WAIT_AS_HELD`` off, that is with
+the tracker note's rule for a snoop wait on a PEND way (661,811 states,
+122 s), so either rule closes MC23. That run is not a row of the script.
 
 In ``pipe_1way`` and ``pipe_1way_mb2`` the covers show that the model
 reaches the link behind the I3 allocation, the I1
