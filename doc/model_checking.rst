@@ -926,46 +926,64 @@ replays.
 Tests of the registered pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The bench ``top_model_cases`` replays MC1 to MC11 from the case files above.
-The cases of the registered pipeline need the tests below, which are not
-written yet. Each sweeps the offset at which the two events meet, because the
-model's distances are shorter than the RTL's (see what the pipeline model
-leaves out).
+The bench ``top_model_cases`` replays MC1 to MC11 and the cases of the
+registered pipeline below. The model's distances are shorter than the RTL's,
+so the ports cannot place two events in the cycle of the model's trace. Each
+test sweeps the offset at which the two events meet instead, on fresh lines
+of the same set for every offset. Where the outcome changes
+across the sweep (which side of a snoop an ADD lands on, or whether the
+victim pick or the snoop takes the way), the test logs it, and the tests of
+MC13 and MC16 fail if their sweep does not reach both sides.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 32 52
+   :widths: 14 28 36 22
 
    * - finding
      - case
      - test
+     - offsets swept
    * - MC5, MC14
      - ``model_link_behind.txt``
      - ``top_model_cases::test_mc14_link_behind``
+     - 1 to 8
    * - MC6, MC15
      - ``model_copy_behind.txt``
      - ``top_model_cases::test_mc15_copy_behind``
+     - 1 to 8
    * - MC7
      - ``model_record_veto.txt``
      - ``top_model_cases::test_mc7_record_veto``
+     - -3 to 12
    * - MC13, MC19
      - ``model_read_pin.txt``
      - ``top_model_cases::test_mc13_read_pin``
+     - -2 to 16
    * - MC16, MC24
      - ``model_end_guard.txt``
      - ``top_model_cases::test_mc16_end_guard``
+     - 2 to 30
    * - MC17, MC18
      - ``model_snoop_meets_lookup.txt``
      - ``top_model_cases::test_mc17_snoop_meets_lookup``
+     - -4 to 12
    * - MC20
      - ``model_snoop_veto.txt``
      - ``top_model_cases::test_mc20_snoop_veto``
+     - -3 to 12
    * - MC21
      - ``model_ack_gap.txt``
      - ``top_model_cases::test_mc21_ack_gap``
+     - as written, then B 1 to 6 behind
    * - MC22
      - ``model_miss_new.txt``
      - ``top_model_cases::test_mc22_miss_new``
+     - 0 to 4 after B's answer
    * - MC23
      - ``model_wait_carry.txt``
      - ``top_model_cases::test_mc23_wait_carry``
+     - 0 to 8 behind the resend
+
+Every one of these tests passes on the merged RTL. The ports cannot count
+the read-outs of MC20, as the verification plan notes under "Not covered
+yet".

@@ -286,6 +286,11 @@ by side on one model. They are part of CI.
      - requests, copies, acks, snoops and misses placed one to a few cycles
        apart on one line, one set or one resource, where a decision taken a
        cycle late would change what the ports show
+   * - ``top_model_cases``
+     - default
+     - the rumur counterexamples replayed from their case files, those of the
+       registered pipeline swept across the offset at which their two events
+       meet
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -1051,6 +1056,7 @@ Not covered yet
   WRITEBACK.
 * The tracker limit is not combined with the pool limits, and no barrier
   operation is sent at a pool limit.
-* The rumur counterexamples are replayed by the bench ``top_model_cases``
-  (``dv/tests/top/test_top_model_cases.py``), which is not listed in the
-  table above.
+* In ``test_mc20_snoop_veto`` the snoop read-out and a victim read-out of
+  the clean line carry the same data, so the ports cannot count the
+  read-outs. The test checks one snoop answer and at most one WRITEBACK with
+  the same data, and the count is left to the bound checkers.

@@ -134,6 +134,9 @@ class Replay:
         self.hreq_hold = None                   # line whose WRITEBACK starts an m_hreq hold
         self.hreq_stash = []
         self.held_snoops = {}                   # line -> snoop flits
+        self.wb_ack_hold = set()                # lines whose WB_ACK the home keeps back
+        self.held_wb_acks = {}                  # line -> home.wb_waiting entries
+        self.wb_ack_windows = {}                # line -> (WRITEBACK cycle, release cycle)
         self.mesh_held = []
         self.hold_cycles = 0
         self.hold_started = {}
@@ -162,6 +165,9 @@ class Replay:
                 return
             self.hreq_log.append((cycle, fields))
             on_hreq(cycle, fields)
+            if (fields["type"] == D.HREQ_WRITEBACK and fields["beat"] == 1
+                    and fields["line"] in self.wb_ack_hold):
+                self._keep_wb_ack(cycle, fields["line"], fields["tag"])
 
         def grant_held(cycle, line, tag):
             grant(cycle, line, tag)
@@ -179,6 +185,14 @@ class Replay:
         home.on_hreq = hreq
         home.grant = grant_held
         self.env.s_hgnt.drive = drive_logged
+
+    def _keep_wb_ack(self, cycle, line, tag):
+        kept = [entry for entry in self.env.home.wb_waiting if entry[:2] == (line, tag)]
+        for entry in kept:
+            self.env.home.wb_waiting.remove(entry)
+        self.held_wb_acks.setdefault(line, []).extend(kept)
+        self.wb_ack_windows[line] = (cycle, None)
+        self._hold_begin(("wb_ack", line))
 
     def requester(self, rid):
         requester = self.env.requesters.get(rid)
@@ -355,6 +369,19 @@ class Replay:
             for item in stash:
                 env.home.on_hreq(env.cycle, item)
             self._hold_end("m_hreq")
+        elif words[:3] == ["home", "hold", "wb_ack"]:
+            self.wb_ack_hold.add(self.line(fields["line"]))
+        elif words[:3] == ["home", "release", "wb_ack"]:
+            line = self.line(fields["line"])
+            self.wb_ack_hold.discard(line)
+            kept = self.held_wb_acks.pop(line, [])
+            if not kept:
+                raise TestFailure(f"{step!r}: no WB_ACK of the line was held")
+            # Restart the home node's WB_ACK delay from the release.
+            for entry in kept:
+                env.home.wb_waiting.append(entry[:3] + (env.cycle,))
+            self.wb_ack_windows[line] = (self.wb_ack_windows[line][0], env.cycle)
+            self._hold_end(("wb_ack", line))
         elif words[:3] == ["home", "hold", "s_snp"]:
             line = self.line(fields["line"])
             held = [flit for flit in env.home.snoop_out

@@ -22,7 +22,10 @@ OPTIONS = BENCH["parameters"]
 # CASE SETS
 SET_OF = {"wb_discard": 21, "wb_ack_hold": 22, "req_order": 23, "msg_timeout_pin": 24,
           "alloc_bypass": 25, "seq_bypass": 26, "same_cycle_pin": 27, "forward": 28,
-          "timeout_pin": 29, "snoop_pin": 30, "miss_skip": 31}
+          "timeout_pin": 29, "snoop_pin": 30, "miss_skip": 31, "link_behind": 32,
+          "copy_behind": 33, "record_veto": 34, "read_pin": 35, "end_guard": 36,
+          "snoop_meets_lookup": 37, "snoop_veto": 38, "ack_gap": 39, "miss_new": 40,
+          "wait_carry": 41}
 
 
 def require(condition, message):
@@ -422,6 +425,317 @@ async def test_mc11_miss_skip(dut):
     await replay.run_case(timing=timing, sweep=("G", range(-2, 6)), after_iteration=keep)
     claim(replay, [r"response bound"])
     await finish(env, replay, lines)
+
+
+# REGISTERED PIPELINE CASES
+
+def request_at(replay, rid, seq):
+    return replay.requests[(rid, replay.seq(rid, seq))]
+
+
+def word_in(image, env, addr):
+    return (image.read(addr % 64, 8) - initial_word(env, addr)) % (1 << 64)
+
+
+@cocotb.test()
+async def test_mc14_link_behind(dut):
+    """Two ADDs to a missing line A from two requesters, the second G cycles behind. The
+    second must join the chain of the first, so A is acquired once and the ADDs run in
+    arrival order. The case lists G from 1 to 3, and the test sweeps 1 to 8 because the
+    I2 compare sits behind the RTL's ingress stages."""
+    env, case, replay = await start(dut, "link_behind", seed=114)
+    lines = []
+
+    async def check(iteration, offset):
+        line_a = replay.line("A")
+        acquired = replay.acquires(line_a)
+        require(len(acquired) == 1, f"offset {offset}: {len(acquired)} ACQUIRE_UNIQUE of A")
+        olds = [relative_old(env, request_at(replay, rid, 0)) for rid in (0, 1)]
+        require(olds == [0, 1], f"offset {offset}: old values {olds} above the initial "
+                                f"word, [0, 1] expected")
+        lines.append(dict(replay.lines))
+
+    await replay.run_case(sweep=("G", range(1, 9)), after_iteration=check)
+    claim(replay, [r"exactly one ACQUIRE_UNIQUE for line=A$",
+                   r"rid=0 seq=0 old=0 and rid=1 seq=0 old=1"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc15_copy_behind(dut):
+    """An ADD to resident A and its copy G cycles behind. The copy must be merged or
+    replayed, never executed again. The case lists G from 1 to 3, and the test sweeps 1
+    to 8."""
+    env, case, replay = await start(dut, "copy_behind", seed=115)
+    lines = []
+
+    async def check(iteration, offset):
+        await env.run(cycles=40)
+        request = request_at(replay, 0, 1)
+        require(len(request.deliveries) == 2, f"offset {offset}: {len(request.deliveries)} "
+                                              f"copies delivered, two expected")
+        require(all(r[1:] == request.final[1:] for r in request.responses),
+                f"offset {offset}: responses differ: {request.responses}")
+        lines.append(dict(replay.lines))
+
+    await replay.run_case(sweep=("G", range(1, 9)), after_iteration=check)
+    claim(replay, [r"expect one execution", r"identical if two arrive"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc7_record_veto(dut):
+    """With one usable way holding idle line A, an ADD to B (victim pick of A's way) and an
+    ADD to A G cycles later (allocating hit on that way) meet. The pick must not take the
+    way of an allocating I3 record, and a hit that loses the way must miss. The case lists
+    G from 0 to 8, and the test sweeps -3 to 12. A write to a way whose line is not held
+    shows in the final image and in the home node's check of clean data, and the bound
+    checkers run with assertions on."""
+    env, case, replay = await start(dut, "record_veto", seed=117)
+    lines = []
+
+    async def keep(iteration, value):
+        lines.append(dict(replay.lines))
+
+    await replay.run_case(sweep=("G", range(-3, 13)), after_iteration=keep)
+    claim(replay, [r"no write to a way unless"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc13_read_pin(dut):
+    """With one usable way holding idle line A, INV_RET_DIRTY on A and an ADD to A G cycles
+    later meet, so the snoop read-out and the lookup of the ADD share a way. The chain must
+    acquire A again and leave the way unpinned once it is answered. A pinned INV way shows
+    at the ports as a set with no usable way, so after each iteration an ADD to B must
+    miss, take the way and be answered. The case lists G from 0 to 12, and the test sweeps
+    -2 to 16."""
+    env, case, replay = await start(dut, "read_pin", seed=113)
+    probe = replay.requester(9)
+    lines = []
+
+    async def check(iteration, offset):
+        line_a = replay.line("A")
+        await env.run(until=lambda: not env.home.snoops, max_cycles=4000, what="snoop answer")
+        answers = replay.snoop_answers(line_a)
+        require(len(answers) == 1, f"offset {offset}: {len(answers)} answers for line A")
+        request = probe.send(iteration, iteration, D.OP_ADD, D.SIZE_64, replay.addr("B"), 1)
+        await env.run(until=lambda: request.final is not None, max_cycles=2000,
+                      what=f"ADD to B after offset {offset}")
+        require(request.final[1] == D.ST_OK, f"offset {offset}: ADD to B answered "
+                                             f"{request.final[1]}")
+        await env.drain()
+        outcomes.append((offset, len(replay.acquires(line_a))))
+        lines.append(dict(replay.lines))
+
+    outcomes = []
+    await replay.run_case(sweep=("G", range(-2, 17)), after_iteration=check)
+    env.log.info("ACQUIRE_UNIQUE of A per offset: %s", outcomes)
+    require({count for _, count in outcomes} == {1, 2}, f"the sweep did not straddle the "
+                                                       f"snoop ({outcomes})")
+    claim(replay, [r"no chain pin on an INV way", r"response bound"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc16_end_guard(dut):
+    """Two ADDs to resident idle A, the second G cycles behind the first, so it reaches the
+    line CAM around the cycle the first one's chain ends. The second must either join the
+    live chain or start a new one, and both run in arrival order within the response
+    bound. The case lists G from 6 to 24, and the test sweeps 2 to 30."""
+    env, case, replay = await start(dut, "end_guard", seed=116)
+    lines = []
+
+    async def check(iteration, offset):
+        first, second = (request_at(replay, rid, 0) for rid in (1, 2))
+        olds = [relative_old(env, first), relative_old(env, second)]
+        require(olds == [0, 1], f"offset {offset}: old values {olds} above the initial "
+                                f"word, [0, 1] expected")
+        margins.append(second.deliveries[0][1] - first.final[0])
+        lines.append(dict(replay.lines))
+
+    margins = []
+    await replay.run_case(sweep=("G", range(2, 31)), after_iteration=check)
+    env.log.info("second ADD delivered this many cycles after the first answer: %s", margins)
+    require(min(margins) < 0 < max(margins), f"the sweep did not straddle the first answer "
+                                             f"({margins})")
+    claim(replay, [r"rid=1 seq=0 old=0 and rid=2 seq=0 old=1", r"response bound"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc17_snoop_meets_lookup(dut):
+    """An ADD to resident idle A and INV_RET_DIRTY on A G cycles later. If the snoop answer
+    holds A without the ADD, the snoop took the idle line, and the ADD must then wait for
+    A to be acquired again. The case lists G from 0 to 5, and the test sweeps -4 to 12."""
+    env, case, replay = await start(dut, "snoop_meets_lookup", seed=118)
+    lines = []
+    outcomes = []
+
+    async def check(iteration, offset):
+        line_a = replay.line("A")
+        await env.run(until=lambda: not env.home.snoops, max_cycles=4000, what="snoop answer")
+        answers = replay.snoop_answers(line_a)
+        require(len(answers) == 1 and answers[0][3] is not None,
+                f"offset {offset}: INV_RET_DIRTY on A gave {answers}")
+        taken = word_in(answers[0][3], env, replay.addr("A"))
+        require(taken in (0, 1), f"offset {offset}: the snoop answer holds {taken} ADDs")
+        request = request_at(replay, 1, 0)
+        acquired = replay.acquires(line_a)
+        if taken == 0:
+            require(len(acquired) == 2 and request.final[0] > acquired[-1],
+                    f"offset {offset}: the snoop answer holds no ADD, and the ADD was "
+                    f"answered at cycle {request.final[0]} with ACQUIRE_UNIQUE of A at "
+                    f"{acquired}")
+        outcomes.append((offset, taken))
+        lines.append(dict(replay.lines))
+
+    await replay.run_case(sweep=("G", range(-4, 13)), after_iteration=check)
+    env.log.info("ADDs in the snoop answer per offset: %s", outcomes)
+    claim(replay, [r"no ADD on line=A issued after the snoop"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc20_snoop_veto(dut):
+    """With one usable way holding idle line A, an ADD to B (victim pick of A's way) and
+    INV_RET_DIRTY on A G cycles later meet. Exactly one read-out of A may run. When the
+    victim pick wins, A is written back and the snoop is answered from the writeback slot.
+    When the snoop wins, A is never written back. Both read-outs carry the same clean
+    data here, so at the ports the test requires one snoop answer with data, at most one
+    WRITEBACK of A with the same data, and a clean home image, and it leaves the read-out
+    count to the bound checkers. The case lists G from 0 to 8, and the test sweeps -3 to
+    12."""
+    env, case, replay = await start(dut, "snoop_veto", seed=120)
+    lines = []
+    outcomes = []
+
+    async def check(iteration, offset):
+        line_a = replay.line("A")
+        await env.run(until=lambda: not env.home.snoops, max_cycles=4000, what="snoop answer")
+        answers = replay.snoop_answers(line_a)
+        require(len(answers) == 1, f"offset {offset}: {len(answers)} answers for line A")
+        require(answers[0][3] is not None, f"offset {offset}: INV_RET_DIRTY on A answered "
+                                           f"without data")
+        writebacks = replay.writebacks(line_a)
+        require(len(writebacks) <= 1, f"offset {offset}: {len(writebacks)} WRITEBACKs of A")
+        data, poison = answers[0][3].beat(0)
+        for _, fields in writebacks:
+            require((fields["data"], fields["poison"]) == (data, poison),
+                    f"offset {offset}: WRITEBACK of A differs from the snoop answer")
+        outcomes.append((offset, len(writebacks)))
+        lines.append(dict(replay.lines))
+
+    await replay.run_case(sweep=("G", range(-3, 13)), after_iteration=check)
+    env.log.info("WRITEBACKs of A per offset: %s", outcomes)
+    claim(replay, [r"exactly one read-out of line=A"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc21_ack_gap(dut):
+    """With two usable ways, a miss on A must be acknowledged once, so A is acquired once.
+    The case is replayed as written, then with an ADD to B of the same set G cycles behind
+    A for G from 1 to 6, so that another candidate is presented in the cycles after A's
+    acknowledge."""
+    env, case, replay = await start(dut, "ack_gap", seed=121)
+    lines = []
+
+    def check(where, names):
+        for name in names:
+            acquired = replay.acquires(replay.line(name))
+            require(len(acquired) == 1, f"{where}: {len(acquired)} ACQUIRE_UNIQUE of {name}")
+
+    await replay.run_case()
+    check("case as written", ["A"])
+    lines.append(dict(replay.lines))
+
+    # SECOND MISS BEHIND A
+    for iteration, offset in enumerate(range(1, 7), start=1):
+        replay.place(iteration)
+        start_cycle = env.cycle + 4
+        first = second = None
+
+        def send_a():
+            nonlocal first
+            first = replay.requester(0).send(replay.seq(0, 0), replay.seq(0, 0), D.OP_ADD,
+                                             D.SIZE_64, replay.addr("A"), 1)
+
+        def send_b(seq=iteration - 1):
+            nonlocal second
+            second = replay.requester(1).send(seq, seq, D.OP_ADD, D.SIZE_64,
+                                              replay.addr("B"), 1)
+
+        env.at(start_cycle, send_a)
+        env.at(start_cycle + offset, send_b)
+        await env.run(cycles=offset + 5)
+        await env.drain()
+        require(first.final[1] == D.ST_OK and second.final[1] == D.ST_OK,
+                f"offset {offset}: answers {first.final} and {second.final}")
+        check(f"B {offset} cycles behind A", ["A", "B"])
+        lines.append(dict(replay.lines))
+    claim(replay, [r"exactly one ACQUIRE_UNIQUE for line=A$"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc22_miss_new(dut):
+    """With one usable way, B's miss evicts A and the home node keeps back the WB_ACK of
+    A's WRITEBACK. A new ADD to A must not acquire A before that WB_ACK. The new ADD is
+    sent G cycles after B is answered, for G from 0 to 4, because its miss must meet the
+    first cycle in which a miss is presented."""
+    env, case, replay = await start(dut, "miss_new", seed=122)
+    lines = []
+    split = next(index for index, step in enumerate(case.body)
+                 if step.words == ["req"] and step.fields["seq"] == "1")
+
+    for iteration, gap in enumerate(range(5)):
+        replay.place(iteration)
+        await replay.run_steps(case.body[:split])
+        await env.run(cycles=gap + 1)
+        await replay.run_steps(case.body[split:])
+        await env.drain()
+        line_a = replay.line("A")
+        held, released = replay.wb_ack_windows[line_a]
+        early = [cycle for cycle in replay.acquires(line_a) if held < cycle <= released]
+        require(not early, f"gap {gap}: ACQUIRE_UNIQUE of A at {early}, while its WRITEBACK "
+                           f"waited for WB_ACK from cycle {held} to {released}")
+        require(replay.acquires(line_a)[-1] > released,
+                f"gap {gap}: A was not acquired again after its WB_ACK")
+        lines.append(dict(replay.lines))
+    claim(replay, [r"no ACQUIRE_UNIQUE for line=A while the WRITEBACK"])
+    await finish(env, replay, lines)
+
+
+@cocotb.test()
+async def test_mc23_wait_carry(dut):
+    """A miss on A times out and its ADD is answered RETRY while the grant is held, then
+    INV_RET_DIRTY on A meets the PEND way with no chain, and the resend and five more ADDs
+    start a chain. At most four of them may run between the fill and the snoop answer.
+    The five ADDs are swept from 0 to 8 cycles behind the resend. The response bound
+    does not apply, because the specification's bound assumes no miss timeout."""
+    env, case, replay = await start(dut, "wait_carry", seed=123)
+    env.bound_skipped = "a miss timeout is provoked"
+    lines = []
+    outcomes = []
+
+    for iteration, offset in enumerate(range(9)):
+        replay.place(iteration)
+        await replay.run_steps(case.body,
+                               lambda step: int(step.cycle) + offset if step.cycle else None)
+        await env.drain()
+        line_a = replay.line("A")
+        answers = replay.snoop_answers(line_a)
+        require(len(answers) == 1 and answers[0][3] is not None,
+                f"offset {offset}: INV_RET_DIRTY on A gave {answers}")
+        taken = word_in(answers[0][3], env, replay.addr("A"))
+        require(taken <= D.HOLD_OPS, f"offset {offset}: the snoop answer holds {taken} ADDs, "
+                                     f"at most {D.HOLD_OPS} expected")
+        outcomes.append((offset, taken))
+        lines.append(dict(replay.lines))
+    env.log.info("ADDs in the snoop answer per offset: %s", outcomes)
+    claim(replay, [r"at most 4 adds issued after the snoop matched"])
+    await finish(env, replay, lines, bound=False)
 
 
 # LINK AND HOME PROTOCOL REVIEW
