@@ -2410,6 +2410,17 @@ scrub off the candidate one cycle earlier, in the choice. The read-out
 accept and the scrub pin set that the pseudo pipeline sends to the tag
 stage are produced in the cycle the operation is taken.
 
+An integer atomic picked in the cycle of a scrub choice writes in S10, which
+is the cycle of the scrub rewrite (slot 6 from the take). The pick reads
+limits registered before the choice, and the choice cannot see the pick of
+its own cycle, so the two would meet on one bank port. The take therefore
+drops a scrub when the issue register holds an integer atomic. Unlike the
+other drops, this one keeps the pointer and sets the due flag again, so the
+same way is chosen again when its slots are free. FADD writes two cycles
+later, and fills and read-outs work in slot 3 from the take, so neither meets
+the pick of the choice cycle. ``a_scrub_take_not_on_pick`` checks the take
+and ``a_bank_port_single`` the ports.
+
 =====================================================  ==========
 event of one read-out                                  cycle
 =====================================================  ==========

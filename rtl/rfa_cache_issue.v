@@ -249,7 +249,11 @@ module rfa_cache_issue #(
       && (fill_index == next_fill_index_reg) && (co_fill_beat == next_fill_beat_reg);
   assign ca_rdo_ready = (next_kind_reg == PS_RDO) && co_rdo_valid
       && (rdo_index == next_rdo_index_reg) && !(next_rdo_ahead_reg && co_rdo_snoop);
-  wire scrub_take = (next_kind_reg == PS_SCRUB) && scrub_way_ok;
+  // An integer atomic picked in the cycle of a scrub choice writes in the slot of the scrub
+  // rewrite, because neither saw the other. The scrub gives way at its take and is chosen
+  // again for the same way.
+  wire scrub_pick_clash = (next_kind_reg == PS_SCRUB) && is_valid && !is_fp;
+  wire scrub_take = (next_kind_reg == PS_SCRUB) && scrub_way_ok && !scrub_pick_clash;
 
   reg [PSEUDO_KIND_W-1:0] take_kind;
   reg [INDEX_W-1:0] take_index;
@@ -434,13 +438,14 @@ module rfa_cache_issue #(
 
   // SCRUB POINTER AND INTERVAL
   // The due flag clears when the scrub is chosen, and the pointer moves on when it is taken
-  // or dropped, so the pseudo pipeline takes the pointer it was chosen for.
+  // or dropped, so the pseudo pipeline takes the pointer it was chosen for. A scrub that gave
+  // way to an atomic keeps the pointer and sets the due flag again.
   wire scrub_active = cfg_scrub_en && (cfg_scrub_interval != {SCRUB_INTERVAL_W{1'b0}});
   wire scrub_skip = scrub_due_reg && scrub_active && !scrub_candidate && !scrub_go;
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_ptr_reg <= {INDEX_W{1'b0}};
-    end else if ((next_kind_reg == PS_SCRUB) || scrub_skip) begin
+    end else if (((next_kind_reg == PS_SCRUB) && !scrub_pick_clash) || scrub_skip) begin
       scrub_ptr_reg <= scrub_ptr_reg + {{(INDEX_W - 1) {1'b0}}, 1'b1};
     end
   end
@@ -457,6 +462,8 @@ module rfa_cache_issue #(
         scrub_due_reg   <= 1'b0;
         scrub_count_reg <= cfg_scrub_interval;
       end
+    end else if (scrub_pick_clash) begin
+      scrub_due_reg <= 1'b1;
     end else if (scrub_count_reg <= {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1}) begin
       scrub_due_reg <= 1'b1;
     end else begin

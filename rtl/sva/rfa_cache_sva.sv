@@ -217,6 +217,11 @@ module rfa_cache_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       is_valid && is_fp |-> wr_ok_fp_q[is_bank] && cmp_ok_fp_q);
 
+  // A scrub taken in the cycle after an integer pick would rewrite in its write slot
+  a_scrub_take_not_on_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sel_kind == PS_SCRUB) |-> !(is_valid && !is_fp));
+
   // REGISTERED LIMITS
   // The limits are registered a cycle ahead. They must equal the limits worked out from the
   // slots as they stand in the pick's own cycle, and the completion-queue room may only be

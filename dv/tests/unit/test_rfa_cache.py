@@ -22,6 +22,7 @@ SIZE_32, SIZE_64, SIZE_128 = 0, 1, 2
 ST_OK, ST_CMP_FAIL, ST_POISONED = 0, 1, 2
 WS = dict(INV=0, PEND=1, VALID=2, HELD=3, SNOOPED=4, REACQ=5)
 SK = dict(MISS=0, IDLE=1, CHAIN=2, PEND=3, GONE=4)
+PS = dict(NONE=0, FILL=1, RDO=2, SCRUB=3)
 EV_FILL, EV_LOST, EV_WRITE = 0, 1, 2
 MASK64 = (1 << 64) - 1
 NUM_BANK = 8
@@ -1413,40 +1414,116 @@ async def read_out_around_new_pin(dut):
         assert bench.lost_yield[-1][1] == 1, "yield read-out not marked yield"
 
 
+async def watch_scrub_takes(bench, index, takes):
+    """Record every cycle in which the pseudo pipeline takes a scrub of the way."""
+    cache = bench.cache
+    while True:
+        await FallingEdge(bench.dut.clk)
+        await Timer(2, unit="ns")
+        if int(cache.sel_kind.value) == PS["SCRUB"] and int(cache.scrub_ptr.value) == index:
+            takes.append(bench.cycle)
+
+
 @cocotb.test()
 async def scrub_start_and_victim_pick(dut):
-    """A scrub that starts on the candidate way of a set in the cycle a miss of the set
-    could take it wins, and the miss takes the way only after the scrub has rewritten it.
-    The scrub position depends on the scrub pointer, which the top-level benches cannot
-    aim at, so the cycle is chosen here from the pointer."""
+    """A scrub chosen on the candidate way of a set is taken in the cycle that a miss of
+    the set first shows, so the scrub start and the victim pick meet on one way. The take
+    drops the scrub because the miss names its set, the pointer moves on and the miss takes
+    the way in the next cycle without a scrub pin. The scrub position depends on the scrub
+    pointer, which the top-level benches cannot aim at, so the cycle is chosen here from
+    the pointer."""
     bench = await new_bench(dut)
     set_index = 55
-    lines, indices = await one_candidate_set(bench, set_index, 0x550, 1)
+    _, indices = await one_candidate_set(bench, set_index, 0x550, 1)
     target = indices[1]
     issue = bench.cache.u_issue
     tags = bench.cache.u_tags
+    takes = []
+    watcher = cocotb.start_soon(watch_scrub_takes(bench, target, takes))
     dut.cfg_scrub_interval.value = 1
     dut.cfg_scrub_en.value = 1
     miss_line = line_of(set_index, 0x55F)
-    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1, co_mb_ok=0), ())
     met = None
     for _ in range(4000):
-        # read the registers of the next decision, between its clock edge and its drive
+        # read the registers of the next take, between its clock edge and its drive
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
-        due = int(issue.scrub_due_reg.value) and int(issue.scrub_ptr_reg.value) == target
-        got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, co_mb_ok=int(due)),
-                               ("ca_miss_ack",))
-        if due and int(tags.scrub_pin_set.value) and int(tags.scrub_pin_set_index.value) == target:
+        chosen = int(issue.next_kind_reg.value) == PS["SCRUB"] \
+            and int(issue.scrub_ptr_reg.value) == target
+        if chosen:
+            got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1),
+                                   ("ca_miss_ack",))
             met = bench.cycle
             break
+        await bench.comb({}, ())
     dut.cfg_scrub_en.value = 0
-    assert met is not None, "the scrub never started on the candidate way"
-    got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, co_mb_ok=0), MISS_NAMES)
-    assert not got["ca_miss_ack"], "the victim pick took the way a scrub started on"
-    ack, decided = await bench.miss_each_cycle(miss_line, 40)
-    assert decided is not None and ack["ca_miss_way"] == target & 3
-    assert decided > met + 5, f"way taken in cycle {decided}, scrub started in cycle {met}"
+    assert met is not None, "no scrub was chosen on the candidate way"
+    assert (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3 == target & 3, \
+        "the scrub way is no longer the candidate"
+    got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    assert not got["ca_miss_ack"], "a new miss was acknowledged"
+    got = await bench.comb({}, MISS_NAMES)
+    watcher.kill()
+    assert met not in takes, "the scrub started on a set that a miss names"
+    assert got["ca_miss_ack"] and got["ca_miss_way"] == target & 3, \
+        "the miss did not take the candidate way in the cycle after the scrub was dropped"
+    assert int(issue.scrub_ptr_reg.value) != target, "the dropped scrub kept its pointer"
+    assert not (int(tags.scrub_pin_reg.value) >> target) & 1, "the victim way is scrub pinned"
+
+
+@cocotb.test()
+async def scrub_rewrite_and_pick_in_one_slot(dut):
+    """An integer atomic picked in the cycle that a scrub of a flipped line is chosen writes
+    its bank in the slot of the scrub rewrite. The scrub gives way at its take, keeps its
+    pointer and rewrites the corrected row a few cycles later."""
+    bench = await new_bench(dut)
+    hot = await bench.acquire(line_of(9, 0x91))
+    target = await bench.acquire(line_of(10, 0x92))
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    bank = 3
+    await bench.inject(bank, target, 1 << 21)
+    issue = bench.cache.u_issue
+    op = bench.atomic(hot, bank, OP["ADD"], opnd=7, gap=1)
+
+    # pick the atomic only in the cycle the scrub of the target way is chosen
+    pick = bench.pick
+
+    def pick_with_scrub():
+        if bench.pending and bench.pending[0] is op:
+            if int(issue.sel_kind_next.value) != PS["SCRUB"] \
+                    or int(issue.scrub_ptr_reg.value) != target:
+                return
+        pick()
+
+    bench.pick = pick_with_scrub
+    takes = []
+    watcher = cocotb.start_soon(watch_scrub_takes(bench, target, takes))
+    dut.cfg_scrub_interval.value = 1
+    dut.cfg_scrub_en.value = 1
+    for _ in range(4000):
+        await bench.cycles(1)
+        if "pick" in op:
+            break
+    assert "pick" in op, "the atomic was never picked with the scrub choice"
+    bench.pick = pick
+    await bench.cycles(12)
+    dut.cfg_scrub_en.value = 0
+    watcher.kill()
+    assert takes, "the scrub of the flipped line was never taken"
+    assert takes[0] > op["pick"] + 1, \
+        f"scrub taken in cycle {takes[0]} after a pick in cycle {op['pick']}"
+    await bench.drain()
+    bench.check_completions()
+    ce = [e for e in bench.errors if e["ce"]]
+    assert len(ce) == 1 and ce[0]["row"] == (bank << 8) | target, f"corrected reports {bench.errors}"
+    count = len(bench.errors)
+    bench.atomic(target, bank, OP["LOAD"], gap=1)
+    await bench.drain()
+    bench.check_completions()
+    assert len(bench.errors) == count, "scrub did not rewrite the corrected granule"
+    await bench.check_line(target)
+    await bench.check_line(hot)
 
 
 @cocotb.test()
