@@ -943,14 +943,9 @@ generated files.
    * - 5 to 7, 9
      - rfa_cache
      - killed by the unit bench ``rfa_cache``
-   * - 10 to 12, 15, 16, 18 to 20, 22, 24, 29, 32 to 34
-     - ingress, dedupe, resp, coh, alu, regs
+   * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
+     - ingress, resp, coh, alu, regs
      - killed by ``top_basic``
-   * - 13
-     - rfa_dedupe
-     - killed by ``top_replay::test_ack_flit_sends_nothing``. With the
-       fault, every flit that leaves the input stage queues a replay, so an
-       ACK flit whose sequence field names a DONE slot is answered.
    * - 17
      - rfa_resp
      - killed by ``top_cases::test_dr7_timeout_late_grant``
@@ -975,10 +970,12 @@ generated files.
        ``test_home_channel_errors`` for 30)
 
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
-36 were drawn across the units from control logic only, so 18 of the 36 rows
-are control. A unit joins ``make mutants`` when every row of it is killed,
-proved or waived. All ten units are in, and of the 36 rows 33 are killed, one
-is proved equivalent and two are waived.
+36 were drawn across the units from control logic only. Rows 12 (rfa_ingress),
+13 and 15 (rfa_dedupe) left the table when the registered request stage
+removed their lines, so 33 rows remain, 17 of them control. A unit joins
+``make mutants`` when every row of it is killed, proved or waived. All ten
+units are in, and of the 33 rows 30 are killed, one is proved equivalent and
+two are waived.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
