@@ -133,7 +133,7 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - prove
      - 4
      - PASS
-     - 10
+     - 186
    * - coh_bmc
      - 2 miss buffers, 2 snoop slots
      - abc bmc3
@@ -212,8 +212,11 @@ rule applies. Sequence numbers keep their full 8 bits. The proof
 follows one symbolic (rid, seq). Its execution starts with the NEW commit and
 ends when the cumulative ack releases the slot or rfa_resp cancels it, and
 the wrapper keeps the pool entry reserved at the commit and the row written
-at the capture. At this size every pool entry is checked in each step, so no
-symbolic entry is needed.
+at the capture. At this size every pool entry is checked in each step for
+ownership. Replays are followed by a second symbolic value, a pool entry,
+because a replay holds its entry after the ack has released the sequence.
+The wrapper keeps that entry's (rid, seq) from its last commit and its row
+from its capture.
 
 Assumptions, each asserted by the twin or by the unit's own checker:
 
@@ -229,8 +232,11 @@ Properties:
 * ``a_new_once``: the followed (rid, seq) commits NEW only when it has no
   execution running, so it executes at most once until the ack releases it
   or a cancel (RETRY) undoes it.
-* ``a_replay_data``: a replay of the followed sequence that reaches R2 reads,
-  from both pool copies, exactly the row written at its capture.
+* ``a_replay_data``, ``a_replay_owner``: a replay of the followed entry
+  names the (rid, seq) of the entry's last commit, and at R2 it reads, from
+  both pool copies, exactly the row written at that commit's capture. This
+  holds when the ack has released the sequence and the sequence 8 later
+  owns the slot.
 * ``a_live_state``, ``a_captured_state``, ``a_state_legal``: an execution
   runs exactly while the sequence lies in its requester's window and its slot
   is not FREE, it has been captured exactly while the slot is DONE, and the
@@ -238,36 +244,47 @@ Properties:
 * ``a_live_entry``, ``a_entry_unique``: a running execution owns the entry
   reserved for it, and no other entry is owned by its (rid, slot) while the
   sequence is in the window.
-* ``a_captured_row``, ``a_read_captured``, ``a_read_pipe``,
-  ``a_read_stage1``: a captured row sits in both copies at its entry, a replay
-  read happens only after the capture, and the row read is the one in the RAM
-  output register one cycle later.
+* ``a_captured_row``, ``a_pool_row``, ``a_read_pipe``, ``a_read_stage1``: a
+  captured row sits in both copies at its entry while the entry is not
+  free, and the row read is the one in the RAM output register one cycle
+  later.
+* ``a_holds``, ``a_hold_refs``, ``a_i2_ref``, ``a_i3_ref``, ``a_queue_refs``,
+  ``a_pool_live``, ``a_pool_orphan``: the hold count of every entry equals
+  the number of replays in I2, I3 and the request queue that name it, a
+  held entry is captured and not free, an orphan is held, and every replay
+  that names the followed entry carries its (rid, seq).
 * ``a_reserve``, ``a_pick_free``: a sequence other than its requester's
   base is admitted only while more than the reserve is free, and the entry
   offered for the next reservation is free.
 
 The task is ``dedupe_prove`` in ``dedupe.sby``, k-induction at depth 4, and
-it closes in seconds. The RAMs are not cut, so read data is what was
+it closes in about three minutes. The RAMs are not cut, so read data is what was
 written. The proof stops at R2. From there the row is decoded by SECDED,
 whose round trip the secded unit testbench checks at this width (131 data
 bits), and it goes through the replay output FIFO, whose order the rfa_fifo
 proof covers. The ``bmc`` task of the same file runs the same wrapper to
-depth 12. It passed in 409 s and is not in ``make formal``.
+depth 12. It is not in ``make formal`` and has not been run since the
+replay holds were added.
 
 Two copies of rfa_dedupe with a planted fault were run once. Classifying an
 in-flight slot as NEW failed ``a_new_once`` in the base case at step 3, and
 a replay owner match that ignores the slot failed ``a_read_stage1`` in the
-induction step and in the depth-12 run at step 7.
+induction step and in the depth-12 run at step 7. Both faults were planted
+in the design before the replay holds. A copy of the current design in
+which an ack frees a held entry at once fails ``a_holds`` in the induction
+step.
 
 The free count, that it equals the number of free entries, is not in the
 proof, because a release frees the entries of every pair and only the
 followed pair is constrained. The twin checks it in every simulation as
 ``a_free_count``, together with ``a_pool_total``, that the free count plus
-the number of live pairs equals the pool size, and ``a_cancel_entry`` for
-the cancel assumption. The twin also asserts ``a_live_in_window``, that a
-live pair's sequence lies in its window, which makes its per-pair
-``a_new_once`` the per-sequence property, and ``a_replay_data`` on the
-decoded word at R2 for every pair.
+the number of live pairs and orphan entries equals the pool size, and
+``a_cancel_entry`` for the cancel assumption. The twin also asserts
+``a_live_in_window``, that a live pair's sequence lies in its window, which
+makes its per-pair ``a_new_once`` the per-sequence property,
+``a_replay_data`` on the decoded word at R2 for every pool entry, and
+``a_replay_seq``, that every replay reads an entry last committed for its
+own (rid, seq).
 
 rfa_coh
 -------

@@ -726,8 +726,8 @@ Dedupe answer
 
 rfa_dedupe takes ``dq_valid`` as "a flit leaves I1". For every such flit,
 ACK included and whatever the outcome in I2, it applies the ack at the end of
-I1: DONE slots from ``base`` on are released, their pool entries freed and
-``base`` advanced. The request's own classification and reserve rule see its
+I1: DONE slots from ``base`` on are released, their pool entries freed
+(unless a replay holds them, see Replay holds) and ``base`` advanced. The request's own classification and reserve rule see its
 ack applied, as the interface specification orders it.
 
 The class is taken from the window registers, with two changes made in the
@@ -746,15 +746,15 @@ preference it is:
 
 #. the lowest free entry other than the entry offered in the previous cycle
    (R' may take it) and the entry committed in this cycle,
-#. the lowest entry freed by the request's own ack. Without this choice a
-   request whose ack frees the last entries of an empty pool would be
-   answered RETRY.
+#. the lowest entry freed by the request's own ack that no replay holds.
+   Without this choice a request whose ack frees the last entries of an
+   empty pool would be answered RETRY.
 #. the entry offered in the previous cycle, if it is not the entry committed
    in this cycle. The request can use it only when R' does not commit.
 
-The room flags count the pool exactly. With ``A`` the free entries, plus the
-entries the request's own ack frees, less one when this cycle commits a NEW
-request, and with the reserve of 64:
+The room flags count the pool from registers. With ``A`` the free entries,
+plus the entries the request's own ack frees and no replay holds, less one
+when this cycle commits a NEW request, and with the reserve of 64:
 
 ================  ===========================  ===========================
 flag              sequence at ``base``         other sequence
@@ -814,6 +814,47 @@ the other units enter last. With flags that arrive 470 ps after the edge, as
 a register output does, ``make synth SYN_DESIGN=rfa_ingress`` meets a share of
 700 ps for ``lk_admit`` with more than 120 ps to spare. ``lk_alloc`` in I3 is
 ``lk_admit`` registered.
+
+Replay holds
+~~~~~~~~~~~~
+
+A pool entry keeps its row until every replay that names it has read it.
+The window still moves on, so an ack may release the slot of a sequence s
+whose replay waits, and s+8 may take the slot. The replay then reads the
+row of s from its own entry and is sent, as the interface specification
+requires for a copy that arrives before the ack that covers it.
+
+rfa_dedupe counts the replays that name each entry:
+
+* In I1, a flit of class REPLAY looks up the entry that its (rid, slot)
+  owns and adds one to the entry's count. The entry index follows the flit
+  through two dedupe registers that stand for I2 and I3.
+* In I3, ``dq_commit_replay`` queues (rid, seq, entry). A flit that leaves
+  I3 without a replay commit (an ACK whose sequence field reads REPLAY)
+  takes its count back.
+* The replay read (R0) takes one off the entry it reads.
+
+A released entry whose count is zero is freed at once. Otherwise it becomes
+an orphan: it keeps its owner and row, no slot owns it any more, and it is
+neither offered nor released again. It is freed at the end of the cycle in
+which its count reaches zero. Only the I3 return and the replay read lower a
+count, so at most two entries are freed that way in one cycle. The room
+flags leave out a held entry that the request's own ack releases, and an
+entry freed by its last replay is counted from the next cycle.
+
+==================  ===============  ===================================
+register            width            meaning
+==================  ===============  ===================================
+``hold_count_reg``  4 per entry      replays between I1 and their read
+``orphan_reg``      1 per entry      released by an ack while held
+``i2_hold_reg``,    1 each           a REPLAY class in I2 and I3
+``i3_hold_reg``
+``i2_entry_reg``,   8 each           the entry it holds
+``i3_entry_reg``
+==================  ===============  ===================================
+
+The I1 lookup of the held entry has the form of the release compare (rid
+and slot against every entry). It has not been timed by ``make synth``.
 
 Launch rule
 ~~~~~~~~~~~
@@ -971,13 +1012,17 @@ three cycles behind, a capture and a cancel need no guard.
      - ack_covers_sequence_ahead, ``top_cases::test_copy_gaps_and_covering_ack``
    * - an ack behind a REPLAY that covers the replayed sequence
      - the slot is released before the replay is queued in I3, or while it
-       waits. The replay read sends only a sequence that is inside the
-       window with its slot DONE. A released sequence is below ``base``, so
-       its replay is dropped even when the slot is DONE again for the
-       sequence 8 later (review finding TP3). The requester has
-       acknowledged the response.
-     - ``a_replay_in_window``, ``a_replay_seq`` (rfa_dedupe_formal_sva)
-     - replay_after_release_and_reuse
+       waits. The replay has held its entry since its I1, so the release
+       leaves the entry an orphan rather than freeing it. The sequence 8
+       later can take the slot with another entry, and the replay reads the
+       orphan and sends the response of its own sequence (review finding
+       TP3). The entry is freed once the replay has read it.
+     - ``a_replay_entry_held``, ``a_replay_commit_entry``,
+       ``a_offer_not_held``, ``a_commit_not_held``, ``a_replay_seq``
+       (rfa_dedupe_formal_sva), ``a_replay_owner``, ``a_replay_data``
+       (dedupe proof)
+     - replay_after_release_and_reuse, replay_after_release_gap_one,
+       ``top_pipeline::test_ack_covers_previous_sequence``
    * - two NEW requests in consecutive cycles that both need the last pool
        entries
      - two flags selected by the I3 commit, an offer that excludes the
@@ -1119,8 +1164,8 @@ Dedupe answer
 
 rfa_dedupe takes ``dq_valid`` as "a flit leaves I1". For every such flit,
 ACK included and whatever the outcome in I2, it applies the ack at the end of
-I1: DONE slots from ``base`` on are released, their pool entries freed and
-``base`` advanced. The request's own classification and reserve rule see its
+I1: DONE slots from ``base`` on are released, their pool entries freed
+(unless a replay holds them, see Replay holds) and ``base`` advanced. The request's own classification and reserve rule see its
 ack applied, as the interface specification orders it.
 
 The class is taken from the window registers, with two changes made in the
@@ -1139,15 +1184,15 @@ preference it is:
 
 #. the lowest free entry other than the entry offered in the previous cycle
    (R' may take it) and the entry committed in this cycle,
-#. the lowest entry freed by the request's own ack. Without this choice a
-   request whose ack frees the last entries of an empty pool would be
-   answered RETRY.
+#. the lowest entry freed by the request's own ack that no replay holds.
+   Without this choice a request whose ack frees the last entries of an
+   empty pool would be answered RETRY.
 #. the entry offered in the previous cycle, if it is not the entry committed
    in this cycle. The request can use it only when R' does not commit.
 
-The room flags count the pool exactly. With ``A`` the free entries, plus the
-entries the request's own ack frees, less one when this cycle commits a NEW
-request, and with the reserve of 64:
+The room flags count the pool from registers. With ``A`` the free entries,
+plus the entries the request's own ack frees and no replay holds, less one
+when this cycle commits a NEW request, and with the reserve of 64:
 
 ================  ===========================  ===========================
 flag              sequence at ``base``         other sequence
@@ -1356,12 +1401,12 @@ or rfa_dedupe_sva unless the row says otherwise.
        window)
    * - an ack behind a REPLAY that covers the replayed sequence
      - the slot is released before the replay is queued in I3, or while it
-       waits. The replay read sends only a sequence that is inside the
-       window with its slot DONE. A released sequence is below ``base``, so
-       its replay is dropped even when the slot is DONE again for the
-       sequence 8 later (review finding TP3). The requester has
-       acknowledged the response.
-     - ``a_replay_in_window``, ``a_replay_seq`` (rfa_dedupe_formal_sva)
+       waits. The replay has held its entry since its I1, so the release
+       leaves the entry an orphan rather than freeing it. The sequence 8
+       later can take the slot with another entry, and the replay reads the
+       orphan and sends the response of its own sequence (review finding
+       TP3).
+     - ``a_replay_entry_held``, ``a_replay_seq`` (rfa_dedupe_formal_sva)
    * - two NEW requests in consecutive cycles that both need the last pool
        entries
      - two flags selected by the I3 commit, an offer that excludes the
@@ -1414,8 +1459,9 @@ Worked cases
   the last usable way of a set. The requests leave I2 with ``lk_admit``
   low, so their lookup records hold no way and keep no chain.
 * TP3, a replay queued for sequence s while the next flit releases s and
-  s+8 is admitted and captured into the same slot. The replay read finds
-  s outside the window and drops it.
+  s+8 is admitted and captured into the same slot. The entry of s is held
+  by the replay, so s+8 takes another entry, and the replay sends the
+  response of s.
 
 Request lookup (I1)
 -------------------
@@ -1670,7 +1716,9 @@ their order does not matter.
 
 Replays, from rfa_dedupe to rfa_resp, valid and ready: ``dd_rpl_valid``,
 ``dd_rpl_rid``, ``dd_rpl_seq``, ``dd_rpl_status``, ``dd_rpl_value``,
-``rs_rpl_ready``. Replay reads take the pool port ahead of captures. Both
+``rs_rpl_ready``. Every queued replay is read and sent, from the entry it
+holds (see Replay holds). Replay reads take the pool port ahead of captures.
+Both
 pool copies are written by every capture. A replay uses copy 0 unless it has
 an uncorrectable error, then copy 1, and answers POISONED only if both fail.
 

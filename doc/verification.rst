@@ -313,9 +313,9 @@ cancels take effect at the end of their cycle.
    * - immediate_queue_full, replay_queue_full
      - the head waits while rfa_resp takes no immediate response or replay,
        and nothing is lost
-   * - replay_after_release_and_reuse
+   * - replay_after_release_and_reuse, replay_after_release_gap_one
      - a queued replay of s whose slot is released and then holds s + 8 is
-       dropped
+       sent with the response of s, and s + 8 takes another pool entry
    * - random_few_requesters, random_one_requester
      - random copies, acks, captures, cancels and refusals, with every outcome
        reached

@@ -81,6 +81,8 @@ module rfa_dedupe #(
   localparam integer FREE_W = $clog2(NUM_POOL + 1);
   localparam integer POOL_WORD_W = RFA_POOL_DATA_W + RFA_POOL_CHECK_W;
   localparam integer REPLAY_REQ_W = RID_W + SEQ_W;
+  localparam integer REPLAY_QUEUE_W = REPLAY_REQ_W + POOL_W;
+  localparam integer HOLD_W = $clog2(REPLAY_DEPTH + 4);
   localparam integer REPLAY_OUT_W = RID_W + SEQ_W + RFA_STATUS_W + RFA_VALUE_W;
   localparam integer REPLAY_OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = $clog2(REPLAY_OUT_DEPTH + 1);
@@ -92,6 +94,7 @@ module rfa_dedupe #(
   localparam [FREE_W-1:0] POOL_ALL = NUM_POOL[FREE_W-1:0];
   localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
   localparam [OUT_COUNT_W:0] OUT_LIMIT = REPLAY_OUT_DEPTH[OUT_COUNT_W:0];
+  localparam [HOLD_W-1:0] HOLD_ONE = {{(HOLD_W - 1) {1'b0}}, 1'b1};
 
   // WINDOW STATE
   reg [NUM_RID*SEQ_W-1:0] base_reg;
@@ -108,6 +111,26 @@ module rfa_dedupe #(
   reg [FREE_W-1:0] free_count_next;
   reg offer_valid_reg;
 
+  // REPLAY HOLDS
+  reg [NUM_POOL*HOLD_W-1:0] hold_count_reg;  // replays between I1 and their pool read
+  reg [NUM_POOL*HOLD_W-1:0] hold_count_next;
+  reg [NUM_POOL-1:0] orphan_reg;  // released while held, freed by its last replay
+  reg [NUM_POOL-1:0] orphan_next;
+  reg [NUM_POOL-1:0] held;
+
+  function [POOL_W:0] first_set;  // {found, index}
+    input [NUM_POOL-1:0] vector;
+    integer i;
+    begin
+      first_set = {(POOL_W + 1) {1'b0}};
+      for (i = NUM_POOL - 1; i >= 0; i = i - 1) begin
+        if (vector[i]) begin
+          first_set = {1'b1, i[POOL_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
   // REQUESTER DECODE
   // The requester's window is read through its one-hot select rather than an indexed
   // part-select, which synthesizes as a shifter over every window.
@@ -115,7 +138,7 @@ module rfa_dedupe #(
   reg [NUM_RID-1:0] cap_rid_select;
   reg [NUM_RID-1:0] cancel_rid_select;
   reg [NUM_RID-1:0] commit_rid_select;
-  reg [SEQ_W-1:0] cur_base;
+  reg [  SEQ_W-1:0] cur_base;
   reg [SLOTS_W-1:0] cur_slots;
 
   always @(*) begin : p_rid_decode
@@ -250,21 +273,95 @@ module rfa_dedupe #(
     end
   end
 
+  // REPLAY ENTRY (I1 TO I3)
+  // A flit of class REPLAY names the entry of its DONE slot from I1 on. The entry is held
+  // from then until the replay reads it, or until I3 when ingress does not queue the replay.
+  wire [POOL_W-1:0] read_entry;
+  reg [NUM_POOL-1:0] live_entry;  // owned by a slot that is not FREE
+  reg [NUM_POOL-1:0] seq_owner;
+  reg [WINDOW-1:0] held_slot;  // requester's slots whose entry is held, by slot index
+  integer h;
+
+  always @(*) begin : p_hold_view
+    integer w;
+    held_slot = {WINDOW{1'b0}};
+    for (h = 0; h < NUM_POOL; h = h + 1) begin
+      held[h] = (hold_count_reg[h*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}});
+      live_entry[h] = !pool_free_reg[h] && !orphan_reg[h];
+      seq_owner[h] = live_entry[h] && (owner_rid_reg[h*RID_W+:RID_W] == dq_rid)
+                  && (owner_slot_reg[h*SLOT_W+:SLOT_W] == seq_slot);
+      for (w = 0; w < WINDOW; w = w + 1) begin
+        if (live_entry[h] && held[h] && (owner_rid_reg[h*RID_W+:RID_W] == dq_rid)
+            && (owner_slot_reg[h*SLOT_W+:SLOT_W] == w[SLOT_W-1:0])) begin
+          held_slot[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [POOL_W:0] seq_entry = first_set(seq_owner);
+  wire hold_start = dq_valid && (class_next == CLASS_REPLAY);
+
+  reg i2_hold_reg;
+  reg i3_hold_reg;
+  reg [POOL_W-1:0] i2_entry_reg;
+  reg [POOL_W-1:0] i3_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i2_hold_reg <= 1'b0;
+      i3_hold_reg <= 1'b0;
+    end else begin
+      i2_hold_reg <= hold_start;
+      i3_hold_reg <= i2_hold_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    i2_entry_reg <= seq_entry[POOL_W-1:0];
+    i3_entry_reg <= i2_entry_reg;
+  end
+
+  wire                   hold_drop = i3_hold_reg && !dq_commit_replay;
+
   // POOL RELEASE, CANCEL AND COMMIT
+  // A released entry that is held becomes an orphan. It keeps its row and owner and is
+  // never offered, and it is freed in the cycle its hold count reaches zero.
   reg     [NUM_POOL-1:0] release_entry;  // owned by a slot that this ack releases
   reg     [NUM_POOL-1:0] offer_select;
   reg     [NUM_POOL-1:0] commit_select;
+  reg     [NUM_POOL-1:0] retire;
+  reg     [NUM_POOL-1:0] late_free;  // held before this cycle, freed at its end
+  reg     [  HOLD_W-1:0] count_after;
   integer                e;
 
   always @(*) begin
-    pool_free_next = pool_free_reg;
+    pool_free_next  = pool_free_reg;
+    orphan_next     = orphan_reg;
+    hold_count_next = hold_count_reg;
     for (e = 0; e < NUM_POOL; e = e + 1) begin
       offer_select[e] = offer_valid_reg && (dd_pool_idx == e[POOL_W-1:0]);
       commit_select[e] = dq_commit_new && (dq_commit_pool == e[POOL_W-1:0]);
-      release_entry[e] = dq_valid && !pool_free_reg[e]
+      release_entry[e] = dq_valid && live_entry[e]
                       && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
                       && release_mask[owner_slot_reg[e*SLOT_W+:SLOT_W]];
-      if (release_entry[e]) begin
+
+      count_after = hold_count_reg[e*HOLD_W+:HOLD_W];
+      if (hold_start && (seq_entry[POOL_W-1:0] == e[POOL_W-1:0])) begin
+        count_after = count_after + HOLD_ONE;
+      end
+      if (hold_drop && (i3_entry_reg == e[POOL_W-1:0])) begin
+        count_after = count_after - HOLD_ONE;
+      end
+      if (replay_read && (read_entry == e[POOL_W-1:0])) begin
+        count_after = count_after - HOLD_ONE;
+      end
+      hold_count_next[e*HOLD_W+:HOLD_W] = count_after;
+
+      retire[e] = orphan_reg[e] || release_entry[e];
+      late_free[e] = retire[e] && held[e] && (count_after == {HOLD_W{1'b0}});
+      orphan_next[e] = retire[e] && (count_after != {HOLD_W{1'b0}});
+      if (retire[e] && (count_after == {HOLD_W{1'b0}})) begin
         pool_free_next[e] = 1'b1;
       end
       if (rs_cancel_valid && (rs_cancel_pool == e[POOL_W-1:0])) begin
@@ -276,11 +373,32 @@ module rfa_dedupe #(
     end
   end
 
-  wire [COUNT_W-1:0] release_taken = dq_valid ? release_count : {COUNT_W{1'b0}};
+  // Released entries that were not held are free at the end of this cycle. A held entry
+  // can only reach a zero count at the I3 drop or the replay read, so at most two are
+  // freed late.
+  reg [COUNT_W-1:0] held_release_count;
+  integer c;
+  always @(*) begin
+    held_release_count = {COUNT_W{1'b0}};
+    for (c = 0; c < WINDOW; c = c + 1) begin
+      held_release_count = held_release_count
+                         + {{(COUNT_W - 1) {1'b0}}, release_mask[c] && held_slot[c]};
+    end
+  end
+
+  wire [COUNT_W-1:0] release_taken = dq_valid ? release_count - held_release_count : {COUNT_W{1'b0}};
+  wire late_drop = hold_drop && late_free[i3_entry_reg];
+  wire late_read = replay_read && late_free[read_entry] && !(late_drop && (read_entry == i3_entry_reg));
 
   always @(*) begin
     free_count_next = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_taken};
     if (rs_cancel_valid) begin
+      free_count_next = free_count_next + 1'b1;
+    end
+    if (late_drop) begin
+      free_count_next = free_count_next + 1'b1;
+    end
+    if (late_read) begin
       free_count_next = free_count_next + 1'b1;
     end
     if (dq_commit_new) begin
@@ -303,21 +421,9 @@ module rfa_dedupe #(
   // its entry at the end of it, so both are left out of the first choice. Entries that this
   // flit's own ack frees come second. The previous offer comes last and is usable only when
   // the request ahead does not commit, which the room flags account for.
-  function [POOL_W:0] first_set;  // {found, index}
-    input [NUM_POOL-1:0] vector;
-    integer i;
-    begin
-      first_set = {(POOL_W + 1) {1'b0}};
-      for (i = NUM_POOL - 1; i >= 0; i = i - 1) begin
-        if (vector[i]) begin
-          first_set = {1'b1, i[POOL_W-1:0]};
-        end
-      end
-    end
-  endfunction
 
   wire [POOL_W:0] free_first = first_set(pool_free_reg & ~offer_select & ~commit_select);
-  wire [POOL_W:0] own_first = first_set(release_entry);
+  wire [POOL_W:0] own_first = first_set(release_entry & ~held);
   wire offer_again = offer_valid_reg && !(dq_commit_new && (dq_commit_pool == dd_pool_idx));
   wire offer_early = free_first[POOL_W] || own_first[POOL_W];
 
@@ -334,7 +440,7 @@ module rfa_dedupe #(
 
   // POOL ROOM
   // The room counts the free entries and those this flit's ack frees, less the entry
-  // committed in this cycle. The reserve applies to a sequence other than the base.
+  // committed in this cycle. Held entries that reach a zero count here are left out. The reserve applies to a sequence other than the base.
   wire [FREE_W:0] room = {1'b0, free_count_reg} + {{(FREE_W + 1 - COUNT_W) {1'b0}}, release_taken}
                        - {{FREE_W{1'b0}}, dq_commit_new};
   wire seq_is_base = (seq_dist == {SEQ_W{1'b0}});
@@ -345,6 +451,8 @@ module rfa_dedupe #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pool_free_reg    <= {NUM_POOL{1'b1}};
+      orphan_reg       <= {NUM_POOL{1'b0}};
+      hold_count_reg   <= {(NUM_POOL * HOLD_W) {1'b0}};
       free_count_reg   <= POOL_ALL;
       offer_valid_reg  <= 1'b0;
       dd_pool_idx      <= {POOL_W{1'b0}};
@@ -354,6 +462,8 @@ module rfa_dedupe #(
       dd_class         <= CLASS_NEW;
     end else begin
       pool_free_reg    <= pool_free_next;
+      orphan_reg       <= orphan_next;
+      hold_count_reg   <= hold_count_next;
       free_count_reg   <= free_count_next;
       offer_valid_reg  <= offer_early || offer_again;
       dd_pool_idx      <= offer_next;
@@ -365,7 +475,8 @@ module rfa_dedupe #(
   end
 
   // REPLAY REQUESTS
-  wire [REPLAY_REQ_W-1:0] replay_head;
+  wire [REPLAY_QUEUE_W-1:0] replay_queue_head;
+  wire [REPLAY_REQ_W-1:0] replay_head = replay_queue_head[REPLAY_QUEUE_W-1:POOL_W];
   wire replay_full;
   wire replay_empty;
   wire [RPL_FREE_W-1:0] replay_count;
@@ -373,14 +484,14 @@ module rfa_dedupe #(
 
   rfa_fifo #(
       .DEPTH(REPLAY_DEPTH),
-      .WIDTH(REPLAY_REQ_W)
+      .WIDTH(REPLAY_QUEUE_W)
   ) u_replay_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (dq_commit_replay),
-      .push_data({dq_commit_rid, dq_commit_seq}),
+      .push_data({dq_commit_rid, dq_commit_seq, i3_entry_reg}),
       .pop      (replay_issue),
-      .head     (replay_head),
+      .head     (replay_queue_head),
       .full     (replay_full),
       .empty    (replay_empty),
       .count    (replay_count)
@@ -398,41 +509,9 @@ module rfa_dedupe #(
   end
 
   // REPLAY READ (R0)
-  // A replay is sent only while its sequence is inside the window with its slot DONE. A
-  // sequence released since it was queued is below the base, so a slot that is DONE again
-  // for the sequence 8 later does not match, and the requester has acknowledged the response.
-  wire [  RID_W-1:0] head_rid = replay_head[REPLAY_REQ_W-1:SEQ_W];
-  wire [  SEQ_W-1:0] head_seq = replay_head[SEQ_W-1:0];
-  wire [ SLOT_W-1:0] head_slot = head_seq[SLOT_W-1:0];
-  reg  [  SEQ_W-1:0] head_base;
-  reg  [SLOTS_W-1:0] head_slots;
-
-  always @(*) begin : p_head_window
-    integer r;
-    reg head_select;
-    head_base  = {SEQ_W{1'b0}};
-    head_slots = {SLOTS_W{1'b0}};
-    for (r = 0; r < NUM_RID; r = r + 1) begin
-      head_select = (head_rid == r[RID_W-1:0]);
-      head_base   = head_base | (base_reg[r*SEQ_W+:SEQ_W] & {SEQ_W{head_select}});
-      head_slots  = head_slots | (slot_state_reg[r*SLOTS_W+:SLOTS_W] & {SLOTS_W{head_select}});
-    end
-  end
-
-  wire [SEQ_W-1:0] head_dist = head_seq - head_base;
-  wire head_done = (head_dist < WINDOW_SEQ) && (head_slots[head_slot*STATE_W+:STATE_W] == SLOT_DONE);
-
-  reg [NUM_POOL-1:0] owner_match;
-  integer m;
-  always @(*) begin
-    for (m = 0; m < NUM_POOL; m = m + 1) begin
-      owner_match[m] = !pool_free_reg[m]
-                    && (owner_rid_reg[m*RID_W+:RID_W] == head_rid)
-                    && (owner_slot_reg[m*SLOT_W+:SLOT_W] == head_slot);
-    end
-  end
-
-  wire [POOL_W:0] match_entry = first_set(owner_match);
+  // Every queued replay is sent. Its entry was held from I1, so it still holds the row of
+  // the replayed sequence even when the window has moved past it.
+  assign read_entry = replay_queue_head[POOL_W-1:0];
 
   reg r1_valid_reg;
   reg r2_valid_reg;
@@ -445,10 +524,9 @@ module rfa_dedupe #(
   assign replay_issue = !replay_empty
                      && ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, r1_valid_reg}
                          + {{OUT_COUNT_W{1'b0}}, r2_valid_reg} < OUT_LIMIT);
-  assign replay_read = replay_issue && head_done && match_entry[POOL_W];
+  assign replay_read = replay_issue;
 
-  // Replay reads take the port ahead of captures. The ready does not wait for the owner
-  // match, so a dropped replay costs one capture slot.
+  // Replay reads take the port ahead of captures.
   assign dd_cap_ready = !replay_issue;
   assign cap_fire = rs_cap_valid && dd_cap_ready;
 
@@ -465,7 +543,7 @@ module rfa_dedupe #(
   );
 
   wire pool_en = cap_fire || replay_read;
-  wire [POOL_W-1:0] pool_addr = replay_read ? match_entry[POOL_W-1:0] : rs_cap_pool;
+  wire [POOL_W-1:0] pool_addr = replay_read ? read_entry : rs_cap_pool;
   wire [POOL_WORD_W-1:0] pool_wdata = {cap_check, cap_word};
   wire [POOL_WORD_W-1:0] pool_rdata0;
   wire [POOL_WORD_W-1:0] pool_rdata1;
@@ -507,7 +585,7 @@ module rfa_dedupe #(
 
   always @(posedge clk) begin
     r1_req_reg <= replay_head;
-    r1_row_reg <= match_entry[POOL_W-1:0];
+    r1_row_reg <= read_entry;
     r2_req_reg <= r1_req_reg;
     r2_row_reg <= r1_row_reg;
   end
@@ -600,6 +678,6 @@ module rfa_dedupe #(
   assign dd_rpl_value  = out_head[RFA_VALUE_W-1:0];
 
   // Counts and full flags are checked by the bound assertions only.
-  wire unused_ok = &{1'b0, replay_count, replay_full, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
+  wire unused_ok = &{1'b0, seq_entry[POOL_W], replay_count, replay_full, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
 
 endmodule

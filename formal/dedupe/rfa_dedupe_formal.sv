@@ -142,6 +142,8 @@ module rfa_dedupe_formal #(
   wire [         WINDOW-1:0] release_mask = u_dut.release_mask;
   wire [        COUNT_W-1:0] release_count = u_dut.release_count;
   wire [         POOL_W-1:0] offer = u_dut.dd_pool_idx;
+  wire [       NUM_POOL-1:0] orphan = u_dut.orphan_reg;
+  wire [       NUM_POOL-1:0] taken = pool_free | orphan;  // not owned by a live slot
   wire                       offer_valid = u_dut.offer_valid_reg;
 
   function automatic [STATE_W-1:0] state_of;
@@ -208,13 +210,11 @@ module rfa_dedupe_formal #(
     if (rst_n) begin
       assume (!rs_cap_valid || ((state_of(
           slot_state, rs_cap_rid, cap_slot
-      ) == SLOT_IN_FLIGHT) && owned_by(
-          pool_free, owner_rid, owner_slot, rs_cap_pool, rs_cap_rid, cap_slot
+      ) == SLOT_IN_FLIGHT) && owned_by(taken, owner_rid, owner_slot, rs_cap_pool, rs_cap_rid, cap_slot
       )));
       assume (!rs_cancel_valid || ((state_of(
           slot_state, rs_cancel_rid, cancel_slot
-      ) == SLOT_IN_FLIGHT) && owned_by(
-          pool_free, owner_rid, owner_slot, rs_cancel_pool, rs_cancel_rid, cancel_slot
+      ) == SLOT_IN_FLIGHT) && owned_by(taken, owner_rid, owner_slot, rs_cancel_pool, rs_cancel_rid, cancel_slot
       )));
       assume (!(rs_cap_valid && rs_cancel_valid && (rs_cap_rid == rs_cancel_rid)
                 && (cap_slot == cancel_slot)));
@@ -271,7 +271,7 @@ module rfa_dedupe_formal #(
     end
   end
 
-  wire entry_owned = owned_by(pool_free, owner_rid, owner_slot, sym_entry_reg, sym_rid, sym_slot);
+  wire entry_owned = owned_by(taken, owner_rid, owner_slot, sym_entry_reg, sym_rid, sym_slot);
 
   // At this size every pool entry is checked, so the induction needs no followed entry.
   reg only_entry;
@@ -280,8 +280,7 @@ module rfa_dedupe_formal #(
   always @(*) begin
     only_entry = 1'b1;
     for (e = 0; e < NUM_POOL; e = e + 1) begin
-      if (sym_in_window && owned_by(
-              pool_free, owner_rid, owner_slot, e[POOL_W-1:0], sym_rid, sym_slot
+      if (sym_in_window && owned_by(taken, owner_rid, owner_slot, e[POOL_W-1:0], sym_rid, sym_slot
           ) && !(sym_live_reg && (e[POOL_W-1:0] == sym_entry_reg))) begin
         only_entry = 1'b0;
       end
@@ -301,7 +300,7 @@ module rfa_dedupe_formal #(
     owners_live = 1'b1;
     slots_owned = 1'b1;
     for (pe = 0; pe < NUM_POOL; pe = pe + 1) begin
-      if (!pool_free[pe] && (state_of(
+      if (!taken[pe] && (state_of(
               slot_state, owner_rid[pe*RID_W+:RID_W], owner_slot[pe*SLOT_W+:SLOT_W]
           ) == SLOT_FREE)) begin
         owners_live = 1'b0;
@@ -311,7 +310,7 @@ module rfa_dedupe_formal #(
       for (ps = 0; ps < WINDOW; ps = ps + 1) begin
         owned = 0;
         for (pe = 0; pe < NUM_POOL; pe = pe + 1) begin
-          if (owned_by(pool_free, owner_rid, owner_slot, pe[POOL_W-1:0], pr[RID_W-1:0],
+          if (owned_by(taken, owner_rid, owner_slot, pe[POOL_W-1:0], pr[RID_W-1:0],
                        ps[SLOT_W-1:0])) begin
             owned = owned + 1;
           end
@@ -327,22 +326,120 @@ module rfa_dedupe_formal #(
     end
   end
 
-  // REPLAY READS OF THE FOLLOWED SEQUENCE
-  wire [REQ_W-1:0] sym_req = {sym_rid, sym_seq};
+  // FOLLOWED POOL ENTRY
+  // A replay is followed by the entry it holds. The entry keeps the (rid, seq) of its last
+  // commit and the row of its capture, and every replay that holds it must name that
+  // (rid, seq) and read that row, also after the ack has released the sequence.
+  localparam integer DEPTH = `RFA_REPLAY_DEPTH;
+  localparam integer HOLD_W = $clog2(DEPTH + 4);
+  localparam integer PTR_W = $clog2(DEPTH);
+
+  reg [POOL_W-1:0] sym_pool;
+  always @(posedge clk) sym_pool <= sym_pool;
+
+  reg [REQ_W-1:0] pool_owner_reg;
+  reg pool_captured_reg;
+  reg [POOL_WORD_W-1:0] pool_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_captured_reg <= 1'b0;
+    end else if (dq_commit_new && (dq_commit_pool == sym_pool)) begin
+      pool_owner_reg    <= {dq_commit_rid, dq_commit_seq};
+      pool_captured_reg <= 1'b0;
+    end else if (cap_fire && (rs_cap_pool == sym_pool)) begin
+      pool_captured_reg <= 1'b1;
+      pool_row_reg      <= u_dut.pool_wdata;
+    end
+  end
+
+  wire [RID_W-1:0] pool_rid = pool_owner_reg[REQ_W-1:SEQ_W];
+  wire [SEQ_W-1:0] pool_seq = pool_owner_reg[SEQ_W-1:0];
+  wire [SLOT_W-1:0] pool_slot = pool_seq[SLOT_W-1:0];
+  wire pool_live = !taken[sym_pool];
+  wire pool_orphan = orphan[sym_pool];
+  wire [STATE_W-1:0] pool_state = state_of(slot_state, pool_rid, pool_slot);
+  wire [SEQ_W-1:0] pool_dist = pool_seq - base[pool_rid*SEQ_W+:SEQ_W];
+  wire [HOLD_W-1:0] pool_holds = u_dut.hold_count_reg[sym_pool*HOLD_W+:HOLD_W];
+  wire [POOL_WORD_W-1:0] ram0_entry = u_dut.u_pool_ram0.mem[sym_entry_reg];
+  wire [POOL_WORD_W-1:0] ram1_entry = u_dut.u_pool_ram1.mem[sym_entry_reg];
+  wire [POOL_WORD_W-1:0] ram0_pool = u_dut.u_pool_ram0.mem[sym_pool];
+  wire [POOL_WORD_W-1:0] ram1_pool = u_dut.u_pool_ram1.mem[sym_pool];
+
+  // Replays on their way that hold the followed entry: I2, I3 and the request queue.
+  wire i2_ref = u_dut.i2_hold_reg && (u_dut.i2_entry_reg == sym_pool);
+  wire i3_ref = u_dut.i3_hold_reg && (u_dut.i3_entry_reg == sym_pool);
+  wire [REQ_W-1:0] i2_req = {i2_rid_reg, i2_seq_reg};
+  wire [REQ_W-1:0] i3_req = {dq_commit_rid, dq_commit_seq};
+  wire [PTR_W-1:0] queue_rd = u_dut.u_replay_fifo.rd_ptr_reg;
+  wire [PTR_W:0] queue_count = u_dut.u_replay_fifo.count_reg;
+
+  reg queue_refs_ok;
+  integer queue_refs;
+  integer q;
+  reg [PTR_W-1:0] queue_pos;
+  reg [REQ_W+POOL_W-1:0] queue_item;
+  always @(*) begin
+    queue_refs_ok = 1'b1;
+    queue_refs = 0;
+    for (q = 0; q < DEPTH; q = q + 1) begin
+      queue_pos  = queue_rd + q[PTR_W-1:0];
+      queue_item = u_dut.u_replay_fifo.entry[queue_pos];
+      if ((q < queue_count) && (queue_item[POOL_W-1:0] == sym_pool)) begin
+        queue_refs = queue_refs + 1;
+        if (queue_item[REQ_W+POOL_W-1:POOL_W] != pool_owner_reg) queue_refs_ok = 1'b0;
+      end
+    end
+  end
+
+  wire [31:0] pool_refs = queue_refs + {31'd0, i2_ref} + {31'd0, i3_ref};
+
+  // The same count for every entry, as the free count depends on all of them.
+  reg holds_ok;
+  integer he;
+  integer hq;
+  integer refs;
+  reg [PTR_W-1:0] hold_pos;
+  reg [REQ_W+POOL_W-1:0] hold_item;
+  always @(*) begin
+    holds_ok = 1'b1;
+    for (he = 0; he < NUM_POOL; he = he + 1) begin
+      refs = 0;
+      if (u_dut.i2_hold_reg && (u_dut.i2_entry_reg == he[POOL_W-1:0])) refs = refs + 1;
+      if (u_dut.i3_hold_reg && (u_dut.i3_entry_reg == he[POOL_W-1:0])) refs = refs + 1;
+      for (hq = 0; hq < DEPTH; hq = hq + 1) begin
+        hold_pos  = queue_rd + hq[PTR_W-1:0];
+        hold_item = u_dut.u_replay_fifo.entry[hold_pos];
+        if ((hq < queue_count) && (hold_item[POOL_W-1:0] == he[POOL_W-1:0])) refs = refs + 1;
+      end
+      if ({{(32 - HOLD_W) {1'b0}}, u_dut.hold_count_reg[he*HOLD_W+:HOLD_W]} != refs) begin
+        holds_ok = 1'b0;
+      end
+      if ((refs != 0) && pool_free[he]) holds_ok = 1'b0;
+      if (orphan[he] && ((refs == 0) || pool_free[he])) holds_ok = 1'b0;
+      if ((refs != 0) && !taken[he] && (state_of(
+              slot_state, owner_rid[he*RID_W+:RID_W], owner_slot[he*SLOT_W+:SLOT_W]
+          ) != SLOT_DONE)) begin
+        holds_ok = 1'b0;
+      end
+    end
+  end
+
   wire replay_read = u_dut.replay_read;
-  wire read_sym = replay_read && (u_dut.replay_head == sym_req);
-  wire r1_sym = u_dut.r1_valid_reg && (u_dut.r1_req_reg == sym_req);
-  wire r2_sym = u_dut.r2_valid_reg && (u_dut.r2_req_reg == sym_req);
+  wire read_pool = replay_read && (u_dut.read_entry == sym_pool);
+  wire r1_pool = u_dut.r1_valid_reg && (u_dut.r1_row_reg == sym_pool);
+  wire r2_pool = u_dut.r2_valid_reg && (u_dut.r2_row_reg == sym_pool);
 
   reg [POOL_WORD_W-1:0] expect1_row_reg;
   reg [POOL_WORD_W-1:0] expect2_row_reg;
+  reg [REQ_W-1:0] expect1_req_reg;
+  reg [REQ_W-1:0] expect2_req_reg;
   always @(posedge clk) begin
-    expect1_row_reg <= sym_row_reg;
+    expect1_row_reg <= pool_row_reg;
     expect2_row_reg <= expect1_row_reg;
+    expect1_req_reg <= pool_owner_reg;
+    expect2_req_reg <= expect1_req_reg;
   end
-
-  wire [POOL_WORD_W-1:0] ram0_entry = u_dut.u_pool_ram0.mem[sym_entry_reg];
-  wire [POOL_WORD_W-1:0] ram1_entry = u_dut.u_pool_ram1.mem[sym_entry_reg];
 
   // RESERVE RULE
   // The base is taken after this request's own ack has been applied, and the room counts the
@@ -375,10 +472,12 @@ module rfa_dedupe_formal #(
       // at most one execution
       a_new_once : assert (!sym_commit || !sym_live_reg);
 
-      // replay returns the capture
+      // a replay sends the capture of its own (rid, seq)
       a_replay_data :
-      assert (!r2_sym || ((u_dut.u_pool_ram0.rdata_reg == expect2_row_reg)
-                          && (u_dut.u_pool_ram1.rdata_reg == expect2_row_reg)));
+      assert (!r2_pool || ((u_dut.u_pool_ram0.rdata_reg == expect2_row_reg)
+                           && (u_dut.u_pool_ram1.rdata_reg == expect2_row_reg)
+                           && (u_dut.r2_req_reg == expect2_req_reg)));
+      a_replay_owner : assert (!read_pool || (u_dut.replay_head == pool_owner_reg));
 
       // strengthening
       a_live_state : assert (sym_live_reg == (sym_in_window && (sym_state != SLOT_FREE)));
@@ -390,10 +489,35 @@ module rfa_dedupe_formal #(
       assert (!sym_captured_reg || ((ram0_entry == sym_row_reg) && (ram1_entry == sym_row_reg)));
       a_read_pipe : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram0.array_rvalid_reg);
       a_read_pipe1 : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram1.array_rvalid_reg);
-      a_read_captured : assert (!read_sym || sym_captured_reg);
       a_read_stage1 :
-      assert (!r1_sym || ((u_dut.u_pool_ram0.array_rdata_reg == expect1_row_reg)
-                          && (u_dut.u_pool_ram1.array_rdata_reg == expect1_row_reg)));
+      assert (!r1_pool || ((u_dut.u_pool_ram0.array_rdata_reg == expect1_row_reg)
+                           && (u_dut.u_pool_ram1.array_rdata_reg == expect1_row_reg)
+                           && (u_dut.r1_req_reg == expect1_req_reg)));
+      a_pool_live :
+      assert (!pool_live || ((owner_rid[sym_pool*RID_W+:RID_W] == pool_rid)
+                             && (owner_slot[sym_pool*SLOT_W+:SLOT_W] == pool_slot)
+                             && (pool_state != SLOT_FREE) && (pool_dist < WINDOW_SEQ)
+                             && (pool_captured_reg == (pool_state == SLOT_DONE))));
+      a_pool_orphan :
+      assert (!pool_orphan || (!pool_free[sym_pool] && pool_captured_reg
+                               && (owner_rid[sym_pool*RID_W+:RID_W] == pool_rid)
+                               && (owner_slot[sym_pool*SLOT_W+:SLOT_W] == pool_slot)));
+      a_pool_row :
+      assert (!(!pool_free[sym_pool] && pool_captured_reg)
+              || ((ram0_pool == pool_row_reg) && (ram1_pool == pool_row_reg)));
+      a_hold_refs : assert ({{(32 - HOLD_W) {1'b0}}, pool_holds} == pool_refs);
+      a_hold_owned : assert ((pool_holds == '0) || (!pool_free[sym_pool] && pool_captured_reg));
+      a_orphan_held : assert (!pool_orphan || (pool_holds != '0));
+      a_queue_refs : assert (queue_refs_ok);
+      a_i2_ref : assert (!i2_ref || (i2_req == pool_owner_reg));
+      a_i3_ref : assert (!i3_ref || (i3_req == pool_owner_reg));
+      a_queue_count : assert ({1'b0, queue_count} <= DEPTH);
+      a_queue_room : assert ({28'd0, dd_rpl_free} + {27'd0, queue_count} == DEPTH);
+      a_holds : assert (holds_ok);
+      a_queue_ptrs :
+      assert (u_dut.u_replay_fifo.wr_ptr_reg == queue_rd + queue_count[PTR_W-1:0]);
+      a_i2_hold : assert (!(i2_valid_reg && (dd_class == CLASS_REPLAY)) || u_dut.i2_hold_reg);
+      a_i3_hold : assert (!dq_commit_replay || u_dut.i3_hold_reg);
       a_reserve : assert (!started_reg || !dd_pool_ok || reserve_kept_reg);
       a_offer_free : assert (!offer_valid || pool_free[offer]);
       a_commit_free : assert (!dq_commit_new || pool_free[dq_commit_pool]);

@@ -1,5 +1,5 @@
-// Simulation twin of the rfa_dedupe proof: no sequence is admitted twice and every live
-// slot owns exactly one pool entry.
+// Simulation twin of the rfa_dedupe proof: no sequence is admitted twice, every live slot
+// owns exactly one pool entry, and a replay sends the row of its own sequence.
 `include "rfa_widths.vh"
 module rfa_dedupe_formal_sva #(
     parameter integer NUM_RID      = 128,
@@ -17,6 +17,7 @@ module rfa_dedupe_formal_sva #(
     input wire [  NUM_RID*WINDOW*2-1:0] slot_state_reg,
     input wire [NUM_RID*`RFA_SEQ_W-1:0] base_reg,
     input wire [          NUM_POOL-1:0] pool_free_reg,
+    input wire [          NUM_POOL-1:0] orphan_reg,
     input wire [    NUM_POOL*RID_W-1:0] owner_rid_reg,
     input wire [   NUM_POOL*SLOT_W-1:0] owner_slot_reg,
     input wire [            FREE_W-1:0] free_count_reg,
@@ -37,11 +38,11 @@ module rfa_dedupe_formal_sva #(
     input wire [            SLOT_W-1:0] rs_cancel_slot,
     input wire [            POOL_W-1:0] rs_cancel_pool,
     input wire                          cap_fire,
-    input wire [             RID_W-1:0] rs_cap_rid,
-    input wire [            SLOT_W-1:0] rs_cap_slot,
     input wire [  `RFA_POOL_DATA_W-1:0] cap_word,
     input wire                          r2_valid_reg,
-    input wire [      RID_W+SLOT_W-1:0] replay_pair,
+    input wire [            POOL_W-1:0] rs_cap_pool,
+    input wire [            POOL_W-1:0] replay_row,
+    input wire [            POOL_W-1:0] read_entry,
     input wire                          replay_read,
     input wire [  RID_W+`RFA_SEQ_W-1:0] replay_head,
     input wire [  `RFA_POOL_DATA_W-1:0] chosen,
@@ -60,7 +61,8 @@ module rfa_dedupe_formal_sva #(
   reg [NUM_PAIR-1:0] live_reg;
   reg [POOL_W-1:0] entry_reg[0:NUM_PAIR-1];
   reg [SEQ_W-1:0] seq_reg[0:NUM_PAIR-1];
-  reg [`RFA_POOL_DATA_W-1:0] word_reg[0:NUM_PAIR-1];
+  reg [`RFA_POOL_DATA_W-1:0] row_word_reg[0:NUM_POOL-1];  // by pool entry
+  reg [RID_W+SEQ_W-1:0] row_owner_reg[0:NUM_POOL-1];  // (rid, seq) of the last commit
   reg [PAIR_W-1:0] walk_pair_reg;
   reg [POOL_W-1:0] walk_entry_reg;
 
@@ -82,11 +84,12 @@ module rfa_dedupe_formal_sva #(
         end
       end
       if (rs_cancel_valid) live_reg[cancel_pair] <= 1'b0;
-      if (cap_fire) word_reg[{rs_cap_rid, rs_cap_slot}] <= cap_word;
+      if (cap_fire) row_word_reg[rs_cap_pool] <= cap_word;
       if (dq_commit_new) begin
-        live_reg[commit_pair]  <= 1'b1;
-        entry_reg[commit_pair] <= dq_commit_pool;
-        seq_reg[commit_pair]   <= dq_commit_seq;
+        live_reg[commit_pair]         <= 1'b1;
+        entry_reg[commit_pair]        <= dq_commit_pool;
+        seq_reg[commit_pair]          <= dq_commit_seq;
+        row_owner_reg[dq_commit_pool] <= {dq_commit_rid, dq_commit_seq};
       end
     end
   end
@@ -122,18 +125,17 @@ module rfa_dedupe_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       live_reg[walk_pair_reg] |-> int'(walk_seq_dist) < WINDOW);
 
-  // A replay leaves the pool at R2 with the row of the pair it names. It is checked on the
-  // decoded word, so a row that the pool copies correct still passes.
+  // A replay leaves the pool at R2 with the row it read. It is checked on the decoded word,
+  // so a row that the pool copies correct still passes.
   a_replay_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r2_valid_reg && !(double0 && double1) |-> chosen == word_reg[replay_pair]);
+      r2_valid_reg && !(double0 && double1) |-> chosen == row_word_reg[replay_row]);
 
-  // A replay reads the sequence that its pair holds, never one released before it.
-  wire [PAIR_W-1:0] read_pair = {replay_head[RID_W+SEQ_W-1:SEQ_W], replay_head[SLOT_W-1:0]};
-
+  // The row a replay reads was last committed for the replayed (rid, seq), also when the
+  // ack has released it and a later sequence has taken its slot.
   a_replay_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay_read |-> live_reg[read_pair] && (seq_reg[read_pair] == replay_head[SEQ_W-1:0]));
+      replay_read |-> row_owner_reg[read_entry] == replay_head);
 
   a_live_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -147,7 +149,8 @@ module rfa_dedupe_formal_sva #(
 
   a_entry_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pool_free_reg[walk_entry_reg] |-> live_reg[walk_owner] && (entry_reg[walk_owner] == walk_entry_reg));
+      !pool_free_reg[walk_entry_reg] && !orphan_reg[walk_entry_reg]
+      |-> live_reg[walk_owner] && (entry_reg[walk_owner] == walk_entry_reg));
 
   // The proof assumes this of rfa_resp, so the simulation checks it.
   a_cancel_entry :
@@ -172,6 +175,8 @@ module rfa_dedupe_formal_sva #(
   a_pool_total :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) + $countones(
       live_reg
+  ) + $countones(
+      orphan_reg
   ) == NUM_POOL);
 
 endmodule
@@ -192,6 +197,7 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .slot_state_reg (slot_state_reg),
     .base_reg       (base_reg),
     .pool_free_reg  (pool_free_reg),
+    .orphan_reg     (orphan_reg),
     .owner_rid_reg  (owner_rid_reg),
     .owner_slot_reg (owner_slot_reg),
     .free_count_reg (free_count_reg),
@@ -212,11 +218,11 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .rs_cancel_slot (cancel_slot),
     .rs_cancel_pool (rs_cancel_pool),
     .cap_fire       (cap_fire),
-    .rs_cap_rid     (rs_cap_rid),
-    .rs_cap_slot    (cap_slot),
     .cap_word       (cap_word),
     .r2_valid_reg   (r2_valid_reg),
-    .replay_pair    ({r2_req_reg[REPLAY_REQ_W-1:SEQ_W], r2_req_reg[SLOT_W-1:0]}),
+    .rs_cap_pool    (rs_cap_pool),
+    .replay_row     (r2_row_reg),
+    .read_entry     (read_entry),
     .replay_read    (replay_read),
     .replay_head    (replay_head),
     .chosen         (chosen),

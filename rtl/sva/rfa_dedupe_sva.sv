@@ -11,7 +11,8 @@ module rfa_dedupe_sva #(
     parameter integer COUNT_W      = 4,
     parameter integer POOL_RESERVE = 64,
     parameter integer REPLAY_DEPTH = 8,
-    parameter integer RPL_FREE_W   = 4
+    parameter integer RPL_FREE_W   = 4,
+    parameter integer HOLD_W       = 4
 ) (
     input wire                          clk,
     input wire                          rst_n,
@@ -19,7 +20,14 @@ module rfa_dedupe_sva #(
     input wire [NUM_RID*`RFA_SEQ_W-1:0] base_reg,
     input wire [          NUM_POOL-1:0] pool_free_reg,
     input wire [            FREE_W-1:0] free_count_reg,
-    input wire [           COUNT_W-1:0] release_count,
+    input wire [           COUNT_W-1:0] release_taken,
+    input wire [   NUM_POOL*HOLD_W-1:0] hold_count_reg,
+    input wire [          NUM_POOL-1:0] orphan_reg,
+    input wire [    NUM_POOL*RID_W-1:0] owner_rid_reg,
+    input wire [   NUM_POOL*SLOT_W-1:0] owner_slot_reg,
+    input wire                          i3_hold_reg,
+    input wire [            POOL_W-1:0] i3_entry_reg,
+    input wire [            POOL_W-1:0] read_entry,
     input wire                          seq_is_base,
     input wire                          dq_valid,
     input wire [             RID_W-1:0] dq_rid,
@@ -65,7 +73,7 @@ module rfa_dedupe_sva #(
   wire [SEQ_W-1:0] commit_dist = dq_commit_seq - base_reg[dq_commit_rid*SEQ_W+:SEQ_W];
 
   // Pool room of the request in I1, counted from the registers as the specification counts it
-  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(dq_valid ? release_count : '0)
+  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(release_taken)
       - (FREE_W + 1)'(dq_commit_new);
   wire room_alone = seq_is_base ? (int'(room) >= 1) : (int'(room) > POOL_RESERVE);
   wire room_taken = seq_is_base ? (int'(room) >= 2) : (int'(room) > POOL_RESERVE + 1);
@@ -122,12 +130,42 @@ module rfa_dedupe_sva #(
   a_replay_room :
   assert property (@(posedge clk) disable iff (!rst_n) dq_commit_replay |-> !replay_full);
 
-  // A released sequence is below the base even when its slot is DONE for a later one.
-  wire [RID_W-1:0] replay_rid = replay_head[RID_W+SEQ_W-1:SEQ_W];
-  wire [SEQ_W-1:0] replay_dist = replay_head[SEQ_W-1:0] - base_reg[replay_rid*SEQ_W+:SEQ_W];
+  // REPLAY HOLDS
+  // The entry a replay reads is still held and owned by the replayed (rid, slot), so it was
+  // never offered to a later sequence, however far the window has moved.
+  wire [ RID_W-1:0] replay_rid = replay_head[RID_W+SEQ_W-1:SEQ_W];
+  wire [SLOT_W-1:0] replay_slot = replay_head[SLOT_W-1:0];
+  wire [HOLD_W-1:0] read_count = hold_count_reg[read_entry*HOLD_W+:HOLD_W];
+  wire [SLOT_W-1:0] commit_slot_of_entry = owner_slot_reg[i3_entry_reg*SLOT_W+:SLOT_W];
 
-  a_replay_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_read |-> int'(replay_dist) < WINDOW);
+  a_replay_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_read |-> (read_count != '0) && !pool_free_reg[read_entry]
+      && (owner_rid_reg[read_entry*RID_W+:RID_W] == replay_rid)
+      && (owner_slot_reg[read_entry*SLOT_W+:SLOT_W] == replay_slot));
+
+  a_replay_commit_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dq_commit_replay |-> i3_hold_reg && !pool_free_reg[i3_entry_reg]
+      && (owner_rid_reg[i3_entry_reg*RID_W+:RID_W] == dq_commit_rid)
+      && (commit_slot_of_entry == commit_slot));
+
+  a_held_not_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pool_free_reg[read_entry] || (read_count == '0));
+
+  a_orphan_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      orphan_reg[read_entry] |-> (read_count != '0) && !pool_free_reg[read_entry]);
+
+  a_offer_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid_reg |-> (hold_count_reg[dd_pool_idx*HOLD_W+:HOLD_W] == '0) && !orphan_reg[dd_pool_idx]);
+
+  a_commit_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dq_commit_new |-> (hold_count_reg[dq_commit_pool*HOLD_W+:HOLD_W] == '0)
+      && !orphan_reg[dq_commit_pool]);
 
   a_replay_free :
   assert property (@(posedge clk) disable iff (!rst_n) int'(dd_rpl_free) + int'(replay_count) == REPLAY_DEPTH);
@@ -162,6 +200,15 @@ module rfa_dedupe_sva #(
   c_replay_full :
   cover property (@(posedge clk) disable iff (!rst_n) replay_full);
 
+  c_replay_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_read && orphan_reg[read_entry]);
+
+  // The replayed sequence is below the base, and its slot may be taken by the sequence 8 on.
+  wire [SEQ_W-1:0] replay_dist = replay_head[SEQ_W-1:0] - base_reg[replay_rid*SEQ_W+:SEQ_W];
+
+  c_replay_released :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_read && (int'(replay_dist) >= WINDOW));
+
 endmodule
 
 bind rfa_dedupe rfa_dedupe_sva #(
@@ -175,7 +222,8 @@ bind rfa_dedupe rfa_dedupe_sva #(
     .COUNT_W     (COUNT_W),
     .POOL_RESERVE(POOL_RESERVE),
     .REPLAY_DEPTH(REPLAY_DEPTH),
-    .RPL_FREE_W  (RPL_FREE_W)
+    .RPL_FREE_W  (RPL_FREE_W),
+    .HOLD_W      (HOLD_W)
 ) u_rfa_dedupe_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -183,7 +231,14 @@ bind rfa_dedupe rfa_dedupe_sva #(
     .base_reg        (base_reg),
     .pool_free_reg   (pool_free_reg),
     .free_count_reg  (free_count_reg),
-    .release_count   (release_count),
+    .release_taken   (release_taken),
+    .hold_count_reg  (hold_count_reg),
+    .orphan_reg      (orphan_reg),
+    .owner_rid_reg   (owner_rid_reg),
+    .owner_slot_reg  (owner_slot_reg),
+    .i3_hold_reg     (i3_hold_reg),
+    .i3_entry_reg    (i3_entry_reg),
+    .read_entry      (read_entry),
     .seq_is_base     (seq_is_base),
     .dq_valid        (dq_valid),
     .dq_rid          (dq_rid),

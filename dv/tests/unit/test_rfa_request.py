@@ -364,8 +364,7 @@ class Bench:
         for replay in self.replays:
             assert replay in expected_replays, f"replay {replay} not asked for"
             expected_replays.remove(replay)
-        missing = [r for r in expected_replays if r[:2] not in self.window.released]
-        assert not missing, f"replays not sent: {missing}"
+        assert not expected_replays, f"replays not sent: {expected_replays}"
         admitted = [(f.rid, f.seq) for f in self.allocs + self.barriers]
         live = [key for key in admitted if key in self.live]
         assert len(live) == len(set(live)), "a live sequence was admitted twice"
@@ -413,7 +412,7 @@ async def ack_covers_sequence_ahead(dut):
     await bench.drain()
     assert (first.outcome, second.outcome) == ("admit", "admit")
     assert bench.ack_errors == 1, f"{bench.ack_errors} ack errors"
-    # REPLAY ahead: the ack releases the slot and the queued replay is dropped
+    # REPLAY ahead: the ack releases the slot, and the queued replay is still sent
     await bench.capture_all()
     copy, later = Flit(3, 0, 0), Flit(3, 2, 1)
     bench.push(copy, later)
@@ -606,21 +605,47 @@ async def random_one_requester(dut):
 
 @cocotb.test()
 async def replay_after_release_and_reuse(dut):
-    """A queued replay of s whose slot is released and then holds s + 8 is dropped."""
+    """A queued replay of s whose slot is released and then holds s + 8 still sends s."""
     bench = await start(dut)
     bench.push(*[Flit(9, seq, 0) for seq in range(6)])
     await bench.drain()
     await bench.capture_all()
+    first = bench.outcomes[0]
     # replays of 1 to 5 fill the read pipe, so the replay of 0 waits in the request queue
     bench.rpl_ready_rate = 0.0
     bench.push(*[Flit(9, seq, 0) for seq in range(1, 6)])
-    copy, reuse = Flit(9, 0, 0), Flit(9, WINDOW, 1)
-    bench.push(copy, reuse)
+    # seq 6 releases 0, and seq 8 comes when the entry of 0 would be the lowest free one
+    copy, release, reuse = Flit(9, 0, 0), Flit(9, 6, 1), Flit(9, WINDOW, 1)
+    bench.push(copy, release, reuse)
     await bench.drain()
-    assert (copy.outcome, reuse.outcome) == ("replay", "admit")
+    assert (copy.outcome, release.outcome, reuse.outcome) == ("replay", "admit", "admit")
     await bench.capture_all()
     assert bench.window.slot[9][0] == DONE
     bench.rpl_ready_rate = 1.0
     await bench.run(60)
-    assert not [r for r in bench.replays if r[:2] == (9, 0)], f"replays {bench.replays}"
+    sent = [r for r in bench.replays if r[:2] == (9, 0)]
+    assert sent == [(9, 0, bench.window.value[(9, 0)])], f"replays {bench.replays}"
+    assert reuse.pool != first.pool, "the entry of a queued replay was reused"
+    bench.check()
+
+
+@cocotb.test()
+async def replay_after_release_gap_one(dut):
+    """The flit right behind a REPLAY of s acknowledges s, and s + 8 takes the slot."""
+    bench = await start(dut)
+    bench.push(*[Flit(3, seq, 0) for seq in range(2)])
+    await bench.drain()
+    await bench.capture_all()
+    first = bench.outcomes[0]
+    bench.rpl_ready_rate = 0.0
+    copy, ack, reuse = Flit(3, 0, 0), Flit(3, 1, 1), Flit(3, WINDOW, 1)
+    bench.push(copy, ack, reuse)
+    await bench.drain()
+    assert (copy.outcome, ack.outcome, reuse.outcome) == ("replay", "replay", "admit")
+    assert reuse.pool != first.pool, "the entry of a queued replay was reused"
+    await bench.capture_all()
+    bench.rpl_ready_rate = 1.0
+    await bench.run(60)
+    sent = [r for r in bench.replays if r[:2] == (3, 0)]
+    assert sent == [(3, 0, bench.window.value[(3, 0)])], f"replays {bench.replays}"
     bench.check()
