@@ -133,7 +133,7 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - prove
      - 4
      - PASS
-     - 186
+     - 163
    * - coh_bmc
      - 2 miss buffers, 2 snoop slots
      - abc bmc3

@@ -16,8 +16,8 @@ module rfa_dedupe_formal #(
     input wire [   `RFA_SEQ_W-1:0] dq_seq,
     input wire [   `RFA_SEQ_W-1:0] dq_ack,
     input wire                     dq_ack_only,
-    input wire                     take_new,     // ingress admits a NEW request it may admit
-    input wire                     take_replay,  // ingress queues a REPLAY with room for it
+    input wire                     take_new,         // ingress admits a NEW request it may admit
+    input wire                     take_replay,      // ingress queues a REPLAY with room for it
     input wire                     rs_cap_valid,
     input wire [        RID_W-1:0] rs_cap_rid,
     input wire [   `RFA_SEQ_W-1:0] rs_cap_seq,
@@ -67,14 +67,14 @@ module rfa_dedupe_formal #(
   wire [          POOL_W-1:0] dd_err_row;
 
   // I2 and I3 registers of rfa_ingress
-  reg i2_valid_reg;
-  reg [RID_W-1:0] i2_rid_reg;
-  reg [SEQ_W-1:0] i2_seq_reg;
-  reg dq_commit_new;
-  reg dq_commit_replay;
-  reg [RID_W-1:0] dq_commit_rid;
-  reg [SEQ_W-1:0] dq_commit_seq;
-  reg [POOL_W-1:0] dq_commit_pool;
+  reg                         i2_valid_reg;
+  reg  [           RID_W-1:0] i2_rid_reg;
+  reg  [           SEQ_W-1:0] i2_seq_reg;
+  reg                         dq_commit_new;
+  reg                         dq_commit_replay;
+  reg  [           RID_W-1:0] dq_commit_rid;
+  reg  [           SEQ_W-1:0] dq_commit_seq;
+  reg  [          POOL_W-1:0] dq_commit_pool;
 
   rfa_dedupe #(
       .NUM_RID     (NUM_RID),
@@ -210,11 +210,13 @@ module rfa_dedupe_formal #(
     if (rst_n) begin
       assume (!rs_cap_valid || ((state_of(
           slot_state, rs_cap_rid, cap_slot
-      ) == SLOT_IN_FLIGHT) && owned_by(taken, owner_rid, owner_slot, rs_cap_pool, rs_cap_rid, cap_slot
+      ) == SLOT_IN_FLIGHT) && owned_by(
+          taken, owner_rid, owner_slot, rs_cap_pool, rs_cap_rid, cap_slot
       )));
       assume (!rs_cancel_valid || ((state_of(
           slot_state, rs_cancel_rid, cancel_slot
-      ) == SLOT_IN_FLIGHT) && owned_by(taken, owner_rid, owner_slot, rs_cancel_pool, rs_cancel_rid, cancel_slot
+      ) == SLOT_IN_FLIGHT) && owned_by(
+          taken, owner_rid, owner_slot, rs_cancel_pool, rs_cancel_rid, cancel_slot
       )));
       assume (!(rs_cap_valid && rs_cancel_valid && (rs_cap_rid == rs_cancel_rid)
                 && (cap_slot == cancel_slot)));
@@ -273,14 +275,15 @@ module rfa_dedupe_formal #(
 
   wire entry_owned = owned_by(taken, owner_rid, owner_slot, sym_entry_reg, sym_rid, sym_slot);
 
-  // At this size every pool entry is checked, so the induction needs no followed entry.
+  // At this size every pool entry is checked, so ownership needs no followed entry.
   reg only_entry;
   reg count_match;
   integer e;
   always @(*) begin
     only_entry = 1'b1;
     for (e = 0; e < NUM_POOL; e = e + 1) begin
-      if (sym_in_window && owned_by(taken, owner_rid, owner_slot, e[POOL_W-1:0], sym_rid, sym_slot
+      if (sym_in_window && owned_by(
+              taken, owner_rid, owner_slot, e[POOL_W-1:0], sym_rid, sym_slot
           ) && !(sym_live_reg && (e[POOL_W-1:0] == sym_entry_reg))) begin
         only_entry = 1'b0;
       end
@@ -310,13 +313,15 @@ module rfa_dedupe_formal #(
       for (ps = 0; ps < WINDOW; ps = ps + 1) begin
         owned = 0;
         for (pe = 0; pe < NUM_POOL; pe = pe + 1) begin
-          if (owned_by(taken, owner_rid, owner_slot, pe[POOL_W-1:0], pr[RID_W-1:0],
-                       ps[SLOT_W-1:0])) begin
+          if (owned_by(
+                  taken, owner_rid, owner_slot, pe[POOL_W-1:0], pr[RID_W-1:0], ps[SLOT_W-1:0]
+              )) begin
             owned = owned + 1;
           end
         end
-        if ((state_of(slot_state, pr[RID_W-1:0], ps[SLOT_W-1:0]) == SLOT_FREE) ? (owned != 0)
-            : (owned != 1)) begin
+        if ((state_of(
+                slot_state, pr[RID_W-1:0], ps[SLOT_W-1:0]
+            ) == SLOT_FREE) ? (owned != 0) : (owned != 1)) begin
           slots_owned = 1'b0;
         end
         if (state_of(slot_state, pr[RID_W-1:0], ps[SLOT_W-1:0]) == 2'd3) begin
@@ -461,10 +466,12 @@ module rfa_dedupe_formal #(
   wire i2_new = i2_valid_reg && (dd_class == CLASS_NEW) && !copy_ahead;
   wire [SEQ_W-1:0] i2_dist = i2_seq_reg - base[i2_rid_reg*SEQ_W+:SEQ_W];
   wire [SEQ_W-1:0] i3_dist = dq_commit_seq - base[dq_commit_rid*SEQ_W+:SEQ_W];
-  wire i2_free = (state_of(slot_state, i2_rid_reg, i2_seq_reg[SLOT_W-1:0]) == SLOT_FREE)
-      && (i2_dist < WINDOW_SEQ);
-  wire i3_free = (state_of(slot_state, dq_commit_rid, dq_commit_seq[SLOT_W-1:0]) == SLOT_FREE)
-      && (i3_dist < WINDOW_SEQ);
+  wire i2_free = (state_of(
+      slot_state, i2_rid_reg, i2_seq_reg[SLOT_W-1:0]
+  ) == SLOT_FREE) && (i2_dist < WINDOW_SEQ);
+  wire i3_free = (state_of(
+      slot_state, dq_commit_rid, dq_commit_seq[SLOT_W-1:0]
+  ) == SLOT_FREE) && (i3_dist < WINDOW_SEQ);
 
   // PROPERTIES
   always @(*) begin
@@ -514,8 +521,7 @@ module rfa_dedupe_formal #(
       a_queue_count : assert ({1'b0, queue_count} <= DEPTH);
       a_queue_room : assert ({28'd0, dd_rpl_free} + {27'd0, queue_count} == DEPTH);
       a_holds : assert (holds_ok);
-      a_queue_ptrs :
-      assert (u_dut.u_replay_fifo.wr_ptr_reg == queue_rd + queue_count[PTR_W-1:0]);
+      a_queue_ptrs : assert (u_dut.u_replay_fifo.wr_ptr_reg == queue_rd + queue_count[PTR_W-1:0]);
       a_i2_hold : assert (!(i2_valid_reg && (dd_class == CLASS_REPLAY)) || u_dut.i2_hold_reg);
       a_i3_hold : assert (!dq_commit_replay || u_dut.i3_hold_reg);
       a_reserve : assert (!started_reg || !dd_pool_ok || reserve_kept_reg);
