@@ -1060,409 +1060,6 @@ three cycles behind, a capture and a cancel need no guard.
      - ``a_admit_sent``, ``a_alloc_follows_admit``
      - not reached before the cache and the tracker take ``lk_admit``
 
-Worked cases
-~~~~~~~~~~~~
-
-* DR2, a hit on an idle line in the cycle a snoop takes the way. The snoop
-  match finds VALID with no chain and moves the way to SNOOPED. The lookup
-  sees the same line and reports SNOOPED, so the tracker waits for LOST. Its
-  pin is set behind the snoop's state write, and the read-out then leaves
-  the way REACQ for the new chain, as before. If the way is its set's
-  candidate, a miss in that cycle retries on the snoop rule, and in the
-  next cycle the way is pinned.
-* DR2, a hit in the cycle a victim pick takes the way. The hit stands and
-  pins the way, and the miss retries in the next cycle on another way or
-  waits for a usable one. The earlier RTL let the victim pick win and the
-  lookup miss, after which the line was written back and acquired again.
-* A chain that ends while its way is HELD (design review TR1). The way
-  stays out of the pick because HELD is never a candidate, and after its
-  read-out it is offered from the next cycle.
-* RT7, a chain end in the cycle of a yield read-out. The read-out in cycle
-  C makes the way INV, and it is offered from C+1. The chain end picked in
-  C arrives in C+1 and is dropped, as before. Even an undropped chain end
-  would be applied ahead of the victim pick's chain pin in the way's order.
-  The tracker does not send a chain end for the way from C+1 on, because
-  it applies the LOST event of C+1 to the chain end it picks there.
-* A snoop between the read and the write of an atomic. The atomic's chain
-  keeps the way pinned, so the snoop match finds CHAIN, makes the way HELD
-  and arms the hold a cycle later. A chain end in the snoop's cycle is part
-  of the cycle view, so the match finds IDLE instead and the way goes
-  SNOOPED. In both cases the read-out waits until no atomic on the line is
-  in flight. In the second case the way may be its set's candidate, and a
-  miss in the snoop's cycle retries.
-* A yield and a new miss on one way. While the yield waits, the way is
-  VALID and either chain-pinned (a set-pressure yield) or quarantined (the
-  eviction of a quarantined way), so it is no candidate. The take makes it
-  HELD, the accepted read-out SNOOPED, and the read-out itself INV. A miss
-  in the read-out cycle C cannot take it, and a miss in C+1 can, because
-  the tracker drops the old chain's way at the end of C+1 and the new chain
-  holds it from C+2.
-
-Coherence agent modules
------------------------
-
-rfa_coh is split along its channels, and the writeback RAM stays at
-``u_coh.u_wb_ram``.
-
-=============  ================================================================
-module         contents
-=============  ================================================================
-rfa_coh        yield accept, writeback-slot match of a snoop, writeback RAM,
-               home-channel error log
-rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
-rfa_coh_mb     miss buffers, acquire order, timeouts, fill wait of snoop slots
-rfa_coh_snp    snoop slots, s_snp receiver, m_snprsp sender
-rfa_coh_rdo    hold request register, read-out request register
-rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
-               m_hreq sender
-=============  ================================================================
-
-rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
-be built as a top at a reduced size. ``NUM_SNP_SLOT`` must be at least 2,
-because the slot index needs a bit. As a top, rfa_coh passes Verilator -Wall
-and slang at ``NUM_MB`` of 2, 3, 4, 8 and 16 with ``NUM_SNP_SLOT`` of 2, 3, 4
-and 8, and at 4 and 2 also with the checkers. It passes the checks of ``make
-elab`` at the same sizes and at ``NUM_MB`` = 1. At ``NUM_MB`` = 1 both linters
-report the writeback RAM address as one bit too wide.
-
-Request stage (I1 to I3)
-------------------------
-
-A request spends three cycles between the head register and its tracker
-entry, and no decision in them reads a signal that another unit computes in
-the same cycle. rfa_dedupe, rfa_tracker and rfa_cache register their answers
-at the end of I1, rfa_ingress decides in I2 from those registers and its own,
-and every command to another unit leaves an ingress register in I3.
-
-For a request R we call R' the request one cycle ahead of it and R'' the one
-two cycles ahead. In R's I1, R' is in I2 and R'' is in I3.
-
-* I0. The flit enters the head register from the input FIFO, or straight
-  from ``s_req`` when the FIFO is empty. rfa_ingress loads the head register
-  only when the immediate queue and the replay queue have room for this flit
-  and for every flit in I1 and I2 (see Launch rule below).
-* I1. The head register drives ``dq_*``, ``lk_valid`` and ``lk_line``
-  through the decode alone. The flit moves on to I2 in every cycle it is
-  valid, so ``dq_valid`` is the head valid register and the flit's ``s_req``
-  credit is returned as it leaves. rfa_dedupe applies the ack at the end of
-  I1 and registers its answer.
-* I2. rfa_ingress holds the flit in its I2 register with the decode
-  registered in I1 and decides from registers (see Admission). The decision
-  is registered into I3. A RETRY or PROTOCOL_ERROR goes into the immediate
-  queue at the end of I2.
-* I3. The I3 registers drive ``al_*``, ``bo_*``, ``lk_alloc`` and the
-  dedupe commit with the (rid, seq, pool entry) it applies to. rfa_dedupe
-  applies the commit at the end of I3, the tracker writes the entry and the
-  cache sets the chain pin.
-
-The request stage adds one cycle to every request, so the uncontended hit
-takes 13 cycles against the limit of 14. The head still moves once per
-cycle, so the contended ADD keeps its rate of one request per cycle.
-
-Dedupe answer
-~~~~~~~~~~~~~
-
-rfa_dedupe takes ``dq_valid`` as "a flit leaves I1". For every such flit,
-ACK included and whatever the outcome in I2, it applies the ack at the end of
-I1: DONE slots from ``base`` on are released, their pool entries freed
-(unless a replay holds them, see Replay holds) and ``base`` advanced. The request's own classification and reserve rule see its
-ack applied, as the interface specification orders it.
-
-The class is taken from the window registers, with two changes made in the
-same cycle:
-
-* the release of the request's own ack (a released slot reads FREE),
-* the commit of this cycle (R'' in I3). A NEW commit of the request's
-  (rid, slot) makes the slot read IN_FLIGHT.
-
-The commit of R' arrives in the next cycle and is not seen. rfa_ingress
-corrects for it in I2.
-
-rfa_dedupe offers a pool entry and registers it as ``dd_pool_idx``. The
-offer reads registers and the commit of the cycle only. In order of
-preference it is:
-
-#. the lowest free entry other than the entry offered in the previous cycle
-   (R' may take it) and the entry committed in this cycle,
-#. the lowest entry freed by the request's own ack that no replay holds.
-   Without this choice a request whose ack frees the last entries of an
-   empty pool would be answered RETRY.
-#. the entry offered in the previous cycle, if it is not the entry committed
-   in this cycle. The request can use it only when R' does not commit.
-
-The room flags count the pool from registers. With ``A`` the free entries,
-plus the entries the request's own ack frees and no replay holds, less one
-when this cycle commits a NEW request, and with the reserve of 64:
-
-================  ===========================  ===========================
-flag              sequence at ``base``         other sequence
-================  ===========================  ===========================
-dd_pool_ok        ``A >= 1``                   ``A > 64``
-dd_pool_ok_taken  ``A >= 2``                   ``A > 65``
-================  ===========================  ===========================
-
-``dd_pool_ok`` is the room when R' takes no entry and ``dd_pool_ok_taken``
-the room when it takes one. In either case the offered entry is free at the
-request's commit. The first two choices differ from every entry that R'' and
-R' can commit. The third is taken only when the first two are empty, which
-leaves ``A`` at 1 at most, so ``dd_pool_ok_taken`` is low and the request
-uses the entry only if R' does not. Entries freed by a cancel
-(``rs_cancel_*``) are offered from the next cycle.
-
-Admission (I2)
-~~~~~~~~~~~~~~
-
-rfa_ingress takes the registered dedupe answer and corrects it against its own
-I3 register, which holds R' and its decision. A request that dedupe called
-NEW and whose (rid, seq) equals that of a NEW commit in I3 is a MERGE.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - outcome
-     - condition in I2
-   * - MERGE, flit dropped
-     - class MERGE, or class NEW with the (rid, seq) of a NEW commit in I3
-   * - REPLAY, committed in I3
-     - class REPLAY
-   * - PROTOCOL_ERROR
-     - class OUTSIDE, or class NEW and not a legal request
-   * - RETRY
-     - class NEW, legal, and the pool flag, or the tracker flag for an
-       atomic, or ``sy_bar_ready`` for a barrier operation, is low
-   * - admitted
-     - class NEW, legal, and the flags are high
-
-The pool flag is ``dd_pool_ok_taken`` when I3 commits a NEW request and
-``dd_pool_ok`` otherwise. The tracker flag is ``tr_alloc_two_ok`` when I3
-allocates (``al_valid``) and ``tr_alloc_ok`` otherwise. An ACK flit has its
-ack applied in I1 and does nothing in I2 but raise ``ig_ack_err`` when
-``dd_ack_err`` is set.
-
-The decision for an atomic is also sent in I2 as ``lk_admit``, so that the
-cache and the tracker count only requests that will be allocated when they
-keep a way or a chain for a request in I2. A lookup record of a request
-answered RETRY or merged must not hold a way, because a stream of such
-requests could otherwise keep a miss waiting for as long as it lasts (review
-finding TP2). ``lk_admit`` is a decode of ingress registers and of
-registered flags of rfa_dedupe and rfa_tracker: the class compare, the
-(rid, seq) compare with I3, legality and two 2:1 flag selects. The flags of
-the other units enter last. With flags that arrive 470 ps after the edge, as
-a register output does, ``make synth SYN_DESIGN=rfa_ingress`` meets a share of
-700 ps for ``lk_admit`` with more than 120 ps to spare. ``lk_alloc`` in I3 is
-``lk_admit`` registered.
-
-Launch rule
-~~~~~~~~~~~
-
-A flit in I1 or I2 never stalls, so the room it may need in I2 and I3 is
-taken before it enters the head register. rfa_ingress loads the head
-register in cycle t only when both of the following hold:
-
-* immediate queue: its 4 entries hold at least one free entry for every
-  flit in I1 and I2 other than an ACK, plus one for the new flit,
-* replay queue: ``dd_rpl_free`` is at least the replay commit in I3, plus
-  one for a flit in I2 of class REPLAY, plus one for a flit in I1 other than
-  an ACK, plus one for the new flit.
-
-Both counts come from registers. ``dd_rpl_free`` is a register of rfa_dedupe
-that holds the free entries of its replay request queue, which now has 8
-entries, so a replay waiting in it does not slow the head. A queue that
-empties in cycle t is seen in t+1, which can hold the head one cycle.
-
-Signals
-~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 22 48
-
-   * - signal
-     - width
-     - from, kind
-     - meaning
-   * - ``dq_valid``
-     - 1
-     - ingress, register
-     - a flit leaves I1 (the head valid register)
-   * - ``dq_rid``, ``dq_seq``, ``dq_ack``
-     - 7, 8, 8
-     - ingress, register
-     - fields of the head register
-   * - ``dd_class``
-     - 2
-     - dedupe, register
-     - NEW, MERGE, REPLAY or OUTSIDE, valid in I2
-   * - ``dd_pool_idx``
-     - 8
-     - dedupe, register
-     - the offered entry, valid in I2
-   * - ``dd_pool_ok``, ``dd_pool_ok_taken``
-     - 1, 1
-     - dedupe, register
-     - pool room when R' takes no entry and when it takes one, reserve rule
-       included, valid in I2
-   * - ``dd_ack_err``
-     - 1
-     - dedupe, register
-     - the ack stopped at a FREE or IN_FLIGHT slot or past the window, valid
-       in I2
-   * - ``dd_rpl_free``
-     - 4
-     - dedupe, register
-     - free entries of the replay request queue
-   * - ``dq_commit_new``
-     - 1
-     - ingress, register
-     - in I3: mark the slot IN_FLIGHT and take the pool entry
-   * - ``dq_commit_replay``
-     - 1
-     - ingress, register
-     - in I3: queue a replay of the DONE slot
-   * - ``dq_commit_rid``, ``dq_commit_seq``, ``dq_commit_pool``
-     - 7, 8, 8
-     - ingress, register
-     - the request and pool entry of the commit
-   * - ``lk_valid``
-     - 1
-     - ingress, decode
-     - in I1: a legal atomic, LOAD or MON_ARM that needs a line
-   * - ``lk_line``
-     - 46
-     - ingress, register
-     - in I1: line address
-   * - ``lk_admit``
-     - 1
-     - ingress, decode
-     - in I2: the request in I2 is admitted and allocates in I3
-   * - ``lk_alloc``
-     - 1
-     - ingress, register
-     - in I3: the request is allocated (equal to ``al_valid``)
-   * - ``tr_alloc_ok``, ``tr_alloc_two_ok``
-     - 1, 1
-     - tracker, register
-     - in I2: an entry is free for the request when the I3 request does not
-       allocate, and when it does (two free)
-   * - ``al_*``
-     -
-     - ingress, register
-     - in I3: the allocation, as listed under Allocation (I3)
-   * - ``bo_*``
-     -
-     - ingress, register
-     - in I3: a barrier operation
-   * - ``sy_bar_ready``
-     - 1
-     - sync, register
-     - read in I2
-
-The two tracker flags are registered at the end of I1 from the free entries
-after the allocation of that cycle, and rfa_ingress selects between them by
-its I3 register in I2. An entry freed in I2 is seen a cycle late, so the
-check can be short by an entry, never generous.
-``sy_bar_ready`` is read one cycle before ``bo_valid``, as it was in the
-earlier pipeline, so the room rfa_sync keeps for two uncounted operations
-still covers it.
-
-Hazards
-~~~~~~~
-
-Every case below is a decision that sees state one or two cycles old. Each
-is handled as given and checked by the named assertion, in rfa_ingress_sva
-or rfa_dedupe_sva unless the row says otherwise.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 46 26
-
-   * - case
-     - handling
-     - assertion
-   * - copy of a NEW request one cycle behind it
-     - dedupe sees the slot FREE, and rfa_ingress turns the NEW into a MERGE
-       by the compare with its I3 register
-     - ``a_copy_behind_merged``, ``a_commit_slot_free``
-   * - copy two cycles behind
-     - the commit of R'' is bypassed into the classification, so the copy
-       reads IN_FLIGHT and is a MERGE
-     - ``a_commit_slot_free``
-   * - copy three or more cycles behind
-     - the commit is in the window registers
-     - ``a_commit_slot_free``
-   * - a later sequence of the same requester with an ack that covers the
-       NEW sequence ahead
-     - the ack stops at the slot, which reads FREE until its commit (IN_FLIGHT
-       in the earlier pipeline). Either way the release stops there and the
-       ack is a protocol error, and ``base`` never passes a slot with a
-       commit pending.
-     - ``a_commit_slot_free`` (the committed slot is FREE and inside the
-       window)
-   * - an ack behind a REPLAY that covers the replayed sequence
-     - the slot is released before the replay is queued in I3, or while it
-       waits. The replay has held its entry since its I1, so the release
-       leaves the entry an orphan rather than freeing it. The sequence 8
-       later can take the slot with another entry, and the replay reads the
-       orphan and sends the response of its own sequence (review finding
-       TP3).
-     - ``a_replay_entry_held``, ``a_replay_seq`` (rfa_dedupe_formal_sva)
-   * - two NEW requests in consecutive cycles that both need the last pool
-       entries
-     - two flags selected by the I3 commit, an offer that excludes the
-       previous offer and the commit of the cycle, and the previous offer as
-       the last choice
-     - ``a_commit_entry_free``, ``a_pool_flags_exact``,
-       ``a_pool_flag_selected``
-   * - two atomics in consecutive cycles that both need the last tracker entry
-     - two tracker flags selected by ``al_valid``
-     - ``a_alloc_flag_selected``, and the tracker's own check that it never
-       allocates a busy entry
-   * - the request's own ack frees entries of an empty pool
-     - the third choice of the offer
-     - ``a_pool_flags_exact``
-   * - capture in the cycle of a copy's I1
-     - the copy reads IN_FLIGHT and is merged. The original's response leaves
-       after the capture, so it answers the copy.
-     - ``a_capture_in_flight``
-   * - cancel in the cycle of a copy's I1
-     - the copy reads IN_FLIGHT and is merged, and the RETRY of the cancel
-       answers it. The freed entry is offered from the next cycle.
-     - ``a_cancel_in_flight``
-   * - replay or immediate response needing room in I2 or I3
-     - reserved by the launch rule
-     - ``a_replay_room``, ``a_imm_room``, ``a_head_moves``
-   * - a request in I2 that will not be allocated, seen by the cache or the
-       tracker
-     - ``lk_admit`` tells them in I2, and ``lk_alloc`` follows it in I3
-     - ``a_admit_sent``, ``a_alloc_follows_admit``
-
-Worked cases
-~~~~~~~~~~~~
-
-* DR1, an original and its copy back to back. In cycle c the original R is
-  in I1 and dedupe registers NEW. In c+1 the copy is in I1 and also gets NEW,
-  because R's commit is applied at the end of c+2. In c+2 R commits from I3,
-  and the copy in I2 matches R's (rid, seq) in the I3 register and is
-  dropped as a MERGE. With one flit between them the copy is in I1 in c+2,
-  when R's commit is bypassed, and with two or more it reads the window
-  registers.
-* DR1, two requests for one line back to back. rfa_ingress takes no part.
-  The line compare is made by the tracker in I2 against the I3 allocation,
-  as given under Request lookup (I1).
-* DR2. ``lk_alloc`` is now the I3 register, so the chain pin is set at the
-  end of I3 from a lookup record that the cache keeps current through I2.
-  ``lk_alloc`` no longer reaches ``ca_miss_ack`` from a decision of the same
-  cycle.
-* RT7, TR1 and TR2 do not involve the request stage.
-* TP2, a full tracker and a request stream answered RETRY to the line of
-  the last usable way of a set. The requests leave I2 with ``lk_admit``
-  low, so their lookup records hold no way and keep no chain.
-* TP3, a replay queued for sequence s while the next flit releases s and
-  s+8 is admitted and captured into the same slot. The entry of s is held
-  by the replay, so s+8 takes another entry, and the replay sends the
-  response of s.
-
 Request lookup (I1)
 -------------------
 
