@@ -549,3 +549,246 @@ The review left three questions open and reported no fault on them:
   CAM, since a request that joins a chain whose end was already sent would
   not read ``ca_lk_state``,
 - the whole-block arrival of ``lk_alloc``, which now gates ``ca_miss_ack``.
+
+Review of the registered pipelines
+----------------------------------
+
+The timing redesign registers the tag stage's updates and lookups, moves
+admission to I2 and allocation to I3, and registers the miss acknowledge and
+the snoop result. Each unit's new pipeline was written into the
+microarchitecture note first. One reviewer who had no part in it read the
+requirements, the interface specification, the notes and the tables above,
+read no RTL, and worked the cases by hand. Nothing was simulated for the
+review. The cases worked through were:
+
+- DR1 for lines and for copies one, two and three cycles apart, with the
+  request ahead joining, starting or answered RETRY,
+- DR2 with a snoop or a victim pick in the request's I1, I2 and I3,
+- RT7, TR1 and TR2 as they now run, including a chain end that meets a
+  snoop match,
+- a way freed in one cycle and picked in the next, a chain end and a victim
+  pick on one way, a yield and a new miss on one way, a yield take against a
+  snoop, and a snoop between the read and the write of an atomic,
+- the cache events of I2 and I3 against the lookup record,
+- captures, cancels and acks against the dedupe answer of the cycle before,
+  and the tracker and pool room flags,
+- the registered miss acknowledge against the tracker's next presentation
+  and the miss-buffer count, and the snoop result against the next snoop and
+  the hold arm,
+- the three cycle targets.
+
+The rows below are the faults it showed and the cases the notes left open.
+Where a row says that a test fails without the fix, the test was run on a
+copy of the RTL with that guard removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TP1
+     - A request for a yielding line is allocated, its lookup record hits
+       the SNOOPED way in I1, and the yield read-out reads its banks in the
+       request's I2. In I3 the read-out empties the way and LOST takes it
+       from the chain, and then the lookup pin of I3 sets the chain pin
+       again. The way stays INV and pinned with no chain until reset, and a
+       set that loses every way hangs. A snoop read-out of an idle line read
+       in the I2 of the line's first request does the same.
+     - hang
+     - the lookup pin of I3 is not applied when a read-out read record of
+       the same cycle names the way, and LOST of I3 takes the way from a
+       starting or joined chain
+     - ``rfa_cache::read_out_around_new_pin`` (pass, fails
+       ``a_pin_not_on_empty_way`` without the fix),
+       ``rfa_tracker::lost_in_i3_takes_the_way_of_a_new_chain`` (pass),
+       ``a_pinned_way_owned`` bound to ``rfa_top`` in every top-level
+       bench (fires in ``top_basic`` when chain ends are suppressed). No
+       top-level test is known to reach the read-out in I2.
+   * - TP2
+     - With the tracker full of entries that wait for the last usable way
+       of a set, a request in every cycle for the line in that way is
+       answered RETRY. Its lookup record vetoed every victim pick of the
+       way, or kept the line's empty chain and its pin.
+     - hang while the stream lasts
+     - only an allocated I3 record vetoes the victim pick, and the candidate
+       avoids the way of an I2 record only when its set has another. A chain
+       is held against its end only by a request that rfa_ingress admits in
+       I2 (``lk_admit``) or allocates in I3.
+     - ``rfa_tracker::empty_chain_ends_under_refused_lookups`` (pass, the
+       chain ended 30 cycles late without the fix),
+       ``rfa_cache::candidate_avoids_lookup_stream`` (pass). The
+       top-level stream of RETRYs to the last way is not reached by any
+       test.
+   * - TP3
+     - A copy of a DONE sequence s is queued as a replay, and the next flit
+       of the requester releases s. Sequence s+8 takes the slot and pool
+       entry and is captured before the replay is read, and the replay sends
+       the result of s+8 labelled s.
+     - data corruption
+     - a pool entry whose replay is queued is freed only after the replay
+       has read it, so the replay always sends the stored response of its
+       own sequence
+     - ``rfa_request::replay_after_release_and_reuse`` and
+       ``rfa_request::replay_after_release_gap_one`` (pass, both fail
+       ``a_replay_commit_entry`` without the fix, and the bench's own checks
+       when the checkers are removed), the dedupe proof (``a_holds`` fails
+       in the induction step without the fix),
+       ``top_pipeline::test_ack_covers_previous_sequence`` (pass). The first
+       version of the fix dropped such a replay, which the interface
+       specification does not allow, and that top-level test caught it.
+   * - TP4
+     - A clean line has one queued ADD when a CLEAN_INV matches. The ADD
+       writes in w, and the issue and pseudo logic see the dirty bit from
+       w+2. A read-out whose dirty flag was taken from the way state in w or
+       w+1 would answer without data and lose the ADD.
+     - data corruption (document gap)
+     - the read-out's dirty flag is taken at its bank read from the state
+       with the update records applied
+     - ``a_rdo_dirty_after_write`` (rfa_cache_sva) in every bench,
+       ``top_snoop::test_snoop_on_clean_line_with_one_add`` (pass), which
+       sweeps the snoop around the write. No run with the fix removed.
+   * - TP5
+     - The scrub is chosen in t and taken in t+1. An allocating hit in t
+       moves the candidate of t+1 onto the scrub's way, and the victim pick
+       of t+1 takes it.
+     - wrong quarantine (document gap)
+     - the scrub is checked again at its take and dropped when its way
+       changed or a miss names its set, and the victim pick gives way to a
+       scrub, read-out accept or yield taken in its own cycle
+     - ``rfa_cache::scrub_start_and_victim_pick`` (pass, fails without the
+       recheck at the take), ``rfa_cache::traffic_with_misses_and_scrub``
+       (pass), ``a_victim_no_scrub_pin``
+   * - TP6
+     - After a miss timeout a snoop matches the PEND way while no chain
+       exists, and a resend starts a chain whose record reads PEND. After
+       FILL_DONE the chain and its joiners issue with no budget until the
+       read-out.
+     - snoop bound exceeded (document gap)
+     - the tag stage reports a PEND way with a snoop wait as HELD, so the
+       new chain waits for LOST with no budget
+     - ``rfa_cache::miss_fill_hit`` and
+       ``rfa_tracker::snoop_wait_on_a_pend_record`` (pass). No top-level
+       test reaches a snoop on a timed-out acquire with a resend.
+   * - TP7
+     - The distinct-miss target had about 2 cycles of margin in miss-buffer
+       occupancy, and the registered read-out choice and fill beats could
+       add a cycle each.
+     - target margin (document gap)
+     - beat 1 of a fill and the victim read-out are chosen one cycle ahead
+       and keep their cycles
+     - ``make perf-distinct-miss``: 0.127 per cycle against 0.12
+   * - TP8
+     - The four notes named shared signals and cycles differently
+       (``tr_alloc_ok2`` against ``tr_alloc_two_ok``, the cycle from which a
+       freed way is picked, what ``ca_lk_state`` holds for a read-out accept
+       or yield take of I2, and a snoop-wait signal the tag stage did not
+       drive).
+     - document gap
+     - one name per signal, the tag stage's table of what the record holds
+       against the events of I3, and the snoop wait carried in
+       ``ca_lk_state`` only
+     - ``make lint`` and ``make elab`` of the merged ``rfa_top`` (pass)
+
+Each decision that now reads state one cycle old has its hazard handled and
+asserted. The table lists the guards, the test that reaches each, and what
+fired when the test was run on a copy of the RTL with the guard removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 22 18
+
+   * - Hazard
+     - Guard
+     - Test
+     - Without the guard
+   * - two requests to one line one cycle apart
+     - the tracker's I2 compare with the chain started in I3
+     - ``rfa_tracker::same_line_one_and_two_cycles_apart``
+     - ``a_i3_alloc``
+   * - two requests to one line two cycles apart
+     - the tracker's I1 compare with the chain started in I3
+     - ``rfa_tracker::same_line_one_and_two_cycles_apart``
+     - ``a_i3_alloc``
+   * - a copy of a sequence one cycle behind its original
+     - rfa_ingress turns a NEW of the (rid, seq) committed in I3 into MERGE
+     - ``rfa_request::copy_behind_at_gaps``,
+       ``top_cases::test_copy_gaps_and_covering_ack``
+     - ``a_copy_behind_merged``
+   * - a copy two cycles behind its original
+     - rfa_dedupe's bypass of the commit of the cycle
+     - same tests
+     - ``a_commit_slot_free``, and the dedupe proof fails at step 4
+   * - two requests needing the last pool entries
+     - the offer leaves out the previous offer and the entry committed in the
+       cycle, and the pool flag is selected by the commit in I3
+     - ``rfa_request::last_pool_entries``
+     - ``a_offer_free``, ``a_pool_flag_selected``, ``a_pool_flags_exact``,
+       ``a_offer_backs_room``
+   * - two requests needing the last tracker entry
+     - the room flag for two entries, selected by the allocation in I3
+     - ``rfa_request::last_tracker_entry``
+     - ``a_alloc_flag_selected``
+   * - immediate or replay answer with no room in I2
+     - room for every flit in I1 and I2 is reserved before the head loads
+     - ``rfa_request::immediate_queue_full``,
+       ``rfa_request::replay_queue_full``
+     - ``a_imm_reserved``, ``a_no_push_when_full``
+   * - a chain end while a request to its line is in I2 or I3
+     - an admitted request in I2 or the allocation in I3 holds the chain,
+       and a request whose chain ended in its I1 starts a new one
+     - ``rfa_tracker::chain_end_with_request_in_flight``
+     - ``a_join_live_chain``
+   * - a miss acknowledged after the presented miss changed
+     - the acknowledge applies to the miss shown in the cycle before, and a
+       new miss is shown for two cycles
+     - ``rfa_tracker::miss_ack_after_the_shown_miss_changed``,
+       ``rfa_tracker::armed_holds_and_set_pressure``
+     - ``a_miss_ack_needs_line``, wrong miss shown
+   * - a yield and a new miss on one way
+     - LOST of the yield drops the way from the old chain, and the way is
+       offered to a victim pick two cycles after its read-out
+     - ``rfa_tracker::yield_read_out_and_new_miss_on_one_way``
+     - ``a_yield_way_dropped``
+   * - a snoop in I3 of an allocating request
+     - the snoop match counts the pin of the I3 record as CHAIN
+     - ``rfa_cache::lookup_record_follows_way``
+     - ``a_snoop_sees_new_pin``
+   * - a victim pick on the way of an allocated I3 record
+     - the pick is vetoed
+     - ``rfa_cache::victim_vetoed_by_lookup_records``
+     - ``a_victim_not_on_lookup``
+   * - a yield take and a snoop match on one way in one cycle
+     - one hold arm per way, and rfa_coh answers the snoop from the yield's
+       writeback slot
+     - ``rfa_cache::yield_take_and_snoop_one_arm``,
+       ``rfa_coh::snoop_in_yield_take_cycle``
+     - ``a_one_arm_per_way``, ``a_snoop_sees_yield_slot``
+   * - a snoop presented while the previous snoop result is pending
+     - rfa_coh keeps the presented slot and the slot whose result arrives
+     - ``rfa_coh::snoop_results_back_to_back``
+     - ``a_snoop_result_slot``
+   * - a miss buffer taken by a yield while an acknowledge is in flight
+     - ``co_yld_ready`` counts the acknowledge that ``co_mb_ok`` allowed
+     - ``rfa_coh::yield_and_acknowledge_share_last_buffer``
+     - ``a_yield_has_slot``
+   * - a writeback of the miss line starting between the compare and the
+       acknowledge
+     - the registered compare covers the victim and yield lines entering
+       the writeback slots in the compare cycle
+     - ``rfa_coh::miss_of_victim_line_waits_for_writeback``
+     - ``a_acquire_clear``
+   * - a read-out taken in one cycle and requested again in the next
+     - the choice register drops a request that was taken
+     - ``rfa_cache::readout_taken_once``
+     - ``a_rdo_taken_once``
+   * - a scrub taken in the cycle after its choice while an integer atomic
+       picked in the choice cycle writes the same bank in S10
+     - the take drops the scrub and keeps its pointer when the issue
+       register holds an integer atomic
+     - ``rfa_cache::scrub_rewrite_and_pick_in_one_slot``, and
+       ``top_faults_seed2``, which found it
+     - ``a_bank_port_single``
