@@ -181,8 +181,10 @@ module rfa_ingress_sva #(
   c_copy_behind :
   cover property (@(posedge clk) disable iff (!rst_n) seq_op && copy_ahead);
 
+  // The request ahead takes the last entry the pool would give this one.
   c_pool_taken_flag :
-  cover property (@(posedge clk) disable iff (!rst_n) admit && dq_commit_new && !dd_pool_ok_taken);
+  cover property (@(posedge clk) disable iff (!rst_n) seq_op && (dd_class == RFA_DQ_NEW) && !copy_ahead
+      && dq_commit_new && dd_pool_ok && !dd_pool_ok_taken);
 
   c_withheld :
   cover property (@(posedge clk) disable iff (!rst_n) $signed(balance_reg) < 0);
