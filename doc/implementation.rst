@@ -51,14 +51,13 @@ constraint file splits the period on each of them between the sender and the
 receiver. The sender's share is the time after the clock edge at which the
 signal is valid at its port. It becomes the receiver's input delay, and the
 rest of the period becomes the sender's output delay. The minimum delays are
-those of the link ports. ``rfa_top`` has no such ports and gets the same
-delays as before. Timed before placement by ``sta_synth.tcl``, the
-whole-block netlist gives the same metrics with the old and the new file.
+those of the link ports. ``rfa_top`` has no such ports.
 
-A signal that leaves a register gets the default share of 470 ps (20%), for
-the clock to output and the wire. Signals that are combinational in their
-sender, or that pass through one unit into another, have their share named in
-the constraint file:
+Every signal between units leaves a register of its sender or a small decode
+of registers, so no decision chains across a unit boundary within a cycle,
+and a share is at most 700 ps (30% of the period). A signal that leaves a
+register gets the default share of 470 ps (20%), for the clock to output and
+the wire. The others are named in the constraint file:
 
 .. list-table::
    :header-rows: 1
@@ -73,88 +72,44 @@ the constraint file:
      - 470 ps
      - 1880 ps
      - none, a register output
-   * - ``lk_line``, ``dd_pool_idx``
-     - ingress or dedupe
-     - 470 ps
-     - 1880 ps
-     - none, a register output
    * - ``dq_rid``, ``dq_seq``, ``dq_ack``
      - ingress to dedupe
      - 250 ps
      - 2100 ps
      - none, a register next to the port
-   * - ``lk_valid``, ``dq_ack_only``
-     - ingress to tracker, cache, dedupe
+   * - ``lk_valid``
+     - ingress to tracker, cache
      - 600 ps
      - 1750 ps
-     - decode of the I0 register
-   * - ``dd_class``, ``dd_pool_ok``, ``dd_ack_err``
-     - dedupe to ingress
-     - 1550 ps
-     - 800 ps
-     - window check of ``dq_rid``, ``dq_seq`` and ``dq_ack``
-   * - ``lk_alloc``, ``dq_valid``, ``dq_commit_new``, ``dq_commit_replay``
-     - ingress to tracker, cache, dedupe
-     - 1850 ps
+     - decode of the head register
+   * - ``lk_admit``
+     - ingress to tracker
+     - 700 ps
+     - 1650 ps
+     - admission of I2 from ingress registers and the registered dedupe and
+       tracker flags
+   * - ``ca_yld_valid``
+     - cache to coh
      - 500 ps
-     - decision on the dedupe answer and the room flags
-   * - ``ca_lk_set``, ``ca_miss_set``, ``ca_snp_set``
-     - cache to tracker, coh
-     - 600 ps
-     - 1750 ps
-     - set bits of ``lk_line``, ``tr_miss_line`` or ``co_snp_line``
-   * - ``ca_lk_hit``, ``ca_lk_way``, ``ca_lk_state``
-     - cache to tracker
-     - 2000 ps
-     - 350 ps
-     - tag compare after the same-cycle snoop, fill, miss and yield decisions
-   * - ``co_snp_line``
-     - coh to cache
-     - 450 ps
-     - 1900 ps
-     - snoop slot select
-   * - ``ca_snp_kind``, ``ca_snp_way``
+     - 1850 ps
+     - AND of two registers
+   * - ``ca_fill_ready``, ``ca_rdo_ready``
      - cache to coh
-     - 1750 ps
-     - 600 ps
-     - snoop match on ``co_snp_line``
-   * - ``ca_yld_valid``, ``ca_yld_line``
-     - cache to coh
-     - 750 ps
-     - 1600 ps
-     - yield pick
-   * - ``co_yld_ready``
-     - coh to cache
-     - 900 ps
-     - 1450 ps
-     - slot check on ``ca_mb_alloc``
-   * - ``co_mb_ok``
-     - coh to cache
-     - 1250 ps
-     - 1100 ps
-     - writeback line compare on ``tr_miss_line`` and the yield
-   * - ``ca_miss_ack``, ``ca_miss_way``
-     - cache to tracker
-     - 1950 ps
-     - 400 ps
-     - victim pick after ``co_mb_ok``
+     - 700 ps
+     - 1650 ps
+     - registered pseudo-operation choice against the registered request
    * - ``ca_cmp_ok_int``, ``ca_cmp_ok_fp``
      - cache to tracker
      - 550 ps
      - 1800 ps
-     - completion room flags selected by ``is_valid``
+     - two room registers selected by ``is_valid``
    * - ``cp_*``
      - cache to resp
      - 600 ps
      - 1750 ps
-     - ``xr_*`` of rfa_alu passed through
-   * - ``ca_fill_ready``, ``ca_rdo_ready``
-     - cache to coh
-     - 700 ps, 900 ps
-     - 1650 ps, 1450 ps
-     - bank check on ``co_fill_*`` and ``co_rdo_*``
-   * - ``dd_rpl_*``, ``dd_rpl_room``
-     - dedupe to resp, ingress
+     - ``xr_*`` registers of rfa_alu passed through
+   * - ``dd_rpl_*``
+     - dedupe to resp
      - 550 ps
      - 1800 ps
      - replay queue head
@@ -163,16 +118,6 @@ the constraint file:
      - 600 ps
      - 1750 ps
      - pool port arbitration
-   * - ``rs_rpl_ready``
-     - resp to dedupe
-     - 1000 ps
-     - 1350 ps
-     - follows ``dd_cap_ready``
-   * - ``rs_cap_*``
-     - resp to dedupe
-     - 750 ps
-     - 1600 ps
-     - completion queue read
    * - ``rs_imm_ready``, ``rs_tret_ready``, ``rs_sy_cp_ready``
      - resp to ingress, tracker, sync
      - 550 ps
@@ -194,33 +139,34 @@ the constraint file:
      - 1800 ps
      - counter select
 
-The list was taken from the RTL of commit 8d6f52f: an output port counts as
-combinational when Yosys finds logic between it and the unit's registers. The
-issue limits (``ca_rd_ok``, ``ca_wr_ok_int``, ``ca_wr_ok_fp``) and the claim
-(``tr_claim_*``) were combinational there. In the tracker pipeline
-that replaces it they leave registers, and take the default. The shares grow
-along a path so that the shares on a path across several units add up to the
-period. On the duplicate check, for example, ``dq_rid`` leaves the ingress
-register at 250 ps, ``dd_class`` reaches rfa_ingress at 1550 ps,
-``dq_commit_new`` leaves it at 1850 ps, and rfa_dedupe keeps 500 ps to take
-it. A port that a later change adds gets the default.
+Two signals of rfa_resp keep a larger share. They are timing exceptions:
 
-We checked the shares against the whole-block netlist of the same commit
-(``make synth`` of ``rfa_top``, before placement, WC). For every inter-unit
-signal, the latest arrival at its driver was compared with the sender's share.
-The shares first set from the depth of each cone were too small for the yield,
-miss buffer, snoop match, duplicate check and capture signals (by 3 ps to
-186 ps), and were raised to the values above. The registered ``dq_rid``,
-``dq_seq`` and ``dq_ack`` arrive at about 140 ps, so their share was lowered
-to 250 ps to leave the window check in rfa_dedupe more of the cycle. The
-lookup and miss signals of rfa_cache cannot be budgeted to add up:
-``ca_lk_state`` arrives at 2012 ps, and the same run misses 425 MHz by about
-1 ns on the miss path, so rfa_cache and rfa_tracker timed alone inherit that
-miss.
+.. list-table::
+   :header-rows: 1
 
-The microarchitecture note marks ``lk_line``, ``dq_rid``, ``dq_seq``,
-``dq_ack`` and ``dd_pool_idx`` as combinational, but the RTL drives them from
-registers. The constraint file follows the RTL.
+   * - signals
+     - share
+     - reason
+   * - ``rs_cap_*``
+     - 750 ps
+     - read of the 68-entry completion queue by the capture pointer. rfa_dedupe
+       only writes its pool RAM with them.
+   * - ``rs_rpl_ready``
+     - 1000 ps
+     - follows ``dd_cap_ready`` through the completion-first arbitration of
+       m_rsp, so a ready comes back across a second boundary. rfa_dedupe only
+       moves its replay register with it.
+
+Both are unchanged by the redesign, and neither unit is near its limit in
+the whole-block runs below (rfa_resp and rfa_dedupe keep hundreds of ps of
+setup slack), but we have not measured the arrival at either port on its
+own. Removing the capture term from ``rs_rpl_ready`` would cost a cycle of
+hit latency, which has one cycle to spare.
+
+The shares before the redesign ran up to 2,000 ps (``ca_lk_state``), because
+the lookup, the dedupe class, the admission, the miss acknowledge and the
+snoop match were decided across units in one cycle. The microarchitecture
+note gives the registered pipelines that replace them.
 
 Hold on the ports
 ~~~~~~~~~~~~~~~~~
