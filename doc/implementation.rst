@@ -219,220 +219,147 @@ worst path is the same, from ``u_cache/u_pseudo/fill_done_index`` to
 change what limits the clock. We take this run as the starting point of the
 redesign.
 
-The unit runs below were made before the unit budgets, with 700 ps on every
-port. They were made on the shared 8-core machine with two flow cores and
-other jobs beside them, so their run times are only a guide. The
-negative setup slacks are on paths that run from an input port straight to
-an output port, which keep 950 ps of the clock after both port delays.
-``rfa_cache_tags`` is a part of rfa_cache and is timed alone only to check
-its synthesis. Its worst path ends at the victim line, which rfa_cache
-registers. The worst path of rfa_cache runs from the snoop line through the
-snoop match, the victim pick and the lookup of one cycle to the lookup
-state, and only the whole-block run times it against its real neighbours.
+Unit runs
+~~~~~~~~~
+
+The unit runs of the redesign were made by each unit's designer on the
+unit's own branch, before the branches were merged, with a copy of the
+constraint file whose shares were those of the table above. They are
+figures of that branch's RTL, not of the landed revision, and they were
+not run again after the merge.
 
 .. list-table::
    :header-rows: 1
 
    * - make target
+     - RTL
      - cells
      - area
      - worst setup slack, WC
-     - worst hold slack, BC
-     - run time
-   * - ``make synth SYN_DESIGN=rfa_cache_tags``
-     - 155,123
-     - 17,641 um2
-     - -462.5 ps (``tr_miss_line`` to ``ca_vic_line``), +825.7 ps between
-       registers
-     - +23.2 ps
-     - 60 min, 49 of them in ABC
+   * - ``make synth SYN_DESIGN=rfa_ingress``
+     - request-stage branch
+     - 19,971
+     - 2,837 um2
+     - +124.3 ps (``dq_rid``)
+   * - ``make synth SYN_DESIGN=rfa_dedupe``
+     - request-stage branch, before the replay holds
+     - 54,824
+     - 10,747 um2
+     - +190.7 ps (``dd_rpl_seq``)
    * - ``make synth SYN_DESIGN=rfa_cache``
-     - 174,866 and 24 RAM macros
-     - 28,901 um2
-     - -505.6 ps (``co_snp_line`` to ``ca_lk_state``), +763.6 ps between
+     - tag-stage branch, with the earlier read-out choice and the earlier
+       shares of the cache ports
+     - 226,678
+     - 33,888 um2
+     - -378.8 ps (``co_fill_way`` to ``ca_fill_ready``), +616.8 ps between
        registers
-     - +23.2 ps
-     - 82 min, 75 of them in ABC
-   * - ``make synth SYN_DESIGN=rfa_tracker``
-     - 163,597 and 5 RAM macros
-     - 21,208 um2
-     - +56.9 ps (``ca_wr_ok_int`` to a chain's queued count)
-     - -10.0 ps
-     - 60 min
 
-The rfa_cache_tags run was made one change earlier, before the quarantine
-scan counted its open request, which adds a few gates.
-
-The worst setup path of the tracker runs from the cache issue limit
-``ca_wr_ok_int`` through the issue pick to the queued count of a chain. The
-negative hold slack is on the write data pins of the operand RAM macros,
-which take ``al_opnd`` from the port with no logic between. The flow inserts
-hold buffers only after placement, and the tracker has not been laid out.
-The tracker run was made before the bank hold of the oldest ready head was
-added, which adds a fifth age picker.
+The rfa_cache run was made before ``ca_fill_ready`` and ``ca_rdo_ready``
+became decodes of the registered pseudo-operation choice and before the
+keep flag of ``ca_yld_valid`` was registered. No unit run of rfa_tracker,
+rfa_coh or rfa_cache was made on the landed RTL, so the rule that each unit
+alone meets its budgets is not shown for them.
 
 Whole block
 ~~~~~~~~~~~
 
 ``make synth`` keeps the hierarchy of ``rfa_top``, so ABC maps one module at
-a time. Run flattened, or before the tag stage read its own set's ways only,
-the block did not finish within 90 minutes in ABC. A run now takes about 50
-to 75 minutes on the shared 8-core machine.
+a time. A run takes about 50 to 75 minutes on the shared 8-core machine.
 
-We ran it twice on this round's RTL: once on the revision before the timing
-changes (8d6f52f), and once on the merged timing changes (dba5ef7: registered
-issue limits and bank claim, the miss pick made for both acknowledge values,
-and the tag stage with its registered victim candidates). The revision that
-lands differs from dba5ef7 in one RTL line, the s_hgnt receiver without a
-credit balance, and in checkers and documents.
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - area
+     - worst setup slack, WC
+     - worst hold slack, BC
+   * - before the redesign (af0a807)
+     - 617,302 and 47 RAM macros
+     - 90,611 um2
+     - -1,046.7 ps
+     - -1.4 ps
+   * - first merge of the redesign (12e72f3)
+     - 655,022 and 47 RAM macros
+     - 93,960 um2
+     - -483.8 ps
+     - -1.4 ps
+   * - the redesign before its last fixes (4a2b3da)
+     - 655,379 and 47 RAM macros
+     - 94,032 um2
+     - -122.3 ps
+     - -1.4 ps
+
+The landed revision differs from 4a2b3da in the replay holds of rfa_dedupe,
+the scrub drop of rfa_cache_issue, one checker and documents. It was not
+synthesized as a whole.
+
+On 4a2b3da every unit but rfa_cache has positive setup slack at WC:
 
 .. list-table::
    :header-rows: 1
 
    * - unit instance
-     - cells, 8d6f52f
-     - worst setup slack WC, 8d6f52f
-     - cells, dba5ef7
-     - area, dba5ef7
-     - worst setup slack WC, dba5ef7
-     - worst hold slack BC, dba5ef7
-   * - ``rfa_top``
-     - 579,836 and 47 RAM macros
-     - -1,013.2 ps
-     - 617,674 and 47 RAM macros
-     - 90,649 um2
-     - -1,019.9 ps
-     - -1.4 ps
-   * - ``u_tracker``
-     - 161,789
-     - -1,013.2 ps
-     - 175,004
-     - 22,462 um2
-     - -1,019.9 ps
-     - -1.4 ps
+     - cells
+     - worst setup slack WC
    * - ``u_cache``
-     - 177,652
-     - +262.0 ps
-     - 203,240
-     - 31,518 um2
-     - -993.6 ps
-     - +23.1 ps
-   * - ``u_coh``
-     - 57,249
-     - +339.8 ps
-     - 56,095
-     - 8,211 um2
-     - -255.2 ps
-     - +36.7 ps
-   * - ``u_ingress``
-     - 17,683
-     - +252.3 ps
-     - 18,135
-     - 2,643 um2
-     - -151.1 ps
-     - +41.8 ps
+     - 241,054
+     - -122.3 ps
+   * - ``u_tracker``
+     - 168,969
+     - +420.7 ps
    * - ``u_dedupe``
-     - 52,056
-     - +183.2 ps
-     - 51,701
-     - 10,509 um2
-     - +115.6 ps
-     - +36.7 ps
+     - 54,868
+     - +432.8 ps
    * - ``u_alu``
-     - 12,367
-     - +884.5 ps
-     - 12,486
-     - 1,556 um2
-     - +881.7 ps
-     - +49.9 ps
+     - 12,313
+     - +650.3 ps
+   * - ``u_ingress``
+     - 20,252
+     - +668.9 ps
+   * - ``u_coh`` (worst of its parts, ``u_wb``)
+     - 55,630 in its listed parts
+     - +787.9 ps
    * - ``gen_sync.u_sync``
-     - 15,115
-     - +1,295.4 ps
-     - 15,077
-     - 2,864 um2
-     - +1,201.3 ps
-     - +14.9 ps
+     - 15,004
+     - +1,253.8 ps
    * - ``u_resp``
-     - 81,931
-     - +1,380.3 ps
-     - 81,942
-     - 10,334 um2
-     - +1,367.2 ps
-     - +50.5 ps
+     - 81,933
+     - +1,297.8 ps
    * - ``u_regs``
      - 994
      - +1,313.1 ps
-     - 994
-     - 129 um2
-     - +1,313.1 ps
-     - +45.3 ps
    * - ``u_err``
-     - 3,000
-     - +1,578.9 ps
-     - 3,000
-     - 423 um2
-     - +1,578.9 ps
-     - +50.4 ps
+     - 3,044
+     - +1,614.7 ps
 
-The slack of a unit is the worst over the register inputs inside it, so a
-path that starts in another unit is charged to the unit it ends in. The
-worst setup path into each unit on dba5ef7, from an OpenSTA report at WC:
+The worst paths all end at the victim candidate's line register
+(``u_cache/u_tags/u_victim/cand_line_reg``), inside the tag stage. They
+start at the quarantine scan pointer (``u_yield/qscan_reg``, -122.3 ps) or
+at the update records (``u_update/upd_index``, -91.2 ps). The scan pointer
+selects one way's record, and the scan's request of the cycle keeps that
+way out of the next candidate. From there the path runs through the next
+way state of the set, the candidate pick and then the 64-to-1 mux of the
+candidate's tag, about 500 ps, which ends in ``cand_line_reg``. No path
+between units is among the worst.
 
-.. list-table::
-   :header-rows: 1
+The next step is to register only the candidate way and read its tag in the
+cycle of the pick, where the acknowledge registers ``ca_vic_line`` from the
+set of ``tr_miss_line`` and the registered way. Taking the scan's request
+of the cycle out of the candidate, and vetoing that way in the pick one
+cycle later, would shorten the first path further. Both change what a cycle
+decides and need a review before their RTL.
 
-   * - unit instance
-     - start
-     - end
-   * - ``u_tracker``
-     - ``u_cache/u_pseudo/fill_done_index``
-     - ``u_tracker/u_chain/u_end/tr_chain_end_valid``
-   * - ``u_cache``
-     - ``u_cache/u_pseudo/fill_done_index``
-     - ``u_cache/u_tags/u_victim/cand_line_reg``
-   * - ``u_coh``
-     - ``u_cache/u_pseudo/fill_done_index``
-     - ``u_coh/u_snp/rdo_pend_reg``
-   * - ``u_ingress``
-     - ``u_ingress/head_reg``
-     - ``u_ingress/u_link_rx/g_sync.owed_reg``
-   * - ``u_dedupe``
-     - ``u_ingress/head_reg``
-     - ``u_dedupe/slot_state_reg``
-   * - ``u_resp``
-     - a register of ``u_resp``
-     - ``u_resp/u_link/m_par``
-   * - ``u_alu``
-     - ``u_alu/s9_hi_slot_reg``
-     - ``u_alu/gen_fp.u_fadd/b_small_reg``
-   * - ``gen_sync.u_sync``
-     - ``gen_sync.u_sync/u_mon/last_rid_reg``
-     - ``gen_sync.u_sync/u_link.m_par``
-   * - ``u_err``
-     - ``rst_n``
-     - ``u_err/count_reg``
-   * - ``u_regs``
-     - ``s_apb_paddr``
-     - ``u_regs/write_word_reg``
+On the first merge (12e72f3) the worst path ran from the yield way register
+through the keep check of ``ca_yld_valid`` to the same candidate registers
+(-483.8 ps). The keep flag is now registered. Before the redesign every
+worst path ran from the fill-done register of the pseudo stage through the
+same-cycle read-out, fill and scrub acceptance and the tag stage's cycle
+view into the tracker's chain end (-1,046.7 ps).
 
-On 8d6f52f every worst path ran from the fill-done register of the cache's
-pseudo stage through the issue logic, the tag stage and ``ca_miss_ack`` into
-the tracker's miss pick and its miss line register (3,344 ps against 2,330
-ps). The timing changes take the miss pick and the victim pick off that path,
-but not its first half. The fill-done register still decides, through the
-in-flight checks of rfa_cache_issue, which read-out, fill or scrub is
-accepted in the cycle, and that acceptance is a same-cycle update of the tag
-stage's cycle view. From the cycle view the path runs through the snoop
-match and lookup to the registered victim candidates, to the tracker's chain
-end (through the lookup result) and to the read-out requests of rfa_coh. The
-fix we would try next is to apply the pseudo-operation's tag updates from a
-register a cycle later, with the victim pick and the match vetoing the way
-meanwhile, which changes what one cycle decides and needs a review first.
-The new s_req SYNC bound in rfa_link_rx adds a path from the input buffer
-head to the owed count (-151.1 ps).
-
-The negative hold slack is the tracker's operand RAM write data again, before
-placement adds hold buffers.
+The negative hold slack is on the write data pins of the tracker's operand
+RAM macros, which take ``al_opnd`` from the port with no logic between,
+before placement adds hold buffers.
 
 Layout
 ------
@@ -457,27 +384,27 @@ full-size synthesis of the same unit.
    :header-rows: 1
 
    * - unit
-     - cells at full size (whole-block run)
+     - cells at full size (whole-block run of 4a2b3da)
      - parameters at full size
      - parameters in ``make pnr``
    * - rfa_cache
-     - 176,521
+     - 241,054
      - ``NUM_SET`` 64
      - ``NUM_SET`` 8
    * - rfa_tracker
-     - 165,964
+     - 168,969
      - ``NUM_ENTRY`` 64
      - ``NUM_ENTRY`` 16
    * - rfa_resp
-     - 81,748
+     - 81,933
      - ``NUM_ENTRY`` 64
      - ``NUM_ENTRY`` 16
    * - rfa_coh
-     - 55,655
+     - 55,630
      - ``NUM_MB`` 16, ``NUM_SNP_SLOT`` 4
      - ``NUM_MB`` 4, ``NUM_SNP_SLOT`` 2
    * - rfa_dedupe
-     - 52,145
+     - 54,868
      - ``NUM_RID`` 128
      - ``NUM_RID`` 32
 
@@ -489,53 +416,64 @@ from it.
 Results
 ~~~~~~~
 
-The runs below use the unit budgets and the reference register, three flow
-cores each, one at a time, on the shared machine. Each was made on a copy of
-the commit named in the table, and the RTL of each unit in it is that of
-commit 8d6f52f unless a note below says otherwise.
+The runs below use the unit budgets and the reference register, with ABC's
+delay target, two flow cores each, on the shared machine beside the other
+work. They were made on a copy of commit af0a807. The RTL of these four
+units has not changed since, and the redesign only added definitions to the
+shared headers, so the figures hold for the landed revision.
 
 .. list-table::
    :header-rows: 1
 
    * - make target
      - size
-     - commit
      - cells
      - area
      - worst setup slack, WC and BC
      - worst hold slack, WC and BC
      - result
+   * - ``make pnr SYN_DESIGN=rfa_err``
+     - full
+     - 3,192
+     - 443 um2
+     - +319.4 ps, +399.0 ps
+     - +78.2 ps, +37.3 ps
+     - pass
    * - ``make pnr SYN_DESIGN=rfa_regs``
      - full
-     - 6a9e257
      - 1,378
      - 160 um2
      - +220.2 ps, +404.8 ps
      - +54.1 ps, +37.2 ps
      - pass
+   * - ``make pnr SYN_DESIGN=rfa_sync``
+     - full
+     - 14,600
+     - 2,892 um2
+     - +71.8 ps, +316.0 ps
+     - +60.9 ps, +15.1 ps
+     - pass
    * - ``make pnr SYN_DESIGN=rfa_alu``
      - full
-     - 5e9cd9c
      - 11,818
      - 1,517 um2
      - +226.2 ps, +395.6 ps
      - +79.4 ps, +29.8 ps
      - pass
 
-No other unit has a finished layout with the unit budgets in this revision
-of the notes: not rfa_dedupe and rfa_resp at their reduced sizes, and not the
-units whose RTL changes in this release. rfa_dedupe has 31,187 cells after
-synthesis at ``NUM_RID`` 32. After global routing its repair left -35.2 ps of
-setup slack at WC, on the path from ``dq_commit_new`` through the pool free
-search to the ``dd_pool_idx`` register. That path needs about 530 ps after the
-port, and the budget leaves rfa_dedupe 500 ps of it.
+``make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr`` passes the reset
+check on the routed netlist of each of the four. rfa_sync took about an hour
+in detailed routing, with 2,803 violations after the first iteration and
+none at the end.
 
-The worst setup path of rfa_regs ends at the ``rg_irq_clear`` output, which
-now leaves 1750 ps of the cycle to rfa_err instead of 700 ps. The worst setup
-path of rfa_alu runs between registers, from the S9 forwarding register into
-the FP adder. With the minimum port delays measured from the clk port, clock tree
-synthesis of rfa_regs found 52 hold violations. With the reference register it
-found none.
+Not laid out on the landed RTL: rfa_resp (started on the same copy, not
+finished when this revision was made), rfa_ingress and rfa_dedupe (started
+on the merged redesign, not finished), and rfa_coh, rfa_tracker and
+rfa_cache (not started). rfa_dedupe's earlier run at 32 requesters, on the
+RTL before the redesign, had -35.2 ps of setup slack after global routing on
+the path from ``dq_commit_new`` through the pool free search, which the
+registered commit removes. rfa_coh's earlier run failed in clock tree
+synthesis on hold repair, before the reference register.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -1056,9 +1056,11 @@ three cycles behind, a capture and a cancel need no guard.
      - immediate_queue_full, replay_queue_full
    * - a request in I2 that will not be allocated, seen by the cache or the
        tracker
-     - ``lk_admit`` tells them in I2, and ``lk_alloc`` follows it in I3
+     - ``lk_admit`` tells the tracker in I2, and ``lk_alloc`` tells the cache
+       in I3. The cache lets no I2 record veto a victim pick, so it needs no
+       admission in I2.
      - ``a_admit_sent``, ``a_alloc_follows_admit``
-     - not reached before the cache and the tracker take ``lk_admit``
+     - ``rfa_tracker::empty_chain_ends_under_refused_lookups``
 
 Request lookup (I1)
 -------------------

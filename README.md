@@ -20,8 +20,8 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, but the whole block has not been shown to meet 425 MHz and not every
-unit has been laid out (see the known issues).
+place, but the whole block misses 425 MHz by 122.3 ps before placement and
+six of the ten units have no layout on this RTL (see the known issues).
 
 ## Features
 
@@ -84,138 +84,133 @@ but does not fail `make test`.
 
 ## Measured results
 
-Cycle figures are from the cocotb benches on Verilator. `make test` also runs
-the three performance tests of the bench `top_targets`. The figures below
-were measured on the revision that lands (`make ci` through `.ci/run`, and
-the three `make perf-*` targets), except where a row says otherwise.
+Cycle figures are from the cocotb benches on Verilator, on the revision that
+lands, through `.ci/run` and the three `make perf-*` targets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 12 cycles | `make perf-hit-latency` |
+| uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 13 cycles | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
-| ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
+| ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.127 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 216 of 216 pass, and none is listed as a known failure | `make test` |
-| line coverage of the RTL units | 90% | 99.8% (2,934 of 2,941) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.4% (1,117 of 1,124) | `make coverage` |
-| SystemVerilog cover properties | every one | 53 of 53 | `make coverage` |
+| tests | all pass | @TESTS@ | `make test` |
+| line coverage of the RTL units | 90% | @LINES@ | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | @BRANCHES@ | `make coverage` |
+| SystemVerilog cover properties | every one | @COVERS@ | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
-| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass (coh_bmc4 in 192 s, tracker_prove 115 s, coh_bmc 64 s, the rest under 10 s) | `make formal` |
-| mutants, 36 rows (18 control, 18 data) in all ten units | every row killed or proved, at most two waived | 33 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
+| mutants, 33 rows (17 control, 16 data) in all ten units | every row killed or proved, at most two waived | 30 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | rumur models | pass | 28 runs: 5 pass, and each of the 23 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | 975 s (16 minutes) for `.ci/run` of f7307a6 on a clean clone with an empty HOME and no other heavy job on the machine, and 1,225 s for cae9bdf with a whole-block synthesis and a unit layout beside it | `make ci` |
-| CI time limited to two cores (`taskset -c 0,1`) | well under 90 minutes | 2,714 s (45 minutes) for `.ci/run` of cae9bdf on a clean clone with an empty HOME, 5,361 s of CPU, passing; the two cores were shared with a unit layout for most of the run | `make ci` |
+| CI time on the 8-core machine | about 30 minutes | @CITIME@ | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
-timed before placement, on data pins only. A unit run alone gets the shares
-of `syn/constraint.sdc` on the ports between units and the 700 ps link delays
-on the block's own ports.
+timed before placement, on data pins only, with ABC given the period as its
+delay target. A unit run alone gets the shares of `syn/constraint.sdc` on the
+ports between units and the 700 ps link delays on the block's own ports.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (dba5ef7, one RTL line before the landed revision) | 617,674 and 47 RAM macros | 90,649 um2 | -1,019.9 ps | -1.4 ps | `make synth` |
+| rfa_top, the redesign before its last fixes (4a2b3da) | 655,379 and 47 RAM macros | 94,032 um2 | -122.3 ps | -1.4 ps | `make synth` |
+| rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
 
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit.
 A layout passes with every net routed, no router DRC violation and no
-negative slack at either corner.
+negative slack at either corner. The four units below were laid out from a
+copy of af0a807, and their RTL is unchanged in the landed revision.
 
 | design | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|
+| rfa_err (full size) | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
 | rfa_regs (full size) | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
+| rfa_sync (full size) | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
 | rfa_alu (full size) | 11,818 | 1,517 um2 | +226.2 ps, +395.6 ps | +79.4 ps, +29.8 ps | `make pnr SYN_DESIGN=rfa_alu` |
 
-`make netlist-check` on the synthesized `rfa_top` netlist runs the reset check
-from X and a smoke test (ADD to a missing line, ADD as a hit, CAS pass and
-fail, LOAD) in Icarus Verilog. On the netlist of the whole-block run above
-both pass: every control output is known in reset and for 306 cycles after
-it, and the smoke test sees the hit answered in 12 cycles.
+`make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset check
+on the routed netlist of each of these four. @NLTOP@
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit cae9bdf: `make
-  lint`, `make elab`, `make test` (216 of 216), `make coverage`, `make
-  formal` (13 tasks) and `make mutants` (all ten units) pass, in 1,225 s on
-  eight cores. The commits after it change documents, the Murphi model and
-  the reduced layout size of rfa_cache in `syn/config.mk`, none of which CI
-  reads, and `.ci/run` of f7307a6 passed again in 975 s. Later commits
-  change documents only.
+- `.ci/run` on a clean clone with an empty HOME, of commit @CICOMMIT@:
+  `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
+  `make mutants` pass (figures above). @CILATER@
 - `make perf-hit-latency`, `make perf-contended-add` and `make
-  perf-distinct-miss` on cae9bdf: 12 cycles, 1.000 and 0.126 per cycle.
-- `make model` on the committed model files: all 28 runs as expected (5
-  pass, and each of the 23 counterexamples is found with its fix off), with
-  the pipeline model in the registered pipeline of the timing changes.
-- `make synth` of the whole block: once on the revision before the timing
-  changes (-1,013.2 ps) and once on the merged timing changes (-1,019.9 ps,
-  the figure above), which differ from the landed RTL only in the s_hgnt
-  receiver's credit balance. `doc/implementation.rst` gives both runs unit by
-  unit.
-- `make pnr`: rfa_regs and rfa_alu pass with the unit budgets.
-- `make netlist-check` on the whole-block netlist: the reset check and the
-  smoke test pass.
-- Not run for this release: unit synthesis of rfa_tracker and rfa_cache,
-  and `make pnr` of the other eight units.
+  perf-distinct-miss`, run by `make test` in that CI run: 13 cycles, 1.000
+  and 0.127 per cycle.
+- `make model` on the committed model files: all 28 runs as expected, with
+  the pipeline model in the registered pipeline. The model files are
+  unchanged since that run.
+- `make synth` of the whole block three times: before the redesign
+  (af0a807), on its first merge and on 4a2b3da. `doc/implementation.rst`
+  gives them unit by unit.
+- `make pnr` of rfa_err, rfa_regs, rfa_sync and rfa_alu.
+- Not run for this release: `make synth` of the landed revision (it differs
+  from 4a2b3da in the replay holds of rfa_dedupe, the scrub drop of the
+  cache's issue logic and one checker), unit synthesis of rfa_tracker,
+  rfa_coh and rfa_cache on the redesign, and `make pnr` of rfa_ingress,
+  rfa_dedupe, rfa_coh, rfa_tracker, rfa_cache and rfa_resp on this RTL.
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- The whole block misses 425 MHz. `make synth` gives -1,019.9 ps of setup
-  slack at the slow corner (about 3.37 ns, 297 MHz, before placement), against
-  -1,013.2 ps before this round's timing changes. The changes took the
-  tracker's miss pick and the victim pick off the worst path, but not its
-  first half: the cache's fill-done register decides, through the in-flight
-  checks of the issue logic, which read-out, fill or scrub is accepted in the
-  cycle, and that acceptance updates the tag stage in the same cycle. From
-  there the path runs through the snoop match and lookup into the registered
-  victim candidates (-993.6 ps), the tracker's chain end (-1,019.9 ps) and the
-  read-out requests of rfa_coh (-255.2 ps). The new s_req SYNC bound adds a
-  path in rfa_ingress (-151.1 ps). The worst hold slack (-1.4 ps) is measured
-  before placement, where the flow has not yet added hold buffers.
-- The flow reads ABC's delay target from the constraint file by a pattern
-  that `syn/constraint.sdc` does not match, so every synthesis so far mapped
-  without a delay target. Giving ABC the 2,350 ps period is the first thing
-  to try on the timing, and it will change every synthesis figure.
-- No unit synthesis of rfa_tracker or rfa_cache was run on this revision, so
-  the unit budgets of `syn/constraint.sdc` have not been tried on them.
-- The victim pick is now a registered candidate per set (design review TR2).
-  `tr_miss_line` still reaches `ca_miss_way` through the compare with the
-  line's own REACQ way, and `ca_vic_line` through a tag mux on the set and
-  the registered way.
-- Layout has passed for rfa_regs and rfa_alu on this revision only. A
-  layout took 30 to 70 minutes on the shared machine, and the other eight
-  units were not finished. rfa_dedupe at 32 requesters was still in
-  detailed routing when this revision was made, with -35.2 ps of setup slack
-  at the slow corner after global routing (`dq_commit_new` through the pool
-  free search to `dd_pool_idx`, about 530 ps after the port against the 500
-  ps its budget leaves). `syn/config.mk` now passes `NUM_SET` 8 for
-  rfa_cache, which has not been laid out. The minimum port delays are now
-  measured from a register on the clock tree, which removed the hold
-  violations that clock tree synthesis found on rfa_regs, but rfa_coh, whose
-  layout failed on them, has not been laid out again.
+- The whole block misses 425 MHz. `make synth` of 4a2b3da gives -122.3 ps
+  of setup slack at the slow corner (about 2.47 ns, 404 MHz, before
+  placement), against -1,046.7 ps before the redesign. Every other unit has
+  at least +420 ps. The worst paths end at the tag stage's registered victim
+  candidate line (`u_cache/u_tags/u_victim/cand_line_reg`), from the
+  quarantine scan pointer (-122.3 ps) and from the update records (-91.2 ps),
+  through the next way state, the candidate pick and a 64-to-1 tag mux.
+  Registering only the candidate way, and reading its tag in the cycle of
+  the pick, is the next change. It needs a review before its RTL.
+- No synthesis of the landed revision was run, so its figure is that of
+  4a2b3da. The replay holds add an owner compare to rfa_dedupe's I1 path,
+  which had +432.8 ps.
+- The rule that each unit alone meets its budgets is not shown: the unit
+  runs of rfa_ingress (+124.3 ps) and rfa_dedupe (+190.7 ps) were made on
+  their designer's branch, and the rfa_cache run (-378.8 ps, from
+  `co_fill_way` to `ca_fill_ready`) was made before that ready became a
+  decode of a registered choice. rfa_tracker and rfa_coh were not run alone.
+- Two ports of rfa_resp keep shares above 700 ps as timing exceptions
+  (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps,
+  `doc/implementation.rst`). Their arrivals were not measured alone.
+- Layout has passed for rfa_err, rfa_regs, rfa_sync and rfa_alu. rfa_resp,
+  rfa_ingress and rfa_dedupe were started and had not finished when this
+  revision was made, and rfa_coh, rfa_tracker and rfa_cache were not
+  started. rfa_coh's earlier run failed in clock tree synthesis before the
+  minimum port delays were measured from a reference register.
+- The mutant rows 12, 13 and 15 left the table because the redesign removed
+  their lines, so rfa_dedupe has no row that runs (its one row is waived)
+  and rfa_ingress has two. No new rows were drawn for the request stage.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
-  and 4,932 of 9,230 with it. The limit of 68 ways that
-  `a_way_wait_bounded` allows to pass a waiting chain is reasoned, not
-  proved.
+  and 4,932 of 9,230 with it (measured before the redesign). The limit of 68
+  ways that `a_way_wait_bounded` allows to pass a waiting chain is reasoned,
+  not proved.
 - Three cases that the derivation of the bound may not count (set pressure
   in several sets, a re-acquire after a snoop that passes an older waiting
   head, an integer head behind an FADD stream under the bank hold) are
   driven by `top_progress`. No run came near the bound, and the ports do not
-  show that an integer head waited behind the bank hold, so the tests do not
-  show that the bound holds for these cases.
-- The held-snoop bound is checked by bounded runs only: 29 cycles with 2
-  miss buffers and 2 snoop slots to depth 50, and 54 cycles with 1 miss
-  buffer and 4 snoop slots to depth 70 (up to about 7 minutes on a loaded
-  machine, under a 900 s limit). Both count only the cycles rfa_coh itself
-  spends.
-- The five tests of `top_tagstage` also pass on the RTL before the tag-stage
-  change, and the ports do not show the snoop match, so no run shows that
-  the tests of design review TR1 reach the case.
+  show that an integer head waited behind the bank hold.
+- The held-snoop bound is checked by bounded runs only (2 miss buffers and 2
+  snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70).
+  `coh_bmc4` took 621 s and `tracker_prove` 508 s on the loaded 8-core
+  machine, against a 900 s limit per task, so a two-core CI machine may come
+  close to it.
+- Some hazards of the redesign are reached only by unit tests or the
+  pipeline model: no top-level test reaches a read-out read in the I2 of a
+  request for its line (review TP1), a stream of RETRYs to the line of a
+  set's last usable way (TP2), or a snoop on a timed-out acquire with a
+  resend (TP6). The TP4 dirty-flag guard was not run with the fix removed.
 - The Murphi pipeline model of the registered pipeline leaves out yields,
-  scrub, quarantine and the dirty bit, takes a read-out in the cycle it is
-  chosen, and checks the line compare of `co_mb_ok` only in its run with two
-  miss buffers. The top-level tests of its new case files are not written
-  yet.
+  scrub, quarantine, the dirty bit, pool and replay, takes a read-out in the
+  cycle it is chosen, and checks the line compare of `co_mb_ok` only in its
+  run with two miss buffers.
+- A scrub whose take meets an integer atomic picked in its choice cycle is
+  dropped and retried on the same way. Its progress under a dense integer
+  stream was not measured.
+- The five tests of `top_tagstage` also pass on the RTL before the earlier
+  tag-stage change, and the ports do not show the snoop match, so no run
+  shows that the tests of design review TR1 reach the case.
 - An `s_req` SYNC with two flips in one parity slice that make it read as a
   request, while fewer than 8 credits are owed, is executed as a request of
   requester 0 with the SYNC count as its sequence. Parity cannot see it, and
@@ -231,7 +226,8 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   flip pending per row.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
-- `rtl/rfa_cache.v` (754 lines) is past the 600-line guide. Some header
-  parameters of the cache and tracker units still repeat defaults
-  (way-state, snoop-kind, read-kind and pseudo-kind widths, the event and
-  hold channel counts) instead of taking shared macros.
+- `rtl/rfa_cache.v` (752 lines) and `rtl/rfa_dedupe.v` (683 lines)
+  are past the 600-line guide. Some header parameters of the cache and
+  tracker units still repeat defaults (way-state, snoop-kind, read-kind and
+  pseudo-kind widths, the event and hold channel counts) instead of taking
+  shared macros.
