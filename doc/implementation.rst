@@ -222,8 +222,8 @@ redesign.
 Unit runs
 ~~~~~~~~~
 
-The unit runs of the redesign were made by each unit's designer on the
-unit's own branch, before the branches were merged, with a copy of the
+The unit runs of the redesign were made on each unit's own branch, before
+the branches were merged, with a copy of the
 constraint file whose shares were those of the table above. They are
 figures of that branch's RTL, not of the landed revision, and they were
 not run again after the merge.

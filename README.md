@@ -167,7 +167,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   which had +432.8 ps.
 - The rule that each unit alone meets its budgets is not shown: the unit
   runs of rfa_ingress (+124.3 ps) and rfa_dedupe (+190.7 ps) were made on
-  their designer's branch, and the rfa_cache run (-378.8 ps, from
+  their own branch before the merge, and the rfa_cache run (-378.8 ps, from
   `co_fill_way` to `ca_fill_ready`) was made before that ready became a
   decode of a registered choice. rfa_tracker and rfa_coh were not run alone.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
