@@ -554,10 +554,10 @@ SYN_DESIGN=<unit>`` runs the reset check alone on a unit netlist, on the
 unit's valid, credit, ready and error outputs. With ``SYN_VARIANT=pnr`` it
 takes the routed netlist that ``make pnr`` left.
 
-Both simulations pass on the netlist of the whole-block run above. The smoke
-test sees the hit answered in 12 cycles, as in RTL simulation. Icarus prints
-three "ifnone with an edge-sensitive path" notices for the sequential cell
-models; they concern the models' timing paths, which a zero-delay run does
-not use. The reset check also passes on the unit netlists of rfa_ingress and
-rfa_resp from ``make synth``, and on the routed netlists of rfa_regs and
-rfa_alu in the results table above.
+Both simulations pass on the netlist of the whole-block run of 4a2b3da. The
+smoke test sees the hit answered in 13 cycles, as in RTL simulation. Icarus
+prints three "ifnone with an edge-sensitive path" notices for the sequential
+cell models. They concern the models' timing paths, which a zero-delay run
+does not use. The reset check also passes on the routed netlists of rfa_err,
+rfa_regs, rfa_sync and rfa_alu in the layout results above. rfa_err has no
+valid or ready output, so its check is made on ``irq``.

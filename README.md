@@ -93,15 +93,15 @@ lands, through `.ci/run` and the three `make perf-*` targets.
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.127 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | @TESTS@ | `make test` |
-| line coverage of the RTL units | 90% | @LINES@ | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | @BRANCHES@ | `make coverage` |
-| SystemVerilog cover properties | every one | @COVERS@ | `make coverage` |
+| tests | all pass | 268 of 268 pass, and none is listed as a known failure | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,077 of 3,080) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.6% (1,147 of 1,152) | `make coverage` |
+| SystemVerilog cover properties | every one | 63 of 63 | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
 | mutants, 33 rows (17 control, 16 data) in all ten units | every row killed or proved, at most two waived | 30 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | rumur models | pass | 28 runs: 5 pass, and each of the 23 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | @CITIME@ | `make ci` |
+| CI time on the 8-core machine | about 30 minutes | 1,590 s (27 minutes) for `.ci/run` of 8aa7ced on a clean clone with an empty HOME, with two unit layouts and a netlist check on the same machine | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -126,23 +126,28 @@ copy of af0a807, and their RTL is unchanged in the landed revision.
 | rfa_alu (full size) | 11,818 | 1,517 um2 | +226.2 ps, +395.6 ps | +79.4 ps, +29.8 ps | `make pnr SYN_DESIGN=rfa_alu` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset check
-on the routed netlist of each of these four. @NLTOP@
+on the routed netlist of each of these four. On the whole-block netlist of 4a2b3da, `make netlist-check` passes
+the reset check from X and the smoke test, which sees the hit answered in
+13 cycles.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit @CICOMMIT@:
+- `.ci/run` on a clean clone with an empty HOME, of commit 8aa7ced:
   `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
-  `make mutants` pass (figures above). @CILATER@
-- `make perf-hit-latency`, `make perf-contended-add` and `make
-  perf-distinct-miss`, run by `make test` in that CI run: 13 cycles, 1.000
-  and 0.127 per cycle.
+  `make mutants` pass (figures above). The commits after it change
+  documents only.
+- The three tests of `top_targets` that `make perf-hit-latency`, `make
+  perf-contended-add` and `make perf-distinct-miss` run, in the `make test`
+  of that CI run: 13 cycles, 1.000 and 0.127 per cycle.
 - `make model` on the committed model files: all 28 runs as expected, with
   the pipeline model in the registered pipeline. The model files are
   unchanged since that run.
 - `make synth` of the whole block three times: before the redesign
   (af0a807), on its first merge and on 4a2b3da. `doc/implementation.rst`
   gives them unit by unit.
-- `make pnr` of rfa_err, rfa_regs, rfa_sync and rfa_alu.
+- `make pnr` of rfa_err, rfa_regs, rfa_sync and rfa_alu, and `make
+  netlist-check` on their routed netlists.
+- `make netlist-check` on the whole-block netlist of 4a2b3da.
 - Not run for this release: `make synth` of the landed revision (it differs
   from 4a2b3da in the replay holds of rfa_dedupe, the scrub drop of the
   cache's issue logic and one checker), unit synthesis of rfa_tracker,
@@ -226,6 +231,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   flip pending per row.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
+- The CI time on two cores was not measured on this revision. The earlier
+  revision took 2,714 s (45 minutes) under `taskset -c 0,1`, and this one
+  runs 268 tests against 216 and longer proofs, so it is expected to stay
+  inside the 120-minute limit, not shown to.
 - `rtl/rfa_cache.v` (752 lines) and `rtl/rfa_dedupe.v` (683 lines)
   are past the 600-line guide. Some header parameters of the cache and
   tracker units still repeat defaults (way-state, snoop-kind, read-kind and
