@@ -233,8 +233,8 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   barrier table has one port.
 - The CI time on two cores was not measured on this revision. The earlier
   revision took 2,714 s (45 minutes) under `taskset -c 0,1`, and this one
-  runs 268 tests against 216 and longer proofs, so it is expected to stay
-  inside the 120-minute limit, not shown to.
+  runs 268 tests against 216 and longer proofs. It should stay inside the
+  120-minute limit, but that was not measured.
 - `rtl/rfa_cache.v` (752 lines) and `rtl/rfa_dedupe.v` (683 lines)
   are past the 600-line guide. Some header parameters of the cache and
   tracker units still repeat defaults (way-state, snoop-kind, read-kind and
