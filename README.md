@@ -85,7 +85,8 @@ but does not fail `make test`.
 ## Measured results
 
 Cycle figures are from the cocotb benches on Verilator, on the revision that
-lands, through `.ci/run` and the three `make perf-*` targets.
+lands, through `.ci/run`, whose `make test` also runs the three tests behind
+the `make perf-*` targets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -126,9 +127,9 @@ copy of af0a807, and their RTL is unchanged in the landed revision.
 | rfa_alu (full size) | 11,818 | 1,517 um2 | +226.2 ps, +395.6 ps | +79.4 ps, +29.8 ps | `make pnr SYN_DESIGN=rfa_alu` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset check
-on the routed netlist of each of these four. On the whole-block netlist of 4a2b3da, `make netlist-check` passes
-the reset check from X and the smoke test, which sees the hit answered in
-13 cycles.
+on the routed netlist of each of these four. On the whole-block netlist of
+4a2b3da, `make netlist-check` passes the reset check from X and the smoke
+test, which sees the hit answered in 13 cycles.
 
 ## What was run for this release
 
