@@ -55,27 +55,6 @@ module rfa_cache_lookup #(
 
   `include "rfa_cache_way.vh"
 
-  // SIZES
-  localparam integer LAST_WAY = NUM_WAY - 1;
-  localparam integer NO_MATCH_WAY = NUM_WAY - 2;
-
-  // An empty mask gives way NUM_WAY-2, which no caller uses.
-  function automatic [WAY_W-1:0] lowest;
-    input [NUM_WAY-1:0] mask;
-    integer fw;
-    begin
-      lowest = NO_MATCH_WAY[WAY_W-1:0];
-      if (mask != {NUM_WAY{1'b0}}) begin
-        lowest = LAST_WAY[WAY_W-1:0];
-      end
-      for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
-        if (mask[fw]) begin
-          lowest = fw[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // I1 TAG COMPARE
   wire    [  SET_W-1:0] lk_set = lk_line[SET_W-1:0];
   wire    [  TAG_W-1:0] lk_tag = lk_line[LINE_W-1:SET_W];

@@ -49,33 +49,12 @@ module rfa_cache_match #(
 
   `include "rfa_cache_way.vh"
 
-  // SIZES
-  localparam integer LAST_WAY = NUM_WAY - 1;
-  localparam integer NO_MATCH_WAY = NUM_WAY - 2;
-
   // SNOOP MATCH KINDS
   localparam [SNOOP_KIND_W-1:0] SK_MISS = 3'd0;
   localparam [SNOOP_KIND_W-1:0] SK_IDLE = 3'd1;
   localparam [SNOOP_KIND_W-1:0] SK_CHAIN = 3'd2;
   localparam [SNOOP_KIND_W-1:0] SK_PEND = 3'd3;
   localparam [SNOOP_KIND_W-1:0] SK_GONE = 3'd4;
-
-  // An empty mask gives way NUM_WAY-2, which no caller uses.
-  function automatic [WAY_W-1:0] lowest;
-    input [NUM_WAY-1:0] mask;
-    integer fw;
-    begin
-      lowest = NO_MATCH_WAY[WAY_W-1:0];
-      if (mask != {NUM_WAY{1'b0}}) begin
-        lowest = LAST_WAY[WAY_W-1:0];
-      end
-      for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
-        if (mask[fw]) begin
-          lowest = fw[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   function automatic [SNOOP_KIND_W-1:0] kind_of;
     input [REC_W-1:0] current;

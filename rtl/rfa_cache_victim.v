@@ -67,27 +67,6 @@ module rfa_cache_victim #(
 
   `include "rfa_cache_way.vh"
 
-  // SIZES
-  localparam integer LAST_WAY = NUM_WAY - 1;
-  localparam integer NO_MATCH_WAY = NUM_WAY - 2;
-
-  // An empty mask gives way NUM_WAY-2, which no caller uses.
-  function automatic [WAY_W-1:0] lowest;
-    input [NUM_WAY-1:0] mask;
-    integer fw;
-    begin
-      lowest = NO_MATCH_WAY[WAY_W-1:0];
-      if (mask != {NUM_WAY{1'b0}}) begin
-        lowest = LAST_WAY[WAY_W-1:0];
-      end
-      for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
-        if (mask[fw]) begin
-          lowest = fw[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Tree pseudo-LRU restricted to the allowed ways. The tree is stored as a heap (node n
   // has children 2n+1 and 2n+2), and a set node points at the older half.
   function automatic [WAY_W-1:0] plru_pick;

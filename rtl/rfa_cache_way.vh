@@ -130,3 +130,23 @@ function automatic idle_of;
               && !current[REC_SCRUB] && !current[REC_YIELD];
   end
 endfunction
+
+// LOWEST WAY OF A MASK
+// An empty mask gives way NUM_WAY-2, which no caller uses.
+function automatic [WAY_W-1:0] lowest;
+  input [NUM_WAY-1:0] mask;
+  localparam integer LAST_WAY = NUM_WAY - 1;
+  localparam integer NO_MATCH_WAY = NUM_WAY - 2;
+  integer fw;
+  begin
+    lowest = NO_MATCH_WAY[WAY_W-1:0];
+    if (mask != {NUM_WAY{1'b0}}) begin
+      lowest = LAST_WAY[WAY_W-1:0];
+    end
+    for (fw = NUM_WAY - 2; fw >= 0; fw = fw - 1) begin
+      if (mask[fw]) begin
+        lowest = fw[WAY_W-1:0];
+      end
+    end
+  end
+endfunction
