@@ -136,7 +136,11 @@ test, which sees the hit answered in 13 cycles.
 - `.ci/run` on a clean clone with an empty HOME, of commit 8aa7ced:
   `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
   `make mutants` pass (figures above). The commits after it change
-  documents only.
+  documents, except one that moves the tag stage's lowest-way function from
+  three modules into their shared header, with no change of logic. That
+  commit was checked with `make lint`, `make elab`, both tag-stage proof
+  tasks and the benches `rfa_cache`, `top_basic`, `top_tagstage`,
+  `top_snoop` and `top_targets` (48 of 48 pass), not with a full `.ci/run`.
 - The three tests of `top_targets` that `make perf-hit-latency`, `make
   perf-contended-add` and `make perf-distinct-miss` run, in the `make test`
   of that CI run: 13 cycles, 1.000 and 0.127 per cycle.
