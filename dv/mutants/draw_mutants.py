@@ -140,7 +140,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     command = " ".join(shlex.quote(part) for part in ["dv/mutants/draw_mutants.py"] + sys.argv[1:])
