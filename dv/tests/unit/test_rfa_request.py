@@ -649,3 +649,31 @@ async def replay_after_release_gap_one(dut):
     sent = [r for r in bench.replays if r[:2] == (3, 0)]
     assert sent == [(3, 0, bench.window.value[(3, 0)])], f"replays {bench.replays}"
     bench.check()
+
+
+@cocotb.test()
+async def ack_flit_hold_released_behind(dut):
+    """An ACK flit names a DONE slot, and the flit 1 or 2 behind releases it at a full pool."""
+    bench = await start(dut)
+    rid = await fill_pool(bench, 0)
+    for gap in (1, 2):
+        owner = rid - gap
+        await bench.capture_all([owner])
+
+        # the ACK flit holds the entry until I3, so the release makes it an orphan
+        hold = Flit(owner, 0, 0, opc=D.OP_ACK)
+        fillers = [Flit(rid + 8 + index, 0, 0, opc=D.OP_ACK) for index in range(gap - 1)]
+        release = Flit(owner, 1, 1, opc=D.OP_ACK)
+        bench.push(hold, *fillers, release)
+        await bench.drain()
+        cycles = bench.i1_cycle[id(release)] - bench.i1_cycle[id(hold)]
+        assert cycles == gap, f"gap {gap}: the release left I1 {cycles} cycles behind"
+        assert bench.window.free_count() == 1
+
+        # the entry freed at the I3 drop takes the next request
+        request = Flit(rid + gap, 0, 0)
+        bench.push(request)
+        await bench.drain()
+        assert request.outcome == "admit", \
+            f"gap {gap}: request on the freed entry: {request.outcome}"
+    bench.check()
