@@ -930,6 +930,11 @@ full build of the ``rfa_top`` model takes about 170 s of CPU. Row 23 took 244
 s, because it removes the FP generate block and so changes most of the
 generated files.
 
+Rows 37 to 42 have not yet run in ``make ci``. Run on their own with two jobs
+on the same machine under load, they took 8 to 23 s each and 85 s together.
+The unchanged ``rfa_request`` model and the four tests that the rows name
+took 56 s before them, so the six rows took 99 s of wall-clock time.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 14 14 72
@@ -944,8 +949,18 @@ generated files.
      - rfa_cache
      - killed by the unit bench ``rfa_cache``
    * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
-     - ingress, resp, coh, alu, regs
+     - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
+   * - 37 to 39, 41, 42
+     - rfa_dedupe, rfa_ingress
+     - killed by the unit bench ``rfa_request``
+   * - 40
+     - rfa_dedupe
+     - killed by ``rfa_request::ack_flit_hold_released_behind``, which was
+       added for it. An ACK flit whose sequence names a DONE slot holds that
+       slot's entry until I3, and the flit one or two behind releases it. With
+       the fault the entry is freed at the I3 drop but not counted, so
+       ``a_free_count`` fails.
    * - 17
      - rfa_resp
      - killed by ``top_cases::test_dr7_timeout_late_grant``
@@ -972,10 +987,13 @@ generated files.
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 36 were drawn across the units from control logic only. Rows 12 (rfa_ingress),
 13 and 15 (rfa_dedupe) left the table when the registered request stage
-removed their lines, so 33 rows remain, 17 of them control. A unit joins
-``make mutants`` when every row of it is killed, proved or waived. All ten
-units are in, and of the 33 rows 30 are killed, one is proved equivalent and
-two are waived.
+removed their lines. That left rfa_dedupe with one running row, so rows 37 to
+40 were drawn from ``rfa_dedupe.v`` and rows 41 and 42 from ``rfa_ingress.v``,
+half of them control. They name the unit bench ``rfa_request``, which runs
+both units, and the table was committed with them before they ran. It now
+holds 39 rows, 20 of them control. A unit joins ``make mutants`` when every
+row of it is killed, proved or waived. All ten units are in, and of the 39
+rows 36 are killed, one is proved equivalent and two are waived.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
