@@ -930,10 +930,11 @@ full build of the ``rfa_top`` model takes about 170 s of CPU. Row 23 took 244
 s, because it removes the FP generate block and so changes most of the
 generated files.
 
-Rows 37 to 42 have not yet run in ``make ci``. Run on their own with two jobs
-on the same machine under load, they took 8 to 23 s each and 85 s together.
-The unchanged ``rfa_request`` model and the four tests that the rows name
-took 56 s before them, so the six rows took 99 s of wall-clock time.
+Rows 37 to 42 have not yet run in ``make ci``. They were run twice on their
+own with two jobs, on the same machine under a load of 13 to 20. Each row
+took 6 to 23 s, and the six took 56 and 85 s together. The unchanged
+``rfa_request`` model and the four tests that the rows name took 29 and 56 s
+before them, so the six rows took 59 and 99 s of wall-clock time.
 
 .. list-table:: Mutant results
    :header-rows: 1
