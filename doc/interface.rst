@@ -939,7 +939,11 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    cleared after reset or its queue is nearly full (see Barrier operations).
    Otherwise it is admitted and its slot becomes IN_FLIGHT. Free pool
    entries are counted after the request's own ack and after every earlier
-   NEW request on ``s_req`` has taken its entry.
+   NEW request on ``s_req`` has taken its entry. An entry whose stored
+   response is queued for a REPLAY stays taken until the replay has read it,
+   even when an ack releases its slot first, so for a few cycles after such
+   an ack the count can be lower than the released slots suggest and a
+   request can be answered RETRY.
 
 RETRY and PROTOCOL_ERROR are never captured and leave the slot FREE, so a
 resend after RETRY is NEW. Every executed outcome (OK, CMP_FAIL, POISONED) is
