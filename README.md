@@ -49,7 +49,10 @@ runs in the top-level tests through the ports.
   default.
 
 The RTL is in `rtl/`, with the file lists `rfa.f` (default build), `rfa_min.f`
-(no FP, CAS128 or sync) and `rfa_sva.f` (the bound checkers in `rtl/sva/`).
+(minimal build) and `rfa_sva.f` (the bound checkers in `rtl/sva/`). The
+minimal build reads the same files as the default one, and it leaves out FP,
+CAS128 and sync because `ENABLE_FP`, `ENABLE_CAS128` and `ENABLE_SYNC` are
+set to 0 on `rfa_top`.
 The interface specification is `doc/interface.rst`, and `doc/index.rst` lists
 the other engineering notes.
 
@@ -64,18 +67,18 @@ once (default the number of cores).
 
 | target | what it runs | in `make ci` |
 |---|---|---|
-| `make lint` | Verilator -Wall and slang on the default and the minimal build, with and without the checkers, and on each leaf module, a Verible format check of every RTL and checker file, and `dv/check_defs.py`, which compares the testbench encodings with the RTL's definitions header | yes |
-| `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
-| `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on, built with line and user coverage. The run is kept in `build/tests` and shared with `make coverage`. | yes |
+| `make lint` | Verilator -Wall and slang on the default and the minimal build, with and without the checkers, and on each of the ten shared leaf modules (RAM wrappers, SECDED, parity, credit counter, FIFO and link) as a top with its checker, a Verible format check of every RTL and checker file, and `dv/check_defs.py`, which compares the testbench encodings with the RTL's definitions header | yes |
+| `make elab` | Yosys reads both builds and the ten shared leaf modules and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
+| `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on, built with line and user coverage. The run is kept in `<BUILD>/tests` and shared with `make coverage`. | yes |
 | `make coverage` | line, branch, cover-property and functional coverage, read from the same test run as `make test`. Either target run alone makes the run first. | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
 | `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
 | `make model` | the 28 rumur runs of the two models in `dv/murphi`, about twenty minutes on one core. It needs the `rumur` package and a C compiler. | no |
-| `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`). | no |
-| `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. | no |
-| `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist. | no |
-| `make format` | Verible formatting of the RTL in place | no |
+| `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
+| `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. The check after routing runs `openroad` from PATH. | no |
+| `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
+| `make format` | Verible formatting of the RTL and checker files in place | no |
 
 `make ci` runs three rounds, each with `JOBS` processes: lint, elaboration
 and the proofs, then one test run that `make test` and `make coverage` both
