@@ -189,9 +189,10 @@ Model-checking findings
 
 The rumur models of the protocol and of the pipeline produced the
 counterexamples below, each with its fix turned off, and ``make model``
-finds every one of them again. The models and their sizes are described in
-the model-checking notes. MC1, MC2 and MC4 to MC9
-reproduce faults already fixed above, and MC3, MC10 and MC11 are new rules.
+finds every one of them again. The model checking note describes the models
+and their sizes under Message model and Pipeline model. MC1, MC2 and MC4 to
+MC9 reproduce faults already fixed above, and MC3, MC10 and MC11 are new
+rules.
 
 .. list-table::
    :header-rows: 1
@@ -534,7 +535,8 @@ finding.
        quarantine). A freed way is offered from the next cycle.
      - whole-block ``make synth``: no path from ``tr_miss_line`` is among
        the worst, but the candidate registers end a -993.6 ps path from the
-       cache's fill-done register (listed in the README). ``make synth
+       cache's fill-done register (the run without a delay target in the
+       implementation note, Synthesis). ``make synth
        SYN_DESIGN=rfa_cache`` was not run on this tag stage.
        ``top_tagstage::test_snoop_and_victim_pick_same_way`` and
        ``top_tagstage::test_hit_and_victim_pick_same_way`` for the vetoes

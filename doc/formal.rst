@@ -253,7 +253,7 @@ Properties:
   the number of replays in I2, I3 and the request queue that name it, a
   held entry is captured and not free, an orphan is held, and every replay
   that names the followed entry carries its (rid, seq).
-* ``a_reserve``, ``a_pick_free``: a sequence other than its requester's
+* ``a_reserve``, ``a_offer_free``: a sequence other than its requester's
   base is admitted only while more than the reserve is free, and the entry
   offered for the next reservation is free.
 
@@ -504,9 +504,9 @@ these assumptions, each asserted by the twin:
   holds, in the set of its line.
 
 The two first assumptions state the request stage and miss handshake of the
-timing redesign (see the tracker pipeline in the microarchitecture notes)
-and replace the earlier ones for an allocation in I2 and an acknowledge in
-the cycle of the presentation.
+timing redesign, as the microarchitecture note gives them under Request stage
+(I1 to I3) and Miss handshake. They replace the earlier ones for an
+allocation in I2 and an acknowledge in the cycle of the presentation.
 
 The script cuts the issue requests of the pick (``cutpoint``), and the
 wrapper only assumes that an entry asks to issue while it is a valid chain

@@ -166,7 +166,8 @@ hit latency, which has one cycle to spare.
 The shares before the redesign ran up to 2,000 ps (``ca_lk_state``), because
 the lookup, the dedupe class, the admission, the miss acknowledge and the
 snoop match were decided across units in one cycle. The microarchitecture
-note gives the registered pipelines that replace them.
+note gives the registered pipelines that replace them, under Tag-stage
+pipeline, Request stage (I1 to I3) and Tracker pipeline.
 
 Hold on the ports
 ~~~~~~~~~~~~~~~~~

@@ -930,16 +930,16 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
      response answers both.
    * DONE slot: REPLAY. The stored response is sent again bit for bit.
 
-3. A NEW request that fails a decode check of the previous section is answered
-   PROTOCOL_ERROR. Otherwise it needs a pool entry and, for every opcode but
-   BAR_ARRIVE and BAR_QUERY, a tracker entry. It is answered RETRY when the
-   tracker is full, when the pool is full, or when its sequence is not
-   ``base`` and 64 or fewer pool entries are free (the pool reserve). A
-   barrier operation is also answered RETRY while the barrier table is being
-   cleared after reset or its queue is nearly full (see Barrier operations).
-   Otherwise it is admitted and its slot becomes IN_FLIGHT. Free pool
-   entries are counted after the request's own ack and after every earlier
-   NEW request on ``s_req`` has taken its entry.
+3. A NEW request that fails a decode check (see Operands, alignment and
+   values) is answered PROTOCOL_ERROR. Otherwise it needs a pool entry and,
+   for every opcode but BAR_ARRIVE and BAR_QUERY, a tracker entry. It is
+   answered RETRY when the tracker is full, when the pool is full, or when its
+   sequence is not ``base`` and 64 or fewer pool entries are free (the pool
+   reserve). A barrier operation is also answered RETRY while the barrier
+   table is being cleared after reset or its queue is nearly full (see Barrier
+   operations). Otherwise it is admitted and its slot becomes IN_FLIGHT. Free
+   pool entries are counted after the request's own ack and after every
+   earlier NEW request on ``s_req`` has taken its entry.
 
 RETRY and PROTOCOL_ERROR are never captured and leave the slot FREE, so a
 resend after RETRY is NEW. Every executed outcome (OK, CMP_FAIL, POISONED) is

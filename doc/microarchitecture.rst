@@ -496,7 +496,7 @@ A miss that waits for a miss buffer is presented in every cycle and is not
 new, so it is acknowledged in the first cycle in which ``co_mb_ok`` is high,
 and ``ca_mb_alloc`` follows one cycle later, as it followed the combinational
 acknowledge before. The tag stage therefore adds no cycle to the turnover of
-a miss buffer. The cycles that rfa_coh adds are given in its own section.
+a miss buffer. The cycles that rfa_coh adds are given under Miss buffer room.
 
 A freed way is offered from the cycle after its record is applied. A yield
 read-out produced in C is applied in C+1, when LOST reaches the tracker, and
@@ -2132,7 +2132,8 @@ wrongly:
    * - a chain pin, snoop match or victim pick in t on the scrub way, or a
        new candidate
      - the scrub is checked again when it is taken and dropped
-     - ``a_scrub_on_valid`` (rfa_cache_env_sva), ``a_scrub_not_on_victim``
+     - ``a_scrub_on_valid`` (rfa_cache_env_sva), ``a_victim_no_scrub_pin``
+       (rfa_cache_tags_formal_sva)
    * - a read-out or fill taken in t
      - rfa_coh empties its read-out register for a cycle after a take and
        moves its fill register to the next beat, the choice of t leaves out

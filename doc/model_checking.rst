@@ -181,7 +181,8 @@ What it models
 ~~~~~~~~~~~~~~
 
 The pipeline model follows the registered pipeline of the microarchitecture
-note, cycle by cycle: the request stage I1 to I3, the tag stage with its
+note (Tag-stage pipeline, Request stage (I1 to I3) and Tracker pipeline),
+cycle by cycle: the request stage I1 to I3, the tag stage with its
 update records and lookup records, the tracker's chains, the registered miss
 acknowledge and the snoop result read one cycle after the match. Every
 decision reads registers, or the corrected state of the tag stage, and its
@@ -212,7 +213,7 @@ miss buffers, a WB_ACK. Within a cycle the model does, in order:
 #. The snoop slot reads the result of the match of the cycle before and
    waits for a fill, for a writeback, or for the hold to be done.
 #. The victim pick for the miss that the tracker presents from its
-   registers, as given under miss acknowledge in the microarchitecture note:
+   registers, as given under Miss acknowledge in the microarchitecture note:
    the line's own REACQ way, or the registered candidate unless a veto
    applies. The acknowledge is registered.
 #. I1: the dedupe class against the window and the I3 commit, the tag
@@ -244,7 +245,7 @@ miss buffers, a WB_ACK. Within a cycle the model does, in order:
        (allocation and commit, join or start, lookup record)
    * - tracker
      - entries (chain, predecessor, issued, identity and age), chains (line,
-       way, line state, hold), ``tr_alloc_ok`` and ``tr_alloc_ok2``, the
+       way, line state, hold), ``tr_alloc_ok`` and ``tr_alloc_two_ok``, the
        presented miss with ``tr_miss_new`` and the miss of the cycle
        before, ``tr_chain_end``
    * - tag stage
@@ -302,11 +303,12 @@ Each rule of the notes that a run turns off is a constant:
        cycle empties (design review TP1)
    * - ``FIX_WAIT_CARRY``
      - a chain that starts on a PEND way with a snoop wait does not issue
-       outside the hold (design review TP6). The tag-stage note reports the
-       way HELD in the record, so the chain waits for LOST, and the model
-       runs that. With ``WAIT_AS_HELD`` off it runs the tracker note's rule
-       instead, in which ``ca_lk_snoop_wait`` starts the chain under the hold
-       with its budget counted at FILL_DONE.
+       outside the hold (design review TP6). The microarchitecture note
+       (Lookup record) reports the way HELD in the record, so the chain waits
+       for LOST, and the model runs that. With ``WAIT_AS_HELD`` off it runs
+       the other rule instead, in which a snoop-wait flag of the lookup
+       starts the chain under the hold with its budget counted at
+       FILL_DONE.
    * - ``FIX_SNOOP_VETO``
      - no victim on a way that the snoop match of the cycle takes
    * - ``FIX_MISS_NEW``
@@ -618,7 +620,7 @@ explored, so those runs take as long as a passing run.
 
 The message model is unchanged, and its six runs give the same state counts
 as before. ``pipe_1way`` also passes with ``WAIT_AS_HELD`` off, that is with
-the tracker note's rule for a snoop wait on a PEND way (661,811 states,
+the other rule for a snoop wait on a PEND way (661,811 states,
 122 s), so either rule closes MC23. That run is not a row of the script.
 
 In ``pipe_1way`` and ``pipe_1way_mb2`` the covers show that the model
@@ -782,10 +784,10 @@ chain leaves the same state, and the case files use that.
        reads the banks in the request's I2. In its I3 the read-out record
        makes the way INV (no chain pin yet), LOST takes the way from the new
        chain, and then the lookup pin of I3 sets the chain pin of the INV
-       way. Expected, from the tracker note: the chain asks for a line and
-       gets one. Seen: the way stays INV and pinned with no chain naming
-       it, so it is never a candidate, the miss for A is never
-       acknowledged and the unit does not drain. With more ways the set
+       way. Expected, from the microarchitecture note (Lookup record and
+       events): the chain asks for a line and gets one. Seen: the way stays
+       INV and pinned with no chain naming it, so it is never a candidate,
+       the miss for A is never acknowledged and the unit does not drain. With more ways the set
        loses that way until reset.
      - The lookup pin of I3 is not set on a way that a read-out read record
        of the same cycle empties (``FIX_READ_PIN``, design review TP1).
