@@ -74,6 +74,6 @@ pnr-unit:
 NETLIST ?= $(if $(filter pnr,$(SYN_VARIANT)),$(SYN_RESULTS)/6_final.v,$(SYN_RESULTS)/1_2_yosys.v)
 
 netlist-check:
-	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth first"; exit 1; }
+	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth or make pnr first"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top $(SYN_DESIGN) \
 	  --build $(SYN_RUN)/gate_$(SYN_VARIANT) $(NETLIST)
