@@ -291,6 +291,18 @@ by side on one model. They are part of CI.
      - the rumur counterexamples replayed from their case files, those of the
        registered pipeline swept across the offset at which their two events
        meet
+   * - ``top_hazards``
+     - default
+     - a request swept across the snoop read-out of an idle line and across a
+       yield read-out of its line, a stream of requests answered RETRY for the
+       line in the last usable way of a set while a full tracker waits for
+       that way, and a snoop swept across the resends that follow a miss
+       timeout. Each sweep steps one cycle at a time over a window that the
+       14-cycle hit-latency target shows to hold every stage of the request
+       against the event. On this RTL the snoop on a timed-out acquire is
+       answered without the resends that link after it, where the snoop hold
+       counts them at the fill, so test_snoop_and_resend_on_timed_out_acquire
+       fails.
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
