@@ -291,6 +291,10 @@ by side on one model. They are part of CI.
      - the rumur counterexamples replayed from their case files, those of the
        registered pipeline swept across the offset at which their two events
        meet
+   * - ``top_scrub``
+     - default
+     - scrub progress over a full cache of idle lines with single flips,
+       alone and beside dense ADD streams on other resident lines
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -606,6 +610,25 @@ a request only when the request is answered after the line's next GRANT.
    * - test_min_int_traffic
      - random integer traffic with snoops on the minimal build
      - Parameters
+   * - test_scrub_idle_lines_no_stream
+     - all 256 ways hold idle lines, one single data-bit flip in each of the
+       240 lines outside sets 0 to 3, then the scrub with SCRUB_INTERVAL 8.
+       CORR_COUNT, polled over APB, must reach 240 within one pass of 256
+       intervals plus 64 cycles (2,112 cycles) and stay there for another
+       pass. UNCORR_COUNT zero, ERR_LOG and ERR_LOG_ROW match a flipped row,
+       the CORR cause and ``irq`` set only after the enable
+     - Scrub
+   * - test_scrub_idle_lines_dense_stream
+     - the same while six requesters keep full windows of 64-bit ADDs on all
+       eight granules of the 16 lines in sets 0 to 3, so every bank is written
+       about once per cycle, against the same bound. The stream stops when
+       the count reaches 240 or after four bounds, and the integer results
+       are checked by the serial replay and the counter sums
+     - Scrub
+   * - test_scrub_idle_lines_bank0_stream
+     - the same with the ADDs on granule 0 of those lines only, so only bank 0
+       is written
+     - Scrub
 
 Each target test prints one line in the form
 ``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
