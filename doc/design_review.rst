@@ -668,13 +668,18 @@ copy of the RTL with that guard removed.
      - After a miss timeout a snoop matches the PEND way while no chain
        exists, and a resend starts a chain whose record reads PEND. After
        FILL_DONE the chain and its joiners issue with no budget until the
-       read-out.
+       read-out. A record that reads HELD instead keeps the bound but
+       answers the snoop with none of the resends, which the specification
+       counts at the fill.
      - snoop bound exceeded (document gap)
-     - the tag stage reports a PEND way with a snoop wait as HELD, so the
-       new chain waits for LOST with no budget
-     - ``rfa_cache::miss_fill_hit`` and
-       ``rfa_tracker::snoop_wait_on_a_pend_record`` (pass). No top-level
-       test reaches a snoop on a timed-out acquire with a resend.
+     - a chain that waits for its fill is kept when a miss timeout empties
+       it, so the snoop arms it and FILL_DONE counts the resends linked
+       behind it
+     - ``rfa_tracker::snoop_on_a_timed_out_acquire_counts_resends`` (pass,
+       fails without the fix),
+       ``top_hazards::test_snoop_and_resend_on_timed_out_acquire`` (pass,
+       16 of its 30 trials failed without the fix), ``a_fill_chain_kept``
+       (rfa_tracker_sva)
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could

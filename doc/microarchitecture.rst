@@ -417,10 +417,10 @@ The lookup moves from one combinational stage to a record kept from I1 to I3
   the pick does not look at a request before it is allocated. When the
   acknowledge of I1 or the pick of I2 gives the record's own line a way, the
   record takes that way. A PEND way under a snoop wait is reported HELD,
-  because its fill leaves it HELD and the snoop's read-out follows, so a
-  chain that starts on it waits for LOST rather than issuing after the fill
-  (TP6). The result is registered as ``ca_lk_hit``, ``ca_lk_way`` and
-  ``ca_lk_state``, with ``ca_lk_set`` from the line.
+  the state its fill leaves. The tracker keeps the chain of a PEND way
+  until the fill (TP6), so a request for that line joins the chain and
+  its record is not read. The result is registered as ``ca_lk_hit``,
+  ``ca_lk_way`` and ``ca_lk_state``, with ``ca_lk_set`` from the line.
 - I3: ``ca_lk_*`` are these registers. ``ca_lk_state`` equals the state
   register of the way at the start of I3, apart from the HELD of a snoop
   wait. At the end of I3 the chain pin of the way is set when ``lk_alloc``
@@ -1153,9 +1153,9 @@ That costs a RETRY only while the tracker has a single chain slot left.
 Chain end and joining requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A chain is released on ``tr_chain_end`` when its live count is zero, no hold
-done is owed, no hold waits for a fill and no hold request matches it, as
-before. It is now also released only when no admitted request names it:
+A chain is released on ``tr_chain_end`` when its live count is zero, it does
+not wait for its fill, no hold done is owed and no hold request matches it.
+It is now also released only when no admitted request names it:
 
 * in I2, the registered result of a lookup that hit it, with ``lk_admit``,
 * in I3, the allocation that joins it.
@@ -1253,12 +1253,20 @@ REACQ                  asks for a line                                yes
 INV or a miss          asks for a line                                no
 =====================  =============================================  =======
 
-A snoop that matched the PEND way before the chain existed, for example
-after a miss timeout emptied the line's last chain, is reported by the tag
-stage as HELD (design review TP6). Its arm and hold request found no chain,
-and the fill leaves the way HELD, so the new chain starts waiting for LOST
-with no budget and runs nothing on this ownership. The read-out makes the
-way REACQ, and the chain acquires the line again.
+A miss timeout can answer every entry of a chain RETRY while its way is
+still PEND. Such a chain is kept until its fill (design review TP6), so a
+PEND way always has its chain in the CAM. A snoop that matches the way
+later arms that chain and its hold request finds it, and the resends link
+behind the hold. FILL_DONE then counts the budget from the entries queued
+at that time, and the read-out follows the hold done as for any chain held
+on an acquire. A late fill for a chain with no entries makes it READY and
+empty, and it is released. The HELD that the tag stage reports for a PEND
+way under a snoop wait is therefore never read by a starting chain.
+
+A new chain that started after the snoop could not do the same, because
+rfa_coh sends its hold request a few cycles after the match and the tracker
+answers a hold request that finds no chain at once. The read-out would then
+follow the fill while the new chain ran its budget.
 
 A record whose line has a miss acknowledged while the request is in I1 to
 I3 is never read, because the line's chain is then in the CAM. It needs a
@@ -1641,8 +1649,8 @@ unless another checker is named):
      - LOST of I3 takes the way from the new chain, the tag stage sets no pin
      - ``a_yield_way_dropped``, ``a_ready_chain_owns_way`` and
        ``a_pinned_way_owned`` (rfa_way_wait_sva)
-   * - a snoop on a PEND way before its chain starts
-     - the record reads HELD, and the chain waits for LOST with no budget
+   * - a snoop on a PEND way whose entries a miss timeout removed
+     - the emptied chain is kept until its fill, so the snoop arms it
      - ``a_ready_chain_owns_way``
    * - issue limits and the bank claim, as before
      - registered limits, claim one cycle late
@@ -1690,9 +1698,11 @@ We worked the following cases through the new pipeline:
 - A read-out read in the I2 of a request for the line (design review TP1).
   LOST of I3 takes the way from the starting or joined chain, and the tag
   stage sets no lookup pin on the emptied way.
-- A snoop that waits on a PEND way before the line's chain starts (design
-  review TP6). The record reads HELD, and the chain runs nothing until the
-  read-out has taken the line and it acquires it again.
+- A snoop on a PEND way after a miss timeout answered every entry of its
+  chain RETRY (design review TP6). The emptied chain is kept until the
+  fill, so the snoop arms it, the resends link behind the hold, and
+  FILL_DONE counts them. The oldest min(4, q) run before the read-out, and
+  the rest wait for the line to be acquired again.
 - TR1, a chain that ends while its way is HELD. A HELD way is no victim
   candidate. A request that starts a new chain on the line reads HELD in
   its record and waits for LOST with no budget.

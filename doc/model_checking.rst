@@ -303,12 +303,12 @@ Each rule of the notes that a run turns off is a constant:
        cycle empties (design review TP1)
    * - ``FIX_WAIT_CARRY``
      - a chain that starts on a PEND way with a snoop wait does not issue
-       outside the hold (design review TP6). The microarchitecture note
-       (Lookup record) reports the way HELD in the record, so the chain waits
-       for LOST, and the model runs that. With ``WAIT_AS_HELD`` off it runs
-       the other rule instead, in which a snoop-wait flag of the lookup
-       starts the chain under the hold with its budget counted at
-       FILL_DONE.
+       outside the hold (design review TP6). The model reports the way HELD
+       in the record, so the chain waits for LOST. With ``WAIT_AS_HELD``
+       off a snoop-wait flag of the lookup starts the chain under the hold
+       with its budget counted at FILL_DONE. The RTL keeps a chain that
+       waits for its fill, so no chain starts on a PEND way there, and
+       neither rule is reached in the RTL (see Left out).
    * - ``FIX_SNOOP_VETO``
      - no victim on a way that the snoop match of the cycle takes
    * - ``FIX_MISS_NEW``
@@ -388,9 +388,13 @@ Left out
   separate messages. The budget is counted in the match cycle and charged
   for every operation picked from that cycle on, and the snoop slot reads
   the budget and the queued entries directly.
-- The hold terms of the chain end. A chain ends when it has no live entry
-  and no request names it, without waiting for a hold done or a hold
-  request.
+- The hold and fill terms of the chain end. A chain ends when it has no
+  live entry and no request names it, without waiting for a hold done, a
+  hold request or its fill. The RTL keeps a chain emptied by a miss timeout
+  until its fill (design review TP6), so a snoop on the PEND way arms it
+  and FILL_DONE counts the resends linked behind it. The model ends that
+  chain, and a resend starts a new one under ``FIX_WAIT_CARRY``. The model
+  has not been run with the RTL rule.
 - Yields, scrub, quarantine, the write record and the dirty bit, so the
   yield case of TP1 and the cases of TP4 and TP5 are not checked.
 - The response path, the pool and replay. The dedupe window is one flag per
@@ -870,7 +874,8 @@ chain leaves the same state, and the case files use that.
        record with the snoop wait. FILL_DONE makes the chain ready with no
        hold, and its ADD issues after the snoop, against a budget of none.
      - The record reports a PEND way under a snoop wait as HELD, so the
-       chain waits for LOST (``FIX_WAIT_CARRY``, design review TP6).
+       chain waits for LOST (``FIX_WAIT_CARRY``, design review TP6). The
+       RTL instead keeps the emptied chain until its fill.
      - ``model_wait_carry.txt``
    * - MC24
      - A's chain loses its only entry (here to a miss timeout) and ends in the

@@ -254,18 +254,25 @@ module rfa_tracker_chain #(
   );
 
   // HOLD AND TIMEOUT MATCHES, CHAIN END AND HOLD DONE
+  reg  [N-1:0] ch_fill_wait;
   wire [N-1:0] hold_hit;
   wire [N-1:0] arm_hit;
   wire [N-1:0] tmo_hit;
   wire         done_load;
   wire [N-1:0] done_pick_onehot;
 
+  always @(*) begin : fill_wait
+    integer c;
+    for (c = 0; c < N; c = c + 1) begin
+      ch_fill_wait[c] = ch_valid_reg[c] && (ch_state_reg[c*LS_W+:LS_W] == LS_FILL);
+    end
+  end
+
   rfa_tracker_end #(
       .NUM_ENTRY(NUM_ENTRY),
       .ENTRY_W  (ENTRY_W),
       .NUM_HOLD (NUM_HOLD),
-      .COUNT_W  (COUNT_W),
-      .HOLD_W   (HOLD_W)
+      .COUNT_W  (COUNT_W)
   ) u_end (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -274,7 +281,7 @@ module rfa_tracker_chain #(
       .ch_way_reg        (ch_way_reg),
       .ch_has_way_reg    (ch_has_way_reg),
       .ch_has_way_next   (ch_has_way_next),
-      .ch_hold_reg       (ch_hold_reg),
+      .ch_fill_wait      (ch_fill_wait),
       .ch_live_reg       (ch_live_reg),
       .ch_done_req_reg   (ch_done_req_reg),
       .alloc_valid       (alloc_valid),

@@ -5,8 +5,7 @@ module rfa_tracker_end #(
     parameter integer NUM_ENTRY = `RFA_NUM_TRK,
     parameter integer ENTRY_W   = $clog2(NUM_ENTRY),
     parameter integer NUM_HOLD  = 2,
-    parameter integer COUNT_W   = $clog2(NUM_ENTRY + 1),
-    parameter integer HOLD_W    = 2                       // chain hold state
+    parameter integer COUNT_W   = $clog2(NUM_ENTRY + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,7 +16,7 @@ module rfa_tracker_end #(
     input wire [NUM_ENTRY*`RFA_WAY_W-1:0] ch_way_reg,
     input wire [           NUM_ENTRY-1:0] ch_has_way_reg,
     input wire [           NUM_ENTRY-1:0] ch_has_way_next,
-    input wire [    NUM_ENTRY*HOLD_W-1:0] ch_hold_reg,
+    input wire [           NUM_ENTRY-1:0] ch_fill_wait,     // waits for FILL_DONE
     input wire [   NUM_ENTRY*COUNT_W-1:0] ch_live_reg,
     input wire [           NUM_ENTRY-1:0] ch_done_req_reg,
 
@@ -69,10 +68,9 @@ module rfa_tracker_end #(
   localparam integer WAY_W = RFA_WAY_W;
   localparam [N-1:0] ONE_CHAIN = {{(N - 1) {1'b0}}, 1'b1};
 
-  // Hold sources and chain hold states
+  // Hold sources
   localparam integer HOLD_SNOOP = 0;
   localparam integer HOLD_YIELD = 1;
-  localparam [HOLD_W-1:0] HOLD_PEND = 2'd1;
 
   // INDEX ENCODERS
   // A one-hot vector is encoded by OR, which is shallower than a priority chain. Two set
@@ -126,12 +124,12 @@ module rfa_tracker_end #(
           && (co_tmo_set == match_set) && (co_tmo_way == match_way);
 
       // a chain with no entries left is released unless an admitted request joins it
-      // A chain emptied by a miss timeout under a snoop hold is kept until its fill, so
-      // resends link behind the hold and the snoop is answered after the fill.
+      // A chain emptied by a miss timeout is kept until its fill. A snoop on the PEND way
+      // then always finds it and counts the resends that link behind it at FILL_DONE,
+      // which a chain started later from the lookup record could not do.
       end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
           && !ch_done_req_reg[c] && !(alloc_valid && (i3_chain == c[ENTRY_W-1:0]))
-          && !i2_hold_chain[c] && !hold_hit[c]
-          && (ch_hold_reg[c*HOLD_W+:HOLD_W] != HOLD_PEND);
+          && !i2_hold_chain[c] && !hold_hit[c] && !ch_fill_wait[c];
     end
   end
 

@@ -48,6 +48,7 @@ module rfa_tracker_sva #(
     input wire ca_ev_lost_yield,
     input wire tr_chain_end_valid,
     input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
+    input wire [NUM_ENTRY-1:0] end_pick,
     input wire tr_press_valid,
     input wire [NUM_ENTRY-1:0] ch_valid,
     input wire [NUM_ENTRY-1:0] ch_has_way,
@@ -265,6 +266,19 @@ module rfa_tracker_sva #(
   a_tret_entry_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_tret_valid |-> en_valid[tr_tret_entry] && !en_queued[tr_tret_entry]);
+
+  // CHAIN WAITING FOR ITS FILL
+  // A miss timeout can empty a chain whose way is still PEND. The chain must stay until the
+  // fill, so that a snoop on the way arms it and the resends are counted at FILL_DONE.
+  localparam [1:0] LS_FILL = 2'd1;
+
+  wire [NUM_ENTRY-1:0] fill_wait;
+  for (c = 0; c < NUM_ENTRY; c = c + 1) begin : gen_fill_wait
+    assign fill_wait[c] = ch_valid[c] && (ch_state[2*c+:2] == LS_FILL);
+  end
+
+  a_fill_chain_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (end_pick & fill_wait) == '0);
 
   // SET PRESSURE
   // A yield read-out takes the way from its chain, so no chain end may clear that way's
@@ -578,6 +592,7 @@ bind rfa_tracker rfa_tracker_sva #(
     .ca_ev_lost_yield  (ca_ev_lost_yield),
     .tr_chain_end_valid(tr_chain_end_valid),
     .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
+    .end_pick          (u_chain.end_pick_onehot),
     .tr_press_valid    (tr_press_valid),
     .ch_valid          (u_chain.ch_valid_reg),
     .ch_has_way        (u_chain.ch_has_way_reg),

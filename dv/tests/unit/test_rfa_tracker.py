@@ -767,6 +767,7 @@ class Directed:
         self.shown = []  # (cycle, line, new)
         self.issues = []  # (cycle, tag, set, way)
         self.ends = []  # (cycle, set, way)
+        self.dones = []  # (cycle, set, way) of tr_hold_done
         self.entry_of = {}  # tag -> entry
         self.requests = {}
         self.tag = 1
@@ -815,6 +816,9 @@ class Directed:
             self.issues.append((cycle, tag, int(dut.is_set.value), int(dut.is_way.value)))
         if dut.tr_chain_end_valid.value:
             self.ends.append((cycle, int(dut.tr_chain_end_set.value), int(dut.tr_chain_end_way.value)))
+        if dut.tr_hold_done_valid.value:
+            self.dones.append((cycle, int(dut.tr_hold_done_set.value),
+                               int(dut.tr_hold_done_way.value)))
         self.shown_now = None
         self.new_now = False
         if dut.tr_miss_valid.value:
@@ -1014,9 +1018,9 @@ async def empty_chain_ends_under_refused_lookups(dut):
 
 @cocotb.test()
 async def snoop_wait_on_a_pend_record(dut):
-    """A snoop matched the PEND way of line 1 before its chain started, so the cache reports
-    the record HELD. Six requests join, and none may issue after FILL_DONE, because the
-    read-out takes the line before the chain owns it again."""
+    """A chain starts from a HELD record, as the tag stage reports a PEND way under a snoop
+    wait. Six requests join, and none may issue after FILL_DONE, because the read-out takes
+    the line before the chain owns it again."""
     bench = Directed(dut)
     line = 1
     joined = [bench.request(2, line, TAG_HELD)]
@@ -1026,6 +1030,39 @@ async def snoop_wait_on_a_pend_record(dut):
     await bench.run(40)
     issued = [tag for _, tag, *_ in bench.issues]
     assert not issued, f"{len(issued)} operations issued under the snoop"
+
+
+@cocotb.test()
+async def snoop_on_a_timed_out_acquire_counts_resends(dut):
+    """A miss timeout answers the six entries of line 1 RETRY while its way is PEND. A snoop
+    then matches the PEND way, and six resends follow it. The emptied chain must still be
+    there for the snoop, so the resends link behind its hold, exactly four of them issue
+    after FILL_DONE, and the hold done follows the fourth."""
+    bench = Directed(dut)
+    line = 1
+    place = LINE_PLACES[line]
+    first = [bench.request(2 + index, line, TAG_INV) for index in range(6)]
+    bench.at(20, co_tmo_valid=1, co_tmo_set=place[0], co_tmo_way=place[1])
+    # snoop match in 39, armed in 40, hold request from rfa_coh in 42
+    bench.at(40, ca_hold_valid=0b01, ca_hold_set=place[0], ca_hold_way=place[1])
+    bench.at(42, co_hold_valid=1, co_hold_set=place[0], co_hold_way=place[1])
+    # the tag stage reports the PEND way under the snoop wait as HELD
+    resends = [bench.request(40 + index, line, TAG_HELD) for index in range(6)]
+    bench.event(60, EV_FILL, line)
+    await bench.run(80)
+    assert len(bench.acked) == 1, f"{len(bench.acked)} misses acknowledged"
+    early = [item for item in bench.issues if item[0] < 60]
+    assert not early, f"issued before the fill: {early}"
+    issued = [tag for _, tag, *_ in bench.issues]
+    assert issued == [request.tag for request in resends[:HOLD_OPS]], \
+        f"issued {issued}, the first {HOLD_OPS} resends expected"
+    assert not [request for request in first if request.tag in issued]
+    ends = [item for item in bench.ends if item[1:] == place]
+    assert not ends, f"chain end {ends} while the fill was outstanding or the hold ran"
+    dones = [cycle for cycle, *where in bench.dones if tuple(where) == place]
+    last_issue = bench.issues[-1][0]
+    assert dones and dones[0] > last_issue, \
+        f"hold done in {dones}, the last held operation issued in {last_issue}"
 
 
 
