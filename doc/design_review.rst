@@ -679,7 +679,7 @@ copy of the RTL with that guard removed.
        fails without the fix),
        ``top_hazards::test_snoop_and_resend_on_timed_out_acquire`` (pass,
        16 of its 30 trials failed without the fix), ``a_fill_chain_kept``
-       (rfa_tracker_sva)
+       (rfa_tracker_sva and the tracker proof)
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could

@@ -228,6 +228,7 @@ module rfa_tracker_formal #(
   wire               alloc_ok = u_dut.alloc_ok_reg;
   wire               alloc_two_ok = u_dut.alloc_two_ok_reg;
   wire [    2*N-1:0] ch_state = u_dut.u_chain.ch_state_reg;
+  wire [      N-1:0] end_pick = u_dut.u_chain.end_pick_onehot;
   wire               miss_last_valid = u_dut.u_chain.u_ask.last_valid_reg;
   wire [     IW-1:0] miss_chain = u_dut.u_chain.u_ask.miss_chain_reg;
   wire [     IW-1:0] miss_last_chain = u_dut.u_chain.u_ask.last_chain_reg;
@@ -381,6 +382,7 @@ module rfa_tracker_formal #(
   reg             pick_ok;
   reg             release_ok;
   reg             age_ok;
+  reg             fill_kept_ok;
   reg [   IW-1:0] chain_e;
   reg [   IW-1:0] next_e;
   reg [   IW-1:0] tail_c;
@@ -406,6 +408,7 @@ module rfa_tracker_formal #(
     pick_ok = 1'b1;
     release_ok = 1'b1;
     age_ok = 1'b1;
+    fill_kept_ok = 1'b1;
 
     for (e = 0; e < N; e = e + 1) begin
       chain_e = en_chain[e*IW+:IW];
@@ -583,6 +586,11 @@ module rfa_tracker_formal #(
       release_ok = 1'b0;
     end
     if (rs_free_valid && freed_reg[rs_free_entry]) release_ok = 1'b0;
+
+    // a chain that waits for its fill is never released, even with no entry left
+    for (a = 0; a < N; a = a + 1) begin
+      if (end_pick[a] && ch_valid[a] && (ch_state[2*a+:2] == 2'd1)) fill_kept_ok = 1'b0;
+    end
   end
 
   // PROPERTIES
@@ -605,6 +613,7 @@ module rfa_tracker_formal #(
       a_miss_shown : assert (shown_ok);
       a_prior_order : assert (prior_ok);
       a_age_order : assert (age_ok);
+      a_fill_chain_kept : assert (fill_kept_ok);
     end
   end
 
