@@ -1288,8 +1288,8 @@ When a miss buffer waits for its grant longer than ``MISS_TIMEOUT`` cycles
 (from the ACQUIRE_UNIQUE, or from the resend after CREDIT_GRANT), the event is
 logged, IRQ cause MISS_TIMEOUT is set, and every waiting entry of the line's
 chain is answered RETRY (its slot becomes FREE and its pool entry is freed).
-The miss buffer and its way stay reserved until the late grant arrives. A
-resend joins a new chain behind the same fill. A late fill with an empty chain
+The miss buffer, its way and the line's chain stay reserved until the late
+grant arrives, and a resend joins that chain behind the same fill. A late fill with an empty chain
 leaves the line resident. ``MISS_TIMEOUT = 0`` disables the timeout.
 
 Home-channel errors

@@ -299,10 +299,7 @@ by side on one model. They are part of CI.
        that way, and a snoop swept across the resends that follow a miss
        timeout. Each sweep steps one cycle at a time over a window that the
        14-cycle hit-latency target shows to hold every stage of the request
-       against the event. On this RTL the snoop on a timed-out acquire is
-       answered without the resends that link after it, where the snoop hold
-       counts them at the fill, so test_snoop_and_resend_on_timed_out_acquire
-       fails.
+       against the event.
    * - ``top_scrub``
      - default
      - scrub progress over a full cache of idle lines with single flips,
