@@ -561,6 +561,9 @@ Properties:
   next allocation are free.
 * ``a_miss_ack_needs_line``: an acknowledge names the chain shown in the
   cycle before, which still asks for a line.
+* ``a_fill_chain_kept``: a chain that waits for its fill is never released,
+  also when a miss timeout has answered every entry RETRY, so a snoop on its
+  acquire still finds the chain.
 * ``a_entry_flags``, ``a_miss_shown``, ``a_age_order``, ``a_prior_order``:
   the lemmas that make the induction close. The wrapper's record of waiting
   entries equals ``en_queued``, and the head, timeout-RETRY and issued flags
