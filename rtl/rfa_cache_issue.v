@@ -114,6 +114,20 @@ module rfa_cache_issue #(
   localparam integer HOLD_W = HOLD_SLOTS * NUM_BANK;
   localparam integer BLOCKED_W = $clog2(CLAIM_AFTER + 1);
 
+  // SCRUB RESERVATION
+  // A scrub due for SCRUB_WAIT cycles reserves its read and rewrite slots on every bank for
+  // a choice SCRUB_LEAD cycles later. No pick made before the reservation reaches either
+  // slot, except an FADD picked in the cycle before, which the reservation checks.
+  localparam integer SCRUB_WAIT = 2;
+  localparam integer SCRUB_LEAD = 4;
+  localparam integer WAIT_W = 2;
+  localparam integer OWED_W = 2;
+  localparam integer LEAD_W = 3;
+  localparam integer SCRUB_SLOTS = SCRUB_LEAD + K_SCRUB_WR + 1;
+  localparam [SCRUB_SLOTS-1:0] SCRUB_PAIR = (1 << K_PS) | (1 << K_SCRUB_WR);
+  localparam integer K_RESV_RD = SCRUB_LEAD + K_PS;  // next-cycle index of the reserved read
+  localparam integer K_RESV_WR = SCRUB_LEAD + K_SCRUB_WR;
+
   wire [       BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
 
   // RESERVATION SHIFT REGISTER
@@ -176,7 +190,31 @@ module rfa_cache_issue #(
   wire hold_due = |hold_reg[K_RD*NUM_BANK+:NUM_BANK];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RESV_W-1:0] hold_now = hold_due ? {RESV_W{1'b0}} : hold_reg[RESV_W-1:0];
-  wire [RESV_W-1:0] kept = own_reg | hold_now;  // only the slots that a check reads
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SCRUB SLOTS RESERVED
+  // A lead of one marks the cycle of the reserved choice. The reserved slots of a lead lie
+  // at that lead plus the read and rewrite offsets of a choice, on every bank.
+  reg [LEAD_W-1:0] scrub_lead_reg;
+  wire scrub_forced = (scrub_lead_reg == {{(LEAD_W - 1) {1'b0}}, 1'b1});
+  wire [     LEAD_W-1:0] lead_shift = (scrub_lead_reg == {LEAD_W{1'b0}}) ? {LEAD_W{1'b0}}
+                                    : scrub_lead_reg - {{(LEAD_W - 1) {1'b0}}, 1'b1};
+  wire [SCRUB_SLOTS-1:0] scrub_resv_now = (scrub_lead_reg == {LEAD_W{1'b0}}) ?
+      {SCRUB_SLOTS{1'b0}} : (SCRUB_PAIR << scrub_lead_reg);
+  wire [SCRUB_SLOTS-1:0] scrub_resv_shift = (lead_shift == {LEAD_W{1'b0}}) ?
+      {SCRUB_SLOTS{1'b0}} : (SCRUB_PAIR << lead_shift);
+  wire [SCRUB_SLOTS-1:0] scrub_resv_after;  // with a reservation made now
+  reg [RESV_W-1:0] scrub_resv_banks;
+
+  integer slot;
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      scrub_resv_banks[slot*NUM_BANK+:NUM_BANK] = {NUM_BANK{scrub_resv_now[slot]}};
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RESV_W-1:0] kept = own_reg | hold_now | scrub_resv_banks;  // slots that a check reads
   /* verilator lint_on UNUSEDSIGNAL */
 
   // HOLD FOR THE OLDEST BLOCKED ATOMIC
@@ -188,8 +226,11 @@ module rfa_cache_issue #(
   reg [BLOCKED_W-1:0] blocked_reg;
   reg [HOLD_W-1:0] hold_next;
   reg [HOLD_SLOTS-1:0] hold_cmp_next;
+  // The held read can land on a reserved scrub slot, and waits a cycle then. The held writes
+  // lie past every reserved slot.
   wire hold_claim = tr_claim_valid && (blocked_reg == CLAIM_AFTER[BLOCKED_W-1:0])
-                    && (hold_due || (hold_reg == {HOLD_W{1'b0}}));
+                    && (hold_due || (hold_reg == {HOLD_W{1'b0}}))
+                    && !scrub_resv_shift[K_HOLD+K_RD-1];
 
   always @(*) begin
     hold_next = hold_due ? {HOLD_W{1'b0}} : {NO_BANK, hold_reg[HOLD_W-1:NUM_BANK]};
@@ -236,7 +277,8 @@ module rfa_cache_issue #(
   // for. A scrub is checked again, because a way can be pinned, become the victim
   // candidate or leave VALID in the cycle of its choice.
   reg [INDEX_W-1:0] scrub_ptr_reg;
-  reg scrub_due_reg;
+  reg [OWED_W-1:0] scrub_owed_reg;  // intervals not yet served
+  wire scrub_due = (scrub_owed_reg != {OWED_W{1'b0}});
   reg [SCRUB_INTERVAL_W-1:0] scrub_count_reg;
   // A scrub also stays off a set that a miss is waiting on, because the scrub pin would
   // hold the victim pick back.
@@ -299,12 +341,18 @@ module rfa_cache_issue #(
   wire rdo_state_pend = (way_state[rdo_next_index*STATE_W+:STATE_W] == WS_PEND);
   wire rdo_ready_but_slot = (rdo_again || rdo_ahead)
                             && (!rdo_state_pend || way_rdo_due[rdo_next_index]) && !rdo_next_busy;
-  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK);
-  wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK);
-
+  // A scrub is not chosen in the cycle of its own take, so that a take dropped for a pick
+  // is chosen again for the interval it owes. While a reservation waits, the scrub is
+  // chosen only in the reserved cycle, where it goes ahead of fills and read-outs.
+  wire scrub_turn = scrub_due && (next_kind_reg != PS_SCRUB);
   wire scrub_candidate = scrub_way_ok && !scrub_way_busy
                          && !((take_kind != PS_NONE) && (take_index == scrub_ptr_reg));
-  wire scrub_go = scrub_due_reg && scrub_candidate && (scrub_slot == NO_BANK);
+  wire scrub_open = (scrub_lead_reg == {LEAD_W{1'b0}}) || scrub_forced;
+  wire scrub_go = scrub_turn && scrub_open && scrub_candidate && (scrub_slot == NO_BANK);
+  wire scrub_first = scrub_forced && scrub_turn && scrub_candidate;
+
+  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK) && !scrub_first;
+  wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK) && !scrub_first;
 
   reg [PSEUDO_KIND_W-1:0] sel_kind_next;
   always @(*) begin
@@ -346,7 +394,8 @@ module rfa_cache_issue #(
       claim_mask = ALL_BANKS;
     end
     if ((own_reg != {RESV_W{1'b0}}) || (((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK]
-        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)) begin
+        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)
+        || scrub_resv_shift[K_CLAIM-1]) begin
       claim_mask = NO_BANK;
     end
     own_next = {NO_BANK, own_reg[RESV_W-1:NUM_BANK]};
@@ -416,11 +465,12 @@ module rfa_cache_issue #(
       room_one_reg     <= 1'b1;
       room_two_reg     <= 1'b1;
     end else begin
-      rd_ok_reg <= ~(busy_after[K_RD*NUM_BANK+:NUM_BANK] | kept_after[K_RD*NUM_BANK+:NUM_BANK]);
+      rd_ok_reg <= ~(busy_after[K_RD*NUM_BANK+:NUM_BANK] | kept_after[K_RD*NUM_BANK+:NUM_BANK]
+          | {NUM_BANK{scrub_resv_after[K_RD]}});
       wr_ok_int_reg <= ~(busy_after[K_WR_INT*NUM_BANK+:NUM_BANK]
-          | kept_after[K_WR_INT*NUM_BANK+:NUM_BANK]);
+          | kept_after[K_WR_INT*NUM_BANK+:NUM_BANK] | {NUM_BANK{scrub_resv_after[K_WR_INT]}});
       wr_ok_fp_reg <= ~(busy_after[K_WR_FP*NUM_BANK+:NUM_BANK]
-          | kept_after[K_WR_FP*NUM_BANK+:NUM_BANK]);
+          | kept_after[K_WR_FP*NUM_BANK+:NUM_BANK] | {NUM_BANK{scrub_resv_after[K_WR_FP]}});
       cmp_slot_int_reg <= !cmp_after[K_WR_INT] && !hold_cmp_after[K_WR_INT];
       cmp_slot_fp_reg <= !cmp_after[K_WR_FP] && !hold_cmp_after[K_WR_FP];
       room_one_reg <= {1'b0, rs_cq_free} > inflight_now;
@@ -437,11 +487,18 @@ module rfa_cache_issue #(
   assign ca_cmp_ok_fp  = cmp_slot_fp_reg && cq_room;
 
   // SCRUB POINTER AND INTERVAL
-  // The due flag clears when the scrub is chosen, and the pointer moves on when it is taken
-  // or dropped, so the pseudo pipeline takes the pointer it was chosen for. A scrub that gave
-  // way to an atomic keeps the pointer and sets the due flag again.
+  // The interval counter runs freely while the scrub is on, and each interval owes one
+  // scrub, so a scrub that waits does not move the next one. A choice pays one interval
+  // and a take that gives way to a pick owes it again. The count saturates at three
+  // intervals. The pointer moves on when the scrub is taken or dropped, so the pseudo
+  // pipeline takes the pointer it was chosen for.
   wire scrub_active = cfg_scrub_en && (cfg_scrub_interval != {SCRUB_INTERVAL_W{1'b0}});
-  wire scrub_skip = scrub_due_reg && scrub_active && !scrub_candidate && !scrub_go;
+  wire scrub_skip = scrub_turn && scrub_active && !scrub_candidate;
+  wire scrub_tick = (scrub_count_reg <= {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1});
+  wire [OWED_W:0] owed_sum = {1'b0, scrub_owed_reg} + {{OWED_W{1'b0}}, scrub_tick}
+      + {{OWED_W{1'b0}}, scrub_pick_clash} - {{OWED_W{1'b0}}, scrub_go || scrub_skip};
+  wire [OWED_W-1:0] owed_next = owed_sum[OWED_W] ? {OWED_W{1'b1}} : owed_sum[OWED_W-1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_ptr_reg <= {INDEX_W{1'b0}};
@@ -452,22 +509,47 @@ module rfa_cache_issue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scrub_due_reg   <= 1'b0;
+      scrub_owed_reg  <= {OWED_W{1'b0}};
       scrub_count_reg <= {SCRUB_INTERVAL_W{1'b0}};
     end else if (!scrub_active) begin
-      scrub_due_reg   <= 1'b0;
+      scrub_owed_reg  <= {OWED_W{1'b0}};
       scrub_count_reg <= cfg_scrub_interval;
-    end else if (scrub_due_reg) begin
-      if (scrub_go || !scrub_candidate) begin
-        scrub_due_reg   <= 1'b0;
-        scrub_count_reg <= cfg_scrub_interval;
-      end
-    end else if (scrub_pick_clash) begin
-      scrub_due_reg <= 1'b1;
-    end else if (scrub_count_reg <= {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1}) begin
-      scrub_due_reg <= 1'b1;
     end else begin
-      scrub_count_reg <= scrub_count_reg - {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1};
+      scrub_owed_reg <= owed_next;
+      if (scrub_tick) begin
+        scrub_count_reg <= cfg_scrub_interval;
+      end else begin
+        scrub_count_reg <= scrub_count_reg - {{(SCRUB_INTERVAL_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // SCRUB WAIT AND RESERVATION
+  // The wait counts the cycles a scrub has been due, across a take that gave way. The
+  // reservation is made only where the two slots are free of atomics, claims and holds.
+  reg [WAIT_W-1:0] scrub_wait_reg;
+  wire scrub_late = scrub_turn && (scrub_wait_reg == SCRUB_WAIT[WAIT_W-1:0]);
+  wire scrub_resv_free = ((busy_now[(K_RESV_RD+1)*NUM_BANK+:NUM_BANK]
+                         | own_next[K_RESV_RD*NUM_BANK+:NUM_BANK]
+                         | hold_next[K_RESV_RD*NUM_BANK+:NUM_BANK]
+                         | hold_next[K_RESV_WR*NUM_BANK+:NUM_BANK]) == NO_BANK);
+  wire scrub_reserve = scrub_late && (scrub_lead_reg == {LEAD_W{1'b0}}) && scrub_candidate
+                       && !scrub_go && scrub_resv_free;
+  wire [LEAD_W-1:0] lead_after = scrub_reserve ? SCRUB_LEAD[LEAD_W-1:0] : lead_shift;
+  assign scrub_resv_after = (lead_after == {LEAD_W{1'b0}}) ?
+      {SCRUB_SLOTS{1'b0}} : (SCRUB_PAIR << lead_after);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_wait_reg <= {WAIT_W{1'b0}};
+      scrub_lead_reg <= {LEAD_W{1'b0}};
+    end else begin
+      if (!scrub_due && (next_kind_reg != PS_SCRUB)) begin
+        scrub_wait_reg <= {WAIT_W{1'b0}};
+      end else if (scrub_due && (scrub_wait_reg != SCRUB_WAIT[WAIT_W-1:0])) begin
+        scrub_wait_reg <= scrub_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      end
+      scrub_lead_reg <= lead_after;
     end
   end
 

@@ -86,7 +86,9 @@ module rfa_cache_sva (
     input wire                                             rdo_read_valid,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] rdo_read_index,
     input wire [                                      1:0] rdo_read_kind,
-    input wire                                             ca_rdo_dirty
+    input wire                                             ca_rdo_dirty,
+    input wire                                             scrub_first,
+    input wire                                             scrub_go
 );
 
   `include "rfa_defs.vh"
@@ -394,6 +396,17 @@ module rfa_cache_sva (
   c_fill_blocked :
   cover property (@(posedge clk) co_fill_valid && !ca_fill_ready);
 
+  // RESERVED SCRUB
+  // A scrub in the cycle it reserved finds both slots free and no integer pick beside it
+  a_scrub_reserved_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_first |-> scrub_go);
+
+  a_scrub_reserved_not_on_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_first |=> !(is_valid && !is_fp));
+
+  c_scrub_reserved :
+  cover property (@(posedge clk) scrub_first);
+
 endmodule
 
 bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
@@ -479,5 +492,7 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .rdo_read_valid    (rdo_read_valid),
     .rdo_read_index    (rdo_read_index),
     .rdo_read_kind     (rdo_read_kind),
-    .ca_rdo_dirty      (ca_rdo_dirty)
+    .ca_rdo_dirty      (ca_rdo_dirty),
+    .scrub_first       (u_issue.scrub_first),
+    .scrub_go          (u_issue.scrub_go)
 );

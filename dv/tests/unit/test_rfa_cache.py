@@ -1526,6 +1526,109 @@ async def scrub_rewrite_and_pick_in_one_slot(dut):
     await bench.check_line(hot)
 
 
+SCRUB_WAIT = 2
+SCRUB_LEAD = 4
+
+
+async def watch_scrub_pointer(bench, moves):
+    """Record every cycle in which the scrub pointer shows a new way."""
+    issue = bench.cache.u_issue
+    last = None
+    while True:
+        await FallingEdge(bench.dut.clk)
+        await Timer(2, unit="ns")
+        ptr = int(issue.scrub_ptr_reg.value)
+        if last is not None and ptr != last:
+            moves.append(bench.cycle)
+        last = ptr
+
+
+@cocotb.test()
+async def scrub_interval_exact(dut):
+    """With no traffic the scrub visits one way every SCRUB_INTERVAL cycles, whether it reads
+    the way or passes over an empty one. A read moves the pointer a cycle later than a pass,
+    so single steps may differ by one, and the span of many steps may not."""
+    bench = await new_bench(dut)
+    for set_index, tag in ((1, 0x21), (2, 0x22), (4, 0x23)):
+        index = await bench.acquire(line_of(set_index, tag))
+        await bench.chain_end(index)
+    await bench.cycles(2)
+    for interval in (4, 5, 9):
+        moves = []
+        watcher = cocotb.start_soon(watch_scrub_pointer(bench, moves))
+        dut.cfg_scrub_interval.value = interval
+        dut.cfg_scrub_en.value = 1
+        await bench.cycles(40 * interval + 10)
+        dut.cfg_scrub_en.value = 0
+        watcher.kill()
+        await bench.cycles(4)
+        steps = [b - a for a, b in zip(moves, moves[1:])]
+        assert len(steps) >= 38, f"interval {interval}: {len(moves)} pointer moves"
+        assert all(abs(step - interval) <= 1 for step in steps), \
+            f"interval {interval}: pointer steps {steps}"
+        assert moves[-1] - moves[0] in range(interval * len(steps) - 1,
+                                             interval * len(steps) + 2), \
+            f"interval {interval}: {len(steps)} steps over {moves[-1] - moves[0]} cycles"
+
+
+@cocotb.test()
+async def scrub_wait_bounded_under_stream(dut):
+    """An integer stream picks in every cycle and rotates over the banks, so some bank is read
+    and another written in every slot and the scrub never finds a free pair of slots. Due
+    for SCRUB_WAIT cycles, the scrub reserves both slots on every bank and is taken within
+    SCRUB_WAIT + SCRUB_LEAD + 1 cycles of the first cycle it is due on the flipped way. The
+    stream loses the read and the write of each reserved slot and nothing more."""
+    bench = await new_bench(dut)
+    hot = await bench.acquire(line_of(9, 0x91))
+    target = await bench.acquire(line_of(10, 0x92))
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    bank = 5
+    await bench.inject(bank, target, 1 << 9)
+    issue = bench.cache.u_issue
+    for k in range(700):
+        bench.atomic(hot, k % NUM_BANK, OP["ADD"], opnd=random.getrandbits(64), gap=1)
+    await bench.cycles(20)
+    takes = []
+    watcher = cocotb.start_soon(watch_scrub_takes(bench, target, takes))
+    due_at = None
+    dut.cfg_scrub_interval.value = 4
+    dut.cfg_scrub_en.value = 1
+    for _ in range(500):
+        await FallingEdge(dut.clk)
+        await Timer(2, unit="ns")
+        if due_at is None and int(issue.scrub_owed_reg.value) \
+                and int(issue.scrub_ptr_reg.value) == target \
+                and int(issue.next_kind_reg.value) != PS["SCRUB"]:
+            due_at = bench.cycle
+        if takes:
+            break
+    await bench.cycles(12)
+    dut.cfg_scrub_en.value = 0
+    watcher.kill()
+    assert due_at is not None, "the scrub never came to the flipped way"
+    assert bench.pending, "the stream ended before the scrub was taken"
+    assert takes, f"the scrub due on the flipped way from cycle {due_at} was never taken"
+    assert takes[0] - due_at <= SCRUB_WAIT + SCRUB_LEAD + 1, \
+        f"scrub due in cycle {due_at} and taken in cycle {takes[0]}"
+    picks = [op["pick"] for op in bench.picked if "pick" in op and op["index"] == hot]
+    window = [cycle for cycle in picks if due_at - 20 <= cycle <= takes[0] + 20]
+    lost = (window[-1] - window[0] + 1) - len(window)
+    assert lost <= 4, f"the stream lost {lost} picks around the scrub"
+    await bench.drain(limit=1200)
+    bench.check_completions()
+    ce = [e for e in bench.errors if e["ce"]]
+    assert len(ce) == 1 and ce[0]["row"] == (bank << 8) | target, \
+        f"corrected reports {bench.errors}"
+    count = len(bench.errors)
+    bench.atomic(target, bank, OP["LOAD"], gap=1)
+    await bench.drain()
+    bench.check_completions()
+    assert len(bench.errors) == count, "scrub did not rewrite the corrected granule"
+    await bench.check_line(target)
+    await bench.check_line(hot)
+
+
 @cocotb.test()
 async def yield_take_and_snoop_one_arm(dut):
     """A yield taken by rfa_coh in the cycle a snoop matches its way leaves the way HELD
