@@ -794,3 +794,19 @@ fired when the test was run on a copy of the RTL with the guard removed.
      - ``rfa_cache::scrub_rewrite_and_pick_in_one_slot``, and
        ``top_faults_seed2``, which found it
      - ``a_bank_port_single``
+   * - a scrub due while an integer stream reads or writes some bank in
+       every slot, so no choice finds slots 4 and 7 free on every bank, and
+       a choice that does is dropped for the pick beside it (0.986 ADDs per
+       cycle let one of 240 scrubs through in 8,694 cycles). The interval
+       counter also reloaded at the choice, so one visit took
+       SCRUB_INTERVAL + 1 cycles.
+     - a scrub owed for two cycles reserves both slots on every bank four
+       cycles ahead and is chosen in that cycle, no later pick takes the
+       slots, and the interval counter runs freely with the visits owed
+       counted
+     - ``rfa_cache::scrub_wait_bounded_under_stream``,
+       ``rfa_cache::scrub_interval_exact``, and the three tests of
+       ``top_scrub``
+     - on the earlier RTL the scrub due on the flipped line is not taken in
+       500 cycles, and the pointer moves 34 times in 170 cycles at an
+       interval of 4

@@ -2041,8 +2041,7 @@ A choice of t reads or fills its banks in slot 4 counted from t (slot 3 from
 the cycle it is taken), and a scrub rewrites in slot 7. The registered issue
 limits of t+1 include the choice of t, and the claim of a fill or read-out
 held back by the banks still lies eight cycles ahead of the cycle it is made
-in. The scrub pointer moves on in the cycle the scrub is taken, and the due
-flag clears in the cycle it is chosen.
+in. The scrub pointer moves on in the cycle the scrub is taken.
 
 The scrub is checked again in the cycle it is taken, against the way state
 and ``way_pinned`` of that cycle, and dropped when its way is no longer
@@ -2062,11 +2061,58 @@ is the cycle of the scrub rewrite (slot 6 from the take). The pick reads
 limits registered before the choice, and the choice cannot see the pick of
 its own cycle, so the two would meet on one bank port. The take therefore
 drops a scrub when the issue register holds an integer atomic. Unlike the
-other drops, this one keeps the pointer and sets the due flag again, so the
-same way is chosen again when its slots are free. FADD writes two cycles
-later, and fills and read-outs work in slot 3 from the take, so neither meets
-the pick of the choice cycle. ``a_scrub_take_not_on_pick`` checks the take
-and ``a_bank_port_single`` the ports.
+other drops, this one keeps the pointer and owes its interval again (below),
+so the same way is chosen again when its slots are free. FADD writes two
+cycles later, and fills and read-outs work in slot 3 from the take, so
+neither meets the pick of the choice cycle. ``a_scrub_take_not_on_pick``
+checks the take and ``a_bank_port_single`` the ports. A scrub chosen in a
+reserved cycle is never dropped this way.
+
+Scrub interval and reserved slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interval counter runs freely while the scrub is on and reloads
+SCRUB_INTERVAL every SCRUB_INTERVAL cycles. Each reload owes one visit of
+the scrub pointer. A scrub choice, or a pass over a way that is not a
+candidate, pays one visit, and a take dropped for an integer pick owes it
+again. The owed count saturates at three. A scrub that waits therefore does
+not delay the next one, and a wait of up to three intervals is made up
+later. A scrub is not chosen in the cycle of its own take.
+
+A scrub choice in t needs slots 4 and 7 free on every bank. An integer
+stream that reads or writes some bank in every slot never leaves such a
+pair. When a visit has been owed for two cycles and the way is a candidate,
+the issue logic reserves slots 8 and 11 on every bank, counted from the
+reservation cycle r, for a scrub choice in r+4:
+
+* Slot 8 is the first slot past the read (slot 2) and the integer write
+  (slot 7) of the pick of r, which the reservation cannot see. The FADD
+  write of that pick (slot 9) misses both slots.
+* Of the earlier picks, only an FADD picked in r-1 can write in slot 8. It
+  is in the reservation register in r, and the reservation waits for a cycle
+  in which slot 8 is free.
+* From the limits registered in r on, both slots count as taken on every
+  bank. No later pick reads or writes in them, and the pick of r+4 cannot
+  write in the rewrite slot, so the take is never dropped for a pick.
+* The reservation is made only when no hold or fill or read-out claim holds
+  either slot. A claim is not made into a reserved slot, and a hold whose
+  read would land in one is made a cycle later. The hold writes lie past
+  every reserved slot.
+* While the reservation waits, no other scrub is chosen. In r+4 the scrub
+  goes ahead of a fill or read-out. If the way is no longer a candidate, the
+  visit is passed over as usual and the slots stay unused.
+
+A scrub owed on a way that stays a candidate is therefore chosen at most six
+cycles after the visit falls due, and taken a cycle later, unless an FADD,
+hold or claim holds slot 8 or 11 at the reservation. We wait two cycles
+before reserving so that a scrub can still use a free pair that sparse
+traffic leaves, while the reserved choice stays inside an interval of eight
+cycles. A reserved scrub takes the same bank slots as any other scrub. A
+stream loses the read and the write that would have used each of the two
+slots, at most four picks, or two for a one-word stream that forwards its
+reads. ``a_scrub_reserved_chosen`` checks that the reserved choice is made,
+``a_scrub_reserved_not_on_pick`` that no integer atomic is picked beside it,
+and ``a_limits_exact`` covers the reserved slots in the limits.
 
 =====================================================  ==========
 event of one read-out                                  cycle
