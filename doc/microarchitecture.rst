@@ -1514,7 +1514,9 @@ else that the limits of cycle t+1 depend on is known in cycle t:
 - the fill, read-out or scrub chosen in cycle t for cycle t+1, which reads
   or fills in slot 3 of cycle t+1 (a scrub rewrites in slot 6),
 - the bank hold made in cycle t, which is now made from the registered
-  claim.
+  claim,
+- the scrub slots reserved before cycle t or in it (Scrub interval and
+  reserved slots).
 
 rfa_cache_issue computes the limits of cycle t+1 from these next-state
 values with the same expressions as before and registers them. The
