@@ -268,14 +268,21 @@ Decisions
      - chain pin from I3+1
    * - victim pick
      - ``tr_miss_line``, ``tr_miss_new``, ``co_mb_ok``, registered candidate
-       of the miss set, corrected state of that set (own REACQ way), records,
-       the I3 record, the snoop match, scrub, read-out accept and yield take
-       of t
+       of the miss set, corrected state and tags of that set, records, the
+       I3 record, ``co_snp_line``, the registered snoop take and quarantine
+       request of t-1, the scan pointer, ``er_quarantine``, and the scrub,
+       read-out accept and yield take of t
      - way PEND from t+1, ``ca_miss_*``, ``ca_vic_*``, ``ca_mb_*`` registers
        in t+1
-   * - candidate and ``ca_set_usable``
-     - next state of t, replacement tree after the touches of t, I2 record
-     - registers, used in t+1
+   * - candidate
+     - corrected state of t with the lookup pin of t, replacement tree after
+       the lookup touch of t, I2 record, ``er_quarantine``, the registered
+       quarantine request of t-1
+     - register, used in t+1
+   * - ``ca_set_usable``
+     - next state of t, ``er_quarantine``, the quarantine requests of t-1
+       and t
+     - register, used in t+1
    * - yield load
      - ``tr_press_*``, corrected state of the named set or scan way
      - ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line`` registers
@@ -399,7 +406,128 @@ every update and decision that can name one way in one cycle, the outcome is:
 Decisions of t+1 then see the records of t. The victim pick vetoes its
 candidate when a scrub pin set, read-out accept or yield take record names
 it, because the candidate was chosen before the record existed. The snoop
-match and the yield checks read the corrected state and need no rule.
+match and the yield checks read the corrected state and need no rule. The
+victim pick and the candidate have rules of their own, given next.
+
+Victim candidate
+^^^^^^^^^^^^^^^^
+
+Each set registers one candidate way at the end of every cycle, and the pick
+of the next cycle selects it by the set bits of ``tr_miss_line``. Only the
+way is registered. Whether the candidate holds a line to read out (a VALID
+way, ``ca_vic_valid``) is read in the pick cycle from the corrected state of
+the miss set, the same four records from which the pick finds the line's own
+REACQ way. The records of the pick cycle cannot turn a candidate into a VALID
+way or out of one without a veto below, so this gives the flag that the next
+state of the cycle before would have given.
+
+The candidate chosen in t is an INV, VALID or REACQ way without a pin in the
+corrected state of t, with the lookup pin of t applied. An empty way (INV, or
+REACQ without a chain) goes first, then the replacement tree after the lookup
+touch of t picks among the others, and the way of the I2 record is left out
+when the set has another. A way quarantined in ``er_quarantine`` or named by
+the quarantine request of t-1 (``ca_qrt_valid`` in t) is never a candidate.
+
+Three decisions of t are not seen by the candidate of t, so that the
+candidate does not wait for the latest logic of the cycle. The pick of t+1
+covers each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - decision of t
+     - handled in t+1
+     - check
+   * - victim pick
+     - No pick is made in t+1, because no acknowledge follows another. The
+       candidate chosen in t+1 reads the way as PEND.
+     - ``a_ack_spacing``, ``a_victim_no_fill_pin``
+   * - snoop match that takes a way (IDLE or CHAIN)
+     - The take and its way are registered at the end of t, and the pick of
+       t+1 vetoes a candidate that the snoop took. From t+1 the state
+       register shows the way SNOOPED or HELD.
+     - ``a_victim_not_held``
+   * - quarantine request
+     - ``ca_qrt_valid`` and its way are registers in t+1, and the pick vetoes
+       that way. From t+2 rfa_err shows the way in ``er_quarantine``, and the
+       candidate chosen in t+1 already leaves it out.
+     - ``a_victim_not_quarantine_due``
+
+The victim pick of t vetoes its candidate when any of the following holds.
+Each is a register, a decode of registers or an update record, and none is a
+decision of t.
+
+- ``ca_set_usable`` of the miss set is low.
+- The way is quarantined in ``er_quarantine``, named by ``ca_qrt_valid``, or
+  is the way under the quarantine scan pointer in t.
+- A scrub pin set, read-out accept or yield take record names the way.
+- The snoop match of t-1 took the way.
+- The snoop presented in t has the line of the way's tag. The match of t is
+  not read, and this compare holds for every way it can take. It also
+  refuses a pick of an INV or REACQ way whose old tag equals the snoop's
+  line, which only costs the tracker another try.
+- The scrub start, read-out accept or yield take of t names the way.
+- The way is that of an allocated I3 record.
+
+A vetoed pick makes no acknowledge, and the tracker presents the miss again.
+
+The quarantine scan and the pick of one cycle can name one way. The scan
+decides from the corrected state of its way, and the pick does not wait for
+that decision. It gives way whenever the scan pointer stands on its
+candidate, whether the scan asks for the way or not. Letting the scan give
+way instead would put the pick, the latest decision of the cycle, in front of
+the scan's request register. The cost is one refused pick when the scan
+passes the candidate and two when it asks for it, once per 256 cycles for
+any one way.
+
+What a decision of t+1 sees of t, for the pick:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - meeting
+     - outcome
+     - check
+   * - quarantine request of t and pick of t on one way
+     - The pick gives way to the scan pointer. The scan asks, and rfa_err
+       quarantines the way in t+1.
+     - ``a_victim_not_quarantine_due``
+   * - quarantine request of t and pick of t+1
+     - The candidate of t+1 can name the way, and ``ca_qrt_valid`` vetoes
+       it. From t+2 the way is no candidate.
+     - ``a_victim_not_quarantine_due``
+   * - way freed by a record applied in t (read-out read, chain end)
+     - The candidate chosen in t can name it, so it is picked from t+1, one
+       cycle after the LOST event of a read-out reaches the tracker.
+     - ``a_freed_way_held_back``
+   * - record of t+1 and pick of t+1 on one way
+     - A scrub pin set, read-out accept or yield take record vetoes the
+       candidate. A chain end only frees a way. A write, fill or read-out
+       read record names a pinned, PEND or SNOOPED way, which is no
+       candidate.
+     - ``a_victim_no_scrub_pin``, ``a_victim_not_held``,
+       ``a_write_not_on_victim``
+   * - scrub start, read-out accept or yield take of t and pick of t
+     - The pick gives way (TP5).
+     - ``a_victim_no_scrub_pin``, ``a_victim_not_held``
+   * - snoop match of t and pick of t on one way
+     - The pick gives way to the snoop's line.
+     - ``a_one_take``
+   * - snoop match of t and pick of t+1
+     - The registered take vetoes the candidate.
+     - ``a_victim_not_held``
+   * - lookup pin of t and pick of t+1
+     - The candidate of t counts the pin, so it names another way or none.
+     - ``a_victim_own_line``
+   * - pick of t and pick of t+1
+     - Not made, the acknowledge of t blocks the pick of t+1.
+     - ``a_ack_spacing``
+   * - candidate of t holding a line, pick of t+1
+     - The read-out flag comes from the corrected state of t+1, which equals
+       the next state of t for a candidate that no veto refuses.
+     - ``a_victim_line_out``
 
 Lookup record
 ^^^^^^^^^^^^^
@@ -476,10 +604,8 @@ The victim pick acknowledges in cycle t when all of the following hold:
   writeback compare of rfa_coh applies to it,
 - no acknowledge was made in t-1,
 - the line's own REACQ way is found in the corrected state of its set, or the
-  registered candidate of the set is usable, is not quarantined or asked for,
-  is named by no scrub pin set, read-out accept or yield take record, is not
-  taken by the snoop match, scrub start, read-out accept or yield take of t,
-  and is not the way of an allocated I3 record.
+  registered candidate of the set passes every veto of the victim candidate
+  section above.
 
 ``ca_miss_ack``, ``ca_miss_set``, ``ca_miss_way``, ``ca_vic_valid``,
 ``ca_vic_line``, ``ca_mb_alloc`` and ``ca_mb_set``, ``ca_mb_way``,
@@ -549,7 +675,10 @@ Targets
   victim pick or snoop names it, so nothing changes.
 * Distinct-line misses (at least 0.12 per cycle). The rate is set by
   miss-buffer occupancy, which starts with ``ca_mb_alloc`` as before, and the
-  tag stage adds no cycle to it (see above).
+  tag stage adds no cycle to it (see above). The scan pointer refuses a pick
+  for one cycle, or two when the scan asks for the candidate, at most once
+  in 256 cycles for a given way. A snoop that takes the candidate refuses
+  the pick of its own cycle and of the next.
 
 Worked cases
 ^^^^^^^^^^^^
@@ -617,6 +746,15 @@ cache_tags_prove) carries the twin's properties at 2 sets of 2 ways.
        state, and no scrub starts on it in the same cycle
    * - ``a_ack_spacing``
      - no acknowledge in two cycles in a row, and none while ``tr_miss_new``
+   * - ``a_one_take``
+     - a snoop that takes or holds a way and a victim pick never name that way
+       in one cycle
+   * - ``a_victim_not_quarantine_due``
+     - no pick takes the way of ``ca_qrt_valid``, in that cycle or the one
+       before
+   * - ``a_victim_line_out``
+     - ``ca_vic_valid`` is high exactly when the way picked in the cycle
+       before was VALID in its corrected state
    * - ``a_freed_way_held_back``
      - no pick takes a way whose yield read-out record is applied in the same
        cycle
@@ -2211,8 +2349,8 @@ registered slots. By then the slots hold every victim that the tag stage
 picked up to t-1 and every yield taken up to t, which are exactly the lines
 that had left the tag stage by the match:
 
-* a victim picked in t cannot be the snoop's line, because a snoop match
-  that finds the candidate way IDLE or CHAIN holds the acknowledge back,
+* a victim picked in t cannot be the snoop's line, because the pick gives
+  way when the snoop presented in t has the line of its candidate,
 * a yield taken in t, in the snoop's own cycle or before, holds its
   writeback slot from t+1 (below),
 * a slot freed by WB_ACK in t no longer matches, and the tag stage answers
