@@ -400,7 +400,7 @@ every update and decision that can name one way in one cycle, the outcome is:
      - ``a_yield_on_valid_way``
    * - fill done or read-out read and victim pick
      - Cannot happen. These name PEND or SNOOPED ways only, and a candidate
-       is INV, VALID or REACQ in the next state it was chosen from.
+       is INV, VALID or REACQ in the corrected state it was chosen from.
      - ``a_victim_not_held``
 
 Decisions of t+1 then see the records of t. The victim pick vetoes its
@@ -416,7 +416,7 @@ Each set registers one candidate way at the end of every cycle, and the pick
 of the next cycle selects it by the set bits of ``tr_miss_line``. Only the
 way is registered. Whether the candidate holds a line to read out (a VALID
 way, ``ca_vic_valid``) is read in the pick cycle from the corrected state of
-the miss set, the same four records from which the pick finds the line's own
+the four ways of the miss set, from which the pick also finds the line's own
 REACQ way. The records of the pick cycle cannot turn a candidate into a VALID
 way or out of one without a veto below, so this gives the flag that the next
 state of the cycle before would have given.
@@ -427,6 +427,17 @@ REACQ without a chain) goes first, then the replacement tree after the lookup
 touch of t picks among the others, and the way of the I2 record is left out
 when the set has another. A way quarantined in ``er_quarantine`` or named by
 the quarantine request of t-1 (``ca_qrt_valid`` in t) is never a candidate.
+
+``ca_set_usable`` is registered from the next state of t, which is the
+corrected state with every decision of t applied (lookup pin, snoop match,
+victim pick and quarantine request). A decision only takes ways out of use,
+so the usable ways of the next state are a subset of those the candidate was
+chosen from. When ``ca_set_usable`` of a set is high in t+1, its candidate
+was therefore a legal candidate in the corrected state of t. In t+1 it is
+still one, unless the pick of t (``ca_miss_ack`` in t+1), the registered snoop take,
+``ca_qrt_valid`` or a scrub pin set, read-out accept or yield take record
+names it, and each of these vetoes the pick. The proof of the tag stage
+carries this as its candidate invariant.
 
 Three decisions of t are not seen by the candidate of t, so that the
 candidate does not wait for the latest logic of the cycle. The pick of t+1
@@ -460,13 +471,21 @@ decision of t.
 
 - ``ca_set_usable`` of the miss set is low.
 - The way is quarantined in ``er_quarantine``, named by ``ca_qrt_valid``, or
-  is the way under the quarantine scan pointer in t.
+  is the way under the quarantine scan pointer in t with the
+  uncorrectable-seen bit set in its corrected state. The ``er_quarantine``
+  veto repeats what the candidate already left out while rfa_err sets map
+  bits only from ``ca_qrt_valid``, and it keeps the pick safe against any
+  other source of the map, as in the proof and the unit testbench.
 - A scrub pin set, read-out accept or yield take record names the way.
 - The snoop match of t-1 took the way.
 - The snoop presented in t has the line of the way's tag. The match of t is
   not read, and this compare holds for every way it can take. It also
   refuses a pick of an INV or REACQ way whose old tag equals the snoop's
-  line, which only costs the tracker another try.
+  line, which only costs the tracker another try. The tags of the four ways
+  of the miss set are compared with ``co_snp_line`` side by side with the
+  compare against ``tr_miss_line`` that finds the own REACQ way, and the
+  candidate way selects the result, so the veto adds no tag select to the
+  pick.
 - The scrub start, read-out accept or yield take of t names the way.
 - The way is that of an allocated I3 record.
 
@@ -475,11 +494,14 @@ A vetoed pick makes no acknowledge, and the tracker presents the miss again.
 The quarantine scan and the pick of one cycle can name one way. The scan
 decides from the corrected state of its way, and the pick does not wait for
 that decision. It gives way whenever the scan pointer stands on its
-candidate, whether the scan asks for the way or not. Letting the scan give
-way instead would put the pick, the latest decision of the cycle, in front of
-the scan's request register. The cost is one refused pick when the scan
-passes the candidate and two when it asks for it, once per 256 cycles for
-any one way.
+candidate and the candidate's line carries the uncorrectable-seen bit,
+whether the scan asks for the way or not. Letting the scan give way instead
+would put the pick, the latest decision of the cycle, in front of the scan's
+request register. The cost is one refused pick when the scan passes a marked
+candidate and two when it asks for it. In one round of the scan a set can
+lose at most four picks this way, one for each of its ways, and a refused
+pick that lets the tracker present an older miss costs two more cycles for
+the new presentation.
 
 What a decision of t+1 sees of t, for the pick:
 
@@ -495,8 +517,9 @@ What a decision of t+1 sees of t, for the pick:
        quarantines the way in t+1.
      - ``a_victim_not_quarantine_due``
    * - quarantine request of t and pick of t+1
-     - The candidate of t+1 can name the way, and ``ca_qrt_valid`` vetoes
-       it. From t+2 the way is no candidate.
+     - The candidate chosen in t and used in t+1 can name the way, and
+       ``ca_qrt_valid`` vetoes it. The candidate chosen in t+1 leaves it
+       out.
      - ``a_victim_not_quarantine_due``
    * - way freed by a record applied in t (read-out read, chain end)
      - The candidate chosen in t can name it, so it is picked from t+1, one
@@ -676,9 +699,10 @@ Targets
 * Distinct-line misses (at least 0.12 per cycle). The rate is set by
   miss-buffer occupancy, which starts with ``ca_mb_alloc`` as before, and the
   tag stage adds no cycle to it (see above). The scan pointer refuses a pick
-  for one cycle, or two when the scan asks for the candidate, at most once
-  in 256 cycles for a given way. A snoop that takes the candidate refuses
-  the pick of its own cycle and of the next.
+  of a marked line for one cycle, or two when the scan asks for the
+  candidate, at most four times in a round of the scan for one set. A snoop
+  that takes the candidate refuses the pick of its own cycle and of the
+  next.
 
 Worked cases
 ^^^^^^^^^^^^

@@ -363,13 +363,18 @@ module rfa_cache_tags #(
       .ca_snp_way         (ca_snp_way)
   );
 
-  // NEXT STATE SUMMARY, FOR THE VICTIM CANDIDATES AND USABLE SETS
-  wire [NUM_WAYS_ALL-1:0] qrt_pending;
-  wire [NUM_WAYS_ALL-1:0] way_blocked = er_quarantine | qrt_pending;
-  reg  [     NUM_SET-1:0] usable_next;
-  reg  [NUM_WAYS_ALL-1:0] allowed_next;
-  reg  [NUM_WAYS_ALL-1:0] empty_next;
-  reg  [NUM_WAYS_ALL-1:0] valid_next;
+  // CANDIDATE VIEW AND USABLE SETS
+  // The candidates read the corrected state with the lookup pin. The usable flags read the
+  // whole next state and the scan's request of this cycle too, so that they only lose ways
+  // against the view the candidates were chosen from.
+  wire                      qrt_ask;
+  wire [       INDEX_W-1:0] qscan_index;
+  wire [       INDEX_W-1:0] qrt_index = {ca_qrt_set, ca_qrt_way};
+  reg  [       NUM_SET-1:0] usable_next;
+  reg  [  NUM_WAYS_ALL-1:0] usable_way_next;
+  reg  [  NUM_WAYS_ALL-1:0] cand_allowed;
+  reg  [  NUM_WAYS_ALL-1:0] cand_empty;
+  reg  [NUM_SET*PLRU_W-1:0] cand_tree;
 
   // VICTIM PICK
   rfa_cache_victim #(
@@ -380,17 +385,19 @@ module rfa_cache_tags #(
   ) u_victim (
       .clk                (clk),
       .rst_n              (rst_n),
-      .next_candidate     (allowed_next),
-      .next_empty         (empty_next),
-      .next_valid         (valid_next),
-      .next_tree          (plru_next),
+      .next_candidate     (cand_allowed),
+      .next_empty         (cand_empty),
+      .next_tree          (cand_tree),
       .way_rec            (way_rec),
       .way_tag            (tag_flat),
       .upd_valid          (upd_valid),
       .upd_index          (upd_index),
       .upd_data           (upd_data),
       .set_usable         (usable_reg),
-      .way_blocked        (way_blocked),
+      .er_quarantine      (er_quarantine),
+      .qrt_valid          (ca_qrt_valid),
+      .qrt_index          (qrt_index),
+      .qscan_index        (qscan_index),
       .tr_miss_valid      (tr_miss_valid),
       .tr_miss_line       (tr_miss_line),
       .tr_miss_new        (tr_miss_new),
@@ -404,6 +411,8 @@ module rfa_cache_tags #(
       .ack_line_reg       (ack_line),
       .ca_vic_valid       (ca_vic_valid),
       .ca_vic_line        (ca_vic_line),
+      .co_snp_valid       (co_snp_valid),
+      .co_snp_line        (co_snp_line),
       .snp_take           (co_snp_valid && snp_state_write),
       .snp_index          (snp_index),
       .i2_valid           (i2_valid),
@@ -423,10 +432,11 @@ module rfa_cache_tags #(
 
   // NEXT WAY STATE
   // Each way applies the update records of the cycle before, then the decisions that name
-  // it: lookup pin, snoop match, victim pick.
+  // it: lookup pin, snoop match, victim pick. The candidate view is taken after the pin.
   wire    [INDEX_W-1:0] victim_index = {miss_set, victim_way};
   reg     [  REC_W-1:0] view_rec                              [0:NUM_WAYS_ALL-1];
   reg     [  REC_W-1:0] next_rec;
+  reg                   blocked;
   reg     [ PLRU_W-1:0] set_tree;
   reg     [ PLRU_W-1:0] lk_touch;
   reg     [ PLRU_W-1:0] victim_touch;
@@ -447,6 +457,10 @@ module rfa_cache_tags #(
       if (lk_pin && (lk_pin_index == e[INDEX_W-1:0])) begin
         next_rec[REC_CHAIN] = 1'b1;
       end
+      blocked = er_quarantine[e] || (ca_qrt_valid && (qrt_index == e[INDEX_W-1:0]));
+      cand_allowed[e] = allowed_of(next_rec, blocked);
+      cand_empty[e] = (next_rec[REC_STATE+:STATE_W] == WS_INV)
+          || (next_rec[REC_STATE+:STATE_W] == WS_REACQ);
       next_rec = snoop_next(
         next_rec,
         snp_state_write && (snp_index == e[INDEX_W-1:0]),
@@ -465,21 +479,21 @@ module rfa_cache_tags #(
       poison_next[e] = next_rec[REC_POISON];
       yield_next[e] = next_rec[REC_YIELD];
       snp_wait_next[e] = next_rec[REC_SNP_WAIT];
-      allowed_next[e] = allowed_of(next_rec, way_blocked[e]);
-      empty_next[e] = (next_rec[REC_STATE+:STATE_W] == WS_INV)
-          || (next_rec[REC_STATE+:STATE_W] == WS_REACQ);
-      valid_next[e] = (next_rec[REC_STATE+:STATE_W] == WS_VALID);
+      usable_way_next[e] =
+          allowed_of(next_rec, blocked || (qrt_ask && (qscan_index == e[INDEX_W-1:0])));
     end
 
     // Lookup touch, then victim touch. Both are computed outside the branches so that no
-    // call result is held.
+    // call result is held. The candidates take the tree before the victim touch, because no
+    // pick follows a pick.
     for (set = 0; set < NUM_SET; set = set + 1) begin
-      usable_next[set] = allowed_next[set*NUM_WAY+:NUM_WAY] != {NUM_WAY{1'b0}};
+      usable_next[set] = usable_way_next[set*NUM_WAY+:NUM_WAY] != {NUM_WAY{1'b0}};
       set_tree = plru_reg[set*PLRU_W+:PLRU_W];
       lk_touch = plru_touch(set_tree, ca_lk_way);
       if (lk_pin && (ca_lk_set == set[SET_W-1:0])) begin
         set_tree = lk_touch;
       end
+      cand_tree[set*PLRU_W+:PLRU_W] = set_tree;
       victim_touch = plru_touch(set_tree, victim_way);
       if (victim_take && (miss_set == set[SET_W-1:0])) begin
         set_tree = victim_touch;
@@ -520,7 +534,8 @@ module rfa_cache_tags #(
       .ca_qrt_valid  (ca_qrt_valid),
       .ca_qrt_set    (ca_qrt_set),
       .ca_qrt_way    (ca_qrt_way),
-      .qrt_pending   (qrt_pending)
+      .qrt_ask       (qrt_ask),
+      .qscan_index   (qscan_index)
   );
 
   // HOLD ARM

@@ -17,10 +17,9 @@ module rfa_cache_victim #(
     input wire clk,
     input wire rst_n,
 
-    // NEXT WAY STATE, FOR THE CANDIDATE OF THE NEXT CYCLE
+    // CORRECTED STATE WITH THE LOOKUP PIN, FOR THE CANDIDATE OF THE NEXT CYCLE
     input wire [  NUM_WAYS_ALL-1:0] next_candidate,
     input wire [  NUM_WAYS_ALL-1:0] next_empty,      // INV or REACQ
-    input wire [  NUM_WAYS_ALL-1:0] next_valid,
     input wire [NUM_SET*PLRU_W-1:0] next_tree,
 
     // REGISTERED WAY RECORDS AND UPDATE RECORDS
@@ -30,7 +29,10 @@ module rfa_cache_victim #(
     input wire [`RFA_TAG_UPD_NUM*INDEX_W-1:0] upd_index,
     input wire [`RFA_TAG_UPD_DATA_W-1:0] upd_data,
     input wire [NUM_SET-1:0] set_usable,
-    input wire [NUM_WAYS_ALL-1:0] way_blocked,  // quarantined or asked for
+    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
+    input wire qrt_valid,  // request of the cycle before
+    input wire [INDEX_W-1:0] qrt_index,
+    input wire [INDEX_W-1:0] qscan_index,
 
     // MISS
     input  wire              tr_miss_valid,
@@ -50,7 +52,9 @@ module rfa_cache_victim #(
     output reg [LINE_W-1:0] ca_vic_line,
 
     // DECISIONS AND UPDATES THAT WIN OVER THE CANDIDATE
-    input wire               snp_take,             // IDLE or CHAIN match
+    input wire               co_snp_valid,
+    input wire [ LINE_W-1:0] co_snp_line,
+    input wire               snp_take,             // IDLE or CHAIN match, registered here
     input wire [INDEX_W-1:0] snp_index,
     input wire               i2_valid,
     input wire               i2_hit,
@@ -101,20 +105,19 @@ module rfa_cache_victim #(
   endfunction
 
   // CANDIDATE OF EACH SET
-  // The victim of every set is chosen a cycle ahead from the next way state, so that the
-  // pick itself is a select by the set of tr_miss_line. A way freed in a cycle is offered
-  // only from the next one. The way of the I2 record, which is in I3 next cycle, is left
-  // out when the set has another candidate, so that a stream of hits does not hold it.
+  // The victim of every set is chosen a cycle ahead, so that the pick itself is a select by
+  // the set of tr_miss_line. The candidate reads the corrected state with the lookup pin of
+  // this cycle, but not the snoop match, the pick or the quarantine request of this cycle,
+  // which the pick of the next cycle vetoes instead. A way freed in a cycle is offered only
+  // from the next one. The way of the I2 record, which is in I3 next cycle, is left out
+  // when the set has another candidate, so that a stream of hits does not hold it.
   localparam [NUM_WAY-1:0] ONE_WAY = {{(NUM_WAY - 1) {1'b0}}, 1'b1};
 
   reg     [NUM_SET*WAY_W-1:0] cand_way_next;
   reg     [NUM_SET*WAY_W-1:0] cand_way_reg;
-  reg     [      NUM_SET-1:0] cand_line_next;
-  reg     [      NUM_SET-1:0] cand_line_reg;  // the candidate holds a line to read out
   reg     [      NUM_WAY-1:0] set_allowed;
   reg     [      NUM_WAY-1:0] set_kept;
   reg     [      NUM_WAY-1:0] set_empty;
-  reg     [        WAY_W-1:0] set_way;
   integer                     cs;
 
   always @(*) begin
@@ -126,36 +129,55 @@ module rfa_cache_victim #(
         set_allowed = set_allowed & ~set_kept;
       end
       set_empty = set_allowed & next_empty[cs*NUM_WAY+:NUM_WAY];
-      set_way = (set_empty != {NUM_WAY{1'b0}}) ? lowest(set_empty) :
+      cand_way_next[cs*WAY_W+:WAY_W] = (set_empty != {NUM_WAY{1'b0}}) ? lowest(set_empty) :
           plru_pick(next_tree[cs*PLRU_W+:PLRU_W], set_allowed);
-      cand_way_next[cs*WAY_W+:WAY_W] = set_way;
-      cand_line_next[cs] = next_valid[{cs[SET_W-1:0], set_way}];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cand_way_reg  <= {(NUM_SET * WAY_W) {1'b0}};
-      cand_line_reg <= {NUM_SET{1'b0}};
+      cand_way_reg <= {(NUM_SET * WAY_W) {1'b0}};
     end else begin
-      cand_way_reg  <= cand_way_next;
-      cand_line_reg <= cand_line_next;
+      cand_way_reg <= cand_way_next;
     end
+  end
+
+  // SNOOP TAKE OF THE CYCLE BEFORE
+  reg               snp_taken_reg;
+  reg [INDEX_W-1:0] snp_taken_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snp_taken_reg <= 1'b0;
+    end else begin
+      snp_taken_reg <= snp_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    snp_taken_index_reg <= snp_index;
   end
 
   // LINE FIELDS
   wire    [  SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
   wire    [  TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
+  wire    [  TAG_W-1:0] snp_tag = co_snp_line[LINE_W-1:SET_W];
+  wire                  snp_in_set = co_snp_valid && (co_snp_line[SET_W-1:0] == miss_set);
 
   // VICTIM OR THE LINE'S OWN REACQ WAY
-  // The snoop match of this cycle, the records of the cycle before, the pseudo-operation
-  // and the yield taken in this cycle and an allocated I3 record win over the candidate,
-  // and the tracker asks again. No acknowledge follows another, so that the tracker can show the
-  // next miss before the cache takes one.
+  // Every veto reads a register, a decode of registers or an update record, never a
+  // decision of this cycle. The four ways of the miss set are read side by side, and the
+  // registered candidate way selects their flags. No acknowledge follows another, so that
+  // the tracker can show the next miss before the cache takes one, and so that the
+  // candidate need not see the pick.
   reg     [NUM_WAY-1:0] miss_own;
+  reg     [NUM_WAY-1:0] way_line;  // VALID, its line is read out
+  reg     [NUM_WAY-1:0] way_marked;  // uncorrectable-seen, the scan may ask for it
+  reg     [NUM_WAY-1:0] way_snooped;  // holds the line of the snoop presented now
+  reg     [NUM_WAY-1:0] way_quarantined;
   reg     [INDEX_W-1:0] mw_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [  REC_W-1:0] mw_rec;  // only the state is read
+  reg     [  REC_W-1:0] mw_rec;  // state and uncorrectable-seen bit are read
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [  WAY_W-1:0] cand_way;
   reg     [INDEX_W-1:0] cand_index;
@@ -171,14 +193,23 @@ module rfa_cache_victim #(
                           upd_data);
       miss_own[w] = (mw_rec[REC_STATE+:STATE_W] == WS_REACQ)
           && (way_tag[mw_index*TAG_W+:TAG_W] == miss_tag);
+      way_line[w] = mw_rec[REC_STATE+:STATE_W] == WS_VALID;
+      way_marked[w] = mw_rec[REC_POISON];
+      way_snooped[w] = snp_in_set && (way_tag[mw_index*TAG_W+:TAG_W] == snp_tag);
+      way_quarantined[w] = er_quarantine[mw_index];
     end
     cand_way = cand_way_reg[miss_set*WAY_W+:WAY_W];
     cand_index = {miss_set, cand_way};
     cand_hits = way_hits(upd_valid, upd_index, cand_index);
 
-    cand_ok = set_usable[miss_set] && !way_blocked[cand_index]
+    // The scan pointer wins over the pick on a marked line, because the scan's request of
+    // this cycle is not known here. The request of the cycle before is a register.
+    cand_ok = set_usable[miss_set] && !way_quarantined[cand_way]
+        && !(qrt_valid && (qrt_index == cand_index))
+        && !((qscan_index == cand_index) && way_marked[cand_way])
         && !cand_hits[UPD_SCRUB_SET] && !cand_hits[UPD_RDO_ACCEPT] && !cand_hits[UPD_YIELD]
-        && !(snp_take && (snp_index == cand_index))
+        && !(snp_taken_reg && (snp_taken_index_reg == cand_index))
+        && !way_snooped[cand_way]
         && !(i3_pin && (i3_index == cand_index))
         && !(scrub_pin_set && (scrub_pin_set_index == cand_index))
         && !(rdo_accept_valid && (rdo_accept_index == cand_index))
@@ -191,7 +222,7 @@ module rfa_cache_victim #(
       victim_take     = miss_ok;
     end else begin
       victim_way      = cand_way;
-      victim_line_out = cand_line_reg[miss_set];
+      victim_line_out = way_line[cand_way];
       victim_take     = miss_ok && cand_ok;
     end
   end

@@ -43,10 +43,11 @@ module rfa_cache_yield #(
     input  wire              co_yld_ready,
 
     // QUARANTINE
-    output wire                    ca_qrt_valid,
-    output wire [       SET_W-1:0] ca_qrt_set,
-    output wire [       WAY_W-1:0] ca_qrt_way,
-    output wire [NUM_WAYS_ALL-1:0] qrt_pending    // asked for, not yet in er_quarantine
+    output wire               ca_qrt_valid,
+    output wire [  SET_W-1:0] ca_qrt_set,
+    output wire [  WAY_W-1:0] ca_qrt_way,
+    output wire               qrt_ask,       // request of this cycle, for the usable flags
+    output wire [INDEX_W-1:0] qscan_index
 );
 
   `include "rfa_cache_way.vh"
@@ -130,11 +131,39 @@ module rfa_cache_yield #(
   wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
   wire load_press = !yield_valid_reg && press_valid;
   wire load_evict = !yield_valid_reg && !press_valid && qrt_evict;
-  wire [INDEX_W-1:0] keep_index = load_press ? press_index : (load_evict ? qscan_reg : yield_index);
-  wire keep_evict = load_evict || (!load_press && yield_evict_reg);
-  wire keep_next = (state_next[keep_index*STATE_W+:STATE_W] == WS_VALID)
-      && !fill_pin_next[keep_index] && !scrub_pin_next[keep_index] && !yield_next[keep_index]
-      && (chain_pin_next[keep_index] || keep_evict);
+
+  // Each of the three ways is checked on its own, and the load only selects the result, so
+  // that the scan's record read does not run into the next-state select.
+  function automatic keep_of;
+    input [NUM_WAYS_ALL*STATE_W-1:0] states;
+    input [NUM_WAYS_ALL-1:0] chain_pins;
+    input [NUM_WAYS_ALL-1:0] fill_pins;
+    input [NUM_WAYS_ALL-1:0] scrub_pins;
+    input [NUM_WAYS_ALL-1:0] yields;
+    input [INDEX_W-1:0] way_index;
+    input evict;
+    begin
+      keep_of = (states[way_index*STATE_W+:STATE_W] == WS_VALID) && !fill_pins[way_index]
+          && !scrub_pins[way_index] && !yields[way_index] && (chain_pins[way_index] || evict);
+    end
+  endfunction
+
+  wire keep_press = keep_of(
+      state_next, chain_pin_next, fill_pin_next, scrub_pin_next, yield_next, press_index, 1'b0
+  );
+  wire keep_scan = keep_of(
+      state_next, chain_pin_next, fill_pin_next, scrub_pin_next, yield_next, qscan_reg, 1'b1
+  );
+  wire keep_open = keep_of(
+      state_next,
+      chain_pin_next,
+      fill_pin_next,
+      scrub_pin_next,
+      yield_next,
+      yield_index,
+      yield_evict_reg
+  );
+  wire keep_next = load_press ? keep_press : (load_evict ? keep_scan : keep_open);
   reg yield_keep_reg;
 
   assign ca_yld_valid = yield_valid_reg && yield_keep_reg;
@@ -144,10 +173,8 @@ module rfa_cache_yield #(
   assign ca_qrt_set   = qrt_index_reg[INDEX_W-1:WAY_W];
   assign ca_qrt_way   = qrt_index_reg[WAY_W-1:0];
 
-  // A way is pending from the cycle of its request until rfa_err shows it, two cycles later
-  localparam [NUM_WAYS_ALL-1:0] ONE_WAY = {{(NUM_WAYS_ALL - 1) {1'b0}}, 1'b1};
-  assign qrt_pending = (qrt_request ? (ONE_WAY << qscan_reg) : {NUM_WAYS_ALL{1'b0}})
-      | (qrt_valid_reg ? (ONE_WAY << qrt_index_reg) : {NUM_WAYS_ALL{1'b0}});
+  assign qrt_ask      = qrt_request;
+  assign qscan_index  = qscan_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -360,10 +360,21 @@ module rfa_cache_tags_formal #(
   wire fill_record_here = u_dut.upd_valid[UPD_FILL]
       && (u_dut.upd_index[UPD_FILL*INDEX_W+:INDEX_W] == sym_way);
 
-  reg ack_here_reg;
+  // The candidate of a cycle is chosen without the pick and the snoop match of that cycle
+  wire snoop_state_here = co_snp_valid && u_dut.snp_state_write && (u_dut.snp_index == sym_way);
+  reg  ack_here_reg;
+  reg  snoop_state_here_reg;
+  reg  line_due_here_reg;
   always @(posedge clk) begin
-    ack_here_reg <= rst_n && victim_here;
+    ack_here_reg         <= rst_n && victim_here;
+    snoop_state_here_reg <= rst_n && snoop_state_here;
+    line_due_here_reg    <= view_here == WS_VALID;
   end
+
+  // A pick that the registered snoop take or the scan pointer refuses
+  wire miss_here = tr_miss_valid && !tr_miss_new && co_mb_ok && !ca_miss_ack
+      && (tr_miss_line[SET_W-1:0] == sym_set) && (u_dut.u_victim.miss_own == '0);
+  wire scan_here = (u_dut.qscan_index == sym_way) && u_dut.u_victim.way_marked[sym_way[WAY_W-1:0]];
 
   // PROPERTIES
   always @(*) begin
@@ -419,9 +430,11 @@ module rfa_cache_tags_formal #(
       a_yield_record_owned : assert (!yield_record_here || owned_here);
       a_fill_record_pend : assert (!fill_record_here || (state_here == WS_PEND));
       a_candidate_allowed :
-      assert (!candidate_here || (((state_here == WS_INV) || (state_here == WS_VALID)
+      assert (!candidate_here || ack_here_reg || snoop_state_here_reg
+              || (((state_here == WS_INV) || (state_here == WS_VALID)
               || (state_here == WS_REACQ)) && !chain_held_reg && !fill_held_reg
               && !scrub_held_reg));
+      a_victim_line_out : assert (!ack_here_reg || (ca_vic_valid == line_due_here_reg));
     end
   end
 
@@ -435,6 +448,9 @@ module rfa_cache_tags_formal #(
       c_taken_refilled : cover (taken_reg && fill_d);
       c_snoop_on_new_pin : cover (pin_here && co_snp_valid && u_dut.snp_state_write
                                   && (u_dut.snp_index == sym_way));
+      c_pick_after_snoop_take : cover (candidate_here && miss_here && snoop_state_here_reg);
+      c_pick_under_scan : cover (candidate_here && miss_here && scan_here && !ca_qrt_valid);
+      c_pick_after_pick : cover (candidate_here && ack_here_reg && tr_miss_valid && co_mb_ok);
     end
   end
 

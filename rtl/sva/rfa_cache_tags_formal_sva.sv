@@ -35,6 +35,7 @@ module rfa_cache_tags_formal_sva #(
     input wire                      victim_take,
     input wire [       INDEX_W-1:0] victim_index,
     input wire                      ca_miss_ack,
+    input wire                      ca_vic_valid,
     input wire [               1:0] ca_hold_valid,
     input wire [       2*SET_W-1:0] ca_hold_set,
     input wire [       2*WAY_W-1:0] ca_hold_way,
@@ -238,6 +239,16 @@ module rfa_cache_tags_formal_sva #(
       ca_qrt_valid |-> !(victim_take && (victim_index == qrt_index))
       && !(ack_reg && (ack_index_reg == qrt_index)));
 
+  // The old line of a picked way is read out exactly when the way was VALID
+  reg victim_valid_reg;
+  always @(posedge clk) begin
+    victim_valid_reg <= way_state[victim_index*3+:3] == WS_VALID;
+  end
+
+  a_victim_line_out :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ca_miss_ack |-> ca_vic_valid == victim_valid_reg);
+
   a_pinned_flag :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (chain_pin_now | fill_pin_now | scrub_pin_now)
@@ -420,6 +431,7 @@ bind rfa_cache_tags rfa_cache_tags_formal_sva #(
     .victim_take          (victim_take),
     .victim_index         (victim_index),
     .ca_miss_ack          (ca_miss_ack),
+    .ca_vic_valid         (ca_vic_valid),
     .ca_hold_valid        (ca_hold_valid),
     .ca_hold_set          (ca_hold_set),
     .ca_hold_way          (ca_hold_way),

@@ -1875,3 +1875,155 @@ async def readout_taken_once(dut):
     bench.rdo_req = None
     assert len(bench.rdo_takes) == takes + 1, f"read-out taken in cycles {bench.rdo_takes[takes:]}"
     assert len([r for r in bench.rdo_data if r["dest"] == 3]) == 1
+
+
+@cocotb.test()
+async def snoop_take_then_victim_pick(dut):
+    """A snoop takes the candidate way of a set in the cycle before a victim pick of the
+    set. The candidate of the pick cycle was chosen without that snoop, so the pick refuses
+    it on the registered take, and the miss takes the other free way one cycle later."""
+    bench = await new_bench(dut)
+    tags = bench.cache.u_tags
+    set_index = 36
+    lines = [line_of(set_index, 0x360 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    for way in (1, 2):
+        await bench.chain_end(indices[way])
+    await bench.cycles(2)
+    candidate = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    assert candidate in (1, 2), f"candidate way {candidate}"
+    other = 3 - candidate
+    miss_line = line_of(set_index, 0x36F)
+
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1, co_snp_valid=1,
+                          co_snp_line=lines[candidate]), ())
+    got = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), SNOOP_NAMES)
+    assert got["ca_snp_kind"] == SK["IDLE"], f"snoop kind {got['ca_snp_kind']}"
+    reached = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    assert reached == candidate, "the pick after the snoop did not meet the snooped way"
+    first = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    second = await bench.comb({}, MISS_NAMES)
+    assert not first["ca_miss_ack"], "the pick took the way that the snoop took a cycle before"
+    assert second["ca_miss_ack"] and second["ca_miss_way"] == other, \
+        f"acknowledge {second['ca_miss_ack']} way {second['ca_miss_way']}, expected way {other}"
+    assert second["ca_vic_valid"] and second["ca_vic_line"] == lines[other]
+    state = (int(tags.state_reg.value) >> (3 * indices[candidate])) & 7
+    assert state == WS["SNOOPED"], f"snooped way in state {state}"
+
+
+@cocotb.test()
+async def acknowledged_miss_shown_again(dut):
+    """The tracker still shows a miss in the cycle after its acknowledge. The candidate of
+    that cycle was chosen without the pick and names the way just taken, and no pick is
+    made because an acknowledge never follows another. The next miss takes the other way."""
+    bench = await new_bench(dut)
+    tags = bench.cache.u_tags
+    set_index = 37
+    lines = [line_of(set_index, 0x370 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    for way in (0, 3):
+        await bench.chain_end(indices[way])
+    await bench.cycles(2)
+    candidate = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    assert candidate in (0, 3), f"candidate way {candidate}"
+    miss_line = line_of(set_index, 0x37E)
+
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ())
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), ())
+    first = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    reached = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    second = await bench.comb({}, MISS_NAMES)
+    assert first["ca_miss_ack"] and first["ca_miss_way"] == candidate
+    assert first["ca_vic_valid"] and first["ca_vic_line"] == lines[candidate]
+    assert reached == candidate, "the candidate after the pick left the picked way out"
+    assert not second["ca_miss_ack"], "a second acknowledge followed the first"
+
+    ack = await bench.miss(line_of(set_index, 0x37D))
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == 3 - candidate, \
+        f"second miss took way {ack['ca_miss_way']}"
+
+
+@cocotb.test()
+async def scan_passes_clean_candidate(dut):
+    """The quarantine scan stands on the candidate way in the cycle of a victim pick. The
+    line carries no uncorrectable mark, so the pick takes the way at once."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    set_index = 60
+    _, indices = await one_candidate_set(bench, set_index, 0x600, 2)
+    target = indices[2]
+    scan = bench.cache.u_tags.u_yield.qscan_reg
+    for _ in range(600):
+        await bench.comb({}, ())
+        if int(scan.value) == target - 2:
+            break
+    assert int(scan.value) == target - 2
+    miss_line = line_of(set_index, 0x60F)
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ())
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), ())
+    assert int(scan.value) == target, "the scan did not stand on the candidate in the pick"
+    got = await bench.comb({}, MISS_NAMES)
+    assert got["ca_miss_ack"] and got["ca_miss_way"] == target & 3, \
+        "the scan pointer refused a pick of a clean line"
+    assert not bench.qrt, f"quarantine requests {bench.qrt}"
+
+
+async def watch_record(bench, upd, index, cycles):
+    """Record every cycle in which the update record upd of the tag stage names the way."""
+    tags = bench.cache.u_tags
+    while True:
+        await FallingEdge(bench.dut.clk)
+        await Timer(2, unit="ns")
+        if (int(tags.upd_valid.value) >> upd) & 1 \
+                and (int(tags.upd_index.value) >> (8 * upd)) & 255 == index:
+            cycles.append(bench.cycle)
+
+
+@cocotb.test()
+async def freed_way_picked_next_cycle(dut):
+    """A way leaves the pins in the cycle its record is applied, once by the read-out of a
+    snoop on an idle line (the way turns INV) and once by the late fill of an acquire whose
+    chain has ended (the way turns VALID with no chain). A miss waiting on the set takes the
+    way in the next cycle, and the victim read-out flag follows the state the record left."""
+    bench = await new_bench(dut)
+    upd_fill, upd_read = 8, 6
+
+    # snoop read-out of an idle line
+    set_index = 61
+    lines = [line_of(set_index, 0x610 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    target = indices[2]
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    got = await bench.snoop(lines[2])
+    assert got["ca_snp_kind"] == SK["IDLE"]
+    applied = []
+    watcher = cocotb.start_soon(watch_record(bench, upd_read, target, applied))
+    reader = cocotb.start_soon(bench.read_out(target, dest=0x12, lose=1))
+    ack, decided = await bench.miss_each_cycle(line_of(set_index, 0x61F), 60)
+    await reader
+    watcher.kill()
+    assert decided is not None and applied, "the freed way was never picked"
+    assert decided == applied[0] + 1, f"record applied in {applied[0]}, picked in {decided}"
+    assert ack["ca_miss_way"] == target & 3 and ack["ca_vic_valid"] == 0
+
+    # late fill of an acquire whose chain has ended
+    set_index = 62
+    lines = [line_of(set_index, 0x620 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines[:3]]
+    ack = await bench.miss(lines[3])
+    assert ack["ca_miss_ack"] and ack["ca_miss_way"] == 3
+    target = (set_index << 2) | 3
+    await bench.cycles(2)
+    await bench.chain_end(target)
+    await bench.cycles(2)
+    applied = []
+    watcher = cocotb.start_soon(watch_record(bench, upd_fill, target, applied))
+    filler = cocotb.start_soon(bench.fill_line(target, random.getrandbits(512)))
+    ack, decided = await bench.miss_each_cycle(line_of(set_index, 0x62F), 60)
+    await filler
+    watcher.kill()
+    assert decided is not None and applied, "the filled way was never picked"
+    assert decided == applied[0] + 1, f"record applied in {applied[0]}, picked in {decided}"
+    assert ack["ca_miss_way"] == 3 and ack["ca_vic_valid"] == 1
+    assert ack["ca_vic_line"] == lines[3]
