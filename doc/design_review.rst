@@ -693,6 +693,78 @@ copy of the RTL with that guard removed.
        ``ca_lk_state`` only
      - ``make lint`` and ``make elab`` of the merged ``rfa_top`` (pass)
 
+The victim candidate was later changed to leave out the victim pick, the
+snoop match and the quarantine request of its own cycle, because the worst
+paths of ``make synth`` ran from the quarantine scan pointer and the update
+records through those decisions into the candidate registers (-122.3 ps).
+The change was written into the microarchitecture note first and reviewed in
+the same way, from the notes only. The reviewer found no data corruption,
+hang or wrong quarantine in the cases worked, and reported these gaps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TQ1
+     - An IDLE snoop takes the candidate of a set in t while another way
+       stays usable. In t+1 the registered candidate is SNOOPED and
+       ``ca_set_usable`` is high, so the proof invariant (the candidate of a
+       usable set is an unpinned INV, VALID or REACQ way) no longer holds,
+       and the pipeline model still chooses the candidate from the next
+       state. A pick in t that takes the candidate does the same.
+     - document gap
+     - the note states that the usable ways of the next state are a subset
+       of those the candidate was chosen from. The proof invariant now
+       excepts a candidate named by the pick or the snoop take of the cycle
+       before, and the proof carries ``a_victim_line_out`` and
+       ``a_one_take``. The rumur pipeline model was not changed.
+     - ``make formal`` tasks cache_tags_prove and cache_tags_cover (pass).
+       ``make model`` was not run, so MC20 and MC21 have not been found
+       again against the new guards.
+   * - TQ2
+     - A snoop take in t-1 before a pick in t, a quarantine request in t
+       before a pick in t+1, a way freed by a record in t and picked in
+       t+1, and a candidate that the pick of its own cycle took were
+       reached by no named test.
+     - document gap
+     - a unit test for each, run on a copy of the RTL without its guard
+       (table below), and covers of the refusals by the registered snoop
+       take, by the scan pointer and after a pick in the tag-stage proof
+     - ``rfa_cache::snoop_take_then_victim_pick``,
+       ``rfa_cache::quarantine_request_then_pick``,
+       ``rfa_cache::freed_way_picked_next_cycle``,
+       ``rfa_cache::acknowledged_miss_shown_again``,
+       ``rfa_cache::scan_passes_clean_candidate`` (pass), cache_tags_cover
+       (pass, every cover reached)
+   * - TQ3
+     - The snoop veto as first written compared ``co_snp_line`` with the
+       tag of the registered candidate, which puts a tag select after the
+       candidate select in front of the acknowledge. The ``er_quarantine``
+       veto repeats what the candidate left out.
+     - clock target not shown
+     - the tags of the four ways of the miss set are compared with
+       ``co_snp_line`` side by side with the own REACQ compare, and the
+       candidate way selects the result. A compare of the set alone, which
+       the reviewer offered, would refuse a pick for every snoop to the
+       set. The ``er_quarantine`` veto is kept, read per way in the same
+       way, because the proof and the unit testbench drive the map freely.
+       No test fails without it.
+     - ``make synth SYN_DESIGN=rfa_cache_tags`` (implementation note)
+   * - TQ4
+     - Four sentences of the note were stale or unclear: the candidate's
+       source state in the same-cycle table, the records from which the
+       read-out flag is taken, the cycle of the candidate named in the
+       quarantine row, and a refusal cost given per way rather than per
+       set.
+     - document gap
+     - reworded
+     - none needed
+
 Each decision that now reads state one cycle old has its hazard handled and
 asserted. The table lists the guards, the test that reaches each, and what
 fired when the test was run on a copy of the RTL with the guard removed.
@@ -792,3 +864,33 @@ fired when the test was run on a copy of the RTL with the guard removed.
      - ``rfa_cache::scrub_rewrite_and_pick_in_one_slot``, and
        ``top_faults_seed2``, which found it
      - ``a_bank_port_single``
+   * - a snoop that takes the victim candidate in the cycle before the pick
+     - the pick vetoes the way of the registered snoop take
+     - ``rfa_cache::snoop_take_then_victim_pick``
+     - ``a_victim_not_held``
+   * - a snoop presented for the candidate's line in the pick cycle
+     - the pick vetoes a candidate whose tag equals ``co_snp_line``
+     - ``rfa_cache::victim_vetoed_by_lookup_records``
+     - ``a_one_take``
+   * - the quarantine scan asking for the candidate in the pick cycle
+     - the pick gives way to the scan pointer on a line with the
+       uncorrectable-seen bit
+     - ``rfa_cache::no_victim_while_quarantine_due``
+     - ``a_victim_not_quarantine_due``
+   * - a quarantine request in the cycle before the pick, with another way
+       of the set usable
+     - ``ca_qrt_valid`` vetoes its way
+     - ``rfa_cache::quarantine_request_then_pick``
+     - ``a_victim_not_quarantine_due``. In a set with one free way
+       ``ca_set_usable`` already refuses the pick, and
+       ``rfa_cache::no_victim_while_quarantine_due`` passes without the
+       guard.
+   * - a candidate chosen in the cycle of a pick that took it
+     - no acknowledge follows another
+     - ``rfa_cache::acknowledged_miss_shown_again``
+     - ``a_ack_spacing``
+   * - a way freed by a record in one cycle and picked in the next
+     - none needed, the candidate reads the corrected state and the
+       read-out flag is taken in the pick cycle
+     - ``rfa_cache::freed_way_picked_next_cycle``
+     - no guard to remove. ``a_victim_line_out`` checks the read-out flag.

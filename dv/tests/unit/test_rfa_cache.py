@@ -2027,3 +2027,59 @@ async def freed_way_picked_next_cycle(dut):
     assert decided == applied[0] + 1, f"record applied in {applied[0]}, picked in {decided}"
     assert ack["ca_miss_way"] == 3 and ack["ca_vic_valid"] == 1
     assert ack["ca_vic_line"] == lines[3]
+
+
+@cocotb.test()
+async def quarantine_request_then_pick(dut):
+    """A poisoned way with an empty chain is the candidate of a set that has one more free
+    way. The scan asks for its quarantine in the cycle of a victim pick, which gives way to
+    the scan pointer. The candidate of the next cycle was chosen without that request and
+    still names the way, so the pick refuses it on ca_qrt_valid, and the miss takes the
+    other free way one cycle later."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    tags = bench.cache.u_tags
+    set_index = 57
+    lines = [line_of(set_index, 0x570 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    plru = PseudoLru()
+    for way in range(4):
+        plru.touch(way)
+    free = (1, 2)
+    target = indices[plru.pick([way in free for way in range(4)])]
+    other = [indices[way] for way in free if indices[way] != target][0]
+
+    # two check bits, so the data of the granule stays as the model has it
+    await bench.inject(6, target, (1 << 66) | (1 << 70))
+    bench.atomic(target, 6, OP["ADD"], opnd=5, gap=1)
+    bench.model.rows[target][1][6] = 1
+    await bench.drain()
+    bench.check_completions()
+    for way in free:
+        await bench.chain_end(indices[way])
+    await bench.cycles(2)
+    candidate = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    assert candidate == target & 3, f"candidate way {candidate}, expected {target & 3}"
+
+    scan = tags.u_yield.qscan_reg
+    for _ in range(600):
+        await bench.comb({}, ())
+        if int(scan.value) == target - 2:
+            break
+    assert int(scan.value) == target - 2
+    miss_line = line_of(set_index, 0x57F)
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), ())
+    await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), ())
+    first = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    reached = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    asked = int(bench.get("ca_qrt_valid"))
+    second = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    third = await bench.comb({}, MISS_NAMES)
+    assert asked and bench.qrt and bench.qrt[-1][1] == target, f"quarantine requests {bench.qrt}"
+    assert reached == target & 3, "the pick after the request did not meet the asked-for way"
+    assert not first["ca_miss_ack"], "the pick took the way under the scan pointer"
+    assert not second["ca_miss_ack"], "the pick took the way asked for in the cycle before"
+    assert third["ca_miss_ack"] and third["ca_miss_way"] == other & 3, \
+        f"acknowledge {third['ca_miss_ack']} way {third['ca_miss_way']}, expected {other & 3}"
+    await bench.cycles(2)
+    assert (bench.quarantine >> target) & 1
