@@ -189,9 +189,10 @@ decision reads registers, or the corrected state of the tag stage, and its
 result is seen from the next cycle.
 
 One rule firing is one clock cycle. The ruleset chooses that cycle's inputs:
-the flit in I1 (line A, line B, a copy of the last request, or none), a
-snoop, a grant for one miss buffer, a miss timeout and, in the runs with two
-miss buffers, a WB_ACK. Within a cycle the model does, in order:
+the flit in I1 (line A, line B, line C in the runs with three lines, a copy
+of the last request, or none), a snoop, a grant for one miss buffer, a miss
+timeout and, in the runs with two miss buffers, a WB_ACK. Within a cycle the
+model does, in order:
 
 #. The update records registered in the cycle before are applied to the way
    state in the order chain end, read-out accept, read-out read, fill done.
@@ -215,7 +216,12 @@ miss buffers, a WB_ACK. Within a cycle the model does, in order:
 #. The victim pick for the miss that the tracker presents from its
    registers, as given under Miss acknowledge in the microarchitecture note:
    the line's own REACQ way, or the registered candidate unless a veto
-   applies. The acknowledge is registered.
+   applies. The acknowledge is registered. The vetoes read registers and
+   records only: the acknowledge of the cycle before, the tag of the
+   candidate against the line of the snoop presented in this cycle, the way
+   that the snoop match of the cycle before took, the way of an allocating
+   I3 record and ``ca_set_usable``. Whether the candidate holds a line to
+   read out is taken from the corrected state.
 #. I1: the dedupe class against the window and the I3 commit, the tag
    lookup into a record, and the line CAM with the I3 allocation compared.
 #. The next state of the decisions. The acknowledged way goes PEND with the
@@ -231,8 +237,11 @@ miss buffers, a WB_ACK. Within a cycle the model does, in order:
    line presented in this one.
 #. I2 admission from registers (``lk_admit``). The I2 CAM result is
    compared with the I3 allocation, and the stage registers move on.
-#. The set registers its candidate from the next state, an empty way first,
-   and leaves out the way of the I2 record when another way is usable.
+#. The set registers its candidate from the corrected state with the lookup
+   pin of I3 applied, so the snoop match and the victim pick of the cycle are
+   not seen. An empty way goes first, and the way of the registered I2
+   record is left out when another way is usable. ``ca_set_usable`` is
+   registered from the next state.
 
 .. list-table::
    :header-rows: 1
@@ -251,8 +260,8 @@ miss buffers, a WB_ACK. Within a cycle the model does, in order:
    * - tag stage
      - way state (INV, PEND, VALID, HELD, SNOOPED, REACQ, line, chain pin,
        snoop wait, victim read-out due), data, forwarded row, registered
-       candidate, four update records, registered acknowledge with its
-       victim
+       candidate, ``ca_set_usable``, four update records, registered
+       acknowledge with its victim
    * - rfa_coh
      - ``co_mb_ok``, miss buffers, writeback slots, the grant owed to a
        released buffer, the snoop slot (result pending, waiting for a fill,
@@ -310,11 +319,18 @@ Each rule of the notes that a run turns off is a constant:
        starts the chain under the hold with its budget counted at
        FILL_DONE.
    * - ``FIX_SNOOP_VETO``
-     - no victim on a way that the snoop match of the cycle takes
+     - no victim on a way whose tag is the line of the snoop presented in
+       the cycle
+   * - ``FIX_TAKE_VETO``
+     - no victim on a way that the snoop match of the cycle before took
+       (IDLE or CHAIN)
+   * - ``FIX_USABLE_VETO``
+     - no victim while ``ca_set_usable`` of the set is low
    * - ``FIX_MISS_NEW``
      - no acknowledge while ``tr_miss_new``
    * - ``FIX_ACK_GAP``
-     - no acknowledge in the cycle after one
+     - no acknowledge in the cycle after one, so a candidate chosen in the
+       cycle of a pick is never used
    * - ``FIX_SNOOP_PIN``
      - a HELD or SNOOPED way is never a victim candidate
    * - ``FIX_FORWARD``
@@ -346,12 +362,42 @@ them carry over as follows:
   the match cycle as the specification requires, and the late count is no
   longer modeled. The RTL test of MC12 stays.
 
+Victim candidate
+~~~~~~~~~~~~~~~~
+
+The model follows the victim candidate rule of the microarchitecture note
+(Victim candidate). Until that rule was written, the model chose the
+candidate from the next state, which already holds the snoop match and the
+victim pick of the cycle, and ``ca_set_usable`` was the valid bit of the
+candidate. Now the candidate sees only the corrected state and the lookup
+pin of I3, and the pick of the next cycle refuses what it misses:
+
+- the pick of the cycle, by the acknowledge gap. MC21 now shows the same way
+  picked twice, where the earlier candidate moved to another way and put the
+  line in two ways,
+- the snoop match of the cycle, by the take veto (MC25). In the snoop's own
+  cycle the pick compares the candidate's tag with the snoop's line (MC20),
+  because the match is not known in time,
+- the lookup pin of the cycle, which the candidate counts itself.
+
+With one usable way the low ``ca_set_usable`` also refuses the pick after a
+snoop take, and with two lines in two ways no victim holds a line. The take
+veto is therefore the only guard against MC25 at three lines in two ways, in
+runs ``pipe_2way_3line`` and ``mc25_take_veto``.
+
+``FIX_USABLE_VETO`` has no counterexample in the model. A set loses its last
+usable way between the corrected state and the next state only by a pick or
+a snoop take of the cycle, and the acknowledge gap and the take veto refuse
+those picks first. In the RTL the veto also covers the quarantine request of
+the cycle, which the model leaves out. The Results section gives the run of
+``pipe_1way`` with this veto off.
+
 Sizes
 ~~~~~
 
-One set, two lines, one granule per line, three tracker entries, two chain
-slots, a hold count of two, four requests, one copy, two snoops and one miss
-timeout in a run.
+One set, two lines (three in two runs), one granule per line, three tracker
+entries, two chain slots, a hold count of two, four requests, one copy, two
+snoops and one miss timeout in a run.
 
 .. list-table::
    :header-rows: 1
@@ -373,6 +419,13 @@ timeout in a run.
      - one usable way, two miss buffers whose writeback slots wait for
        WB_ACK, and three requests. With four it ran past five minutes. This
        is the only run in which the line compare of ``co_mb_ok`` acts.
+   * - ``pipe_2way_3line``
+     - two ways, three lines, three requests and no miss timeout. It is the
+       only size at which a victim holds a line while the set has another
+       usable way. The record veto needs a fourth request here, so its
+       cover is hidden. With four requests the verifier had explored
+       1.8 million states in 185 s with 172,177 still queued, and it was
+       stopped. ``mc25_take_veto`` has the same size.
 
 Left out
 ~~~~~~~~
@@ -401,8 +454,22 @@ Left out
   requests that holds a way or a chain (TP2) cannot be expressed. The
   admission rule of TP2 is modeled as written.
 - More than one miss buffer outside ``pipe_1way_mb2``, more than one set,
-  the replacement tree and the set-pressure yield. ``ca_set_usable`` is the
-  valid bit of the registered candidate.
+  the replacement tree and the set-pressure yield. The lowest usable way
+  stands in for the replacement tree.
+- Three lines only with three requests and no miss timeout
+  (``pipe_2way_3line``), so the record veto and a miss timeout are not
+  checked while a victim holds a line and another way of the set is usable.
+- Quarantine, its scan pointer and the vetoes that they add to the pick.
+  The model has no scrub or yield, so the vetoes by scrub pin set and yield
+  take records and takes are left out as well. A read-out accept is only
+  taken on a way that the state registers already show PEND, HELD or
+  SNOOPED, which is never a candidate while ``FIX_SNOOP_PIN`` is on, so the
+  model has no read-out accept veto. In run ``mc10_snoop_pin`` the pick
+  takes the way in the cycle in which the snoop read-out is taken, which
+  that veto would refuse in the RTL.
+- The old tag of an INV way. The model keeps no line for an INV way, so the
+  tag compare with the snoop's line never refuses an INV way, which the RTL
+  can do.
 - The hold count of four, cut to two so that it bites with three entries.
 - The pipeline depth. The model has three stages (read, execute, write) and
   a one-cycle SRAM read, where the RTL issues in S4, reads over S5 and S6 and
@@ -456,11 +523,11 @@ Results
 -------
 
 The figures below are from one run of ``make model`` on a shared machine,
-of the model files as committed. Every one of the 28 runs gave its expected
-result: the five passing runs found no violation and reached every cover of
-their run, and each of the 23 runs with a rule off reported its violation.
-The whole target took 22 min 39 s on one core of a loaded machine, of which
-the verifiers ran for 902 s and the rest went to generating and compiling
+of the model files as committed. Every one of the 30 runs gave its expected
+result: the six passing runs found no violation and reached every cover of
+their run, and each of the 24 runs with a rule off reported its violation.
+The whole target took 25 min 16 s on one core of a loaded machine, of which
+the verifiers ran for 1,054 s and the rest went to generating and compiling
 them. States are the verifier's own count, and seconds are the wall time of
 the verifier alone.
 For a counterexample run the states are those explored until the violation
@@ -480,27 +547,27 @@ explored, so those runs take as long as a passing run.
    * - msg
      - all on
      - 2,328,467
-     - 142.4
+     - 85.4
      - no property violated
    * - msg_dup
      - all on
      - 657,447
-     - 33.6
+     - 24.0
      - no property violated
    * - mc1_wb_discard
      - ``FIX_WB_DISCARD`` off
      - 474,811
-     - 13.3
+     - 10.3
      - latest value kept at quiescence
    * - mc2_wb_ack_hold
      - ``FIX_WB_ACK_HOLD`` off
      - 1,992,092
-     - 61.2
+     - 52.3
      - deadlock
    * - mc3_req_order
      - ``FIX_REQ_ORDER`` off
      - 29,960
-     - 0.6
+     - 0.7
      - second response differs from the first
    * - mc4_msg_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
@@ -510,17 +577,22 @@ explored, so those runs take as long as a passing run.
    * - pipe_1way
      - all on
      - 663,093
-     - 155.1
+     - 175.9
      - no property violated
    * - pipe_2way
      - all on
-     - 465,835
-     - 85.6
+     - 465,905
+     - 103.6
      - no property violated
    * - pipe_1way_mb2
      - all on
-     - 107,645
-     - 41.3
+     - 107,693
+     - 46.2
+     - no property violated
+   * - pipe_2way_3line
+     - all on
+     - 249,058
+     - 50.1
      - no property violated
    * - mc5_alloc_bypass
      - ``FIX_ALLOC_BYPASS`` off
@@ -530,37 +602,37 @@ explored, so those runs take as long as a passing run.
    * - mc6_commit_bypass
      - ``FIX_COMMIT_BYPASS`` off
      - 59,216
-     - 4.6
+     - 4.1
      - sequence executed twice
    * - mc7_record_veto
      - ``FIX_RECORD_VETO`` off
      - 43,512
-     - 2.5
+     - 3.7
      - two chains on one way
    * - mc8_forward
      - ``FIX_FORWARD`` off
      - 49,191
-     - 2.7
+     - 4.2
      - write differs from the serial replay
    * - mc9_pipe_timeout_pin
      - ``FIX_TIMEOUT_PIN`` off
      - 62,093
-     - 3.5
+     - 3.4
      - fill into a way reserved for another line
    * - mc10_snoop_pin
      - ``FIX_SNOOP_PIN`` off
-     - 64,725
-     - 3.4
+     - 63,604
+     - 4.5
      - read-out of a line not held
    * - mc11_miss_skip
      - ``FIX_MISS_SKIP_BLOCKED`` off
-     - 681,385
-     - 151.3
+     - 681,835
+     - 194.6
      - liveness property
    * - mc13_read_pin
      - ``FIX_READ_PIN`` off
      - 663,801
-     - 133.7
+     - 190.0
      - liveness property
    * - mc14_link_behind
      - ``FIX_LINK_BEHIND`` off
@@ -570,68 +642,106 @@ explored, so those runs take as long as a passing run.
    * - mc15_merge_correction
      - ``FIX_MERGE_CORRECTION`` off
      - 54,432
-     - 2.9
+     - 4.6
      - sequence executed twice
    * - mc16_end_guard
      - ``FIX_END_GUARD`` off
      - 5,974
-     - 0.3
+     - 0.5
      - join of a released chain
    * - mc17_record_update
      - ``FIX_RECORD_UPDATE`` off
      - 28,532
-     - 1.7
+     - 2.2
      - more operations after the snoop than the hold count
    * - mc18_record_pin
      - ``FIX_RECORD_PIN`` off
      - 28,288
-     - 1.9
+     - 2.4
      - more operations after the snoop than the hold count
    * - mc19_i3_events
      - ``FIX_I3_EVENTS`` off
      - 58,202
-     - 3.6
+     - 4.4
      - two chains on one way
    * - mc20_snoop_veto
      - ``FIX_SNOOP_VETO`` off
      - 110,975
-     - 6.4
+     - 7.2
      - read-out of a line not held
    * - mc21_ack_gap
      - ``FIX_ACK_GAP`` off
-     - 477
-     - 0.0
-     - line in two ways
+     - 735
+     - 0.1
+     - acknowledge of a chain that needs no line
    * - mc22_miss_new
      - ``FIX_MISS_NEW`` off
      - 451,026
-     - 48.1
+     - 66.8
      - acquire of a line whose writeback is outstanding
    * - mc23_wait_carry
      - ``FIX_WAIT_CARRY`` off
      - 28,465
-     - 1.6
+     - 2.1
      - more operations after the snoop than the hold count
    * - mc24_end_restart
      - ``FIX_END_RESTART`` off
      - 10,384
-     - 0.5
+     - 0.9
      - join of a released chain
+   * - mc25_take_veto
+     - ``FIX_TAKE_VETO`` off
+     - 152,811
+     - 9.6
+     - read-out of a line not held
 
 The message model is unchanged, and its six runs give the same state counts
-as before. ``pipe_1way`` also passes with ``WAIT_AS_HELD`` off, that is with
-the other rule for a snoop wait on a PEND way (661,811 states,
-122 s), so either rule closes MC23. That run is not a row of the script.
+as before. With the candidate chosen from the corrected state, ``pipe_1way``
+explores the same 663,093 states as with the candidate from the next state,
+and ``pipe_2way`` and ``pipe_1way_mb2`` explore 70 and 48 more. Three more
+runs of ``pipe_1way``, one rule changed in each, pass and are not rows of the
+script:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 10 44
+
+   * - change
+     - states
+     - seconds
+     - meaning
+   * - ``WAIT_AS_HELD`` off
+     - 661,811
+     - 254
+     - the other rule for a snoop wait on a PEND way also closes MC23
+   * - ``FIX_USABLE_VETO`` off
+     - 663,093
+     - 177
+     - no property fails without the veto (see Victim candidate above)
+   * - ``FIX_TAKE_VETO`` off
+     - 663,093
+     - 165
+     - no property fails at one way, where the low ``ca_set_usable``
+       refuses the pick after a snoop take
+
+They ran apart from ``make model``, two at a time on the same machine.
+
+The three liveness runs (``pipe_1way``, ``mc11_miss_skip`` and
+``mc13_read_pin``) come closest to the 300 s limit of the script. With more
+jobs on the machine, one run of ``pipe_1way`` during this change hit the
+limit in its liveness check, after its states had been explored in 81 s.
 
 In ``pipe_1way`` and ``pipe_1way_mb2`` the covers show that the model
 reaches the link behind the I3 allocation, the I1
-compare with it, the commit bypass, the I2 merge correction, both vetoes of
-the victim pick, an event of I3 applied to a new chain, a record that drops
+compare with it, the commit bypass, the I2 merge correction, the three
+vetoes of the victim pick (lookup record, snoop's line and snoop take of the
+cycle before), an event of I3 applied to a new chain, a record that drops
 its hit in I2, a snoop match that counts the I3 pin, a chain that ends while
 its way is HELD, a chain that takes its own way again, a late grant after a
 miss timeout and a chain of three entries. ``pipe_2way`` hides the covers of
 victims and vetoes, which two lines in two ways never need, and has no miss
-timeout.
+timeout. ``pipe_2way_3line`` reaches every cover but that of the record
+veto, the take veto included.
 
 Findings
 --------
@@ -652,7 +762,10 @@ which the pipeline model reached with every rule of the notes on. It is the
 same fault as design review finding TP1, and its fix (``FIX_READ_PIN``) is
 the one the review gave. MC23 is design review finding TP6, which the model
 did not reach before its rule was added, because the first version of the
-model armed every chain of a way at FILL_DONE.
+model armed every chain of a way at FILL_DONE. MC25 is the rule of the
+victim candidate that no longer sees the snoop match of its cycle. It is
+the take veto of the microarchitecture note (Victim candidate), shown with
+its rule off.
 
 The traces below reach an idle resident line the shortest way the verifier
 found, a miss whose only entry is answered RETRY after a miss timeout and
@@ -742,11 +855,11 @@ chain leaves the same state, and the case files use that.
      - ``model_timeout_pin.txt``
    * - MC10
      - One usable way holds A with an empty chain. A snoop for A matches
-       and its read-out is pending. In the next cycle a request for B
-       misses, the victim pick takes the same way (nothing pins it) and
-       queues a victim read-out of A. The snoop read-out gives A up, and
-       the victim read-out then reads a line the unit no longer holds and
-       would write it back.
+       and its read-out is pending. A request for B misses, and two cycles
+       after the match, past the take veto, the victim pick takes the same
+       way (nothing pins it) and queues a victim read-out of A. The snoop
+       read-out gives A up, and the victim read-out then reads a line the
+       unit no longer holds and would write it back.
      - A way with a snoop holding or reading it out counts as pinned for
        victim selection (``FIX_SNOOP_PIN``). In the registered pipeline a
        HELD or SNOOPED way is never a candidate, and the run lets both be
@@ -844,14 +957,19 @@ chain leaves the same state, and the case files use that.
        cycle B's pick takes the way. The snoop read-out and the victim
        read-out of A both run, and the second reads a line the unit no
        longer holds.
-     - A victim pick never takes a way that the snoop match of the cycle
-       takes (``FIX_SNOOP_VETO``).
+     - A victim pick never takes a way whose tag is the line of the snoop
+       presented in its cycle (``FIX_SNOOP_VETO``). It was the way that the
+       snoop match of the cycle takes while the candidate came from the next
+       state.
      - ``model_snoop_veto.txt``
    * - MC21
-     - Two ways. The miss for A is acknowledged in t. The tracker sees the
-       acknowledge in t+1 and still presents A in t+1. Without the gap the
-       cache acknowledges A again on the next candidate, and A is PEND in
-       two ways.
+     - Two ways. The miss for A is acknowledged in t on the candidate. The
+       candidate chosen in t does not see the pick and names the same way,
+       and the tracker still presents A in t+1. Without the gap the cache
+       acknowledges A again on that way, and the tracker gets a second
+       acknowledge for a chain that waits for its fill. With the candidate
+       from the next state it was acknowledged on the other way, and A was
+       PEND in two ways.
      - No acknowledge in the cycle after one (``FIX_ACK_GAP``).
      - ``model_ack_gap.txt``
    * - MC22
@@ -881,13 +999,26 @@ chain leaves the same state, and the case files use that.
        chain, or joins the one that I3 starts for its line
        (``FIX_END_RESTART``).
      - ``model_end_guard.txt``
+   * - MC25
+     - Two ways hold A and B with empty chains, and the candidate is A's way.
+       A request for C misses. In the cycle in which C's miss is first
+       presented, so no pick is made, a snoop for A matches IDLE. The
+       candidate chosen in that cycle does not see the match and still names
+       A's way, and ``ca_set_usable`` is high because B's way is usable. The
+       pick of the next cycle takes A's way, and the snoop read-out and the
+       victim read-out of A both run.
+     - A victim pick never takes a way that the snoop match of the cycle
+       before took (``FIX_TAKE_VETO``).
+     - none yet
 
 Case files
 ----------
 
-Each finding has a case file in ``dv/tests/cases`` named ``model_<name>.txt``.
-A case is a list of steps in order, one a line, that a top-level test
-replays.
+Each finding up to MC24 has a case file in ``dv/tests/cases`` named
+``model_<name>.txt``. A case is a list of steps in order, one a line, that a
+top-level test replays. The case files are written by hand, and
+``run_models.sh`` does not write them. MC25 has no case file and no
+top-level test yet.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,7 @@ const
   NUM_TRK : 3;
   NUM_CHAIN : 2;
   NUM_WAY : 2;
-  NUM_LINE : 2;          -- both lines map to the one set
+  NUM_LINE : 2;          -- every line maps to the one set, 2 or 3
   NUM_MB : 1;            -- miss buffers, each with its writeback slot
   WB_ACK_LATE : false;   -- a writeback slot waits for WB_ACK after its read-out
   MAX_REQ : 4;           -- requests offered in one run
@@ -15,6 +15,7 @@ const
   HOLD_OPS : 2;          -- snoop hold count, cut down from 4
   MAX_VER : MAX_REQ;
   HIDE_VICTIM_COVER : false;     -- no victims with two ways and two lines
+  HIDE_RECORD_VETO_COVER : false;  -- three lines in two ways need a fourth request for it
 
   FIX_LINK_BEHIND : true;        -- I2 joins the chain that the I3 allocation starts
   FIX_ALLOC_BYPASS : true;       -- I1 CAM compares with the I3 allocation
@@ -29,7 +30,9 @@ const
   FIX_READ_PIN : true;           -- no I3 pin on a way that a read-out read of the cycle empties
   FIX_WAIT_CARRY : true;         -- a snoop wait on a PEND way reaches a chain that starts on it
   WAIT_AS_HELD : true;           -- the record reports that way HELD, else the chain starts held
-  FIX_SNOOP_VETO : true;         -- no victim on a way that the snoop match of the cycle takes
+  FIX_SNOOP_VETO : true;         -- no victim on a way whose tag is the line of the cycle's snoop
+  FIX_TAKE_VETO : true;          -- no victim on a way taken by the snoop match of the cycle before
+  FIX_USABLE_VETO : true;        -- no victim while ca_set_usable is low
   FIX_MISS_NEW : true;           -- no acknowledge while tr_miss_new
   FIX_ACK_GAP : true;            -- no acknowledge in the cycle after one
   FIX_SNOOP_PIN : true;          -- a HELD or SNOOPED way is never a victim
@@ -54,12 +57,13 @@ type
   SnpKind : enum { K_MISS, K_IDLE, K_CHAIN, K_PEND, K_GONE };
   SnpPhase : enum { SNP_IDLE, SNP_MATCH, SNP_WAIT_FILL, SNP_WAIT_WB, SNP_HOLD, SNP_READOUT };
   OpKind : enum { OP_ATOMIC, OP_FILL, OP_READOUT };
-  Input : enum { IN_NONE, IN_LINE0, IN_LINE1, IN_COPY };  -- IN_COPY resends the last request
+  Input : enum { IN_NONE, IN_LINE0, IN_LINE1, IN_LINE2,
+                 IN_COPY };  -- IN_COPY resends the last request
   GrantPick : 0..NUM_MB + 1;  -- NUM_MB names none, NUM_MB + 1 the late grant
   Mark : enum { MARK_NONE, MARK_LINK_BEHIND, MARK_ALLOC_BYPASS, MARK_COMMIT_BYPASS,
-                MARK_MERGE_CORRECTION, MARK_RECORD_VETO, MARK_SNOOP_VETO, MARK_I3_EVENT,
-                MARK_RECORD_DROP, MARK_RECORD_PIN, MARK_END_HELD, MARK_OWN_WAY,
-                MARK_END_RESTART };
+                MARK_MERGE_CORRECTION, MARK_RECORD_VETO, MARK_SNOOP_VETO, MARK_TAKE_VETO,
+                MARK_I3_EVENT, MARK_RECORD_DROP, MARK_RECORD_PIN, MARK_END_HELD,
+                MARK_OWN_WAY, MARK_END_RESTART };
 
   WayRecord : record
     state : WayState;
@@ -146,6 +150,7 @@ var
   data : array [Way] of Ver;
   forward_row : array [Way] of Ver;
   candidate : Way;       -- undefined when the set has none
+  set_usable : boolean;  -- ca_set_usable
   rec_end : WayUpdate;
   rec_accept : WayUpdate;
   rec_read : WayUpdate;
@@ -225,6 +230,18 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+function line_of(i : Input) : Line;
+begin
+  switch i
+  case IN_LINE0:
+    return 0;
+  case IN_LINE1:
+    return 1;
+  else
+    return NUM_LINE - 1;
+  endswitch;
 end;
 
 function chain_of_line(l : Line; var c : Chain) : boolean;
@@ -446,9 +463,10 @@ ruleset req : Input; snoop : Input; grant : GrantPick; timeout : MbPick; wb_ack 
 rule "clock"
   (req != IN_NONE -> offered < MAX_REQ)
   & (req = IN_COPY -> (next_order > 0 & copies < MAX_COPY))
+  & (req = IN_LINE2 -> NUM_LINE > 2)
   & (snoop = IN_COPY -> false)
-  & (snoop = IN_LINE0 -> (snoops < MAX_SNOOP & home_unit[0]))
-  & (snoop = IN_LINE1 -> (snoops < MAX_SNOOP & home_unit[1]))
+  & (snoop = IN_LINE2 -> NUM_LINE > 2)
+  & (snoop != IN_NONE -> (snoops < MAX_SNOOP & home_unit[line_of(snoop)]))
   & (snoop != IN_NONE -> snp.phase = SNP_IDLE)
   & (timeout != NUM_MB -> (timeouts < MAX_TIMEOUT & mb[timeout].busy
                            & !mb[timeout].granted & !mb[timeout].timed_out))
@@ -484,7 +502,6 @@ var
   i1_rec : Lookup;
   kind : SnpKind;
   snp_way : Way;
-  snp_took : boolean;
   i3_pin_way : Way;      -- way of the allocating I3 record, undefined if none
   ack_now : boolean;
   victim_way : Way;
@@ -494,7 +511,9 @@ var
   end_chain : Chain;
   end_valid : boolean;
   end_way : Way;         -- undefined when the ended chain has no way
-  i2_rec_way : Way;      -- way of the hitting I2 record, left out of the next candidate
+  i2_kept_way : Way;     -- way of the registered I2 record, left out of the next candidate
+  took_way : Way;        -- way that the snoop match of the cycle before took
+  pin_view : WayArray;   -- corrected state with the lookup pin of I3, for the candidate
   start_chain : Chain;   -- chain pick register
   entry : Trk;
   c : Chain;
@@ -534,6 +553,14 @@ begin
   undefine i3_pin_way;
   if i3.valid & i3.rec.hit then
     i3_pin_way := i3.rec.way;
+  endif;
+  undefine i2_kept_way;
+  if i2.valid & i2.rec.hit then
+    i2_kept_way := i2.rec.way;
+  endif;
+  undefine took_way;
+  if snp.phase = SNP_MATCH & (snp.kind = K_IDLE | (snp.kind = K_CHAIN & snp.armed)) then
+    took_way := snp.way;      -- a CHAIN match on a way already HELD takes nothing
   endif;
 
   -- I2 admission (lk_admit), from registers
@@ -590,6 +617,12 @@ begin
   clear_update(rec_read);
   clear_update(rec_fill);
   view := way;
+  pin_view := view;
+  if !isundefined(i3_pin_way) then
+    if !(FIX_READ_PIN & ev_lost.valid & ev_lost.way = i3_pin_way) then
+      pin_view[i3_pin_way].chain_pin := true;
+    endif;
+  endif;
 
   -- READ STAGE (before this cycle's write)
   if pipe_valid[0] then
@@ -677,10 +710,9 @@ begin
   endif;
 
   -- SNOOP MATCH
-  snp_took := false;
   if snoop != IN_NONE then
     snoops := snoops + 1;
-    if snoop = IN_LINE0 then l := 0; else l := 1; endif;
+    l := line_of(snoop);
     undefine snp;
     snp.phase := SNP_MATCH;
     snp.line := l;
@@ -720,7 +752,6 @@ begin
           kind := K_IDLE;
           way[snp_way].state := W_SNOOPED;
         endif;
-        snp_took := true;
       case W_HELD:
         kind := K_CHAIN;
       else
@@ -852,12 +883,18 @@ begin
       victim_way := w;
       mark := MARK_OWN_WAY;
     elsif !isundefined(candidate) then
-      if FIX_SNOOP_VETO & snp_took & snp_way = candidate then
+      -- The snoop of the cycle is compared by line, because its match is too late for the
+      -- pick. An INV way keeps no tag in the model, so it is never refused this way.
+      if FIX_SNOOP_VETO & snoop != IN_NONE & view[candidate].state != W_INV
+         & view[candidate].line = line_of(snoop) then
         mark := MARK_SNOOP_VETO;
+      elsif FIX_TAKE_VETO & !isundefined(took_way) & took_way = candidate then
+        mark := MARK_TAKE_VETO;
       elsif FIX_RECORD_VETO & !isundefined(i3_pin_way) & i3_pin_way = candidate then
         mark := MARK_RECORD_VETO;
-      else
-        assert !(FIX_SNOOP_VETO & FIX_RECORD_VETO) | usable(view[candidate])
+      elsif set_usable | !FIX_USABLE_VETO then
+        assert !(FIX_SNOOP_VETO & FIX_TAKE_VETO & FIX_RECORD_VETO & FIX_ACK_GAP)
+               | usable(view[candidate])
           "victim not usable in the corrected state";
         ack_now := true;
         victim_way := candidate;
@@ -882,7 +919,7 @@ begin
       l := last_line;
       order := next_order;
     else
-      if req = IN_LINE0 then l := 0; else l := 1; endif;
+      l := line_of(req);
       next_order := next_order + 1;
       order := next_order;
       last_line := l;
@@ -984,7 +1021,7 @@ begin
       if trk[t].valid & isundefined(trk[t].prev) & !trk[t].issued then
         c := trk[t].chain;
         if ch[c].valid & ch[c].state = L_NEED & !(ack_in & last.chain = c)
-           & (!FIX_MISS_SKIP_BLOCKED | !isundefined(candidate) | !isundefined(ch[c].way)) then
+           & (!FIX_MISS_SKIP_BLOCKED | set_usable | !isundefined(ch[c].way)) then
           if !pick_valid then
             pick := c;
             pick_order := trk[t].order;
@@ -1156,11 +1193,6 @@ begin
     & !(miss.valid & (exists b : Mb do wb[b].busy & wb[b].line = miss.line endexists));
 
   -- REQUEST STAGE
-  undefine i2_rec_way;
-  if i2.valid & i2.rec.hit then
-    i2_rec_way := i2.rec.way;
-  endif;
-
   -- I2 link behind the I3 allocation
   next_i3_join := false;
   undefine next_i3_chain;
@@ -1212,22 +1244,25 @@ begin
   endif;
 
   -- TAG STAGE REGISTERS
-  -- An empty way first. The way of the I2 record is taken only when nothing else is usable.
+  -- The candidate reads no decision of the cycle but the lookup pin, and the pick of the next
+  -- cycle vetoes what it misses. An empty way goes first, and the way of the I2 record is
+  -- taken only when nothing else is usable.
   undefine candidate;
   for pass : 0..1 do
     for v : Way do
-      if isundefined(candidate) & empty(way[v]) & usable(way[v])
-         & (pass = 1 | isundefined(i2_rec_way) | i2_rec_way != v) then
+      if isundefined(candidate) & empty(pin_view[v]) & usable(pin_view[v])
+         & (pass = 1 | isundefined(i2_kept_way) | i2_kept_way != v) then
         candidate := v;
       endif;
     endfor;
     for v : Way do
-      if isundefined(candidate) & usable(way[v])
-         & (pass = 1 | isundefined(i2_rec_way) | i2_rec_way != v) then
+      if isundefined(candidate) & usable(pin_view[v])
+         & (pass = 1 | isundefined(i2_kept_way) | i2_kept_way != v) then
         candidate := v;
       endif;
     endfor;
   endfor;
+  set_usable := exists v : Way do usable(way[v]) endexists;
   rec_end := chain_end;
   clear_update(chain_end);
   if !isundefined(end_way) then
@@ -1312,6 +1347,7 @@ begin
   undefine data;
   undefine forward_row;
   candidate := 0;
+  set_usable := true;
   clear_update(rec_end);
   clear_update(rec_accept);
   clear_update(rec_read);
@@ -1401,9 +1437,11 @@ cover "I1 finds the chain of the I3 allocation" mark = MARK_ALLOC_BYPASS;
 cover "copy merged by the commit bypass" mark = MARK_COMMIT_BYPASS;
 cover "copy merged by the I2 correction" mark = MARK_MERGE_CORRECTION;
 cover "victim pick held back by a lookup record"
-  HIDE_VICTIM_COVER | mark = MARK_RECORD_VETO;
-cover "victim pick held back by the snoop match"
+  HIDE_VICTIM_COVER | HIDE_RECORD_VETO_COVER | mark = MARK_RECORD_VETO;
+cover "victim pick held back by the snoop's line"
   HIDE_VICTIM_COVER | mark = MARK_SNOOP_VETO;
+cover "victim pick held back by the snoop take of the cycle before"
+  HIDE_VICTIM_COVER | !FIX_TAKE_VETO | mark = MARK_TAKE_VETO;
 cover "event of I3 applied to a new chain" !FIX_I3_EVENTS | mark = MARK_I3_EVENT;
 cover "lookup record dropped in I2" mark = MARK_RECORD_DROP;
 cover "snoop match counts the I3 record as a pin" mark = MARK_RECORD_PIN;

@@ -27,6 +27,7 @@ runs=(
   "rfa_pipe|pipe_1way|NUM_WAY=1|--deadlock-detection off|pass"
   "rfa_pipe|pipe_2way|HIDE_VICTIM_COVER=true,MAX_TIMEOUT=0|--deadlock-detection off|pass"
   "rfa_pipe|pipe_1way_mb2|NUM_WAY=1,NUM_MB=2,WB_ACK_LATE=true,MAX_REQ=3|--deadlock-detection off|pass"
+  "rfa_pipe|pipe_2way_3line|NUM_LINE=3,MAX_REQ=3,MAX_TIMEOUT=0,HIDE_RECORD_VETO_COVER=true|--deadlock-detection off|pass"
   "rfa_pipe|mc5_alloc_bypass|FIX_ALLOC_BYPASS=false,NUM_WAY=1|--deadlock-detection off|one chain per line"
   "rfa_pipe|mc6_commit_bypass|FIX_COMMIT_BYPASS=false,NUM_WAY=1|--deadlock-detection off|sequence executed twice"
   "rfa_pipe|mc7_record_veto|FIX_RECORD_VETO=false,NUM_WAY=1|--deadlock-detection off|two chains on one way"
@@ -42,10 +43,11 @@ runs=(
   "rfa_pipe|mc18_record_pin|FIX_RECORD_PIN=false,NUM_WAY=1|--deadlock-detection off|more operations after the snoop than the hold count"
   "rfa_pipe|mc19_i3_events|FIX_I3_EVENTS=false,NUM_WAY=1|--deadlock-detection off|two chains on one way"
   "rfa_pipe|mc20_snoop_veto|FIX_SNOOP_VETO=false,NUM_WAY=1|--deadlock-detection off|read-out of a line not held"
-  "rfa_pipe|mc21_ack_gap|FIX_ACK_GAP=false,HIDE_VICTIM_COVER=true,MAX_TIMEOUT=0|--deadlock-detection off|line in two ways"
+  "rfa_pipe|mc21_ack_gap|FIX_ACK_GAP=false,HIDE_VICTIM_COVER=true,MAX_TIMEOUT=0|--deadlock-detection off|acknowledge of a chain that needs no line"
   "rfa_pipe|mc22_miss_new|FIX_MISS_NEW=false,NUM_WAY=1,NUM_MB=2,WB_ACK_LATE=true|--deadlock-detection off|acquire of a line whose writeback is outstanding"
   "rfa_pipe|mc23_wait_carry|FIX_WAIT_CARRY=false,NUM_WAY=1|--deadlock-detection off|more operations after the snoop than the hold count"
   "rfa_pipe|mc24_end_restart|FIX_END_RESTART=false,NUM_WAY=1|--deadlock-detection off|join of a released chain"
+  "rfa_pipe|mc25_take_veto|FIX_TAKE_VETO=false,NUM_LINE=3,MAX_REQ=3,MAX_TIMEOUT=0|--deadlock-detection off|read-out of a line not held"
 )
 
 status=0
