@@ -86,7 +86,11 @@ module rfa_cache_sva (
     input wire                                             rdo_read_valid,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] rdo_read_index,
     input wire [                                      1:0] rdo_read_kind,
-    input wire                                             ca_rdo_dirty
+    input wire                                             ca_rdo_dirty,
+    input wire                                             i2_valid,
+    input wire                                             i2_hit,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] i2_index,
+    input wire                                             i3_alloc
 );
 
   `include "rfa_defs.vh"
@@ -394,6 +398,17 @@ module rfa_cache_sva (
   c_fill_blocked :
   cover property (@(posedge clk) co_fill_valid && !ca_fill_ready);
 
+  // HAZARDS OF THE REGISTERED PIPELINES
+  // Snoop or yield read-out reading the way that the I2 record of a request hit, and the
+  // pin of that request withheld in I3
+  c_read_out_in_lookup_i2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i2_valid && i2_hit && rdo_read_valid && (rdo_read_kind != RK_VICTIM)
+      && (rdo_read_index == i2_index));
+
+  c_pin_withheld_by_read_out :
+  cover property (@(posedge clk) disable iff (!rst_n) i3_alloc && !lk_pin);
+
 endmodule
 
 bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
@@ -479,5 +494,9 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .rdo_read_valid    (rdo_read_valid),
     .rdo_read_index    (rdo_read_index),
     .rdo_read_kind     (rdo_read_kind),
-    .ca_rdo_dirty      (ca_rdo_dirty)
+    .ca_rdo_dirty      (ca_rdo_dirty),
+    .i2_valid          (u_tags.i2_valid),
+    .i2_hit            (u_tags.i2_hit),
+    .i2_index          (u_tags.i2_index),
+    .i3_alloc          (u_tags.i3_alloc)
 );
