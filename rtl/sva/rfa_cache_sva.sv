@@ -90,7 +90,19 @@ module rfa_cache_sva (
     input wire                                             i2_valid,
     input wire                                             i2_hit,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] i2_index,
-    input wire                                             i3_alloc
+    input wire                                             i3_alloc,
+    input wire [                                      2:0] ca_lk_state,
+    input wire [          3*`RFA_NUM_SET*`RFA_NUM_WAY-1:0] state_reg,
+    input wire                                             i3_valid,
+    input wire                                             lk_alloc,
+    input wire                                             ca_lk_hit,
+    input wire [                           `RFA_SET_W-1:0] ca_lk_set,
+    input wire [                           `RFA_WAY_W-1:0] ca_lk_way,
+    input wire [            `RFA_NUM_SET*`RFA_NUM_WAY-1:0] er_quarantine,
+    input wire                                             tr_miss_valid,
+    input wire [                           `RFA_SET_W-1:0] tr_miss_set,
+    input wire                                             tr_press_valid,
+    input wire [                           `RFA_SET_W-1:0] tr_press_set
 );
 
   `include "rfa_defs.vh"
@@ -409,6 +421,22 @@ module rfa_cache_sva (
   c_pin_withheld_by_read_out :
   cover property (@(posedge clk) disable iff (!rst_n) i3_alloc && !lk_pin);
 
+  // A request refused in I2 hits the last way of its set that is not quarantined, while the
+  // tracker shows a miss of that set or asks for a yield in it
+  wire [RFA_NUM_WAY-1:0] lookup_set_quarantined = er_quarantine[ca_lk_set*RFA_NUM_WAY+:RFA_NUM_WAY];
+  wire set_waited_for = (tr_miss_valid && (tr_miss_set == ca_lk_set))
+      || (tr_press_valid && (tr_press_set == ca_lk_set));
+
+  c_refused_on_last_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i3_valid && ca_lk_hit && !lk_alloc
+      && (lookup_set_quarantined == ~(RFA_NUM_WAY'(1) << ca_lk_way)) && set_waited_for);
+
+  // A request allocated on a PEND way with a snoop wait, which its record reports HELD
+  c_alloc_on_snoop_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i3_alloc && (ca_lk_state == WS_HELD) && (state_reg[lk_pin_index*3+:3] == WS_PEND));
+
 endmodule
 
 bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
@@ -498,5 +526,17 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .i2_valid          (u_tags.i2_valid),
     .i2_hit            (u_tags.i2_hit),
     .i2_index          (u_tags.i2_index),
-    .i3_alloc          (u_tags.i3_alloc)
+    .i3_alloc          (u_tags.i3_alloc),
+    .ca_lk_state       (ca_lk_state),
+    .state_reg         (u_tags.state_reg),
+    .i3_valid          (u_tags.i3_valid),
+    .lk_alloc          (lk_alloc),
+    .ca_lk_hit         (ca_lk_hit),
+    .ca_lk_set         (ca_lk_set),
+    .ca_lk_way         (ca_lk_way),
+    .er_quarantine     (er_quarantine),
+    .tr_miss_valid     (tr_miss_valid),
+    .tr_miss_set       (tr_miss_line[SET_W-1:0]),
+    .tr_press_valid    (tr_press_valid),
+    .tr_press_set      (tr_press_set)
 );
