@@ -604,12 +604,20 @@ copy of the RTL with that guard removed.
      - the lookup pin of I3 is not applied when a read-out read record of
        the same cycle names the way, and LOST of I3 takes the way from a
        starting or joined chain
-     - ``rfa_cache::read_out_around_new_pin`` (pass, fails
-       ``a_pin_not_on_empty_way`` without the fix),
+     - ``rfa_cache::read_out_around_new_pin`` (pass),
        ``rfa_tracker::lost_in_i3_takes_the_way_of_a_new_chain`` (pass),
+       ``top_hazards::test_request_meets_snoop_readout`` and
+       ``test_request_meets_yield_readout`` (pass), and
+       ``top_basic::test_reset_mid_traffic`` (pass). Both top-level benches
+       reach the read-out in I2 and the withheld pin
+       (``c_read_out_in_lookup_i2``, ``c_pin_withheld_by_read_out``). On a
+       copy without the pin veto and the LOST of I3, the cache test, both
+       top_hazards tests and ``top_basic::test_reset_mid_traffic`` fail
+       ``a_pin_not_on_empty_way``, and the tracker test fails its own
+       check (a miss shown while its set had no usable way). With only the
+       LOST of I3 removed, the three top-level tests pass and nothing fires.
        ``a_pinned_way_owned`` bound to ``rfa_top`` in every top-level
-       bench (fires in ``top_basic`` when chain ends are suppressed). No
-       top-level test is known to reach the read-out in I2.
+       bench (fires in ``top_basic`` when chain ends are suppressed).
    * - TP2
      - With the tracker full of entries that wait for the last usable way
        of a set, a request in every cycle for the line in that way is
@@ -622,9 +630,16 @@ copy of the RTL with that guard removed.
        I2 (``lk_admit``) or allocates in I3.
      - ``rfa_tracker::empty_chain_ends_under_refused_lookups`` (pass, the
        chain ended 30 cycles late without the fix),
-       ``rfa_cache::candidate_avoids_lookup_stream`` (pass). The
-       top-level stream of RETRYs to the last way is not reached by any
-       test.
+       ``rfa_cache::candidate_avoids_lookup_stream`` (pass),
+       ``top_hazards::test_retry_stream_on_last_usable_way`` (pass), which
+       reaches the stream of RETRYs to the last way while the tracker waits
+       for it (``c_refused_on_last_way``). On a copy where the I2 record
+       vetoes the victim pick again, that test still passes and nothing
+       fires. A probe on the copy found no pick that the restored veto held
+       back, so the test does not reach the veto, and only
+       ``rfa_cache::victim_vetoed_by_lookup_records`` fails there, on its
+       own check of the acknowledge. The top-level test was not run
+       without the rule that only an admitted request holds a chain.
    * - TP3
      - A copy of a DONE sequence s is queued as a replay, and the next flit
        of the requester releases s. Sequence s+8 takes the slot and pool
@@ -652,7 +667,14 @@ copy of the RTL with that guard removed.
        with the update records applied
      - ``a_rdo_dirty_after_write`` (rfa_cache_sva) in every bench,
        ``top_snoop::test_snoop_on_clean_line_with_one_add`` (pass), which
-       sweeps the snoop around the write. No run with the fix removed.
+       sweeps the snoop around the write. On a copy that takes the flag
+       from the way-state registers instead, ``rfa_cache``, ``top_snoop``,
+       ``top_basic`` and ``top_faults_seed2`` pass and nothing fires. Probe
+       covers on that copy found no read-out whose bank read came within
+       three cycles of an OK write of its way, as expected while a read-out
+       is taken only when no atomic on its line is in flight. The registers
+       therefore held the dirty bit in every read-out of those runs, and no
+       run shows that the fix is needed.
    * - TP5
      - The scrub is chosen in t and taken in t+1. An allocating hit in t
        moves the candidate of t+1 onto the scrub's way, and the victim pick
@@ -679,7 +701,14 @@ copy of the RTL with that guard removed.
        fails without the fix),
        ``top_hazards::test_snoop_and_resend_on_timed_out_acquire`` (pass,
        16 of its 30 trials failed without the fix), ``a_fill_chain_kept``
-       (rfa_tracker_sva and the tracker proof)
+       (rfa_tracker_sva and the tracker proof). The tag stage still reports
+       a PEND way under a snoop wait as HELD, the earlier fix. The
+       top_hazards test allocates resends on such a way
+       (``c_alloc_on_snoop_wait``), each joining the kept chain. On a copy
+       without the HELD report that test passes all 30 trials and nothing
+       fires, and only ``rfa_cache::miss_fill_hit`` fails, on its own check
+       of the report. The same removal on the RTL before the kept chain
+       fired ``a_read_unique`` in the top_hazards test.
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could
