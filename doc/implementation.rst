@@ -157,10 +157,8 @@ Two signals of rfa_resp keep a larger share. They are timing exceptions:
        m_rsp, so a ready comes back across a second boundary. rfa_dedupe only
        moves its replay register with it.
 
-Both are unchanged by the redesign, and neither unit is near its limit in
-the whole-block runs below (rfa_resp and rfa_dedupe keep hundreds of ps of
-setup slack), but we have not measured the arrival at either port on its
-own. Removing the capture term from ``rs_rpl_ready`` would cost a cycle of
+Both are unchanged by the redesign. The boundary check below measures both
+arrivals on the whole-block netlist. Removing the capture term from ``rs_rpl_ready`` would cost a cycle of
 hit latency, which has one cycle to spare.
 
 The shares before the redesign ran up to 2,000 ps (``ca_lk_state``), because
@@ -360,6 +358,69 @@ view into the tracker's chain end (-1,046.7 ps).
 The negative hold slack is on the write data pins of the tracker's operand
 RAM macros, which take ``al_opnd`` from the port with no logic between,
 before placement adds hold buffers.
+
+Boundary check
+~~~~~~~~~~~~~~
+
+``make boundary-check`` times every signal between two units on the
+whole-block netlist that ``make synth`` left, or on ``NETLIST=<file>``. It
+runs outside CI. Each net of ``rfa_top`` that joins an output of one unit to
+an input of another is one signal, and bus bits are grouped by the bus name.
+The arrival is taken at the slow corner, at the cells that the input pin
+feeds inside the receiving unit. Each line gives the worst bit and edge of a
+bus with its share from the constraint file, and a bus with two receivers
+gets a line for each.
+
+The script reads OpenSTA's pin arrivals after one timing update of the whole
+netlist, so it costs one arrival propagation and no path search. The
+arrivals at ``rs_cap_status`` and ``rs_rpl_ready`` agree with
+``report_checks -through`` at the same pins.
+
+The hierarchical synthesis flattens ``rfa_coh``, which has little logic of
+its own, into ``rfa_top``. Its submodules remain as instances such as
+``u_coh.u_mb``, and its own cells sit at the top level. The check counts the
+top-level cells as part of ``u_coh``. It stops if a second unit is
+flattened, because a top-level cell could then belong to either.
+
+The check fails on any of these:
+
+* an arrival later than 700 ps, or for ``rs_cap_*`` and ``rs_rpl_ready``
+  later than their larger shares
+* a signal with a share of its own in the constraint file but no timed pin
+* a missing unit instance, a net between units with no driver or several,
+  or a pin that belongs to no unit
+* a netlist that does not read or link, a missing metric, a line that
+  ``summary.py`` cannot parse, or an error in the tool log
+
+Bits that the receiver does not read have no arrival. They are counted on
+each line, and a bus of which no bit is read is listed as not read. A bus
+that arrives after its own share but within 700 ps is marked and does not
+fail. On the netlist of 4a2b3da we tried a truncated netlist, a unit
+instance that the netlist does not contain, and copies of the metrics file
+with an arrival raised past 700 ps, an exception raised past its share, an
+exception removed, a line that does not parse and a metric removed. Each
+failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - buses
+     - over 700 ps
+     - ``rs_cap_*``
+     - ``rs_rpl_ready``
+     - latest other bus
+     - run time
+   * - 4a2b3da
+     - 267
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 519.1 ps
+     - 414.7 ps (``ca_rdo_ready``, cache to coh)
+     - 64 s
+
+On 4a2b3da both exceptions arrive within 700 ps, ``rs_cap_value`` with
+13 ps to spare. No bus arrives after its own share.
 
 Layout
 ------

@@ -18,11 +18,16 @@ PATTERNS = {
     "unrouted_nets": re.compile(r"^unrouted_nets (\d+)$"),
     "drc_violations": re.compile(r"^drc_violations (\d+)$"),
     "port_hold": re.compile(r"^port_hold (\d+) (\d+) (\d+)$"),
+    "arrival_limit_ps": re.compile(r"^arrival_limit_ps (\d+)$"),
+    "default_share_ps": re.compile(r"^default_share_ps (\d+)$"),
+    "share_ps": re.compile(r"^share_ps (\S+) (\d+)$"),
+    "bus": re.compile(rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) ({NUMBER}|none) (\S+)$"),
 }
 REQUIRED = {
     "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
     "pnr": ["cells", "area_um2", "setup_slack_ps", "hold_slack_ps", "unrouted_nets",
             "drc_violations", "port_hold"],
+    "boundary": ["arrival_limit_ps", "default_share_ps", "share_ps", "bus"],
 }
 CORNERS = ("WC", "BC")
 LOG_ERRORS = re.compile(r"^(Error|ERROR|\[ERROR)|Warning: .*(not found|unknown|unsupported)")
@@ -50,9 +55,56 @@ def parse(target, path):
     return found
 
 
+def boundary(target, design, found):
+    limit = int(found["arrival_limit_ps"][0][0])
+    default_share = int(found["default_share_ps"][0][0])
+    shares = {signal: int(share) for signal, share in found["share_ps"]}
+
+    def worst_first(bus):
+        return (bus[5] == "none", -float(bus[5]) if bus[5] != "none" else 0, bus[0], bus[2])
+
+    print(f"make {target}: {design} on ASAP7 at 2350 ps, arrivals at the slow corner")
+    print(f"  {'sender':16s} {'receiver':16s} {'signal':22s} {'bits':>9s} {'arrival':>8s} "
+          f"{'share':>6s}")
+    problems = []
+    timed = set()
+    above_share = 0
+    for signal, sender, receiver, bits, unread, arrival, pin in sorted(found["bus"],
+                                                                      key=worst_first):
+        share = shares.get(signal, default_share)
+        allowed = max(share, limit)
+        read = int(bits) - int(unread)
+        note = ""
+        if arrival == "none":
+            arrival_text = "none"
+            note = "not read"
+        else:
+            timed.add(signal)
+            arrival_text = f"{float(arrival):.1f}"
+            if float(arrival) > allowed:
+                note = f"FAIL, over {allowed} ps"
+                problems.append(f"{signal} from {sender} to {receiver} arrives at {arrival_text} "
+                                f"ps ({pin}), over {allowed} ps")
+            elif share > limit:
+                note = "exception"
+            elif float(arrival) > share:
+                note = "above its share"
+                above_share += 1
+        print(f"  {sender:16s} {receiver:16s} {signal:22s} {f'{read}/{bits}':>9s} "
+              f"{arrival_text:>8s} {share:6d}  {note}".rstrip())
+
+    for signal in sorted(shares):
+        if signal not in timed:
+            problems.append(f"no timed pin of {signal}, which has a share in the constraints")
+    print(f"  {len(found['bus'])} buses, {above_share} above their share and within {limit} ps")
+    if problems:
+        fail(target, ", ".join(problems))
+    print(f"make {target}: PASS")
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Print the synthesis or layout summary and fail on a missing or "
+        description="Print the synthesis, layout or boundary summary and fail on a missing or "
         "unparsed metric.")
     parser.add_argument("--target", choices=sorted(REQUIRED), required=True)
     parser.add_argument("--design", required=True)
@@ -70,6 +122,9 @@ def main():
     for key in REQUIRED[target]:
         if key not in found:
             fail(target, f"metric {key} missing from {args.metrics}")
+    if target == "boundary":
+        boundary(target, args.design, found)
+        return
     for key in ("setup_slack_ps", "hold_slack_ps"):
         if key in REQUIRED[target]:
             corners = {groups[0] for groups in found[key]}

@@ -19,7 +19,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 SYN_WC_LIBS = $(shell $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 SYN_BC_LIBS = $(shell $(SYN_FLOW) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 
-.PHONY: synth pnr pnr-unit netlist-check
+.PHONY: synth pnr pnr-unit netlist-check boundary-check
 
 # SYNTHESIS
 synth:
@@ -77,3 +77,18 @@ netlist-check:
 	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth first"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top $(SYN_DESIGN) \
 	  --build $(SYN_RUN)/gate_$(SYN_VARIANT) $(NETLIST)
+
+# BOUNDARY CHECK
+# Runs outside CI on the whole-block netlist of make synth, or on NETLIST. Every signal
+# between two units must arrive by 700 ps at the slow corner, or by its share where
+# constraint.sdc gives it a larger one.
+boundary-check:
+	@test -s $(NETLIST) || { echo "make boundary-check: no netlist $(NETLIST), run make synth first"; exit 1; }
+	mkdir -p $(SYN_RUN)
+	rm -f $(SYN_RUN)/boundary_metrics.txt
+	SYN_NETLIST=$(NETLIST) SYN_DESIGN=$(SYN_DESIGN) SYN_SDC=$(SYN_SDC) \
+	  SYN_METRICS=$(SYN_RUN)/boundary_metrics.txt WC_LIB_FILES="$(SYN_WC_LIBS)" \
+	  sta -no_init -no_splash -exit syn/boundary.tcl > $(SYN_RUN)/boundary_sta.log 2>&1 \
+	  || { cat $(SYN_RUN)/boundary_sta.log; exit 1; }
+	$(PYTHON) syn/summary.py --target boundary --design $(SYN_DESIGN) \
+	  --log $(SYN_RUN)/boundary_sta.log $(SYN_RUN)/boundary_metrics.txt
