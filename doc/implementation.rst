@@ -392,14 +392,15 @@ The check fails on any of these:
 * a netlist that does not read or link, a missing metric, a line that
   ``summary.py`` cannot parse, or an error in the tool log
 
-Bits that the receiver does not read have no arrival. They are counted on
-each line, and a bus of which no bit is read is listed as not read. A bus
-that arrives after its own share but within 700 ps is marked and does not
-fail. On the netlist of 4a2b3da we tried a truncated netlist, a unit
-instance that the netlist does not contain, and copies of the metrics file
-with an arrival raised past 700 ps, an exception raised past its share, an
-exception removed, a line that does not parse and a metric removed. Each
-failed.
+A bit that the receiver does not read, or that the sender ties to a
+constant, has no arrival. Both are counted on each line, and a bus without a
+timed bit is listed as not read or constant. Any other bit without an
+arrival fails the check. A bus that arrives after its own share but within
+700 ps is marked and does not fail. On the netlist of 4a2b3da we tried a
+truncated netlist, a unit instance that the netlist does not contain, and
+copies of the metrics file with an arrival raised past 700 ps, an exception
+raised past its share, an exception removed, a bit without an arrival, a
+line that does not parse and a metric removed. Each failed.
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +418,7 @@ failed.
      - 687.0 ps (``rs_cap_value``)
      - 519.1 ps
      - 414.7 ps (``ca_rdo_ready``, cache to coh)
-     - 64 s
+     - 58 s
 
 On 4a2b3da both exceptions arrive within 700 ps, ``rs_cap_value`` with
 13 ps to spare. No bus arrives after its own share.

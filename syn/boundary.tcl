@@ -93,6 +93,8 @@ proc arrival {pin} {
 
 array set bus_bits {}
 array set bus_unread {}
+array set bus_constant {}
+array set bus_untimed {}
 array set bus_arrival {}
 array set bus_pin {}
 set net_count 0
@@ -176,24 +178,38 @@ foreach net [get_nets *] {
     if {![info exists bus_bits($key)]} {
       set bus_bits($key) 0
       set bus_unread($key) 0
+      set bus_constant($key) 0
+      set bus_untimed($key) 0
       set bus_arrival($key) ""
       set bus_pin($key) ""
     }
     incr bus_bits($key)
-    set read 0
+    if {[llength $receiver_leaves($unit)] == 0} {
+      incr bus_unread($key)
+      continue
+    }
+    set timed 0
+    set constant 1
     foreach leaf $receiver_leaves($unit) {
+      if {[sta::pin_sim_logic_value $leaf] ni {0 1}} {
+        set constant 0
+      }
       set value [arrival $leaf]
       if {$value eq ""} {
         continue
       }
-      set read 1
+      set timed 1
       if {$bus_arrival($key) eq "" || $value > $bus_arrival($key)} {
         set bus_arrival($key) $value
         set bus_pin($key) [get_full_name $leaf]
       }
     }
-    if {!$read} {
-      incr bus_unread($key)
+
+    # A bit tied off in the sender has no arrival. Any other bit without one is untimed.
+    if {!$timed && $constant} {
+      incr bus_constant($key)
+    } elseif {!$timed} {
+      incr bus_untimed($key)
     }
   }
 }
@@ -214,8 +230,8 @@ foreach key [lsort [array names bus_bits]] {
   lassign $key signal sender receiver
   set value [expr {$bus_arrival($key) eq "" ? "none" : [format %.1f $bus_arrival($key)]}]
   set pin [expr {$bus_pin($key) eq "" ? "none" : $bus_pin($key)}]
-  puts $metrics [format "bus %s %s %s %d %d %s %s" $signal $sender $receiver \
-    $bus_bits($key) $bus_unread($key) $value $pin]
+  puts $metrics [format "bus %s %s %s %d %d %d %d %s %s" $signal $sender $receiver \
+    $bus_bits($key) $bus_unread($key) $bus_constant($key) $bus_untimed($key) $value $pin]
 }
 close $metrics
 stage "done"

@@ -21,7 +21,7 @@ PATTERNS = {
     "arrival_limit_ps": re.compile(r"^arrival_limit_ps (\d+)$"),
     "default_share_ps": re.compile(r"^default_share_ps (\d+)$"),
     "share_ps": re.compile(r"^share_ps (\S+) (\d+)$"),
-    "bus": re.compile(rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) ({NUMBER}|none) (\S+)$"),
+    "bus": re.compile(rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) (\d+) (\d+) ({NUMBER}|none) (\S+)$"),
 }
 REQUIRED = {
     "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
@@ -61,23 +61,32 @@ def boundary(target, design, found):
     shares = {signal: int(share) for signal, share in found["share_ps"]}
 
     def worst_first(bus):
-        return (bus[5] == "none", -float(bus[5]) if bus[5] != "none" else 0, bus[0], bus[2])
+        arrival = bus[7]
+        return (arrival == "none", -float(arrival) if arrival != "none" else 0, bus[0], bus[2])
 
     print(f"make {target}: {design} on ASAP7 at 2350 ps, arrivals at the slow corner")
-    print(f"  {'sender':16s} {'receiver':16s} {'signal':22s} {'bits':>9s} {'arrival':>8s} "
+    print(f"  {'sender':16s} {'receiver':16s} {'signal':22s} {'timed':>9s} {'arrival':>8s} "
           f"{'share':>6s}")
     problems = []
     timed = set()
     above_share = 0
-    for signal, sender, receiver, bits, unread, arrival, pin in sorted(found["bus"],
-                                                                      key=worst_first):
+    for bus in sorted(found["bus"], key=worst_first):
+        signal, sender, receiver, bits, unread, constant, untimed, arrival, pin = bus
+        bits, unread, constant, untimed = int(bits), int(unread), int(constant), int(untimed)
         share = shares.get(signal, default_share)
         allowed = max(share, limit)
-        read = int(bits) - int(unread)
         note = ""
+        if untimed:
+            problems.append(f"{untimed} bits of {signal} from {sender} to {receiver} have no "
+                            "arrival")
         if arrival == "none":
             arrival_text = "none"
-            note = "not read"
+            if unread == bits:
+                note = "not read"
+            elif constant == bits:
+                note = "constant"
+            else:
+                note = "not read or constant"
         else:
             timed.add(signal)
             arrival_text = f"{float(arrival):.1f}"
@@ -90,8 +99,9 @@ def boundary(target, design, found):
             elif float(arrival) > share:
                 note = "above its share"
                 above_share += 1
-        print(f"  {sender:16s} {receiver:16s} {signal:22s} {f'{read}/{bits}':>9s} "
-              f"{arrival_text:>8s} {share:6d}  {note}".rstrip())
+        count = f"{bits - unread - constant - untimed}/{bits}"
+        print(f"  {sender:16s} {receiver:16s} {signal:22s} {count:>9s} {arrival_text:>8s} "
+              f"{share:6d}  {note}".rstrip())
 
     for signal in sorted(shares):
         if signal not in timed:
