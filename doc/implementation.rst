@@ -418,7 +418,7 @@ line that does not parse and a metric removed. Each failed.
      - 687.0 ps (``rs_cap_value``)
      - 519.1 ps
      - 414.7 ps (``ca_rdo_ready``, cache to coh)
-     - 58 s
+     - 51 s
 
 On 4a2b3da both exceptions arrive within 700 ps, ``rs_cap_value`` with
 13 ps to spare. No bus arrives after its own share.

@@ -91,6 +91,16 @@ proc arrival {pin} {
   return $worst
 }
 
+proc start_point {pin} {
+  foreach vertex [$pin vertices] {
+    set path [sta::vertex_worst_arrival_path $vertex max]
+    if {$path ne "NULL"} {
+      return [get_full_name [[$path start_path] pin]]
+    }
+  }
+  return none
+}
+
 array set bus_bits {}
 array set bus_unread {}
 array set bus_constant {}
@@ -201,7 +211,7 @@ foreach net [get_nets *] {
       set timed 1
       if {$bus_arrival($key) eq "" || $value > $bus_arrival($key)} {
         set bus_arrival($key) $value
-        set bus_pin($key) [get_full_name $leaf]
+        set bus_pin($key) $leaf
       }
     }
 
@@ -229,9 +239,14 @@ foreach signal [lsort [array names unit_share]] {
 foreach key [lsort [array names bus_bits]] {
   lassign $key signal sender receiver
   set value [expr {$bus_arrival($key) eq "" ? "none" : [format %.1f $bus_arrival($key)]}]
-  set pin [expr {$bus_pin($key) eq "" ? "none" : $bus_pin($key)}]
-  puts $metrics [format "bus %s %s %s %d %d %d %d %s %s" $signal $sender $receiver \
-    $bus_bits($key) $bus_unread($key) $bus_constant($key) $bus_untimed($key) $value $pin]
+  set pin none
+  set start none
+  if {$bus_pin($key) ne ""} {
+    set pin [get_full_name $bus_pin($key)]
+    set start [start_point $bus_pin($key)]
+  }
+  puts $metrics [format "bus %s %s %s %d %d %d %d %s %s %s" $signal $sender $receiver \
+    $bus_bits($key) $bus_unread($key) $bus_constant($key) $bus_untimed($key) $value $pin $start]
 }
 close $metrics
 stage "done"

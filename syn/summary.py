@@ -21,7 +21,8 @@ PATTERNS = {
     "arrival_limit_ps": re.compile(r"^arrival_limit_ps (\d+)$"),
     "default_share_ps": re.compile(r"^default_share_ps (\d+)$"),
     "share_ps": re.compile(r"^share_ps (\S+) (\d+)$"),
-    "bus": re.compile(rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) (\d+) (\d+) ({NUMBER}|none) (\S+)$"),
+    "bus": re.compile(
+        rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) (\d+) (\d+) ({NUMBER}|none) (\S+) (\S+)$"),
 }
 REQUIRED = {
     "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
@@ -71,7 +72,7 @@ def boundary(target, design, found):
     timed = set()
     above_share = 0
     for bus in sorted(found["bus"], key=worst_first):
-        signal, sender, receiver, bits, unread, constant, untimed, arrival, pin = bus
+        signal, sender, receiver, bits, unread, constant, untimed, arrival, pin, start = bus
         bits, unread, constant, untimed = int(bits), int(unread), int(constant), int(untimed)
         share = shares.get(signal, default_share)
         allowed = max(share, limit)
@@ -93,13 +94,15 @@ def boundary(target, design, found):
             if float(arrival) > allowed:
                 note = f"FAIL, over {allowed} ps"
                 problems.append(f"{signal} from {sender} to {receiver} arrives at {arrival_text} "
-                                f"ps ({pin}), over {allowed} ps")
+                                f"ps, over {allowed} ps ({start} to {pin})")
             elif share > limit:
                 note = "exception"
             elif float(arrival) > share:
                 note = "above its share"
                 above_share += 1
         count = f"{bits - unread - constant - untimed}/{bits}"
+        if note and arrival != "none":
+            note += f", from {start}"
         print(f"  {sender:16s} {receiver:16s} {signal:22s} {count:>9s} {arrival_text:>8s} "
               f"{share:6d}  {note}".rstrip())
 
