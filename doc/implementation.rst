@@ -158,8 +158,9 @@ Two signals of rfa_resp keep a larger share. They are timing exceptions:
        moves its replay register with it.
 
 Both are unchanged by the redesign. The boundary check below measures both
-arrivals on the whole-block netlist. Removing the capture term from ``rs_rpl_ready`` would cost a cycle of
-hit latency, which has one cycle to spare.
+arrivals on the whole-block netlist. Removing the capture term from
+``rs_rpl_ready`` would cost a cycle of hit latency, which has one cycle to
+spare.
 
 The shares before the redesign ran up to 2,000 ps (``ca_lk_state``), because
 the lookup, the dedupe class, the admission, the miss acknowledge and the
@@ -369,7 +370,8 @@ an input of another is one signal, and bus bits are grouped by the bus name.
 The arrival is taken at the slow corner, at the cells that the input pin
 feeds inside the receiving unit. Each line gives the worst bit and edge of a
 bus with its share from the constraint file, and a bus with two receivers
-gets a line for each.
+gets a line for each. An exception, a bus past its share and a failing bus
+also name the start point of the latest path.
 
 The script reads OpenSTA's pin arrivals after one timing update of the whole
 netlist, so it costs one arrival propagation and no path search. The
