@@ -63,7 +63,12 @@ cocotb-coverage 2.0, softfloatpy) and calls `make ci`. The tools must be on
 PATH: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 with `yosys-smtbmc` and `yices-smt2`, and eqy. Every target takes
 `BUILD=<folder>` (default `build`), and `make test` runs `JOBS` benches at
-once (default the number of cores).
+once (default the number of cores). To run the benches or the `make perf-*`
+targets outside `.ci/run`, install the same packages first:
+
+```
+python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
+```
 
 | target | what it runs | in `make ci` |
 |---|---|---|
@@ -74,10 +79,11 @@ once (default the number of cores).
 | `make formal` | the SymbiYosys proofs in `formal/` | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
 | `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
-| `make model` | the 28 rumur runs of the two models in `dv/murphi`, about twenty minutes on one core. It needs the `rumur` package and a C compiler. | no |
+| `make model` | the 30 rumur runs of the two models in `dv/murphi`, about 25 minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
 | `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. The check after routing runs `openroad` from PATH. | no |
 | `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
+| `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the two timing exceptions of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
 | `make format` | Verible formatting of the RTL and checker files in place | no |
 
 `make ci` runs three rounds, each with `JOBS` processes: lint, elaboration
@@ -103,8 +109,8 @@ the `make perf-*` targets.
 | SystemVerilog cover properties | every one | 63 of 63 | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
-| mutants, 33 rows (17 control, 16 data) in all ten units | every row killed or proved, at most two waived | 30 killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
-| rumur models | pass | 28 runs: 5 pass, and each of the 23 counterexamples is found again with its fix off | `make model` |
+| mutants, 39 rows (20 control, 19 data) in all ten units | every row killed or proved, at most two waived | to be filled from the `make mutants` run of the merged revision | `make mutants` |
+| rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off | `make model` |
 | CI time on the 8-core machine | about 30 minutes | 1,590 s (27 minutes) for `.ci/run` of 8aa7ced on a clean clone with an empty HOME, with two unit layouts and a netlist check on the same machine | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
@@ -147,12 +153,12 @@ test, which sees the hit answered in 13 cycles.
 - The three tests of `top_targets` that `make perf-hit-latency`, `make
   perf-contended-add` and `make perf-distinct-miss` run, in the `make test`
   of that CI run: 13 cycles, 1.000 and 0.127 per cycle.
-- `make model` on the committed model files: all 28 runs as expected, with
-  the pipeline model in the registered pipeline. The model files are
-  unchanged since that run.
+- `make model` on the committed model files: all 30 runs as expected, with
+  the victim candidate of the pipeline model chosen without the pick and
+  snoop match of its cycle. The model files are unchanged since that run.
 - `make synth` of the whole block three times: before the redesign
-  (af0a807), on its first merge and on 4a2b3da. `doc/implementation.rst`
-  gives them unit by unit.
+  (af0a807), on its first merge and on 4a2b3da. The implementation note
+  gives them unit by unit (Synthesis).
 - `make pnr` of rfa_err, rfa_regs, rfa_sync and rfa_alu, and `make
   netlist-check` on their routed netlists.
 - `make netlist-check` on the whole-block netlist of 4a2b3da.
