@@ -190,16 +190,13 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   `co_fill_way` to `ca_fill_ready`) was made before that ready became a
   decode of a registered choice. rfa_tracker and rfa_coh were not run alone.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
-  (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps,
-  `doc/implementation.rst`). Their arrivals were not measured alone.
+  (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
+  note, Unit budgets). Their arrivals were not measured alone.
 - Layout has passed for rfa_err, rfa_regs, rfa_sync and rfa_alu. rfa_resp,
   rfa_ingress and rfa_dedupe were started and had not finished when this
   revision was made, and rfa_coh, rfa_tracker and rfa_cache were not
   started. rfa_coh's earlier run failed in clock tree synthesis before the
   minimum port delays were measured from a reference register.
-- The mutant rows 12, 13 and 15 left the table because the redesign removed
-  their lines, so rfa_dedupe has no row that runs (its one row is waived)
-  and rfa_ingress has two. No new rows were drawn for the request stage.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
   and 4,932 of 9,230 with it (measured before the redesign). The limit of 68
@@ -215,18 +212,40 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   `coh_bmc4` took 621 s and `tracker_prove` 508 s on the loaded 8-core
   machine, against a 900 s limit per task, so a two-core CI machine may come
   close to it.
-- Some hazards of the redesign are reached only by unit tests or the
-  pipeline model: no top-level test reaches a read-out read in the I2 of a
-  request for its line (review TP1), a stream of RETRYs to the line of a
-  set's last usable way (TP2), or a snoop on a timed-out acquire with a
-  resend (TP6). The TP4 dirty-flag guard was not run with the fix removed.
-- The Murphi pipeline model of the registered pipeline leaves out yields,
-  scrub, quarantine, the dirty bit, pool and replay, takes a read-out in the
-  cycle it is chosen, and checks the line compare of `co_mb_ok` only in its
-  run with two miss buffers.
-- A scrub whose take meets an integer atomic picked in its choice cycle is
-  dropped and retried on the same way. Its progress under a dense integer
-  stream was not measured.
+- The bench `top_hazards` reaches the cases of design review TP1, TP2 and
+  TP6 at the ports, but some parts of their fixes are shown only by unit
+  tests. With only the LOST of I3 removed (TP1), the three top-level tests
+  of TP1 pass and no checker fires. The TP2 test reaches the RETRY stream
+  to the last usable way, but on a copy with the I2 record veto restored it
+  holds back no pick, and it was not run without the rule that only an
+  admitted request holds a chain. A copy without the HELD report of a PEND
+  way under a snoop wait (TP6) passes the TP6 test in all 30 trials.
+- TP5, RT7, RT11 and the guards added with the victim candidate change are
+  tested only in the unit bench `rfa_cache`, and RT7, RT11 and the candidate
+  guards also in the tag-stage proof. No top-level test is shown to reach
+  them.
+- The TP4 dirty-flag guard was run with the fix removed. `rfa_cache`,
+  `top_snoop`, `top_basic` and `top_faults_seed2` pass and nothing fires,
+  so no run shows that the guard is needed.
+- The Murphi pipeline model leaves out yields, scrub, quarantine, the write
+  record, the dirty bit, pool and replay. Its victim pick therefore has no
+  quarantine, scrub, yield or read-out-accept veto, and the veto on a low
+  `ca_set_usable` has no counterexample, because the acknowledge gap and the
+  take veto refuse the same picks first. The model also takes a read-out in
+  the cycle it is chosen, ends a chain that a miss timeout empties where the
+  RTL keeps it for its fill (TP6), checks the line compare of `co_mb_ok`
+  only in its run with two miss buffers, and has three lines in a set only
+  with three requests and no miss timeout.
+- A scrub visit that has been owed for two cycles reserves two slots on
+  every bank, so an integer stream gives up to four picks to each visit. In
+  `top_scrub::test_scrub_idle_lines_dense_stream` (`make test`), at
+  SCRUB_INTERVAL 8 and 64-bit ADDs on all eight banks, the stream completes
+  0.548 ADDs per cycle while the scrub corrects all 240 flipped lines in
+  2,067 cycles against a bound of 2,112. The same stream ran at 0.986 per
+  cycle on the RTL before the reservation, where it let one of the 240
+  scrubs through in 8,694 cycles. At the reset value of SCRUB_INTERVAL
+  (1,024) the cost is at most four picks per 1,024 cycles, and the
+  performance targets are measured with the scrub off.
 - The five tests of `top_tagstage` also pass on the RTL before the earlier
   tag-stage change, and the ports do not show the snoop match, so no run
   shows that the tests of design review TR1 reach the case.
@@ -249,8 +268,17 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   revision took 2,714 s (45 minutes) under `taskset -c 0,1`, and this one
   runs 268 tests against 216 and longer proofs. It should stay inside the
   120-minute limit, but that was not measured.
-- `rtl/rfa_cache.v` (752 lines) and `rtl/rfa_dedupe.v` (683 lines)
-  are past the 600-line guide. Some header parameters of the cache and
-  tracker units still repeat defaults (way-state, snoop-kind, read-kind and
-  pseudo-kind widths, the event and hold channel counts) instead of taking
-  shared macros.
+- Mutant rows 19 and 20 name the line `if (!rst_n) begin`, which appears
+  four times in each of their files (`rtl/rfa_coh_mb.v` and
+  `rtl/rfa_link_rx.v`). Their drawn lines (215 and 114) no longer hold it,
+  and the runner then faults the nearest line with that text (179 and 126),
+  so the reset block each row faults may not be the one that was drawn.
+- `rtl/rfa_top.v` (1,094 lines), `rtl/rfa_cache.v` (752), `rtl/rfa_dedupe.v`
+  (683) and `rtl/rfa_cache_tags.v` (610) are past 600 lines of text. Counted
+  without blank lines, comments, port declarations, module parameters and
+  named connections (a `localparam` counts), every RTL file is under 600
+  lines of logic. The largest is `rtl/rfa_dedupe.v` with 459, and
+  `rtl/rfa_top.v` (358) and `rtl/rfa_cache.v` (173) are mostly instances.
+- Some header parameters of the cache and tracker units still repeat
+  defaults (way-state, snoop-kind, read-kind and pseudo-kind widths, the
+  event and hold channel counts) instead of taking shared macros.
