@@ -304,6 +304,70 @@ by side on one model. They are part of CI.
      - default
      - scrub progress over a full cache of idle lines with single flips,
        alone and beside dense ADD streams on other resident lines
+   * - ``top_smoke``
+     - default
+     - an ADD that misses, an ADD that hits, a CAS that passes and one that
+       fails, then a LOAD, on one word
+   * - ``top_hold``
+     - default
+     - white-box count of the operations issued between a snoop match and
+       its read-out, with a snoop 0 to 7 cycles after a fill and under
+       set-pressure yields
+   * - ``top_coh_hold``
+     - default
+     - a snoop hold request that waits behind a yield and a lower snoop slot
+       while every writeback slot is full, seen inside rfa_coh
+   * - ``top_snoop_fair``
+     - default
+     - a held snoop in slot 1 answered within one ownership while missing
+       snoops stream through slot 0
+   * - ``top_starve``
+     - default
+     - held snoops on bank-0 lines answered in time beside a one-word ADD
+       stream on bank 0
+
+The unit benches run one unit, or one shared leaf module, with its bound
+checkers. Benches named with a size run the same tests at each size.
+
+.. list-table:: Unit benches
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bench
+     - Contents
+   * - ``rfa_cache``
+     - the tag stage, the pipeline with forwarding, scrub, yield,
+       quarantine and the victim pick, with atomic results checked against
+       a line model and the hazards of the registered tag stage placed one
+       cycle at a time
+   * - ``rfa_tracker``
+     - chains, issue order, holds, timeouts, operand RAM errors, and the
+       cases where the request pipeline meets a chain end, a miss
+       acknowledge, a yield or a snoop
+   * - ``rfa_coh``
+     - with two miss buffers, snoop results back to back and in a mixed
+       run, a snoop answered from a yield's writeback slot, the last buffer
+       shared by a yield and an acknowledge, a miss on a line whose
+       writeback starts in the same cycle, and a read-out asked for once
+   * - ``rfa_request``
+     - rfa_ingress and rfa_dedupe together (tests below)
+   * - ``credit_cnt_8``, ``credit_cnt_part``
+     - random traffic, drain and refill, and reset in traffic
+   * - ``fifo_1``, ``fifo_4``, ``fifo_5``
+     - balanced traffic, filling, draining, a pop then push and pop at
+       full, and reset in traffic
+   * - ``ram_sp_row``, ``ram_sp_odd``
+     - random access, the two-cycle read and its hold, and error injection,
+       also in the cycle of a write
+   * - ``ram_1r1w_operand``, ``ram_1r1w_odd``
+     - random access, a read of the address being written, which returns
+       the old word, and error injection
+   * - ``parity_32``, ``parity_55``, ``parity_338``
+     - the generated parity of each 32-bit slice, and the checker's error
+       and slice flags for one flipped data or parity bit
+   * - ``secded_33_7`` to ``secded_260_10``
+     - the encoder against a reference code, clean words, single and double
+       flips, and triple flips never passed as clean
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -337,6 +401,10 @@ cancels take effect at the end of their cycle.
    * - random_few_requesters, random_one_requester
      - random copies, acks, captures, cancels and refusals, with every outcome
        reached
+   * - ack_flit_hold_released_behind
+     - with the pool full, an ACK flit that names a DONE slot holds its entry
+       until I3, the flit one or two behind releases that slot, and the entry
+       freed at the I3 drop is counted free and taken by the next request
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
@@ -884,21 +952,22 @@ fixes:
 * When an entry frees relative to its response is not specified, so the
   tracker tests count free entries only while none can free.
 
-test_admission_pool_full fails on the RTL of this landing and is listed in
-``dv/known_failures.txt``. With no pool entry free, a request whose own ack
-frees an entry is answered RETRY, and so is a base request that arrives one
-cycle after an ACK flit that frees one, while the request after it takes the
+test_admission_pool_full failed in two cases on the request stage that came
+before the registered one. With no pool entry free, a request whose own ack
+freed an entry was answered RETRY, and so was a base request that arrived one
+cycle after an ACK flit that freed one, while the request after it took the
 entry. The specification applies the ack of a flit before its admission and
-handles flits in arrival order, so both must be admitted. The other cases of
-that test pass, and so do the other eight tests. The bench takes about 80 s
-on one core.
+handles flits in arrival order, so both must be admitted. The registered
+request stage admits both, and the test passes and is no longer a known
+failure. The bench takes about 80 s on one core.
 
 Cover points
 ------------
 
 Every bench writes ``coverage_<bench>.xml`` to its build folder and logs one
-summary line beginning ``COVERAGE``. The counts are per bench, so a bin is
-covered when any bench hits it. No script merges the files yet.
+summary line beginning ``COVERAGE``. ``make coverage`` merges the files of
+every bench, so a bin is covered when any bench hits it, as the Coverage
+note describes.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1066,8 +1135,15 @@ Not covered yet
   outnumber the copies.
 * The writeback slots get only check-bit flips (``test_err_log_every_ram``),
   so their data-bit syndromes are not checked.
-* A victim picked in the cycle of a quarantine request, which the
-  specification lets fill the quarantined way, is not tested.
+* A victim pick that meets a quarantine request on the same way, in its
+  cycle or the next, is refused, so the way never takes a new line before it
+  is quarantined (design review, RT11 in Findings after the RTL and the
+  hazard table in Review of the registered pipelines). The unit bench tests both meetings
+  (``rfa_cache::no_victim_while_quarantine_due`` and
+  ``rfa_cache::quarantine_request_then_pick``) and the tag-stage proof
+  carries ``a_victim_not_quarantine_due``, but no top-level test reaches
+  them. ``top_reach::test_quarantine_ways_together`` and
+  ``top_edges::test_quarantine_last_way_refused`` pass without the fix.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are
   not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
