@@ -1189,15 +1189,138 @@ async def test_quarantine_and_registers_cleared_by_reset(dut):
     await env.finish()
 
 
-# PORT RULES UNDER MIXED TRAFFIC
+# POISONED GRANULE
 
 @cocotb.test()
-async def test_port_rules_mixed_traffic(dut):
+async def test_every_opcode_on_poisoned_granule(dut):
+    """Every opcode that reads a poisoned granule, at both sizes and on both halves, and
+    CAS128 with only its second granule poisoned, is POISONED with value zero and writes
+    nothing. The line then leaves with the poison bit of that granule alone."""
+    env = await make_env(dut, 813, home_latency=(24, 24))
+    rng = random.Random(813)
+    base = line_addr(46, 1)
+    env.poison(base + 8)
+    errors = []
+    operations = [(opc, size, offset) for opc in (D.OP_ADD, D.OP_AND, D.OP_OR, D.OP_XOR,
+                                                  D.OP_SMIN, D.OP_SMAX, D.OP_UMIN, D.OP_UMAX,
+                                                  D.OP_SWAP, D.OP_CAS, D.OP_LOAD, D.OP_FADD,
+                                                  D.OP_MON_ARM)
+                  for size, offset in ((D.SIZE_64, 8), (D.SIZE_32, 8), (D.SIZE_32, 12))]
+    operations.append((D.OP_CAS128, D.SIZE_128, 0))
+    for opc, size, offset in operations:
+        request = await env.do(2, opc, size, base + offset, rng.getrandbits(256))
+        if request.final[1:] != (D.ST_POISONED, 0):
+            errors.append(f"{request.describe()}: {status_name(request.final[1])} "
+                          f"{request.final[2]:#x} on a poisoned granule")
+    for offset in (0, 16, 56):
+        request = await env.do(2, D.OP_ADD, D.SIZE_64, base + offset, 1)
+        if request.final[1] != D.ST_OK:
+            errors.append(f"ADD on clean granule at +{offset} answered "
+                          f"{status_name(request.final[1])}")
+    await snoop_and_wait(env, base, D.SNP_INV_RET_DIRTY)
+    _, _, _, returned = env.home.snoop_log[-1]
+    if returned is None or returned.poison != 0b10:
+        errors.append(f"snoop answer poison {None if returned is None else bin(returned.poison)}"
+                      f", granule 1 alone expected")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} poison errors, first: {errors[:1]}")
+    await env.finish()
+
+
+# CREDIT COUNTS
+
+DEFAULT_CREDITS = {"m_rsp": D.RSP_CREDITS, "m_evt": D.EVT_CREDITS, "m_hreq": D.HREQ_CREDITS,
+                   "m_snprsp": D.SNPRSP_CREDITS}
+
+
+async def credits_env(dut, seed, counts):
+    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=NAME, home_latency=(24, 24))
+    for name, count in counts.items():
+        getattr(env, name).initial_credits = count
+        getattr(env, name).reset()
+    await env.start()
+    return env
+
+
+async def credit_counts(env, counts):
+    """With no credit returned, each output sends exactly its initial credit count of
+    credited flits, then waits until credits come back."""
+    errors = []
+    env.bound_skipped = "credits are withheld on purpose"
+
+    async def stalled(name, start):
+        await env.run(cycles=300)
+        link = getattr(env, name)
+        sent = link.received - start
+        env.log.info("%s: %d credited flits sent with no credit returned", name, sent)
+        if sent != counts[name]:
+            errors.append(f"{name} sent {sent} credited flits on its initial credits, "
+                          f"{counts[name]} expected")
+        link.withhold_rate = 0.0
+        link.max_hold = 16
+        await env.drain()
+
+    async def hold(name):
+        link = getattr(env, name)
+        await env.run(until=lambda: link.unit_credits == link.initial_credits, max_cycles=100,
+                      what=f"{name} credits back before the hold")
+        link.withhold_rate = 1.0
+        link.max_hold = NEVER
+        return link.received
+
+    # m_rsp
+    hot = line_addr(57, 1)
+    await env.do(1, D.OP_LOAD, D.SIZE_64, hot)
+    start = await hold("m_rsp")
+    for index in range(counts["m_rsp"] + 3):
+        env.requester(10 + index % 2, timeout=QUIET).push(D.OP_ADD, D.SIZE_64, hot, 1)
+    await stalled("m_rsp", start)
+
+    # m_hreq
+    start = await hold("m_hreq")
+    for index in range(counts["m_hreq"] + 2):
+        env.requester(12 + index, timeout=QUIET).push(D.OP_LOAD, D.SIZE_64,
+                                                      line_addr(58 + index, 1))
+    await stalled("m_hreq", start)
+
+    # m_evt
+    lines = [line_addr(16 + index, 2) for index in range(counts["m_evt"] + 1)]
+    for index, addr in enumerate(lines):
+        await env.do(20 + index, D.OP_MON_ARM, D.SIZE_64, addr)
+    start = await hold("m_evt")
+    for addr in lines:
+        env.requester(1).push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.drain()
+    await stalled("m_evt", start)
+
+    # m_snprsp, two flits for each INV_RET_DIRTY answer
+    owned = [line_addr(58 + index, 1) for index in range(counts["m_snprsp"] // 2 + 1)]
+    start = await hold("m_snprsp")
+    for addr in owned:
+        env.home.snoop(env.cycle, line_of(addr), D.SNP_INV_RET_DIRTY)
+    await stalled("m_snprsp", start)
+    await env.run(until=env.home.quiet, max_cycles=2000, what="snoop answers")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} credit-count errors, first: {errors[:1]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_initial_credit_counts(dut):
+    """Each output sends exactly its initial credit count while no credit comes back."""
+    env = await credits_env(dut, 814, DEFAULT_CREDITS)
+    await credit_counts(env, DEFAULT_CREDITS)
+
+
+# PORT RULES UNDER MIXED TRAFFIC
+
+async def mixed_traffic(env, seed):
     """Integer, FP, CAS128, monitor and barrier traffic on crowded sets with snoops,
-    home RETRY, poison, evictions and credit backpressure, with the link rules of
-    every output checked in every cycle."""
-    env = await make_env(dut, 811, home_latency=(20, 90))
-    rng = random.Random(811)
+    home RETRY, poison, evictions and credit backpressure."""
+    rng = random.Random(seed)
+    env.home.latency = (20, 90)
     env.home.retry_rate = 0.1
     env.home.credit_delay = (10, 60)
     env.home.wb_ack_delay = (4, 40)
@@ -1233,3 +1356,10 @@ async def test_port_rules_mixed_traffic(dut):
     require(rules.writebacks and rules.snoop_answers,
             "the traffic made no writeback or snoop answer")
     await env.finish()
+
+
+@cocotb.test()
+async def test_port_rules_mixed_traffic(dut):
+    """Mixed traffic with the link rules of every output checked in every cycle."""
+    env = await make_env(dut, 811)
+    await mixed_traffic(env, 811)
