@@ -684,6 +684,93 @@ async def test_replay_survives_slot_reuse(dut):
     await env.finish()
 
 
+async def wave(env, requests, what):
+    await env.run(until=lambda: all(r.final is not None or r.retries for r in requests),
+                  max_cycles=4000, what=what)
+    refused = [r.describe() for r in requests if r.retries]
+    require(not refused, f"{what}: RETRY for {refused[:3]}")
+
+
+@cocotb.test()
+async def test_queued_replay_keeps_entry_in_full_pool(dut):
+    """With every pool entry taken, a replay waits for m_rsp while a flit's ack releases
+    its slot and the same flit asks for a pool entry. The entry is still taken by the
+    queued replay, so the replay must carry the stored response whatever the flit gets."""
+    env = await make_env(dut, 816, home_latency=(24, 24))
+    env.bound_skipped = "m_rsp credits are withheld on purpose"
+    lines = [line_addr(set_index, 1) for set_index in range(1, 5)]
+    for addr in lines:
+        env.counter(addr)
+        await env.do(1, D.OP_LOAD, D.SIZE_64, addr)
+    await env.run(cycles=100)
+
+    # FILL
+    # 24 full windows take 192 entries, the last one with 65 free, then 64 bases.
+    window_rids = range(20, 44)
+    base_rids = range(44, 108)
+    for first in range(window_rids.start, window_rids.stop, 5):
+        requests = [env.raw(rid).send(seq, 0, D.OP_ADD, D.SIZE_64, lines[(rid + seq) % 4], 1)
+                    for rid in range(first, min(first + 5, window_rids.stop))
+                    for seq in range(D.WINDOW)]
+        await wave(env, requests, "window fill")
+    for first in range(base_rids.start, base_rids.stop, 32):
+        requests = [env.raw(rid).send(0, 0, D.OP_ADD, D.SIZE_64, lines[rid % 4], 1)
+                    for rid in range(first, min(first + 32, base_rids.stop))]
+        await wave(env, requests, "base fill")
+    await env.run(cycles=SETTLE)
+    probe = env.raw(108).send(0, 0, D.OP_ADD, D.SIZE_64, lines[0], 1)
+    await env.run(until=lambda: probe.responses, max_cycles=400, what="probe")
+    require(probe.responses[0][1] == D.ST_RETRY,
+            f"a base request with every entry taken answered "
+            f"{status_name(probe.responses[0][1])}, RETRY expected")
+
+    # QUEUED REPLAY
+    filler = env.raw(44).all[0]
+    target = env.raw(45).all[0]
+    env.m_rsp.withhold_rate = 1.0
+    env.m_rsp.max_hold = NEVER
+    for _ in range(env.m_rsp.unit_credits):
+        env.raw(44).resend(filler)
+    await env.run(until=lambda: env.m_rsp.unit_credits == 0 and not env.raw(44).send_queue,
+                  max_cycles=400, what="m_rsp credits spent")
+    env.raw(45).resend(target)
+    second = env.raw(45).send(1, 1, D.OP_SWAP, D.SIZE_64, lines[2] + 8, 0x5A)
+    await env.run(until=lambda: not env.raw(45).send_queue, max_cycles=400, what="flits sent")
+    await env.run(cycles=60)
+    env.m_rsp.withhold_rate = 0.0
+    env.m_rsp.max_hold = 16
+    await env.run(until=lambda: len(target.responses) >= 2 and second.responses,
+                  max_cycles=2000, what="replay and the new sequence")
+    errors = []
+    replay = target.responses[1][1:]
+    if replay != target.final[1:]:
+        errors.append(f"replay {status_name(replay[0])} {replay[1]:#x}, stored "
+                      f"{status_name(target.final[1])} {target.final[2]:#x}")
+    env.log.info("sequence 1 behind the queued replay answered %s",
+                 status_name(second.responses[0][1]))
+
+    # RELEASE
+    for rid in window_rids:
+        env.raw(rid).send_ack(D.WINDOW)
+    for rid in base_rids:
+        if rid != 45:
+            env.raw(rid).send_ack(1)
+    await env.run(until=lambda: not any(env.raw(rid).send_queue
+                                        for rid in list(window_rids) + list(base_rids)),
+                  max_cycles=2000, what="release ACKs")
+    await env.run(cycles=40)
+    for request in (second, probe):
+        if request.final is None:
+            env.raw(request.rid).resend(request)
+    await env.drain()
+    env.raw(45).send_ack(2)
+    env.raw(108).send_ack(1)
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} replay errors, first: {errors[:1]}")
+    await env.finish()
+
+
 # CREDIT SYNC TIMING
 
 @cocotb.test()
@@ -1225,6 +1312,88 @@ async def test_every_opcode_on_poisoned_granule(dut):
     for error in errors:
         env.log.error(error)
     require(not errors, f"{len(errors)} poison errors, first: {errors[:1]}")
+    await env.finish()
+
+
+# UNUSED FIELDS
+
+def garbage_operand(rng, opc, size, opnd):
+    """Operand with every bit the opcode does not use set at random."""
+    noise = rng.getrandbits(256)
+    if opc in (D.OP_LOAD, D.OP_MON_ARM):
+        return noise
+    if opc in (D.OP_BAR_ARRIVE, D.OP_BAR_QUERY):
+        return opnd & 0xFFFF | noise & ~0xFFFF
+    if opc == D.OP_CAS128:
+        return opnd
+    width = 32 if size == D.SIZE_32 else 64
+    used = (1 << width) - 1
+    if opc == D.OP_CAS:
+        used |= used << spec.OPND_B_LSB
+    return opnd & used | noise & ~used
+
+
+@cocotb.test()
+async def test_unused_fields_ignored(dut):
+    """Random bits in every field a flit does not use: operand bits an opcode ignores,
+    the seq, size, address and operand of ACK flits, and the beat, data and poison of
+    RETRY, CREDIT_GRANT and WB_ACK. None of them may change an outcome."""
+    env = await make_env(dut, 815, home_latency=(20, 60))
+    rng = random.Random(815)
+    env.home.retry_rate = 0.3
+    env.home.credit_delay = (10, 40)
+
+    send_request = env.s_req.drive
+    noisy = {"count": 0, "acks": 0}
+
+    def noisy_request(cycle, flit):
+        if flit is not None and REQ.unpack(flit)["opc"] == D.OP_ACK:
+            noisy["acks"] += 1
+            ack = REQ.unpack(flit)["ack"]
+            flit = REQ.pack(rid=REQ.unpack(flit)["rid"], seq=rng.getrandbits(8), ack=ack,
+                            opc=D.OP_ACK, size=rng.getrandbits(2), addr=rng.getrandbits(52),
+                            opnd=rng.getrandbits(256))
+        return send_request(cycle, flit)
+    env.s_req.drive = noisy_request
+
+    send_grant = env.s_hgnt.drive
+
+    def noisy_grant(cycle, flit):
+        if flit is not None and HGNT.unpack(flit)["type"] != D.HGNT_GRANT:
+            fields = HGNT.unpack(flit)
+            flit = HGNT.pack(type=fields["type"], tag=fields["tag"], beat=rng.getrandbits(1),
+                             data=rng.getrandbits(256), poison=rng.getrandbits(4))
+            noisy["count"] += 1
+        return send_grant(cycle, flit)
+    env.s_hgnt.drive = noisy_grant
+
+    await env.stage_barrier(21, 3)
+    addresses = [line_addr(set_index, tag) for set_index in (50, 51) for tag in range(1, 7)]
+    requesters = env.add_requesters(12, timeout=3000, ack_idle=8)
+    for requester in requesters:
+        for _ in range(30):
+            if rng.random() < 0.1:
+                requester.push(D.OP_BAR_QUERY, D.SIZE_32, 0,
+                               garbage_operand(rng, D.OP_BAR_QUERY, D.SIZE_32, barrier(21, 0)))
+                continue
+            opc, size, addr, opnd = random_int_op(rng, addresses)
+            if rng.random() < 0.1:
+                opc = D.OP_MON_ARM
+            requester.push(opc, size, addr, garbage_operand(rng, opc, size, opnd))
+    await env.drain()
+    for generation in range(2):
+        for rid in (40, 41, 42):
+            env.requester(rid).push(D.OP_BAR_ARRIVE, D.SIZE_32, 0,
+                                    garbage_operand(rng, D.OP_BAR_ARRIVE, D.SIZE_32,
+                                                    barrier(21, generation)))
+        await env.drain()
+    await env.run(cycles=100)
+    env.log.info("%d home messages and %d ACK flits carried random unused fields",
+                 noisy["count"], noisy["acks"])
+    require(noisy["count"], "no RETRY, CREDIT_GRANT or WB_ACK was sent")
+    status = await env.read_reg("IRQ_STATUS")
+    require(not status >> spec.IRQ["HOME_ERR"] & 1 and not status >> spec.IRQ["PROT_ERR"] & 1,
+            f"IRQ_STATUS {status:#x}: unused fields were taken as an error")
     await env.finish()
 
 
