@@ -221,6 +221,24 @@ class DropNext:
         return flit, par
 
 
+class FlipNext:
+    """Fabric that flips one parity bit of each of the next count flits, SYNC included."""
+
+    def __init__(self):
+        self.count = 0
+        self.dropped = 0
+        self.flipped = 0
+        self.drop_rate = 0.0
+        self.flip_rate = 0.0
+
+    def apply(self, flit, par, width, parity_width, is_sync=False):
+        if self.count:
+            self.count -= 1
+            self.flipped += 1
+            return flit, par ^ 1
+        return flit, par
+
+
 # HELPERS
 
 def send_variant(env, raw, request, **changes):
@@ -841,6 +859,61 @@ async def test_sync_idle_interval(dut):
     for error in errors:
         env.log.error(error)
     require(not errors, f"{len(errors)} SYNC timing errors, first: {errors[:1]}")
+    await env.finish()
+
+
+# REQUEST PARITY
+
+@cocotb.test()
+async def test_request_parity_drops(dut):
+    """Eight credited flits and the SYNC that follows them arrive with bad parity. Each
+    is dropped without a response or credit, counts in REQ_PAR_DROPS and sets the
+    REQ_PARITY cause, which drives irq only once enabled. The next SYNC returns the
+    eight credits."""
+    env = await make_env(dut, 817, home_latency=(24, 24))
+    errors = []
+    cause = 1 << spec.IRQ["REQ_PARITY"]
+    faults = FlipNext()
+    env.s_req.faults = faults
+    env.req_faults = faults
+    addr = line_addr(60, 3)
+    await env.do(1, D.OP_LOAD, D.SIZE_64, addr)
+    env.counter(addr)
+    faults.count = D.REQ_CREDITS + 1
+    requester = env.requester(2, timeout=400)
+    for _ in range(D.REQ_CREDITS):
+        requester.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.run(until=lambda: faults.count == 0, max_cycles=1000, what="flipped flits")
+    require(env.s_req.sync_sent == 1, f"{env.s_req.sync_sent} SYNC flits among the flips")
+    await env.run(cycles=40)
+    drops = await env.read_reg("REQ_PAR_DROPS")
+    if drops != D.REQ_CREDITS + 1:
+        errors.append(f"REQ_PAR_DROPS {drops} after {D.REQ_CREDITS} flits and a SYNC with "
+                      f"bad parity")
+    if env.s_req.credits:
+        errors.append(f"the mesh got {env.s_req.credits} credits back for flits with bad "
+                      f"parity")
+    if any(r.responses for r in requester.all):
+        errors.append("a flit with bad parity was answered")
+    status = await env.read_reg("IRQ_STATUS")
+    if status != cause:
+        errors.append(f"IRQ_STATUS {status:#x} after parity drops, {cause:#x} expected")
+    if read_int(dut.irq):
+        errors.append("irq high for REQ_PARITY, which IRQ_ENABLE does not enable at reset")
+    await env.apb_write(spec.REG["IRQ_ENABLE"], spec.REG_RESET["IRQ_ENABLE"] | cause)
+    await env.run(cycles=2)
+    if not read_int(dut.irq):
+        errors.append("irq low with REQ_PARITY pending and enabled")
+    await env.apb_write(spec.REG["IRQ_STATUS"], cause)
+    await env.run(cycles=2)
+    if read_int(dut.irq):
+        errors.append("irq high after REQ_PARITY was cleared")
+    await env.drain()
+    if env.s_req.sync_sent < 2:
+        errors.append("no second SYNC was needed to return the credits")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} parity-drop errors, first: {errors[:1]}")
     await env.finish()
 
 
