@@ -7,6 +7,7 @@ from tb.env import Env
 from tb.flits import EVT, HGNT, HREQ, REQ, RSP, SNP, SNPRSP
 from tb.links import Drive, TestFailure, read_int
 from tb.model import line_of, status_name
+from tb.requester import Request
 from tb.scenarios import line_addr, random_int_op
 from tb import spec
 
@@ -236,6 +237,33 @@ class FlipNext:
             self.count -= 1
             self.flipped += 1
             return flit, par ^ 1
+        return flit, par
+
+
+class DropThenMisread:
+    """s_req fabric that drops credited flits, then flips two opcode bits of the next SYNC
+    so that it reads as an ADD with good parity."""
+
+    def __init__(self):
+        self.dropping = 0
+        self.armed = False
+        self.misread = None
+        self.dropped = 0
+        self.flipped = 0
+        self.drop_rate = 0.0
+        self.flip_rate = 0.0
+
+    def apply(self, flit, par, width, parity_width, is_sync=False):
+        if not is_sync:
+            if self.dropping:
+                self.dropping -= 1
+                self.dropped += 1
+                return None
+            return flit, par
+        if self.armed:
+            self.armed = False
+            self.misread = flit >> D.REQ_SEQ_LSB & (SEQ_MOD - 1)
+            flit ^= 1 << D.REQ_OPC_LSB | 1 << (D.REQ_OPC_LSB + 4)
         return flit, par
 
 
@@ -915,6 +943,66 @@ async def test_request_parity_drops(dut):
         env.log.error(error)
     require(not errors, f"{len(errors)} parity-drop errors, first: {errors[:1]}")
     await env.finish()
+
+
+@cocotb.test()
+async def test_sync_read_as_request_with_credits_owed_below_eight(dut):
+    """A SYNC that two flips turn into an ADD, arriving after eight credited flits were
+    lost, is counted and handled as that request: rid 0 gets PROTOCOL_ERROR for the
+    count as a sequence outside its window, nothing counts as a parity drop, and the
+    mesh ends with exactly eight credits."""
+    env = await make_env(dut, 818, home_latency=(24, 24))
+    addr = line_addr(61, 1)
+    env.counter(addr)
+    for _ in range(20):
+        env.requester(1).push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.drain()
+    fault = DropThenMisread()
+    env.s_req.faults = fault
+    env.req_faults = fault
+    fault.dropping = D.REQ_CREDITS
+    fault.armed = True
+    requester = env.requester(2, timeout=300)
+    for _ in range(12):
+        requester.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.run(until=lambda: fault.misread is not None, max_cycles=3000,
+                  what="corrupted SYNC")
+    require(fault.misread >= D.WINDOW, f"SYNC count {fault.misread} falls in the window of "
+                                       f"rid 0, so the case would execute an ADD")
+    ghost = Request(0, fault.misread, D.OP_ADD, D.SIZE_32, 0, 0, 0)
+    ghost.expect_error = True
+    ghost.deliveries.append((0, env.cycle))
+    raw = env.raw(0)
+    raw.all.append(ghost)
+    await env.run(until=lambda: ghost.final is not None, max_cycles=400,
+                  what="answer to the SYNC read as an ADD")
+    await env.drain()
+    held = env.s_req.credits
+
+    # One more lost flit leaves the mesh dry, so it sends the next SYNC, which must
+    # return every credit but the one the misread SYNC took.
+    fault.dropping = held
+    for _ in range(held):
+        env.requester(3, timeout=300).push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.drain()
+    await env.finish()
+    await env.run(cycles=20)
+    errors = []
+    if env.s_req.credits != D.REQ_CREDITS or env.s_req.sync_sent != 2:
+        errors.append(f"the mesh holds {env.s_req.credits} s_req credits after the next "
+                      f"SYNC ({env.s_req.sync_sent} SYNC flits), {held} held after the "
+                      f"misread one")
+    drops = await env.read_reg("REQ_PAR_DROPS")
+    if drops:
+        errors.append(f"REQ_PAR_DROPS {drops}, the misread SYNC is no parity drop")
+    count = await env.read_reg("PROT_ERR_COUNT")
+    if count != 1:
+        errors.append(f"PROT_ERR_COUNT {count}, one PROTOCOL_ERROR expected")
+    env.log.info("SYNC count %d read as an ADD, %d flits dropped, %d SYNC flits",
+                 fault.misread, fault.dropped, env.s_req.sync_sent)
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} misread-SYNC errors, first: {errors[:1]}")
 
 
 # MONITORS
