@@ -304,6 +304,10 @@ by side on one model. They are part of CI.
      - default
      - scrub progress over a full cache of idle lines with single flips,
        alone and beside dense ADD streams on other resident lines
+   * - ``top_trace``, ``top_trace_credits``
+     - default, and small credit counts
+     - specification rules that no other bench reached, with the link rules
+       of every output checked in every cycle (see Specification trace)
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -1108,3 +1112,525 @@ Not covered yet
   the clean line carry the same data, so the ports cannot count the
   read-outs. The test checks one snoop answer and at most one WRITEBACK with
   the same data, and the count is left to the bound checkers.
+
+Specification trace
+-------------------
+
+We traced every corner case and invariant of the requirements, and every rule
+of the interface specification that can be seen at the ports, to the
+top-level tests that reach it. The mapping was made by reading the stimulus
+and checks of each test, not from coverage data. A rule held by an
+environment check (link models, home model, requester models, the end
+checks) is reached by every bench, and the table names the directed tests
+as well. Where no top-level test reached a rule, we wrote one in the benches
+``top_trace`` and ``top_trace_credits``. The column "Given in" names a section
+of the interface specification, or a part of the requirements.
+
+Bench top_trace
+~~~~~~~~~~~~~~~
+
+``top_trace`` runs on the default build. Its environment adds the port
+rules, a checker of every output that is called in every cycle of every test
+in the bench:
+
+* no other flit of the channel between the two beats of a WRITEBACK or of a
+  snoop answer with data
+* unused fields zero: the value of POISONED, RETRY and PROTOCOL_ERROR, every
+  field of a SYNC but its count, the unused fields of WAKE, RELEASE,
+  ACQUIRE_UNIQUE and INV without data
+* the SYNC count on ``m_rsp`` and ``m_evt`` equal to the credited flits sent
+  since reset, modulo 256
+* no status 5 or 6, no event kind 3
+* no ``s_snp`` credit before the last flit of a snoop answer
+* no ACQUIRE_UNIQUE of a line before the WB_ACK of its WRITEBACK, and no
+  WRITEBACK tag used again before its WB_ACK
+* CLEAN_INV answered with data only for a dirty line
+
+``top_trace_credits`` builds ``rfa_top`` with ``RSP_CREDITS`` 3,
+``EVT_CREDITS`` 2, ``HREQ_CREDITS`` 2 and ``SNPRSP_CREDITS`` 2, and runs the
+credit-count test and the mixed traffic of ``top_trace`` on it. The two
+benches take about a minute on one core, plus one model build for the
+second.
+
+.. list-table:: Tests of top_trace and top_trace_credits
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and check
+   * - test_dirty_flag_equal_value_writes
+     - ADD of 0, AND with all ones, SWAP and passing CAS of the value held and
+       SMIN with the largest value each make the line dirty (CLEAN_INV answered
+       with data and the dirty flag). LOAD, MON_ARM, a failing CAS and an ADD
+       on a poisoned granule leave it clean, and so does a new GRANT after a
+       snoop. Four misses into a full set, one at a time, each write back one
+       victim whose dirty flag matches and whose tag is that of the evicting
+       ACQUIRE_UNIQUE.
+   * - test_duplicate_fields_not_compared
+     - copies of a DONE sequence with another operand, opcode, size, a
+       misaligned address or a barrier opcode are each replayed with the
+       stored response, and three changed copies of a request in flight on a
+       miss are merged (one response). PROT_ERR_COUNT does not move.
+   * - test_ack_applied_every_outcome
+     - a flit outside the window whose ack covers an IN_FLIGHT slot counts
+       twice in PROT_ERR_COUNT. Ack 10 over eight DONE slots counts once and
+       moves base to 8. Stale acks count nothing. The ack of a flit answered
+       PROTOCOL_ERROR for its opcode releases DONE slots, and its sequence is
+       then NEW.
+   * - test_miss_timeout_timing
+     - with MISS_TIMEOUT 300, RETRY answers must come 301 to 364 cycles after
+       the ACQUIRE_UNIQUE they time, or after the resend that follows
+       CREDIT_GRANT (307 to 311 were seen). Resends after a late fill of an empty chain hit, resends
+       before the late grant join the kept chain, and neither sends a second
+       acquire. MISS_TIMEOUT 0 holds a grant for 1,500 cycles with no RETRY
+       and no cause.
+   * - test_replay_survives_slot_reuse
+     - with ``m_rsp`` stalled, a replay of sequence 0 waits while sequence 8
+       with ack 1 (or an ACK flit, then sequence 8) releases slot 0 and takes
+       it again. The replay carries the stored response and sequence 8 its
+       own.
+   * - test_queued_replay_keeps_entry_in_full_pool
+     - the pool is filled to its last entry (a base request then gets RETRY).
+       With ``m_rsp`` stalled, a replay waits while the flit behind it
+       releases its slot and asks for an entry. The replay must carry the
+       stored response.
+   * - test_sync_idle_interval
+     - with SYNC_IDLE 48, a dropped response and a dropped first SYNC on
+       ``m_rsp``, and the same on ``m_evt``, each give two SYNC flits 48 or
+       49 cycles apart. SYNC_IDLE 0 sends none for 384 cycles with a credit
+       missing, and setting it again sends one.
+   * - test_request_parity_drops
+     - eight flits and the SYNC after them arrive with bad parity.
+       REQ_PAR_DROPS reads 9, nothing is answered, no credit comes back, the
+       REQ_PARITY cause is set and drives ``irq`` only once enabled, and the
+       next SYNC returns the credits.
+   * - test_sync_read_as_request_with_credits_owed_below_eight
+     - after eight lost flits, a SYNC that two flips turn into an ADD is
+       answered PROTOCOL_ERROR for rid 0 (its count is outside the window),
+       REQ_PAR_DROPS stays 0, and after the next SYNC the mesh holds exactly
+       eight credits.
+   * - test_monitor_arm_rules
+     - an ADD of 0 wakes, a second arm replaces the first line, a POISONED
+       MON_ARM keeps the monitor as it was, two wakes while ``m_evt`` has no
+       credit give one WAKE, a re-arm keeps a queued WAKE, an eviction
+       wakes, and a monitor armed before reset does not wake after it.
+   * - test_barrier_walk_stage_and_queue
+     - BAR_STAGE during the walk gets PSLVERR and is dropped, WALK_DONE is
+       read 258 cycles after reset, a second staging write before the
+       release replaces the first, and two writes back to back give PSLVERR
+       for the second (STAGE_BUSY) with the first value kept. Five arrivals
+       in consecutive cycles are all admitted, and of 24 some get RETRY (7
+       in our run).
+   * - test_register_access_rules
+     - every transfer has one wait state. PADDR[1:0], PSTRB and PPROT are
+       ignored, writes to BUILD, QUARANTINE_COUNT, BAR_STATUS and
+       ERR_LOG_ROW change nothing and get no PSLVERR, writing 0 to
+       HOME_ERR_LOG.VALID changes nothing, and bits above the causes of
+       IRQ_STATUS are not written.
+   * - test_scrub_interval_rate
+     - every way holds an idle line with a single flip. With SCRUB_EN set
+       and SCRUB_INTERVAL 0, CORR_COUNT stays 0 for 2,000 cycles. With 16,
+       CORR_COUNT, read back to back, is never more than one ahead of one
+       line per 16 cycles and reaches 256 within one pass. No flit leaves
+       the unit.
+   * - test_quarantine_and_registers_cleared_by_reset
+     - a way is quarantined after a double flip, the RW registers are
+       written, and after reset every register reads its reset value and
+       four lines of the set are held at once with no WRITEBACK.
+   * - test_every_opcode_on_poisoned_granule
+     - every opcode at both sizes and on both halves of a poisoned granule,
+       and CAS128 with only its second granule poisoned, answer POISONED
+       with value 0. Neighbours execute, and the snoop answer carries the
+       poison bit of that granule alone.
+   * - test_unused_fields_ignored
+     - random bits in the operand bits each opcode ignores, in the seq,
+       size, address and operand of ACK flits, and in the beat, data and
+       poison of RETRY, CREDIT_GRANT and WB_ACK, under traffic with home
+       RETRY. Every check of the environment holds and neither HOME_ERR nor
+       PROT_ERR is set.
+   * - test_initial_credit_counts, test_credit_parameters
+     - with no credit returned, ``m_rsp``, ``m_evt``, ``m_hreq`` and
+       ``m_snprsp`` each send exactly their initial credit count, on the
+       default build and on the small one
+   * - test_port_rules_mixed_traffic, test_small_credits_mixed_traffic
+     - 960 requests from 24 requesters (integer, FADD, CAS128, MON_ARM,
+       BAR_QUERY) on 18 lines in three sets, with snoops, 10% home RETRY,
+       home poison, slow WB_ACKs and credit backpressure, under the port
+       rules
+
+We ran both benches with ``dv/run_tests.py --filter top_trace -j 1``. All
+20 tests pass, so none is listed in ``dv/known_failures.txt``. We did not run
+the other benches or ``make test``.
+
+Trace
+~~~~~
+
+.. list-table:: Rules and corner cases against top-level tests
+   :header-rows: 1
+   :widths: 38 22 40
+
+   * - Rule or corner case
+     - Given in
+     - Tests
+   * - Each (rid, seq) executes at most once, and a retransmission gets the
+       original response bit for bit
+     - Requirements, invariants
+     - the unique-response and response-count checks of every bench,
+       ``top_cases::test_dr1_original_plus_copy``,
+       ``top_pipeline::test_copy_behind_original``,
+       ``top_trace::test_duplicate_fields_not_compared``
+   * - No atomic executes unless the unit holds the line Unique
+     - Requirements, invariants
+     - the serial replay and the home directory in every bench,
+       ``top_cases::test_dr2_snoop_same_cycle_as_hit``,
+       ``top_hazards::test_request_meets_snoop_readout``
+   * - After a snoop hits, at most four more queued operations, then the
+       latest data
+     - Requirements, invariants
+     - ``top_cases::test_snoop_hold_4_5_40_queued``,
+       ``top_hold::test_mc12_hold_count_late``,
+       ``top_pipeline::test_snoop_offsets_around_request``
+   * - Same-line atomics take effect in allocation order
+     - Requirements, invariants
+     - the serial replay of every bench,
+       ``top_cases::test_dr1_back_to_back_same_line``,
+       ``top_pipeline::test_same_line_different_requesters``
+   * - Poisoned data is never returned as a value nor written back
+       unpoisoned
+     - Requirements, invariants
+     - ``top_cases::test_cas_poisoned_word_clean_neighbours``,
+       ``top_trace::test_every_opcode_on_poisoned_granule``,
+       ``top_edges::test_err_log_every_ram``
+   * - A failed atomic leaves memory unchanged
+     - Requirements, invariants
+     - the serial replay of every bench, ``top_basic::test_int_ops_hit``,
+       ``top_trace::test_dirty_flag_equal_value_writes``
+   * - Every accepted request is answered within the response bound
+     - Requirements, invariants
+     - the bound check of every bench that keeps its assumptions,
+       ``top_bound`` (two tests), ``top_reach::test_bound_one_usable_way``,
+       ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
+       tests)
+   * - Serial replay, counter sums, no two different responses
+     - Requirements, checks
+     - end checks of every bench
+   * - A snoop lands between the read and write of an in-flight atomic
+     - Requirements, corner cases
+     - ``top_cases::test_snoop_between_read_and_write``
+   * - A retransmission arrives before its original completes
+     - Requirements, corner cases
+     - ``top_cases::test_retransmit_before_complete``,
+       ``top_trace::test_duplicate_fields_not_compared``
+   * - A CAS targets a poisoned word with clean neighbours
+     - Requirements, corner cases
+     - ``top_cases::test_cas_poisoned_word_clean_neighbours``
+   * - A double-bit error hits a line with twenty queued operations
+     - Requirements, corner cases
+     - ``top_cases::test_dbe_line_with_20_queued``
+   * - A barrier generation wraps while an arrival is late
+     - Requirements, corner cases
+     - ``top_sync::test_barrier_generation_wrap_late_arrival``,
+       ``top_edges::test_barrier_wrap_under_drops``
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after it
+     - Requirements, reset; Reset
+     - ``top_basic::test_reset_quiet``, ``top_basic::test_reset_mid_traffic``,
+       ``top_edges::test_reset_first_cycle_every_input``,
+       ``top_edges::test_reset_mid_traffic_everything``
+   * - The four targets
+     - Requirements, targets; Latency and throughput
+     - ``top_targets`` (three tests), ``top_faults::test_fault_injection_seeds``,
+       ``top_faults_seed1`` to ``top_faults_seed8``
+   * - Options left out answer PROTOCOL_ERROR, read zero, keep ``m_evt``
+       idle
+     - Clock, reset and parameters
+     - ``top_min::test_min_options_absent``, ``top_min::test_min_int_traffic``
+   * - Each output sends exactly its initial credit count, set by the
+       credit parameters
+     - Clock, reset and parameters; Credits
+     - ``top_trace::test_initial_credit_counts``,
+       ``top_trace_credits::test_credit_parameters``,
+       ``top_trace_credits::test_small_credits_mixed_traffic``
+   * - A flit only with a credit, one credit per flit of a two-flit message
+     - Credits
+     - link models of every bench
+   * - No other flit between the beats of a two-flit message
+     - Credits
+     - port rules of ``top_trace``
+   * - ``s_snp`` credit after the last flit of the answer, ``s_hgnt`` and
+       ``s_snp`` credits at once for a dropped flit
+     - Credits; Home-channel errors
+     - port rules of ``top_trace``, ``top_edges::test_home_channel_errors``
+   * - Correct parity, unused fields zero when sent
+     - Parity; Flit layouts
+     - link models of every bench, port rules of ``top_trace``
+   * - Unused fields ignored when received, operand bits an opcode does not
+       use ignored
+     - Parity; Operands, alignment and values
+     - ``top_trace::test_unused_fields_ignored``
+   * - SYNC count on ``m_rsp`` and ``m_evt``, SYNC_IDLE timing, SYNC_IDLE 0
+     - Credit recovery
+     - port rules of ``top_trace``, ``top_trace::test_sync_idle_interval``,
+       ``top_cases::test_sr1_credit_recovery``
+   * - ``s_req`` SYNC returns the lost credits
+     - Credit recovery
+     - ``top_cases::test_sr1_credit_recovery``,
+       ``top_trace::test_request_parity_drops``,
+       ``top_faults::test_fault_injection_seeds``
+   * - Corrupted ``s_req`` SYNC ahead, behind, with a full buffer, and read as
+       a request at O = 8
+     - Corrupted SYNC on ``s_req``
+     - ``top_credit_sync`` (five tests)
+   * - A SYNC read as a request while O is below 8 is handled as that
+       request
+     - Corrupted SYNC on ``s_req``
+     - ``top_trace::test_sync_read_as_request_with_credits_owed_below_eight``
+   * - Result of every opcode at each size
+     - Opcodes
+     - ``top_basic::test_int_ops_hit``, ``top_basic::test_int_ops_miss``,
+       ``top_sync::test_fadd_fp32``, ``top_sync::test_fadd_fp64``,
+       ``top_cases::test_dr3_cas128_beside_64bit``
+   * - An OK atomic writes even an equal value, LOAD and MON_ARM do not
+     - Operands, alignment and values
+     - ``top_trace::test_dirty_flag_equal_value_writes``,
+       ``top_trace::test_monitor_arm_rules``
+   * - Decode checks answered PROTOCOL_ERROR
+     - Operands, alignment and values
+     - ``top_basic::test_protocol_errors``, ``top_min::test_min_options_absent``
+   * - Barrier word, arrival index, release, mismatch, no members
+     - Barrier operations
+     - ``top_sync::test_barrier_release``, barrier replay of every bench
+   * - Staging at once or at the release, a second staging write replaces
+       the first
+     - Barrier operations
+     - ``top_sync::test_barrier_release``,
+       ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Staging write and operations in flight in one serial order
+     - Barrier operations
+     - ``top_spec::test_bar_stage_against_operations_in_flight``
+   * - Clearing walk of 256 cycles, RETRY and PSLVERR until WALK_DONE
+     - Barrier operations; Reset
+     - ``top_sync::test_dr9_reset_mid_barrier``,
+       ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Barrier operations answered RETRY while six or more are held
+     - Barrier operations
+     - ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Barrier operations take a pool entry and no tracker entry
+     - Barrier operations
+     - ``top_pipeline::test_admission_tracker_full``
+   * - BAR_STAGE while STAGE_BUSY gets PSLVERR and is dropped
+     - Registers
+     - ``top_trace::test_barrier_walk_stage_and_queue``
+   * - MON_ARM reads and arms, wakes on any OK write and on a snoop, not
+       on reads
+     - Monitors
+     - ``top_sync::test_monitor_wake``, ``top_monitor`` (four tests)
+   * - Wake on eviction, arm replaces, POISONED MON_ARM keeps the monitor,
+       one WAKE queued, re-arm keeps it, reset disarms
+     - Monitors; Reset
+     - ``top_trace::test_monitor_arm_rules``
+   * - Ack release, protocol error for an ack that stops short, stale acks
+       ignored, ack applied whatever the outcome
+     - Sequence window and duplicates
+     - ``top_basic::test_protocol_errors``,
+       ``top_replay::test_ack_flit_sends_nothing``,
+       ``top_pipeline::test_ack_covers_previous_sequence``,
+       ``top_trace::test_ack_applied_every_outcome``
+   * - Outside the window, MERGE, REPLAY
+     - Sequence window and duplicates
+     - ``top_basic::test_protocol_errors``,
+       ``top_pipeline::test_copy_behind_original``,
+       ``top_replay::test_new_request_behind_stalled_replays``
+   * - Opcode and operands of a duplicate are not compared
+     - Sequence window and duplicates
+     - ``top_trace::test_duplicate_fields_not_compared``
+   * - RETRY for a full tracker, a full pool and the pool reserve, counted
+       after the flit's own ack
+     - Sequence window and duplicates
+     - ``top_pipeline::test_admission_tracker_full``,
+       ``top_pipeline::test_admission_pool_reserve``,
+       ``top_pipeline::test_admission_pool_full``,
+       ``top_trace::test_queued_replay_keeps_entry_in_full_pool``
+   * - An entry queued for a replay stays taken until the replay reads it
+     - Sequence window and duplicates
+     - ``top_trace::test_replay_survives_slot_reuse``,
+       ``top_trace::test_queued_replay_keeps_entry_in_full_pool``,
+       ``top_pipeline::test_ack_covers_previous_sequence``
+   * - RETRY and PROTOCOL_ERROR leave the slot FREE
+     - Sequence window and duplicates
+     - requester models of every bench,
+       ``top_trace::test_ack_applied_every_outcome``
+   * - Every reader of a poisoned granule is POISONED, LOAD, MON_ARM and
+       either CAS128 granule included
+     - Execution
+     - ``top_trace::test_every_opcode_on_poisoned_granule``
+   * - A resent copy is replayed, not refused, ahead of a flit that acks it
+     - Ordering
+     - ``top_model_cases::test_mc3_req_order``
+   * - NEW requests in consecutive cycles and a copy one cycle behind
+     - Ordering
+     - ``top_model_cases::test_mc5_alloc_bypass``,
+       ``top_model_cases::test_mc6_seq_bypass``,
+       ``top_cases::test_dr1_back_to_back_same_line``
+   * - WAKE after its cause, RELEASE after the last arrival
+     - Ordering
+     - ``top_monitor`` (four tests), RELEASE events against the barrier model
+       in every bench
+   * - One ACQUIRE_UNIQUE per line at a time, credited only after
+       CREDIT_GRANT
+     - Home-node protocol
+     - home model of every bench, ``top_cases::test_home_retry_credit_grant``
+   * - No acquire before the WB_ACK of the line's WRITEBACK
+     - Home-node protocol; Crossing cases
+     - port rules of ``top_trace``, ``top_model_cases::test_mc2_wb_ack_hold``,
+       ``top_cases::test_sr5_snoop_overtaken_by_wb_ack``
+   * - WRITEBACK tag of the evicting miss buffer, slot free before reuse,
+       fill after the victim read-out
+     - Home-node protocol
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of
+       ``top_trace``, ``top_cases::test_sr2_fill_vs_unread_victim``
+   * - Dirty means written since the last GRANT, and CLEAN_INV returns data
+       only for a dirty line
+     - Home-node protocol; Snoops
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of
+       ``top_trace``
+   * - Snoop outcomes (miss, acquire, writeback, idle line, queued work)
+     - Snoops
+     - ``top_snoop::test_snoop_miss_answered_without_data``,
+       ``top_cases::test_snoop_hits_outstanding_acquire``,
+       ``top_cases::test_snoop_crosses_writeback``,
+       ``top_snoop::test_snoop_on_clean_line_with_one_add``,
+       ``top_cases::test_snoop_hold_4_5_40_queued``
+   * - A request during a read-out queues behind it
+     - Snoops
+     - ``top_hazards::test_request_meets_snoop_readout``,
+       ``top_hazards::test_request_meets_yield_readout``
+   * - Hold counted at the fill, miss-timeout RETRYs subtracted
+     - Snoop hold
+     - ``top_cases::test_snoop_hold_4_5_40_queued``,
+       ``top_cases::test_sr6_timeout_under_held_snoop``,
+       ``top_hazards::test_snoop_and_resend_on_timed_out_acquire``
+   * - Set-pressure yield and the way to the oldest waiting chain
+     - Snoop hold
+     - ``top_cases::test_dr5_five_hot_lines_one_set``,
+       ``top_hold::test_dr5_yield_under_snoops``, ``top_tagstage`` (five
+       tests)
+   * - Crossing cases
+     - Crossing cases
+     - ``top_model_cases::test_mc1_wb_discard``,
+       ``top_model_cases::test_mc2_wb_ack_hold``,
+       ``top_cases::test_sr3_late_writeback``
+   * - RETRY MISS_TIMEOUT cycles after the ACQUIRE_UNIQUE or after the resend
+       that follows CREDIT_GRANT, MISS_TIMEOUT 0
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_timing``,
+       ``top_cases::test_dr7_timeout_late_grant``,
+       ``top_model_cases::test_mc4_timeout_keeps_buffer``
+   * - A resend joins the kept chain, a late fill of an empty chain stays
+       resident
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_timing``,
+       ``top_hazards::test_snoop_and_resend_on_timed_out_acquire``,
+       ``top_model_cases::test_mc23_wait_carry``
+   * - Home-channel errors
+     - Home-channel errors
+     - ``top_edges::test_home_channel_errors``,
+       ``top_edges::test_home_errors_on_live_lines``
+   * - Counts, logs and outcome of each SRAM error
+     - Errors and containment
+     - ``top_edges::test_err_log_every_ram``,
+       ``top_reach::test_random_double_flips``,
+       ``top_cases::test_sr4_pool_double_error_replay``,
+       ``top_faults::test_poisoned_grant_not_quarantined``
+   * - ``s_req`` parity drop and the REQ_PARITY cause
+     - Errors and containment; Registers
+     - ``top_trace::test_request_parity_drops``
+   * - A bad ack and a PROTOCOL_ERROR in one flit count twice
+     - Registers
+     - ``top_trace::test_ack_applied_every_outcome``
+   * - SECDED code and SYNDROME
+     - SECDED code
+     - ``top_spec::test_secded_syndrome_every_ram``
+   * - Quarantine scan, last usable way, write-back one round later
+     - Quarantine
+     - ``top_spec::test_quarantine_writeback_timing``,
+       ``top_spec::test_quarantine_writeback_deferred``,
+       ``top_edges::test_quarantine_last_way_refused``,
+       ``top_reach::test_quarantine_ways_together``
+   * - A quarantined way is unused until reset
+     - Quarantine
+     - ``top_trace::test_quarantine_and_registers_cleared_by_reset``
+   * - One scrub read every SCRUB_INTERVAL cycles, none at 0, nothing on the
+       ports
+     - Scrub
+     - ``top_scrub`` (three tests), ``top_trace::test_scrub_interval_rate``,
+       ``top_cases::test_dr8_scrub_under_traffic``
+   * - Quiet outputs in reset, state after reset
+     - Reset
+     - ``top_basic::test_reset_quiet``,
+       ``top_edges::test_reset_mid_traffic_everything``,
+       ``top_trace::test_quarantine_and_registers_cleared_by_reset``
+   * - Register map, reset values, field widths, W1C, PSLVERR, one wait state
+     - Registers
+     - ``top_basic::test_apb_registers``,
+       ``top_trace::test_register_access_rules``
+   * - PADDR[1:0], PSTRB and PPROT ignored, read-only writes ignored
+     - Registers
+     - ``top_trace::test_register_access_rules``
+   * - Events in a clearing cycle, causes set during a W1C, VALID timing
+     - Registers
+     - ``top_spec::test_error_in_cycle_of_log_clear``
+   * - Each IRQ cause and ``irq``
+     - Registers
+     - CORR in ``top_scrub``, UNCORR in
+       ``top_cases::test_dbe_line_with_20_queued``, HOME_ERR in
+       ``top_edges::test_home_channel_errors``, MISS_TIMEOUT in
+       ``top_trace::test_miss_timeout_timing``, PROT_ERR in
+       ``top_basic::test_apb_registers``, REQ_PARITY in
+       ``top_trace::test_request_parity_drops``
+
+Gaps
+~~~~
+
+These rules cannot be driven or seen through the ports:
+
+* Counters saturate at 0xFFFFFFFF. That takes 2^32 events of one kind, and no
+  register presets a counter.
+* When several SRAM errors are found in one cycle, ERR_LOG takes them in a
+  fixed order. The ports do not show which reads share a cycle. The one
+  outcome fixed whatever the cycles (an uncorrectable error kept over a
+  correctable one) is reached by ``top_edges::test_err_log_every_ram``.
+* ERR_LOG_ROW for the tracker operand and pool RAMs names an entry that the
+  ports do not show.
+* The barrier queue limit of six held operations is not seen, so the test
+  checks only its two ends (five in a row admitted, a long burst refused in
+  part).
+* The read and write cycles of an atomic are not seen, so the snoop between
+  them is swept across the offsets where they can lie.
+* Unique ownership is judged through data. An atomic executed without the
+  line shows as a lost or misplaced update in the serial replay.
+* A SYNC loses to a credited flit. Whether a credited flit was ready in the
+  cycle the SYNC fell due is not seen.
+
+These could be driven but are not tested:
+
+* Poison on a granule is cleared by a new grant. The home model never
+  repairs a poisoned granule in its image.
+* A line answered to a snoop from the cache is never written back
+  afterwards. The home model accepts such a WRITEBACK as a late one, and at
+  the ports it looks like an answer from a writeback slot unless the test
+  knows no victim was picked before the snoop.
+* The REQ_PARITY cause for an overfill drop
+  (``top_credit_sync::test_sync_read_as_request_full_buffer`` reads only
+  REQ_PAR_DROPS).
+
+The specification leaves three points open that the tests step around:
+
+* Whether the miss timeout runs while a miss buffer is parked after a home
+  RETRY. The response bound assumes MISS_TIMEOUT larger than ``L + D``,
+  which suggests that it does. The test keeps the park shorter than the
+  timeout.
+* Whether a miss buffer that has timed out can time out again before its
+  late grant. The tests send the grant within two timeouts of the acquire.
+* Whether SYNC_IDLE counts the cycle of the last flit. The test accepts a
+  SYNC 48 or 49 cycles after the last flit at SYNC_IDLE 48, and 49 was seen.
