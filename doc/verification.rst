@@ -1209,6 +1209,10 @@ second.
        answered PROTOCOL_ERROR for rid 0 (its count is outside the window),
        REQ_PAR_DROPS stays 0, and after the next SYNC the mesh holds exactly
        eight credits.
+   * - test_overfill_sets_req_parity
+     - a SYNC read as an ADD while the input buffer holds all eight flits is
+       dropped as an overfill, REQ_PAR_DROPS reads 1 and the REQ_PARITY
+       cause is set
    * - test_monitor_arm_rules
      - an ADD of 0 wakes, a second arm replaces the first line, a POISONED
        MON_ARM keeps the monitor as it was, two wakes while ``m_evt`` has no
@@ -1248,6 +1252,15 @@ second.
        poison of RETRY, CREDIT_GRANT and WB_ACK, under traffic with home
        RETRY. Every check of the environment holds and neither HOME_ERR nor
        PROT_ERR is set.
+   * - test_snooped_line_not_written_back
+     - an idle dirty line and a line held for eight queued ADDs are answered
+       to snoops from the cache, and their sets are then filled. No WRITEBACK
+       of either line may come between a snoop answer and its next GRANT.
+   * - test_poison_cleared_by_new_grant
+     - SWAPs on a home-poisoned granule stay POISONED while the unit holds
+       the line. Once the home node has repaired the granule, the next GRANT
+       brings it clean, a SWAP returns the repaired value and the snoop
+       answer carries no poison.
    * - test_initial_credit_counts, test_credit_parameters
      - with no credit returned, ``m_rsp``, ``m_evt``, ``m_hreq`` and
        ``m_snprsp`` each send exactly their initial credit count, on the
@@ -1259,7 +1272,7 @@ second.
        rules
 
 We ran both benches with ``dv/run_tests.py --filter top_trace -j 1``. All
-20 tests pass, so none is listed in ``dv/known_failures.txt``. We did not run
+23 tests pass, so none is listed in ``dv/known_failures.txt``. We did not run
 the other benches or ``make test``.
 
 Trace
@@ -1464,6 +1477,9 @@ Trace
        either CAS128 granule included
      - Execution
      - ``top_trace::test_every_opcode_on_poisoned_granule``
+   * - Poison is cleared only by a new grant from the home node
+     - Execution
+     - ``top_trace::test_poison_cleared_by_new_grant``
    * - A resent copy is replayed, not refused, ahead of a flit that acks it
      - Ordering
      - ``top_model_cases::test_mc3_req_order``
@@ -1501,6 +1517,10 @@ Trace
        ``top_cases::test_snoop_crosses_writeback``,
        ``top_snoop::test_snoop_on_clean_line_with_one_add``,
        ``top_cases::test_snoop_hold_4_5_40_queued``
+   * - A line answered to a snoop from the cache is never written back
+       afterwards
+     - Snoops
+     - ``top_trace::test_snooped_line_not_written_back``
    * - A request during a read-out queues behind it
      - Snoops
      - ``top_hazards::test_request_meets_snoop_readout``,
@@ -1542,9 +1562,10 @@ Trace
        ``top_reach::test_random_double_flips``,
        ``top_cases::test_sr4_pool_double_error_replay``,
        ``top_faults::test_poisoned_grant_not_quarantined``
-   * - ``s_req`` parity drop and the REQ_PARITY cause
+   * - ``s_req`` parity drop or overfill and the REQ_PARITY cause
      - Errors and containment; Registers
-     - ``top_trace::test_request_parity_drops``
+     - ``top_trace::test_request_parity_drops``,
+       ``top_trace::test_overfill_sets_req_parity``
    * - A bad ack and a PROTOCOL_ERROR in one flit count twice
      - Registers
      - ``top_trace::test_ack_applied_every_outcome``
@@ -1612,17 +1633,11 @@ These rules cannot be driven or seen through the ports:
 * A SYNC loses to a credited flit. Whether a credited flit was ready in the
   cycle the SYNC fell due is not seen.
 
-These could be driven but are not tested:
-
-* Poison on a granule is cleared by a new grant. The home model never
-  repairs a poisoned granule in its image.
-* A line answered to a snoop from the cache is never written back
-  afterwards. The home model accepts such a WRITEBACK as a late one, and at
-  the ports it looks like an answer from a writeback slot unless the test
-  knows no victim was picked before the snoop.
-* The REQ_PARITY cause for an overfill drop
-  (``top_credit_sync::test_sync_read_as_request_full_buffer`` reads only
-  REQ_PAR_DROPS).
+A line answered to a snoop from the cache and then written back is caught
+only by ``top_trace::test_snooped_line_not_written_back``. The home model of
+the other benches takes such a WRITEBACK as a late one, and at the ports it
+looks like an answer from a writeback slot unless the test knows that no
+victim was picked before the snoop.
 
 The specification leaves three points open that the tests step around:
 

@@ -10,6 +10,7 @@ from tb.model import line_of, status_name
 from tb.requester import Request
 from tb.scenarios import line_addr, random_int_op
 from tb import spec
+from test_top_credit_sync import SyncCorruption, as_request_bits, warm_up
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
              parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
@@ -1005,6 +1006,35 @@ async def test_sync_read_as_request_with_credits_owed_below_eight(dut):
     require(not errors, f"{len(errors)} misread-SYNC errors, first: {errors[:1]}")
 
 
+@cocotb.test()
+async def test_overfill_sets_req_parity(dut):
+    """A SYNC read as an ADD while the input buffer holds every flit the mesh sent is
+    dropped as an overfill, counted in REQ_PAR_DROPS and sets the REQ_PARITY cause."""
+    env = await make_env(dut, 819, home_latency=(24, 24))
+    fault = SyncCorruption()
+    env.s_req.faults = fault
+    addr = line_addr(4, 5)
+    await warm_up(env, 1, addr, 40)
+    await env.apb_write(spec.REG["IRQ_STATUS"], 0x3F)
+    env.m_rsp.withhold_rate = 1.0
+    env.m_rsp.max_hold = NEVER
+    fault.pick_bits = as_request_bits
+    raw = env.raw(6)
+    for _ in range(40):
+        raw.send(0, 0, 20, D.SIZE_64, addr, expect_error=True)
+    await env.run(until=lambda: fault.flit is not None, max_cycles=4000, what="SYNC as ADD")
+    await env.run(cycles=40)
+    status = await env.read_reg("IRQ_STATUS")
+    drops = await env.read_reg("REQ_PAR_DROPS")
+    env.m_rsp.withhold_rate = 0.0
+    env.m_rsp.max_hold = 16
+    await env.run(until=lambda: not raw.send_queue, max_cycles=8000, what="error requests")
+    require(drops == 1, f"REQ_PAR_DROPS {drops} after one overfill")
+    require(status >> spec.IRQ["REQ_PARITY"] & 1,
+            f"IRQ_STATUS {status:#x} without REQ_PARITY after an overfill drop")
+    await env.finish()
+
+
 # MONITORS
 
 @cocotb.test()
@@ -1555,6 +1585,96 @@ async def test_unused_fields_ignored(dut):
     status = await env.read_reg("IRQ_STATUS")
     require(not status >> spec.IRQ["HOME_ERR"] & 1 and not status >> spec.IRQ["PROT_ERR"] & 1,
             f"IRQ_STATUS {status:#x}: unused fields were taken as an error")
+    await env.finish()
+
+
+# SNOOPED LINES AND NEW GRANTS
+
+def new_epoch(env):
+    """Check everything so far and start the serial replay again from the home image."""
+    env.initial_memory = env.memory.snapshot()
+    env.finals = []
+
+
+@cocotb.test()
+async def test_snooped_line_not_written_back(dut):
+    """A line answered to a snoop from the cache is never written back before its next
+    GRANT, whether it was idle or held for queued work, even when its set fills up."""
+    env = await make_env(dut, 820, home_latency=(40, 40))
+    errors = []
+
+    # idle dirty line
+    idle = line_addr(47, 1)
+    await env.do(1, D.OP_ADD, D.SIZE_64, idle, 3)
+    await snoop_and_wait(env, idle, D.SNP_INV_RET_DIRTY)
+
+    # line with queued work, snooped after its grant, taken again by its chain
+    busy = line_addr(48, 1)
+    env.counter(busy)
+    env.home.snoop_next_grant[line_of(busy)] = (D.SNP_CLEAN_INV, 2)
+    for rid in range(10, 18):
+        env.requester(rid).push(D.OP_ADD, D.SIZE_64, busy, 1)
+    await env.drain()
+    grants = [cycle for cycle, line in env.home.grant_log if line == line_of(busy)]
+    if len(grants) < 2:
+        errors.append(f"the busy line was granted {len(grants)} times, the snoop after its "
+                      f"first grant should have taken it once")
+    await snoop_and_wait(env, busy, D.SNP_CLEAN_INV)
+
+    # fill both sets
+    for set_index in (47, 48):
+        for tag in range(2, 2 + D.NUM_WAY + 1):
+            await env.do(1, D.OP_LOAD, D.SIZE_64, line_addr(set_index, tag))
+    await env.run(cycles=100)
+    for cycle, _, line, _ in env.rules.writebacks:
+        if line not in (line_of(idle), line_of(busy)):
+            continue
+        answers = [c for c, snooped, _, _ in env.home.snoop_log if snooped == line and c < cycle]
+        if not answers:
+            continue
+        if not any(max(answers) < g < cycle for g, granted in env.home.grant_log
+                   if granted == line):
+            errors.append(f"WRITEBACK of line {line:#x} at {cycle} after its snoop answer "
+                          f"at {max(answers)} with no GRANT in between")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} errors, first: {errors[:1]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_poison_cleared_by_new_grant(dut):
+    """Poison on a granule stays while the unit holds the line and goes only with a new
+    GRANT of clean data from the home node."""
+    env = await make_env(dut, 821, home_latency=(24, 24))
+    addr = line_addr(49, 1)
+    env.poison(addr + 8)
+    errors = []
+    for _ in range(2):
+        request = await env.do(1, D.OP_SWAP, D.SIZE_64, addr + 8, 5)
+        if request.final[1:] != (D.ST_POISONED, 0):
+            errors.append(f"SWAP on the poisoned granule answered {request.final[1:]}")
+    await env.do(1, D.OP_ADD, D.SIZE_64, addr, 1)
+    await snoop_and_wait(env, addr, D.SNP_INV_RET_DIRTY)
+    await env.finish()
+
+    # the home node repairs the granule, the next grant brings it clean
+    image = env.memory.line(line_of(addr))
+    image.poison = 0
+    image.write(8, 8, 0x1234)
+    new_epoch(env)
+    request = await env.do(1, D.OP_SWAP, D.SIZE_64, addr + 8, 5)
+    if request.final[1:] != (D.ST_OK, 0x1234):
+        errors.append(f"SWAP after a clean grant answered {status_name(request.final[1])} "
+                      f"{request.final[2]:#x}, OK 0x1234 expected")
+    await snoop_and_wait(env, addr, D.SNP_INV_RET_DIRTY)
+    _, _, _, returned = env.home.snoop_log[-1]
+    if returned is None or returned.poison:
+        errors.append(f"snoop answer after the clean grant has poison "
+                      f"{None if returned is None else bin(returned.poison)}")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} poison errors, first: {errors[:1]}")
     await env.finish()
 
 
