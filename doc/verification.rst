@@ -1116,12 +1116,12 @@ Not covered yet
 Specification trace
 -------------------
 
-We traced every corner case and invariant of the requirements, and every rule
+We traced the corner cases and invariants of the requirements, and the rules
 of the interface specification that can be seen at the ports, to the
-top-level tests that reach it. The mapping was made by reading the stimulus
+top-level tests that reach them. The mapping was made by reading the stimulus
 and checks of each test, not from coverage data. A rule held by an
 environment check (link models, home model, requester models, the end
-checks) is reached by every bench, and the table names the directed tests
+checks) is reached in every bench, and the table names the directed tests
 as well. Where no top-level test reached a rule, we wrote one in the benches
 ``top_trace`` and ``top_trace_credits``. The column "Given in" names a section
 of the interface specification, or a part of the requirements.
@@ -1131,7 +1131,7 @@ Bench top_trace
 
 ``top_trace`` runs on the default build. Its environment adds the port
 rules, a checker of every output that is called in every cycle of every test
-in the bench:
+in both benches:
 
 * no other flit of the channel between the two beats of a WRITEBACK or of a
   snoop answer with data
