@@ -1684,8 +1684,8 @@ DEFAULT_CREDITS = {"m_rsp": D.RSP_CREDITS, "m_evt": D.EVT_CREDITS, "m_hreq": D.H
                    "m_snprsp": D.SNPRSP_CREDITS}
 
 
-async def credits_env(dut, seed, counts):
-    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=NAME, home_latency=(24, 24))
+async def credits_env(dut, seed, counts, bench=NAME):
+    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=bench, home_latency=(24, 24))
     for name, count in counts.items():
         getattr(env, name).initial_credits = count
         getattr(env, name).reset()
