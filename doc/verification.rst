@@ -951,22 +951,31 @@ file. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/units_in_ci.txt``, ``MUTANT_JOBS`` rows at a time (default the
 number of cores).
 
+A row is applied at its line, or at the nearest line with the same text when
+edits have moved it. A text such as ``if (!rst_n) begin`` occurs several
+times in a file, so the nearest copy can be another statement. We therefore
+bring the line numbers up to date after RTL changes and check that each row
+still lands on the statement it was drawn on. Rows 19 and 20 had drifted onto
+other reset blocks (the registered miss-buffer flags in ``rfa_coh_mb.v``, and
+the SYNC counters of ``rfa_link_rx.v``, which only the ingress instance
+builds). They now point at the miss-buffer state reset and the credit return
+register reset that they were drawn on.
+
 A mutant's model is built from a copy of the unchanged model of its bench.
 Both are verilated with source paths relative to the repository root, so a
 generated file that the fault does not touch is the same byte for byte. The
 runner gives such files back their old times, and make compiles only the files
 that the fault changed. Of the 41 files generated for ``rfa_top``, row 10
-changed three and row 11 one. In one ``make ci`` run on the shared 8-core
-machine, each simulated row took 11 to 76 s, build and test together, where a
-full build of the ``rfa_top`` model takes about 170 s of CPU. Row 23 took 244
-s, because it removes the FP generate block and so changes most of the
-generated files.
+changed three and row 11 one. A full build of the ``rfa_top`` model takes
+about 170 s of CPU.
 
-Rows 37 to 42 have not yet run in ``make ci``. They were run twice on their
-own with two jobs, on the same machine under a load of 13 to 20. Each row
-took 6 to 23 s, and the six took 56 and 85 s together. The unchanged
-``rfa_request`` model and the four tests that the rows name took 29 and 56 s
-before them, so the six rows took 59 and 99 s of wall-clock time.
+``make mutants MUTANT_JOBS=2`` took 773 s of wall-clock time on the shared
+8-core machine, under a load average of 10 to 17 from layouts beside it. The
+unchanged models and the 19 tests that the rows name took 267 s. Each
+simulated row then took 5 to 55 s, build and test together, except row 23,
+which took 137 s because it removes the FP generate block and so changes most
+of the generated files. The eqy proof of row 25 took 93 s. Rows 37 to 42 have
+run in ``make mutants`` but not yet in ``make ci``.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1024,9 +1033,16 @@ removed their lines. That left rfa_dedupe with one running row, so rows 37 to
 40 were drawn from ``rfa_dedupe.v`` and rows 41 and 42 from ``rfa_ingress.v``,
 half of them control. They name the unit bench ``rfa_request``, which runs
 both units, and the table was committed with them before they ran. It now
-holds 39 rows, 20 of them control. A unit joins ``make mutants`` when every
-row of it is killed, proved or waived. All ten units are in, and of the 39
-rows 36 are killed, one is proved equivalent and two are waived.
+holds 39 rows, 20 of them control and 19 data. A unit joins ``make mutants``
+when every row of it is killed, proved or waived. All ten units are in, and
+in ``make mutants`` 36 of the 39 rows are killed, one is proved equivalent and
+two are waived, with no survivor.
+
+The five rfa_cache rows lie in the data pipeline (``rfa_cache_correct.v``,
+``rfa_cache_stages.v``, ``rfa_cache_issue.v`` and ``rfa_cache_pseudo.v``).
+No row lies in the tag stage (``rfa_cache_tags.v`` and the lookup, match,
+update, victim and yield modules under it), so the victim candidate and the
+registered vetoes of its pick have no mutant.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
