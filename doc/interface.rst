@@ -372,8 +372,9 @@ returned in the same cycle. The mesh must accept a SYNC on ``m_rsp`` and
 
 The unit sends a SYNC on ``m_rsp`` or ``m_evt`` when the channel's credit
 counter is below its initial value and nothing (credited flit or SYNC) has
-been sent on the channel for ``SYNC_IDLE`` cycles. While that holds it sends
-another every ``SYNC_IDLE`` cycles. A SYNC loses to any credited flit for the
+been sent on the channel for ``SYNC_IDLE`` cycles. The SYNC goes out in the
+next cycle, ``SYNC_IDLE + 1`` cycles after the flit before it, and while the
+counter stays low the SYNCs follow one another at that spacing. A SYNC loses to any credited flit for the
 channel. ``SYNC_IDLE = 0`` stops SYNC flits on both channels. The testbench
 fabric may drop or corrupt SYNC flits like any other flit.
 
@@ -1289,8 +1290,11 @@ When a miss buffer waits for its grant longer than ``MISS_TIMEOUT`` cycles
 logged, IRQ cause MISS_TIMEOUT is set, and every waiting entry of the line's
 chain is answered RETRY (its slot becomes FREE and its pool entry is freed).
 The miss buffer, its way and the line's chain stay reserved until the late
-grant arrives, and a resend joins that chain behind the same fill. A late fill with an empty chain
-leaves the line resident. ``MISS_TIMEOUT = 0`` disables the timeout.
+grant arrives, and a resend joins that chain behind the same fill. A late fill
+with an empty chain leaves the line resident. The count also runs while the
+buffer is parked after a home RETRY. A miss buffer times out at most once
+between its allocation and its grant, even when its ACQUIRE_UNIQUE is resent
+after the timeout. ``MISS_TIMEOUT = 0`` disables the timeout.
 
 Home-channel errors
 ~~~~~~~~~~~~~~~~~~~

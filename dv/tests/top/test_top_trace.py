@@ -823,7 +823,7 @@ async def test_queued_replay_keeps_entry_in_full_pool(dut):
 @cocotb.test()
 async def test_sync_idle_interval(dut):
     """After a lost flit the unit sends a SYNC once the channel has been idle for
-    SYNC_IDLE cycles, and again every SYNC_IDLE cycles, on m_rsp and m_evt. SYNC_IDLE = 0
+    SYNC_IDLE cycles, SYNC_IDLE + 1 cycles after the flit before, on m_rsp and m_evt. SYNC_IDLE = 0
     stops them."""
     env = await make_env(dut, 806, home_latency=(24, 24))
     idle = 48
@@ -849,7 +849,7 @@ async def test_sync_idle_interval(dut):
         if len(syncs) != 2:
             errors.append(f"{label}: {len(syncs)} SYNC flits after two drops, 2 expected "
                           f"(flits at {tail})")
-        elif not all(gap in (idle, idle + 1) for gap in spacing[-2:]):
+        elif not all(gap == idle + 1 for gap in spacing[-2:]):
             errors.append(f"{label}: SYNC flits {spacing[-2:]} cycles after the flit before, "
                           f"SYNC_IDLE is {idle}")
 
