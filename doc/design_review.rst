@@ -758,10 +758,16 @@ hang or wrong quarantine in the cases worked, and reported these gaps:
        of those the candidate was chosen from. The proof invariant now
        excepts a candidate named by the pick or the snoop take of the cycle
        before, and the proof carries ``a_victim_line_out`` and
-       ``a_one_take``. The rumur pipeline model was not changed.
+       ``a_one_take``. The rumur pipeline model now chooses the candidate
+       from the corrected state with the lookup pin, and its pick vetoes the
+       snoop take of the cycle before (MC25).
      - ``make formal`` tasks cache_tags_prove and cache_tags_cover (pass).
-       ``make model`` was not run, so MC20 and MC21 have not been found
-       again against the new guards.
+       ``make model`` on the changed model gives every one of its 30 runs
+       its expected result (model checking note, Results). The six passing
+       runs include ``pipe_2way_3line``, where a victim holds a line while
+       another way of the set is usable, and the 24 runs with one rule off
+       find their counterexamples again, MC20 and MC21 against the new
+       guards and MC25 in ``mc25_take_veto``.
    * - TQ2
      - A snoop take in t-1 before a pick in t, a quarantine request in t
        before a pick in t+1, a way freed by a record in t and picked in
@@ -790,7 +796,8 @@ hang or wrong quarantine in the cases worked, and reported these gaps:
        set. The ``er_quarantine`` veto is kept, read per way in the same
        way, because the proof and the unit testbench drive the map freely.
        No test fails without it.
-     - ``make synth SYN_DESIGN=rfa_cache_tags`` (implementation note)
+     - ``make synth`` of the whole block times these paths. No figure of
+       this RTL is recorded yet.
    * - TQ4
      - Four sentences of the note were stale or unclear: the candidate's
        source state in the same-cycle table, the records from which the
