@@ -925,8 +925,10 @@ fired when the test was run on a copy of the RTL with the guard removed.
        interval of 4
    * - a snoop that takes the victim candidate in the cycle before the pick
      - the pick vetoes the way of the registered snoop take
-     - ``rfa_cache::snoop_take_then_victim_pick``
-     - ``a_victim_not_held``
+     - ``rfa_cache::snoop_take_then_victim_pick``,
+       ``top_tagstage::test_snoop_and_victim_pick_same_way``,
+       ``top_faults_seed1``
+     - ``a_victim_not_held`` in each
    * - a snoop presented for the candidate's line in the pick cycle
      - the pick vetoes a candidate whose tag equals ``co_snp_line``
      - ``rfa_cache::victim_vetoed_by_lookup_records``

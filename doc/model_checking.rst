@@ -1014,7 +1014,7 @@ chain leaves the same state, and the case files use that.
        victim read-out of A both run.
      - A victim pick never takes a way that the snoop match of the cycle
        before took (``FIX_TAKE_VETO``).
-     - none yet
+     - no case file (see Case files)
 
 Case files
 ----------
@@ -1022,8 +1022,11 @@ Case files
 Each finding up to MC24 has a case file in ``dv/tests/cases`` named
 ``model_<name>.txt``. A case is a list of steps in order, one a line, that a
 top-level test replays. The case files are written by hand, and
-``run_models.sh`` does not write them. MC25 has no case file and no
-top-level test yet.
+``run_models.sh`` does not write them. MC25 has no case file. Its case is
+reached by ``rfa_cache::snoop_take_then_victim_pick`` and at the top level by
+``top_tagstage::test_snoop_and_victim_pick_same_way`` and ``top_faults_seed1``.
+On a copy of the RTL without the take veto all three fire
+``a_victim_not_held``.
 
 .. list-table::
    :header-rows: 1
