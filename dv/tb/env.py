@@ -12,6 +12,7 @@ from .defs import D
 from .flits import REQ, RSP, EVT, HREQ, SNPRSP
 from .home import Home
 from .links import InLink, OutLink, Faults, Drive, TestFailure, read_int
+from .port_rules import PortRules
 from .model import (EXECUTED, BARRIER_OPS, MEMORY_OPS, Barriers, Execution, Memory,
                     Tolerance, replay, replay_barriers, line_of, status_name, op_name)
 from .requester import Requester, RawRequester, Request, SEQ_MOD
@@ -54,6 +55,7 @@ class Env:
         self.m_hreq = OutLink(dut, "m_hreq", HREQ, spec.HREQ_CREDITS, seed * 7 + 6)
         self.m_snprsp = OutLink(dut, "m_snprsp", SNPRSP, spec.SNPRSP_CREDITS, seed * 7 + 7)
         self.apb = Apb(dut)
+        self.rules = PortRules(dut, self.log)
         self.memory = Memory(seed, memory_fill)
         self.home = Home(self, self.memory, seed * 7 + 8, latency=home_latency)
         self.requesters = {}
@@ -154,6 +156,7 @@ class Env:
             requester.reset()
         self.home.reset()
         self.apb.reset()
+        self.rules.reset()
         self.phase_reset()
         self._idle_inputs()
         self.rst_n.set(1)
@@ -181,6 +184,7 @@ class Env:
 
     def step(self):
         cycle = self.cycle
+        self.rules.check(cycle)
         for hook in [h for h in self.hooks if h[0] <= cycle]:
             self.hooks.remove(hook)
             hook[1]()

@@ -32,7 +32,8 @@ class Home:
 
     def reset(self):
         self.owned = set()                    # lines recorded as owned by the unit
-        self.snooped_owner = set()            # ownership ended by snoop, no WRITEBACK yet
+        self.snooped_owner = {}               # line -> (answer image or None, dirty flag)
+        self.reacquired = set()               # snooped_owner lines acquired since the answer
         self.requests = collections.deque()   # (ready cycle, kind, fields)
         self.out = collections.deque()        # s_hgnt flits in order
         self.timed = []                       # (cycle, kind, payload) for later sends
@@ -65,6 +66,8 @@ class Home:
         if kind == D.HREQ_ACQUIRE:
             self.acquires += 1
             self.acquire_log.append((cycle, fields["line"], fields["tag"]))
+            if fields["line"] in self.snooped_owner:
+                self.reacquired.add(fields["line"])
             if fields["credit"]:
                 if self.retried.get(fields["tag"]) != fields["line"]:
                     self.fail(f"credited ACQUIRE_UNIQUE tag {fields['tag']} line "
@@ -102,7 +105,7 @@ class Home:
                 image.set_beat(1, fields["data"], fields["poison"])
                 self.owned.discard(line)
             elif line in self.snooped_owner:
-                self.snooped_owner.discard(line)
+                self.check_late_writeback(line, tag, first, fields)
                 self.discarded_writebacks += 1
                 self.env.coverage.event("late_writeback")
                 self.env.coverage.snoop_crossed_writeback(self.last_snoop_kind[line])
@@ -132,6 +135,7 @@ class Home:
             returned = self.memory.line(line).copy()
             returned.set_beat(0, first["data"], first["poison"])
             returned.set_beat(1, fields["data"], fields["poison"])
+            returned_dirty = bool(first["dirty"] or fields["dirty"])
             self.snoop_log.append((cycle, line, kind, returned))
             if line in self.owned:
                 image = self.memory.line(line)
@@ -143,20 +147,49 @@ class Home:
                         self.fail(f"snoop id {sid} line {line:#x} returned clean data that "
                                   f"differs from memory")
         else:
+            returned, returned_dirty = None, False
             self.snoop_log.append((cycle, line, kind, None))
         if not fields["data_flag"] and kind == D.SNP_INV_RET_DIRTY and line in self.owned and not any(
                 w[0] == line for w in self.wb_waiting):
             self.fail(f"INV_RET_DIRTY on owned line {line:#x} answered without data")
         if line in self.owned:
             self.owned.discard(line)
-            self.snooped_owner.add(line)
+            self.snooped_owner[line] = (returned, returned_dirty)
+            self.reacquired.discard(line)
         del self.snoops[sid]
         del self.snoop_line[line]
         self.env.coverage.snoop_done(kind, fields["data_flag"])
 
-    def clean_matches(self, line, first, second):
-        """Clean data must equal memory, except granules poisoned by an injected flip."""
-        image = self.memory.line(line)
+    def check_late_writeback(self, line, tag, first, second):
+        """A WRITEBACK that follows the snoop answer of its line, with no GRANT between,
+        must come from the writeback slot that answered the snoop. It then carries the
+        answer's data and dirty flag, and the line cannot have been acquired since,
+        because the unit waits for this WRITEBACK's WB_ACK first. A line answered from
+        the cache and written back later with the same data is not caught here."""
+        answer, answer_dirty = self.snooped_owner.pop(line)
+        acquired = line in self.reacquired
+        self.reacquired.discard(line)
+        dirty = bool(first["dirty"] or second["dirty"])
+        what = f"WRITEBACK tag {tag} of line {line:#x} after its snoop answer"
+        if acquired:
+            self.fail(f"{what}, with an ACQUIRE_UNIQUE of the line between them")
+        if answer is None:
+            if dirty:
+                self.fail(f"{what} is dirty, but the snoop was answered without data")
+            if not self.clean_matches(line, first, second):
+                self.fail(f"{what} is clean and differs from memory")
+            return
+        if dirty != answer_dirty:
+            self.fail(f"{what} has dirty flag {int(dirty)}, the answer from its writeback "
+                      f"slot had {int(answer_dirty)}")
+        if not self.clean_matches(line, first, second, answer):
+            self.fail(f"{what} carries other data or poison than the answer from its "
+                      f"writeback slot")
+
+    def clean_matches(self, line, first, second, reference=None):
+        """Data must equal the reference (memory by default), except granules poisoned
+        by an injected flip."""
+        image = self.memory.line(line) if reference is None else reference
         returned = image.copy()
         returned.set_beat(0, first["data"], first["poison"])
         returned.set_beat(1, second["data"], second["poison"])
@@ -233,7 +266,8 @@ class Home:
         else:
             self.out.extend(flits)
         self.owned.add(line)
-        self.snooped_owner.discard(line)
+        self.snooped_owner.pop(line, None)
+        self.reacquired.discard(line)
         self.grants += 1
         self.grant_log.append((cycle, line))
         if line in self.snoop_next_grant:

@@ -4,7 +4,7 @@ import cocotb
 
 from tb.defs import D
 from tb.env import Env
-from tb.flits import EVT, HGNT, HREQ, REQ, RSP, SNP, SNPRSP
+from tb.flits import HGNT, REQ
 from tb.links import Drive, TestFailure, read_int
 from tb.model import line_of, status_name
 from tb.requester import Request
@@ -29,178 +29,8 @@ def require(condition, message):
         raise TestFailure(message)
 
 
-# PORT RULES
-
-class PortRules:
-    """Link-layer rules of the unit's outputs, checked in every cycle of every test here."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.reset()
-
-    def reset(self):
-        self.rsp_credited = 0
-        self.evt_credited = 0
-        self.rsp_log = []                 # (cycle, is SYNC)
-        self.evt_log = []
-        self.hreq_beat1 = None            # (tag, line) whose WRITEBACK beat 1 is due
-        self.snprsp_beat1 = None          # snoop id whose second beat is due
-        self.writeback_tag = {}           # tag -> line, WRITEBACK without WB_ACK
-        self.snoop_type = {}              # snoop id -> type, from s_snp
-        self.snoop_answers = 0
-        self.snoop_credits = 0
-        self.acquires = []                # (cycle, tag, line, credit)
-        self.writebacks = []              # (cycle, tag, line, dirty)
-        self.snoop_answer_log = []        # (cycle, id, data flag, dirty)
-        self.flits = 0                    # every flit the unit sent, SYNC included
-
-    def fail(self, cycle, message):
-        raise TestFailure(f"cycle {cycle}: {message}")
-
-    def check(self, cycle):
-        dut = self.dut
-        self._rsp(cycle)
-        self._evt(cycle)
-        self._hreq(cycle)
-        self._snprsp(cycle)
-
-        # s_snp credit only once the answer's last flit has left
-        if read_int(dut.s_snp_credit):
-            self.snoop_credits += 1
-            if self.snoop_credits > self.snoop_answers:
-                self.fail(cycle, f"s_snp credit {self.snoop_credits} returned with only "
-                                 f"{self.snoop_answers} snoops answered")
-
-        # inputs seen by the unit at the edge before this sample
-        if read_int(dut.s_hgnt_valid):
-            fields = HGNT.unpack(dut.s_hgnt_flit.value.to_unsigned())
-            if fields["type"] == D.HGNT_WB_ACK:
-                self.writeback_tag.pop(fields["tag"], None)
-        if read_int(dut.s_snp_valid):
-            fields = SNP.unpack(dut.s_snp_flit.value.to_unsigned())
-            self.snoop_type[fields["id"]] = fields["type"]
-
-    def _rsp(self, cycle):
-        if not read_int(self.dut.m_rsp_valid):
-            return
-        self.flits += 1
-        fields = RSP.unpack(self.dut.m_rsp_flit.value.to_unsigned())
-        status = fields["status"]
-        if status == D.ST_SYNC:
-            if fields["rid"] or fields["value"]:
-                self.fail(cycle, f"m_rsp SYNC with rid {fields['rid']} value "
-                                 f"{fields['value']:#x}, both must be zero")
-            if fields["seq"] != self.rsp_credited % SEQ_MOD:
-                self.fail(cycle, f"m_rsp SYNC count {fields['seq']}, {self.rsp_credited} "
-                                 f"credited flits sent since reset")
-            self.rsp_log.append((cycle, True))
-            return
-        if status not in (D.ST_OK, D.ST_CMP_FAIL, D.ST_POISONED, D.ST_RETRY, D.ST_PROT_ERR):
-            self.fail(cycle, f"m_rsp status {status} is never sent")
-        if status in (D.ST_POISONED, D.ST_RETRY, D.ST_PROT_ERR) and fields["value"]:
-            self.fail(cycle, f"m_rsp {status_name(status)} for rid {fields['rid']} seq "
-                             f"{fields['seq']} carries value {fields['value']:#x}, zero expected")
-        self.rsp_credited += 1
-        self.rsp_log.append((cycle, False))
-
-    def _evt(self, cycle):
-        if not read_int(self.dut.m_evt_valid):
-            return
-        self.flits += 1
-        fields = EVT.unpack(self.dut.m_evt_flit.value.to_unsigned())
-        kind = fields["kind"]
-        if kind == D.EVT_SYNC:
-            if fields["rid"] or fields["bar"]:
-                self.fail(cycle, f"m_evt SYNC with nonzero fields {fields}")
-            if fields["gen"] != self.evt_credited % SEQ_MOD:
-                self.fail(cycle, f"m_evt SYNC count {fields['gen']}, {self.evt_credited} "
-                                 f"credited flits sent since reset")
-            self.evt_log.append((cycle, True))
-            return
-        if kind == D.EVT_WAKE and (fields["bar"] or fields["gen"]):
-            self.fail(cycle, f"WAKE with barrier or generation set: {fields}")
-        if kind == D.EVT_RELEASE and fields["rid"]:
-            self.fail(cycle, f"RELEASE with rid set: {fields}")
-        if kind not in (D.EVT_WAKE, D.EVT_RELEASE):
-            self.fail(cycle, f"m_evt kind {kind} is reserved")
-        self.evt_credited += 1
-        self.evt_log.append((cycle, False))
-
-    def _hreq(self, cycle):
-        if not read_int(self.dut.m_hreq_valid):
-            return
-        self.flits += 1
-        fields = HREQ.unpack(self.dut.m_hreq_flit.value.to_unsigned())
-        kind, tag, line = fields["type"], fields["tag"], fields["line"]
-        if self.hreq_beat1 is not None:
-            if (kind, fields["beat"], tag, line) != (D.HREQ_WRITEBACK, 1) + self.hreq_beat1:
-                self.fail(cycle, f"m_hreq flit {fields['type']} tag {tag} line {line:#x} "
-                                 f"beat {fields['beat']} between the beats of WRITEBACK "
-                                 f"tag {self.hreq_beat1[0]}")
-            self.hreq_beat1 = None
-            return
-        if kind == D.HREQ_ACQUIRE:
-            if fields["dirty"] or fields["beat"] or fields["data"] or fields["poison"]:
-                self.fail(cycle, f"ACQUIRE_UNIQUE line {line:#x} with unused fields set")
-            if line in self.writeback_tag.values():
-                self.fail(cycle, f"ACQUIRE_UNIQUE for line {line:#x} before the WB_ACK of "
-                                 f"its WRITEBACK")
-            self.acquires.append((cycle, tag, line, fields["credit"]))
-        elif kind == D.HREQ_WRITEBACK:
-            if fields["beat"] != 0 or fields["credit"]:
-                self.fail(cycle, f"WRITEBACK tag {tag} starts with beat {fields['beat']} "
-                                 f"credit {fields['credit']}")
-            if tag in self.writeback_tag:
-                self.fail(cycle, f"WRITEBACK tag {tag} sent again before its WB_ACK")
-            self.writeback_tag[tag] = line
-            self.writebacks.append((cycle, tag, line, fields["dirty"]))
-            self.hreq_beat1 = (tag, line)
-        else:
-            self.fail(cycle, f"m_hreq type {kind} is unused")
-
-    def _snprsp(self, cycle):
-        if not read_int(self.dut.m_snprsp_valid):
-            return
-        self.flits += 1
-        fields = SNPRSP.unpack(self.dut.m_snprsp_flit.value.to_unsigned())
-        ident = fields["id"]
-        if self.snprsp_beat1 is not None:
-            if not fields["data_flag"] or fields["beat"] != 1 or ident != self.snprsp_beat1:
-                self.fail(cycle, f"m_snprsp flit id {ident} between the beats of the answer "
-                                 f"to snoop {self.snprsp_beat1}")
-            self.snprsp_beat1 = None
-            self.snoop_answers += 1
-            return
-        if not fields["data_flag"]:
-            if fields["beat"] or fields["dirty"] or fields["data"] or fields["poison"]:
-                self.fail(cycle, f"INV without data for snoop {ident} with unused fields set")
-            self.snoop_answers += 1
-            self.snoop_answer_log.append((cycle, ident, 0, 0))
-            return
-        if fields["beat"] != 0:
-            self.fail(cycle, f"snoop answer {ident} starts with beat 1")
-        if self.snoop_type.get(ident) == D.SNP_CLEAN_INV and not fields["dirty"]:
-            self.fail(cycle, f"CLEAN_INV {ident} answered with data of a clean line")
-        self.snprsp_beat1 = ident
-        self.snoop_answer_log.append((cycle, ident, 1, fields["dirty"]))
-
-
-class TraceEnv(Env):
-    def __init__(self, dut, **kwargs):
-        self.rules = PortRules(dut)
-        super().__init__(dut, **kwargs)
-
-    def step(self):
-        self.rules.check(self.cycle)
-        super().step()
-
-    async def reset(self, cycles=10, idle_inputs=True):
-        await super().reset(cycles, idle_inputs)
-        self.rules.reset()
-
-
 async def make_env(dut, seed, **kwargs):
-    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=NAME, **kwargs)
+    env = Env(dut, seed=seed, options=OPTIONS, bench=NAME, **kwargs)
     await env.start()
     return env
 
@@ -1685,7 +1515,7 @@ DEFAULT_CREDITS = {"m_rsp": D.RSP_CREDITS, "m_evt": D.EVT_CREDITS, "m_hreq": D.H
 
 
 async def credits_env(dut, seed, counts, bench=NAME):
-    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=bench, home_latency=(24, 24))
+    env = Env(dut, seed=seed, options=OPTIONS, bench=bench, home_latency=(24, 24))
     for name, count in counts.items():
         getattr(env, name).initial_credits = count
         getattr(env, name).reset()
