@@ -32,6 +32,8 @@ a plain sequence of steps and runs are repeatable from their seed.
      - packing and even parity per 32-bit slice for all seven channels
    * - ``links``
      - credit senders and receivers, fabric drops and bit flips, credit SYNC
+   * - ``port_rules``
+     - the link-layer rules of every output, checked in every cycle
    * - ``requester``
      - requester models with windows, acks, timers and back-off, and a raw
        requester for protocol-error tests
@@ -81,6 +83,29 @@ a SYNC count is ahead by more than the initial credit count.
 Every receiver fails the test on a flit sent without credit, a flit with bad
 parity from the unit, or more credits returned than the channel has buffers.
 
+The port rules watch every output, and the home-node inputs, at the ports in
+every cycle the environment steps. Because they read ``s_hgnt`` and ``s_snp``
+at the ports, a test that drives those inputs itself is still judged against
+what the unit was sent. They fail the test on:
+
+* another flit of the channel between the two beats of a WRITEBACK or of a
+  snoop answer with data (``beats``)
+* a nonzero unused field: the value of POISONED, RETRY and PROTOCOL_ERROR,
+  every field of a SYNC but its count, the unused fields of WAKE, RELEASE,
+  ACQUIRE_UNIQUE, WRITEBACK and INV without data, and status 5 or 6, event
+  kind 3 or an unused ``m_hreq`` type (``unused_fields``)
+* a SYNC count on ``m_rsp`` or ``m_evt`` other than the credited flits sent
+  since reset, modulo 256 (``sync_count``)
+* more ``s_snp`` credits than snoops answered (last flit sent) and snoops
+  dropped for parity (``snoop_credit``)
+* an ACQUIRE_UNIQUE of a line, or a WRITEBACK with a tag, whose WRITEBACK has
+  had no WB_ACK with good parity yet (``writeback_ack``). A WB_ACK in one cycle
+  allows the acquire in the next.
+* CLEAN_INV answered with data and the dirty flag clear (``clean_inv_data``)
+
+A bench can leave a rule off with ``env.rules.leave_off(rule, reason)``, and
+the reason is logged as a warning.
+
 Requester models
 ~~~~~~~~~~~~~~~~
 
@@ -118,6 +143,13 @@ ACQUIRE_UNIQUE for a line already granted, a credited acquire without a
 CREDIT_GRANT, a WRITEBACK for a line the unit never owned, a beat out of order,
 a snoop response for no snoop, an INV_RET_DIRTY answered without data while
 the unit owned the line, and clean snoop data that differs from memory.
+
+A WRITEBACK that follows the snoop answer of its line, with no GRANT between,
+is taken as late only if it can have come from the writeback slot that
+answered the snoop. It must carry the data, poison and dirty flag of the
+answer (or be clean and equal memory when the answer had no data), and no
+ACQUIRE_UNIQUE of the line may have come between the answer and the
+WRITEBACK, because the unit waits for that WRITEBACK's WB_ACK first.
 
 Checks
 ------
@@ -1221,22 +1253,9 @@ of the interface specification, or a part of the requirements.
 Bench top_trace
 ~~~~~~~~~~~~~~~
 
-``top_trace`` runs on the default build. Its environment adds the port
-rules, a checker of every output that is called in every cycle of every test
-in both benches:
-
-* no other flit of the channel between the two beats of a WRITEBACK or of a
-  snoop answer with data
-* unused fields zero: the value of POISONED, RETRY and PROTOCOL_ERROR, every
-  field of a SYNC but its count, the unused fields of WAKE, RELEASE,
-  ACQUIRE_UNIQUE and INV without data
-* the SYNC count on ``m_rsp`` and ``m_evt`` equal to the credited flits sent
-  since reset, modulo 256
-* no status 5 or 6, no event kind 3
-* no ``s_snp`` credit before the last flit of a snoop answer
-* no ACQUIRE_UNIQUE of a line before the WB_ACK of its WRITEBACK, and no
-  WRITEBACK tag used again before its WB_ACK
-* CLEAN_INV answered with data only for a dirty line
+``top_trace`` runs on the default build. Its tests read the logs of the port
+rules (see Link models), which the environment of every bench checks in every
+cycle.
 
 ``top_trace_credits`` builds ``rfa_top`` with ``RSP_CREDITS`` 3,
 ``EVT_CREDITS`` 2, ``HREQ_CREDITS`` 2 and ``SNPRSP_CREDITS`` 2, and runs the
@@ -1276,6 +1295,19 @@ second.
        before the late grant join the kept chain, and neither sends a second
        acquire. MISS_TIMEOUT 0 holds a grant for 1,500 cycles with no RETRY
        and no cause.
+   * - test_miss_timeout_while_parked
+     - with MISS_TIMEOUT 300, the home node answers RETRY at once and sends
+       the CREDIT_GRANT 600 cycles later. The waiting entries must be answered
+       RETRY 301 to 364 cycles after the ACQUIRE_UNIQUE, before the credited
+       resend. Their resends join the parked chain and complete after the
+       credited grant with no second RETRY and no second MISS_TIMEOUT cause.
+   * - test_miss_timeout_once_per_allocation
+     - with MISS_TIMEOUT 300, a miss times out before the home node answers
+       it RETRY. After the CREDIT_GRANT the acquire is resent, and its grant
+       comes 624 cycles later. The resends of the three entries answered RETRY,
+       and a new request that links behind the credited resend, get no RETRY.
+       The MISS_TIMEOUT cause is not set again after its clear, and
+       RETRY_COUNT reads 3.
    * - test_replay_survives_slot_reuse
      - with ``m_rsp`` stalled, a replay of sequence 0 waits while sequence 8
        with ack 1 (or an ACK flit, then sequence 8) releases slot 0 and takes
@@ -1461,21 +1493,21 @@ Trace
      - link models of every bench
    * - No other flit between the beats of a two-flit message
      - Credits
-     - port rules of ``top_trace``
+     - port rules of every bench
    * - ``s_snp`` credit after the last flit of the answer, ``s_hgnt`` and
        ``s_snp`` credits at once for a dropped flit
      - Credits; Home-channel errors
-     - port rules of ``top_trace``, ``top_edges::test_home_channel_errors``
+     - port rules of every bench, ``top_edges::test_home_channel_errors``
    * - Correct parity, unused fields zero when sent
      - Parity; Flit layouts
-     - link models of every bench, port rules of ``top_trace``
+     - link models and port rules of every bench
    * - Unused fields ignored when received, operand bits an opcode does not
        use ignored
      - Parity; Operands, alignment and values
      - ``top_trace::test_unused_fields_ignored``
    * - SYNC count on ``m_rsp`` and ``m_evt``, SYNC_IDLE timing, SYNC_IDLE 0
      - Credit recovery
-     - port rules of ``top_trace``, ``top_trace::test_sync_idle_interval``,
+     - port rules of every bench, ``top_trace::test_sync_idle_interval``,
        ``top_cases::test_sr1_credit_recovery``
    * - ``s_req`` SYNC returns the lost credits
      - Credit recovery
@@ -1590,18 +1622,18 @@ Trace
      - home model of every bench, ``top_cases::test_home_retry_credit_grant``
    * - No acquire before the WB_ACK of the line's WRITEBACK
      - Home-node protocol; Crossing cases
-     - port rules of ``top_trace``, ``top_model_cases::test_mc2_wb_ack_hold``,
+     - port rules of every bench, ``top_model_cases::test_mc2_wb_ack_hold``,
        ``top_cases::test_sr5_snoop_overtaken_by_wb_ack``
    * - WRITEBACK tag of the evicting miss buffer, slot free before reuse,
        fill after the victim read-out
      - Home-node protocol
-     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of
-       ``top_trace``, ``top_cases::test_sr2_fill_vs_unread_victim``
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of every
+       bench, ``top_cases::test_sr2_fill_vs_unread_victim``
    * - Dirty means written since the last GRANT, and CLEAN_INV returns data
        only for a dirty line
      - Home-node protocol; Snoops
-     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of
-       ``top_trace``
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of every
+       bench
    * - Snoop outcomes (miss, acquire, writeback, idle line, queued work)
      - Snoops
      - ``top_snoop::test_snoop_miss_answered_without_data``,
@@ -1612,7 +1644,8 @@ Trace
    * - A line answered to a snoop from the cache is never written back
        afterwards
      - Snoops
-     - ``top_trace::test_snooped_line_not_written_back``
+     - ``top_trace::test_snooped_line_not_written_back``, the late-writeback
+       check of the home model in every bench
    * - A request during a read-out queues behind it
      - Snoops
      - ``top_hazards::test_request_meets_snoop_readout``,
@@ -1638,6 +1671,15 @@ Trace
      - ``top_trace::test_miss_timeout_timing``,
        ``top_cases::test_dr7_timeout_late_grant``,
        ``top_model_cases::test_mc4_timeout_keeps_buffer``
+   * - The miss timeout runs while a miss buffer is parked after a home
+       RETRY
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_while_parked``
+   * - A miss buffer times out at most once between its allocation and its
+       grant, even when its ACQUIRE_UNIQUE is resent after the timeout
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_once_per_allocation``,
+       ``top_trace::test_miss_timeout_while_parked``
    * - A resend joins the kept chain, a late fill of an empty chain stays
        resident
      - Miss timeout
@@ -1725,19 +1767,14 @@ These rules cannot be driven or seen through the ports:
 * A SYNC loses to a credited flit. Whether a credited flit was ready in the
   cycle the SYNC fell due is not seen.
 
-A line answered to a snoop from the cache and then written back is caught
-only by ``top_trace::test_snooped_line_not_written_back``. The home model of
-the other benches takes such a WRITEBACK as a late one, and at the ports it
-looks like an answer from a writeback slot unless the test knows that no
-victim was picked before the snoop.
+A line answered to a snoop from the cache and then written back with the
+answer's data, before any acquire of the line, is caught only by
+``top_trace::test_snooped_line_not_written_back``. At the ports it looks like
+an answer from a writeback slot unless the test knows that no victim was
+picked before the snoop. The home model of every bench catches such a
+WRITEBACK when its data or dirty flag differs from the answer, or when the
+line was acquired again in between.
 
-The specification leaves three points open that the tests step around:
-
-* Whether the miss timeout runs while a miss buffer is parked after a home
-  RETRY. The response bound assumes MISS_TIMEOUT larger than ``L + D``,
-  which suggests that it does. The test keeps the park shorter than the
-  timeout.
-* Whether a miss buffer that has timed out can time out again before its
-  late grant. The tests send the grant within two timeouts of the acquire.
-* Whether SYNC_IDLE counts the cycle of the last flit. The test accepts a
-  SYNC 48 or 49 cycles after the last flit at SYNC_IDLE 48, and 49 was seen.
+``top_trace::test_sync_idle_interval`` accepts a SYNC 48 or 49 cycles after
+the last flit at SYNC_IDLE 48, and 49 was seen. The specification now gives
+``SYNC_IDLE + 1`` cycles exactly, and the test has not been narrowed to it.

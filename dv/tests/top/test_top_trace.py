@@ -497,6 +497,158 @@ async def test_miss_timeout_timing(dut):
     await env.finish()
 
 
+def held_requesters(env, first, count, addr):
+    """Requesters that send one ADD each and hold any resend until released."""
+    requesters = [env.requester(first + index, timeout=QUIET, backoff=(NEVER, NEVER))
+                  for index in range(count)]
+    for requester in requesters:
+        requester.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    return requesters
+
+
+async def timeout_cause(env):
+    return await env.read_reg("IRQ_STATUS") >> spec.IRQ["MISS_TIMEOUT"] & 1
+
+
+@cocotb.test()
+async def test_miss_timeout_while_parked(dut):
+    """The home node answers RETRY at once and holds the CREDIT_GRANT for two timeouts.
+    The count runs while the buffer is parked, so the waiting entries are answered RETRY
+    MISS_TIMEOUT cycles after the ACQUIRE_UNIQUE, before the credited resend."""
+    env = await make_env(dut, 822, home_latency=(24, 24))
+    env.bound_skipped = "miss timeouts are provoked"
+    timeout = 300
+    slack = 64
+    errors = []
+    await env.apb_write(spec.REG["MISS_TIMEOUT"], timeout)
+    await env.apb_write(spec.REG["IRQ_STATUS"], 0x3F)
+
+    addr = line_addr(44, 1)
+    line = line_of(addr)
+    env.counter(addr)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (2 * timeout, 2 * timeout)
+    requesters = held_requesters(env, 56, 3, addr)
+    await env.run(until=lambda: env.home.retried, max_cycles=400, what="home RETRY")
+    env.home.retry_rate = 0.0
+    requests = [r.all[-1] for r in requesters]
+    await wait_retries(env, requests, "RETRY while parked")
+
+    first = acquire_cycles(env, line, 0)
+    require(len(first) == 1, f"acquires of the refused line: {first}")
+    require(not acquire_cycles(env, line, 1),
+            "the credited resend left before the timeout, the case needs it later")
+    delays = [request.retries[0] - first[0] for request in requests]
+    env.log.info("RETRY %s cycles after the acquire, parked since the home RETRY", delays)
+    for request, delay in zip(requests, delays):
+        if not timeout < delay <= timeout + slack:
+            errors.append(f"{request.describe()}: RETRY {delay} cycles after the acquire, "
+                          f"expected after {timeout} and within {timeout + slack} while "
+                          f"parked")
+    if not await timeout_cause(env):
+        errors.append("IRQ_STATUS without MISS_TIMEOUT after the timeout while parked")
+    await env.apb_write(spec.REG["IRQ_STATUS"], 1 << spec.IRQ["MISS_TIMEOUT"])
+
+    release(requesters)
+    await env.drain()
+    credited = acquire_cycles(env, line, 1)
+    if len(credited) != 1 or len(acquire_cycles(env, line)) != 2:
+        errors.append(f"acquires {acquire_cycles(env, line)}, credited {credited}: one of "
+                      f"each expected")
+    for request in requests:
+        if len(request.retries) != 1:
+            errors.append(f"{request.describe()}: {len(request.retries)} RETRY answers, one "
+                          f"from the timeout expected")
+    if await timeout_cause(env):
+        errors.append("MISS_TIMEOUT set again after the credited resend and its grant")
+    retries = await env.read_reg("RETRY_COUNT")
+    if retries != len(requests):
+        errors.append(f"RETRY_COUNT {retries}, {len(requests)} RETRY answers expected")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} errors, first: {errors[:1]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_miss_timeout_once_per_allocation(dut):
+    """A miss times out before the home node answers it RETRY. After the CREDIT_GRANT the
+    acquire is resent, and its grant comes two timeouts later. The buffer times out only
+    once: resends and a new request on its chain get no RETRY, and the MISS_TIMEOUT cause
+    is not set again."""
+    env = await make_env(dut, 823, home_latency=(24, 24))
+    env.bound_skipped = "miss timeouts are provoked"
+    timeout = 300
+    errors = []
+    await env.apb_write(spec.REG["MISS_TIMEOUT"], timeout)
+    await env.apb_write(spec.REG["IRQ_STATUS"], 0x3F)
+
+    addr = line_addr(45, 1)
+    line = line_of(addr)
+    env.counter(addr)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (40, 40)
+    env.home.delay_for_line[line] = timeout + 100
+
+    def hold_credited(cycle, acquired):
+        if acquired == line and acquire_cycles(env, line, 1):
+            env.home.delay_for_line[line] = 2 * timeout
+            env.home.retry_rate = 0.0
+    env.home.acquire_hooks.append(hold_credited)
+    requesters = held_requesters(env, 60, 3, addr)
+    await env.run(cycles=4)
+    requests = [r.all[-1] for r in requesters]
+    await wait_retries(env, requests, "RETRY from the timeout")
+    require(not env.home.retried and not acquire_cycles(env, line, 1),
+            "the home RETRY came before the timeout, the case needs it later")
+    if not await timeout_cause(env):
+        errors.append("IRQ_STATUS without MISS_TIMEOUT after the first timeout")
+    await env.apb_write(spec.REG["IRQ_STATUS"], 1 << spec.IRQ["MISS_TIMEOUT"])
+    release(requesters)
+
+    await env.run(until=lambda: acquire_cycles(env, line, 1), max_cycles=2 * timeout,
+                  what="credited resend")
+    env.home.acquire_hooks.remove(hold_credited)
+    late = env.requester(63, timeout=QUIET, backoff=(NEVER, NEVER))
+    late.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.run(until=lambda: late.all and late.all[-1].sends, max_cycles=100,
+                  what="new request behind the credited resend")
+    requests.append(late.all[-1])
+    grants = env.home.grants
+    await env.run(until=lambda: env.home.grants > grants, max_cycles=4 * timeout,
+                  what="grant of the credited resend")
+    resent = acquire_cycles(env, line, 1)[0]
+    granted = env.home.grant_log[-1][0]
+    env.log.info("acquire at %d, RETRY answers at %s, credited resend at %d, grant at %d",
+                 acquire_cycles(env, line, 0)[0], [r.retries[0] for r in requests[:-1]],
+                 resent, granted)
+    require(granted - resent > timeout + 60,
+            f"grant {granted - resent} cycles after the credited resend, the case needs "
+            f"more than one timeout")
+    release([late])
+    await env.drain()
+
+    first = acquire_cycles(env, line, 0)
+    if len(first) != 1 or len(acquire_cycles(env, line, 1)) != 1:
+        errors.append(f"acquires {acquire_cycles(env, line)}: one plain and one credited "
+                      f"expected")
+    for request in requests:
+        expected = 1 if request is not requests[-1] else 0
+        if len(request.retries) != expected:
+            errors.append(f"{request.describe()}: {len(request.retries)} RETRY answers, "
+                          f"{expected} expected")
+    if await timeout_cause(env):
+        errors.append("MISS_TIMEOUT set a second time before the grant")
+    retries = await env.read_reg("RETRY_COUNT")
+    if retries != len(requesters):
+        errors.append(f"RETRY_COUNT {retries}, {len(requesters)} RETRY answers expected "
+                      f"from one timeout")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} errors, first: {errors[:1]}")
+    await env.finish()
+
+
 # REPLAY OF A RELEASED SLOT
 
 async def spend_rsp_credits(env, rid, addr):
