@@ -1298,8 +1298,8 @@ second.
    * - test_miss_timeout_while_parked
      - with MISS_TIMEOUT 300, the home node answers RETRY at once and sends
        the CREDIT_GRANT 600 cycles later. The waiting entries must be answered
-       RETRY 301 to 364 cycles after the ACQUIRE_UNIQUE, before the credited
-       resend. Their resends join the parked chain and complete after the
+       RETRY 301 to 364 cycles after the ACQUIRE_UNIQUE (307 to 311 were
+       seen), before the credited resend. Their resends join the parked chain and complete after the
        credited grant with no second RETRY and no second MISS_TIMEOUT cause.
    * - test_miss_timeout_once_per_allocation
      - with MISS_TIMEOUT 300, a miss times out before the home node answers
