@@ -1395,9 +1395,11 @@ second.
        home poison, slow WB_ACKs and credit backpressure, under the port
        rules
 
-We ran both benches with ``dv/run_tests.py --filter top_trace -j 1``. All
-23 tests pass, so none is listed in ``dv/known_failures.txt``. We did not run
-the other benches or ``make test``.
+We ran every top-level bench, with the port rules and the late-writeback
+check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
+tests pass, the 25 of these two benches included, so none is listed in
+``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
+unit benches or ``make test``.
 
 Trace
 ~~~~~
