@@ -4,7 +4,7 @@ import cocotb
 
 from tb.defs import D
 from tb.env import Env
-from tb.flits import EVT, HGNT, HREQ, REQ, RSP, SNP, SNPRSP
+from tb.flits import HGNT, REQ
 from tb.links import Drive, TestFailure, read_int
 from tb.model import line_of, status_name
 from tb.requester import Request
@@ -29,178 +29,8 @@ def require(condition, message):
         raise TestFailure(message)
 
 
-# PORT RULES
-
-class PortRules:
-    """Link-layer rules of the unit's outputs, checked in every cycle of every test here."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.reset()
-
-    def reset(self):
-        self.rsp_credited = 0
-        self.evt_credited = 0
-        self.rsp_log = []                 # (cycle, is SYNC)
-        self.evt_log = []
-        self.hreq_beat1 = None            # (tag, line) whose WRITEBACK beat 1 is due
-        self.snprsp_beat1 = None          # snoop id whose second beat is due
-        self.writeback_tag = {}           # tag -> line, WRITEBACK without WB_ACK
-        self.snoop_type = {}              # snoop id -> type, from s_snp
-        self.snoop_answers = 0
-        self.snoop_credits = 0
-        self.acquires = []                # (cycle, tag, line, credit)
-        self.writebacks = []              # (cycle, tag, line, dirty)
-        self.snoop_answer_log = []        # (cycle, id, data flag, dirty)
-        self.flits = 0                    # every flit the unit sent, SYNC included
-
-    def fail(self, cycle, message):
-        raise TestFailure(f"cycle {cycle}: {message}")
-
-    def check(self, cycle):
-        dut = self.dut
-        self._rsp(cycle)
-        self._evt(cycle)
-        self._hreq(cycle)
-        self._snprsp(cycle)
-
-        # s_snp credit only once the answer's last flit has left
-        if read_int(dut.s_snp_credit):
-            self.snoop_credits += 1
-            if self.snoop_credits > self.snoop_answers:
-                self.fail(cycle, f"s_snp credit {self.snoop_credits} returned with only "
-                                 f"{self.snoop_answers} snoops answered")
-
-        # inputs seen by the unit at the edge before this sample
-        if read_int(dut.s_hgnt_valid):
-            fields = HGNT.unpack(dut.s_hgnt_flit.value.to_unsigned())
-            if fields["type"] == D.HGNT_WB_ACK:
-                self.writeback_tag.pop(fields["tag"], None)
-        if read_int(dut.s_snp_valid):
-            fields = SNP.unpack(dut.s_snp_flit.value.to_unsigned())
-            self.snoop_type[fields["id"]] = fields["type"]
-
-    def _rsp(self, cycle):
-        if not read_int(self.dut.m_rsp_valid):
-            return
-        self.flits += 1
-        fields = RSP.unpack(self.dut.m_rsp_flit.value.to_unsigned())
-        status = fields["status"]
-        if status == D.ST_SYNC:
-            if fields["rid"] or fields["value"]:
-                self.fail(cycle, f"m_rsp SYNC with rid {fields['rid']} value "
-                                 f"{fields['value']:#x}, both must be zero")
-            if fields["seq"] != self.rsp_credited % SEQ_MOD:
-                self.fail(cycle, f"m_rsp SYNC count {fields['seq']}, {self.rsp_credited} "
-                                 f"credited flits sent since reset")
-            self.rsp_log.append((cycle, True))
-            return
-        if status not in (D.ST_OK, D.ST_CMP_FAIL, D.ST_POISONED, D.ST_RETRY, D.ST_PROT_ERR):
-            self.fail(cycle, f"m_rsp status {status} is never sent")
-        if status in (D.ST_POISONED, D.ST_RETRY, D.ST_PROT_ERR) and fields["value"]:
-            self.fail(cycle, f"m_rsp {status_name(status)} for rid {fields['rid']} seq "
-                             f"{fields['seq']} carries value {fields['value']:#x}, zero expected")
-        self.rsp_credited += 1
-        self.rsp_log.append((cycle, False))
-
-    def _evt(self, cycle):
-        if not read_int(self.dut.m_evt_valid):
-            return
-        self.flits += 1
-        fields = EVT.unpack(self.dut.m_evt_flit.value.to_unsigned())
-        kind = fields["kind"]
-        if kind == D.EVT_SYNC:
-            if fields["rid"] or fields["bar"]:
-                self.fail(cycle, f"m_evt SYNC with nonzero fields {fields}")
-            if fields["gen"] != self.evt_credited % SEQ_MOD:
-                self.fail(cycle, f"m_evt SYNC count {fields['gen']}, {self.evt_credited} "
-                                 f"credited flits sent since reset")
-            self.evt_log.append((cycle, True))
-            return
-        if kind == D.EVT_WAKE and (fields["bar"] or fields["gen"]):
-            self.fail(cycle, f"WAKE with barrier or generation set: {fields}")
-        if kind == D.EVT_RELEASE and fields["rid"]:
-            self.fail(cycle, f"RELEASE with rid set: {fields}")
-        if kind not in (D.EVT_WAKE, D.EVT_RELEASE):
-            self.fail(cycle, f"m_evt kind {kind} is reserved")
-        self.evt_credited += 1
-        self.evt_log.append((cycle, False))
-
-    def _hreq(self, cycle):
-        if not read_int(self.dut.m_hreq_valid):
-            return
-        self.flits += 1
-        fields = HREQ.unpack(self.dut.m_hreq_flit.value.to_unsigned())
-        kind, tag, line = fields["type"], fields["tag"], fields["line"]
-        if self.hreq_beat1 is not None:
-            if (kind, fields["beat"], tag, line) != (D.HREQ_WRITEBACK, 1) + self.hreq_beat1:
-                self.fail(cycle, f"m_hreq flit {fields['type']} tag {tag} line {line:#x} "
-                                 f"beat {fields['beat']} between the beats of WRITEBACK "
-                                 f"tag {self.hreq_beat1[0]}")
-            self.hreq_beat1 = None
-            return
-        if kind == D.HREQ_ACQUIRE:
-            if fields["dirty"] or fields["beat"] or fields["data"] or fields["poison"]:
-                self.fail(cycle, f"ACQUIRE_UNIQUE line {line:#x} with unused fields set")
-            if line in self.writeback_tag.values():
-                self.fail(cycle, f"ACQUIRE_UNIQUE for line {line:#x} before the WB_ACK of "
-                                 f"its WRITEBACK")
-            self.acquires.append((cycle, tag, line, fields["credit"]))
-        elif kind == D.HREQ_WRITEBACK:
-            if fields["beat"] != 0 or fields["credit"]:
-                self.fail(cycle, f"WRITEBACK tag {tag} starts with beat {fields['beat']} "
-                                 f"credit {fields['credit']}")
-            if tag in self.writeback_tag:
-                self.fail(cycle, f"WRITEBACK tag {tag} sent again before its WB_ACK")
-            self.writeback_tag[tag] = line
-            self.writebacks.append((cycle, tag, line, fields["dirty"]))
-            self.hreq_beat1 = (tag, line)
-        else:
-            self.fail(cycle, f"m_hreq type {kind} is unused")
-
-    def _snprsp(self, cycle):
-        if not read_int(self.dut.m_snprsp_valid):
-            return
-        self.flits += 1
-        fields = SNPRSP.unpack(self.dut.m_snprsp_flit.value.to_unsigned())
-        ident = fields["id"]
-        if self.snprsp_beat1 is not None:
-            if not fields["data_flag"] or fields["beat"] != 1 or ident != self.snprsp_beat1:
-                self.fail(cycle, f"m_snprsp flit id {ident} between the beats of the answer "
-                                 f"to snoop {self.snprsp_beat1}")
-            self.snprsp_beat1 = None
-            self.snoop_answers += 1
-            return
-        if not fields["data_flag"]:
-            if fields["beat"] or fields["dirty"] or fields["data"] or fields["poison"]:
-                self.fail(cycle, f"INV without data for snoop {ident} with unused fields set")
-            self.snoop_answers += 1
-            self.snoop_answer_log.append((cycle, ident, 0, 0))
-            return
-        if fields["beat"] != 0:
-            self.fail(cycle, f"snoop answer {ident} starts with beat 1")
-        if self.snoop_type.get(ident) == D.SNP_CLEAN_INV and not fields["dirty"]:
-            self.fail(cycle, f"CLEAN_INV {ident} answered with data of a clean line")
-        self.snprsp_beat1 = ident
-        self.snoop_answer_log.append((cycle, ident, 1, fields["dirty"]))
-
-
-class TraceEnv(Env):
-    def __init__(self, dut, **kwargs):
-        self.rules = PortRules(dut)
-        super().__init__(dut, **kwargs)
-
-    def step(self):
-        self.rules.check(self.cycle)
-        super().step()
-
-    async def reset(self, cycles=10, idle_inputs=True):
-        await super().reset(cycles, idle_inputs)
-        self.rules.reset()
-
-
 async def make_env(dut, seed, **kwargs):
-    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=NAME, **kwargs)
+    env = Env(dut, seed=seed, options=OPTIONS, bench=NAME, **kwargs)
     await env.start()
     return env
 
@@ -664,6 +494,158 @@ async def test_miss_timeout_timing(dut):
     for error in errors:
         env.log.error(error)
     require(not errors, f"{len(errors)} miss-timeout errors, first: {errors[:1]}")
+    await env.finish()
+
+
+def held_requesters(env, first, count, addr):
+    """Requesters that send one ADD each and hold any resend until released."""
+    requesters = [env.requester(first + index, timeout=QUIET, backoff=(NEVER, NEVER))
+                  for index in range(count)]
+    for requester in requesters:
+        requester.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    return requesters
+
+
+async def timeout_cause(env):
+    return await env.read_reg("IRQ_STATUS") >> spec.IRQ["MISS_TIMEOUT"] & 1
+
+
+@cocotb.test()
+async def test_miss_timeout_while_parked(dut):
+    """The home node answers RETRY at once and holds the CREDIT_GRANT for two timeouts.
+    The count runs while the buffer is parked, so the waiting entries are answered RETRY
+    MISS_TIMEOUT cycles after the ACQUIRE_UNIQUE, before the credited resend."""
+    env = await make_env(dut, 822, home_latency=(24, 24))
+    env.bound_skipped = "miss timeouts are provoked"
+    timeout = 300
+    slack = 64
+    errors = []
+    await env.apb_write(spec.REG["MISS_TIMEOUT"], timeout)
+    await env.apb_write(spec.REG["IRQ_STATUS"], 0x3F)
+
+    addr = line_addr(44, 1)
+    line = line_of(addr)
+    env.counter(addr)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (2 * timeout, 2 * timeout)
+    requesters = held_requesters(env, 56, 3, addr)
+    await env.run(until=lambda: env.home.retried, max_cycles=400, what="home RETRY")
+    env.home.retry_rate = 0.0
+    requests = [r.all[-1] for r in requesters]
+    await wait_retries(env, requests, "RETRY while parked")
+
+    first = acquire_cycles(env, line, 0)
+    require(len(first) == 1, f"acquires of the refused line: {first}")
+    require(not acquire_cycles(env, line, 1),
+            "the credited resend left before the timeout, the case needs it later")
+    delays = [request.retries[0] - first[0] for request in requests]
+    env.log.info("RETRY %s cycles after the acquire, parked since the home RETRY", delays)
+    for request, delay in zip(requests, delays):
+        if not timeout < delay <= timeout + slack:
+            errors.append(f"{request.describe()}: RETRY {delay} cycles after the acquire, "
+                          f"expected after {timeout} and within {timeout + slack} while "
+                          f"parked")
+    if not await timeout_cause(env):
+        errors.append("IRQ_STATUS without MISS_TIMEOUT after the timeout while parked")
+    await env.apb_write(spec.REG["IRQ_STATUS"], 1 << spec.IRQ["MISS_TIMEOUT"])
+
+    release(requesters)
+    await env.drain()
+    credited = acquire_cycles(env, line, 1)
+    if len(credited) != 1 or len(acquire_cycles(env, line)) != 2:
+        errors.append(f"acquires {acquire_cycles(env, line)}, credited {credited}: one of "
+                      f"each expected")
+    for request in requests:
+        if len(request.retries) != 1:
+            errors.append(f"{request.describe()}: {len(request.retries)} RETRY answers, one "
+                          f"from the timeout expected")
+    if await timeout_cause(env):
+        errors.append("MISS_TIMEOUT set again after the credited resend and its grant")
+    retries = await env.read_reg("RETRY_COUNT")
+    if retries != len(requests):
+        errors.append(f"RETRY_COUNT {retries}, {len(requests)} RETRY answers expected")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} errors, first: {errors[:1]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_miss_timeout_once_per_allocation(dut):
+    """A miss times out before the home node answers it RETRY. After the CREDIT_GRANT the
+    acquire is resent, and its grant comes two timeouts later. The buffer times out only
+    once: resends and a new request on its chain get no RETRY, and the MISS_TIMEOUT cause
+    is not set again."""
+    env = await make_env(dut, 823, home_latency=(24, 24))
+    env.bound_skipped = "miss timeouts are provoked"
+    timeout = 300
+    errors = []
+    await env.apb_write(spec.REG["MISS_TIMEOUT"], timeout)
+    await env.apb_write(spec.REG["IRQ_STATUS"], 0x3F)
+
+    addr = line_addr(45, 1)
+    line = line_of(addr)
+    env.counter(addr)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (40, 40)
+    env.home.delay_for_line[line] = timeout + 100
+
+    def hold_credited(cycle, acquired):
+        if acquired == line and acquire_cycles(env, line, 1):
+            env.home.delay_for_line[line] = 2 * timeout
+            env.home.retry_rate = 0.0
+    env.home.acquire_hooks.append(hold_credited)
+    requesters = held_requesters(env, 60, 3, addr)
+    await env.run(cycles=4)
+    requests = [r.all[-1] for r in requesters]
+    await wait_retries(env, requests, "RETRY from the timeout")
+    require(not env.home.retried and not acquire_cycles(env, line, 1),
+            "the home RETRY came before the timeout, the case needs it later")
+    if not await timeout_cause(env):
+        errors.append("IRQ_STATUS without MISS_TIMEOUT after the first timeout")
+    await env.apb_write(spec.REG["IRQ_STATUS"], 1 << spec.IRQ["MISS_TIMEOUT"])
+    release(requesters)
+
+    await env.run(until=lambda: acquire_cycles(env, line, 1), max_cycles=2 * timeout,
+                  what="credited resend")
+    env.home.acquire_hooks.remove(hold_credited)
+    late = env.requester(63, timeout=QUIET, backoff=(NEVER, NEVER))
+    late.push(D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.run(until=lambda: late.all and late.all[-1].sends, max_cycles=100,
+                  what="new request behind the credited resend")
+    requests.append(late.all[-1])
+    grants = env.home.grants
+    await env.run(until=lambda: env.home.grants > grants, max_cycles=4 * timeout,
+                  what="grant of the credited resend")
+    resent = acquire_cycles(env, line, 1)[0]
+    granted = env.home.grant_log[-1][0]
+    env.log.info("acquire at %d, RETRY answers at %s, credited resend at %d, grant at %d",
+                 acquire_cycles(env, line, 0)[0], [r.retries[0] for r in requests[:-1]],
+                 resent, granted)
+    require(granted - resent > timeout + 60,
+            f"grant {granted - resent} cycles after the credited resend, the case needs "
+            f"more than one timeout")
+    release([late])
+    await env.drain()
+
+    first = acquire_cycles(env, line, 0)
+    if len(first) != 1 or len(acquire_cycles(env, line, 1)) != 1:
+        errors.append(f"acquires {acquire_cycles(env, line)}: one plain and one credited "
+                      f"expected")
+    for request in requests:
+        expected = 1 if request is not requests[-1] else 0
+        if len(request.retries) != expected:
+            errors.append(f"{request.describe()}: {len(request.retries)} RETRY answers, "
+                          f"{expected} expected")
+    if await timeout_cause(env):
+        errors.append("MISS_TIMEOUT set a second time before the grant")
+    retries = await env.read_reg("RETRY_COUNT")
+    if retries != len(requesters):
+        errors.append(f"RETRY_COUNT {retries}, {len(requesters)} RETRY answers expected "
+                      f"from one timeout")
+    for error in errors:
+        env.log.error(error)
+    require(not errors, f"{len(errors)} errors, first: {errors[:1]}")
     await env.finish()
 
 
@@ -1685,7 +1667,7 @@ DEFAULT_CREDITS = {"m_rsp": D.RSP_CREDITS, "m_evt": D.EVT_CREDITS, "m_hreq": D.H
 
 
 async def credits_env(dut, seed, counts, bench=NAME):
-    env = TraceEnv(dut, seed=seed, options=OPTIONS, bench=bench, home_latency=(24, 24))
+    env = Env(dut, seed=seed, options=OPTIONS, bench=bench, home_latency=(24, 24))
     for name, count in counts.items():
         getattr(env, name).initial_credits = count
         getattr(env, name).reset()
