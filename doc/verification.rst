@@ -1320,8 +1320,8 @@ second.
        stored response.
    * - test_sync_idle_interval
      - with SYNC_IDLE 48, a dropped response and a dropped first SYNC on
-       ``m_rsp``, and the same on ``m_evt``, each give two SYNC flits 48 or
-       49 cycles apart. SYNC_IDLE 0 sends none for 384 cycles with a credit
+       ``m_rsp``, and the same on ``m_evt``, each give two SYNC flits 49
+       cycles apart. SYNC_IDLE 0 sends none for 384 cycles with a credit
        missing, and setting it again sends one.
    * - test_request_parity_drops
      - eight flits and the SYNC after them arrive with bad parity.
@@ -1777,6 +1777,3 @@ picked before the snoop. The home model of every bench catches such a
 WRITEBACK when its data or dirty flag differs from the answer, or when the
 line was acquired again in between.
 
-``top_trace::test_sync_idle_interval`` accepts a SYNC 48 or 49 cycles after
-the last flit at SYNC_IDLE 48, and 49 was seen. The specification now gives
-``SYNC_IDLE + 1`` cycles exactly, and the test has not been narrowed to it.
