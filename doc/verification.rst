@@ -1042,13 +1042,13 @@ that the fault changed. Of the 41 files generated for ``rfa_top``, row 10
 changed three and row 11 one. A full build of the ``rfa_top`` model takes
 about 170 s of CPU.
 
-``make mutants MUTANT_JOBS=2`` took 773 s of wall-clock time on the shared
-8-core machine, under a load average of 10 to 17 from layouts beside it. The
-unchanged models and the 19 tests that the rows name took 267 s. Each
-simulated row then took 5 to 55 s, build and test together, except row 23,
-which took 137 s because it removes the FP generate block and so changes most
-of the generated files. The eqy proof of row 25 took 93 s. Rows 37 to 42 have
-run in ``make mutants`` but not yet in ``make ci``.
+``make mutants MUTANT_JOBS=2`` took 904 s of wall-clock time on the shared
+8-core machine, under a load average of about 15 from layouts beside it. The
+unchanged models and the 21 tests that the rows name took 160 s. Each
+simulated row then took 6 to 41 s, build and test together, except row 23,
+which took 131 s because it removes the FP generate block and so changes most
+of the generated files. The eqy proofs took 104 s for row 25 and 261 s for
+row 44. Rows 37 to 45 have run in ``make mutants`` but not yet in ``make ci``.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1063,6 +1063,17 @@ run in ``make mutants`` but not yet in ``make ci``.
    * - 5 to 7, 9
      - rfa_cache
      - killed by the unit bench ``rfa_cache``
+   * - 43, 45
+     - rfa_cache
+     - killed by the unit bench ``rfa_cache``. Row 43 lets the pseudo-LRU
+       walk of the victim candidate step into a half with no allowed way, and
+       ``victim_choice`` sees way 1 where way 2 is due. Row 45 resets every
+       snoop-wait bit to one, so every way looks as if a snoop had met its
+       acquire. A lookup on a way whose fill is due reports HELD instead of
+       PEND, and ``miss_fill_hit`` fails at its first lookup.
+   * - 44
+     - rfa_cache
+     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets
    * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
      - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
@@ -1105,23 +1116,48 @@ Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 removed their lines. That left rfa_dedupe with one running row, so rows 37 to
 40 were drawn from ``rfa_dedupe.v`` and rows 41 and 42 from ``rfa_ingress.v``,
 half of them control. They name the unit bench ``rfa_request``, which runs
-both units, and the table was committed with them before they ran. It now
-holds 39 rows, 20 of them control and 19 data. A unit joins ``make mutants``
-when every row of it is killed, proved or waived. All ten units are in, and
-in ``make mutants`` 36 of the 39 rows are killed, one is proved equivalent and
-two are waived, with no survivor.
+both units, and the table was committed with them before they ran.
 
-The five rfa_cache rows lie in the data pipeline (``rfa_cache_correct.v``,
-``rfa_cache_stages.v``, ``rfa_cache_issue.v`` and ``rfa_cache_pseudo.v``).
-No row lies in the tag stage (``rfa_cache_tags.v`` and the lookup, match,
-update, victim and yield modules under it), so the victim candidate and the
-registered vetoes of its pick have no mutant.
+Rows 1 to 42 left the tag stage without a row, so rows 43 to 45 were drawn
+in one draw from ``rfa_cache_tags.v``, ``rfa_cache_victim.v`` and
+``rfa_cache_yield.v``, with the seed ``tag-stage``, against the unit bench
+``rfa_cache``. The drawer's rule gave two control rows and one data row, out
+of 39 control and 77 data lines, and the table was committed with them before
+they ran. The rows landed on the pseudo-LRU walk of the victim candidate, the
+keep flag of a pressure yield and the reset of the snoop-wait bits. None of
+them is a veto of the victim pick (the snoop take register, the quarantine
+request register, the scan pointer on a marked candidate, the compare with
+``co_snp_line`` and ``er_quarantine``), so those vetoes still have no mutant.
+The lookup, match and update modules were not in the draw.
+
+The table now holds 42 rows, 22 of them control and 20 data. A unit joins
+``make mutants`` when every row of it is killed, proved or waived. All ten
+units are in, and in ``make mutants`` 38 of the 42 rows are killed, two are
+proved equivalent and two are waived, with no survivor.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
 ``s9_old_row1``. The eqy set-up leaves that one net out of the match and
 proves every other net of rfa_alu equal, registers and outputs included,
 with no assumption about reset.
+
+Row 44 survived every test of the ``rfa_cache`` bench. It makes the keep
+flag of a pressure yield ignore the chain pin in the cycle the yield is
+loaded. A pressure yield loads only when the way record, with the update
+records of that cycle applied, has its chain pin set. The next-state chain
+pin is that same bit with the lookup pin and the victim take ORed in, so the
+flag cannot change. In later cycles the flag of an open pressure yield still
+reads the chain pin, because ``keep_open`` passes ``yield_evict_reg``, which
+is low for a pressure yield. The eqy set-up flattens the tag stage and leaves the
+next-state chain pin and the press decode out of the match. The keep
+register is then compared in one partition with the way records behind it,
+and every matched net is proved equal, registers and outputs included, with
+no assumption about reset. It runs at two sets instead of 64, because eqy
+makes a partition of every matched bit, and a run by hand at four sets came
+close to the runner's 900 s time-out. We also ran the set-up by hand on
+a fault that makes the open yield ignore the chain pin, and eqy failed the
+partition of the keep register, so the nomatch list does not hide that
+flag.
 
 CI
 --
