@@ -137,6 +137,13 @@ module rfa_cache_tags #(
   reg [NUM_WAYS_ALL-1:0] snp_wait_next;
   reg [NUM_SET*PLRU_W-1:0] plru_next;
 
+  // Next state before the victim pick, for the yield keep flag
+  reg [NUM_WAYS_ALL*STATE_W-1:0] state_before_pick;
+  reg [NUM_WAYS_ALL-1:0] chain_pin_before_pick;
+  reg [NUM_WAYS_ALL-1:0] fill_pin_before_pick;
+  reg [NUM_WAYS_ALL-1:0] scrub_pin_before_pick;
+  reg [NUM_WAYS_ALL-1:0] yield_before_pick;
+
   // LINE FIELDS
   wire [SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
   wire [TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
@@ -467,6 +474,11 @@ module rfa_cache_tags #(
         snp_wait_write && (snp_index == e[INDEX_W-1:0]),
         snp_state
       );
+      state_before_pick[e*STATE_W+:STATE_W] = next_rec[REC_STATE+:STATE_W];
+      chain_pin_before_pick[e] = next_rec[REC_CHAIN];
+      fill_pin_before_pick[e] = next_rec[REC_FILL];
+      scrub_pin_before_pick[e] = next_rec[REC_SCRUB];
+      yield_before_pick[e] = next_rec[REC_YIELD];
       next_rec =
           victim_next(next_rec, victim_take && (victim_index == e[INDEX_W-1:0]), victim_line_out);
       state_next[e*STATE_W+:STATE_W] = next_rec[REC_STATE+:STATE_W];
@@ -509,33 +521,33 @@ module rfa_cache_tags #(
       .STATE_W  (STATE_W),
       .REC_WIDTH(REC_W)
   ) u_yield (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .way_rec       (way_rec),
-      .way_tag       (tag_flat),
-      .upd_valid     (upd_valid),
-      .upd_index     (upd_index),
-      .upd_data      (upd_data),
-      .set_usable    (usable_reg),
-      .er_quarantine (er_quarantine),
-      .state_next    (state_next),
-      .chain_pin_next(chain_pin_next),
-      .fill_pin_next (fill_pin_next),
-      .scrub_pin_next(scrub_pin_next),
-      .yield_next    (yield_next),
-      .tr_press_valid(tr_press_valid),
-      .tr_press_set  (tr_press_set),
-      .tr_press_way  (tr_press_way),
-      .ca_yld_valid  (ca_yld_valid),
-      .ca_yld_set    (ca_yld_set),
-      .ca_yld_way    (ca_yld_way),
-      .ca_yld_line   (ca_yld_line),
-      .co_yld_ready  (co_yld_ready),
-      .ca_qrt_valid  (ca_qrt_valid),
-      .ca_qrt_set    (ca_qrt_set),
-      .ca_qrt_way    (ca_qrt_way),
-      .qrt_ask       (qrt_ask),
-      .qscan_index   (qscan_index)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .way_rec              (way_rec),
+      .way_tag              (tag_flat),
+      .upd_valid            (upd_valid),
+      .upd_index            (upd_index),
+      .upd_data             (upd_data),
+      .set_usable           (usable_reg),
+      .er_quarantine        (er_quarantine),
+      .state_before_pick    (state_before_pick),
+      .chain_pin_before_pick(chain_pin_before_pick),
+      .fill_pin_before_pick (fill_pin_before_pick),
+      .scrub_pin_before_pick(scrub_pin_before_pick),
+      .yield_before_pick    (yield_before_pick),
+      .tr_press_valid       (tr_press_valid),
+      .tr_press_set         (tr_press_set),
+      .tr_press_way         (tr_press_way),
+      .ca_yld_valid         (ca_yld_valid),
+      .ca_yld_set           (ca_yld_set),
+      .ca_yld_way           (ca_yld_way),
+      .ca_yld_line          (ca_yld_line),
+      .co_yld_ready         (co_yld_ready),
+      .ca_qrt_valid         (ca_qrt_valid),
+      .ca_qrt_set           (ca_qrt_set),
+      .ca_qrt_way           (ca_qrt_way),
+      .qrt_ask              (qrt_ask),
+      .qscan_index          (qscan_index)
   );
 
   // HOLD ARM

@@ -25,12 +25,12 @@ module rfa_cache_yield #(
     input wire [NUM_SET-1:0] set_usable,
     input wire [NUM_WAYS_ALL-1:0] er_quarantine,
 
-    // NEXT WAY STATE
-    input wire [NUM_WAYS_ALL*STATE_W-1:0] state_next,
-    input wire [NUM_WAYS_ALL-1:0] chain_pin_next,
-    input wire [NUM_WAYS_ALL-1:0] fill_pin_next,
-    input wire [NUM_WAYS_ALL-1:0] scrub_pin_next,
-    input wire [NUM_WAYS_ALL-1:0] yield_next,
+    // NEXT WAY STATE BEFORE THE VICTIM PICK
+    input wire [NUM_WAYS_ALL*STATE_W-1:0] state_before_pick,
+    input wire [NUM_WAYS_ALL-1:0] chain_pin_before_pick,
+    input wire [NUM_WAYS_ALL-1:0] fill_pin_before_pick,
+    input wire [NUM_WAYS_ALL-1:0] scrub_pin_before_pick,
+    input wire [NUM_WAYS_ALL-1:0] yield_before_pick,
 
     // SET PRESSURE
     input  wire              tr_press_valid,
@@ -128,6 +128,9 @@ module rfa_cache_yield #(
   // so that ca_yld_valid leaves registers. It misses the update records of that cycle,
   // which only lets a yield be taken on a way whose chain has just ended or whose scrub has
   // just started. The take then empties an idle line, or its read-out waits for the scrub.
+  // The flag also leaves out the victim pick of its cycle, which would otherwise run the
+  // pick's whole path into it. No pick takes a way whose flag is loaded as kept: a pressure
+  // yield's way holds a chain pin, and a quarantined way is never picked (a_keep_not_on_pick).
   wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
   wire load_press = !yield_valid_reg && press_valid;
   wire load_evict = !yield_valid_reg && !press_valid && qrt_evict;
@@ -135,36 +138,20 @@ module rfa_cache_yield #(
   // Each of the three ways is checked on its own, and the load only selects the result, so
   // that the scan's record read does not run into the next-state select.
   function automatic keep_of;
-    input [NUM_WAYS_ALL*STATE_W-1:0] states;
-    input [NUM_WAYS_ALL-1:0] chain_pins;
-    input [NUM_WAYS_ALL-1:0] fill_pins;
-    input [NUM_WAYS_ALL-1:0] scrub_pins;
-    input [NUM_WAYS_ALL-1:0] yields;
     input [INDEX_W-1:0] way_index;
     input evict;
     begin
-      keep_of = (states[way_index*STATE_W+:STATE_W] == WS_VALID) && !fill_pins[way_index]
-          && !scrub_pins[way_index] && !yields[way_index] && (chain_pins[way_index] || evict);
+      keep_of = (state_before_pick[way_index*STATE_W+:STATE_W] == WS_VALID)
+          && !fill_pin_before_pick[way_index] && !scrub_pin_before_pick[way_index]
+          && !yield_before_pick[way_index] && (chain_pin_before_pick[way_index] || evict);
     end
   endfunction
 
-  wire keep_press = keep_of(
-      state_next, chain_pin_next, fill_pin_next, scrub_pin_next, yield_next, press_index, 1'b0
-  );
-  wire keep_scan = keep_of(
-      state_next, chain_pin_next, fill_pin_next, scrub_pin_next, yield_next, qscan_reg, 1'b1
-  );
-  wire keep_open = keep_of(
-      state_next,
-      chain_pin_next,
-      fill_pin_next,
-      scrub_pin_next,
-      yield_next,
-      yield_index,
-      yield_evict_reg
-  );
+  wire keep_press = keep_of(press_index, 1'b0);
+  wire keep_scan = keep_of(qscan_reg, 1'b1);
+  wire keep_open = keep_of(yield_index, yield_evict_reg);
   wire keep_next = load_press ? keep_press : (load_evict ? keep_scan : keep_open);
-  reg yield_keep_reg;
+  reg  yield_keep_reg;
 
   assign ca_yld_valid = yield_valid_reg && yield_keep_reg;
   assign ca_yld_set   = yield_set_reg;

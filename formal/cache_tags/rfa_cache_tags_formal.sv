@@ -184,9 +184,16 @@ module rfa_cache_tags_formal #(
   // flight, reads a snoop or yield line only once it is SNOOPED and starts a scrub only on
   // an unpinned VALID way, each as the way state it is given shows it. The tracker asks for
   // a line only when the set holds it in no way other than an INV or REACQ one, except in
-  // the cycle after the line was acknowledged. Lines differ only in their set and low tag
-  // bits, so that lines meet in a set.
+  // the cycle after the line was acknowledged. rfa_err never clears a quarantine bit out of
+  // reset. Lines differ only in their set and low tag bits, so that lines meet in a set.
   localparam integer UPD_SCRUB_SET = 3;
+
+  reg [NUM_WAYS_ALL-1:0] quarantine_reg;
+  reg                    quarantine_kept_reg;
+  always @(posedge clk) begin
+    quarantine_reg      <= er_quarantine;
+    quarantine_kept_reg <= rst_n;
+  end
 
   reg              ack_seen_reg;
   reg [LINE_W-1:0] ack_line_reg;
@@ -228,6 +235,7 @@ module rfa_cache_tags_formal #(
       assume (!scrub_pin_set || ((way_state[scrub_pin_set_index*STATE_W+:STATE_W] == WS_VALID)
               && !way_pinned[scrub_pin_set_index]));
       assume (!rdo_accept_valid || (!u_dut.scrub_pin_reg[rdo_accept_index] && !scrub_due_here));
+      if (quarantine_kept_reg) assume ((er_quarantine & quarantine_reg) == quarantine_reg);
     end
   end
 
@@ -376,6 +384,10 @@ module rfa_cache_tags_formal #(
       && (tr_miss_line[SET_W-1:0] == sym_set) && (u_dut.u_victim.miss_own == '0);
   wire scan_here = (u_dut.qscan_index == sym_way) && u_dut.u_victim.way_marked[sym_way[WAY_W-1:0]];
 
+  // The way whose yield keep flag is loaded in this cycle
+  wire [INDEX_W-1:0] keep_index = u_dut.u_yield.load_press ? u_dut.u_yield.press_index
+      : (u_dut.u_yield.load_evict ? u_dut.u_yield.qscan_reg : u_dut.u_yield.yield_index);
+
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
@@ -407,6 +419,8 @@ module rfa_cache_tags_formal #(
       assert (!(victim_here && u_dut.i3_alloc && (u_dut.lk_pin_index == sym_way))
               || (view_here == WS_REACQ));
       a_ack_spacing : assert (!u_dut.victim_take || (!ca_miss_ack && !tr_miss_new));
+      a_keep_not_on_pick :
+      assert (!(u_dut.victim_take && (u_dut.victim_index == keep_index) && u_dut.u_yield.keep_next));
       a_snoop_sees_new_pin :
       assert (!(pin_here && co_snp_valid && u_dut.snp_state_write && (u_dut.snp_index == sym_way))
               || (u_dut.snp_state == WS_HELD));

@@ -104,7 +104,13 @@ module rfa_cache_sva (
     input wire                                             tr_miss_valid,
     input wire [                           `RFA_SET_W-1:0] tr_miss_set,
     input wire                                             tr_press_valid,
-    input wire [                           `RFA_SET_W-1:0] tr_press_set
+    input wire [                           `RFA_SET_W-1:0] tr_press_set,
+    input wire                                             keep_load_press,
+    input wire                                             keep_load_evict,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_press_index,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_scan_index,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_open_index,
+    input wire                                             keep_next
 );
 
   `include "rfa_defs.vh"
@@ -423,6 +429,16 @@ module rfa_cache_sva (
   c_scrub_reserved :
   cover property (@(posedge clk) scrub_first);
 
+  // YIELD KEEP FLAG BEFORE THE PICK
+  // The keep flag is loaded from the next state without the victim pick of its cycle, so
+  // the pick must never take the way whose flag is loaded as kept
+  wire [`RFA_SET_W+`RFA_WAY_W-1:0] keep_index =
+      keep_load_press ? keep_press_index : (keep_load_evict ? keep_scan_index : keep_open_index);
+
+  a_keep_not_on_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(victim_take && (victim_index == keep_index) && keep_next));
+
   // HAZARDS OF THE REGISTERED PIPELINES
   // Snoop or yield read-out reading the way that the I2 record of a request hit, and the
   // pin of that request withheld in I3
@@ -553,5 +569,11 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .tr_miss_valid     (tr_miss_valid),
     .tr_miss_set       (tr_miss_line[SET_W-1:0]),
     .tr_press_valid    (tr_press_valid),
-    .tr_press_set      (tr_press_set)
+    .tr_press_set      (tr_press_set),
+    .keep_load_press   (u_tags.u_yield.load_press),
+    .keep_load_evict   (u_tags.u_yield.load_evict),
+    .keep_press_index  (u_tags.u_yield.press_index),
+    .keep_scan_index   (u_tags.u_yield.qscan_reg),
+    .keep_open_index   (u_tags.u_yield.yield_index),
+    .keep_next         (u_tags.u_yield.keep_next)
 );

@@ -17,8 +17,8 @@ prep -flatten -top rfa_cache_tags
 # so that the keep flag is compared in one partition with the way records it is
 # derived from. Cut at those nets, the chain pin would be a free input.
 [match *]
-gold-nomatch /(u_yield\.)?(chain_pin_next|keep_press|keep_next|press_valid|load_press|load_evict|press_rec|pw_rec)/
-gate-nomatch /(u_yield\.)?(chain_pin_next|keep_press|keep_next|press_valid|load_press|load_evict|press_rec|pw_rec)/
+gold-nomatch /(u_yield\.)?(chain_pin_next|chain_pin_before_pick|keep_press|keep_next|press_valid|load_press|load_evict|press_rec|pw_rec)/
+gate-nomatch /(u_yield\.)?(chain_pin_next|chain_pin_before_pick|keep_press|keep_next|press_valid|load_press|load_evict|press_rec|pw_rec)/
 gold-nomatch /view_rec|next_rec/
 gate-nomatch /view_rec|next_rec/
 
