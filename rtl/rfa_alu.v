@@ -209,11 +209,17 @@ module rfa_alu #(
     end
   end
 
+  // The compare flag is reset, because the gate netlist selects the forwarded value with it
+  // outside the valid gate, and an unloaded flag reads as X in netlist simulation.
   always @(posedge clk) begin
     if (!rst_n) begin
       s9_valid_reg <= 1'b0;
+      s9_cond_reg  <= 1'b0;
     end else begin
       s9_valid_reg <= ax_valid;
+      if (ax_valid) begin
+        s9_cond_reg <= s8_cond;
+      end
     end
   end
 
@@ -225,7 +231,6 @@ module rfa_alu #(
       s9_lo_act_reg  <= s8_lo_act;
       s9_hi_act_reg  <= s8_hi_act;
       s9_minmax_reg  <= s8_minmax;
-      s9_cond_reg    <= s8_cond;
       s9_nowrite_reg <= s8_nowrite;
       s9_fadd_reg    <= s8_fadd;
       s9_cas128_reg  <= s8_cas128;

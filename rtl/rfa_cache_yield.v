@@ -130,7 +130,8 @@ module rfa_cache_yield #(
   // just started. The take then empties an idle line, or its read-out waits for the scrub.
   // The flag also leaves out the victim pick of its cycle, which would otherwise run the
   // pick's whole path into it. No pick takes a way whose flag is loaded as kept: a pressure
-  // yield's way holds a chain pin, and a quarantined way is never picked (a_keep_not_on_pick).
+  // yield's way holds a chain pin, an eviction yield's way is quarantined and VALID, and the
+  // pick takes a quarantined way only as the REACQ way of its own line (a_keep_not_on_pick).
   wire [INDEX_W-1:0] yield_index = {yield_set_reg, yield_way_reg};
   wire load_press = !yield_valid_reg && press_valid;
   wire load_evict = !yield_valid_reg && !press_valid && qrt_evict;

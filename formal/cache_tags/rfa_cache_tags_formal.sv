@@ -189,10 +189,10 @@ module rfa_cache_tags_formal #(
   localparam integer UPD_SCRUB_SET = 3;
 
   reg [NUM_WAYS_ALL-1:0] quarantine_reg;
-  reg                    quarantine_kept_reg;
+  reg                    after_reset_reg;
   always @(posedge clk) begin
     quarantine_reg      <= er_quarantine;
-    quarantine_kept_reg <= rst_n;
+    after_reset_reg <= rst_n;
   end
 
   reg              ack_seen_reg;
@@ -235,7 +235,7 @@ module rfa_cache_tags_formal #(
       assume (!scrub_pin_set || ((way_state[scrub_pin_set_index*STATE_W+:STATE_W] == WS_VALID)
               && !way_pinned[scrub_pin_set_index]));
       assume (!rdo_accept_valid || (!u_dut.scrub_pin_reg[rdo_accept_index] && !scrub_due_here));
-      if (quarantine_kept_reg) assume ((er_quarantine & quarantine_reg) == quarantine_reg);
+      if (after_reset_reg) assume ((er_quarantine & quarantine_reg) == quarantine_reg);
     end
   end
 
@@ -384,9 +384,12 @@ module rfa_cache_tags_formal #(
       && (tr_miss_line[SET_W-1:0] == sym_set) && (u_dut.u_victim.miss_own == '0);
   wire scan_here = (u_dut.qscan_index == sym_way) && u_dut.u_victim.way_marked[sym_way[WAY_W-1:0]];
 
-  // The way whose yield keep flag is loaded in this cycle
+  // The way whose yield keep flag is loaded in this cycle, for a yield that is open or opens
   wire [INDEX_W-1:0] keep_index = u_dut.u_yield.load_press ? u_dut.u_yield.press_index
       : (u_dut.u_yield.load_evict ? u_dut.u_yield.qscan_reg : u_dut.u_yield.yield_index);
+  wire keep_read = u_dut.u_yield.load_press || u_dut.u_yield.load_evict
+      || u_dut.u_yield.yield_valid_reg;
+  wire evict_open = u_dut.u_yield.yield_valid_reg && u_dut.u_yield.yield_evict_reg;
 
   // PROPERTIES
   always @(*) begin
@@ -420,7 +423,10 @@ module rfa_cache_tags_formal #(
               || (view_here == WS_REACQ));
       a_ack_spacing : assert (!u_dut.victim_take || (!ca_miss_ack && !tr_miss_new));
       a_keep_not_on_pick :
-      assert (!(u_dut.victim_take && (u_dut.victim_index == keep_index) && u_dut.u_yield.keep_next));
+      assert (!(u_dut.victim_take && (u_dut.victim_index == keep_index) && u_dut.u_yield.keep_next
+                && keep_read));
+      a_evict_yield_quarantined :
+      assert (!evict_open || (after_reset_reg && quarantine_reg[u_dut.u_yield.yield_index]));
       a_snoop_sees_new_pin :
       assert (!(pin_here && co_snp_valid && u_dut.snp_state_write && (u_dut.snp_index == sym_way))
               || (u_dut.snp_state == WS_HELD));
@@ -464,6 +470,7 @@ module rfa_cache_tags_formal #(
                                   && (u_dut.snp_index == sym_way));
       c_pick_after_snoop_take : cover (candidate_here && miss_here && snoop_state_here_reg);
       c_pick_under_scan : cover (candidate_here && miss_here && scan_here && !ca_qrt_valid);
+      c_pick_beside_kept_yield : cover (u_dut.victim_take && keep_read && u_dut.u_yield.keep_next);
       c_pick_after_pick : cover (candidate_here && ack_here_reg && tr_miss_valid && co_mb_ok);
     end
   end

@@ -110,7 +110,8 @@ module rfa_cache_sva (
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_press_index,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_scan_index,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_open_index,
-    input wire                                             keep_next
+    input wire                                             keep_next,
+    input wire                                             keep_yield_open
 );
 
   `include "rfa_defs.vh"
@@ -431,13 +432,15 @@ module rfa_cache_sva (
 
   // YIELD KEEP FLAG BEFORE THE PICK
   // The keep flag is loaded from the next state without the victim pick of its cycle, so
-  // the pick must never take the way whose flag is loaded as kept
+  // the pick must never take the way whose flag is loaded as kept for a yield that is open
+  // or opens. With no yield open the flag is not read.
   wire [`RFA_SET_W+`RFA_WAY_W-1:0] keep_index =
       keep_load_press ? keep_press_index : (keep_load_evict ? keep_scan_index : keep_open_index);
 
   a_keep_not_on_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(victim_take && (victim_index == keep_index) && keep_next));
+      !(victim_take && (victim_index == keep_index) && keep_next
+        && (keep_load_press || keep_load_evict || keep_yield_open)));
 
   // HAZARDS OF THE REGISTERED PIPELINES
   // Snoop or yield read-out reading the way that the I2 record of a request hit, and the
@@ -575,5 +578,6 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .keep_press_index  (u_tags.u_yield.press_index),
     .keep_scan_index   (u_tags.u_yield.qscan_reg),
     .keep_open_index   (u_tags.u_yield.yield_index),
-    .keep_next         (u_tags.u_yield.keep_next)
+    .keep_next         (u_tags.u_yield.keep_next),
+    .keep_yield_open   (u_tags.u_yield.yield_valid_reg)
 );

@@ -13,7 +13,7 @@ prep -flatten -top rfa_cache_tags
 read_slang --top rfa_cache_tags -G NUM_SET=2 -I @GATE@ @GATE@/rfa_cache_yield.v @GATE@/rfa_cache_update.v @GATE@/rfa_cache_lookup.v @GATE@/rfa_cache_match.v @GATE@/rfa_cache_victim.v @GATE@/rfa_cache_tags.v
 prep -flatten -top rfa_cache_tags
 
-# The chain pin of the next state and the press decode are left out of the match,
+# The chain pin before the pick and the press decode are left out of the match,
 # so that the keep flag is compared in one partition with the way records it is
 # derived from. Cut at those nets, the chain pin would be a free input.
 [match *]
