@@ -31,7 +31,10 @@ REQUIRED = {
     "boundary": ["arrival_limit_ps", "default_share_ps", "share_ps", "bus"],
 }
 CORNERS = ("WC", "BC")
-LOG_ERRORS = re.compile(r"^(Error|ERROR|\[ERROR)|Warning: .*(not found|unknown|unsupported)")
+# OpenSTA numbers its messages (Warning 198: ...) and OpenROAD tags them ([WARNING STA-0198]).
+# A cell or module that is not found is linked as a black box, so it fails the target.
+LOG_ERRORS = re.compile(r"^(Error|ERROR|\[ERROR)|"
+                        r"(Warning( \d+)?:|\[WARNING [A-Z]+-\d+\]) .*(not found|unknown|unsupported)")
 
 
 def fail(target, message):
@@ -127,7 +130,11 @@ def main():
     target = args.target
 
     if args.log:
-        for line in open(args.log).read().splitlines():
+        try:
+            log_lines = open(args.log).read().splitlines()
+        except OSError as error:
+            fail(target, f"no tool log {args.log} ({error.strerror})")
+        for line in log_lines:
             if LOG_ERRORS.search(line):
                 fail(target, f"tool log {args.log}: {line.strip()}")
 

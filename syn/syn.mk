@@ -74,7 +74,7 @@ pnr-unit:
 NETLIST ?= $(if $(filter pnr,$(SYN_VARIANT)),$(SYN_RESULTS)/6_final.v,$(SYN_RESULTS)/1_2_yosys.v)
 
 netlist-check:
-	@test -s $(NETLIST) || { echo "make netlist-check: no netlist $(NETLIST), run make synth or make pnr first"; exit 1; }
+	@test -s "$(NETLIST)" || { echo "make netlist-check: no netlist $(NETLIST), run make synth or make pnr first"; exit 1; }
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/run_gate.py --top $(SYN_DESIGN) \
 	  --build $(SYN_RUN)/gate_$(SYN_VARIANT) $(NETLIST)
 
@@ -83,7 +83,7 @@ netlist-check:
 # between two units must arrive by 700 ps at the slow corner, or by its share where
 # constraint.sdc gives it a larger one.
 boundary-check:
-	@test -s $(NETLIST) || { echo "make boundary-check: no netlist $(NETLIST), run make synth first"; exit 1; }
+	@test -s "$(NETLIST)" || { echo "make boundary-check: no netlist $(NETLIST), run make synth first"; exit 1; }
 	mkdir -p $(SYN_RUN)
 	rm -f $(SYN_RUN)/boundary_metrics.txt
 	SYN_NETLIST=$(NETLIST) SYN_DESIGN=$(SYN_DESIGN) SYN_SDC=$(SYN_SDC) \
