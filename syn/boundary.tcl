@@ -95,10 +95,32 @@ proc start_point {pin} {
   foreach vertex [$pin vertices] {
     set path [sta::vertex_worst_arrival_path $vertex max]
     if {$path ne "NULL"} {
-      return [get_full_name [[$path start_path] pin]]
+      return [[$path start_path] pin]
     }
   }
-  return none
+  return ""
+}
+
+# START POINTS
+# A start point is a register, a RAM macro, a port of rfa_top or something else (a latch
+# or a cell without a timing arc from the clock).
+array set register_cells {}
+foreach cell [all_registers -cells] {
+  set register_cells([get_full_name $cell]) 1
+}
+
+proc start_kind {pin} {
+  if {[get_property $pin is_port]} {
+    return port
+  }
+  set cell [get_cells -of_objects $pin]
+  if {[string match fake* [get_property $cell ref_name]]} {
+    return macro
+  }
+  if {[info exists ::register_cells([get_full_name $cell])]} {
+    return register
+  }
+  return other
 }
 
 array set bus_bits {}
@@ -233,6 +255,9 @@ if {$net_count == 0} {
 set metrics [open $metrics_file w]
 puts $metrics "arrival_limit_ps $arrival_limit"
 puts $metrics "default_share_ps $unit_default_share"
+foreach unit $units {
+  puts $metrics "unit_instance $unit [expr {$unit in $flat_units ? "flattened" : "kept"}]"
+}
 foreach signal [lsort [array names unit_share]] {
   puts $metrics "share_ps $signal $unit_share($signal)"
 }
@@ -241,12 +266,19 @@ foreach key [lsort [array names bus_bits]] {
   set value [expr {$bus_arrival($key) eq "" ? "none" : [format %.1f $bus_arrival($key)]}]
   set pin none
   set start none
+  set kind none
   if {$bus_pin($key) ne ""} {
     set pin [get_full_name $bus_pin($key)]
-    set start [start_point $bus_pin($key)]
+    set start_pin [start_point $bus_pin($key)]
+    if {$start_pin eq ""} {
+      fail "no path to $pin, which has an arrival"
+    }
+    set start [get_full_name $start_pin]
+    set kind [start_kind $start_pin]
   }
-  puts $metrics [format "bus %s %s %s %d %d %d %d %s %s %s" $signal $sender $receiver \
-    $bus_bits($key) $bus_unread($key) $bus_constant($key) $bus_untimed($key) $value $pin $start]
+  puts $metrics [format "bus %s %s %s %d %d %d %d %s %s %s %s" $signal $sender $receiver \
+    $bus_bits($key) $bus_unread($key) $bus_constant($key) $bus_untimed($key) $value $pin \
+    $start $kind]
 }
 close $metrics
 stage "done"

@@ -21,14 +21,16 @@ PATTERNS = {
     "arrival_limit_ps": re.compile(r"^arrival_limit_ps (\d+)$"),
     "default_share_ps": re.compile(r"^default_share_ps (\d+)$"),
     "share_ps": re.compile(r"^share_ps (\S+) (\d+)$"),
+    "unit_instance": re.compile(r"^unit_instance (\S+) (kept|flattened)$"),
     "bus": re.compile(
-        rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) (\d+) (\d+) ({NUMBER}|none) (\S+) (\S+)$"),
+        rf"^bus (\S+) (\S+) (\S+) (\d+) (\d+) (\d+) (\d+) ({NUMBER}|none) (\S+) (\S+) "
+        r"(register|macro|port|other|none)$"),
 }
 REQUIRED = {
     "synth": ["cells", "macros", "area_um2", "setup_slack_ps", "hold_slack_ps"],
     "pnr": ["cells", "area_um2", "setup_slack_ps", "hold_slack_ps", "unrouted_nets",
             "drc_violations", "port_hold"],
-    "boundary": ["arrival_limit_ps", "default_share_ps", "share_ps", "bus"],
+    "boundary": ["arrival_limit_ps", "default_share_ps", "share_ps", "unit_instance", "bus"],
 }
 CORNERS = ("WC", "BC")
 # OpenSTA numbers its messages (Warning 198: ...) and OpenROAD tags them ([WARNING STA-0198]).
@@ -60,61 +62,80 @@ def parse(target, path):
 
 
 def boundary(target, design, found):
+    for key in ("arrival_limit_ps", "default_share_ps"):
+        if len(found[key]) != 1:
+            fail(target, f"metric {key} given {len(found[key])} times")
     limit = int(found["arrival_limit_ps"][0][0])
     default_share = int(found["default_share_ps"][0][0])
     shares = {signal: int(share) for signal, share in found["share_ps"]}
+    keys = [(bus[0], bus[1], bus[2]) for bus in found["bus"]]
+    if len(set(keys)) != len(keys):
+        fail(target, "a bus is given twice for one sender and receiver")
 
     def worst_first(bus):
         arrival = bus[7]
         return (arrival == "none", -float(arrival) if arrival != "none" else 0, bus[0], bus[2])
 
     print(f"make {target}: {design} on ASAP7 at 2350 ps, arrivals at the slow corner")
-    print(f"  {'sender':16s} {'receiver':16s} {'signal':22s} {'timed':>9s} {'arrival':>8s} "
-          f"{'share':>6s}")
+    print(f"  {'sender':16s} {'receiver':16s} {'signal':22s} {'bits':>5s} {'timed':>5s} "
+          f"{'unread':>6s} {'const':>5s} {'arrival':>8s} {'share':>6s}")
     problems = []
     timed = set()
     above_share = 0
+    other_starts = []
     for bus in sorted(found["bus"], key=worst_first):
-        signal, sender, receiver, bits, unread, constant, untimed, arrival, pin, start = bus
+        signal, sender, receiver, bits, unread, constant, untimed, arrival, pin, start, kind = bus
         bits, unread, constant, untimed = int(bits), int(unread), int(constant), int(untimed)
         share = shares.get(signal, default_share)
         allowed = max(share, limit)
-        note = ""
+        notes = []
         if untimed:
+            notes.append(f"FAIL, {untimed} bits untimed")
             problems.append(f"{untimed} bits of {signal} from {sender} to {receiver} have no "
                             "arrival")
         if arrival == "none":
             arrival_text = "none"
-            if unread == bits:
-                note = "not read"
-            elif constant == bits:
-                note = "constant"
-            else:
-                note = "not read or constant"
+            if not untimed:
+                notes.append("not read" if unread == bits else
+                             "constant" if constant == bits else "not read or constant")
         else:
             timed.add(signal)
             arrival_text = f"{float(arrival):.1f}"
             if float(arrival) > allowed:
-                note = f"FAIL, over {allowed} ps"
+                notes.append(f"FAIL, over {allowed} ps")
                 problems.append(f"{signal} from {sender} to {receiver} arrives at {arrival_text} "
                                 f"ps, over {allowed} ps ({start} to {pin})")
             elif share > limit:
-                note = "exception"
+                notes.append("exception")
             elif float(arrival) > share:
-                note = "above its share"
+                notes.append("above its share")
                 above_share += 1
-        count = f"{bits - unread - constant - untimed}/{bits}"
-        if note and arrival != "none":
-            note += f", from {start}"
-        print(f"  {sender:16s} {receiver:16s} {signal:22s} {count:>9s} {arrival_text:>8s} "
-              f"{share:6d}  {note}".rstrip())
+            if kind != "register":
+                other_starts.append(signal)
+                notes.append(f"starts at a {kind}")
+            if notes:
+                notes.append(f"from {start}")
+        timed_bits = bits - unread - constant - untimed
+        print(f"  {sender:16s} {receiver:16s} {signal:22s} {bits:5d} {timed_bits:5d} "
+              f"{unread:6d} {constant:5d} {arrival_text:>8s} {share:6d}  "
+              f"{', '.join(notes)}".rstrip())
 
+    # Every unit must send and receive, or its ports were not found on the nets of the top.
+    for unit, _ in found["unit_instance"]:
+        for role, index in (("sends", 1), ("receives", 2)):
+            if not any(bus[index] == unit for bus in found["bus"]):
+                problems.append(f"{unit} {role} no bus")
     for signal in sorted(shares):
         if signal not in timed:
             problems.append(f"no timed pin of {signal}, which has a share in the constraints")
-    print(f"  {len(found['bus'])} buses, {above_share} above their share and within {limit} ps")
+    flattened = [unit for unit, how in found["unit_instance"] if how == "flattened"]
+    print(f"  {len(found['bus'])} buses, {above_share} above their share and within {limit} ps, "
+          f"{len(other_starts)} with a latest path that does not start at a register"
+          + (f", top-level cells counted in {', '.join(flattened)}" if flattened else ""))
     if problems:
-        fail(target, ", ".join(problems))
+        for problem in problems:
+            print(f"  {problem}")
+        fail(target, f"{len(problems)} of the problems above")
     print(f"make {target}: PASS")
 
 
