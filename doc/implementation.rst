@@ -371,13 +371,16 @@ an input of another is one signal, and bus bits are grouped by the bus name.
 The arrival is taken at the slow corner, at the cells that the input pin
 feeds inside the receiving unit. Each line gives the worst bit and edge of a
 bus with its share from the constraint file, and a bus with two receivers
-gets a line for each. An exception, a bus past its share and a failing bus
-also name the start point of the latest path.
+gets a line for each. The start point of the latest path is sorted into a
+register, a RAM macro, a port of ``rfa_top`` or other. A start point that
+is not a register, an exception, a bus past its share and a failing bus are
+printed with the name of the start point.
 
 The script reads OpenSTA's pin arrivals after one timing update of the whole
-netlist, so it costs one arrival propagation and no path search. The
-arrivals at ``rs_cap_status`` and ``rs_rpl_ready`` agree with
-``report_checks -through`` at the same pins.
+netlist, so it costs one arrival propagation and no path search. On the
+netlist of 48d8f22 the arrivals of ``rs_cap_value``, ``rs_cap_status``,
+``rs_rpl_ready`` and ``ca_rdo_ready`` agree with ``report_checks -through``
+at the same pins.
 
 The hierarchical synthesis flattens ``rfa_coh``, which has little logic of
 its own, into ``rfa_top``. Its submodules remain as instances such as
@@ -390,20 +393,34 @@ The check fails on any of these:
 * an arrival later than 700 ps, or for ``rs_cap_*`` and ``rs_rpl_ready``
   later than their larger shares
 * a signal with a share of its own in the constraint file but no timed pin
-* a missing unit instance, a net between units with no driver or several,
-  or a pin that belongs to no unit
-* a netlist that does not read or link, a missing metric, a line that
-  ``summary.py`` cannot parse, or an error in the tool log
+* a bit without an arrival that is neither unread nor constant
+* a missing unit instance, a unit that sends or receives no signal, a net
+  between units with no driver or several, or a pin that belongs to no unit
+* a netlist that does not read, a cell or macro without a library (OpenSTA
+  links it as a black box and warns), a missing metric, a metric or bus given
+  twice, a line that ``summary.py`` cannot parse, or an error in the tool log
 
 A bit that the receiver does not read, or that the sender ties to a
-constant, has no arrival. Both are counted on each line, and a bus without a
-timed bit is listed as not read or constant. Any other bit without an
-arrival fails the check. A bus that arrives after its own share but within
-700 ps is marked and does not fail. On the netlist of 4a2b3da we tried a
-truncated netlist, a unit instance that the netlist does not contain, and
-copies of the metrics file with an arrival raised past 700 ps, an exception
-raised past its share, an exception removed, a bit without an arrival, a
-line that does not parse and a metric removed. Each failed.
+constant, has no arrival. Each line gives the number of timed, unread and
+constant bits, and a bus without a timed bit is listed as not read or
+constant. A bit is constant when OpenSTA's constant propagation gives every
+cell it feeds in the receiver a fixed value. Any other bit without an
+arrival fails the check and is listed as untimed. A bus that arrives after
+its own share but within 700 ps is marked and does not fail. A start point
+other than a register does not fail the check by itself, but a path from a
+link port starts at its 700 ps input delay and fails on its arrival.
+
+On the netlist of 4a2b3da we tried a truncated netlist, a unit instance that
+the netlist does not contain, and copies of the metrics file with an arrival
+raised past 700 ps, an exception raised past its share, an exception
+removed, a bit without an arrival, a line that does not parse and a metric
+removed. Each failed. We have since tried a missing or empty ``NETLIST``
+and a unit netlist without ``rfa_top``. On a small hand-written netlist with
+the ten unit instances we tried a missing standard-cell library, a missing
+macro library, a missing constraint file and an untimed bit, and copies of
+its metrics file with a unit that receives no signal, a repeated bus line
+and a bus line in the earlier format. Each failed, and the hand-written
+netlist showed its constant, unread and untimed bits apart.
 
 .. list-table::
    :header-rows: 1
@@ -422,9 +439,32 @@ line that does not parse and a metric removed. Each failed.
      - 519.1 ps
      - 414.7 ps (``ca_rdo_ready``, cache to coh)
      - 51 s
+   * - 48d8f22
+     - 267
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 667.4 ps
+     - 513.1 ps (``ca_rdo_ready``, cache to coh)
+     - 66 s
 
-On 4a2b3da both exceptions arrive within 700 ps, ``rs_cap_value`` with
-13 ps to spare. No bus arrives after its own share.
+The rows are ``make boundary-check NETLIST=<file>`` on the netlist of
+``make synth`` at each commit. On both, the two exceptions arrive within
+700 ps, ``rs_cap_value`` with 13 ps to spare, and no bus arrives after its
+own share.
+
+On 48d8f22 the latest path of every bus starts at a register. The latest
+paths of ``rs_cap_value``, ``rs_cap_status``, ``rs_cap_rid``,
+``rs_cap_seq`` and ``rs_cap_pool`` start at one register of rfa_resp, and
+the first two end in the pool ECC encoder of rfa_dedupe. Two signals return to the unit they started from in
+the same cycle, as their shares allow. ``rs_rpl_ready`` starts at the replay
+count register of rfa_dedupe, and ``ca_rdo_ready`` starts at the read-out
+set register of ``u_coh.u_rdo``. Every other bus arrives by 475 ps.
+
+Of the 4,522 bits counted at their receivers, 91 are not read and 131 are
+tied to a constant by their sender, and no bit is untimed. Two buses are not
+read at all (``op_valid`` from tracker to cache and ``tr_tret_entry`` from
+tracker to resp). Most of the constant bits are in ``sy_cp_value``
+(103 of 128).
 
 Layout
 ------
