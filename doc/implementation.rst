@@ -666,3 +666,21 @@ cell models. They concern the models' timing paths, which a zero-delay run
 does not use. The reset check also passes on the routed netlists of rfa_err,
 rfa_regs, rfa_sync and rfa_alu in the layout results above. rfa_err has no
 valid or ready output, so its check is made on ``irq``.
+
+On the netlist of the whole-block run of 48d8f22 the reset check passes and
+the smoke test fails, so ``make netlist-check`` fails. The response to the
+first ADD (cycle 157) leaves with bit 9 of the old value at X. The X comes
+from the S9 stage of rfa_alu, whose data registers are not reset and have
+never been loaded when the first operation enters S8. The forward pick of S8
+takes the S9 value only on a hit one ahead (``s9_valid_reg`` is low here),
+but the synthesized logic selects between the old and computed low halves
+of S9 by ``s9_cas_fail`` outside that gate, and ``s9_cas_fail`` is X because
+``s9_cond_reg`` is X. The result is logically the bank row, but a select and
+inputs that are all X cannot resolve in simulation. In the RTL,
+``s9_cas_fail`` matters only while S9 holds an operation, so this is a
+pessimism of the X simulation and not a fault of the logic.
+
+When ``s9_cond_reg`` is forced to 0 in the same simulation until the first
+operation loads it, the smoke test passes with a hit latency of 13 cycles
+and a miss latency of 146 cycles. A reset of ``s9_cond_reg`` is expected to
+remove the X. It was not synthesized or tried on a netlist.
