@@ -680,7 +680,8 @@ inputs that are all X cannot resolve in simulation. In the RTL,
 ``s9_cas_fail`` matters only while S9 holds an operation, so this is a
 pessimism of the X simulation and not a fault of the logic.
 
-When ``s9_cond_reg`` is forced to 0 in the same simulation until the first
-operation loads it, the smoke test passes with a hit latency of 13 cycles
-and a miss latency of 146 cycles. A reset of ``s9_cond_reg`` is expected to
+We ran the smoke test again on the simulation that ``make netlist-check``
+built, with ``s9_cond_reg`` forced to 0 until the first operation loads it.
+It then passes, with a hit latency of 13 cycles and a miss latency of
+146 cycles. A reset of ``s9_cond_reg`` is expected to
 remove the X. It was not synthesized or tried on a netlist.
