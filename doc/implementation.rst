@@ -455,7 +455,7 @@ own share.
 On 48d8f22 the latest path of every bus starts at a register. The latest
 paths of ``rs_cap_value``, ``rs_cap_status``, ``rs_cap_rid``,
 ``rs_cap_seq`` and ``rs_cap_pool`` start at one register of rfa_resp, and
-the first two end in the pool ECC encoder of rfa_dedupe. Two signals return to the unit they started from in
+the first two enter rfa_dedupe at its pool ECC encoder. Two signals return to the unit they started from in
 the same cycle, as their shares allow. ``rs_rpl_ready`` starts at the replay
 count register of rfa_dedupe, and ``ca_rdo_ready`` starts at the read-out
 set register of ``u_coh.u_rdo``. Every other bus arrives by 475 ps.
