@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Every fault below was shown with a
 failing case, and the plan was fixed before RTL started. A second review, of
 the link and home-node protocol, added the SR rows. A third review, of the
-split tag stage and the tracker pipeline, added the TR rows.
+split tag stage and the tracker pipeline, added the TR rows. The KP rows come
+from a review of the yield keep flag.
 
 The last column of every table names the test (bench::test) or the run that
 covers the finding. The results of TR1, TR2 and RT8 to RT13 are from the
@@ -808,6 +809,89 @@ hang or wrong quarantine in the cases worked, and reported these gaps:
      - reworded
      - none needed
 
+The yield keep flag was later changed to read the next way state before the
+victim pick, because the whole-block ``make synth`` of 48d8f22 missed the
+clock by 119.0 ps on a path through the pick into the flag (microarchitecture
+note, Same-cycle meetings). The change alters no decision. It was reviewed
+from the notes and the RTL before it was accepted. The reviewer ran the
+tag-stage proof once (cache_tags_prove) and nothing else, found no data
+corruption or hang in the RTL change as long as quarantine bits never clear,
+and reported these faults and gaps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KP1
+     - ``a_keep_not_on_pick`` as first written was checked also with no
+       yield open, when the flag reads a stale yield index and a stale evict
+       bit. The induction step starts with the evict bit set on a way that
+       is not quarantined and picks that way at step 4, so cache_tags_prove
+       ended UNKNOWN. The state is not reachable.
+     - proof fails
+     - the assertion is checked only while a yield is open or opens, in the
+       proof and in the checker of rfa_cache, and the proof carries
+       ``a_evict_yield_quarantined``, which the induction needs
+     - ``make formal`` tasks cache_tags_prove and cache_tags_cover (pass).
+       The benches ``rfa_cache``, ``top_basic``, ``top_tagstage``,
+       ``top_hazards``, ``top_scrub``, ``top_snoop``, ``top_targets`` and
+       ``top_faults_seed2`` passed (63 tests of 63) with the assertion in
+       its first form. The guarded form had not been simulated when this
+       note was written.
+   * - KP2
+     - The RTL comment said that a quarantined way is never picked. The pick
+       takes one as the REACQ way of its own line, as ``a_victim_quarantine``
+       allows.
+     - document gap
+     - the comment says that an eviction yield's way is quarantined and
+       VALID, and that the pick takes a quarantined way only as the REACQ
+       way of its own line
+     - none needed
+   * - KP3
+     - The microarchitecture, formal and verification notes still described
+       the flag as read after the pick, and the formal note had no
+       quarantine assumption.
+     - document gap
+     - the notes were updated. The ``make synth`` figure of this RTL was
+       not known when this note was written.
+     - none needed
+   * - KP4
+     - ``a_keep_not_on_pick`` is not in the proof's simulation twin, the
+       quarantine assumption is asserted in neither the twin nor the unit
+       bench, and no cover showed that the property is reached.
+     - document gap
+     - cover ``c_pick_beside_kept_yield`` in the proof. The assumption is
+       asserted by ``a_quarantine_sticky`` of rfa_err in the top-level
+       benches only, because the unit bench has no rfa_err. The assertion
+       stays in the checker of rfa_cache.
+     - cache_tags_cover (pass)
+   * - KP5
+     - Mutant row 44 was pointed at the new line of the same fault, but its
+       eqy proof was not run again.
+     - minor
+     - the eqy set-up leaves the chain pin before the pick out of the match.
+       The proof runs in ``make mutants``.
+     - ``make mutants``, not run on this RTL when this note was written
+   * - KP6
+     - The proof's register that holds the reset of the cycle before was
+       named for the quarantine map.
+     - minor
+     - renamed ``after_reset_reg``. ``quarantine_reg`` keeps its name.
+     - none needed
+
+The S9 compare flag of rfa_alu (``s9_cond_reg``) is now reset. ``make
+netlist-check`` on the whole-block netlist of 48d8f22 failed its smoke test
+on an X in bit 9 of the first old value, because the netlist selects the
+forwarded value with the flag outside the valid gate (implementation note,
+Netlist check). This is an X-propagation artifact of netlist simulation and
+not a fault of the RTL logic. The reset was not part of the review above,
+and no netlist with it had been checked when this note was written.
+
 Each decision that now reads state one cycle old has its hazard handled and
 asserted. The table lists the guards, the test that reaches each, and what
 fired when the test was run on a copy of the RTL with the guard removed.
@@ -955,3 +1039,11 @@ fired when the test was run on a copy of the RTL with the guard removed.
        read-out flag is taken in the pick cycle
      - ``rfa_cache::freed_way_picked_next_cycle``
      - no guard to remove. ``a_victim_line_out`` checks the read-out flag.
+   * - a victim pick on the way whose yield keep flag is loaded in the same
+       cycle
+     - none needed, because the change alters no decision. A kept way is
+       chain pinned or quarantined and VALID, and the pick takes neither.
+     - cache_tags_prove, and ``c_pick_beside_kept_yield`` in
+       cache_tags_cover
+     - no guard to remove. The check is ``a_keep_not_on_pick``, which is
+       proved.

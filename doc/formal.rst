@@ -606,14 +606,23 @@ gives the pipeline (the state registers with the update records applied):
 * a read-out is accepted only for a PEND, HELD or SNOOPED way that has no
   scrub in flight (no scrub pin and no scrub pin set record),
 * a snoop or yield read-out reads a way only once it is SNOOPED,
-* a scrub starts only on a VALID way that is not pinned.
+* a scrub starts only on a VALID way that is not pinned,
+* a bit of ``er_quarantine`` never clears, except in the first cycle after
+  reset.
 
-The first three are asserted by the twin. The other three are asserted by
+The first three are asserted by the twin. The next three are asserted by
 ``rfa_cache_env_sva``, which is bound in ``rfa_top`` only, because the unit
 testbench of rfa_cache reads lines back with read-outs of VALID ways. The
 second half of the tracker assumption and the scrub pin set record in the
 read-out assumption come with the registered update records and the
 registered acknowledge, and both only widen what the environment may do.
+
+The quarantine assumption is needed because an open eviction yield keeps its
+way out of the victim pick only while the way stays quarantined. rfa_err
+never clears a bit before reset (interface specification, Quarantine), and
+``a_quarantine_sticky`` of rfa_err asserts this in the top-level benches. The
+unit bench has no rfa_err, so no checker asserts it there, and its stand-in
+map only sets bits. The twin does not assert it either.
 
 A way holds its line Unique only in VALID and HELD, and only those states
 let an atomic issue to the way or write it. A way is taken from its line by a
@@ -653,6 +662,9 @@ decisions of the cycle, as the tag stage applies them.
   a cycle is not acknowledged to a miss in that cycle.
 * ``a_victim_not_quarantine_due``: no victim pick names a way in the cycle its
   quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
+* ``a_keep_not_on_pick``: while a yield is open or opens, no victim pick takes
+  the way whose keep flag is loaded as kept. Its concurrent form is in the
+  checker of rfa_cache, not in the twin.
 
 The induction closes with these invariants, each proved with the rest: the
 pins kept by the wrapper equal the unit's own (a chain end one cycle after a
@@ -661,11 +673,14 @@ while the way is PEND, a scrub pin only while it is VALID or HELD, a chain pin
 never on an INV way (``a_pin_not_on_empty_way``), every way that is not INV
 holds the tag of the line its last victim pick installed, a read-out read
 record names a SNOOPED way, a yield take record a VALID or HELD way, a fill
-done record a PEND way, and the registered candidate of a usable set is an
-INV, VALID or REACQ way without pins. The cover task reaches, for the followed
-way, a snoop take, a yield read-out, a victim pick of a VALID way, a pick of
-the line's own REACQ way, a refill of a taken way and a snoop on a way pinned
-in I3.
+done record a PEND way, the registered candidate of a usable set is an
+INV, VALID or REACQ way without pins, and the way of an open eviction yield
+was quarantined in the cycle before (``a_evict_yield_quarantined``, which has
+no simulation form because it reads the wrapper's copy of the map). The cover
+task reaches, for the followed way, a snoop take, a yield read-out, a victim
+pick of a VALID way, a pick of the line's own REACQ way, a refill of a taken
+way and a snoop on a way pinned in I3. It also reaches a pick in a cycle in which the keep flag is loaded as
+kept for an open or opening yield (``c_pick_beside_kept_yield``).
 
 Both tasks passed in about 6 s each on the registered tag stage. While the
 proof was brought up, its induction step failed on three same-cycle meetings
@@ -675,8 +690,16 @@ the scrub), a yield taken in the cycle of an IDLE snoop match made a SNOOPED
 way HELD (the match now counts the yield), and a yield take of a way whose
 quarantine bit dropped met a victim pick (the pick now gives way to a yield
 of its cycle). The last needs a quarantine bit that clears, which rfa_err
-never does. The runs at 2 sets of 4 ways and 4 sets of 4 ways were not
-repeated on this tag stage.
+never does, and the quarantine assumption now leaves it out of the proof.
+The veto is kept in the RTL. The runs at 2 sets of 4 ways and 4 sets of 4
+ways were not repeated on this tag stage.
+
+Both tasks also pass on the tag stage whose keep flag is taken before the
+victim pick (``make formal``, tasks cache_tags_prove and cache_tags_cover).
+The first form of ``a_keep_not_on_pick`` also checked the flag while no yield
+was open, when it reads a stale yield index, and its induction did not close
+until the assertion was limited to an open or opening yield and
+``a_evict_yield_quarantined`` was added.
 
 In simulation, ``a_read_unique`` in the checker of rfa_cache asserts that an
 atomic in S5, its read stage, finds its way VALID or HELD, and

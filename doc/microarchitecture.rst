@@ -287,7 +287,8 @@ Decisions
      - ``tr_press_*``, corrected state of the named set or scan way
      - ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line`` registers
    * - yield keep
-     - next state of the way that the yield names in the next cycle
+     - next state before the victim pick, of the way that the yield names in
+       the next cycle
      - ``ca_yld_valid``, the AND of the open yield and its keep flag
    * - quarantine scan
      - corrected state of the scan way, ``er_quarantine``
@@ -356,8 +357,9 @@ every update and decision that can name one way in one cycle, the outcome is:
        candidate of t can be a way that the scrub chosen in t-1 takes in t,
        because an allocating hit of t-1 moved the candidate. A yield takes
        only a chain-pinned or quarantined way, and the quarantine map of
-       rfa_err only grows, so the yield veto matters only where
-       ``er_quarantine`` is free, as in the proof.
+       rfa_err only grows, so the yield veto is needed only where a
+       quarantine bit can clear. Neither the proof nor the unit testbench
+       lets one clear.
      - ``a_victim_no_scrub_pin``
    * - scrub clear and snoop match
      - The match sees the scrub pin and reports CHAIN with a hold for a way
@@ -391,13 +393,25 @@ every update and decision that can name one way in one cycle, the outcome is:
        then makes the way HELD.
      - none needed
    * - chain end or scrub start and yield keep
-     - The keep flag of ``ca_yld_valid`` is registered from the next state,
-       so it misses the records of its cycle. A yield can then be taken on a
-       way whose chain has just ended, which empties an idle line, or whose
-       scrub has just started, and the yield's read-out waits for the scrub.
+     - The keep flag of ``ca_yld_valid`` is registered from the next state
+       before the victim pick, so it misses the records of its cycle. A
+       yield can then be taken on a way whose chain has just ended, which
+       empties an idle line, or whose scrub has just started, and the
+       yield's read-out waits for the scrub.
        A snoop match of the cycle before is in the next state and withdraws
        the yield.
      - ``a_yield_on_valid_way``
+   * - victim pick and yield keep
+     - The keep flag does not see the pick of its cycle, and no pick takes
+       the way whose flag is loaded as kept for a yield that is open or
+       opens. A pressure yield's way holds a chain pin. The pick takes only
+       unpinned ways, it vetoes the I3 pin of its cycle, and no update
+       record sets a chain pin. An eviction yield's way is quarantined, and
+       a quarantine bit never clears (interface specification, Quarantine).
+       The pick takes a quarantined way only as the REACQ way of its own
+       line, and the flag keeps only a VALID way. With no yield open the
+       flag is not read.
+     - ``a_keep_not_on_pick``
    * - fill done or read-out read and victim pick
      - Cannot happen. These name PEND or SNOOPED ways only, and a candidate
        is INV, VALID or REACQ in the corrected state it was chosen from.
@@ -408,6 +422,15 @@ candidate when a scrub pin set, read-out accept or yield take record names
 it, because the candidate was chosen before the record existed. The snoop
 match and the yield checks read the corrected state and need no rule. The
 victim pick and the candidate have rules of their own, given next.
+
+The keep flag was taken from the next state after the pick until the
+whole-block ``make synth`` of 48d8f22 missed 2.35 ns by 119.0 ps (slow
+corner, before placement). The path ran from the update record register
+(``u_update.upd_index``) through the next way state, the issue and
+pseudo-operation logic, the victim pick and the pick's write into the next
+way state, into ``u_yield/yield_keep_reg``. The next paths had +4.4 ps (to
+``ca_lk_hit``) and +27.6 ps (``ca_lk_state``). The slack of this path with the
+flag taken before the pick was not known when this note was written.
 
 Victim candidate
 ^^^^^^^^^^^^^^^^
@@ -750,6 +773,9 @@ The tag-stage checks sit in the bound checker of rfa_cache_tags (the
 simulation twin of the proof) and, where they need the rest of the cache or a
 rule of another unit, in that of rfa_cache. The proof (``make formal``, task
 cache_tags_prove) carries the twin's properties at 2 sets of 2 ways.
+``a_keep_not_on_pick`` is in the checker of rfa_cache and in the proof, and
+``a_evict_yield_quarantined`` is in the proof only, because it reads the
+proof's copy of the quarantine map.
 
 .. list-table::
    :header-rows: 1
@@ -796,6 +822,11 @@ cache_tags_prove) carries the twin's properties at 2 sets of 2 ways.
    * - ``a_rdo_dirty_after_write`` (rfa_cache)
      - a line written with status OK since its fill is read out dirty, for
        a snoop, yield or victim read-out
+   * - ``a_keep_not_on_pick`` (rfa_cache, proof)
+     - while a yield is open or opens, no pick takes the way whose keep flag
+       is loaded as kept
+   * - ``a_evict_yield_quarantined`` (proof)
+     - the way of an open eviction yield was quarantined in the cycle before
 
 Coherence agent modules
 -----------------------

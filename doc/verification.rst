@@ -1105,7 +1105,8 @@ row 44. Rows 37 to 45 have run in ``make mutants`` but not yet in ``make ci``.
        PEND, and ``miss_fill_hit`` fails at its first lookup.
    * - 44
      - rfa_cache
-     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets
+     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets, on
+       the earlier keep flag (see below)
    * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
      - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
@@ -1176,11 +1177,12 @@ with no assumption about reset.
 Row 44 survived every test of the ``rfa_cache`` bench. It makes the keep
 flag of a pressure yield ignore the chain pin in the cycle the yield is
 loaded. A pressure yield loads only when the way record, with the update
-records of that cycle applied, has its chain pin set. The next-state chain
-pin is that same bit with the lookup pin and the victim take ORed in, so the
-flag cannot change. In later cycles the flag of an open pressure yield still
-reads the chain pin, because ``keep_open`` passes ``yield_evict_reg``, which
-is low for a pressure yield. The eqy set-up flattens the tag stage and leaves the
+records of that cycle applied, has its chain pin set. The flag reads the
+chain pin before the victim pick, which is that same bit with the lookup pin
+of I3 ORed in, so the flag cannot change. In later cycles the flag of an
+open pressure yield still reads the chain pin, because ``keep_open`` passes
+``yield_evict_reg``, which is low for a pressure yield. The eqy set-up
+flattens the tag stage and leaves the chain pin before the pick, the
 next-state chain pin and the press decode out of the match. The keep
 register is then compared in one partition with the way records behind it,
 and every matched net is proved equal, registers and outputs included, with
@@ -1190,6 +1192,12 @@ close to the runner's 900 s time-out. We also ran the set-up by hand on
 a fault that makes the open yield ignore the chain pin, and eqy failed the
 partition of the keep register, so the nomatch list does not hide that
 flag.
+
+The 261 s proof and the run by hand were made while the flag read the next
+state after the pick. When the flag was moved ahead of the pick, row 44 was
+pointed at the new line of the same fault. Its proof runs in ``make
+mutants``, and its result on that RTL was not known when this note was
+written.
 
 CI
 --
