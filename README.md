@@ -10,11 +10,11 @@ value.
 ```
         s_req                                                          m_rsp
  mesh ──────► rfa_ingress ──► rfa_tracker ──► rfa_cache ──► rfa_alu ──► rfa_resp ──────► mesh
-                 │   ▲          │     ▲        tags, data      │           ▲   │
-                 ▼   │          │     │        pipeline        │           │   ▼
-              rfa_dedupe ◄──────┼─────┼────────────────────────┼── capture ┘
-                                ▼     │                        ▼
-                             rfa_coh ◄┘                     rfa_sync ──────► m_evt
+                 │   ▲          │     ▲         ▲   │ │                    ▲   │
+                 ▼   │          │     │         │   │ │                    │   ▼
+              rfa_dedupe ◄──────┼─────┼─────────┼───┼─┼─────────── capture ┘
+                                ▼     │         │   │ │
+                             rfa_coh ◄┴─────────┴───┘ └─────► rfa_sync ──────► m_evt
    home node ◄── m_hreq, m_snprsp ──┤
    home node ──► s_hgnt, s_snp ─────┘        rfa_err ──► irq     rfa_regs ◄──► APB4
 ```
@@ -76,13 +76,13 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 | `make elab` | Yosys reads both builds and the ten shared leaf modules and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
 | `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on, built with line and user coverage. The run is kept in `<BUILD>/tests` and shared with `make coverage`. | yes |
 | `make coverage` | line, branch, cover-property and functional coverage, read from the same test run as `make test`. Either target run alone makes the run first. | yes |
-| `make formal` | the SymbiYosys proofs in `formal/` | yes |
+| `make formal` | the SymbiYosys proof tasks listed in `formal/formal.mk`, `FORMAL_JOBS` at a time (default `JOBS`), each in its own work folder under `<BUILD>/formal`. `FORMAL_TASKS` on the command line picks some of them. | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
-| `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, printing its figure against the target | no |
+| `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, run in `<BUILD>/perf`, printing its figure against the target | no |
 | `make model` | the 30 rumur runs of the two models in `dv/murphi`, about 25 minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
 | `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. The check after routing runs `openroad` from PATH. | no |
-| `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
+| `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. It needs `iverilog` on PATH and the ASAP7 cell models in `FLOW_HOME`. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
 | `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the two timing exceptions of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
 | `make format` | Verible formatting of the RTL and checker files in place | no |
 
@@ -90,6 +90,23 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 and the proofs, then one test run that `make test` and `make coverage` both
 judge, then the mutants. A test listed in `dv/known_failures.txt` is reported
 but does not fail `make test`.
+
+The flow targets `make synth`, `make pnr`, `make netlist-check` and
+`make boundary-check` work in `<BUILD>/syn/<design>`, where the flow leaves
+its results, reports and logs. The flow gets `NUM_CORES` cores (default 2).
+
+Chosen benches run through `dv/run_tests.py`, and chosen proof tasks through
+`FORMAL_TASKS`, for example:
+
+```
+python3 dv/run_tests.py --bench top_smoke,fifo_4 -j 2 --build build/benches
+make formal FORMAL_TASKS="fifo/fifo.sby:depth2 credit_cnt/credit_cnt.sby:init4"
+```
+
+A bench is named by the `BENCH` entry of its file in `dv/tests`, or after the
+file without `test_` when the entry has no name. One file can hold several
+benches (`fifo_1`, `fifo_4` and `fifo_5`). `--filter` takes part of a bench
+name and `--test` a regular expression on the test names.
 
 ## Measured results
 
