@@ -559,9 +559,14 @@ def main():
         return 1
 
     benches, problems = discover()
-    benches = [b for b in benches if args.filter in b["name"]]
     if args.bench:
-        benches = [b for b in benches if b["name"] in args.bench.split(",")]
+        wanted = args.bench.split(",")
+        unknown = sorted(set(wanted) - {b["name"] for b in benches})
+        if unknown:
+            print(f"fail: no bench named {', '.join(unknown)}")
+            return 1
+        benches = [b for b in benches if b["name"] in wanted]
+    benches = [b for b in benches if args.filter in b["name"]]
 
     if args.report:
         try:
