@@ -28,7 +28,7 @@ How it is run
 -------------
 
 ``make test`` and ``make coverage`` read one run of every bench under
-``dv/tests``, made by ``dv/run_tests.py --coverage`` in ``build/tests``
+``dv/tests``, made by ``dv/run_tests.py --coverage`` in ``$(BUILD)/tests``
 (``TEST_BUILD``). The option adds ``--coverage-line`` and ``--coverage-user``
 to the Verilator build, so the benches are simulated once for both targets.
 In ``make ci`` the two targets share that run, and either target run alone
@@ -50,11 +50,11 @@ failing benches is never mistaken for a clean one.
   file, from which line coverage is taken.
 * Branch coverage is counted from the merged points (see below).
 * ``verilator_coverage --annotate`` writes annotated sources to
-  ``build/tests/report/annotated`` for reading the misses.
+  ``$(BUILD)/tests/report/annotated`` for reading the misses.
 * ``merge_coverage`` of cocotb-coverage merges the XML files, and each cover
   point of the plan is checked bin by bin.
 
-The whole report is also written to ``build/tests/report/report.txt``.
+The whole report is also written to ``$(BUILD)/tests/report/report.txt``.
 The target fails when a figure misses its goal, when a bench leaves no
 ``coverage.dat``, when no bench compiled an RTL unit, when a cover point of the plan
 has no data, when any line of the Verilator data, the lcov file or the

@@ -36,9 +36,10 @@ Running
 tracker_prove, dedupe_prove, then the short ones. Each runs under the time
 limit of its ``.sby`` file, which is wall-clock time, so on a machine with
 few cores the tasks must not all share it at once. Work folders go to
-``$(BUILD)/formal``. The
-target prints one line per task with its status and wall time, and it fails
-unless every status file reads PASS. A failed assertion, a time-out, an
+``$(BUILD)/formal``. ``FORMAL_TASKS`` on the command line runs only the
+tasks it names, each written as ``fifo/fifo.sby:depth2``. The target prints
+one line per task with its status and wall time, and it fails unless every
+status file reads PASS. A failed assertion, a time-out, an
 induction that does not close, a missing tool or a missing status file all
 fail it.
 

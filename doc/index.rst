@@ -17,13 +17,15 @@ notes of the design.
      - ports, flits, link protocol, requests, home-node protocol, errors,
        reset and registers
    * - `Design review <design_review.rst>`_
-     - faults found in the plan, in the pipeline review and after the RTL,
-       their fixes, and the test or run that covers each one
+     - faults found in the plan, the protocol, the model checking, the
+       pipeline reviews and after the RTL, their fixes, and the test or run
+       that covers each one
    * - `Microarchitecture <microarchitecture.rst>`_
      - stages, state and the signals passed between the units of the top
        level
    * - `Verification plan <verification.rst>`_
-     - testbench, checks, tests, cover points and mutants
+     - testbench, checks, tests, cover points, mutants, what is not covered
+       yet, and the trace of the specification to the tests
    * - `Model checking <model_checking.rst>`_
      - the rumur models, what they leave out, and their findings
    * - `Coverage <coverage.rst>`_
@@ -31,5 +33,5 @@ notes of the design.
    * - `Formal proofs <formal.rst>`_
      - what SymbiYosys proves, at which sizes and depths
    * - `Implementation <implementation.rst>`_
-     - synthesis and layout constraints, unit by unit layout and the netlist
-       check
+     - constraints and unit budgets, synthesis of the units and the whole
+       block, the boundary check, unit by unit layout and the netlist check

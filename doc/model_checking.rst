@@ -19,14 +19,15 @@ Running
 
 ``make model`` calls ``dv/murphi/run_models.sh``. It runs outside CI and
 needs the Debian package ``rumur`` and a C compiler. For every run the
-script copies the model into the build folder (``BUILD_DIR``, default
-``build/murphi``), applies the run's constant overrides, generates the
-verifier with ``rumur --threads 1 --pack-state off``, compiles it with
-``cc -O2 -mcx16`` and runs it under a 300 s limit. It prints the states
-explored (the verifier's own count) and the wall time of the verifier, and
-it exits non-zero if a tool is missing, a run times out, a passing run
-reports any error, or an expected counterexample is not reported. An
-optional argument selects runs by name.
+script copies the model into the build folder (``$(BUILD)/murphi``, passed
+to the script as ``BUILD_DIR``), applies the run's constant overrides,
+generates the verifier with ``rumur --threads 1 --pack-state off``, compiles
+it with ``cc -O2 -mcx16`` and runs it under a 300 s limit. It prints the
+states explored (the verifier's own count) and the wall time of the
+verifier, and it exits non-zero if a tool is missing, a run times out, a
+passing run reports any error, or an expected counterexample is not
+reported. Called directly, the script takes an optional argument that
+selects runs by name.
 
 Unhit ``cover`` properties count as errors in rumur, so every passing run
 also shows that the cases listed under each model were reached.
