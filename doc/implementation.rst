@@ -523,9 +523,11 @@ Results
 
 The runs below use the unit budgets and the reference register, with ABC's
 delay target, two flow cores each, on the shared machine beside the other
-work. They were made on a copy of commit af0a807. The RTL of these four
-units has not changed since, and the redesign only added definitions to the
-shared headers, so the figures hold for the landed revision.
+work. They were made on a copy of commit af0a807. The RTL of rfa_err,
+rfa_regs and rfa_sync has not changed since, and the redesign only added
+definitions to the shared headers, so their figures hold for the landed
+revision. rfa_alu has since had its S9 compare flag reset (Netlist check),
+and it was not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -683,5 +685,5 @@ pessimism of the X simulation and not a fault of the logic.
 We ran the smoke test again on the simulation that ``make netlist-check``
 built, with ``s9_cond_reg`` forced to 0 until the first operation loads it.
 It then passes, with a hit latency of 13 cycles and a miss latency of
-146 cycles. A reset of ``s9_cond_reg`` is expected to
-remove the X. It was not synthesized or tried on a netlist.
+146 cycles. The RTL now resets ``s9_cond_reg``, which is expected to
+remove the X. No netlist with that reset has been synthesized or checked.
