@@ -497,7 +497,7 @@ these assumptions, each asserted by the twin:
 * the cache acknowledges only a miss that was shown and not new in the
   cycle before, never in two cycles in a row, and names the set of that
   miss's line,
-* rfa_resp frees an entry through ``rs_free`` only once, after it has issued,
+* rfa_resp frees an entry through ``rs_free_valid`` only once, after it has issued,
   and never in the cycle its timeout RETRY is taken,
 * no two valid chains that hold a way hold the same (set, way), and the
   lookup record of a chain started in I3 names a way that no valid chain
@@ -610,7 +610,9 @@ gives the pipeline (the state registers with the update records applied):
 * a bit of ``er_quarantine`` never clears, except in the first cycle after
   reset.
 
-The first three are asserted by the twin. The next three are asserted by
+The first three are asserted by the twin, the fill and tracker assumptions
+on the state registers rather than on the state with the records applied.
+The next three are asserted by
 ``rfa_cache_env_sva``, which is bound in ``rfa_top`` only, because the unit
 testbench of rfa_cache reads lines back with read-outs of VALID ways. The
 second half of the tracker assumption and the scrub pin set record in the
@@ -662,6 +664,8 @@ decisions of the cycle, as the tag stage applies them.
   a cycle is not acknowledged to a miss in that cycle.
 * ``a_victim_not_quarantine_due``: no victim pick names a way in the cycle its
   quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
+* ``a_victim_line_out``: with an acknowledge, ``ca_vic_valid`` is high
+  exactly when the picked way was VALID in its corrected state.
 * ``a_keep_not_on_pick``: while a yield is open or opens, no victim pick takes
   the way whose keep flag is loaded as kept. Its concurrent form is in the
   checker of rfa_cache, not in the twin.
@@ -679,8 +683,12 @@ was quarantined in the cycle before (``a_evict_yield_quarantined``, which has
 no simulation form because it reads the wrapper's copy of the map). The cover
 task reaches, for the followed way, a snoop take, a yield read-out, a victim
 pick of a VALID way, a pick of the line's own REACQ way, a refill of a taken
-way and a snoop on a way pinned in I3. It also reaches a pick in a cycle in which the keep flag is loaded as
-kept for an open or opening yield (``c_pick_beside_kept_yield``).
+way and a snoop on a way pinned in I3. It also reaches a miss on the
+registered candidate in the cycle after a snoop took it
+(``c_pick_after_snoop_take``), under the scan pointer
+(``c_pick_under_scan``) and in the cycle after a pick
+(``c_pick_after_pick``), and a pick in a cycle in which the keep flag is
+loaded as kept for an open or opening yield (``c_pick_beside_kept_yield``).
 
 Both tasks passed in about 6 s each on the registered tag stage. While the
 proof was brought up, its induction step failed on three same-cycle meetings

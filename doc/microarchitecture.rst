@@ -104,7 +104,8 @@ A way is pinned while its chain pin, fill pin or scrub pin is set, or while
 it is SNOOPED. The chain pin is set at the end of I3 for an allocated request
 whose lookup record hits the way, and cleared by ``tr_chain_end`` in the
 cycle after the chain end arrives. A clear and a set applied in one cycle
-leave it set.
+leave it set. A victim pick also sets it for the chain of the new line, and
+a yield read-out clears it.
 
 A victim candidate is an INV, VALID or REACQ way that is neither pinned nor
 quarantined. A PEND, HELD or SNOOPED way is never a candidate, whatever its
@@ -121,16 +122,16 @@ decision sees.
 Cache modules
 -------------
 
-rfa_cache is split along its stages. It keeps the atomic pipeline registers
-(S5 to S12), the bank ports and the data banks, so the banks stay at
-``u_cache.gen_bank[b]``.
+rfa_cache is split along its stages. The top module keeps the pipeline
+wiring and the data banks with their SECDED encoders and decoders, so the
+banks stay at ``u_cache.gen_bank[b]``.
 
 =================  ============================================================
 module             contents
 =================  ============================================================
 rfa_cache          pipeline wiring, data banks
-rfa_cache_stages   atomic stage registers S5 to S9, in-flight way check for
-                   read-outs and scrub
+rfa_cache_stages   atomic stage registers S5 to S12, in-flight way check for
+                   read-outs, scrub and victim read-outs
 rfa_cache_port     bank port choice for the S5 read, fill, scrub rewrite and ALU
                    write, read tracking to S7
 rfa_cache_done     write event, completion and event outputs of S10 and S12, the
@@ -267,11 +268,12 @@ Decisions
      - I3 lookup record, ``lk_alloc``, read-out read record
      - chain pin from I3+1
    * - victim pick
-     - ``tr_miss_line``, ``tr_miss_new``, ``co_mb_ok``, registered candidate
-       of the miss set, corrected state and tags of that set, records, the
-       I3 record, ``co_snp_line``, the registered snoop take and quarantine
-       request of t-1, the scan pointer, ``er_quarantine``, and the scrub,
-       read-out accept and yield take of t
+     - ``tr_miss_line``, ``tr_miss_new``, ``co_mb_ok``, ``ca_miss_ack``,
+       ``ca_set_usable``, registered candidate of the miss set, corrected
+       state and tags of that set, records, the I3 record, ``co_snp_line``,
+       the registered snoop take and quarantine request of t-1, the scan
+       pointer, ``er_quarantine``, and the scrub, read-out accept and yield
+       take of t
      - way PEND from t+1, ``ca_miss_*``, ``ca_vic_*``, ``ca_mb_*`` registers
        in t+1
    * - candidate
@@ -284,7 +286,8 @@ Decisions
        and t
      - register, used in t+1
    * - yield load
-     - ``tr_press_*``, corrected state of the named set or scan way
+     - ``tr_press_*``, ``ca_set_usable``, corrected state of the named set
+       or scan way
      - ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line`` registers
    * - yield keep
      - next state before the victim pick, of the way that the yield names in
@@ -353,9 +356,10 @@ every update and decision that can name one way in one cycle, the outcome is:
        for the scrub.
      - ``a_scrub_pin_owned``
    * - scrub start, read-out accept or yield take and victim pick
-     - The pick gives way, and the tracker asks again in t+1 (TP5). The
-       candidate of t can be a way that the scrub chosen in t-1 takes in t,
-       because an allocating hit of t-1 moved the candidate. A yield takes
+     - The pick gives way, and the tracker asks again in t+1 (TP5). In
+       rfa_cache a scrub is dropped at its take when ``tr_miss_valid`` names
+       its set (Pseudo-operation choice), so a scrub start meets a pick only
+       in the proof, where the scrub is a free input. A yield takes
        only a chain-pinned or quarantined way, and the quarantine map of
        rfa_err only grows, so the yield veto is needed only where a
        quarantine bit can clear. Neither the proof nor the unit testbench
@@ -384,9 +388,8 @@ every update and decision that can name one way in one cycle, the outcome is:
      - The match counts the yield taken in t, so it finds the way HELD with
        its yield bit and reports CHAIN without an arm. The way goes HELD once,
        and only the yield arms the hold. rfa_coh gets CHAIN on a way under a
-       yield, as when the snoop came one cycle later. rfa_coh presents no
-       snoop in a cycle in which ``co_yld_ready`` is high, so this meets the
-       tag stage only in its own testbench.
+       yield, as when the snoop came one cycle later, and answers the snoop
+       from the yield's writeback slot (Set-pressure yield).
      - ``a_one_arm_per_way``
    * - fill done and snoop match
      - The match finds PEND, sets the snoop wait and arms the hold. The fill
@@ -617,9 +620,9 @@ What the tracker gets in I3 for its new entry:
    * - yield take produced in I2
      - ``ca_hold_valid[1]`` in I3, not in ``ca_lk_state`` (still VALID)
    * - read-out accept produced in I2
-     - not in ``ca_lk_state``, which shows HELD (the read-out of a hold) or
-       PEND (a victim read-out), and has no event. The chain waits for LOST
-       or FILL_DONE either way.
+     - not in ``ca_lk_state``, which shows HELD (the read-out of a hold),
+       SNOOPED (the read-out of an idle snoop) or PEND (a victim read-out),
+       and has no event. The chain waits for LOST or FILL_DONE either way.
    * - snoop match of I2
      - in ``ca_lk_state`` (HELD, SNOOPED, or HELD for a snoop wait on PEND),
        and its arm on ``ca_hold_valid[0]`` in I3 belongs to the same match
@@ -803,8 +806,8 @@ proof's copy of the quarantine map.
      - no pick takes the way of ``ca_qrt_valid``, in that cycle or the one
        before
    * - ``a_victim_line_out``
-     - ``ca_vic_valid`` is high exactly when the way picked in the cycle
-       before was VALID in its corrected state
+     - with ``ca_miss_ack``, ``ca_vic_valid`` is high exactly when the way
+       picked in the cycle before was VALID in its corrected state
    * - ``a_freed_way_held_back``
      - no pick takes a way whose yield read-out record is applied in the same
        cycle
@@ -1284,36 +1287,36 @@ tracker no longer takes ``lk_alloc``. It learns of an admission from
 Tracker stages
 ~~~~~~~~~~~~~~
 
-We follow one request R, with R' one cycle behind it and R'' two cycles
-behind it.
+We follow one request R, named as under Request stage (I1 to I3), with R'
+one cycle ahead of it and R'' two cycles ahead.
 
 * I1. The line CAM compares ``lk_line`` with the line of every valid chain.
-  When the allocation of the same cycle (R'' ahead, in I3) starts a chain,
-  its line is compared too, and a match names that chain. The hit, the
-  chain and the line are registered.
+  When the allocation of the same cycle (R'', in I3) starts a chain, its
+  line is compared too, and a match names that chain. The hit, the chain
+  and the line are registered.
 * I2. The registered result is compared with the allocation of this cycle
-  (R in I3). When R starts a chain for the same line, R' names R's chain.
-  The outcome, join or start, and the chain are registered into I3.
+  (R' in I3). When R' starts a chain for the same line, R names the chain
+  of R'. The outcome, join or start, and the chain are registered into I3.
 * I3. With ``al_valid`` the entry is written at the end of the cycle into
   the slot of the entry pick register, with its operands. A joining entry
   links behind its chain's tail. A starting entry takes the slot of the
   chain pick register and its line state from ``ca_lk_*`` and the events of
   I3 (below). The entry can be picked for issue in the next cycle.
 
-Where the request behind finds the chain of the request ahead:
+Where R finds the chain of a request ahead of it:
 
 ==========================  ========================================
-distance from R to R'       where R' finds R's chain
+request ahead               where R finds its chain
 ==========================  ========================================
-1 cycle                     I2 compare with the I3 allocation
-2 cycles                    I1 compare with the I3 allocation
-3 cycles or more            line CAM
+1 cycle ahead (R')          I2 compare with the I3 allocation
+2 cycles ahead (R'')        I1 compare with the I3 allocation
+3 cycles or more ahead      line CAM
 ==========================  ========================================
 
 Only an allocation that starts a chain is compared. An allocation that joins
 a chain leaves it in the CAM, where the request behind finds it directly. If
-R is not allocated (``al_valid`` low in its I3), no compare matches, and R'
-starts its own chain or joins the one it found. A request that joins a chain
+the request ahead is not allocated (``al_valid`` low in its I3), no compare
+matches, and R starts its own chain or joins the one it found. A request that joins a chain
 never reads ``ca_lk_*``.
 
 The entry pick and chain pick registers hold the lowest free entry and the
@@ -1402,7 +1405,7 @@ pipeline must give the same split:
        not set
      - takes the way from the starting chain, yield or not
    * - read-out accept produced in I2
-     - not in the record (HELD), no event
+     - not in the record (HELD or SNOOPED), no event
      - none, HELD and SNOOPED decode alike
    * - yield take produced in I2
      - arm on ``ca_hold_valid[1]`` in I3, not in the record (VALID)
@@ -1857,11 +1860,12 @@ Worked cases in the tracker
 
 We worked the following cases through the new pipeline:
 
-- DR1, two requests for one line. One cycle apart, R' in I2 compares its
-  registered CAM result with R in I3 and names R's new chain. Two cycles
-  apart, R'' in I1 compares with R in I3. From three cycles on R's chain is
-  in the CAM. If R joined an old chain, the CAM finds that chain for both.
-  If R is answered RETRY, R' starts its own chain. A copy of one sequence
+- DR1, two requests for one line. One cycle apart, R in I2 compares its
+  registered CAM result with R' in I3 and names the new chain of R'. Two
+  cycles apart, R in I1 compares with R'' in I3. From three cycles on the
+  chain of the request ahead is in the CAM. If that request joined an old
+  chain, the CAM finds that chain for both. If it is answered RETRY, R
+  starts its own chain. A copy of one sequence
   is classified by rfa_dedupe and rfa_ingress and takes no entry when it is
   a MERGE.
 - DR2, a request that hits an idle line while a snoop or victim pick takes
@@ -2063,8 +2067,6 @@ tr_miss_line      46      (register)
 tr_miss_new       1       tracker: the presented miss differs from the one of the
                           previous cycle (register)
 ca_set_usable     64      cache: the set has a victim candidate (register)
-tr_miss_new       1       tracker: the miss differs from the one presented in
-                          the cycle before
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
                           and no writeback of the line presented in the cycle
                           before is outstanding (register)
@@ -2255,9 +2257,9 @@ VALID, unpinned, unquarantined and free of a yield, or when
 the way is scrubbed in the next round. So a scrub is never taken on a way
 that the victim pick of the same cycle can take, even when an allocating
 hit of the cycle before moved the candidate onto it (review finding TP5).
-The set check alone is enough for that. ``way_pinned`` also marks the
-registered candidate of a set named by ``tr_miss_valid``, which keeps the
-scrub off the candidate one cycle earlier, in the choice. The read-out
+The set check alone is enough for that. The choice makes the same set
+check, which keeps the scrub off a set with a presented miss one cycle
+earlier. The read-out
 accept and the scrub pin set that the pseudo pipeline sends to the tag
 stage are produced in the cycle the operation is taken.
 
@@ -2353,13 +2355,13 @@ Way state in the choice
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The choice reads the way state that the tag stage gives rfa_cache_issue and
-rfa_cache_pseudo, which is the state registers alone. An update produced in
-u is registered at the end of u, applied in u+1 and shown from u+2, and a
-decision of u is shown from u+1. The in-flight checks read the atomic and
-pseudo stages of t and the operation taken in t. Each check either holds its
-value until t+1 or changes only towards allowing the request, so a request
-is chosen one or two cycles later than with the state of t+1, never
-wrongly:
+rfa_cache_pseudo, which is the state registers with the update records
+applied (Tag-stage pipeline). An update produced in u is registered at the
+end of u and seen from u+1, and a decision of u is seen from u+1. The
+in-flight checks read the atomic and pseudo stages of t and the operation
+taken in t. Each check either holds its value until t+1 or changes only
+towards allowing the request, so a request can be chosen later than with
+the state of t+1, never wrongly:
 
 .. list-table::
    :header-rows: 1
@@ -2368,10 +2370,10 @@ wrongly:
    * - change that the choice of t does not see
      - why it is harmless
      - check
-   * - fill done in t-1 or t, the way leaves PEND
+   * - fill done in t, the way leaves PEND
      - a read-out that waited for the fill is chosen later
      - none needed
-   * - read-out accept in t-1 or t, the victim's read-out is no longer due
+   * - read-out accept in t, the victim's read-out is no longer due
      - the fill of the way is chosen in t+1 at the earliest, taken in t+2
        and writes in t+5, after the read-out read every bank in t+3 or
        earlier (SR2)
@@ -2395,8 +2397,8 @@ wrongly:
    * - the write of the last held atomic, before the read-out's dirty flag
      - a read-out is chosen only when no atomic on the way is in flight in
        S4 to S12, so the last write w is at most t-1 and ``way_dirty``
-       shows it from t+1. The flag is taken at the bank read in t+4
-       (review finding TP4).
+       shows it from t at the latest. The flag is taken at the bank read in
+       t+4 (review finding TP4).
      - ``a_rdo_dirty_after_write`` (rfa_cache_pseudo_sva)
 
 The ready no longer depends on the tag stage of its own cycle, which removes
@@ -2445,7 +2447,8 @@ t      slot in LOOK, snoop presented            match against the registered way
                                                 records, state change at the end
                                                 of t, result registered
 t+1    slot still in LOOK reads the result and  hold armed on ``ca_hold_valid``
-       compares its line with the               (bit 0) for a CHAIN match
+       compares its line with the               (bit 0) for a CHAIN or PEND
+                                                match
        writeback slots, the next snoop may
        be presented
 t+2    hold or read-out request registered
@@ -2508,10 +2511,11 @@ the tracker then drops the chain's (set, way), so the chain waits for a way
 like any other and never ends on the old one.
 
 ``co_yld_ready`` is a register of rfa_coh, and a yield is taken in a cycle
-in which it and ``ca_yld_valid`` are high. The take is an update of the tag
-stage, which decisions see from the next cycle, so a snoop matched in the
-take cycle still finds the way VALID with its chain pin and reports CHAIN.
-The tag stage makes the way HELD once and arms only the yield's hold. In
+in which it and ``ca_yld_valid`` are high. The take is an update record of
+the tag stage, which most decisions see from the next cycle. The snoop match
+counts a take of its own cycle, so a snoop matched in the take cycle finds
+the way HELD under the yield and reports CHAIN without an arm. The tag stage
+makes the way HELD once and arms only the yield's hold. In
 rfa_coh the result arrives in the next cycle, when the yield's writeback
 slot already holds the line, so the slot compare finds it and the snoop is
 answered from that slot, as a snoop one cycle later is. rfa_coh sends no

@@ -10,9 +10,10 @@ clock. Both are at the smallest size at which requests collide. Every
 message that a state does not expect is an error in the message model.
 
 Each fix that a counterexample forced is a constant named ``FIX_...`` in the
-model. The passing runs have every fix on. For each finding,
-``run_models.sh`` also builds a copy with that one fix off and requires the
-verifier to report the violation, so the counterexamples stay reproducible.
+model. The passing runs have every fix on. For each finding but MC12, whose
+run went with the earlier tag-stage orders, ``run_models.sh`` also builds a
+copy with that one fix off and requires the verifier to report the
+violation, so the counterexamples stay reproducible.
 
 Running
 -------
@@ -890,9 +891,10 @@ chain leaves the same state, and the case files use that.
        At the hold count of four, up to six ops run after the match.
      - The hold budget is counted in the cycle the snoop matches, or the
        HELD way stops issue from its chain until the budget is counted.
-       In the RTL the snoop slot in rfa_coh_snp registers its hold request,
-       rfa_coh registers it again, and rfa_tracker counts the budget when
-       it arrives. Nothing stops issue on a HELD way meanwhile.
+       In the RTL of that time the snoop slot in rfa_coh_snp registered its
+       hold request, rfa_coh registered it again, and rfa_tracker counted
+       the budget when it arrived. Nothing stopped issue on a HELD way
+       meanwhile.
      - ``model_hold_count_late.txt``
    * - MC13
      - One usable way holds A with an empty chain. A snoop for A matches
