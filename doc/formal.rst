@@ -680,7 +680,8 @@ record names a SNOOPED way, a yield take record a VALID or HELD way, a fill
 done record a PEND way, the registered candidate of a usable set is an
 INV, VALID or REACQ way without pins, and the way of an open eviction yield
 was quarantined in the cycle before (``a_evict_yield_quarantined``, which has
-no simulation form because it reads the wrapper's copy of the map). The cover
+no simulation form because it reads the wrapper's copy of the map). The
+record and candidate invariants have no simulation form either. The cover
 task reaches, for the followed way, a snoop take, a yield read-out, a victim
 pick of a VALID way, a pick of the line's own REACQ way, a refill of a taken
 way and a snoop on a way pinned in I3. It also reaches a miss on the

@@ -775,7 +775,9 @@ Checks
 The tag-stage checks sit in the bound checker of rfa_cache_tags (the
 simulation twin of the proof) and, where they need the rest of the cache or a
 rule of another unit, in that of rfa_cache. The proof (``make formal``, task
-cache_tags_prove) carries the twin's properties at 2 sets of 2 ways.
+cache_tags_prove) carries the twin's properties at 2 sets of 2 ways, except
+``a_lookup_record_current`` and ``a_one_arm_per_way``, which are checked in
+simulation only.
 ``a_keep_not_on_pick`` is in the checker of rfa_cache and in the proof, and
 ``a_evict_yield_quarantined`` is in the proof only, because it reads the
 proof's copy of the quarantine map.
