@@ -1262,21 +1262,23 @@ not proved it. The responses of a full window then leave in at most
 
    * - Case
      - ``B``
-     - Worst seen (``make test``, bench ``top_bound``)
+     - Worst seen (bench ``top_bound``, deep chain)
    * - no home RETRY
      - 6,030 cycles
-     - 2,075 cycles (34%)
+     - 2,108 cycles (35%)
    * - every first acquire answered RETRY, ``D = 80``
      - 9,230 cycles
-     - 4,932 cycles (53%)
+     - 4,946 cycles (54%)
 
-The worst case seen comes from a 56-deep chain on one line, snooped after
+The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
 WB_ACKs as late as ``L`` allows. The deep chain gives up its way only when
 another chain of the set waits at its snoop read-out, and the set-pressure
 yield picks the holder with the oldest unissued operation, which is seldom a
 chain that is making progress. The test therefore does not pay the wait term
-on every ownership, and we know of no stimulus that does.
+on every ownership, and we know of no stimulus that does. The other stimuli
+measured against the bound, one of which exceeds it, are given in the
+verification plan (Bench top_bound).
 
 If the home node breaks ``L``, the miss timeout still answers every waiting
 entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no

@@ -584,6 +584,14 @@ a request only when the request is answered after the line's next GRANT.
        snoop after every GRANT, and every first acquire refused in the second
        test, against the response bound, printing the worst latency seen
      - Response bound
+   * - test_response_bound_one_way_many_lines
+     - one usable way in a set and every tracker entry on a line of its own
+       there, against the response bound (known failure)
+     - Response bound
+   * - test_response_bound_random_set_home_retry
+     - random traffic from 64 full windows on six lines of one set, with home
+       RETRY, snoops and barrier operations, against the response bound
+     - Response bound
    * - test_sr1_credit_recovery
      - response drops until the unit sends SYNC, request drops and flips,
        REQ_PAR_DROPS equal to the flips made
@@ -747,6 +755,70 @@ Each target test prints one line in the form
 ``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
 is missed. The targets are those of the requirements.
 
+Bench top_bound
+~~~~~~~~~~~~~~~
+
+Each test checks every executed request against the response bound of the
+specification at ``L`` = 120 and ``Cr`` = 1, and at ``D`` = 80 with home
+RETRY. It prints its worst latency, from the last clean copy of a request to
+its final response, in a line starting ``BOUND``. The line also gives the
+longest home answers seen at the ports and ``B`` at those values. The home
+model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE at the
+earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
+comes later still. The tests keep ``B`` at the nominal values, which is the
+stricter check.
+
+.. list-table:: Response bound tests
+   :header-rows: 1
+   :widths: 28 44 16 12
+
+   * - Test
+     - Stimulus
+     - Worst seen
+     - ``B``
+   * - test_response_bound_deep_chain
+     - a 56-deep chain on one line, snooped one cycle after every GRANT, four
+       more hot lines in its set, WB_ACK 112 cycles after the WRITEBACK
+     - 2,108 cycles (35%)
+     - 6,030
+   * - test_response_bound_deep_chain_home_retry
+     - the same, with every first acquire answered RETRY and its
+       CREDIT_GRANT 80 cycles later
+     - 4,946 cycles (54%)
+     - 9,230
+   * - test_response_bound_one_way_many_lines
+     - three ways of the set quarantined by double flips, then eight full
+       windows of ADDs (64 entries), each request on the next of 96 lines of
+       the set
+     - 9,536 cycles (158%), fails
+     - 6,030
+   * - test_response_bound_random_set_home_retry
+     - 64 full windows on six lines of one set. Half of the operations are
+       ADDs to a hot line snooped one cycle after every GRANT, the rest
+       random integer operations on the other five lines, and one in ten a
+       barrier operation on two staged barriers. Every first acquire is
+       answered RETRY, random snoops go to lines with queued work, WB_ACK
+       comes after 112 cycles, and the tracker stays full (57,061 RETRY
+       answers to requesters).
+     - 5,670 cycles (61%), 21 on a barrier operation
+     - 9,230
+
+The home answers seen were ``L`` = 121 in the two tests without RETRY, and
+``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the two with it.
+
+With one usable way, every ownership completes the single operation of its
+line. The late responses come 148 cycles apart, about one acquire and its fill
+each, so a request at the end of the queue waits for about 64 ownerships,
+where the derivation of the bound counts ``K`` = 16 ownerships of ``H`` = 4
+operations each. The test fails and is listed in ``dv/known_failures.txt``.
+We did not run the same stimulus with four usable ways.
+
+The figures of this bench, ``top_reach`` and ``top_progress`` were measured
+with ``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
+on the revision that adds the last two tests above. The two deep-chain tests
+gave 2,075 and 4,932 cycles on the RTL before the registered tag-stage and
+request pipelines.
+
 Bench top_reach
 ~~~~~~~~~~~~~~~
 
@@ -796,9 +868,11 @@ lines and all four ways usable. The second quarantines three ways first (as
 in test_quarantine_ways_together) and has one hot line. Each test prints the
 worst latency on the hot and the side lines and checks every request against
 the bound without RETRY, ``B`` = 6,030 cycles. A snooped hot line frees its
-way at the read-out while the side line waits for one. In ``make test``
-(bench ``top_reach``) the worst latency is 592 cycles on the side line and
-751 on a hot line with four usable ways, and 588 and 2,964 cycles with one.
+way at the read-out while the side line waits for one. The worst latency is
+630 cycles on the side line and 741 on a hot line with four usable ways, and
+2,255 cycles on both with one (run given under Bench top_bound). With one
+usable way, the side line's last requests wait until the hot chain has
+completed the operations older than them.
 
 Bench top_spec
 ~~~~~~~~~~~~~~
@@ -869,29 +943,30 @@ latency it saw in a line starting ``PROGRESS``.
 
    * - Test
      - Stimulus
-     - Worst seen in ``make test``
+     - Worst seen
    * - test_set_pressure_several_sets
      - four sets with six hot lines each and no snoops, 64 requesters with
        full windows, WB_ACK 112 cycles after its WRITEBACK
-     - 512 cycles
+     - 499 cycles
    * - test_reacquire_after_snoop_older_head_waiting
      - four hot lines hold a set and are snooped after every grant, and two
        more lines of the set join later with older heads waiting for a way
-     - 747 cycles (hot line), 438 (waiting line)
+     - 741 cycles (hot line), 689 (waiting line)
    * - test_integer_head_on_fadd_bank
      - a one-word FP64 FADD stream from 56 full windows on bank 3, and ADDs
        on four resident lines at the same bank
-     - 256 cycles (FADD), 144 (ADD)
+     - 257 cycles (FADD), 146 (ADD)
 
 These stimuli aim at cases that the derivation of the bound may not count (set
 pressure in several sets at once, a re-acquire that passes an older head, an
 integer head beside the FADD stream). Two of them are also counted at the
 ports and printed. In the first test all four sets wrote back within one
-window of 120 cycles. In the second, 16 acquires of a hot line were sent while
+window of 120 cycles. In the second, 33 acquires of a hot line were sent while
 a request on a waiting line, older than every unanswered request of that hot
 line, was still unanswered. The FADD test does not show at the ports that an
-integer head waited behind the bank hold. No run came near the bound, so the
-tests do not show that the bound holds for these cases.
+integer head waited behind the bank hold. The worst of these tests reaches
+12% of the bound, so they do not show that the bound holds for these cases.
+The figures are from the run given under Bench top_bound.
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -1443,7 +1518,9 @@ We ran every top-level bench, with the port rules and the late-writeback
 check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
 tests pass, the 25 of these two benches included, so none is listed in
 ``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
-unit benches or ``make test``.
+unit benches or ``make test``. Since that run ``top_bound`` has two more tests,
+and ``test_response_bound_one_way_many_lines`` fails and is listed (Bench
+top_bound).
 
 Trace
 ~~~~~
@@ -1491,7 +1568,8 @@ Trace
    * - Every accepted request is answered within the response bound
      - Requirements, invariants
      - the bound check of every bench that keeps its assumptions,
-       ``top_bound`` (two tests), ``top_reach::test_bound_one_usable_way``,
+       ``top_bound`` (four tests, one a known failure),
+       ``top_reach::test_bound_one_usable_way``,
        ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
        tests)
    * - Serial replay, counter sums, no two different responses

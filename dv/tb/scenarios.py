@@ -2,6 +2,8 @@ import random
 
 from .defs import D
 from .env import Env
+from .errors import double_flip
+from .links import TestFailure
 from .model import INTEGER_OPS
 from . import spec
 
@@ -60,6 +62,26 @@ async def make_env(dut, bench, seed=1, options=None, **kwargs):
     env = Env(dut, seed=seed, options=options, bench=bench, **kwargs)
     await env.start()
     return env
+
+
+async def quarantine_three_ways(env, set_index, bank):
+    """Double flips in one bank of a full set, each read once, leave one usable way."""
+    residents = [line_addr(set_index, tag) for tag in range(1, D.NUM_WAY + 1)]
+    for resident in residents:
+        await env.do(0, D.OP_LOAD, D.SIZE_64, resident)
+    mask, _ = double_flip("cache_data")
+    env.tolerance.cache_dbe_sets.add((set_index, bank))
+    for way in range(D.NUM_WAY):
+        env.inject("cache_data", bank, spec.cache_row(set_index, way), mask)
+    await env.run(cycles=D.NUM_WAY + 2)
+    for resident in residents:
+        answer = await env.do(0, D.OP_LOAD, D.SIZE_64, resident + 8 * bank)
+        if answer.final[1] != D.ST_POISONED:
+            raise TestFailure(f"LOAD on a double flip answered {answer.final[1:]}")
+    for _ in range(200):
+        if await env.read_reg("QUARANTINE_COUNT") == D.NUM_WAY - 1:
+            return
+    raise TestFailure("three ways of the set were never quarantined")
 
 
 class BarrierGenerations:

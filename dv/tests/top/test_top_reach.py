@@ -8,7 +8,8 @@ from tb.errors import (LOG_RAM, clear_error_state, compare, double_flip, err_log
                        raise_errors)
 from tb.links import TestFailure
 from tb.model import BARRIER_OPS, MEMORY_OPS, line_of
-from tb.scenarios import BarrierGenerations, line_addr, make_env, random_int_op
+from tb.scenarios import (BarrierGenerations, line_addr, make_env, quarantine_three_ways,
+                          random_int_op)
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -560,26 +561,6 @@ async def test_random_double_flips(dut):
 BOUND_LATENCY = 120
 BOUND_SET = 50
 BOUND_POISON_BANK = 7
-
-
-async def quarantine_three_ways(env, set_index, bank):
-    """Double flips in one bank of a full set, each read once, leave one usable way."""
-    residents = [line_addr(set_index, tag) for tag in range(1, D.NUM_WAY + 1)]
-    for resident in residents:
-        await env.do(0, D.OP_LOAD, D.SIZE_64, resident)
-    mask, _ = double_flip("cache_data")
-    env.tolerance.cache_dbe_sets.add((set_index, bank))
-    for way in range(D.NUM_WAY):
-        env.inject("cache_data", bank, spec.cache_row(set_index, way), mask)
-    await env.run(cycles=D.NUM_WAY + 2)
-    for resident in residents:
-        answer = await env.do(0, D.OP_LOAD, D.SIZE_64, resident + 8 * bank)
-        require(answer.final[1] == D.ST_POISONED,
-                f"LOAD on a double flip answered {answer.final[1:]}")
-    for _ in range(200):
-        if await env.read_reg("QUARANTINE_COUNT") == D.NUM_WAY - 1:
-            return
-    raise TestFailure("three ways of the set were never quarantined")
 
 
 async def starved_side_line(dut, seed, quarantine, deep_ops):
