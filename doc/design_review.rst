@@ -290,7 +290,8 @@ Findings after the RTL
 
 The small-size proofs, the long fault seeds and the directed tests found the
 faults below in the RTL. RT3 is a gap between the plan and the RTL of DR11,
-and the others are new.
+RT14 is a fault of the response bound in the interface specification, and
+the others are new.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +472,27 @@ and the others are new.
        and not matched to another request counts toward the upper end of
        the expected UNCORR_COUNT. The lower end is unchanged.
      - ``top_reach::test_random_double_flips`` (pass)
+   * - RT14
+     - Three ways of a set are quarantined, and the 64 tracker entries sit on
+       lines of their own in that set. Each ownership of the last way
+       completes one operation, so the last response came after 9,536
+       cycles, against a bound of 6,030 that counted ``ceil(N / H)`` = 16
+       ownerships of four operations each. The derivation also took the
+       fill of the holder that frees a way as ``L``, although with home
+       RETRY it takes ``2L + D``, and it left out the unit's resend after
+       CREDIT_GRANT.
+     - response bound understated (document gap)
+     - the interface specification (Response bound) counts ``K = N``
+       ownerships when a way of the request's set is quarantined, takes
+       ``A + E`` as the wait for a way, and adds the resend ``R`` to the
+       acquire after RETRY, with ``R`` stated as a limit on the unit and
+       ``m_hreq`` credits taken as returned at once. The bound is now ``K * (2A + 2E) + 64 * (Cr + 1) + 14``. No RTL change.
+     - ``top_bound::test_response_bound_one_way_many_lines`` (pass, 9,536
+       of 23,694 cycles), ``top_bound::test_response_bound_deep_chain_home_retry``
+       and ``top_bound::test_response_bound_random_set_home_retry`` (pass,
+       resends within 4 and 5 cycles), ``top_reach::test_bound_one_usable_way``
+       (pass). No test pays the wait term on every ownership, and the
+       quarantine case with home RETRY was not run.
 
 Review of the pipelines
 -----------------------

@@ -1200,9 +1200,10 @@ its request flit on ``s_req``. The bound assumes:
 * ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
   credited acquire is granted within ``L``
 * ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
+* the home node returns every ``m_hreq`` credit in the cycle after its flit
 * the home node sends at most one snoop per line per GRANT, as required
   under Home-node protocol
-* ``MISS_TIMEOUT`` is zero or larger than ``L + D``, so no miss timeout
+* ``MISS_TIMEOUT`` is zero or larger than ``L + D + R``, so no miss timeout
   fires, and there is no home-channel error
 
 .. list-table:: Terms of the bound
@@ -1219,27 +1220,32 @@ its request flit on ``s_req``. The bound assumes:
      - hold budget, the queued operations a held or yielding chain completes
      - 4
    * - ``K``
-     - ownerships of the line until the last entry of a full chain
-       completes, ``ceil(N / H)``
-     - 16
+     - ownerships until the last entry of a full chain completes,
+       ``ceil(N / H)`` when every way of the request's set is usable and
+       ``N`` when a way of the set is quarantined
+     - 16 or 64
    * - ``E``
      - work on one ownership of a line: fill writes, the ``H`` held
        operations, pipeline, read-out and snoop answer
      - 64 cycles
+   * - ``R``
+     - resend: the unit sends each credited ACQUIRE_UNIQUE on ``m_hreq``
+       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``
+     - 16 cycles
    * - ``A``
-     - acquire, ``L`` without RETRY and ``2L + D`` with it
-     - 120 or 320 cycles at ``L = 120``, ``D = 80``
+     - acquire, ``L`` without RETRY and ``2L + D + R`` with it
+     - 120 or 336 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
 costs the wait for a way, the acquire and the line work:
 
-* The wait for a way is at most ``L + E``. Under set pressure the way comes
+* The wait for a way is at most ``A + E``. Under set pressure the way comes
   from the first holder of the set that is read out for a snoop, or else from
-  the oldest holder by a yield. That holder may still wait up to ``L`` for its
-  own fill and then runs its own hold and read-out. The WB_ACK of the chain's
-  own WRITEBACK and a free miss buffer come within ``L`` and are waited for at
-  the same time.
+  the oldest holder by a yield. That holder may still wait up to ``A`` for
+  its own fill, because its acquire can be answered RETRY too, and then runs
+  its own hold and read-out. The WB_ACK of the chain's own WRITEBACK and a
+  free miss buffer come within ``L`` and are waited for at the same time.
 * The acquire takes ``A``.
 * The line work takes ``E``.
 
@@ -1250,25 +1256,39 @@ that chain this costs the hold of another chain on every ownership, which is
 the ``E`` inside the wait term.
 For a request on a younger chain every ownership taken ahead of it completes
 at least ``min(H, q)`` older operations, so the older work ahead of it is
-finished within the same ``K`` ownerships. We have reasoned this through but
-not proved it. The responses of a full window then leave in at most
-``64 * (Cr + 1)`` cycles, plus the 14 cycles of the hit path::
+finished within the same ``K`` ownerships.
 
-    B = K * (L + A + 2E) + 64 * (Cr + 1) + 14
+An ownership of a line with a single queued operation completes only that
+one, for example when every queued request of the set is on a line of its
+own. With all four ways of the set usable, four such ownerships run side by
+side, and we take the count to stay at ``ceil(N / H)``. Once a way of the set
+is quarantined, at most three run side by side, so we count one ownership
+per tracker entry. We have reasoned both counts through but not proved them.
 
-.. list-table:: Bound at the shipped sizes, ``L = 120``, ``Cr = 1``
+The responses of a full window then leave in at most ``64 * (Cr + 1)``
+cycles, plus the 14 cycles of the hit path::
+
+    B = K * (2A + 2E) + 64 * (Cr + 1) + 14
+
+.. list-table:: Bound at the shipped sizes, ``L = 120``, ``D = 80``, ``Cr = 1``
    :header-rows: 1
    :widths: 40 20 40
 
    * - Case
      - ``B``
-     - Worst seen (bench ``top_bound``, deep chain)
-   * - no home RETRY
+     - Worst seen (bench ``top_bound``)
+   * - every way usable, no home RETRY
      - 6,030 cycles
-     - 2,108 cycles (35%)
-   * - every first acquire answered RETRY, ``D = 80``
-     - 9,230 cycles
-     - 4,946 cycles (54%)
+     - 2,108 cycles (35%), deep chain
+   * - every way usable, every first acquire answered RETRY
+     - 12,942 cycles
+     - 4,946 cycles (38%), deep chain
+   * - a way of the set quarantined, no home RETRY
+     - 23,694 cycles
+     - 9,536 cycles (40%), one usable way
+   * - a way of the set quarantined, every first acquire answered RETRY
+     - 51,342 cycles
+     - not run
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1276,9 +1296,11 @@ WB_ACKs as late as ``L`` allows. The deep chain gives up its way only when
 another chain of the set waits at its snoop read-out, and the set-pressure
 yield picks the holder with the oldest unissued operation, which is seldom a
 chain that is making progress. The test therefore does not pay the wait term
-on every ownership, and we know of no stimulus that does. The other stimuli
-measured against the bound, one of which exceeds it, are given in the
-verification plan (Bench top_bound).
+on every ownership, and we know of no stimulus that does. The one-usable-way
+figure comes from a set with three ways quarantined and every tracker entry
+on a line of its own in that set, so each ownership completes one operation.
+The other stimuli measured against the bound are given in the verification
+plan (Bench top_bound).
 
 If the home node breaks ``L``, the miss timeout still answers every waiting
 entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no

@@ -223,7 +223,10 @@ Response bound
    skipped, with a warning in the log, where the specification's assumptions
    are broken on purpose: home RETRY, a provoked miss timeout, stretched home
    latency and slow WB_ACK. The bench ``top_bound`` checks the bound with
-   home RETRY, passing its CREDIT_GRANT delay.
+   home RETRY, passing its CREDIT_GRANT delay. The check takes ``K`` =
+   ``ceil(N / H)`` even in tests that quarantine ways, which is stricter than
+   the specification for those sets, except where a test gives the bound of
+   a set with a quarantined way itself (Bench top_bound, Bench top_reach).
 
 Double-bit errors in the cache make a granule poisoned at a moment the model
 cannot know. A directed test names the set and bank it has flipped. The random
@@ -586,7 +589,7 @@ a request only when the request is answered after the line's next GRANT.
      - Response bound
    * - test_response_bound_one_way_many_lines
      - one usable way in a set and every tracker entry on a line of its own
-       there, against the response bound (known failure)
+       there, against the response bound of a set with a quarantined way
      - Response bound
    * - test_response_bound_random_set_home_retry
      - random traffic from 64 full windows on six lines of one set, with home
@@ -759,11 +762,14 @@ Bench top_bound
 ~~~~~~~~~~~~~~~
 
 Each test checks every executed request against the response bound of the
-specification at ``L`` = 120 and ``Cr`` = 1, and at ``D`` = 80 with home
-RETRY. It prints its worst latency, from the last clean copy of a request to
+specification at ``L`` = 120 and ``Cr`` = 1, at ``D`` = 80 and ``R`` = 16 with
+home RETRY, and with ``K`` = ``N`` in the test whose set has quarantined
+ways. It prints its worst latency, from the last clean copy of a request to
 its final response, in a line starting ``BOUND``. The line also gives the
-longest home answers seen at the ports and ``B`` at those values. The home
-model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE at the
+longest home answers seen at the ports, with home RETRY the longest resend
+from a CREDIT_GRANT to its credited ACQUIRE_UNIQUE, and ``B`` at those
+values. A test with home RETRY fails when a resend took longer than ``R``.
+The home model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE at the
 earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
 stricter check.
@@ -784,14 +790,14 @@ stricter check.
    * - test_response_bound_deep_chain_home_retry
      - the same, with every first acquire answered RETRY and its
        CREDIT_GRANT 80 cycles later
-     - 4,946 cycles (54%)
-     - 9,230
+     - 4,946 cycles (38%)
+     - 12,942
    * - test_response_bound_one_way_many_lines
      - three ways of the set quarantined by double flips, then eight full
        windows of ADDs (64 entries), each request on the next of 96 lines of
        the set
-     - 9,536 cycles (158%), fails
-     - 6,030
+     - 9,536 cycles (40%)
+     - 23,694
    * - test_response_bound_random_set_home_retry
      - 64 full windows on six lines of one set. Half of the operations are
        ADDs to a hot line snooped one cycle after every GRANT, the rest
@@ -800,22 +806,24 @@ stricter check.
        answered RETRY, random snoops go to lines with queued work, WB_ACK
        comes after 112 cycles, and the tracker stays full (57,061 RETRY
        answers to requesters).
-     - 5,670 cycles (61%), 21 on a barrier operation
-     - 9,230
+     - 5,670 cycles (44%), 21 on a barrier operation
+     - 12,942
 
 The home answers seen were ``L`` = 121 in the two tests without RETRY, and
-``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the two with it.
+``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the two with it. The
+unit resent within 4 and 5 cycles of the CREDIT_GRANT in those two.
 
 With one usable way, every ownership completes the single operation of its
 line. The late responses come 148 cycles apart, about one acquire and its fill
-each, so a request at the end of the queue waits for about 64 ownerships,
-where the derivation of the bound counts ``K`` = 16 ownerships of ``H`` = 4
-operations each. The test fails and is listed in ``dv/known_failures.txt``.
-We did not run the same stimulus with four usable ways.
+each, so a request at the end of the queue waits for about 64 ownerships.
+The specification counts ``K`` = ``N`` = 64 ownerships for a set with a
+quarantined way, and the test passes against that bound. We did not run the
+same stimulus with four usable ways or with home RETRY.
 
 The figures of this bench, ``top_reach`` and ``top_progress`` were measured
 with ``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
-on the revision that adds the last two tests above. The two deep-chain tests
+on the revision that counts ``K`` = ``N`` for a set with a quarantined way.
+All 12 tests of the three benches pass. The two deep-chain tests
 gave 2,075 and 4,932 cycles on the RTL before the registered tag-stage and
 request pipelines.
 
@@ -867,7 +875,8 @@ the same set gets 40 ADDs from one requester. The first test has four hot
 lines and all four ways usable. The second quarantines three ways first (as
 in test_quarantine_ways_together) and has one hot line. Each test prints the
 worst latency on the hot and the side lines and checks every request against
-the bound without RETRY, ``B`` = 6,030 cycles. A snooped hot line frees its
+the bound without RETRY, ``B`` = 6,030 cycles in the first test and 23,694
+cycles for the set with quarantined ways in the second. A snooped hot line frees its
 way at the read-out while the side line waits for one. The worst latency is
 630 cycles on the side line and 741 on a hot line with four usable ways, and
 2,255 cycles on both with one (run given under Bench top_bound). With one
@@ -1519,8 +1528,7 @@ check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
 tests pass, the 25 of these two benches included, so none is listed in
 ``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
 unit benches or ``make test``. Since that run ``top_bound`` has two more tests,
-and ``test_response_bound_one_way_many_lines`` fails and is listed (Bench
-top_bound).
+which pass in the run given under Bench top_bound.
 
 Trace
 ~~~~~
@@ -1568,7 +1576,7 @@ Trace
    * - Every accepted request is answered within the response bound
      - Requirements, invariants
      - the bound check of every bench that keeps its assumptions,
-       ``top_bound`` (four tests, one a known failure),
+       ``top_bound`` (four tests),
        ``top_reach::test_bound_one_usable_way``,
        ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
        tests)

@@ -28,18 +28,23 @@ DISTINCT_MISS_TARGET = 0.12
 MISS_HOME_LATENCY = 120
 
 
-BOUND_OWNERSHIPS = 16
+BOUND_OWNERSHIPS = 16            # ceil(N / H), every way of the set usable
+BOUND_OWNERSHIPS_QUARANTINE = D.NUM_TRK
 BOUND_LINE_WORK = 64
+BOUND_RESEND = 16
 
 
-def response_bound(home_latency, mesh_credit_delay, credit_grant_delay=None):
-    """B = K * (L + A + 2E) + 64 * (Cr + 1) + 14 (Response bound), where the acquire A
-    is L, or 2L + D when every first acquire is answered RETRY."""
+def response_bound(home_latency, mesh_credit_delay, credit_grant_delay=None,
+                   quarantined=False):
+    """B = K * (2A + 2E) + 64 * (Cr + 1) + 14 (Response bound), where the acquire A is L,
+    or 2L + D + R when every first acquire is answered RETRY, and K is N when a way of
+    the request's set is quarantined."""
     acquire = home_latency
     if credit_grant_delay is not None:
-        acquire = 2 * home_latency + credit_grant_delay
-    ownership = home_latency + acquire + 2 * BOUND_LINE_WORK
-    return BOUND_OWNERSHIPS * ownership + 64 * (mesh_credit_delay + 1) + 14
+        acquire = 2 * home_latency + credit_grant_delay + BOUND_RESEND
+    ownerships = BOUND_OWNERSHIPS_QUARANTINE if quarantined else BOUND_OWNERSHIPS
+    ownership = 2 * (acquire + BOUND_LINE_WORK)
+    return ownerships * ownership + 64 * (mesh_credit_delay + 1) + 14
 
 
 # BARRIERS

@@ -24,14 +24,17 @@ CREDIT_GRANT_DELAY = 80
 class HomeTiming:
     """Longest home answers seen at the ports, in the cycles of the response check:
     ACQUIRE_UNIQUE to RETRY or the second GRANT beat, RETRY to CREDIT_GRANT, and the
-    last WRITEBACK beat to WB_ACK."""
+    last WRITEBACK beat to WB_ACK. Also the longest resend of the unit, from
+    CREDIT_GRANT to the credited ACQUIRE_UNIQUE."""
 
     def __init__(self, env):
         self.acquire = 0
         self.credit = 0
         self.wb_ack = 0
+        self.resend = 0
         self.acquired = {}
         self.retried = {}
+        self.credited = {}
         self.written = {}
         on_hreq = env.home.on_hreq
         drive = env.s_hgnt.drive
@@ -39,6 +42,9 @@ class HomeTiming:
         def seen_hreq(cycle, fields):
             if fields["type"] == D.HREQ_ACQUIRE:
                 self.acquired[fields["tag"]] = cycle
+                if fields["credit"]:
+                    self.resend = max(self.resend,
+                                      cycle - self.credited.pop(fields["tag"], cycle))
             elif fields["beat"] == 1:
                 self.written[fields["tag"]] = cycle
             on_hreq(cycle, fields)
@@ -59,16 +65,23 @@ class HomeTiming:
                 self.retried[tag] = cycle
         elif kind == D.HGNT_CREDIT:
             self.credit = max(self.credit, cycle - self.retried.pop(tag, cycle))
+            self.credited[tag] = cycle
         elif kind == D.HGNT_WB_ACK:
             self.wb_ack = max(self.wb_ack, cycle - self.written.pop(tag, cycle))
 
-    def describe(self, retry):
+    def describe(self, retry, quarantined=False):
         latency = max(self.acquire, self.wb_ack)
         text = f"home answered within L = {latency}"
         if retry:
-            text += f", D = {self.credit}"
-        bound = spec.response_bound(latency, MESH_CREDIT_DELAY, self.credit if retry else None)
+            text += f", D = {self.credit}, unit resent within {self.resend} cycles"
+        bound = spec.response_bound(latency, MESH_CREDIT_DELAY, self.credit if retry else None,
+                                    quarantined)
         return f"{text} (B = {bound} at these values)"
+
+    def check_resend(self):
+        if self.resend > spec.BOUND_RESEND:
+            raise TestFailure(f"a credited ACQUIRE_UNIQUE left {self.resend} cycles after its "
+                              f"CREDIT_GRANT, more than {spec.BOUND_RESEND}")
 
 
 def worst_latency(requests):
@@ -128,6 +141,7 @@ async def worst_case(dut, seed, retry):
         raise TestFailure(f"only {env.home.snoop_count} snoops, the chain was never held long")
     if retry and env.home.acquires <= env.home.grants:
         raise TestFailure("no acquire was answered RETRY")
+    timing.check_resend()
     if env.home.writebacks == 0:
         raise TestFailure("no line of the set was yielded or evicted")
 
@@ -161,7 +175,7 @@ async def test_response_bound_one_way_many_lines(dut):
     timing = HomeTiming(env)
     await quarantine_three_ways(env, ONE_WAY_SET, ONE_WAY_POISON_BANK)
     env.home.wb_ack_delay = (HOME_LATENCY - 8, HOME_LATENCY - 8)
-    bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY)
+    bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY, quarantined=True)
     addresses = [line_addr(ONE_WAY_SET, 100 + index) for index in range(ONE_WAY_LINES)]
     for addr in addresses:
         env.counter(addr)
@@ -180,7 +194,7 @@ async def test_response_bound_one_way_many_lines(dut):
         text = (f"BOUND response with one usable way and one operation per line: worst "
                 f"seen {worst} cycles, bound {bound} cycles ({100.0 * worst / bound:.0f}%), "
                 f"{env.home.grants} grants, {env.home.writebacks} writebacks, "
-                f"{timing.describe(False)}")
+                f"{timing.describe(False, quarantined=True)}")
         env.log.info(text)
         print(text, flush=True)
 
@@ -256,3 +270,4 @@ async def test_response_bound_random_set_home_retry(dut):
         raise TestFailure("no home RETRY or no full tracker")
     if not env.home.writebacks or not releases:
         raise TestFailure("no line of the set was written back or no barrier released")
+    timing.check_resend()

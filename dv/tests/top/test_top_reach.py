@@ -568,7 +568,7 @@ async def starved_side_line(dut, seed, quarantine, deep_ops):
     line of the set waits for one."""
     env = await make_env(dut, NAME, seed=seed, options=OPTIONS,
                          home_latency=(BOUND_LATENCY, BOUND_LATENCY))
-    bound = spec.response_bound(BOUND_LATENCY, 1)
+    bound = spec.response_bound(BOUND_LATENCY, 1, quarantined=quarantine)
     usable = D.NUM_WAY
     if quarantine:
         await quarantine_three_ways(env, BOUND_SET, BOUND_POISON_BANK)

@@ -215,8 +215,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   started. rfa_coh's earlier run failed in clock tree synthesis before the
   minimum port delays were measured from a reference register.
 - The response bound of the specification is derived, not proved. The
-  worst-case bench `top_bound` reaches 2,075 of 6,030 cycles without RETRY
-  and 4,932 of 9,230 with it (measured before the redesign). The limit of 68
+  worst-case bench `top_bound` reaches 2,108 of 6,030 cycles without RETRY
+  and 4,946 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
+  ways. A set with quarantined ways and home RETRY was not run. The limit of 68
   ways that `a_way_wait_bounded` allows to pass a waiting chain is reasoned,
   not proved.
 - Three cases that the derivation of the bound may not count (set pressure
