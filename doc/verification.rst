@@ -1189,8 +1189,7 @@ row 44. Rows 37 to 45 have run in ``make mutants`` but not yet in ``make ci``.
        PEND, and ``miss_fill_hit`` fails at its first lookup.
    * - 44
      - rfa_cache
-     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets, on
-       the earlier keep flag (see below)
+     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets
    * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
      - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
@@ -1272,16 +1271,18 @@ register is then compared in one partition with the way records behind it,
 and every matched net is proved equal, registers and outputs included, with
 no assumption about reset. It runs at two sets instead of 64, because eqy
 makes a partition of every matched bit, and a run by hand at four sets came
-close to the runner's 900 s time-out. We also ran the set-up by hand on
+close to the 900 s time-out that the runner then gave a proof. We also ran the set-up by hand on
 a fault that makes the open yield ignore the chain pin, and eqy failed the
 partition of the keep register, so the nomatch list does not hide that
 flag.
 
 The 261 s proof and the run by hand were made while the flag read the next
 state after the pick. When the flag was moved ahead of the pick, row 44 was
-pointed at the new line of the same fault. Its proof runs in ``make
-mutants``, and its result on that RTL was not known when this note was
-written.
+pointed at the new line of the same fault, and its old and new text at the
+whole line, because the runner matches whole lines and otherwise reports the
+line as gone. On that RTL ``run_mutants.py --ids 44`` proves it in 810 s on
+the loaded 8-core machine. A proof now gets twice the time limit of a bench
+(1,800 s at the default), because a proof cut short fails the run.
 
 CI
 --

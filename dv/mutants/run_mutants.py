@@ -137,9 +137,11 @@ def run_eqy(row, work, timeout):
     config.write_text(template.read_text().replace("@GOLD@", str(ROOT / "rtl"))
                       .replace("@GATE@", str(copy / "rtl")))
     command = ["eqy", "-f", str(config), "-d", str(copy / "eqy"), "-j", "2"]
+    # A proof gets twice the limit of a bench. Row 44 took 810 s of the 900 s on a loaded
+    # machine, and a proof cut short fails the run.
     try:
         process = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                                 timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+                                 timeout=2 * timeout, env=dict(os.environ, TMPDIR="/tmp"))
     except FileNotFoundError:
         return row, "not proved (eqy is not installed)", ""
     except subprocess.TimeoutExpired:
