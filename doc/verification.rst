@@ -211,7 +211,16 @@ five seeds to ``test_fault_injection_seeds``. CI does not set it.
 
 The long fault runs are eight benches, ``top_faults_seed1`` to
 ``top_faults_seed8``, one per seed, so that ``dv/run_tests.py`` runs them side
-by side on one model. They are part of CI.
+by side on one model. They are part of CI. More seeds can be run outside CI by
+naming them in ``RFA_FAULT_SEEDS`` (for example ``RFA_FAULT_SEEDS=9-24``), which
+adds a bench ``top_faults_seedN`` for each of them and adds them to
+``test_fault_injection_seeds`` as well. CI does not set it, so ``make test``
+runs the fixed seeds only.
+
+.. code-block:: sh
+
+   RFA_FAULT_SEEDS=9-24 python3 dv/run_tests.py -j 2 --build build/soak \
+       --bench top_faults_seed9,top_faults_seed10
 
 .. list-table:: Benches
    :header-rows: 1

@@ -1,3 +1,4 @@
+import os
 import random
 
 from .defs import D
@@ -36,6 +37,17 @@ def random_int_op(rng, addresses, sizes=(D.SIZE_32, D.SIZE_64), ops=INTEGER_OPS)
     base = rng.choice(addresses) & ~(LINE - 1)
     offset = rng.choice(list(word_offsets(size)))
     return opc, size, base + offset, random_operand(rng, opc, size)
+
+
+def extra_fault_seeds(known):
+    """Seeds named in RFA_FAULT_SEEDS (for example "9-24" or "9,12,30"), less the
+    known ones. CI does not set the variable."""
+    seeds = []
+    for part in os.environ.get("RFA_FAULT_SEEDS", "").replace(",", " ").split():
+        first, _, last = part.partition("-")
+        seeds += [s for s in range(int(first), int(last or first) + 1)
+                  if s not in known and s not in seeds]
+    return seeds
 
 
 def single_flip_rows(rng, reserved_sets):

@@ -7,42 +7,23 @@ from tb.coverage import report
 from tb.defs import D
 from tb.links import TestFailure
 from tb.model import line_of, set_of
-from tb.scenarios import (BarrierGenerations, line_addr, make_env, random_int_op,
-                          single_flip_rows)
+from tb.scenarios import (BarrierGenerations, extra_fault_seeds, line_addr, make_env,
+                          random_int_op, single_flip_rows)
 from tb import spec
 
-# One bench per seed, so run_tests.py runs the seeds side by side on one model
-BENCH = [
-    dict(name="top_faults_seed1", seed=1, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed2", seed=2, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed3", seed=3, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed4", seed=4, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed5", seed=5, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed6", seed=6, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed7", seed=7, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed8", seed=8, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-]
 OPTIONS = {"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1}
+CI_SEEDS = list(range(1, 9))
+
+# One bench per seed, so run_tests.py runs the seeds side by side on one model. Seeds
+# named in RFA_FAULT_SEEDS add benches for runs outside CI.
+BENCH = [dict(name=f"top_faults_seed{seed}", seed=seed, toplevel="rfa_top",
+              sources=["rtl/rfa.f"], parameters=dict(OPTIONS), defines={}, sva=True,
+              timeout_s=3600)
+         for seed in CI_SEEDS + extra_fault_seeds(CI_SEEDS)]
 
 # The bench seed, read while the module is collected. During a test cocotb mixes the
-# test name into RANDOM_SEED.
-SEED = cocotb.RANDOM_SEED
+# test name into RANDOM_SEED. It is absent when run_tests.py reads BENCH.
+SEED = getattr(cocotb, "RANDOM_SEED", None)
 
 REQUESTERS = 64
 PER_REQUESTER = 320                  # 20,480 requests per seed

@@ -7,7 +7,8 @@ from tb.defs import D
 from tb.links import TestFailure
 from tb.model import Execution, Memory, replay
 from tb.requester import Request
-from tb.scenarios import line_addr, make_env, random_int_op, single_flip_rows
+from tb.scenarios import (extra_fault_seeds, line_addr, make_env, random_int_op,
+                          single_flip_rows)
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -17,6 +18,7 @@ NAME = "top_faults"
 OPTIONS = BENCH["parameters"]
 LONG = os.environ.get("RFA_LONG") == "1"
 SEEDS = [1, 2, 3, 4, 5, 6, 7, 8] if LONG else [1, 2, 3]
+SEEDS += extra_fault_seeds(SEEDS)
 
 
 @cocotb.test()
