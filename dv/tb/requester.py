@@ -167,9 +167,13 @@ class Requester:
     def on_response(self, cycle, seq, status, value):
         request = self._match(seq)
         if request is None:
+            earlier = "; ".join(f"{r.describe()}: {r.history()}" for r in self.all
+                                if r.seq == seq)
             raise TestFailure(
                 f"rid {self.rid}: response seq {seq} {status_name(status)} {value:#x} "
-                f"for no request sent in the window")
+                f"at cycle {cycle} for no request sent in the window (ack {self.ack_abs}, "
+                f"next {self.next_abs}, ack sent {self.ack_sent}; earlier with this seq: "
+                f"{earlier or 'none'})")
         request.responses.append((cycle, status, value))
         self.count_response(request, cycle, status)
         self.env.coverage.status(request, status)
@@ -228,9 +232,11 @@ class Requester:
                 f"that reached the unit, so no send asked for it ({request.history()})")
 
     def _match(self, seq):
-        # two windows back, because the replay of a late copy can arrive after the ack
-        # has moved on by more than one window
-        for abs_seq in range(max(0, self.ack_abs - 2 * self.window), self.next_abs):
+        # Half the sequence space back, because the replay of a late copy has no bound of
+        # its own and can leave after the ack has moved on by more than two windows. Half
+        # the space keeps the match unique, and count_response still catches a response
+        # that no copy asked for.
+        for abs_seq in range(max(0, self.ack_abs - SEQ_MOD // 2), self.next_abs):
             if abs_seq % SEQ_MOD == seq:
                 request = self._request(abs_seq)
                 if request is not None:
