@@ -171,6 +171,10 @@ Response counts
    ``(rid, seq)`` must not outnumber the copies that reached the unit before
    it, and a response past that fails the test with its rid, seq and cycle.
    This holds however RETRY, resends, replays of a resend and merges are mixed.
+   A response is matched to the request of its sequence that lies at most 128
+   sequences behind the requester's ack. The specification sets no bound on a
+   replay, and one can leave after the ack has moved on by more than two
+   windows (17 sequences and 274 cycles were seen on fault seed 16).
 
    Whether a copy that arrives while its request is in the unit is merged or
    replayed depends on when the response was captured, which the ports do not
