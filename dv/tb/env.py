@@ -248,7 +248,7 @@ class Env:
             self.last_progress = cycle
         elif self.busy() and cycle - self.last_progress > self.watchdog:
             raise TestFailure(f"watchdog: no flit from the unit for {self.watchdog} cycles "
-                              f"with work outstanding ({self.summary()})")
+                              f"with work outstanding ({self.summary()}){self.stuck()}")
 
     def drive_requests(self, cycle):
         waiting = False
@@ -368,6 +368,25 @@ class Env:
                 f"m_hreq seen {self.m_hreq.received}, grants {self.home.grants}, "
                 f"snoops open {len(self.home.snoops)}, timeouts {self.stats['timeouts']}, "
                 f"retries {self.stats['retries']}")
+
+    def stuck(self, limit=4):
+        """The oldest outstanding requests, with their histories and the home view of
+        their lines, for a watchdog message."""
+        waiting = sorted((r for q in self.requesters.values() for r in q.outstanding.values()
+                          if hasattr(r, "first_send") and r.first_send is not None),
+                         key=lambda r: r.first_send)
+        lines = []
+        for request in waiting[:limit]:
+            line = line_of(request.addr)
+            acquires = [entry[0] for entry in self.home.acquire_log if entry[1] == line]
+            grants = [entry[0] for entry in self.home.grant_log if entry[1] == line]
+            writebacks = [entry[0] for entry in self.home.writeback_log if entry[1] == line]
+            snoops = [entry[0] for entry in self.home.snoop_log if entry[1] == line]
+            lines.append(f"; {request.describe()}: {request.history()}, line {line:#x} "
+                         f"owned {line in self.home.owned}, last acquires {acquires[-3:]}, "
+                         f"grants {grants[-3:]}, writebacks {writebacks[-3:]}, "
+                         f"snoop answers {snoops[-3:]}")
+        return "".join(lines)
 
     # APB
     async def apb_read(self, addr):
