@@ -127,7 +127,9 @@ then runs the checks below.
 
 Drain and sweep
    The test waits until every requester has a final response for every request
-   (a watchdog fails it after 4,000 cycles with no flit from the unit). The
+   (a watchdog fails it after 4,000 cycles with no flit from the unit, or
+   after 12,000 in ``top_faults_seedN``, whose requesters wait 3,000 cycles
+   before a resend and can lose both a response and its resend). The
    home node then snoops every line it records as owned with INV_RET_DIRTY and
    waits for every answer and WB_ACK, so its image is final.
 

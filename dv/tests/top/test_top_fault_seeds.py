@@ -38,6 +38,7 @@ CACHE_DOUBLE_SHARE = 0.01
 POOL_DOUBLE_SHARE = 0.005
 SCRUB_INTERVAL = 32
 PROGRESS_CYCLES = 10000
+REQUESTER_TIMEOUT = 3000
 LATE_COPY = 0.05                     # completed requests sent once more, for replays
 
 
@@ -192,7 +193,12 @@ async def test_fault_seed(dut):
     env.home.snoop_rate = 0.01
     env.home.retry_rate = 0.05
     env.home.latency = (60, 160)
-    requesters = env.add_requesters(REQUESTERS, timeout=3000, late_copy=LATE_COPY)
+    requesters = env.add_requesters(REQUESTERS, timeout=REQUESTER_TIMEOUT,
+                                    late_copy=LATE_COPY)
+    # The last request of a run can lose its response and then its resend, and its
+    # requester only sends again a second timeout later, so the watchdog waits for
+    # four timeouts.
+    env.watchdog = 4 * REQUESTER_TIMEOUT
     generations = BarrierGenerations(env, BARRIERS)
     push_traffic(env, rng, requesters, generations)
     poisoned_at_start = {(line, g) for line, image in env.initial_memory.lines.items()
