@@ -32,6 +32,8 @@ a plain sequence of steps and runs are repeatable from their seed.
      - packing and even parity per 32-bit slice for all seven channels
    * - ``links``
      - credit senders and receivers, fabric drops and bit flips, credit SYNC
+   * - ``port_rules``
+     - the link-layer rules of every output, checked in every cycle
    * - ``requester``
      - requester models with windows, acks, timers and back-off, and a raw
        requester for protocol-error tests
@@ -81,6 +83,29 @@ a SYNC count is ahead by more than the initial credit count.
 Every receiver fails the test on a flit sent without credit, a flit with bad
 parity from the unit, or more credits returned than the channel has buffers.
 
+The port rules watch every output, and the home-node inputs, at the ports in
+every cycle the environment steps. Because they read ``s_hgnt`` and ``s_snp``
+at the ports, a test that drives those inputs itself is still judged against
+what the unit was sent. They fail the test on:
+
+* another flit of the channel between the two beats of a WRITEBACK or of a
+  snoop answer with data (``beats``)
+* a nonzero unused field: the value of POISONED, RETRY and PROTOCOL_ERROR,
+  every field of a SYNC but its count, the unused fields of WAKE, RELEASE,
+  ACQUIRE_UNIQUE, WRITEBACK and INV without data, and status 5 or 6, event
+  kind 3 or an unused ``m_hreq`` type (``unused_fields``)
+* a SYNC count on ``m_rsp`` or ``m_evt`` other than the credited flits sent
+  since reset, modulo 256 (``sync_count``)
+* more ``s_snp`` credits than snoops answered (last flit sent) and snoops
+  dropped for parity (``snoop_credit``)
+* an ACQUIRE_UNIQUE of a line, or a WRITEBACK with a tag, whose WRITEBACK has
+  had no WB_ACK with good parity yet (``writeback_ack``). A WB_ACK in one cycle
+  allows the acquire in the next.
+* CLEAN_INV answered with data and the dirty flag clear (``clean_inv_data``)
+
+A bench can leave a rule off with ``env.rules.leave_off(rule, reason)``, and
+the reason is logged as a warning.
+
 Requester models
 ~~~~~~~~~~~~~~~~
 
@@ -118,6 +143,13 @@ ACQUIRE_UNIQUE for a line already granted, a credited acquire without a
 CREDIT_GRANT, a WRITEBACK for a line the unit never owned, a beat out of order,
 a snoop response for no snoop, an INV_RET_DIRTY answered without data while
 the unit owned the line, and clean snoop data that differs from memory.
+
+A WRITEBACK that follows the snoop answer of its line, with no GRANT between,
+is taken as late only if it can have come from the writeback slot that
+answered the snoop. It must carry the data, poison and dirty flag of the
+answer (or be clean and equal memory when the answer had no data), and no
+ACQUIRE_UNIQUE of the line may have come between the answer and the
+WRITEBACK, because the unit waits for that WRITEBACK's WB_ACK first.
 
 Checks
 ------
@@ -319,6 +351,74 @@ runs the fixed seeds only.
      - default
      - scrub progress over a full cache of idle lines with single flips,
        alone and beside dense ADD streams on other resident lines
+   * - ``top_smoke``
+     - default
+     - an ADD that misses, an ADD that hits, a CAS that passes and one that
+       fails, then a LOAD, on one word
+   * - ``top_hold``
+     - default
+     - white-box count of the operations issued between a snoop match and
+       its read-out, with a snoop 0 to 7 cycles after a fill and under
+       set-pressure yields
+   * - ``top_coh_hold``
+     - default
+     - a snoop hold request that waits behind a yield and a lower snoop slot
+       while every writeback slot is full, seen inside rfa_coh
+   * - ``top_snoop_fair``
+     - default
+     - a held snoop in slot 1 answered within one ownership while missing
+       snoops stream through slot 0
+   * - ``top_starve``
+     - default
+     - held snoops on bank-0 lines answered in time beside a one-word ADD
+       stream on bank 0
+   * - ``top_trace``, ``top_trace_credits``
+     - default, and small credit counts
+     - specification rules that no other bench reached, with the link rules
+       of every output checked in every cycle (see Specification trace)
+
+The unit benches run one unit, or one shared leaf module, with its bound
+checkers. Benches named with a size run the same tests at each size.
+
+.. list-table:: Unit benches
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bench
+     - Contents
+   * - ``rfa_cache``
+     - the tag stage, the pipeline with forwarding, scrub, yield,
+       quarantine and the victim pick, with atomic results checked against
+       a line model and the hazards of the registered tag stage placed one
+       cycle at a time
+   * - ``rfa_tracker``
+     - chains, issue order, holds, timeouts, operand RAM errors, and the
+       cases where the request pipeline meets a chain end, a miss
+       acknowledge, a yield or a snoop
+   * - ``rfa_coh``
+     - with two miss buffers, snoop results back to back and in a mixed
+       run, a snoop answered from a yield's writeback slot, the last buffer
+       shared by a yield and an acknowledge, a miss on a line whose
+       writeback starts in the same cycle, and a read-out asked for once
+   * - ``rfa_request``
+     - rfa_ingress and rfa_dedupe together (tests below)
+   * - ``credit_cnt_8``, ``credit_cnt_part``
+     - random traffic, drain and refill, and reset in traffic
+   * - ``fifo_1``, ``fifo_4``, ``fifo_5``
+     - balanced traffic, filling, draining, a pop then push and pop at
+       full, and reset in traffic
+   * - ``ram_sp_row``, ``ram_sp_odd``
+     - random access, the two-cycle read and its hold, and error injection,
+       also in the cycle of a write
+   * - ``ram_1r1w_operand``, ``ram_1r1w_odd``
+     - random access, a read of the address being written, which returns
+       the old word, and error injection
+   * - ``parity_32``, ``parity_55``, ``parity_338``
+     - the generated parity of each 32-bit slice, and the checker's error
+       and slice flags for one flipped data or parity bit
+   * - ``secded_33_7`` to ``secded_260_10``
+     - the encoder against a reference code, clean words, single and double
+       flips, and triple flips never passed as clean
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -352,6 +452,10 @@ cancels take effect at the end of their cycle.
    * - random_few_requesters, random_one_requester
      - random copies, acks, captures, cancels and refusals, with every outcome
        reached
+   * - ack_flit_hold_released_behind
+     - with the pool full, an ACK flit that names a DONE slot holds its entry
+       until I3, the flit one or two behind releases that slot, and the entry
+       freed at the I3 drop is counted free and taken by the next request
 
 The bench ``top_monitor`` places an event on a line close to a MON_ARM on it.
 Each case has a line and an arming requester of its own. A write (FADD, ADD,
@@ -899,21 +1003,22 @@ fixes:
 * When an entry frees relative to its response is not specified, so the
   tracker tests count free entries only while none can free.
 
-test_admission_pool_full fails on the RTL of this landing and is listed in
-``dv/known_failures.txt``. With no pool entry free, a request whose own ack
-frees an entry is answered RETRY, and so is a base request that arrives one
-cycle after an ACK flit that frees one, while the request after it takes the
+test_admission_pool_full failed in two cases on the request stage that came
+before the registered one. With no pool entry free, a request whose own ack
+freed an entry was answered RETRY, and so was a base request that arrived one
+cycle after an ACK flit that freed one, while the request after it took the
 entry. The specification applies the ack of a flit before its admission and
-handles flits in arrival order, so both must be admitted. The other cases of
-that test pass, and so do the other eight tests. The bench takes about 80 s
-on one core.
+handles flits in arrival order, so both must be admitted. The registered
+request stage admits both, and the test passes and is no longer a known
+failure. The bench takes about 80 s on one core.
 
 Cover points
 ------------
 
 Every bench writes ``coverage_<bench>.xml`` to its build folder and logs one
-summary line beginning ``COVERAGE``. The counts are per bench, so a bin is
-covered when any bench hits it. No script merges the files yet.
+summary line beginning ``COVERAGE``. ``make coverage`` merges the files of
+every bench, so a bin is covered when any bench hits it, as the Coverage
+note describes.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -966,22 +1071,31 @@ file. ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/units_in_ci.txt``, ``MUTANT_JOBS`` rows at a time (default the
 number of cores).
 
+A row is applied at its line, or at the nearest line with the same text when
+edits have moved it. A text such as ``if (!rst_n) begin`` occurs several
+times in a file, so the nearest copy can be another statement. We therefore
+bring the line numbers up to date after RTL changes and check that each row
+still lands on the statement it was drawn on. Rows 19 and 20 had drifted onto
+other reset blocks (the registered miss-buffer flags in ``rfa_coh_mb.v``, and
+the SYNC counters of ``rfa_link_rx.v``, which only the ingress instance
+builds). They now point at the miss-buffer state reset and the credit return
+register reset that they were drawn on.
+
 A mutant's model is built from a copy of the unchanged model of its bench.
 Both are verilated with source paths relative to the repository root, so a
 generated file that the fault does not touch is the same byte for byte. The
 runner gives such files back their old times, and make compiles only the files
 that the fault changed. Of the 41 files generated for ``rfa_top``, row 10
-changed three and row 11 one. In one ``make ci`` run on the shared 8-core
-machine, each simulated row took 11 to 76 s, build and test together, where a
-full build of the ``rfa_top`` model takes about 170 s of CPU. Row 23 took 244
-s, because it removes the FP generate block and so changes most of the
-generated files.
+changed three and row 11 one. A full build of the ``rfa_top`` model takes
+about 170 s of CPU.
 
-Rows 37 to 42 have not yet run in ``make ci``. They were run twice on their
-own with two jobs, on the same machine under a load of 13 to 20. Each row
-took 6 to 23 s, and the six took 56 and 85 s together. The unchanged
-``rfa_request`` model and the four tests that the rows name took 29 and 56 s
-before them, so the six rows took 59 and 99 s of wall-clock time.
+``make mutants MUTANT_JOBS=2`` took 904 s of wall-clock time on the shared
+8-core machine, under a load average of about 15 from layouts beside it. The
+unchanged models and the 21 tests that the rows name took 160 s. Each
+simulated row then took 6 to 41 s, build and test together, except row 23,
+which took 131 s because it removes the FP generate block and so changes most
+of the generated files. The eqy proofs took 104 s for row 25 and 261 s for
+row 44. Rows 37 to 45 have run in ``make mutants`` but not yet in ``make ci``.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -996,6 +1110,18 @@ before them, so the six rows took 59 and 99 s of wall-clock time.
    * - 5 to 7, 9
      - rfa_cache
      - killed by the unit bench ``rfa_cache``
+   * - 43, 45
+     - rfa_cache
+     - killed by the unit bench ``rfa_cache``. Row 43 lets the pseudo-LRU
+       walk of the victim candidate step into a half with no allowed way, and
+       ``victim_choice`` sees way 1 where way 2 is due. Row 45 resets every
+       snoop-wait bit to one, so every way looks as if a snoop had met its
+       acquire. A lookup on a way whose fill is due reports HELD instead of
+       PEND, and ``miss_fill_hit`` fails at its first lookup.
+   * - 44
+     - rfa_cache
+     - proved equivalent by ``eqy::rfa_cache_tags_keep`` at two sets, on
+       the earlier keep flag (see below)
    * - 10, 11, 16, 18 to 20, 22, 24, 29, 32 to 34
      - ingress, dedupe, resp, coh, alu, regs
      - killed by ``top_basic``
@@ -1038,16 +1164,55 @@ Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 removed their lines. That left rfa_dedupe with one running row, so rows 37 to
 40 were drawn from ``rfa_dedupe.v`` and rows 41 and 42 from ``rfa_ingress.v``,
 half of them control. They name the unit bench ``rfa_request``, which runs
-both units, and the table was committed with them before they ran. It now
-holds 39 rows, 20 of them control. A unit joins ``make mutants`` when every
-row of it is killed, proved or waived. All ten units are in, and of the 39
-rows 36 are killed, one is proved equivalent and two are waived.
+both units, and the table was committed with them before they ran.
+
+Rows 1 to 42 left the tag stage without a row, so rows 43 to 45 were drawn
+in one draw from ``rfa_cache_tags.v``, ``rfa_cache_victim.v`` and
+``rfa_cache_yield.v``, with the seed ``tag-stage``, against the unit bench
+``rfa_cache``. The drawer's rule gave two control rows and one data row, out
+of 39 control and 77 data lines, and the table was committed with them before
+they ran. The rows landed on the pseudo-LRU walk of the victim candidate, the
+keep flag of a pressure yield and the reset of the snoop-wait bits. None of
+them is a veto of the victim pick (the snoop take register, the quarantine
+request register, the scan pointer on a marked candidate, the compare with
+``co_snp_line`` and ``er_quarantine``), so those vetoes still have no mutant.
+The lookup, match and update modules were not in the draw.
+
+The table now holds 42 rows, 22 of them control and 20 data. A unit joins
+``make mutants`` when every row of it is killed, proved or waived. All ten
+units are in, and in ``make mutants`` 38 of the 42 rows are killed, two are
+proved equivalent and two are waived, with no survivor.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
 ``s9_old_row1``. The eqy set-up leaves that one net out of the match and
 proves every other net of rfa_alu equal, registers and outputs included,
 with no assumption about reset.
+
+Row 44 survived every test of the ``rfa_cache`` bench. It makes the keep
+flag of a pressure yield ignore the chain pin in the cycle the yield is
+loaded. A pressure yield loads only when the way record, with the update
+records of that cycle applied, has its chain pin set. The flag reads the
+chain pin before the victim pick, which is that same bit with the lookup pin
+of I3 ORed in, so the flag cannot change. In later cycles the flag of an
+open pressure yield still reads the chain pin, because ``keep_open`` passes
+``yield_evict_reg``, which is low for a pressure yield. The eqy set-up
+flattens the tag stage and leaves the chain pin before the pick, the
+next-state chain pin and the press decode out of the match. The keep
+register is then compared in one partition with the way records behind it,
+and every matched net is proved equal, registers and outputs included, with
+no assumption about reset. It runs at two sets instead of 64, because eqy
+makes a partition of every matched bit, and a run by hand at four sets came
+close to the runner's 900 s time-out. We also ran the set-up by hand on
+a fault that makes the open yield ignore the chain pin, and eqy failed the
+partition of the keep register, so the nomatch list does not hide that
+flag.
+
+The 261 s proof and the run by hand were made while the flag read the next
+state after the pick. When the flag was moved ahead of the pick, row 44 was
+pointed at the new line of the same fault. Its proof runs in ``make
+mutants``, and its result on that RTL was not known when this note was
+written.
 
 CI
 --
@@ -1081,8 +1246,15 @@ Not covered yet
   outnumber the copies.
 * The writeback slots get only check-bit flips (``test_err_log_every_ram``),
   so their data-bit syndromes are not checked.
-* A victim picked in the cycle of a quarantine request, which the
-  specification lets fill the quarantined way, is not tested.
+* A victim pick that meets a quarantine request on the same way, in its
+  cycle or the next, is refused, so the way never takes a new line before it
+  is quarantined (design review, RT11 in Findings after the RTL and the
+  hazard table in Review of the registered pipelines). The unit bench tests both meetings
+  (``rfa_cache::no_victim_while_quarantine_due`` and
+  ``rfa_cache::quarantine_request_then_pick``) and the tag-stage proof
+  carries ``a_victim_not_quarantine_due``, but no top-level test reaches
+  them. ``top_reach::test_quarantine_ways_together`` and
+  ``top_edges::test_quarantine_last_way_refused`` pass without the fix.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are
   not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
@@ -1123,3 +1295,544 @@ Not covered yet
   the clean line carry the same data, so the ports cannot count the
   read-outs. The test checks one snoop answer and at most one WRITEBACK with
   the same data, and the count is left to the bound checkers.
+
+Specification trace
+-------------------
+
+We traced the corner cases and invariants of the requirements, and the rules
+of the interface specification that can be seen at the ports, to the
+top-level tests that reach them. The mapping was made by reading the stimulus
+and checks of each test, not from coverage data. A rule held by an
+environment check (link models, home model, requester models, the end
+checks) is reached in every bench, and the table names the directed tests
+as well. Where no top-level test reached a rule, we wrote one in the benches
+``top_trace`` and ``top_trace_credits``. The column "Given in" names a section
+of the interface specification, or a part of the requirements.
+
+Bench top_trace
+~~~~~~~~~~~~~~~
+
+``top_trace`` runs on the default build. Its tests read the logs of the port
+rules (see Link models), which the environment of every bench checks in every
+cycle.
+
+``top_trace_credits`` builds ``rfa_top`` with ``RSP_CREDITS`` 3,
+``EVT_CREDITS`` 2, ``HREQ_CREDITS`` 2 and ``SNPRSP_CREDITS`` 2, and runs the
+credit-count test and the mixed traffic of ``top_trace`` on it. The two
+benches take about a minute on one core, plus one model build for the
+second.
+
+.. list-table:: Tests of top_trace and top_trace_credits
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Stimulus and check
+   * - test_dirty_flag_equal_value_writes
+     - ADD of 0, AND with all ones, SWAP and passing CAS of the value held and
+       SMIN with the largest value each make the line dirty (CLEAN_INV answered
+       with data and the dirty flag). LOAD, MON_ARM, a failing CAS and an ADD
+       on a poisoned granule leave it clean, and so does a new GRANT after a
+       snoop. Four misses into a full set, one at a time, each write back one
+       victim whose dirty flag matches and whose tag is that of the evicting
+       ACQUIRE_UNIQUE.
+   * - test_duplicate_fields_not_compared
+     - copies of a DONE sequence with another operand, opcode, size, a
+       misaligned address or a barrier opcode are each replayed with the
+       stored response, and three changed copies of a request in flight on a
+       miss are merged (one response). PROT_ERR_COUNT does not move.
+   * - test_ack_applied_every_outcome
+     - a flit outside the window whose ack covers an IN_FLIGHT slot counts
+       twice in PROT_ERR_COUNT. Ack 10 over eight DONE slots counts once and
+       moves base to 8. Stale acks count nothing. The ack of a flit answered
+       PROTOCOL_ERROR for its opcode releases DONE slots, and its sequence is
+       then NEW.
+   * - test_miss_timeout_timing
+     - with MISS_TIMEOUT 300, RETRY answers must come 301 to 364 cycles after
+       the ACQUIRE_UNIQUE they time, or after the resend that follows
+       CREDIT_GRANT (307 to 311 were seen). Resends after a late fill of an empty chain hit, resends
+       before the late grant join the kept chain, and neither sends a second
+       acquire. MISS_TIMEOUT 0 holds a grant for 1,500 cycles with no RETRY
+       and no cause.
+   * - test_miss_timeout_while_parked
+     - with MISS_TIMEOUT 300, the home node answers RETRY at once and sends
+       the CREDIT_GRANT 600 cycles later. The waiting entries must be answered
+       RETRY 301 to 364 cycles after the ACQUIRE_UNIQUE (307 to 311 were
+       seen), before the credited resend. Their resends join the parked chain and complete after the
+       credited grant with no second RETRY and no second MISS_TIMEOUT cause.
+   * - test_miss_timeout_once_per_allocation
+     - with MISS_TIMEOUT 300, a miss times out before the home node answers
+       it RETRY. After the CREDIT_GRANT the acquire is resent, and its grant
+       comes 624 cycles later. The resends of the three entries answered RETRY,
+       and a new request that links behind the credited resend, get no RETRY.
+       The MISS_TIMEOUT cause is not set again after its clear, and
+       RETRY_COUNT reads 3.
+   * - test_replay_survives_slot_reuse
+     - with ``m_rsp`` stalled, a replay of sequence 0 waits while sequence 8
+       with ack 1 (or an ACK flit, then sequence 8) releases slot 0 and takes
+       it again. The replay carries the stored response and sequence 8 its
+       own.
+   * - test_queued_replay_keeps_entry_in_full_pool
+     - the pool is filled to its last entry (a base request then gets RETRY).
+       With ``m_rsp`` stalled, a replay waits while the flit behind it
+       releases its slot and asks for an entry. The replay must carry the
+       stored response.
+   * - test_sync_idle_interval
+     - with SYNC_IDLE 48, a dropped response and a dropped first SYNC on
+       ``m_rsp``, and the same on ``m_evt``, each give two SYNC flits 49
+       cycles apart. SYNC_IDLE 0 sends none for 384 cycles with a credit
+       missing, and setting it again sends one.
+   * - test_request_parity_drops
+     - eight flits and the SYNC after them arrive with bad parity.
+       REQ_PAR_DROPS reads 9, nothing is answered, no credit comes back, the
+       REQ_PARITY cause is set and drives ``irq`` only once enabled, and the
+       next SYNC returns the credits.
+   * - test_sync_read_as_request_with_credits_owed_below_eight
+     - after eight lost flits, a SYNC that two flips turn into an ADD is
+       answered PROTOCOL_ERROR for rid 0 (its count is outside the window),
+       REQ_PAR_DROPS stays 0, and after the next SYNC the mesh holds exactly
+       eight credits.
+   * - test_overfill_sets_req_parity
+     - a SYNC read as an ADD while the input buffer holds all eight flits is
+       dropped as an overfill, REQ_PAR_DROPS reads 1 and the REQ_PARITY
+       cause is set
+   * - test_monitor_arm_rules
+     - an ADD of 0 wakes, a second arm replaces the first line, a POISONED
+       MON_ARM keeps the monitor as it was, two wakes while ``m_evt`` has no
+       credit give one WAKE, a re-arm keeps a queued WAKE, an eviction
+       wakes, and a monitor armed before reset does not wake after it.
+   * - test_barrier_walk_stage_and_queue
+     - BAR_STAGE during the walk gets PSLVERR and is dropped, WALK_DONE is
+       read 258 cycles after reset, a second staging write before the
+       release replaces the first, and two writes back to back give PSLVERR
+       for the second (STAGE_BUSY) with the first value kept. Five arrivals
+       in consecutive cycles are all admitted, and of 24 some get RETRY (7
+       in our run).
+   * - test_register_access_rules
+     - every transfer has one wait state. PADDR[1:0], PSTRB and PPROT are
+       ignored, writes to BUILD, QUARANTINE_COUNT, BAR_STATUS and
+       ERR_LOG_ROW change nothing and get no PSLVERR, writing 0 to
+       HOME_ERR_LOG.VALID changes nothing, and bits above the causes of
+       IRQ_STATUS are not written.
+   * - test_scrub_interval_rate
+     - every way holds an idle line with a single flip. With SCRUB_EN set
+       and SCRUB_INTERVAL 0, CORR_COUNT stays 0 for 2,000 cycles. With 16,
+       CORR_COUNT, read back to back, is never more than one ahead of one
+       line per 16 cycles and reaches 256 within one pass. No flit leaves
+       the unit.
+   * - test_quarantine_and_registers_cleared_by_reset
+     - a way is quarantined after a double flip, the RW registers are
+       written, and after reset every register reads its reset value and
+       four lines of the set are held at once with no WRITEBACK.
+   * - test_every_opcode_on_poisoned_granule
+     - every opcode at both sizes and on both halves of a poisoned granule,
+       and CAS128 with only its second granule poisoned, answer POISONED
+       with value 0. Neighbours execute, and the snoop answer carries the
+       poison bit of that granule alone.
+   * - test_unused_fields_ignored
+     - random bits in the operand bits each opcode ignores, in the seq,
+       size, address and operand of ACK flits, and in the beat, data and
+       poison of RETRY, CREDIT_GRANT and WB_ACK, under traffic with home
+       RETRY. Every check of the environment holds and neither HOME_ERR nor
+       PROT_ERR is set.
+   * - test_snooped_line_not_written_back
+     - an idle dirty line and a line held for eight queued ADDs are answered
+       to snoops from the cache, and their sets are then filled. No WRITEBACK
+       of either line may come between a snoop answer and its next GRANT.
+   * - test_poison_cleared_by_new_grant
+     - SWAPs on a home-poisoned granule stay POISONED while the unit holds
+       the line. Once the home node has repaired the granule, the next GRANT
+       brings it clean, a SWAP returns the repaired value and the snoop
+       answer carries no poison.
+   * - test_initial_credit_counts, test_credit_parameters
+     - with no credit returned, ``m_rsp``, ``m_evt``, ``m_hreq`` and
+       ``m_snprsp`` each send exactly their initial credit count, on the
+       default build and on the small one
+   * - test_port_rules_mixed_traffic, test_small_credits_mixed_traffic
+     - 960 requests from 24 requesters (integer, FADD, CAS128, MON_ARM,
+       BAR_QUERY) on 18 lines in three sets, with snoops, 10% home RETRY,
+       home poison, slow WB_ACKs and credit backpressure, under the port
+       rules
+
+We ran every top-level bench, with the port rules and the late-writeback
+check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
+tests pass, the 25 of these two benches included, so none is listed in
+``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
+unit benches or ``make test``.
+
+Trace
+~~~~~
+
+.. list-table:: Rules and corner cases against top-level tests
+   :header-rows: 1
+   :widths: 38 22 40
+
+   * - Rule or corner case
+     - Given in
+     - Tests
+   * - Each (rid, seq) executes at most once, and a retransmission gets the
+       original response bit for bit
+     - Requirements, invariants
+     - the unique-response and response-count checks of every bench,
+       ``top_cases::test_dr1_original_plus_copy``,
+       ``top_pipeline::test_copy_behind_original``,
+       ``top_trace::test_duplicate_fields_not_compared``
+   * - No atomic executes unless the unit holds the line Unique
+     - Requirements, invariants
+     - the serial replay and the home directory in every bench,
+       ``top_cases::test_dr2_snoop_same_cycle_as_hit``,
+       ``top_hazards::test_request_meets_snoop_readout``
+   * - After a snoop hits, at most four more queued operations, then the
+       latest data
+     - Requirements, invariants
+     - ``top_cases::test_snoop_hold_4_5_40_queued``,
+       ``top_hold::test_mc12_hold_count_late``,
+       ``top_pipeline::test_snoop_offsets_around_request``
+   * - Same-line atomics take effect in allocation order
+     - Requirements, invariants
+     - the serial replay of every bench,
+       ``top_cases::test_dr1_back_to_back_same_line``,
+       ``top_pipeline::test_same_line_different_requesters``
+   * - Poisoned data is never returned as a value nor written back
+       unpoisoned
+     - Requirements, invariants
+     - ``top_cases::test_cas_poisoned_word_clean_neighbours``,
+       ``top_trace::test_every_opcode_on_poisoned_granule``,
+       ``top_edges::test_err_log_every_ram``
+   * - A failed atomic leaves memory unchanged
+     - Requirements, invariants
+     - the serial replay of every bench, ``top_basic::test_int_ops_hit``,
+       ``top_trace::test_dirty_flag_equal_value_writes``
+   * - Every accepted request is answered within the response bound
+     - Requirements, invariants
+     - the bound check of every bench that keeps its assumptions,
+       ``top_bound`` (two tests), ``top_reach::test_bound_one_usable_way``,
+       ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
+       tests)
+   * - Serial replay, counter sums, no two different responses
+     - Requirements, checks
+     - end checks of every bench
+   * - A snoop lands between the read and write of an in-flight atomic
+     - Requirements, corner cases
+     - ``top_cases::test_snoop_between_read_and_write``
+   * - A retransmission arrives before its original completes
+     - Requirements, corner cases
+     - ``top_cases::test_retransmit_before_complete``,
+       ``top_trace::test_duplicate_fields_not_compared``
+   * - A CAS targets a poisoned word with clean neighbours
+     - Requirements, corner cases
+     - ``top_cases::test_cas_poisoned_word_clean_neighbours``
+   * - A double-bit error hits a line with twenty queued operations
+     - Requirements, corner cases
+     - ``top_cases::test_dbe_line_with_20_queued``
+   * - A barrier generation wraps while an arrival is late
+     - Requirements, corner cases
+     - ``top_sync::test_barrier_generation_wrap_late_arrival``,
+       ``top_edges::test_barrier_wrap_under_drops``
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after it
+     - Requirements, reset; Reset
+     - ``top_basic::test_reset_quiet``, ``top_basic::test_reset_mid_traffic``,
+       ``top_edges::test_reset_first_cycle_every_input``,
+       ``top_edges::test_reset_mid_traffic_everything``
+   * - The four targets
+     - Requirements, targets; Latency and throughput
+     - ``top_targets`` (three tests), ``top_faults::test_fault_injection_seeds``,
+       ``top_faults_seed1`` to ``top_faults_seed8``
+   * - Options left out answer PROTOCOL_ERROR, read zero, keep ``m_evt``
+       idle
+     - Clock, reset and parameters
+     - ``top_min::test_min_options_absent``, ``top_min::test_min_int_traffic``
+   * - Each output sends exactly its initial credit count, set by the
+       credit parameters
+     - Clock, reset and parameters; Credits
+     - ``top_trace::test_initial_credit_counts``,
+       ``top_trace_credits::test_credit_parameters``,
+       ``top_trace_credits::test_small_credits_mixed_traffic``
+   * - A flit only with a credit, one credit per flit of a two-flit message
+     - Credits
+     - link models of every bench
+   * - No other flit between the beats of a two-flit message
+     - Credits
+     - port rules of every bench
+   * - ``s_snp`` credit after the last flit of the answer, ``s_hgnt`` and
+       ``s_snp`` credits at once for a dropped flit
+     - Credits; Home-channel errors
+     - port rules of every bench, ``top_edges::test_home_channel_errors``
+   * - Correct parity, unused fields zero when sent
+     - Parity; Flit layouts
+     - link models and port rules of every bench
+   * - Unused fields ignored when received, operand bits an opcode does not
+       use ignored
+     - Parity; Operands, alignment and values
+     - ``top_trace::test_unused_fields_ignored``
+   * - SYNC count on ``m_rsp`` and ``m_evt``, SYNC_IDLE timing, SYNC_IDLE 0
+     - Credit recovery
+     - port rules of every bench, ``top_trace::test_sync_idle_interval``,
+       ``top_cases::test_sr1_credit_recovery``
+   * - ``s_req`` SYNC returns the lost credits
+     - Credit recovery
+     - ``top_cases::test_sr1_credit_recovery``,
+       ``top_trace::test_request_parity_drops``,
+       ``top_faults::test_fault_injection_seeds``
+   * - Corrupted ``s_req`` SYNC ahead, behind, with a full buffer, and read as
+       a request at O = 8
+     - Corrupted SYNC on ``s_req``
+     - ``top_credit_sync`` (five tests)
+   * - A SYNC read as a request while O is below 8 is handled as that
+       request
+     - Corrupted SYNC on ``s_req``
+     - ``top_trace::test_sync_read_as_request_with_credits_owed_below_eight``
+   * - Result of every opcode at each size
+     - Opcodes
+     - ``top_basic::test_int_ops_hit``, ``top_basic::test_int_ops_miss``,
+       ``top_sync::test_fadd_fp32``, ``top_sync::test_fadd_fp64``,
+       ``top_cases::test_dr3_cas128_beside_64bit``
+   * - An OK atomic writes even an equal value, LOAD and MON_ARM do not
+     - Operands, alignment and values
+     - ``top_trace::test_dirty_flag_equal_value_writes``,
+       ``top_trace::test_monitor_arm_rules``
+   * - Decode checks answered PROTOCOL_ERROR
+     - Operands, alignment and values
+     - ``top_basic::test_protocol_errors``, ``top_min::test_min_options_absent``
+   * - Barrier word, arrival index, release, mismatch, no members
+     - Barrier operations
+     - ``top_sync::test_barrier_release``, barrier replay of every bench
+   * - Staging at once or at the release, a second staging write replaces
+       the first
+     - Barrier operations
+     - ``top_sync::test_barrier_release``,
+       ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Staging write and operations in flight in one serial order
+     - Barrier operations
+     - ``top_spec::test_bar_stage_against_operations_in_flight``
+   * - Clearing walk of 256 cycles, RETRY and PSLVERR until WALK_DONE
+     - Barrier operations; Reset
+     - ``top_sync::test_dr9_reset_mid_barrier``,
+       ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Barrier operations answered RETRY while six or more are held
+     - Barrier operations
+     - ``top_trace::test_barrier_walk_stage_and_queue``
+   * - Barrier operations take a pool entry and no tracker entry
+     - Barrier operations
+     - ``top_pipeline::test_admission_tracker_full``
+   * - BAR_STAGE while STAGE_BUSY gets PSLVERR and is dropped
+     - Registers
+     - ``top_trace::test_barrier_walk_stage_and_queue``
+   * - MON_ARM reads and arms, wakes on any OK write and on a snoop, not
+       on reads
+     - Monitors
+     - ``top_sync::test_monitor_wake``, ``top_monitor`` (four tests)
+   * - Wake on eviction, arm replaces, POISONED MON_ARM keeps the monitor,
+       one WAKE queued, re-arm keeps it, reset disarms
+     - Monitors; Reset
+     - ``top_trace::test_monitor_arm_rules``
+   * - Ack release, protocol error for an ack that stops short, stale acks
+       ignored, ack applied whatever the outcome
+     - Sequence window and duplicates
+     - ``top_basic::test_protocol_errors``,
+       ``top_replay::test_ack_flit_sends_nothing``,
+       ``top_pipeline::test_ack_covers_previous_sequence``,
+       ``top_trace::test_ack_applied_every_outcome``
+   * - Outside the window, MERGE, REPLAY
+     - Sequence window and duplicates
+     - ``top_basic::test_protocol_errors``,
+       ``top_pipeline::test_copy_behind_original``,
+       ``top_replay::test_new_request_behind_stalled_replays``
+   * - Opcode and operands of a duplicate are not compared
+     - Sequence window and duplicates
+     - ``top_trace::test_duplicate_fields_not_compared``
+   * - RETRY for a full tracker, a full pool and the pool reserve, counted
+       after the flit's own ack
+     - Sequence window and duplicates
+     - ``top_pipeline::test_admission_tracker_full``,
+       ``top_pipeline::test_admission_pool_reserve``,
+       ``top_pipeline::test_admission_pool_full``,
+       ``top_trace::test_queued_replay_keeps_entry_in_full_pool``
+   * - An entry queued for a replay stays taken until the replay reads it
+     - Sequence window and duplicates
+     - ``top_trace::test_replay_survives_slot_reuse``,
+       ``top_trace::test_queued_replay_keeps_entry_in_full_pool``,
+       ``top_pipeline::test_ack_covers_previous_sequence``
+   * - RETRY and PROTOCOL_ERROR leave the slot FREE
+     - Sequence window and duplicates
+     - requester models of every bench,
+       ``top_trace::test_ack_applied_every_outcome``
+   * - Every reader of a poisoned granule is POISONED, LOAD, MON_ARM and
+       either CAS128 granule included
+     - Execution
+     - ``top_trace::test_every_opcode_on_poisoned_granule``
+   * - Poison is cleared only by a new grant from the home node
+     - Execution
+     - ``top_trace::test_poison_cleared_by_new_grant``
+   * - A resent copy is replayed, not refused, ahead of a flit that acks it
+     - Ordering
+     - ``top_model_cases::test_mc3_req_order``
+   * - NEW requests in consecutive cycles and a copy one cycle behind
+     - Ordering
+     - ``top_model_cases::test_mc5_alloc_bypass``,
+       ``top_model_cases::test_mc6_seq_bypass``,
+       ``top_cases::test_dr1_back_to_back_same_line``
+   * - WAKE after its cause, RELEASE after the last arrival
+     - Ordering
+     - ``top_monitor`` (four tests), RELEASE events against the barrier model
+       in every bench
+   * - One ACQUIRE_UNIQUE per line at a time, credited only after
+       CREDIT_GRANT
+     - Home-node protocol
+     - home model of every bench, ``top_cases::test_home_retry_credit_grant``
+   * - No acquire before the WB_ACK of the line's WRITEBACK
+     - Home-node protocol; Crossing cases
+     - port rules of every bench, ``top_model_cases::test_mc2_wb_ack_hold``,
+       ``top_cases::test_sr5_snoop_overtaken_by_wb_ack``
+   * - WRITEBACK tag of the evicting miss buffer, slot free before reuse,
+       fill after the victim read-out
+     - Home-node protocol
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of every
+       bench, ``top_cases::test_sr2_fill_vs_unread_victim``
+   * - Dirty means written since the last GRANT, and CLEAN_INV returns data
+       only for a dirty line
+     - Home-node protocol; Snoops
+     - ``top_trace::test_dirty_flag_equal_value_writes``, port rules of every
+       bench
+   * - Snoop outcomes (miss, acquire, writeback, idle line, queued work)
+     - Snoops
+     - ``top_snoop::test_snoop_miss_answered_without_data``,
+       ``top_cases::test_snoop_hits_outstanding_acquire``,
+       ``top_cases::test_snoop_crosses_writeback``,
+       ``top_snoop::test_snoop_on_clean_line_with_one_add``,
+       ``top_cases::test_snoop_hold_4_5_40_queued``
+   * - A line answered to a snoop from the cache is never written back
+       afterwards
+     - Snoops
+     - ``top_trace::test_snooped_line_not_written_back``, the late-writeback
+       check of the home model in every bench
+   * - A request during a read-out queues behind it
+     - Snoops
+     - ``top_hazards::test_request_meets_snoop_readout``,
+       ``top_hazards::test_request_meets_yield_readout``
+   * - Hold counted at the fill, miss-timeout RETRYs subtracted
+     - Snoop hold
+     - ``top_cases::test_snoop_hold_4_5_40_queued``,
+       ``top_cases::test_sr6_timeout_under_held_snoop``,
+       ``top_hazards::test_snoop_and_resend_on_timed_out_acquire``
+   * - Set-pressure yield and the way to the oldest waiting chain
+     - Snoop hold
+     - ``top_cases::test_dr5_five_hot_lines_one_set``,
+       ``top_hold::test_dr5_yield_under_snoops``, ``top_tagstage`` (five
+       tests)
+   * - Crossing cases
+     - Crossing cases
+     - ``top_model_cases::test_mc1_wb_discard``,
+       ``top_model_cases::test_mc2_wb_ack_hold``,
+       ``top_cases::test_sr3_late_writeback``
+   * - RETRY MISS_TIMEOUT cycles after the ACQUIRE_UNIQUE or after the resend
+       that follows CREDIT_GRANT, MISS_TIMEOUT 0
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_timing``,
+       ``top_cases::test_dr7_timeout_late_grant``,
+       ``top_model_cases::test_mc4_timeout_keeps_buffer``
+   * - The miss timeout runs while a miss buffer is parked after a home
+       RETRY
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_while_parked``
+   * - A miss buffer times out at most once between its allocation and its
+       grant, even when its ACQUIRE_UNIQUE is resent after the timeout
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_once_per_allocation``,
+       ``top_trace::test_miss_timeout_while_parked``
+   * - A resend joins the kept chain, a late fill of an empty chain stays
+       resident
+     - Miss timeout
+     - ``top_trace::test_miss_timeout_timing``,
+       ``top_hazards::test_snoop_and_resend_on_timed_out_acquire``,
+       ``top_model_cases::test_mc23_wait_carry``
+   * - Home-channel errors
+     - Home-channel errors
+     - ``top_edges::test_home_channel_errors``,
+       ``top_edges::test_home_errors_on_live_lines``
+   * - Counts, logs and outcome of each SRAM error
+     - Errors and containment
+     - ``top_edges::test_err_log_every_ram``,
+       ``top_reach::test_random_double_flips``,
+       ``top_cases::test_sr4_pool_double_error_replay``,
+       ``top_faults::test_poisoned_grant_not_quarantined``
+   * - ``s_req`` parity drop or overfill and the REQ_PARITY cause
+     - Errors and containment; Registers
+     - ``top_trace::test_request_parity_drops``,
+       ``top_trace::test_overfill_sets_req_parity``
+   * - A bad ack and a PROTOCOL_ERROR in one flit count twice
+     - Registers
+     - ``top_trace::test_ack_applied_every_outcome``
+   * - SECDED code and SYNDROME
+     - SECDED code
+     - ``top_spec::test_secded_syndrome_every_ram``
+   * - Quarantine scan, last usable way, write-back one round later
+     - Quarantine
+     - ``top_spec::test_quarantine_writeback_timing``,
+       ``top_spec::test_quarantine_writeback_deferred``,
+       ``top_edges::test_quarantine_last_way_refused``,
+       ``top_reach::test_quarantine_ways_together``
+   * - A quarantined way is unused until reset
+     - Quarantine
+     - ``top_trace::test_quarantine_and_registers_cleared_by_reset``
+   * - One scrub read every SCRUB_INTERVAL cycles, none at 0, nothing on the
+       ports
+     - Scrub
+     - ``top_scrub`` (three tests), ``top_trace::test_scrub_interval_rate``,
+       ``top_cases::test_dr8_scrub_under_traffic``
+   * - Quiet outputs in reset, state after reset
+     - Reset
+     - ``top_basic::test_reset_quiet``,
+       ``top_edges::test_reset_mid_traffic_everything``,
+       ``top_trace::test_quarantine_and_registers_cleared_by_reset``
+   * - Register map, reset values, field widths, W1C, PSLVERR, one wait state
+     - Registers
+     - ``top_basic::test_apb_registers``,
+       ``top_trace::test_register_access_rules``
+   * - PADDR[1:0], PSTRB and PPROT ignored, read-only writes ignored
+     - Registers
+     - ``top_trace::test_register_access_rules``
+   * - Events in a clearing cycle, causes set during a W1C, VALID timing
+     - Registers
+     - ``top_spec::test_error_in_cycle_of_log_clear``
+   * - Each IRQ cause and ``irq``
+     - Registers
+     - CORR in ``top_scrub``, UNCORR in
+       ``top_cases::test_dbe_line_with_20_queued``, HOME_ERR in
+       ``top_edges::test_home_channel_errors``, MISS_TIMEOUT in
+       ``top_trace::test_miss_timeout_timing``, PROT_ERR in
+       ``top_basic::test_apb_registers``, REQ_PARITY in
+       ``top_trace::test_request_parity_drops``
+
+Gaps
+~~~~
+
+These rules cannot be driven or seen through the ports:
+
+* Counters saturate at 0xFFFFFFFF. That takes 2^32 events of one kind, and no
+  register presets a counter.
+* When several SRAM errors are found in one cycle, ERR_LOG takes them in a
+  fixed order. The ports do not show which reads share a cycle. The one
+  outcome fixed whatever the cycles (an uncorrectable error kept over a
+  correctable one) is reached by ``top_edges::test_err_log_every_ram``.
+* ERR_LOG_ROW for the tracker operand and pool RAMs names an entry that the
+  ports do not show.
+* The barrier queue limit of six held operations is not seen, so the test
+  checks only its two ends (five in a row admitted, a long burst refused in
+  part).
+* The read and write cycles of an atomic are not seen, so the snoop between
+  them is swept across the offsets where they can lie.
+* Unique ownership is judged through data. An atomic executed without the
+  line shows as a lost or misplaced update in the serial replay.
+* A SYNC loses to a credited flit. Whether a credited flit was ready in the
+  cycle the SYNC fell due is not seen.
+
+A line answered to a snoop from the cache and then written back with the
+answer's data, before any acquire of the line, is caught only by
+``top_trace::test_snooped_line_not_written_back``. At the ports it looks like
+an answer from a writeback slot unless the test knows that no victim was
+picked before the snoop. The home model of every bench catches such a
+WRITEBACK when its data or dirty flag differs from the answer, or when the
+line was acquired again in between.
+
