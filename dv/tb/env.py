@@ -79,6 +79,7 @@ class Env:
         self.timers = []
         self.timer_serial = 0
         self.finals = []
+        self.lost_responses = {}          # (rid, seq) -> [(cycle, status)] lost on m_rsp
         self.latencies = []
         self.arbiter_index = 0
         self.last_progress = self.cycle
@@ -203,6 +204,10 @@ class Env:
             progress = True
             self.m_rsp.release()
             self.on_rsp(cycle, fields)
+        elif self.m_rsp.lost is not None:
+            lost = self.m_rsp.lost
+            self.lost_responses.setdefault((lost["rid"], lost["seq"]), []).append(
+                (cycle, status_name(lost["status"])))
         fields = self.m_evt.sample()
         if fields == "sync":
             progress = True
@@ -386,7 +391,9 @@ class Env:
             grants = [entry[0] for entry in self.home.grant_log if entry[1] == line]
             writebacks = [entry[0] for entry in self.home.writeback_log if entry[1] == line]
             snoops = [entry[0] for entry in self.home.snoop_log if entry[1] == line]
-            lines.append(f"; {request.describe()}: {request.history()}, line {line:#x} "
+            lost = self.lost_responses.get((request.rid, request.seq), [])
+            lines.append(f"; {request.describe()}: {request.history()}, lost on m_rsp "
+                         f"{lost[-3:]}, line {line:#x} "
                          f"owned {line in self.home.owned}, last acquires {acquires[-3:]}, "
                          f"grants {grants[-3:]}, writebacks {writebacks[-3:]}, "
                          f"snoop answers {snoops[-3:]}")

@@ -170,6 +170,7 @@ class OutLink:
         self.received = 0
         self.syncs = 0
         self.parity_errors = 0
+        self.lost = None                  # fields of a credited flit the fabric lost this cycle
         self.credit.set(0)
 
     def quiet(self):
@@ -177,6 +178,7 @@ class OutLink:
 
     def sample(self):
         """Return the decoded fields of a good credited flit this cycle, or None."""
+        self.lost = None
         if not read_int(self.valid_in):
             return None
         flit = self.flit_in.value.to_unsigned()
@@ -188,14 +190,17 @@ class OutLink:
             if self.unit_credits == 0:
                 raise TestFailure(f"{self.prefix}: the unit sent a flit without a credit")
             self.unit_credits -= 1
+        sent = flit
         if self.faults is not None:
             faulted = self.faults.apply(flit, par, self.layout.width,
                                         self.layout.parity_width, sync)
             if faulted is None:
+                self.lost = None if sync else self.layout.unpack(sent)
                 return None
             flit, par = faulted
         if not parity_ok(flit, par, self.layout.parity_width):
             self.parity_errors += 1
+            self.lost = None if sync else self.layout.unpack(sent)
             return None
         if sync:
             self.syncs += 1

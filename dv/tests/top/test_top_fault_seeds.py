@@ -5,8 +5,10 @@ import cocotb
 
 from tb.coverage import report
 from tb.defs import D
+from tb.env import LATE_COPY_MARGIN
 from tb.links import TestFailure
 from tb.model import line_of, set_of
+from tb.requester import SEQ_MOD
 from tb.scenarios import (BarrierGenerations, extra_fault_seeds, line_addr, make_env,
                           random_int_op, single_flip_rows)
 from tb import spec
@@ -173,6 +175,34 @@ def double_flip_evidence(env, injector, poisoned_at_start):
     return seen
 
 
+def copy_answers(env, requesters):
+    """The first response at the port, received or lost, after each clean copy. A merged
+    copy shares the answer of its original, and every other copy gets its own."""
+    copies = 0
+    unanswered = []
+    waits = []
+    for requester in requesters:
+        starts = {r.abs_seq: r.first_send for r in requester.all}
+        for request in requester.all:
+            later = starts.get(request.abs_seq + SEQ_MOD)
+            limit = later if later is not None else env.cycle
+            lost = env.lost_responses.get((request.rid, request.seq), [])
+            answers = sorted([cycle for cycle, _, _ in request.responses]
+                             + [cycle for cycle, _ in lost
+                                if request.first_send is not None
+                                and request.first_send <= cycle < limit])
+            for _, arrived in request.deliveries:
+                copies += 1
+                answer = next((cycle for cycle in answers if cycle > arrived), None)
+                if answer is None:
+                    if arrived < env.cycle - LATE_COPY_MARGIN:
+                        unanswered.append((request, arrived))
+                else:
+                    waits.append((answer - arrived, request, arrived))
+    waits.sort(key=lambda item: -item[0])
+    return copies, unanswered, waits[:3]
+
+
 @cocotb.test()
 async def test_fault_seed(dut):
     """Fabric, SRAM and home-node faults under 20,480 requests from 64 requesters."""
@@ -235,6 +265,13 @@ async def test_fault_seed(dut):
     errors_seen = sum(1 for r in requesters for request in r.all
                       for response in request.responses if response[1] == D.ST_PROT_ERR)
     uncorr_irq = registers["IRQ_STATUS"] >> spec.IRQ["UNCORR"] & 1
+    copies, unanswered, slowest = copy_answers(env, requesters)
+    for request, arrived in unanswered[:5]:
+        env.log.error("copy of %s at cycle %d was never answered: %s", request.describe(),
+                      arrived, request.history())
+    for wait, request, arrived in slowest:
+        env.log.info("slow answer, %d cycles after the copy at %d: %s, %s", wait, arrived,
+                     request.describe(), request.history())
 
     # SUMMARY
     rows = []
@@ -280,6 +317,9 @@ async def test_fault_seed(dut):
     row("late copies", f"{errors_seen} PROTOCOL_ERROR seen",
         f"PROT_ERR_COUNT {registers['PROT_ERR_COUNT']}, at most {lost_rsp} lost on m_rsp",
         errors_seen <= registers["PROT_ERR_COUNT"] <= errors_seen + lost_rsp)
+    row("clean copies", copies,
+        f"{len(unanswered)} never answered, slowest answer "
+        f"{slowest[0][0] if slowest else 0} cycles", not unanswered)
     row("counters", f"{len(env.counters)} words", "initial plus increments equal final", True)
     row("memory image", f"{len(env.home.memory.lines)} lines", "equal to the serial replay",
         True)
