@@ -219,6 +219,14 @@ Response counts
    least one response after the first executed one for each such copy. Copies
    of the last 200 cycles are left out.
 
+   ``top_faults_seedN`` also records each response that the fabric drops or
+   corrupts on ``m_rsp``. It requires a response at the port, received or
+   lost, after every clean copy (a merged copy shares the one of its
+   original), and it reports the longest wait from a copy to that response.
+   A response lost inside the unit would show as a copy never answered or as
+   a wait of at least the requester timeout, because only a resend would then
+   bring a REPLAY.
+
    A raw requester counts against every flit it has sent with the sequence,
    because a raw test can reuse a sequence and a response is matched to the
    latest flit. The end check of late copies leaves raw requesters out.
@@ -259,6 +267,55 @@ runs the fixed seeds only.
 
    RFA_FAULT_SEEDS=9-24 python3 dv/run_tests.py -j 2 --build build/soak \
        --bench top_faults_seed9,top_faults_seed10
+
+We have run seeds 9 to 40 outside CI, one seed per command and two commands
+at a time on one model, and the short runs of the same seeds in one command:
+
+.. code-block:: sh
+
+   RFA_FAULT_SEEDS=N python3 dv/run_tests.py -j 1 --build build/soak \
+       --bench top_faults_seedN
+   RFA_FAULT_SEEDS=9-40 python3 dv/run_tests.py -j 1 --build build/soak \
+       --bench top_faults --test test_fault_injection_seeds
+
+.. list-table:: Fault seeds run outside CI
+   :header-rows: 1
+   :widths: 30 20 10 10 30
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Wall time on the shared machine
+   * - ``test_fault_seed``
+     - 9 to 40
+     - 32
+     - 0
+     - 96 to 297 s per seed
+   * - ``test_fault_seed``
+     - 1 to 8 (CI)
+     - 8
+     - 0
+     - 103 to 140 s per seed
+   * - ``test_fault_injection_seeds``
+     - 1 to 3 and 9 to 40
+     - 35
+     - 0
+     - 288 s in all
+
+Each long run took 71,000 to 84,000 cycles of traffic. No clean copy went
+unanswered in any of the 40 long runs. The slowest answer came 882 cycles
+after its copy, far below the requester timeout of 3,000 cycles, so no resend
+had to recover a response lost inside the unit. That answer was a REPLAY on
+seed 27. ``rfa_resp`` gives completions priority over replays, and the
+specification sets no bound on a replay.
+
+Seed 32 had stopped on the earlier watchdog of 4,000 cycles. We reran it with
+that watchdog and with the responses lost on ``m_rsp`` named in the watchdog
+message. It stopped at cycle 82,167 on rid 44 seq 24, whose OK left the unit
+at cycle 76,552 and was dropped on ``m_rsp``. The resend at cycle 79,539 was
+dropped on ``s_req``, and the next one was due at cycle 82,539. The failure
+was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
 
 .. list-table:: Benches
    :header-rows: 1
@@ -653,7 +710,8 @@ a request only when the request is answered after the line's next GRANT.
        REQ_PAR_DROPS against the ``s_req`` flips, COMPLETION_COUNT against the
        executed requests, RETRY_COUNT and PROT_ERR_COUNT against the responses
        seen and lost, UNCORR_COUNT against the double flips that reached data
-       and the UNCORR irq cause, besides every end-of-test check
+       and the UNCORR irq cause, and that every clean copy got a response
+       at the port, besides every end-of-test check
      - Targets
    * - test_replay_search_backtracks
      - the order search keeps each execution at its own arrivals after it
