@@ -159,7 +159,9 @@ then runs the checks below.
 
 Drain and sweep
    The test waits until every requester has a final response for every request
-   (a watchdog fails it after 4,000 cycles with no flit from the unit). The
+   (a watchdog fails it after 4,000 cycles with no flit from the unit, or
+   after 12,000 in ``top_faults_seedN``, whose requesters wait 3,000 cycles
+   before a resend and can lose both a response and its resend). The
    home node then snoops every line it records as owned with INV_RET_DIRTY and
    waits for every answer and WB_ACK, so its image is final.
 
@@ -203,6 +205,10 @@ Response counts
    ``(rid, seq)`` must not outnumber the copies that reached the unit before
    it, and a response past that fails the test with its rid, seq and cycle.
    This holds however RETRY, resends, replays of a resend and merges are mixed.
+   A response is matched to the request of its sequence that lies at most 128
+   sequences behind the requester's ack. The specification sets no bound on a
+   replay, and one can leave after the ack has moved on by more than two
+   windows (17 sequences and 274 cycles were seen on fault seed 16).
 
    Whether a copy that arrives while its request is in the unit is merged or
    replayed depends on when the response was captured, which the ports do not
@@ -212,6 +218,14 @@ Response counts
    gets exactly one. When ``m_rsp`` lost no flit, the end check requires at
    least one response after the first executed one for each such copy. Copies
    of the last 200 cycles are left out.
+
+   ``top_faults_seedN`` also records each response that the fabric drops or
+   corrupts on ``m_rsp``. It requires a response at the port, received or
+   lost, after every clean copy (a merged copy shares the one of its
+   original), and it reports the longest wait from a copy to that response.
+   A response lost inside the unit would show as a copy never answered or as
+   a wait of at least the requester timeout, because only a resend would then
+   bring a REPLAY.
 
    A raw requester counts against every flit it has sent with the sequence,
    because a raw test can reuse a sequence and a response is matched to the
@@ -246,7 +260,65 @@ five seeds to ``test_fault_injection_seeds``. CI does not set it.
 
 The long fault runs are eight benches, ``top_faults_seed1`` to
 ``top_faults_seed8``, one per seed, so that ``dv/run_tests.py`` runs them side
-by side on one model. They are part of CI.
+by side on one model. They are part of CI. More seeds can be run outside CI by
+naming them in ``RFA_FAULT_SEEDS`` (for example ``RFA_FAULT_SEEDS=9-24``), which
+adds a bench ``top_faults_seedN`` for each of them and adds them to
+``test_fault_injection_seeds`` as well. CI does not set it, so ``make test``
+runs the fixed seeds only.
+
+.. code-block:: sh
+
+   RFA_FAULT_SEEDS=9-24 python3 dv/run_tests.py -j 2 --build build/soak \
+       --bench top_faults_seed9,top_faults_seed10
+
+We have run seeds 9 to 40 outside CI, one seed per command and two commands
+at a time on one model, and the short runs of the same seeds in one command:
+
+.. code-block:: sh
+
+   RFA_FAULT_SEEDS=N python3 dv/run_tests.py -j 1 --build build/soak \
+       --bench top_faults_seedN
+   RFA_FAULT_SEEDS=9-40 python3 dv/run_tests.py -j 1 --build build/soak \
+       --bench top_faults --test test_fault_injection_seeds
+
+.. list-table:: Fault seeds run outside CI
+   :header-rows: 1
+   :widths: 30 20 10 10 30
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Wall time on the shared machine
+   * - ``test_fault_seed``
+     - 9 to 40
+     - 32
+     - 0
+     - 96 to 297 s per seed
+   * - ``test_fault_seed``
+     - 1 to 8 (CI)
+     - 8
+     - 0
+     - 103 to 140 s per seed
+   * - ``test_fault_injection_seeds``
+     - 1 to 3 and 9 to 40
+     - 35
+     - 0
+     - 288 s in all
+
+Each long run took 71,000 to 84,000 cycles of traffic. No clean copy went
+unanswered in any of the 40 long runs. The slowest answer came 882 cycles
+after its copy, far below the requester timeout of 3,000 cycles, so no resend
+had to recover a response lost inside the unit. That answer was a REPLAY on
+seed 27. ``rfa_resp`` gives completions priority over replays, and the
+specification sets no bound on a replay.
+
+Seed 32 had stopped on the earlier watchdog of 4,000 cycles. We reran it with
+that watchdog and with the responses lost on ``m_rsp`` named in the watchdog
+message. It stopped at cycle 82,167 on rid 44 seq 24, whose OK left the unit
+at cycle 76,552 and was dropped on ``m_rsp``. The resend at cycle 79,539 was
+dropped on ``s_req``, and the next one was due at cycle 82,539. The failure
+was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
 
 .. list-table:: Benches
    :header-rows: 1
@@ -649,7 +721,8 @@ a request only when the request is answered after the line's next GRANT.
        REQ_PAR_DROPS against the ``s_req`` flips, COMPLETION_COUNT against the
        executed requests, RETRY_COUNT and PROT_ERR_COUNT against the responses
        seen and lost, UNCORR_COUNT against the double flips that reached data
-       and the UNCORR irq cause, besides every end-of-test check
+       and the UNCORR irq cause, and that every clean copy got a response
+       at the port, besides every end-of-test check
      - Targets
    * - test_replay_search_backtracks
      - the order search keeps each execution at its own arrivals after it

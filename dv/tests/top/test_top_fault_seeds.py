@@ -5,44 +5,27 @@ import cocotb
 
 from tb.coverage import report
 from tb.defs import D
+from tb.env import LATE_COPY_MARGIN
 from tb.links import TestFailure
 from tb.model import line_of, set_of
-from tb.scenarios import (BarrierGenerations, line_addr, make_env, random_int_op,
-                          single_flip_rows)
+from tb.requester import SEQ_MOD
+from tb.scenarios import (BarrierGenerations, extra_fault_seeds, line_addr, make_env,
+                          random_int_op, single_flip_rows)
 from tb import spec
 
-# One bench per seed, so run_tests.py runs the seeds side by side on one model
-BENCH = [
-    dict(name="top_faults_seed1", seed=1, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed2", seed=2, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed3", seed=3, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed4", seed=4, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed5", seed=5, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed6", seed=6, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed7", seed=7, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-    dict(name="top_faults_seed8", seed=8, toplevel="rfa_top", sources=["rtl/rfa.f"],
-         parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-         defines={}, sva=True, timeout_s=3600),
-]
 OPTIONS = {"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1}
+CI_SEEDS = list(range(1, 9))
+
+# One bench per seed, so run_tests.py runs the seeds side by side on one model. Seeds
+# named in RFA_FAULT_SEEDS add benches for runs outside CI.
+BENCH = [dict(name=f"top_faults_seed{seed}", seed=seed, toplevel="rfa_top",
+              sources=["rtl/rfa.f"], parameters=dict(OPTIONS), defines={}, sva=True,
+              timeout_s=3600)
+         for seed in CI_SEEDS + extra_fault_seeds(CI_SEEDS)]
 
 # The bench seed, read while the module is collected. During a test cocotb mixes the
-# test name into RANDOM_SEED.
-SEED = cocotb.RANDOM_SEED
+# test name into RANDOM_SEED. It is absent when run_tests.py reads BENCH.
+SEED = getattr(cocotb, "RANDOM_SEED", None)
 
 REQUESTERS = 64
 PER_REQUESTER = 320                  # 20,480 requests per seed
@@ -57,6 +40,7 @@ CACHE_DOUBLE_SHARE = 0.01
 POOL_DOUBLE_SHARE = 0.005
 SCRUB_INTERVAL = 32
 PROGRESS_CYCLES = 10000
+REQUESTER_TIMEOUT = 3000
 LATE_COPY = 0.05                     # completed requests sent once more, for replays
 
 
@@ -191,6 +175,34 @@ def double_flip_evidence(env, injector, poisoned_at_start):
     return seen
 
 
+def copy_answers(env, requesters):
+    """The first response at the port, received or lost, after each clean copy. A merged
+    copy shares the answer of its original, and every other copy gets its own."""
+    copies = 0
+    unanswered = []
+    waits = []
+    for requester in requesters:
+        starts = {r.abs_seq: r.first_send for r in requester.all}
+        for request in requester.all:
+            later = starts.get(request.abs_seq + SEQ_MOD)
+            limit = later if later is not None else env.cycle
+            lost = env.lost_responses.get((request.rid, request.seq), [])
+            answers = sorted([cycle for cycle, _, _ in request.responses]
+                             + [cycle for cycle, _ in lost
+                                if request.first_send is not None
+                                and request.first_send <= cycle < limit])
+            for _, arrived in request.deliveries:
+                copies += 1
+                answer = next((cycle for cycle in answers if cycle > arrived), None)
+                if answer is None:
+                    if arrived < env.cycle - LATE_COPY_MARGIN:
+                        unanswered.append((request, arrived))
+                else:
+                    waits.append((answer - arrived, request, arrived))
+    waits.sort(key=lambda item: -item[0])
+    return copies, unanswered, waits[:3]
+
+
 @cocotb.test()
 async def test_fault_seed(dut):
     """Fabric, SRAM and home-node faults under 20,480 requests from 64 requesters."""
@@ -211,7 +223,12 @@ async def test_fault_seed(dut):
     env.home.snoop_rate = 0.01
     env.home.retry_rate = 0.05
     env.home.latency = (60, 160)
-    requesters = env.add_requesters(REQUESTERS, timeout=3000, late_copy=LATE_COPY)
+    requesters = env.add_requesters(REQUESTERS, timeout=REQUESTER_TIMEOUT,
+                                    late_copy=LATE_COPY)
+    # The last request of a run can lose its response and then its resend, and its
+    # requester only sends again a second timeout later, so the watchdog waits for
+    # four timeouts.
+    env.watchdog = 4 * REQUESTER_TIMEOUT
     generations = BarrierGenerations(env, BARRIERS)
     push_traffic(env, rng, requesters, generations)
     poisoned_at_start = {(line, g) for line, image in env.initial_memory.lines.items()
@@ -248,6 +265,13 @@ async def test_fault_seed(dut):
     errors_seen = sum(1 for r in requesters for request in r.all
                       for response in request.responses if response[1] == D.ST_PROT_ERR)
     uncorr_irq = registers["IRQ_STATUS"] >> spec.IRQ["UNCORR"] & 1
+    copies, unanswered, slowest = copy_answers(env, requesters)
+    for request, arrived in unanswered[:5]:
+        env.log.error("copy of %s at cycle %d was never answered: %s", request.describe(),
+                      arrived, request.history())
+    for wait, request, arrived in slowest:
+        env.log.info("slow answer, %d cycles after the copy at %d: %s, %s", wait, arrived,
+                     request.describe(), request.history())
 
     # SUMMARY
     rows = []
@@ -293,6 +317,9 @@ async def test_fault_seed(dut):
     row("late copies", f"{errors_seen} PROTOCOL_ERROR seen",
         f"PROT_ERR_COUNT {registers['PROT_ERR_COUNT']}, at most {lost_rsp} lost on m_rsp",
         errors_seen <= registers["PROT_ERR_COUNT"] <= errors_seen + lost_rsp)
+    row("clean copies", copies,
+        f"{len(unanswered)} never answered, slowest answer "
+        f"{slowest[0][0] if slowest else 0} cycles", not unanswered)
     row("counters", f"{len(env.counters)} words", "initial plus increments equal final", True)
     row("memory image", f"{len(env.home.memory.lines)} lines", "equal to the serial replay",
         True)
