@@ -12,7 +12,9 @@ The last column of every table names the test (bench::test) or the run that
 covers the finding. The results of TR1, TR2 and RT8 to RT13 are from the
 ``.ci/run`` of the revision that adds them (``make test`` and ``make
 formal``). The older results are from the runs named when each row was
-added.
+added. The ``top_victim`` results in RT7, RT11, TP5 and the last table are
+from a run of that bench alone and from copies of the RTL with one guard
+removed (verification plan, Bench top_victim).
 
 Plan review
 -----------
@@ -381,7 +383,13 @@ and the others are new.
        cycle's yield read-out
      - ``rfa_cache::chain_end_after_yield_read`` (pass, fails without the
        fix), ``make formal`` task cache_tags_prove (pass). No top-level test
-       reaches the case.
+       reaches the case. ``top_victim::test_yield_readout_meets_chain_end``
+       (pass) reaches it when replays of answered requests delay the capture
+       of the chain's last response (``c_chain_end_after_yield_read``,
+       8 hits). On a copy without the fix that test passes and nothing
+       fires. As read from the RTL, the freed way is offered to a pick only
+       from the cycle after (RT10), when the stale end is applied ahead of
+       the pick.
    * - RT8
      - A snoop is held on a PEND way and its read-out waits for the fill.
        The cache allocates a miss buffer on the same way again and again, and
@@ -437,8 +445,13 @@ and the others are new.
        ``er_quarantine`` shows it
      - ``rfa_cache::no_victim_while_quarantine_due`` (pass, fails
        without the fix), ``make formal`` task cache_tags_prove with
-       ``a_victim_not_quarantine_due`` (pass). No top-level test
-       reaches the case. ``top_reach::test_quarantine_ways_together`` and
+       ``a_victim_not_quarantine_due`` (pass),
+       ``top_victim::test_scan_meets_victim_pick`` (pass), which reaches the
+       pick in the cycle of the request (``c_veto_scan``) and in the cycle
+       after it (``c_veto_qrt_request``). On a copy without the veto of the
+       scan pointer, and on one without the veto of ``ca_qrt_valid``, that
+       test trips ``a_victim_not_quarantine_due``.
+       ``top_reach::test_quarantine_ways_together`` and
        ``top_edges::test_quarantine_last_way_refused`` pass without the fix
        with the assertion bound.
    * - RT12
@@ -686,7 +699,14 @@ copy of the RTL with that guard removed.
        scrub, read-out accept or yield taken in its own cycle
      - ``rfa_cache::scrub_start_and_victim_pick`` (pass, fails without the
        recheck at the take), ``rfa_cache::traffic_with_misses_and_scrub``
-       (pass), ``a_victim_no_scrub_pin``
+       (pass), ``a_victim_no_scrub_pin``,
+       ``top_victim::test_victim_pick_under_pressure`` (pass), which drops a
+       scrub take on a set's candidate once because a miss names the set
+       (``c_scrub_dropped_on_candidate``). The test passes and nothing fires
+       without the recheck at the take, and without the same-cycle scrub veto
+       as well, because the pick then meets the scrub-pin record and gives
+       way. Without the recheck and the record veto it trips
+       ``a_pinned_keeps_ownership``.
    * - TP6
      - After a miss timeout a snoop matches the PEND way while no chain
        exists, and a resend starts a chain whose record reads PEND. After
@@ -1011,7 +1031,8 @@ fired when the test was run on a copy of the RTL with the guard removed.
      - the pick vetoes the way of the registered snoop take
      - ``rfa_cache::snoop_take_then_victim_pick``,
        ``top_tagstage::test_snoop_and_victim_pick_same_way``,
-       ``top_faults_seed1``
+       ``top_faults_seed1``,
+       ``top_victim::test_victim_pick_under_pressure``
      - ``a_victim_not_held`` in each
    * - a snoop presented for the candidate's line in the pick cycle
      - the pick vetoes a candidate whose tag equals ``co_snp_line``
@@ -1020,16 +1041,49 @@ fired when the test was run on a copy of the RTL with the guard removed.
    * - the quarantine scan asking for the candidate in the pick cycle
      - the pick gives way to the scan pointer on a line with the
        uncorrectable-seen bit
-     - ``rfa_cache::no_victim_while_quarantine_due``
-     - ``a_victim_not_quarantine_due``
+     - ``rfa_cache::no_victim_while_quarantine_due``,
+       ``top_victim::test_scan_meets_victim_pick``
+     - ``a_victim_not_quarantine_due`` in each
    * - a quarantine request in the cycle before the pick, with another way
        of the set usable
      - ``ca_qrt_valid`` vetoes its way
-     - ``rfa_cache::quarantine_request_then_pick``
-     - ``a_victim_not_quarantine_due``. In a set with one free way
+     - ``rfa_cache::quarantine_request_then_pick``,
+       ``top_victim::test_scan_meets_victim_pick``
+     - ``a_victim_not_quarantine_due`` in each. In a set with one free way
        ``ca_set_usable`` already refuses the pick, and
        ``rfa_cache::no_victim_while_quarantine_due`` passes without the
        guard.
+   * - a scrub started on the candidate in the cycle before the pick
+     - the pick vetoes the way of the scrub-pin set record
+     - no test on this RTL. A scrub is neither chosen nor taken on a set that
+       a miss names, and a miss is picked in its second cycle shown at the
+       earliest. ``top_victim::test_victim_pick_under_pressure`` reaches the
+       veto (``c_veto_scrub_record``, two hits) only on a copy without
+       the recheck at the take, and passes there.
+     - ``a_pinned_keeps_ownership`` in that test on a copy without the
+       recheck and this veto. The veto was not removed alone.
+   * - a read-out accepted on the candidate in the pick cycle or the one
+       before
+     - the pick vetoes the way of the accept and of its record
+     - none at the top level. ``top_victim`` never hits
+       ``c_veto_rdo_now`` or ``c_veto_rdo_record``.
+     - not run
+   * - a yield taken on the candidate in the pick cycle or the one before
+     - the pick vetoes the way of the take and of its record
+     - none at the top level. ``top_victim`` never hits
+       ``c_veto_yield_now`` or ``c_veto_yield_record``.
+     - not run
+   * - a set with no usable way, whose candidate then names a pinned or
+       quarantined way
+     - the pick is refused while ``ca_set_usable`` is low
+     - ``top_victim::test_victim_pick_under_pressure``,
+       ``top_victim::test_yield_readout_meets_chain_end``
+     - ``a_pinned_keeps_ownership`` in the pressure test
+   * - a candidate that rfa_err shows quarantined
+     - the pick vetoes a candidate set in ``er_quarantine``
+     - none at the top level. ``top_victim`` never hits
+       ``c_veto_quarantined``, because the candidate leaves out those ways.
+     - not run
    * - a candidate chosen in the cycle of a pick that took it
      - no acknowledge follows another
      - ``rfa_cache::acknowledged_miss_shown_again``

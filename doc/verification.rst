@@ -357,6 +357,12 @@ by side on one model. They are part of CI.
      - default
      - held snoops on bank-0 lines answered in time beside a one-word ADD
        stream on bank 0
+   * - ``top_victim``
+     - default
+     - misses swept across the quarantine scan visit of a marked line, random
+       misses beside scrub, snoops and quarantines, yields on chains that end
+       near their read-out, and misses to a set with one usable way, each
+       aimed at a veto of the victim pick
    * - ``top_trace``, ``top_trace_credits``
      - default, and small credit counts
      - specification rules that no other bench reached, with the link rules
@@ -997,6 +1003,152 @@ handles flits in arrival order, so both must be admitted. The registered
 request stage admits both, and the test passes and is no longer a known
 failure. The bench takes about 80 s on one core.
 
+Bench top_victim
+~~~~~~~~~~~~~~~~
+
+The victim pick of the tag stage takes a candidate chosen a cycle ahead and
+refuses it on vetoes read from registers (design review, TP5, RT7, RT11 and
+the table of the registered pipelines). The ports do not show the pick, so
+this bench aims traffic at the cycles in which each veto applies, and cover
+properties in the checker of rfa_cache show which ones a run reached. Each
+veto named below has a cover ``c_veto_<name>`` that counts the cycles in which
+a miss could otherwise be acknowledged and the veto holds, and most have
+``c_veto_<name>_alone`` for the cycles in which no other veto holds.
+``c_chain_end_after_yield_read`` counts the chain ends that the tag stage
+drops after a yield read-out (RT7), ``c_scrub_dropped_for_miss`` the scrub
+takes dropped because a miss names the set, and
+``c_scrub_dropped_on_candidate`` those on the set's victim candidate (TP5). The checks of every test are the end checks of the environment and
+the outcomes below, which follow from the Quarantine section of the interface
+specification.
+
+.. list-table:: Tests of top_victim
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - test_scan_meets_victim_pick
+     - Four lines fill set 45, one double flip goes into bank 3 of every way,
+       an ADD reads the flip in the first line only (POISONED) and hits on
+       the other three make that line the least recently used. A miss to a
+       fifth line of the set follows. Each trial starts from reset. A
+       calibration trial without the miss finds the scan phase from the
+       quarantined line's WRITEBACK one round after its quarantine, and the
+       poisoning ADD is then placed 180 cycles ahead of a visit. Bisection
+       finds the first send cycle of the miss at which the scan wins, and
+       seven trials step one cycle at a time across it. Every trial must end
+       in one of two ways: the miss took the marked line's way (that line is
+       written back first and QUARANTINE_COUNT stays 0), or the scan
+       quarantined it first (another resident line is written back first,
+       QUARANTINE_COUNT is 1 and the marked line is written back once, a
+       round later). The new line must not be written back within the two
+       rounds watched, and the outcome must switch once along the steps.
+   * - test_victim_pick_under_pressure (seeds 152 and 153)
+     - 32 requesters send 150 random integer operations each to six lines in
+       each of sets 8 to 23, with the home latency between 16 and 48 cycles,
+       SCRUB_INTERVAL 1, a snoop of a resident line of those sets every 4 to
+       24 cycles and, at cycle 1,500, a double flip in bank 5 of every way of
+       sets 9, 14 and 19. QUARANTINE_COUNT must stay at most 3 for each
+       flipped set.
+   * - test_yield_readout_meets_chain_end
+     - Three ways of a set wait for fills that the home node delays by 150
+       cycles, and a miss to a fifth line presses for the resident line's
+       way while a chain of one to six operations on it ends. 361 trials
+       sweep the chain length, a gap of one or two cycles, the last
+       operation (ADD, LOAD, FADD, CAS128), the arrival of the miss at every
+       slot of the chain, a stream of ADDs on another set beside it, copies
+       of answered requests from 2 to 6 other requesters sent 0 to 9 cycles
+       after the chain's last operation (the unit replays them while it
+       captures the chain's last response), and a snoop of the resident line
+       from 2 cycles before to 6 after the last operation. Both a yield that
+       emptied the chain and one that left work behind must be seen, and
+       every replay must match its original.
+   * - test_misses_to_set_with_one_usable_way
+     - Three ways of set 40 are quarantined, then 12 requesters send 16 ADDs
+       each to eight new lines of the set, with a snoop of a held new line
+       every 20 to 60 cycles. QUARANTINE_COUNT must stay 3 and at most one of
+       the new lines may be held at a time.
+
+The bench takes about 310 s on one core under a load of about 15. The counts
+below are from one run of the whole bench, and the split of
+``c_veto_unusable`` from runs of single tests.
+test_misses_to_set_with_one_usable_way, which was written for the
+``er_quarantine`` veto, hits none of the covers named here.
+
+.. list-table:: Cases reached by top_victim, with covers hit in one run
+   :header-rows: 1
+   :widths: 28 22 12 38
+
+   * - Case
+     - Test
+     - Cover hits
+     - On a copy without the guard
+   * - RT11, a miss picked in the cycle the scan asks to quarantine the
+       candidate (``c_veto_scan``)
+     - test_scan_meets_victim_pick
+     - 2, both alone
+     - ``a_victim_not_quarantine_due`` fired
+   * - RT11, a miss picked in the cycle after the request, before
+       ``er_quarantine`` shows it (``c_veto_qrt_request``)
+     - test_scan_meets_victim_pick
+     - 4, all alone
+     - ``a_victim_not_quarantine_due`` fired
+   * - the snoop take of the cycle before (``c_veto_snoop_taken``)
+     - test_victim_pick_under_pressure
+     - 5, 3 alone
+     - ``a_victim_not_held`` fired (seed 152)
+   * - RT7, a chain end in the cycle after a yield read-out of its way
+       (``c_chain_end_after_yield_read``)
+     - test_yield_readout_meets_chain_end, in the trials with replays
+     - 8
+     - nothing fired and the test passed. As read from the RTL, the way
+       freed by the read-out is offered to a pick only from the cycle after
+       (RT10), when the stale end's record is applied ahead of the pick, so
+       the end clears no new pin.
+   * - a low ``ca_set_usable`` (``c_veto_unusable``)
+     - test_yield_readout_meets_chain_end, test_victim_pick_under_pressure
+     - 76, 13 alone (70 and 9 in the first test, 6 and 4 in the second)
+     - ``a_pinned_keeps_ownership`` fired in the pressure test (seed 152)
+   * - TP5, a scrub take dropped on the candidate way because a miss names
+       its set (``c_scrub_dropped_on_candidate``)
+     - test_victim_pick_under_pressure
+     - 1 (15 for any way of such a set)
+     - nothing fired without the recheck at the take, nor without the
+       same-cycle scrub veto as well. Without the recheck and the scrub-pin
+       record veto, ``a_pinned_keeps_ownership`` fired (seed 152).
+
+These were not reached by the bench, and their covers are listed in
+``dv/coverage/known_misses.txt``:
+
+* the ``er_quarantine`` veto. The candidate leaves out the quarantined ways
+  and the quarantine request of its cycle, so it can name a quarantined way
+  only in a set with no allowed way, where ``ca_set_usable`` is low as well.
+  test_misses_to_set_with_one_usable_way did not meet such a candidate with
+  a miss shown.
+* the scrub-pin record veto and the same-cycle scrub veto. A scrub is neither
+  chosen nor taken on a set that a miss names, and a miss is picked only in
+  its second cycle shown, so no pick on this RTL follows a scrub start on its
+  set. On the copy without the recheck at the take the record veto is reached
+  (``c_veto_scrub_record`` hit twice in the pressure test, both times alone)
+  and nothing fired.
+* the read-out accept vetoes. A read-out is accepted on a way that a pick, a
+  snoop or a yield took in an earlier cycle, and the candidate leaves such a
+  way out.
+* the yield take vetoes. A yield is taken on a chain-pinned or quarantined
+  way, which the candidate leaves out unless the chain ends in the cycle of
+  the take. The 361 trials of test_yield_readout_meets_chain_end did not meet
+  that cycle, so neither veto was removed.
+
+Each guard removal was run on a copy of ``rtl`` and ``dv`` outside the
+repository, with only that guard taken out of ``rfa_cache_victim.v`` or
+``rfa_cache_issue.v`` or ``rfa_cache_update.v`` (two guards in the two TP5
+copies that name two). The
+copy's bench was built with ``--relative`` and seeded from the unchanged
+model, and only the test that reached the case was run. The copy without the
+recheck at the take was also run with coverage, for the count above. A fired assertion stops the simulator, so in the pressure runs seed 153
+did not run after seed 152 failed. The reasons given for the unreached
+vetoes are read from the RTL and were not proved.
+
 Cover points
 ------------
 
@@ -1231,15 +1383,13 @@ Not covered yet
   outnumber the copies.
 * The writeback slots get only check-bit flips (``test_err_log_every_ram``),
   so their data-bit syndromes are not checked.
-* A victim pick that meets a quarantine request on the same way, in its
-  cycle or the next, is refused, so the way never takes a new line before it
-  is quarantined (design review, RT11 in Findings after the RTL and the
-  hazard table in Review of the registered pipelines). The unit bench tests both meetings
-  (``rfa_cache::no_victim_while_quarantine_due`` and
-  ``rfa_cache::quarantine_request_then_pick``) and the tag-stage proof
-  carries ``a_victim_not_quarantine_due``, but no top-level test reaches
-  them. ``top_reach::test_quarantine_ways_together`` and
-  ``top_edges::test_quarantine_last_way_refused`` pass without the fix.
+* Of the vetoes of the victim pick, the ``er_quarantine`` veto and the
+  scrub-pin, read-out accept and yield take vetoes are reached by no top-level
+  test and are left to the unit bench ``rfa_cache`` and the tag-stage proof. The
+  bench ``top_victim`` aims at them and lists what it reached (see Bench
+  top_victim). ``top_reach::test_quarantine_ways_together`` and
+  ``top_edges::test_quarantine_last_way_refused`` pass without the RT11 fix,
+  and ``top_victim::test_scan_meets_victim_pick`` reaches both RT11 meetings.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are
   not tested.
 * The tracker operand and pool rows in ERR_LOG_ROW are only checked to be in
@@ -1443,7 +1593,9 @@ We ran every top-level bench, with the port rules and the late-writeback
 check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
 tests pass, the 25 of these two benches included, so none is listed in
 ``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
-unit benches or ``make test``.
+unit benches or ``make test``. The bench ``top_victim`` came later and was run
+on its own, with coverage, where its 5 tests pass. The other benches were not
+run again with its cover properties in the checker of rfa_cache.
 
 Trace
 ~~~~~
@@ -1757,10 +1909,13 @@ Trace
      - ``top_spec::test_quarantine_writeback_timing``,
        ``top_spec::test_quarantine_writeback_deferred``,
        ``top_edges::test_quarantine_last_way_refused``,
-       ``top_reach::test_quarantine_ways_together``
+       ``top_reach::test_quarantine_ways_together``,
+       ``top_victim::test_scan_meets_victim_pick``
    * - A quarantined way is unused until reset
      - Quarantine
-     - ``top_trace::test_quarantine_and_registers_cleared_by_reset``
+     - ``top_trace::test_quarantine_and_registers_cleared_by_reset``,
+       ``top_victim::test_scan_meets_victim_pick``,
+       ``top_victim::test_misses_to_set_with_one_usable_way``
    * - One scrub read every SCRUB_INTERVAL cycles, none at 0, nothing on the
        ports
      - Scrub

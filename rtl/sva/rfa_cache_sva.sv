@@ -111,7 +111,35 @@ module rfa_cache_sva (
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_scan_index,
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] keep_open_index,
     input wire                                             keep_next,
-    input wire                                             keep_yield_open
+    input wire                                             keep_yield_open,
+    input wire                                             pick_miss_ok,
+    input wire [                         `RFA_NUM_WAY-1:0] pick_own,
+    input wire [                           `RFA_SET_W-1:0] pick_set,
+    input wire [                           `RFA_WAY_W-1:0] pick_cand_way,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_cand_index,
+    input wire [                     `RFA_TAG_UPD_NUM-1:0] pick_cand_hits,
+    input wire [                         `RFA_NUM_SET-1:0] pick_set_usable,
+    input wire [                         `RFA_NUM_WAY-1:0] pick_quarantined,
+    input wire [                         `RFA_NUM_WAY-1:0] pick_marked,
+    input wire [                         `RFA_NUM_WAY-1:0] pick_snooped,
+    input wire                                             pick_qrt_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_qrt_index,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_qscan_index,
+    input wire                                             pick_snp_taken,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_snp_index,
+    input wire                                             pick_i3_pin,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_i3_index,
+    input wire                                             pick_scrub_set,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_scrub_index,
+    input wire                                             pick_rdo_valid,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_rdo_index,
+    input wire                                             pick_yield_fire,
+    input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_yield_index,
+    input wire [              `RFA_NUM_SET*`RFA_WAY_W-1:0] pick_cand_way_reg,
+    input wire                                             chain_end_stale,
+    input wire [                                      1:0] scrub_next_kind,
+    input wire                                             scrub_set_missing,
+    input wire                                             scrub_pick_clash
 );
 
   `include "rfa_defs.vh"
@@ -469,6 +497,110 @@ module rfa_cache_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
       i3_alloc && (ca_lk_state == WS_HELD) && (state_reg[lk_pin_index*3+:3] == WS_PEND));
 
+  // VICTIM PICK VETOES
+  // Each veto of the pick is covered where a miss could otherwise be acknowledged, on its
+  // own and beside others. A REACQ way of the miss line is taken without the vetoes.
+  localparam integer UPD_SCRUB_SET = 3;
+  localparam integer UPD_RDO_ACCEPT = 5;
+  localparam integer UPD_YIELD = 7;
+  localparam integer V_UNUSABLE = 0;
+  localparam integer V_QUARANTINED = 1;
+  localparam integer V_QRT_REQUEST = 2;
+  localparam integer V_SCAN = 3;
+  localparam integer V_SCRUB_RECORD = 4;
+  localparam integer V_RDO_RECORD = 5;
+  localparam integer V_YIELD_RECORD = 6;
+  localparam integer V_SNOOP_TAKEN = 7;
+  localparam integer V_SNOOPED = 8;
+  localparam integer V_LOOKUP = 9;
+  localparam integer V_SCRUB_NOW = 10;
+  localparam integer V_RDO_NOW = 11;
+  localparam integer V_YIELD_NOW = 12;
+  localparam integer NUM_VETO = 13;
+
+  logic [NUM_VETO-1:0] veto;
+  logic pick_open;
+  always_comb begin
+    pick_open = pick_miss_ok && (pick_own == '0);
+    veto[V_UNUSABLE] = !pick_set_usable[pick_set];
+    veto[V_QUARANTINED] = pick_quarantined[pick_cand_way];
+    veto[V_QRT_REQUEST] = pick_qrt_valid && (pick_qrt_index == pick_cand_index);
+    veto[V_SCAN] = (pick_qscan_index == pick_cand_index) && pick_marked[pick_cand_way];
+    veto[V_SCRUB_RECORD] = pick_cand_hits[UPD_SCRUB_SET];
+    veto[V_RDO_RECORD] = pick_cand_hits[UPD_RDO_ACCEPT];
+    veto[V_YIELD_RECORD] = pick_cand_hits[UPD_YIELD];
+    veto[V_SNOOP_TAKEN] = pick_snp_taken && (pick_snp_index == pick_cand_index);
+    veto[V_SNOOPED] = pick_snooped[pick_cand_way];
+    veto[V_LOOKUP] = pick_i3_pin && (pick_i3_index == pick_cand_index);
+    veto[V_SCRUB_NOW] = pick_scrub_set && (pick_scrub_index == pick_cand_index);
+    veto[V_RDO_NOW] = pick_rdo_valid && (pick_rdo_index == pick_cand_index);
+    veto[V_YIELD_NOW] = pick_yield_fire && (pick_yield_index == pick_cand_index);
+  end
+
+  function automatic logic veto_alone(input logic [NUM_VETO-1:0] vetoes, input integer index);
+    return vetoes == (NUM_VETO'(1) << index);
+  endfunction
+
+  c_veto_unusable :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_UNUSABLE]);
+  c_veto_unusable_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_UNUSABLE));
+  c_veto_quarantined :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_QUARANTINED]);
+  c_veto_quarantined_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_QUARANTINED));
+  c_veto_qrt_request :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_QRT_REQUEST]);
+  c_veto_qrt_request_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_QRT_REQUEST));
+  c_veto_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCAN]);
+  c_veto_scan_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_SCAN));
+  c_veto_scrub_record :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCRUB_RECORD]);
+  c_veto_scrub_record_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(
+      veto, V_SCRUB_RECORD
+  ));
+  c_veto_rdo_record :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_RDO_RECORD]);
+  c_veto_rdo_record_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_RDO_RECORD));
+  c_veto_yield_record :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_YIELD_RECORD]);
+  c_veto_yield_record_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(
+      veto, V_YIELD_RECORD
+  ));
+  c_veto_snoop_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SNOOP_TAKEN]);
+  c_veto_snoop_taken_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_SNOOP_TAKEN));
+  c_veto_scrub_now :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCRUB_NOW]);
+  c_veto_rdo_now :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_RDO_NOW]);
+  c_veto_yield_now :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_YIELD_NOW]);
+
+  // A chain end one cycle after a yield read-out of its way, dropped by the tag stage
+  c_chain_end_after_yield_read :
+  cover property (@(posedge clk) disable iff (!rst_n) tr_chain_end_valid && chain_end_stale);
+
+  // A scrub dropped at its take because a miss names its set, and the same on the way that
+  // is the victim candidate of that set
+  wire [`RFA_SET_W-1:0] scrub_set = scrub_ptr[`RFA_SET_W+`RFA_WAY_W-1:`RFA_WAY_W];
+  wire scrub_dropped_for_miss = (scrub_next_kind == PS_SCRUB) && scrub_set_missing
+      && !scrub_pick_clash;
+
+  c_scrub_dropped_for_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_dropped_for_miss);
+  c_scrub_dropped_on_candidate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scrub_dropped_for_miss
+      && (pick_cand_way_reg[scrub_set*`RFA_WAY_W+:`RFA_WAY_W] == scrub_ptr[`RFA_WAY_W-1:0]));
+
 endmodule
 
 bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
@@ -579,5 +711,33 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .keep_scan_index   (u_tags.u_yield.qscan_reg),
     .keep_open_index   (u_tags.u_yield.yield_index),
     .keep_next         (u_tags.u_yield.keep_next),
-    .keep_yield_open   (u_tags.u_yield.yield_valid_reg)
+    .keep_yield_open   (u_tags.u_yield.yield_valid_reg),
+    .pick_miss_ok      (u_tags.u_victim.miss_ok),
+    .pick_own          (u_tags.u_victim.miss_own),
+    .pick_set          (u_tags.u_victim.miss_set),
+    .pick_cand_way     (u_tags.u_victim.cand_way),
+    .pick_cand_index   (u_tags.u_victim.cand_index),
+    .pick_cand_hits    (u_tags.u_victim.cand_hits),
+    .pick_set_usable   (u_tags.u_victim.set_usable),
+    .pick_quarantined  (u_tags.u_victim.way_quarantined),
+    .pick_marked       (u_tags.u_victim.way_marked),
+    .pick_snooped      (u_tags.u_victim.way_snooped),
+    .pick_qrt_valid    (u_tags.u_victim.qrt_valid),
+    .pick_qrt_index    (u_tags.u_victim.qrt_index),
+    .pick_qscan_index  (u_tags.u_victim.qscan_index),
+    .pick_snp_taken    (u_tags.u_victim.snp_taken_reg),
+    .pick_snp_index    (u_tags.u_victim.snp_taken_index_reg),
+    .pick_i3_pin       (u_tags.u_victim.i3_pin),
+    .pick_i3_index     (u_tags.u_victim.i3_index),
+    .pick_scrub_set    (u_tags.u_victim.scrub_pin_set),
+    .pick_scrub_index  (u_tags.u_victim.scrub_pin_set_index),
+    .pick_rdo_valid    (u_tags.u_victim.rdo_accept_valid),
+    .pick_rdo_index    (u_tags.u_victim.rdo_accept_index),
+    .pick_yield_fire   (u_tags.u_victim.yield_fire),
+    .pick_yield_index  (u_tags.u_victim.yield_index),
+    .pick_cand_way_reg (u_tags.u_victim.cand_way_reg),
+    .chain_end_stale   (u_tags.u_update.chain_end_stale),
+    .scrub_next_kind   (u_issue.next_kind_reg),
+    .scrub_set_missing (u_issue.scrub_set_missing),
+    .scrub_pick_clash  (u_issue.scrub_pick_clash)
 );

@@ -220,10 +220,17 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   holds back no pick, and it was not run without the rule that only an
   admitted request holds a chain. A copy without the HELD report of a PEND
   way under a snoop wait (TP6) passes the TP6 test in all 30 trials.
-- TP5, RT7, RT11 and the guards added with the victim candidate change are
-  tested only in the unit bench `rfa_cache`, and RT7, RT11 and the candidate
-  guards also in the tag-stage proof. No top-level test is shown to reach
-  them.
+- The bench `top_victim` reaches RT11 in the cycle of the quarantine request
+  and in the next, the snoop-take veto, the `ca_set_usable` veto, the TP5
+  recheck at the scrub take and the RT7 drop of a stale chain end. A copy of
+  the RTL without each of the first three guards trips an assertion in it.
+  Without the TP5 recheck the scrub-pin record veto refuses the pick and
+  nothing fires, and without the RT7 drop nothing fires either, so no
+  top-level run shows that those two guards are needed. The `er_quarantine`,
+  scrub-pin, read-out accept and yield take vetoes are reached by no
+  top-level test and are left to the unit bench `rfa_cache` and the
+  tag-stage proof. Their covers are listed in
+  `dv/coverage/known_misses.txt`.
 - The TP4 dirty-flag guard was run with the fix removed. `rfa_cache`,
   `top_snoop`, `top_basic` and `top_faults_seed2` pass and nothing fires,
   so no run shows that the guard is needed.
