@@ -883,8 +883,8 @@ and reported these faults and gaps:
        The benches ``rfa_cache``, ``top_basic``, ``top_tagstage``,
        ``top_hazards``, ``top_scrub``, ``top_snoop``, ``top_targets`` and
        ``top_faults_seed2`` passed (63 tests of 63) with the assertion in
-       its first form. The guarded form had not been simulated when this
-       note was written.
+       its first form. With the guarded form, every bench of ``make test``
+       passed in a ``.ci/run`` of 453120f (309 tests of 309).
    * - KP2
      - The RTL comment said that a quarantined way is never picked. The pick
        takes one as the REACQ way of its own line, as ``a_victim_quarantine``
@@ -918,7 +918,8 @@ and reported these faults and gaps:
      - minor
      - the eqy set-up leaves the chain pin before the pick out of the match.
        The proof runs in ``make mutants``.
-     - ``make mutants``, not run on this RTL when this note was written
+     - ``run_mutants.py --ids 44`` proves the row on this RTL in 810 s, after
+       its old and new text were set to the whole line
    * - KP6
      - The proof's register that holds the reset of the cycle before was
        named for the quarantine map.

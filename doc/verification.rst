@@ -1389,7 +1389,10 @@ unchanged models and the 21 tests that the rows name took 160 s. Each
 simulated row then took 6 to 41 s, build and test together, except row 23,
 which took 131 s because it removes the FP generate block and so changes most
 of the generated files. The eqy proofs took 104 s for row 25 and 261 s for
-row 44. Rows 37 to 45 have run in ``make mutants`` but not yet in ``make ci``.
+row 44. In the ``make ci`` of 453120f, with eight rows at a time beside
+layouts, rows 1 to 43 and 45 gave the results below in 719 s, and row 44
+was reported as a gone line, because its old text was not a whole line. It
+was then fixed and proved on its own (see below).
 
 .. list-table:: Mutant results
    :header-rows: 1
