@@ -1288,7 +1288,7 @@ cycles, plus the 14 cycles of the hit path::
      - 9,536 cycles (40%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
      - 51,342 cycles
-     - not run
+     - 22,528 cycles (44%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and

@@ -808,22 +808,78 @@ stricter check.
        answers to requesters).
      - 5,670 cycles (44%), 21 on a barrier operation
      - 12,942
+   * - test_response_bound_one_way_many_lines_home_retry
+     - the one-usable-way stimulus, with every first acquire answered RETRY
+       and its CREDIT_GRANT 80 cycles later
+     - 22,528 cycles (44%)
+     - 51,342
 
 The home answers seen were ``L`` = 121 in the two tests without RETRY, and
-``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the two with it. The
-unit resent within 4 and 5 cycles of the CREDIT_GRANT in those two.
+``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the deep-chain and
+random-set tests with it. The unit resent within 4 and 5 cycles of the
+CREDIT_GRANT in those two. In the one-usable-way test with RETRY the home
+answered within ``L`` = 121 and ``D`` = 80, and the unit resent within 3
+cycles.
 
 With one usable way, every ownership completes the single operation of its
 line. The late responses come 148 cycles apart, about one acquire and its fill
 each, so a request at the end of the queue waits for about 64 ownerships.
 The specification counts ``K`` = ``N`` = 64 ownerships for a set with a
-quarantined way, and the test passes against that bound. We did not run the
-same stimulus with four usable ways or with home RETRY.
+quarantined way, and the test passes against that bound. With home RETRY
+the worst request waited 22,528 cycles against 51,342. That is 352 cycles
+for each of 64 ownerships, close to the 148 cycles above plus ``L + D``. We
+did not run the same stimulus with four usable ways.
 
-The figures of this bench, ``top_reach`` and ``top_progress`` were measured
-with ``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
-on the revision that counts ``K`` = ``N`` for a set with a quarantined way.
-All 12 tests of the three benches pass. The two deep-chain tests
+Two more tests aim at the resend term ``R``. The home answers in 1 to 3
+cycles, so the low miss buffers are freed and taken again while the high
+ones wait. Each test checks the response bound and fails when a resend takes
+longer than ``R``.
+
+.. list-table:: Resend tests
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Stimulus
+     - Longest resend
+   * - test_resend_under_load_highest_first
+     - 64 requesters with 48 ADDs each, every request on a line of its own
+       across the 64 sets, so every miss past the first 256 evicts a victim.
+       Every first acquire is answered RETRY, and WB_ACK comes 1 to 3 cycles
+       after the WRITEBACK. The CREDIT_GRANTs of miss buffers 0 to 7 follow
+       their RETRY after one cycle. Those of buffers 8 to 15 are held until
+       all eight are parked, or the first has waited 60 cycles, and then sent
+       back to back, highest tag first.
+     - 28 cycles (tag 6), 53 of 3,072 resends over ``R``
+   * - test_resend_under_load_lowest_first
+     - the same, lowest held tag first
+     - 42 cycles (tag 2), 4 of 3,072 resends over ``R``
+
+Both tests fail against ``R`` = 16 and are listed in
+``dv/known_failures.txt``. We traced the internal signals of the coherence
+agent in a first version of the stimulus (16 requesters, home answers in 2
+to 6 cycles, longest resends 25 and 36 cycles) and saw two causes:
+
+* The acquire pick serves the lowest miss buffer first, and a direct
+  writeback goes ahead of any acquire. Miss buffer 15 took its CREDIT_GRANT
+  from the grant queue 4 cycles after it arrived. Seven resends of buffers 8
+  to 14, three new acquires of buffers 4 to 6 and four direct writebacks
+  then went first, and its resend left 22 cycles after the CREDIT_GRANT.
+* A CREDIT_GRANT waits in the grant queue behind a GRANT beat 0 whose
+  victim has not been read out yet. Victim read-outs are taken by lowest
+  slot, after snoop read-outs. The CREDIT_GRANT of miss buffer 0 waited
+  behind the GRANT of buffer 14 and its resend left 36 cycles after it.
+
+We did not trace the two tests as shipped. The specification's ``R`` was not
+changed.
+
+The figures of this bench were measured with
+``python3 dv/run_tests.py --bench top_bound -j 2``. Five of its seven tests
+pass, and the two resend tests fail as listed. The figures of ``top_reach``
+and ``top_progress`` were measured with
+``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
+on the revision that counts ``K`` = ``N`` for a set with a quarantined way,
+when all 12 tests of the three benches passed. The two deep-chain tests
 gave 2,075 and 4,932 cycles on the RTL before the registered tag-stage and
 request pipelines.
 
@@ -1528,8 +1584,9 @@ We ran every top-level bench, with the port rules and the late-writeback
 check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
 tests pass, the 25 of these two benches included, so none is listed in
 ``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
-unit benches or ``make test``. Since that run ``top_bound`` has two more tests,
-which pass in the run given under Bench top_bound.
+unit benches or ``make test``. Since that run ``top_bound`` has five more
+tests. In the run given under Bench top_bound three of them pass and the two
+resend tests fail.
 
 Trace
 ~~~~~
@@ -1577,7 +1634,7 @@ Trace
    * - Every accepted request is answered within the response bound
      - Requirements, invariants
      - the bound check of every bench that keeps its assumptions,
-       ``top_bound`` (four tests),
+       ``top_bound`` (seven tests, two failing on ``R``),
        ``top_reach::test_bound_one_usable_way``,
        ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
        tests)

@@ -32,6 +32,9 @@ class HomeTiming:
         self.credit = 0
         self.wb_ack = 0
         self.resend = 0
+        self.resend_tag = None
+        self.resends = 0
+        self.late_resends = 0
         self.acquired = {}
         self.retried = {}
         self.credited = {}
@@ -43,8 +46,11 @@ class HomeTiming:
             if fields["type"] == D.HREQ_ACQUIRE:
                 self.acquired[fields["tag"]] = cycle
                 if fields["credit"]:
-                    self.resend = max(self.resend,
-                                      cycle - self.credited.pop(fields["tag"], cycle))
+                    wait = cycle - self.credited.pop(fields["tag"], cycle)
+                    self.resends += 1
+                    self.late_resends += wait > spec.BOUND_RESEND
+                    if wait > self.resend:
+                        self.resend, self.resend_tag = wait, fields["tag"]
             elif fields["beat"] == 1:
                 self.written[fields["tag"]] = cycle
             on_hreq(cycle, fields)
@@ -80,8 +86,10 @@ class HomeTiming:
 
     def check_resend(self):
         if self.resend > spec.BOUND_RESEND:
-            raise TestFailure(f"a credited ACQUIRE_UNIQUE left {self.resend} cycles after its "
-                              f"CREDIT_GRANT, more than {spec.BOUND_RESEND}")
+            raise TestFailure(f"a credited ACQUIRE_UNIQUE (tag {self.resend_tag}) left "
+                              f"{self.resend} cycles after its CREDIT_GRANT, more than "
+                              f"{spec.BOUND_RESEND} ({self.late_resends} of {self.resends} "
+                              f"resends)")
 
 
 def worst_latency(requests):
@@ -271,3 +279,136 @@ async def test_response_bound_random_set_home_retry(dut):
     if not env.home.writebacks or not releases:
         raise TestFailure("no line of the set was written back or no barrier released")
     timing.check_resend()
+
+
+@cocotb.test()
+async def test_response_bound_one_way_many_lines_home_retry(dut):
+    """The one-usable-way stimulus with every first acquire answered RETRY and its
+    CREDIT_GRANT 80 cycles later."""
+    env = await make_env(dut, NAME, seed=86, options=OPTIONS,
+                         home_latency=(HOME_LATENCY, HOME_LATENCY))
+    timing = HomeTiming(env)
+    await quarantine_three_ways(env, ONE_WAY_SET, ONE_WAY_POISON_BANK)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (CREDIT_GRANT_DELAY, CREDIT_GRANT_DELAY)
+    env.home.wb_ack_delay = (HOME_LATENCY - 8, HOME_LATENCY - 8)
+    bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY, CREDIT_GRANT_DELAY,
+                                quarantined=True)
+    addresses = [line_addr(ONE_WAY_SET, 100 + index) for index in range(ONE_WAY_LINES)]
+    for addr in addresses:
+        env.counter(addr)
+
+    start = len(env.finals)
+    acquires = env.home.acquires
+    grants = env.home.grants
+    requesters = env.add_requesters(D.NUM_TRK // D.WINDOW, first=1, timeout=100000)
+    for step in range(ONE_WAY_OPS):
+        for index, requester in enumerate(requesters):
+            addr = addresses[(step * len(requesters) + index) % ONE_WAY_LINES]
+            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+    try:
+        await env.finish(bound=bound)
+    finally:
+        worst = worst_latency(env.finals[start:])
+        text = (f"BOUND response with one usable way, one operation per line and home "
+                f"RETRY: worst seen {worst} cycles, bound {bound} cycles "
+                f"({100.0 * worst / bound:.0f}%), {env.home.grants - grants} grants, "
+                f"{env.home.acquires - acquires} acquires, {env.home.writebacks} writebacks, "
+                f"{timing.describe(True, quarantined=True)}")
+        env.log.info(text)
+        print(text, flush=True)
+    if env.home.acquires - acquires < 2 * (env.home.grants - grants):
+        raise TestFailure("a first acquire was granted without RETRY")
+    timing.check_resend()
+
+
+# RESEND UNDER LOAD ON M_HREQ
+
+RESEND_REQUESTERS = 64
+RESEND_OPS = 48            # per requester, each on a line of its own
+RESEND_HOME_LATENCY = (1, 3)
+RESEND_WB_ACK_DELAY = (1, 3)
+RESEND_HELD_FROM = 8       # CREDIT_GRANTs of these miss buffers and up go out together
+RESEND_HOLD = 60           # cycles the first held CREDIT_GRANT waits at most
+
+
+class CreditBatches:
+    """Holds the CREDIT_GRANTs of the high miss buffers and sends them back to back,
+    highest tag first, once every one of them is parked or the first has waited
+    RESEND_HOLD cycles. The others follow their RETRY after one cycle."""
+
+    def __init__(self, env, descending=True):
+        self.held = []                 # (cycle, tag)
+        self.batches = 0
+        self.largest = 0
+        home = env.home
+        tick = home.tick
+
+        def batched_tick(cycle):
+            tick(cycle)
+            keep = []
+            for item in home.timed:
+                if item[1] == "credit" and item[2] >= RESEND_HELD_FROM:
+                    self.held.append((cycle, item[2]))
+                else:
+                    keep.append(item)
+            home.timed = keep
+            full = len(self.held) == D.NUM_MB - RESEND_HELD_FROM
+            if self.held and (full or cycle - self.held[0][0] >= RESEND_HOLD):
+                for _, tag in sorted(self.held, key=lambda item: item[1], reverse=descending):
+                    home.out.append((HGNT.pack(type=D.HGNT_CREDIT, tag=tag), None))
+                self.batches += 1
+                self.largest = max(self.largest, len(self.held))
+                self.held = []
+
+        home.tick = batched_tick
+
+
+async def resend_under_load(dut, seed, descending):
+    """Every request on a line of its own across all sets, so every miss past the first
+    256 evicts a victim, and the home answers within a few cycles. Every first acquire
+    is answered RETRY, so the low miss buffers keep sending acquires and writebacks
+    while the parked high ones are credited together."""
+    env = await make_env(dut, NAME, seed=seed, options=OPTIONS,
+                         home_latency=RESEND_HOME_LATENCY)
+    timing = HomeTiming(env)
+    batches = CreditBatches(env, descending)
+    env.home.retry_rate = 1.0
+    env.home.credit_delay = (1, 1)
+    env.home.wb_ack_delay = RESEND_WB_ACK_DELAY
+    bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY, CREDIT_GRANT_DELAY)
+
+    requesters = env.add_requesters(RESEND_REQUESTERS, first=1, timeout=100000)
+    for step in range(RESEND_OPS):
+        for index, requester in enumerate(requesters):
+            serial = step * RESEND_REQUESTERS + index
+            addr = line_addr(serial % D.NUM_SET, 1 + serial // D.NUM_SET)
+            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+    try:
+        await env.finish(bound=bound)
+    finally:
+        text = (f"BOUND resend under load, {'highest' if descending else 'lowest'} tag "
+                f"credited first: longest resend {timing.resend} cycles (tag "
+                f"{timing.resend_tag}), {timing.late_resends} of {timing.resends} resends "
+                f"over R = {spec.BOUND_RESEND}, {batches.batches} credit batches of up to "
+                f"{batches.largest}, {env.home.acquires} acquires, {env.home.writebacks} "
+                f"writebacks, {env.cycle} cycles")
+        env.log.info(text)
+        print(text, flush=True)
+    if batches.largest < D.NUM_MB - RESEND_HELD_FROM or env.home.writebacks == 0:
+        raise TestFailure("the high miss buffers were never parked together, or no victim "
+                          "was written back")
+    timing.check_resend()
+
+
+@cocotb.test()
+async def test_resend_under_load_highest_first(dut):
+    """Parked high miss buffers credited together, highest first, beside new misses and
+    writebacks of the low ones, each resend within R."""
+    await resend_under_load(dut, seed=88, descending=True)
+
+
+@cocotb.test()
+async def test_resend_under_load_lowest_first(dut):
+    """The same with the lowest parked buffer credited first."""
+    await resend_under_load(dut, seed=89, descending=False)

@@ -217,9 +217,17 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,108 of 6,030 cycles without RETRY
   and 4,946 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
-  ways. A set with quarantined ways and home RETRY was not run. The limit of 68
+  ways, or 22,528 of 51,342 there with home RETRY. The limit of 68
   ways that `a_way_wait_bounded` allows to pass a waiting chain is reasoned,
   not proved.
+- The unit misses the specification's resend term R = 16 cycles from
+  CREDIT_GRANT to the credited ACQUIRE_UNIQUE. With a home that answers in
+  1 to 3 cycles and every first acquire retried, the two resend tests of
+  `top_bound` see 28 and 42 cycles. Lower miss buffers and direct
+  writebacks go first on `m_hreq`, and a CREDIT_GRANT can wait in the grant
+  queue behind a GRANT whose victim is not yet read out. Both tests are
+  listed in `dv/known_failures.txt`. Every request of both tests met the
+  response bound, but its derivation counts R in each acquire with RETRY.
 - Three cases that the derivation of the bound may not count (set pressure
   in several sets, a re-acquire after a snoop that passes an older waiting
   head, an integer head behind an FADD stream under the bank hold) are
