@@ -14,7 +14,10 @@ covers the finding. The results of TR1, TR2 and RT8 to RT13 are from the
 formal``). The older results are from the runs named when each row was
 added. The ``top_victim`` results in RT7, RT11, TP5 and the last table are
 from a run of that bench alone and from copies of the RTL with one guard
-removed (verification plan, Bench top_victim).
+removed (verification plan, Bench top_victim). The ``rfa_cache`` results for
+the read-out accept, yield take and ``er_quarantine`` vetoes in the last table
+come from single tests of that bench with coverage and from copies of the tree
+with one veto removed (verification plan, Unit benches).
 
 Plan review
 -----------
@@ -1078,24 +1081,37 @@ fired when the test was run on a copy of the RTL with the guard removed.
        guard.
    * - a scrub started on the candidate in the cycle before the pick
      - the pick vetoes the way of the scrub-pin set record
-     - no test on this RTL. A scrub is neither chosen nor taken on a set that
-       a miss names, and a miss is picked in its second cycle shown at the
-       earliest. ``top_victim::test_victim_pick_under_pressure`` reaches the
-       veto (``c_veto_scrub_record``, two hits) only on a copy without
-       the recheck at the take, and passes there.
+     - no test on this RTL, at the top level or in ``rfa_cache``. A scrub is
+       neither chosen nor taken on a set that ``tr_miss_valid`` names, and a
+       miss is picked in its second cycle shown at the earliest, so the scrub
+       start of the pick cycle and of the cycle before both meet a miss of
+       the set and are dropped. ``top_victim::test_victim_pick_under_pressure``
+       reaches the veto (``c_veto_scrub_record``, two hits) only on a copy
+       without the recheck at the take, and passes there.
      - ``a_pinned_keeps_ownership`` in that test on a copy without the
        recheck and this veto. The veto was not removed alone.
    * - a read-out accepted on the candidate in the pick cycle or the one
        before
      - the pick vetoes the way of the accept and of its record
-     - none at the top level. ``top_victim`` never hits
-       ``c_veto_rdo_now`` or ``c_veto_rdo_record``.
-     - not run
+     - ``rfa_cache::held_way_not_a_victim`` (``c_veto_rdo_now`` and
+       ``c_veto_rdo_record``, 5 hits each, always with a low
+       ``ca_set_usable``). ``top_victim`` hits neither. An accepted way is
+       PEND, HELD or SNOOPED and no candidate, and
+       ``a_rdo_record_not_on_usable`` (cache_tags_prove) shows that the
+       record never meets the candidate of a usable set.
+     - nothing fired without either veto, and the whole ``rfa_cache`` bench
+       passed, because ``ca_set_usable`` refuses the same picks
    * - a yield taken on the candidate in the pick cycle or the one before
      - the pick vetoes the way of the take and of its record
-     - none at the top level. ``top_victim`` never hits
-       ``c_veto_yield_now`` or ``c_veto_yield_record``.
-     - not run
+     - ``rfa_cache::yield_take_then_victim_pick`` (the record veto alone,
+       the chain of the yielded way ending in the cycle before the take),
+       ``rfa_cache::yield_take_beside_victim_pick`` (the same-cycle veto,
+       with a low ``ca_set_usable``). ``top_victim`` hits neither.
+       ``a_yield_take_not_on_usable`` (cache_tags_prove) shows that the
+       same-cycle veto never holds on the candidate of a usable set.
+     - ``a_victim_not_held`` without the record veto. Without the
+       same-cycle veto the test passes, and so does the whole ``rfa_cache``
+       bench, because ``ca_set_usable`` refuses the pick
    * - a set with no usable way, whose candidate then names a pinned or
        quarantined way
      - the pick is refused while ``ca_set_usable`` is low
@@ -1104,9 +1120,14 @@ fired when the test was run on a copy of the RTL with the guard removed.
      - ``a_pinned_keeps_ownership`` in the pressure test
    * - a candidate that rfa_err shows quarantined
      - the pick vetoes a candidate set in ``er_quarantine``
-     - none at the top level. ``top_victim`` never hits
-       ``c_veto_quarantined``, because the candidate leaves out those ways.
-     - not run
+     - ``rfa_cache::quarantined_candidate_of_full_set``, where the set has
+       no allowed way and its tree names the quarantined way
+       (``c_veto_quarantined``, 5 hits, with a low ``ca_set_usable``).
+       ``top_victim`` never hits it, because the candidate leaves out those
+       ways. While rfa_err sets a bit only in the cycle after
+       ``ca_qrt_valid`` names the way, the veto never holds alone.
+     - nothing fired, and the whole ``rfa_cache`` bench passed, because
+       ``ca_set_usable`` refuses the same picks
    * - a candidate chosen in the cycle of a pick that took it
      - no acknowledge follows another
      - ``rfa_cache::acknowledged_miss_shown_again``

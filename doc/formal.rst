@@ -665,6 +665,10 @@ decisions of the cycle, as the tag stage applies them.
   a cycle is not acknowledged to a miss in that cycle.
 * ``a_victim_not_quarantine_due``: no victim pick names a way in the cycle its
   quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
+* ``a_rdo_record_not_on_usable``, ``a_yield_take_not_on_usable``: a read-out
+  accept record, or a yield taken in the cycle, never names the candidate of
+  a usable set while a miss of the set could be acknowledged. The vetoes of
+  both therefore hold only beside a low ``ca_set_usable``.
 * ``a_victim_line_out``: with an acknowledge, ``ca_vic_valid`` is high
   exactly when the picked way was VALID in its corrected state.
 * ``a_keep_not_on_pick``: while a yield is open or opens, no victim pick takes

@@ -360,10 +360,10 @@ every update and decision that can name one way in one cycle, the outcome is:
        rfa_cache a scrub is dropped at its take when ``tr_miss_valid`` names
        its set (Pseudo-operation choice), so a scrub start meets a pick only
        in the proof, where the scrub is a free input. A yield takes
-       only a chain-pinned or quarantined way, and the quarantine map of
-       rfa_err only grows, so the yield veto is needed only where a
-       quarantine bit can clear. Neither the proof nor the unit testbench
-       lets one clear.
+       only a chain-pinned or quarantined way, but its keep flag misses a
+       chain end of the cycle before the take. The candidate chosen in the
+       take cycle then sees the way free and not the take, and the yield
+       take record vetoes it in the next cycle.
      - ``a_victim_no_scrub_pin``
    * - scrub clear and snoop match
      - The match sees the scrub pin and reports CHAIN with a hold for a way

@@ -486,6 +486,50 @@ checkers. Benches named with a size run the same tests at each size.
      - the encoder against a reference code, clean words, single and double
        flips, and triple flips never passed as clean
 
+The unit bench ``rfa_cache`` drives the tracker, rfa_coh and rfa_err inputs of
+the cache directly, so it can place a veto of the victim pick in the one cycle
+where it applies. The tests below reach the vetoes that no top-level bench
+reaches (see Bench top_victim). The covers are those of the checker of
+rfa_cache, from runs of single tests with coverage, and the last column is the
+result of the test on a copy of the RTL with only that veto taken out of
+``rfa_cache_victim.v``.
+
+.. list-table:: Tests of rfa_cache for the victim pick vetoes
+   :header-rows: 1
+   :widths: 28 40 14 18
+
+   * - Test
+     - Stimulus
+     - Covers hit
+     - Without the veto
+   * - yield_take_then_victim_pick
+     - A pressure yield is open on way 0 of a full set and way 3 is freed.
+       The chain of way 0 ends in the cycle before the yield is taken, a miss
+       of the set is shown new in the take cycle, and the pick of the next
+       cycle meets the yield take record on its candidate.
+     - ``c_veto_yield_record``, ``c_veto_yield_record_alone`` (1 each)
+     - ``a_victim_not_held`` fired
+   * - yield_take_beside_victim_pick
+     - As above with the yield on way 3, and the free way 0 is snooped two
+       cycles before the pick. The candidate of the pick cycle comes from a
+       set with no allowed way, the tree names way 3, and its yield is taken
+       in the pick cycle.
+     - ``c_veto_yield_now`` (1), with ``c_veto_unusable``
+     - passes, ``ca_set_usable`` refuses the pick
+   * - quarantined_candidate_of_full_set
+     - Way 3 of a full set is quarantined by the scan through the bench's
+       stand-in map, ways 1 and 2 keep their chains and the idle way 0 is
+       snooped while a miss of the set is shown. The candidate comes from a
+       set with no allowed way and the tree names way 3.
+     - ``c_veto_quarantined`` (5), with ``c_veto_unusable``
+     - passes, ``ca_set_usable`` refuses the pick
+   * - held_way_not_a_victim (existing)
+     - A chain that ends around a snoop match, with misses of the full set
+       shown until the read-out
+     - ``c_veto_rdo_record``, ``c_veto_rdo_now`` (5 each), with
+       ``c_veto_unusable``
+     - passes without either veto, and the whole bench passes
+
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
 judges every flit in the order it leaves I1, as the interface specification
@@ -1330,27 +1374,42 @@ test_misses_to_set_with_one_usable_way, which was written for the
        same-cycle scrub veto as well. Without the recheck and the scrub-pin
        record veto, ``a_pinned_keeps_ownership`` fired (seed 152).
 
-These were not reached by the bench, and their covers are listed in
-``dv/coverage/known_misses.txt``:
+These were not reached by the bench. The unit bench ``rfa_cache`` reaches
+some of them (Tests of rfa_cache for the victim pick vetoes), and the covers
+that no test reaches are listed in ``dv/coverage/known_misses.txt``:
 
 * the ``er_quarantine`` veto. The candidate leaves out the quarantined ways
   and the quarantine request of its cycle, so it can name a quarantined way
   only in a set with no allowed way, where ``ca_set_usable`` is low as well.
   test_misses_to_set_with_one_usable_way did not meet such a candidate with
-  a miss shown.
+  a miss shown. ``rfa_cache::quarantined_candidate_of_full_set`` reaches it
+  beside a low ``ca_set_usable``. Alone it needs a map bit that rfa_err did
+  not set from ``ca_qrt_valid`` one cycle before, so no test reaches
+  ``c_veto_quarantined_alone``. This is reasoning from the RTL, because the
+  tag-stage proof lets ``er_quarantine`` gain any bit.
 * the scrub-pin record veto and the same-cycle scrub veto. A scrub is neither
-  chosen nor taken on a set that a miss names, and a miss is picked only in
-  its second cycle shown, so no pick on this RTL follows a scrub start on its
-  set. On the copy without the recheck at the take the record veto is reached
-  (``c_veto_scrub_record`` hit twice in the pressure test, both times alone)
-  and nothing fired.
-* the read-out accept vetoes. A read-out is accepted on a way that a pick, a
-  snoop or a yield took in an earlier cycle, and the candidate leaves such a
-  way out.
+  chosen nor taken on a set that ``tr_miss_valid`` names, and a pick needs a
+  miss shown without ``tr_miss_new``, which the tracker showed in the cycle
+  before as well. No pick on this RTL therefore meets a scrub start on its
+  set in its own cycle or the one before, and no unit test can reach either
+  cover with legal stimulus. On the copy without the recheck at the take the
+  record veto is reached (``c_veto_scrub_record`` hit twice in the pressure
+  test, both times alone) and nothing fired. This is reasoning from the RTL.
+  The tag-stage proof takes the scrub as a free input and cannot show it.
+* the read-out accept vetoes. A read-out is accepted on a PEND, HELD or
+  SNOOPED way, which is no candidate. ``rfa_cache::held_way_not_a_victim``
+  reaches both covers, always beside a low ``ca_set_usable``, and
+  ``a_rdo_record_not_on_usable`` in the tag-stage proof shows that the
+  record veto never holds on the candidate of a usable set, so
+  ``c_veto_rdo_record_alone`` cannot be hit.
 * the yield take vetoes. A yield is taken on a chain-pinned or quarantined
-  way, which the candidate leaves out unless the chain ends in the cycle of
-  the take. The 361 trials of test_yield_readout_meets_chain_end did not meet
-  that cycle, so neither veto was removed.
+  way, which the candidate leaves out unless the chain ends in the cycle
+  before the take. The 361 trials of test_yield_readout_meets_chain_end did
+  not meet that cycle. ``rfa_cache::yield_take_then_victim_pick`` reaches
+  the record veto alone, and ``rfa_cache::yield_take_beside_victim_pick``
+  the same-cycle veto beside a low ``ca_set_usable``.
+  ``a_yield_take_not_on_usable`` in the tag-stage proof shows that the
+  same-cycle veto never holds on the candidate of a usable set.
 
 Each guard removal was run on a copy of ``rtl`` and ``dv`` outside the
 repository, with only that guard taken out of ``rfa_cache_victim.v`` or
@@ -1360,7 +1419,11 @@ copy's bench was built with ``--relative`` and seeded from the unchanged
 model, and only the test that reached the case was run. The copy without the
 recheck at the take was also run with coverage, for the count above. A fired assertion stops the simulator, so in the pressure runs seed 153
 did not run after seed 152 failed. The reasons given for the unreached
-vetoes are read from the RTL and were not proved.
+vetoes are read from the RTL and were not proved, except the two proof
+assertions named above. The unit tests were run on copies of the whole tree
+outside the repository, with one veto removed from ``rfa_cache_victim.v`` in
+each, and the copies without the quarantine, same-cycle yield and read-out
+accept vetoes were also run with the whole ``rfa_cache`` bench.
 
 Cover points
 ------------
@@ -1602,9 +1665,11 @@ Not covered yet
   so their data-bit syndromes are not checked.
 * Of the vetoes of the victim pick, the ``er_quarantine`` veto and the
   scrub-pin, read-out accept and yield take vetoes are reached by no top-level
-  test and are left to the unit bench ``rfa_cache`` and the tag-stage proof. The
-  bench ``top_victim`` aims at them and lists what it reached (see Bench
-  top_victim). ``top_reach::test_quarantine_ways_together`` and
+  test. The bench ``top_victim`` aims at them and lists what it reached (see
+  Bench top_victim). The unit bench ``rfa_cache`` reaches all but the two
+  scrub vetoes, and only the yield take record veto alone. Only that veto
+  trips an assertion when removed. Without the ``er_quarantine``, same-cycle
+  yield or read-out accept veto, ``ca_set_usable`` refuses the same picks. ``top_reach::test_quarantine_ways_together`` and
   ``top_edges::test_quarantine_last_way_refused`` pass without the RT11 fix,
   and ``top_victim::test_scan_meets_victim_pick`` reaches both RT11 meetings.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are

@@ -355,6 +355,7 @@ module rfa_cache_tags_formal #(
   end
 
   // The registered candidate of the set and a read-out read record, for the induction
+  localparam integer UPD_RDO_ACCEPT = 5;
   localparam integer UPD_RDO_READ = 6;
   wire [SET_W-1:0] sym_set = sym_way[INDEX_W-1:WAY_W];
   wire candidate_here = u_dut.usable_reg[sym_set]
@@ -454,6 +455,10 @@ module rfa_cache_tags_formal #(
               || (((state_here == WS_INV) || (state_here == WS_VALID)
               || (state_here == WS_REACQ)) && !chain_held_reg && !fill_held_reg
               && !scrub_held_reg));
+      a_rdo_record_not_on_usable :
+      assert (!(candidate_here && miss_here && u_dut.u_victim.cand_hits[UPD_RDO_ACCEPT]));
+      a_yield_take_not_on_usable :
+      assert (!(candidate_here && miss_here && u_dut.yield_fire && (u_dut.yield_index == sym_way)));
       a_victim_line_out : assert (!ack_here_reg || (ca_vic_valid == line_due_here_reg));
     end
   end

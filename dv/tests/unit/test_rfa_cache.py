@@ -2186,3 +2186,136 @@ async def quarantine_request_then_pick(dut):
         f"acknowledge {third['ca_miss_ack']} way {third['ca_miss_way']}, expected {other & 3}"
     await bench.cycles(2)
     assert (bench.quarantine >> target) & 1
+
+
+async def pressure_yield_open(bench, set_index, way):
+    """Open a set-pressure yield on a way of a full set and leave it waiting for the port."""
+    bench.held = dict(tr_press_valid=1, tr_press_set=set_index, tr_press_way=way,
+                      co_yld_ready=0)
+    await bench.cycles(4)
+    bench.held = {}
+    assert bench.get("ca_yld_valid") == 1
+    assert (bench.get("ca_yld_set") << 2) | bench.get("ca_yld_way") == (set_index << 2) | way
+
+
+@cocotb.test()
+async def yield_take_then_victim_pick(dut):
+    """The chain of a way under an open pressure yield ends in the cycle before the yield
+    is taken. The keep flag missed the chain end, so the take goes ahead, and the candidate
+    chosen in the take cycle sees the way VALID and unpinned but not the take. The pick of
+    the next cycle refuses it on the yield take record, and the miss takes the other free
+    way one cycle later."""
+    bench = await new_bench(dut)
+    tags = bench.cache.u_tags
+    set_index = 21
+    lines = [line_of(set_index, 0x210 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    assert [index & 3 for index in indices] == [0, 1, 2, 3], f"ways taken {indices}"
+    target, other = indices[0], indices[3]
+    await bench.cycles(2)
+    assert not (bench.get("ca_set_usable") >> set_index) & 1
+    await pressure_yield_open(bench, set_index, target & 3)
+    await bench.chain_end(other)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+
+    miss_line = line_of(set_index, 0x21F)
+    end = dict(tr_chain_end_valid=1, tr_chain_end_set=set_index, tr_chain_end_way=target & 3)
+    stores = await bench.script([
+        (end, ()),
+        (dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1, co_yld_ready=1),
+         ("ca_yld_valid",)),
+        (dict(MISS_DRIVE, tr_miss_line=miss_line), ()),
+    ])
+    reached = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    first = await bench.comb(dict(MISS_DRIVE, tr_miss_line=miss_line), MISS_NAMES)
+    second = await bench.comb({}, MISS_NAMES)
+    assert stores[1]["ca_yld_valid"], "the yield was not taken after the chain end"
+    assert reached == target & 3, "the pick after the take did not meet the yielded way"
+    assert not first["ca_miss_ack"], "the pick took the way whose yield was taken a cycle before"
+    assert second["ca_miss_ack"] and second["ca_miss_way"] == other & 3, \
+        f"acknowledge {second['ca_miss_ack']} way {second['ca_miss_way']}, expected {other & 3}"
+    state = (int(tags.state_reg.value) >> (3 * target)) & 7
+    assert state == WS["HELD"], f"yielded way in state {state}"
+
+
+@cocotb.test()
+async def yield_take_beside_victim_pick(dut):
+    """A yield is taken on the candidate of a victim pick in the pick cycle. The set's last
+    free way was snooped two cycles before, so the candidate was chosen from a set with no
+    allowed way and the replacement tree named the yielded way, whose chain ends in the
+    cycle before the take. The pick refuses the way on the take and on ca_set_usable."""
+    bench = await new_bench(dut)
+    tags = bench.cache.u_tags
+    set_index = 22
+    lines = [line_of(set_index, 0x220 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    assert [index & 3 for index in indices] == [0, 1, 2, 3], f"ways taken {indices}"
+    target, free = indices[3], indices[0]
+    await bench.cycles(2)
+    await pressure_yield_open(bench, set_index, target & 3)
+    await bench.chain_end(free)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+
+    miss_line = line_of(set_index, 0x22F)
+    end = dict(tr_chain_end_valid=1, tr_chain_end_set=set_index, tr_chain_end_way=target & 3)
+    stores = await bench.script([
+        (dict(co_snp_valid=1, co_snp_line=lines[0]), ()),
+        (dict(end, **MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), SNOOP_NAMES),
+        (dict(MISS_DRIVE, tr_miss_line=miss_line, co_yld_ready=1), ("ca_yld_valid",)),
+        ({}, MISS_NAMES),
+    ])
+    assert stores[1]["ca_snp_kind"] == SK["IDLE"], f"snoop kind {stores[1]['ca_snp_kind']}"
+    assert stores[2]["ca_yld_valid"], "the yield was not taken in the pick cycle"
+    assert not stores[3]["ca_miss_ack"], "the pick took the way of the yield taken with it"
+    await bench.cycles(1)
+    state = (int(tags.state_reg.value) >> (3 * target)) & 7
+    assert state == WS["HELD"], f"yielded way in state {state}"
+
+
+@cocotb.test()
+async def quarantined_candidate_of_full_set(dut):
+    """A set holds one quarantined way, two chain-pinned ways and one idle way. A snoop
+    takes the idle way while a miss of the set is shown, so the candidate of the pick
+    cycle is chosen from no allowed way, and the replacement tree names the quarantined
+    way. The pick refuses it, and no later pick takes it."""
+    bench = await new_bench(dut)
+    bench.err_map = True
+    tags = bench.cache.u_tags
+    set_index = 59
+    lines = [line_of(set_index, 0x590 + w) for w in range(4)]
+    indices = [await bench.acquire(line) for line in lines]
+    assert [index & 3 for index in indices] == [0, 1, 2, 3], f"ways taken {indices}"
+    target, free = indices[3], indices[0]
+
+    # two check bits, so the data of the granule stays as the model has it
+    await bench.inject(6, target, (1 << 66) | (1 << 70))
+    bench.atomic(target, 6, OP["ADD"], opnd=7, gap=1)
+    bench.model.rows[target][1][6] = 1
+    await bench.drain()
+    bench.check_completions()
+    await bench.chain_end(target)
+    for _ in range(600):
+        await bench.cycles(1)
+        if (bench.quarantine >> target) & 1:
+            break
+    assert (bench.quarantine >> target) & 1, f"quarantine requests {bench.qrt}"
+    await bench.chain_end(free)
+    await bench.cycles(2)
+    assert (bench.get("ca_set_usable") >> set_index) & 1
+
+    miss_line = line_of(set_index, 0x59F)
+    stores = await bench.script([
+        (dict(co_snp_valid=1, co_snp_line=lines[0]), ()),
+        (dict(MISS_DRIVE, tr_miss_line=miss_line, tr_miss_new=1), SNOOP_NAMES),
+        (dict(MISS_DRIVE, tr_miss_line=miss_line), ()),
+    ])
+    reached = (int(tags.u_victim.cand_way_reg.value) >> (2 * set_index)) & 3
+    got = await bench.comb({}, MISS_NAMES)
+    assert stores[1]["ca_snp_kind"] == SK["IDLE"], f"snoop kind {stores[1]['ca_snp_kind']}"
+    assert reached == target & 3, f"candidate way {reached}, expected the quarantined way"
+    assert not got["ca_miss_ack"], "the pick took the quarantined way"
+    for _ in range(4):
+        ack = await bench.miss(miss_line)
+        assert not ack["ca_miss_ack"], f"a miss took way {ack['ca_miss_way']} of a full set"

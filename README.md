@@ -254,9 +254,14 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   nothing fires, and without the RT7 drop nothing fires either, so no
   top-level run shows that those two guards are needed. The `er_quarantine`,
   scrub-pin, read-out accept and yield take vetoes are reached by no
-  top-level test and are left to the unit bench `rfa_cache` and the
-  tag-stage proof. Their covers are listed in
-  `dv/coverage/known_misses.txt`.
+  top-level test. The unit bench `rfa_cache` reaches the `er_quarantine`,
+  read-out accept and yield take vetoes, and only the yield take record veto
+  alone. Without that veto `a_victim_not_held` fires, and without each of
+  the others the tests pass because `ca_set_usable` refuses the same picks.
+  No test reaches the two scrub vetoes, because a scrub take is dropped on a
+  set that a miss names, nor `c_veto_quarantined_alone` and
+  `c_veto_rdo_record_alone`. These five covers are listed in
+  `dv/coverage/known_misses.txt` with their reasons.
 - The TP4 dirty-flag guard was run with the fix removed. `rfa_cache`,
   `top_snoop`, `top_basic` and `top_faults_seed2` pass and nothing fires,
   so no run shows that the guard is needed.
