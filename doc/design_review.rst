@@ -842,8 +842,9 @@ hang or wrong quarantine in the cases worked, and reported these gaps:
        set. The ``er_quarantine`` veto is kept, read per way in the same
        way, because the proof and the unit testbench drive the map freely.
        No test fails without it.
-     - ``make synth`` of the whole block times these paths. No figure of
-       this RTL is recorded yet.
+     - ``make synth`` of the whole block times these paths. On 453120f
+       every path has at least +5.0 ps, and none of the five worst
+       (to +53.8 ps) ends at the acknowledge or the pick
    * - TQ4
      - Four sentences of the note were stale or unclear: the candidate's
        source state in the same-cycle table, the records from which the
@@ -902,8 +903,9 @@ and reported these faults and gaps:
        the flag as read after the pick, and the formal note had no
        quarantine assumption.
      - document gap
-     - the notes were updated. The ``make synth`` figure of this RTL was
-       not known when this note was written.
+     - the notes were updated. ``make synth`` of this RTL (453120f) gives
+       +5.0 ps of setup slack at the slow corner, on the path into the keep
+       flag
      - none needed
    * - KP4
      - ``a_keep_not_on_pick`` is not in the proof's simulation twin, the

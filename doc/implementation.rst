@@ -264,7 +264,9 @@ Whole block
 ~~~~~~~~~~~
 
 ``make synth`` keeps the hierarchy of ``rfa_top``, so ABC maps one module at
-a time. A run takes about 50 to 75 minutes on the shared 8-core machine.
+a time. A run takes about 50 to 75 minutes on the shared 8-core machine, and
+the run of 453120f took about 155 minutes there beside six layouts and the test
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -289,12 +291,22 @@ a time. A run takes about 50 to 75 minutes on the shared 8-core machine.
      - 94,032 um2
      - -122.3 ps
      - -1.4 ps
+   * - registered victim candidate way, keep flag after the pick (48d8f22)
+     - 677,293 and 47 RAM macros
+     - 96,268 um2
+     - -119.0 ps
+     - -1.4 ps
+   * - keep flag before the pick (453120f)
+     - 676,361 and 47 RAM macros
+     - 96,046 um2
+     - +5.0 ps
+     - -1.4 ps
 
-The landed revision differs from 4a2b3da in the replay holds of rfa_dedupe,
-the scrub drop of rfa_cache_issue, one checker and documents. It was not
-synthesized as a whole.
+The RTL of the landed revision is that of 453120f. Later commits change
+checkers, tests, proofs and documents only, and ``make synth`` reads no
+checker. At the fast corner the worst setup slack of 453120f is +1,185.3 ps.
 
-On 4a2b3da every unit but rfa_cache has positive setup slack at WC:
+Per unit instance, on 453120f:
 
 .. list-table::
    :header-rows: 1
@@ -302,64 +314,79 @@ On 4a2b3da every unit but rfa_cache has positive setup slack at WC:
    * - unit instance
      - cells
      - worst setup slack WC
+     - worst hold slack BC
    * - ``u_cache``
-     - 241,054
-     - -122.3 ps
-   * - ``u_tracker``
-     - 168,969
-     - +420.7 ps
+     - 245,021
+     - +5.0 ps
+     - +23.9 ps
    * - ``u_dedupe``
-     - 54,868
-     - +432.8 ps
-   * - ``u_alu``
-     - 12,313
-     - +650.3 ps
+     - 72,517
+     - +49.4 ps
+     - +36.7 ps
+   * - ``u_tracker``
+     - 168,434
+     - +356.8 ps
+     - -1.4 ps
    * - ``u_ingress``
-     - 20,252
-     - +668.9 ps
+     - 20,298
+     - +673.3 ps
+     - +43.1 ps
    * - ``u_coh`` (worst of its parts, ``u_wb``)
-     - 55,630 in its listed parts
-     - +787.9 ps
-   * - ``gen_sync.u_sync``
-     - 15,004
-     - +1,253.8 ps
+     - 55,410 in its listed parts
+     - +747.8 ps
+     - +36.7 ps
+   * - ``u_alu``
+     - 12,306
+     - +774.7 ps
+     - +49.2 ps
    * - ``u_resp``
      - 81,933
-     - +1,297.8 ps
+     - +1,145.6 ps
+     - +50.5 ps
+   * - ``gen_sync.u_sync``
+     - 15,086
+     - +1,238.7 ps
+     - +15.0 ps
    * - ``u_regs``
      - 994
      - +1,313.1 ps
+     - +45.3 ps
    * - ``u_err``
      - 3,044
-     - +1,614.7 ps
+     - +1,609.0 ps
+     - +49.7 ps
 
-The worst paths all end at the victim candidate's line register
-(``u_cache/u_tags/u_victim/cand_line_reg``), inside the tag stage. They
-start at the quarantine scan pointer (``u_yield/qscan_reg``, -122.3 ps) or
-at the update records (``u_update/upd_index``, -91.2 ps). The scan pointer
-selects one way's record, and the scan's request of the cycle keeps that
-way out of the next candidate. From there the path runs through the next
-way state of the set, the candidate pick and then the 64-to-1 mux of the
-candidate's tag, about 500 ps, which ends in ``cand_line_reg``. No path
-between units is among the worst.
+The worst paths of 453120f all start at the update records of the tag stage
+(``u_cache/u_tags/u_update.upd_index``). They run through the next way state
+into the keep flag of the yield (``u_yield/yield_keep_reg``, +5.0 ps), the
+lookup hit (``u_lookup/ca_lk_hit``, +28.8 ps) and the lookup state
+(``ca_lk_state``, +52.1 ps). The next unit is rfa_dedupe, from the ingress
+head register to the pool's free count (+49.4 ps). Its I1 path fell from
++432.8 ps on 4a2b3da to +49.4 ps with the replay holds, which add an owner
+compare. These margins are before placement, and the whole block is not laid
+out (see Layout), so the slack after routing at full size is not known.
 
-The next step is to register only the candidate way and read its tag in the
-cycle of the pick, where the acknowledge registers ``ca_vic_line`` from the
-set of ``tr_miss_line`` and the registered way. Taking the scan's request
-of the cycle out of the candidate, and vetoing that way in the pick one
-cycle later, would shorten the first path further. Both change what a cycle
-decides and need a review before their RTL.
+On 4a2b3da the worst paths ended at the victim candidate's line register,
+through the next way state, the candidate pick and a 64-to-1 tag mux. The
+candidate now registers only its way, and the pick reads the tag (48d8f22).
+On 48d8f22 the worst path ran from ``upd_index`` through the next way state,
+the victim pick and the pick's write into the next way state, into
+``yield_keep_reg`` (-119.0 ps). The keep flag now reads the next way state
+before the pick (453120f), as the microarchitecture note gives under
+Same-cycle meetings, and the design review keeps the review of that change
+(KP1 to KP6).
 
 On the first merge (12e72f3) the worst path ran from the yield way register
 through the keep check of ``ca_yld_valid`` to the same candidate registers
-(-483.8 ps). The keep flag is now registered. Before the redesign every
-worst path ran from the fill-done register of the pseudo stage through the
-same-cycle read-out, fill and scrub acceptance and the tag stage's cycle
-view into the tracker's chain end (-1,046.7 ps).
+(-483.8 ps). Before the redesign every worst path ran from the fill-done
+register of the pseudo stage through the same-cycle read-out, fill and scrub
+acceptance and the tag stage's cycle view into the tracker's chain end
+(-1,046.7 ps).
 
 The negative hold slack is on the write data pins of the tracker's operand
 RAM macros, which take ``al_opnd`` from the port with no logic between,
-before placement adds hold buffers.
+before placement adds hold buffers. The layout flow repairs hold, and no
+unit laid out so far has negative hold slack after routing.
 
 Boundary check
 ~~~~~~~~~~~~~~
@@ -446,13 +473,20 @@ netlist showed its constant, unread and untimed bits apart.
      - 667.4 ps
      - 513.1 ps (``ca_rdo_ready``, cache to coh)
      - 66 s
+   * - 453120f
+     - 267
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 667.4 ps
+     - 513.1 ps (``ca_rdo_ready``, cache to coh)
+     - 123 s
 
 The rows are ``make boundary-check NETLIST=<file>`` on the netlist of
-``make synth`` at each commit. On both, the two exceptions arrive within
+``make synth`` at each commit. On each, the two exceptions arrive within
 700 ps, ``rs_cap_value`` with 13 ps to spare, and no bus arrives after its
-own share.
+own share. The run time of 453120f was taken beside layouts and test runs.
 
-On 48d8f22 the latest path of every bus starts at a register. The latest
+On 48d8f22 and 453120f the latest path of every bus starts at a register. The latest
 paths of ``rs_cap_value``, ``rs_cap_status``, ``rs_cap_rid``,
 ``rs_cap_seq`` and ``rs_cap_pool`` start at one register of rfa_resp, and
 the first two enter rfa_dedupe at its pool ECC encoder. Two signals return to the unit they started from in

@@ -432,8 +432,9 @@ corner, before placement). The path ran from the update record register
 (``u_update.upd_index``) through the next way state, the issue and
 pseudo-operation logic, the victim pick and the pick's write into the next
 way state, into ``u_yield/yield_keep_reg``. The next paths had +4.4 ps (to
-``ca_lk_hit``) and +27.6 ps (``ca_lk_state``). The slack of this path with the
-flag taken before the pick was not known when this note was written.
+``ca_lk_hit``) and +27.6 ps (``ca_lk_state``). With the flag taken before the
+pick, ``make synth`` of 453120f gives +5.0 ps on the same path, which is the
+worst of the block, and +28.8 ps into ``ca_lk_hit``.
 
 Victim candidate
 ^^^^^^^^^^^^^^^^
