@@ -937,8 +937,9 @@ netlist-check`` on the whole-block netlist of 48d8f22 failed its smoke test
 on an X in bit 9 of the first old value, because the netlist selects the
 forwarded value with the flag outside the valid gate (implementation note,
 Netlist check). This is an X-propagation artifact of netlist simulation and
-not a fault of the RTL logic. The reset was not part of the review above,
-and no netlist with it had been checked when this note was written.
+not a fault of the RTL logic. The reset was not part of the review above.
+``make netlist-check`` passes on the whole-block netlist of 453120f, which
+has it.
 
 Each decision that now reads state one cycle old has its hazard handled and
 asserted. The table lists the guards, the test that reaches each, and what

@@ -523,15 +523,15 @@ full-size synthesis of the same unit.
    :header-rows: 1
 
    * - unit
-     - cells at full size (whole-block run of 4a2b3da)
+     - cells at full size (whole-block run of 453120f)
      - parameters at full size
      - parameters in ``make pnr``
    * - rfa_cache
-     - 241,054
+     - 245,021
      - ``NUM_SET`` 64
      - ``NUM_SET`` 8
    * - rfa_tracker
-     - 168,969
+     - 168,434
      - ``NUM_ENTRY`` 64
      - ``NUM_ENTRY`` 16
    * - rfa_resp
@@ -539,11 +539,11 @@ full-size synthesis of the same unit.
      - ``NUM_ENTRY`` 64
      - ``NUM_ENTRY`` 16
    * - rfa_coh
-     - 55,630
+     - 55,410
      - ``NUM_MB`` 16, ``NUM_SNP_SLOT`` 4
      - ``NUM_MB`` 4, ``NUM_SNP_SLOT`` 2
    * - rfa_dedupe
-     - 54,868
+     - 72,517
      - ``NUM_RID`` 128
      - ``NUM_RID`` 32
 
@@ -699,9 +699,9 @@ Both simulations pass on the netlist of the whole-block run of 4a2b3da. The
 smoke test sees the hit answered in 13 cycles, as in RTL simulation. Icarus
 prints three "ifnone with an edge-sensitive path" notices for the sequential
 cell models. They concern the models' timing paths, which a zero-delay run
-does not use. The reset check also passes on the routed netlists of rfa_err,
-rfa_regs, rfa_sync and rfa_alu in the layout results above. rfa_err has no
-valid or ready output, so its check is made on ``irq``.
+does not use. The reset check also passes on the routed netlist of each
+unit in the layout results above. rfa_err has no valid or ready output, so
+its check is made on ``irq``.
 
 On the netlist of the whole-block run of 48d8f22 the reset check passes and
 the smoke test fails, so ``make netlist-check`` fails. The response to the
@@ -719,5 +719,7 @@ pessimism of the X simulation and not a fault of the logic.
 We ran the smoke test again on the simulation that ``make netlist-check``
 built, with ``s9_cond_reg`` forced to 0 until the first operation loads it.
 It then passes, with a hit latency of 13 cycles and a miss latency of
-146 cycles. The RTL now resets ``s9_cond_reg``, which is expected to
-remove the X. No netlist with that reset has been synthesized or checked.
+146 cycles. The RTL now resets ``s9_cond_reg``. On the netlist of the
+whole-block run of 453120f, which has the reset, ``make netlist-check``
+passes both simulations in 534 s, and the smoke test sees a hit latency of
+13 cycles and a miss latency of 146 cycles.

@@ -20,8 +20,8 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, but the whole block misses 425 MHz by 122.3 ps before placement and
-six of the ten units have no layout on this RTL (see the known issues).
+place, and the whole block meets 425 MHz in synthesis, but @NOLAYOUT@ have no
+layout on this RTL (see What was run for this release).
 
 ## Features
 
@@ -110,9 +110,8 @@ name and `--test` a regular expression on the test names.
 
 ## Measured results
 
-Cycle figures are from the cocotb benches on Verilator, on the revision that
-lands, through `.ci/run`, whose `make test` also runs the three tests behind
-the `make perf-*` targets.
+Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
+whose `make test` also runs the three tests behind the `make perf-*` targets.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -120,87 +119,75 @@ the `make perf-*` targets.
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.127 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 268 of 268 pass, and none is listed as a known failure | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,077 of 3,080) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.6% (1,147 of 1,152) | `make coverage` |
-| SystemVerilog cover properties | every one | 63 of 63 | `make coverage` |
+| tests | all pass | 319 in the CI run of eb8920e: 317 pass, and the two resend tests of `top_bound` fail and are listed as known failures (see the known issues). The three `rfa_cache` tests added after it pass | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,093 of 3,097) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.5% (1,152 of 1,158) | `make coverage` |
+| SystemVerilog cover properties | every one | 85 of 90. The CI run of eb8920e hit 81, and the `rfa_cache` tests added after it hit four more in a coverage run of that bench. The other five are listed in `dv/coverage/known_misses.txt` with the reason no legal input reaches them | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
-| mutants, 39 rows (20 control, 19 data) in all ten units | every row killed or proved, at most two waived | to be filled from the `make mutants` run of the merged revision | `make mutants` |
+| mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off | `make model` |
-| CI time on the 8-core machine | about 30 minutes | 1,590 s (27 minutes) for `.ci/run` of 8aa7ced on a clean clone with an empty HOME, with two unit layouts and a netlist check on the same machine | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 4,182 s (70 minutes) for `.ci/run` of eb8920e pinned to two cores (`taskset -c 0,1`), beside layouts on the other cores. No run on an idle machine was timed | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
-delay target. A unit run alone gets the shares of `syn/constraint.sdc` on the
-ports between units and the 700 ps link delays on the block's own ports.
+delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top, the redesign before its last fixes (4a2b3da) | 655,379 and 47 RAM macros | 94,032 um2 | -122.3 ps | -1.4 ps | `make synth` |
+| rfa_top (453120f, the RTL of this revision) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
 
-The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit.
-A layout passes with every net routed, no router DRC violation and no
-negative slack at either corner. The four units below were laid out from a
-copy of af0a807, and their RTL is unchanged in the landed revision.
+On the netlist of 453120f, `make boundary-check` passes: every signal
+between two units arrives by 700 ps at the slow corner, the latest being
+`rs_cap_value` at 687.0 ps of its 750 ps share, and `make netlist-check`
+passes the reset check from X and the smoke test, which sees a hit answered
+in 13 cycles and a miss in 146.
 
-| design | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
-|---|---|---|---|---|---|
-| rfa_err (full size) | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
-| rfa_regs (full size) | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
-| rfa_sync (full size) | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
-| rfa_alu (full size) | 11,818 | 1,517 um2 | +226.2 ps, +395.6 ps | +79.4 ps, +29.8 ps | `make pnr SYN_DESIGN=rfa_alu` |
+The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
+the five largest at reduced sizes. A layout passes with every net routed, no
+router DRC violation and no negative slack at either corner after routing.
+The layouts below were made on a copy of 453120f.
 
-`make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset check
-on the routed netlist of each of these four. On the whole-block netlist of
-4a2b3da, `make netlist-check` passes the reset check from X and the smoke
-test, which sees the hit answered in 13 cycles.
+| design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
+|---|---|---|---|---|---|---|
+@LAYOUT@
+
+`make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset
+check on the routed netlist of @NCUNITS@.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit 8aa7ced:
-  `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
-  `make mutants` pass (figures above). The commits after it change
-  documents, except one that moves the tag stage's lowest-way function from
-  three modules into their shared header, with no change of logic. That
-  commit was checked with `make lint`, `make elab`, both tag-stage proof
-  tasks and the benches `rfa_cache`, `top_basic`, `top_tagstage`,
-  `top_snoop` and `top_targets` (48 of 48 pass), not with a full `.ci/run`.
-- The three tests of `top_targets` that `make perf-hit-latency`, `make
-  perf-contended-add` and `make perf-distinct-miss` run, in the `make test`
-  of that CI run: 13 cycles, 1.000 and 0.127 per cycle.
-- `make model` on the committed model files: all 30 runs as expected, with
-  the victim candidate of the pipeline model chosen without the pick and
-  snoop match of its cycle. The model files are unchanged since that run.
-- `make synth` of the whole block three times: before the redesign
-  (af0a807), on its first merge and on 4a2b3da. The implementation note
-  gives them unit by unit (Synthesis).
-- `make pnr` of rfa_err, rfa_regs, rfa_sync and rfa_alu, and `make
-  netlist-check` on their routed netlists.
-- `make netlist-check` on the whole-block netlist of 4a2b3da.
-- Not run for this release: `make synth` of the landed revision (it differs
-  from 4a2b3da in the replay holds of rfa_dedupe, the scrub drop of the
-  cache's issue logic and one checker), unit synthesis of rfa_tracker,
-  rfa_coh and rfa_cache on the redesign, and `make pnr` of rfa_ingress,
-  rfa_dedupe, rfa_coh, rfa_tracker, rfa_cache and rfa_resp on this RTL.
+- `.ci/run` on a clean clone with an empty HOME, of commit eb8920e, pinned
+  to two cores (`taskset -c 0,1`) beside the layouts: `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` pass, with the figures above, in 4,182 s.
+- The commits after eb8920e change no RTL. They add three tests to the unit
+  bench `rfa_cache`, two assertions to the tag-stage proof, correct the list
+  of known cover misses and change documents. The bench (42 of 42 pass) and
+  both tag-stage proof tasks (pass) were run on them, not a full `.ci/run`.
+- `make model` on the committed model files: all 30 runs as expected, in
+  3,868 s beside the layouts with `MODEL_TIME_LIMIT=1800`.
+- `make synth` of the whole block on 453120f, and `make boundary-check` and
+  `make netlist-check` on its netlist. The RTL has not changed since.
+- `make pnr` of @PNRRAN@ on 453120f, and `make netlist-check` on each routed
+  netlist.
+- Fault seeds 9 to 40 of `top_faults_seedN`, outside CI (`RFA_FAULT_SEEDS`,
+  verification plan, Fault injection): all 32 pass.
+- Not run for this release: @NOTRUN@
+- No release tag was made, because @MISSING@.
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- The whole block misses 425 MHz. `make synth` of 4a2b3da gives -122.3 ps
-  of setup slack at the slow corner (about 2.47 ns, 404 MHz, before
-  placement), against -1,046.7 ps before the redesign. Every other unit has
-  at least +420 ps. The worst paths end at the tag stage's registered victim
-  candidate line (`u_cache/u_tags/u_victim/cand_line_reg`), from the
-  quarantine scan pointer (-122.3 ps) and from the update records (-91.2 ps),
-  through the next way state, the candidate pick and a 64-to-1 tag mux.
-  Registering only the candidate way, and reading its tag in the cycle of
-  the pick, is the next change. It needs a review before its RTL.
-- No synthesis of the landed revision was run, so its figure is that of
-  4a2b3da. The replay holds add an owner compare to rfa_dedupe's I1 path,
-  which had +432.8 ps.
+- The whole block meets 425 MHz before placement by +5.0 ps (`make synth`
+  of 453120f). The worst paths start at the tag stage's update records and
+  end at the yield keep flag (+5.0 ps), the lookup hit (+28.8 ps) and the
+  lookup state (+52.1 ps), and rfa_dedupe's I1 path to the pool's free count
+  has +49.4 ps. The whole block is not laid out, and the units are laid out
+  alone with budgets at their ports and the large ones at reduced sizes, so
+  the slack of these paths after routing at full size is not known.
+- Three units have no layout on this RTL: @MISSLAYOUT@
 - The rule that each unit alone meets its budgets is not shown: the unit
   runs of rfa_ingress (+124.3 ps) and rfa_dedupe (+190.7 ps) were made on
   their own branch before the merge, and the rfa_cache run (-378.8 ps, from
@@ -208,12 +195,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   decode of a registered choice. rfa_tracker and rfa_coh were not run alone.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
-  note, Unit budgets). Their arrivals were not measured alone.
-- Layout has passed for rfa_err, rfa_regs, rfa_sync and rfa_alu. rfa_resp,
-  rfa_ingress and rfa_dedupe were started and had not finished when this
-  revision was made, and rfa_coh, rfa_tracker and rfa_cache were not
-  started. rfa_coh's earlier run failed in clock tree synthesis before the
-  minimum port delays were measured from a reference register.
+  note, Unit budgets). `make boundary-check` measures them on the
+  whole-block netlist at 687.0 ps (`rs_cap_value`) and 667.4 ps, so
+  `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
+  the units laid out.
 - The response bound of the specification is derived, not proved. The
   worst-case bench `top_bound` reaches 2,108 of 6,030 cycles without RETRY
   and 4,946 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
@@ -235,9 +220,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   show that an integer head waited behind the bank hold.
 - The held-snoop bound is checked by bounded runs only (2 miss buffers and 2
   snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70).
-  `coh_bmc4` took 621 s and `tracker_prove` 508 s on the loaded 8-core
-  machine, against a 900 s limit per task, so a two-core CI machine may come
-  close to it.
+  The longest tasks took up to 343 s (`coh_bmc4`) and 563 s
+  (`dedupe_prove`) in the CI runs of this revision beside layouts, against
+  a 900 s limit per task.
 - The bench `top_hazards` reaches the cases of design review TP1, TP2 and
   TP6 at the ports, but some parts of their fixes are shown only by unit
   tests. With only the LOST of I3 removed (TP1), the three top-level tests
@@ -302,17 +287,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   flip pending per row.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
-- The CI time on two cores was not measured on this revision. The earlier
-  revision took 2,714 s (45 minutes) under `taskset -c 0,1`, and this one
-  runs 268 tests against 216 and longer proofs. It should stay inside the
-  120-minute limit, but that was not measured.
-- Mutant rows 19 and 20 name the line `if (!rst_n) begin`, which appears
-  four times in each of their files (`rtl/rfa_coh_mb.v` and
-  `rtl/rfa_link_rx.v`). Their drawn lines (215 and 114) no longer hold it,
-  and the runner then faults the nearest line with that text (179 and 126),
-  so the reset block each row faults may not be the one that was drawn.
+- The CI time was measured only beside other work: 4,182 s on two pinned
+  cores for eb8920e, inside the 120-minute limit, and 2,558 s on eight cores
+  for 453120f. Both are past the aim of about 30 minutes.
 - `rtl/rfa_top.v` (1,094 lines), `rtl/rfa_cache.v` (752), `rtl/rfa_dedupe.v`
-  (683) and `rtl/rfa_cache_tags.v` (610) are past 600 lines of text. Counted
+  (683) and `rtl/rfa_cache_tags.v` (622) are past 600 lines of text. Counted
   without blank lines, comments, port declarations, module parameters and
   named connections (a `localparam` counts), every RTL file is under 600
   lines of logic. The largest is `rtl/rfa_dedupe.v` with 459, and
@@ -320,3 +299,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - Some header parameters of the cache and tracker units still repeat
   defaults (way-state, snoop-kind, read-kind and pseudo-kind widths, the
   event and hold channel counts) instead of taking shared macros.
+- No mutant row falls on the victim pick's registered vetoes. The rows are
+  drawn at random, and the three drawn from the tag stage (43 to 45) land
+  elsewhere in it. The vetoes are checked by the guard-removal runs of the
+  design review instead.
+- `make model` ran beside the layouts with `MODEL_TIME_LIMIT=1800`, because
+  its longest run (`msg`) took 945 s there, past the default limit of 300 s.
+  An idle machine was not timed.
