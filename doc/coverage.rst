@@ -133,13 +133,10 @@ goals.
 Results
 -------
 
-The figures below come from ``make coverage`` inside an earlier ``.ci/run``,
-on a clean clone, before the splits of rfa_cache, rfa_coh and the tracker
-chain table and before the changes to the tag stage, the tracker pick,
-rfa_coh and rfa_link_rx. No ``make coverage`` of the current RTL is reported
-here. In that run every unit not listed reached 100% of its lines and
-branches, and ``rfa_top``, the parity and SECDED modules had nothing left to
-measure after the exclusions.
+The figures below come from ``make coverage`` inside a ``.ci/run`` of
+commit eb8920e on a clean clone. Every unit not listed reached 100% of its
+lines and branches, and ``rfa_top`` and ``rfa_cache``, the parity and SECDED
+modules had nothing left to measure after the exclusions.
 
 .. list-table:: Code coverage below 100%
    :header-rows: 1
@@ -148,40 +145,41 @@ measure after the exclusions.
    * - Unit
      - Lines
      - Branches
-   * - ``rfa_tracker_chain``, now split into ``rfa_tracker_chain``,
-       ``rfa_tracker_lookup``, ``rfa_tracker_ask`` and ``rfa_tracker_end``
-     - 284/290 (97.9%)
-     - 119/123 (96.7%)
-   * - ``rfa_coh_snp``
-     - 159/161 (98.8%)
-     - 77/78 (98.7%)
-   * - ``rfa_coh_mb``
-     - 90/90 (100.0%)
-     - 40/41 (97.6%)
+   * - ``rfa_tracker_chain``
+     - 164/166 (98.8%)
+     - 79/80 (98.8%)
    * - ``rfa_err``
      - 88/89 (98.9%)
      - 26/27 (96.3%)
+   * - ``rfa_ram_1r1w``
+     - 21/22 (95.5%)
+     - 10/12 (83.3%)
+   * - ``rfa_coh_mb``
+     - 107/107 (100.0%)
+     - 42/43 (97.7%)
    * - ``rfa_link_tx``
      - 17/17 (100.0%)
      - 11/12 (91.7%)
    * - total
-     - 2819/2828 (99.7%)
-     - 1076/1084 (99.3%)
+     - 3093/3097 (99.9%)
+     - 1152/1158 (99.5%)
 
 Every bin of the six functional cover points is hit (``rfa.corner`` 5,
 ``rfa.flow`` 12, ``rfa.op_size_hit`` 54, ``rfa.snoop_crossing`` 8,
 ``rfa.snoop_result`` 4, ``rfa.status`` 5).
 
-In that run one SystemVerilog cover property was not reached,
-``c_withheld`` in the ingress checker, because it needs an ``s_req`` SYNC
-corrupted in two bits that parity misses. The bench ``top_credit_sync`` now
-drives that case, and ``dv/coverage/known_misses.txt`` lists no cover. A new
-cover, ``c_overfill`` in the rfa_link_rx checker, marks a good ``s_req`` flit
-dropped as an overfill. ``top_credit_sync`` hits both in its own coverage
-database (``c_withheld`` 128 times, ``c_overfill`` once), and no
-``make coverage`` run has counted them yet.
+In that run 81 of the 90 SystemVerilog cover properties were hit, among them
+``c_withheld`` (128 times) and ``c_overfill`` (twice). The nine others were
+covers of the victim pick's vetoes, listed in ``dv/coverage/known_misses.txt``.
+Three tests of the unit bench ``rfa_cache`` were added after that run. A
+coverage run of that bench alone hits four of the nine
+(``c_veto_quarantined``, ``c_veto_yield_record``,
+``c_veto_yield_record_alone`` and ``c_veto_yield_now``), and the run of
+eb8920e also hit ``c_veto_rdo_record`` and ``c_veto_rdo_now``, which the list
+named then. The list now holds the five that no legal input reaches, each
+with its reason, so 85 of the 90 are hit.
 
-The earlier run also showed ``c_quarantine_refused`` in the rfa_err checker at
+An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.
 Since the cache can no longer ask for a way that rfa_err must refuse, that
 cover was replaced by the assertion ``a_quarantine_taken``.
