@@ -295,8 +295,8 @@ Findings after the RTL
 
 The small-size proofs, the long fault seeds and the directed tests found the
 faults below in the RTL. RT3 is a gap between the plan and the RTL of DR11,
-RT14 is a fault of the response bound in the interface specification, and
-the others are new.
+RT14 is a fault of the response bound in the interface specification, RT15
+is a term of that bound which the RTL does not meet, and the others are new.
 
 .. list-table::
    :header-rows: 1
@@ -507,8 +507,27 @@ the others are new.
        of 23,694 cycles), ``top_bound::test_response_bound_deep_chain_home_retry``
        and ``top_bound::test_response_bound_random_set_home_retry`` (pass,
        resends within 4 and 5 cycles), ``top_reach::test_bound_one_usable_way``
-       (pass). No test pays the wait term on every ownership, and the
-       quarantine case with home RETRY was not run.
+       (pass), and ``test_response_bound_one_way_many_lines_home_retry``
+       (pass, 22,528 of 51,342 cycles). No test pays the wait term on every
+       ownership.
+   * - RT15
+     - The home answers in 1 to 3 cycles and every first acquire is
+       answered RETRY, with the CREDIT_GRANTs of eight miss buffers sent
+       back to back. A credited ACQUIRE_UNIQUE leaves up to 28 cycles (the
+       highest buffer credited first) and 42 cycles (the lowest first)
+       after its CREDIT_GRANT, against ``R`` = 16. The acquire pick takes
+       the lowest waiting buffer and puts direct writebacks first, and a
+       CREDIT_GRANT waits in the grant queue behind a GRANT whose victim is
+       not yet read out. No constant ``R`` follows from the present terms
+       of the bound.
+     - response bound term not met
+     - none in this revision. A fix would order credited resends ahead of
+       new acquires and bound the grant queue's wait for a read-out, which
+       changes what rfa_coh decides in a cycle and needs its own review.
+       Every request of both tests met the response bound.
+     - ``top_bound::test_resend_under_load_highest_first`` and
+       ``top_bound::test_resend_under_load_lowest_first`` (fail, listed in
+       ``dv/known_failures.txt``)
 
 Review of the pipelines
 -----------------------
