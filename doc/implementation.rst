@@ -556,12 +556,10 @@ Results
 ~~~~~~~
 
 The runs below use the unit budgets and the reference register, with ABC's
-delay target, two flow cores each, on the shared machine beside the other
-work. They were made on a copy of commit af0a807. The RTL of rfa_err,
-rfa_regs and rfa_sync has not changed since, and the redesign only added
-definitions to the shared headers, so their figures hold for the landed
-revision. rfa_alu has since had its S9 compare flag reset (Netlist check),
-and it was not laid out again.
+delay target and two flow cores each (three for the second rfa_coh run), on
+a copy of commit 453120f, whose RTL is that of the landed revision. They ran
+on the shared 8-core machine with 23 GB of memory, beside the whole-block
+synthesis and the test runs.
 
 .. list-table::
    :header-rows: 1
@@ -573,12 +571,12 @@ and it was not laid out again.
      - worst setup slack, WC and BC
      - worst hold slack, WC and BC
      - result
-   * - ``make pnr SYN_DESIGN=rfa_err``
+   * - ``make pnr SYN_DESIGN=rfa_ingress``
      - full
-     - 3,192
-     - 443 um2
-     - +319.4 ps, +399.0 ps
-     - +78.2 ps, +37.3 ps
+     - 20,291
+     - 2,943 um2
+     - +50.9 ps, +147.7 ps
+     - +46.8 ps, +36.0 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_regs``
      - full
@@ -587,6 +585,20 @@ and it was not laid out again.
      - +220.2 ps, +404.8 ps
      - +54.1 ps, +37.2 ps
      - pass
+   * - ``make pnr SYN_DESIGN=rfa_err``
+     - full
+     - 3,192
+     - 443 um2
+     - +319.4 ps, +399.0 ps
+     - +78.2 ps, +37.3 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_alu``
+     - full
+     - 11,424
+     - 1,496 um2
+     - +298.5 ps, +390.6 ps
+     - +72.2 ps, +37.2 ps
+     - pass
    * - ``make pnr SYN_DESIGN=rfa_sync``
      - full
      - 14,600
@@ -594,27 +606,54 @@ and it was not laid out again.
      - +71.8 ps, +316.0 ps
      - +60.9 ps, +15.1 ps
      - pass
-   * - ``make pnr SYN_DESIGN=rfa_alu``
-     - full
-     - 11,818
-     - 1,517 um2
-     - +226.2 ps, +395.6 ps
-     - +79.4 ps, +29.8 ps
+   * - ``make pnr SYN_DESIGN=rfa_coh``
+     - 4 miss buffers, 2 snoop slots
+     - 42,890
+     - 6,422 um2
+     - +284.9 ps, +385.8 ps
+     - +60.2 ps, +33.5 ps
+     - pass
+   * - ``make pnr SYN_DESIGN=rfa_resp``
+     - 16 entries
+     - 25,177
+     - 3,358 um2
+     - +40.8 ps, +294.3 ps
+     - +64.3 ps, +35.7 ps
      - pass
 
 ``make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr`` passes the reset
-check on the routed netlist of each of the four. rfa_sync took about an hour
-in detailed routing, with 2,803 violations after the first iteration and
-none at the end.
+check on the routed netlist of each unit in the table. rfa_err, rfa_regs and
+rfa_sync give the same figures as their runs with the same budgets on a copy
+of af0a807, because their RTL and the flow are unchanged. rfa_coh's earlier
+failure in clock tree synthesis is gone with the reference register.
 
-Not laid out on the landed RTL: rfa_resp (started on the same copy, not
-finished when this revision was made), rfa_ingress and rfa_dedupe (started
-on the merged redesign, not finished), and rfa_coh, rfa_tracker and
-rfa_cache (not started). rfa_dedupe's earlier run at 32 requesters, on the
-RTL before the redesign, had -35.2 ps of setup slack after global routing on
-the path from ``dq_commit_new`` through the pool free search, which the
-registered commit removes. rfa_coh's earlier run failed in clock tree
-synthesis on hold repair, before the reference register.
+Three units have no layout on the landed RTL. All were started on the same
+copy, and the machine's 23 GB of memory stopped them:
+
+* rfa_tracker at 16 entries reached detailed routing. The kernel ended it for
+  memory at 8.2 GB in the first routing iteration, with 2,310 violations at
+  50% of that iteration.
+* rfa_cache at 8 sets was ended for memory in detailed placement. A second
+  run, resumed from there, reached clock tree synthesis and was stopped by
+  hand to keep memory for rfa_coh and rfa_ingress.
+* rfa_dedupe at 32 requesters was ended for memory in detailed placement. A
+  second run, resumed from there, was still in clock tree synthesis when
+  this revision was made. Its timing repair there had reached -269.4 ps of
+  setup slack at the slow corner, on the path into the pool's free count
+  (``free_count_reg``), the same endpoint as its worst path in the
+  whole-block synthesis (+49.4 ps). Its earlier run at 32 requesters, on the
+  RTL before the redesign, had -35.2 ps after global routing on the path
+  from ``dq_commit_new`` through the pool free search.
+
+rfa_coh was also stopped for memory, by hand, at the start of detailed
+routing, and its second run resumed from global routing with three flow
+cores. Its detailed routing peaked at 13 GB. An earlier attempt at all ten
+units, on 48d8f22, ended with no results.
+
+Every unit that finished has positive slack at both corners after routing.
+The smallest margin is that of rfa_resp at 16 entries (+40.8 ps at WC).
+The units past 40,000 cells at full size are timed at full size only by the
+whole-block ``make synth``.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -20,7 +20,7 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, and the whole block meets 425 MHz in synthesis, but @NOLAYOUT@ have no
+place, and the whole block meets 425 MHz in synthesis, but three of the ten units (rfa_tracker, rfa_cache and rfa_dedupe) have no
 layout on this RTL (see What was run for this release).
 
 ## Features
@@ -152,29 +152,41 @@ The layouts below were made on a copy of 453120f.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
-@LAYOUT@
+| rfa_ingress | full | 20,291 | 2,943 um2 | +50.9 ps, +147.7 ps | +46.8 ps, +36.0 ps | `make pnr SYN_DESIGN=rfa_ingress` |
+| rfa_regs | full | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
+| rfa_err | full | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
+| rfa_alu | full | 11,424 | 1,496 um2 | +298.5 ps, +390.6 ps | +72.2 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_alu` |
+| rfa_sync | full | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
+| rfa_coh | 4 miss buffers, 2 snoop slots | 42,890 | 6,422 um2 | +284.9 ps, +385.8 ps | +60.2 ps, +33.5 ps | `make pnr SYN_DESIGN=rfa_coh` |
+| rfa_resp | 16 entries | 25,177 | 3,358 um2 | +40.8 ps, +294.3 ps | +64.3 ps, +35.7 ps | `make pnr SYN_DESIGN=rfa_resp` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset
-check on the routed netlist of @NCUNITS@.
+check on the routed netlist of each of these seven units.
 
 ## What was run for this release
 
 - `.ci/run` on a clean clone with an empty HOME, of commit eb8920e, pinned
-  to two cores (`taskset -c 0,1`) beside the layouts: `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` pass, with the figures above, in 4,182 s.
+  to two cores (`taskset -c 0,1`) beside the layouts: `make lint`,
+  `make elab`, `make test`, `make coverage`, `make formal` and
+  `make mutants` pass, with the figures above, in 4,182 s.
 - The commits after eb8920e change no RTL. They add three tests to the unit
   bench `rfa_cache`, two assertions to the tag-stage proof, correct the list
   of known cover misses and change documents. The bench (42 of 42 pass) and
   both tag-stage proof tasks (pass) were run on them, not a full `.ci/run`.
-- `make model` on the committed model files: all 30 runs as expected, in
-  3,868 s beside the layouts with `MODEL_TIME_LIMIT=1800`.
+- `make model`: all 30 runs as expected, in 3,868 s beside the layouts
+  with `MODEL_TIME_LIMIT=1800`. The model files are unchanged since.
 - `make synth` of the whole block on 453120f, and `make boundary-check` and
   `make netlist-check` on its netlist. The RTL has not changed since.
-- `make pnr` of @PNRRAN@ on 453120f, and `make netlist-check` on each routed
-  netlist.
+- `make pnr` of all ten units on 453120f, of which seven finished and
+  passed, and `make netlist-check` on each of their routed netlists.
 - Fault seeds 9 to 40 of `top_faults_seedN`, outside CI (`RFA_FAULT_SEEDS`,
   verification plan, Fault injection): all 32 pass.
-- Not run for this release: @NOTRUN@
-- No release tag was made, because @MISSING@.
+- Not run for this release: a finished layout of rfa_tracker, rfa_cache
+  and rfa_dedupe (see the known issues), unit synthesis of rfa_tracker,
+  rfa_coh and rfa_cache at full size on the redesign, and a `.ci/run` of
+  the final commit.
+- No release tag was made, because rfa_tracker, rfa_cache and rfa_dedupe
+  have not passed `make pnr`.
 
 ## Known issues
 
@@ -187,12 +199,20 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   has +49.4 ps. The whole block is not laid out, and the units are laid out
   alone with budgets at their ports and the large ones at reduced sizes, so
   the slack of these paths after routing at full size is not known.
-- Three units have no layout on this RTL: @MISSLAYOUT@
-- The rule that each unit alone meets its budgets is not shown: the unit
-  runs of rfa_ingress (+124.3 ps) and rfa_dedupe (+190.7 ps) were made on
-  their own branch before the merge, and the rfa_cache run (-378.8 ps, from
-  `co_fill_way` to `ca_fill_ready`) was made before that ready became a
-  decode of a registered choice. rfa_tracker and rfa_coh were not run alone.
+- Three units have no layout on this RTL: rfa_tracker at 16 entries,
+  rfa_cache at 8 sets and rfa_dedupe at 32 requesters. The machine's 23 GB of memory stopped
+  them. rfa_tracker was ended in its first detailed-routing iteration at
+  8.2 GB. rfa_cache was ended in detailed placement and, resumed, stopped by
+  hand in clock tree synthesis to keep memory for other layouts. rfa_dedupe
+  was ended in detailed placement and, resumed, was still in clock tree
+  synthesis when this revision was made, with -269.4 ps of setup slack at
+  the slow corner on the path into its pool's free count. No figure after
+  routing exists for the three (implementation note, Layout). An earlier
+  attempt at all ten units ended with no results, so this is the second.
+- The rule that each unit alone meets its budgets is shown after routing
+  for the seven units laid out, rfa_resp and rfa_coh at reduced sizes. It is
+  not shown for rfa_tracker and rfa_cache, which were not synthesized alone
+  on the redesign, and rfa_dedupe misses it in its layout so far (above).
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
   note, Unit budgets). `make boundary-check` measures them on the
