@@ -20,8 +20,9 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, and the whole block meets 425 MHz in synthesis, but three of the ten units (rfa_tracker, rfa_cache and rfa_dedupe) have no
-layout on this RTL (see What was run for this release).
+place, and the whole block meets 425 MHz in synthesis, but three of the ten
+units (rfa_tracker, rfa_cache and rfa_dedupe) have no layout on this RTL (see
+the known issues).
 
 ## Features
 
