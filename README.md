@@ -202,15 +202,15 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the slack of these paths after routing at full size is not known.
 - Three units have no layout on this RTL: rfa_tracker at 16 entries,
   rfa_cache at 8 sets and rfa_dedupe at 32 requesters. The machine's 23 GB
-  of memory stopped them. rfa_tracker was ended in its first detailed-
-  routing iteration at 8.2 GB. rfa_cache was ended in detailed placement
-  and, resumed, stopped by hand in clock tree synthesis to keep memory for
-  other layouts. rfa_dedupe was ended in detailed placement and, resumed,
-  was still in clock tree synthesis when this revision was made, with
-  -269.4 ps of setup slack at the slow corner on the path into its pool's
-  free count. No figure after routing exists for the three (implementation
-  note, Layout). An earlier attempt at all ten units ended with no results,
-  so this is the second.
+  of memory stopped them. rfa_tracker was ended in its first
+  detailed-routing iteration at 8.2 GB. rfa_cache was ended in detailed
+  placement and, resumed, stopped by hand in clock tree synthesis to keep
+  memory for other layouts. rfa_dedupe was ended in detailed placement and,
+  resumed, was still in clock tree synthesis when this revision was made,
+  with -269.4 ps of setup slack at the slow corner on the path into its
+  pool's free count. No figure after routing exists for the three
+  (implementation note, Layout). An earlier attempt at all ten units ended
+  with no results, so this is the second.
 - The rule that each unit alone meets its budgets is shown after routing
   for the seven units laid out, rfa_resp and rfa_coh at reduced sizes. It is
   not shown for rfa_tracker and rfa_cache, which were not synthesized alone
