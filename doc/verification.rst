@@ -1628,7 +1628,8 @@ state after the pick. When the flag was moved ahead of the pick, row 44 was
 pointed at the new line of the same fault, and its old and new text at the
 whole line, because the runner matches whole lines and otherwise reports the
 line as gone. On that RTL ``run_mutants.py --ids 44`` proves it in 810 s on
-the loaded 8-core machine. A proof now gets twice the time limit of a bench
+the loaded 8-core machine, and the ``make ci`` of eb8920e, on two cores,
+proves it in 172 s, with the other rows as in the table. A proof now gets twice the time limit of a bench
 (1,800 s at the default), because a proof cut short fails the run.
 
 CI
