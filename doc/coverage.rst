@@ -134,7 +134,7 @@ Results
 -------
 
 The figures below come from ``make coverage`` inside a ``.ci/run`` of
-commit eb8920e on a clean clone. Every unit not listed reached 100% of its
+commit ce12c64 on a clean clone. Every unit not listed reached 100% of its
 lines and branches, and ``rfa_top`` and ``rfa_cache``, the parity and SECDED
 modules had nothing left to measure after the exclusions.
 
@@ -168,16 +168,11 @@ Every bin of the six functional cover points is hit (``rfa.corner`` 5,
 ``rfa.flow`` 12, ``rfa.op_size_hit`` 54, ``rfa.snoop_crossing`` 8,
 ``rfa.snoop_result`` 4, ``rfa.status`` 5).
 
-In that run 81 of the 90 SystemVerilog cover properties were hit, among them
-``c_withheld`` (128 times) and ``c_overfill`` (twice). The nine others were
-covers of the victim pick's vetoes, listed in ``dv/coverage/known_misses.txt``.
-Three tests of the unit bench ``rfa_cache`` were added after that run. A
-coverage run of that bench alone hits four of the nine
-(``c_veto_quarantined``, ``c_veto_yield_record``,
-``c_veto_yield_record_alone`` and ``c_veto_yield_now``), and the run of
-eb8920e also hit ``c_veto_rdo_record`` and ``c_veto_rdo_now``, which the list
-named then. The list now holds the five that no legal input reaches, each
-with its reason, so 85 of the 90 are hit.
+In that run 85 of the 90 SystemVerilog cover properties were hit, among them
+``c_withheld`` (128 times) and ``c_overfill`` (twice). The other five are
+covers of the victim pick's vetoes that no legal input reaches, listed with
+their reasons in ``dv/coverage/known_misses.txt``. In the run of eb8920e,
+before three tests of the unit bench ``rfa_cache`` were added, 81 were hit.
 
 An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.

@@ -113,6 +113,8 @@ name and `--test` a regular expression on the test names.
 
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
+The test and coverage figures are from the `.ci/run` of ce12c64, and the
+mutant figures from that of eb8920e.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -120,10 +122,10 @@ whose `make test` also runs the three tests behind the `make perf-*` targets.
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.127 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 319 in the CI run of eb8920e: 317 pass, and the two resend tests of `top_bound` fail and are listed as known failures (see the known issues). The three `rfa_cache` tests added after it pass | `make test` |
+| tests | all pass | 322: 320 pass, and the two resend tests of `top_bound` fail and are listed as known failures (see the known issues) | `make test` |
 | line coverage of the RTL units | 90% | 99.9% (3,093 of 3,097) | `make coverage` |
 | branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.5% (1,152 of 1,158) | `make coverage` |
-| SystemVerilog cover properties | every one | 85 of 90. The CI run of eb8920e hit 81, and the `rfa_cache` tests added after it hit four more in a coverage run of that bench. The other five are listed in `dv/coverage/known_misses.txt` with the reason no legal input reaches them | `make coverage` |
+| SystemVerilog cover properties | every one | 85 of 90. The other five are listed in `dv/coverage/known_misses.txt` with the reason no legal input reaches them | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
@@ -170,10 +172,12 @@ check on the routed netlist of each of these seven units.
   to two cores (`taskset -c 0,1`) beside the layouts: `make lint`,
   `make elab`, `make test`, `make coverage`, `make formal` and
   `make mutants` pass, with the figures above, in 4,182 s.
-- The commits after eb8920e change no RTL. They add three tests to the unit
-  bench `rfa_cache`, two assertions to the tag-stage proof, correct the list
-  of known cover misses and change documents. The bench (42 of 42 pass) and
-  both tag-stage proof tasks (pass) were run on them, not a full `.ci/run`.
+- `.ci/run` of ce12c64 in the same way on eight cores: `make lint`,
+  `make elab`, `make test` (322 tests), `make coverage` and `make formal`
+  pass. Its mutant round @MUTROUND@. ce12c64 differs from eb8920e in three
+  tests of the unit bench `rfa_cache`, two assertions of the tag-stage
+  proof, the list of known cover misses and documents, and the commits after
+  it change documents only.
 - `make model`: all 30 runs as expected, in 3,868 s beside the layouts
   with `MODEL_TIME_LIMIT=1800`. The model files are unchanged since.
 - `make synth` of the whole block on 453120f, and `make boundary-check` and
@@ -184,8 +188,7 @@ check on the routed netlist of each of these seven units.
   verification plan, Fault injection): all 32 pass.
 - Not run for this release: a finished layout of rfa_tracker, rfa_cache
   and rfa_dedupe (see the known issues), unit synthesis of rfa_tracker,
-  rfa_coh and rfa_cache at full size on the redesign, and a `.ci/run` of
-  the final commit.
+  rfa_coh and rfa_cache at full size on the redesign.
 - No release tag was made, because rfa_tracker, rfa_cache and rfa_dedupe
   have not passed `make pnr`.
 
