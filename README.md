@@ -113,8 +113,7 @@ name and `--test` a regular expression on the test names.
 
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
-The test and coverage figures are from the `.ci/run` of ce12c64, and the
-mutant figures from that of eb8920e.
+The test, coverage and mutant figures are from the `.ci/run` of ce12c64.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -130,7 +129,7 @@ mutant figures from that of eb8920e.
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 4,182 s (70 minutes) for `.ci/run` of eb8920e pinned to two cores (`taskset -c 0,1`), beside layouts on the other cores. No run on an idle machine was timed | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,460 s (24 minutes) for `.ci/run` of ce12c64 on eight cores beside one layout, and 4,182 s (70 minutes) for eb8920e pinned to two cores (`taskset -c 0,1`) beside layouts on the other cores | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -171,13 +170,13 @@ check on the routed netlist of each of these seven units.
 - `.ci/run` on a clean clone with an empty HOME, of commit eb8920e, pinned
   to two cores (`taskset -c 0,1`) beside the layouts: `make lint`,
   `make elab`, `make test`, `make coverage`, `make formal` and
-  `make mutants` pass, with the figures above, in 4,182 s.
-- `.ci/run` of ce12c64 in the same way on eight cores: `make lint`,
-  `make elab`, `make test` (322 tests), `make coverage` and `make formal`
-  pass. Its mutant round @MUTROUND@. ce12c64 differs from eb8920e in three
-  tests of the unit bench `rfa_cache`, two assertions of the tag-stage
-  proof, the list of known cover misses and documents, and the commits after
-  it change documents only.
+  `make mutants` pass in 4,182 s.
+- `.ci/run` of ce12c64 in the same way on eight cores, beside one layout:
+  `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
+  `make mutants` pass, with the figures above, in 1,460 s. ce12c64 differs
+  from eb8920e in three tests of the unit bench `rfa_cache`, two assertions
+  of the tag-stage proof, the list of known cover misses and documents, and
+  the commits after it change documents only.
 - `make model`: all 30 runs as expected, in 3,868 s beside the layouts
   with `MODEL_TIME_LIMIT=1800`. The model files are unchanged since.
 - `make synth` of the whole block on 453120f, and `make boundary-check` and
@@ -312,9 +311,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   flip pending per row.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
-- The CI time was measured only beside other work: 4,182 s on two pinned
-  cores for eb8920e, inside the 120-minute limit, and 2,558 s on eight cores
-  for 453120f. Both are past the aim of about 30 minutes.
+- The two-core CI time was measured only beside layouts on the other
+  cores: 4,182 s for eb8920e, inside the 120-minute limit. An idle two-core
+  machine was not timed.
 - `rtl/rfa_top.v` (1,094 lines), `rtl/rfa_cache.v` (752), `rtl/rfa_dedupe.v`
   (683) and `rtl/rfa_cache_tags.v` (622) are past 600 lines of text. Counted
   without blank lines, comments, port declarations, module parameters and
