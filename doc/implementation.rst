@@ -638,7 +638,7 @@ copy, and the machine's 23 GB of memory stopped them:
   hand to keep memory for rfa_coh and rfa_ingress.
 * rfa_dedupe at 32 requesters was ended for memory in detailed placement. A
   second run, resumed from there, was still in clock tree synthesis when
-  this revision was made. Its timing repair there had reached -269.4 ps of
+  this revision was made. Its timing repair there had reached -244.3 ps of
   setup slack at the slow corner, on the path into the pool's free count
   (``free_count_reg``), the same endpoint as its worst path in the
   whole-block synthesis (+49.4 ps). Its earlier run at 32 requesters, on the

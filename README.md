@@ -209,7 +209,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   placement and, resumed, stopped by hand in clock tree synthesis to keep
   memory for other layouts. rfa_dedupe was ended in detailed placement and,
   resumed, was still in clock tree synthesis when this revision was made,
-  with -269.4 ps of setup slack at the slow corner on the path into its
+  with -244.3 ps of setup slack at the slow corner on the path into its
   pool's free count. No figure after routing exists for the three
   (implementation note, Layout). An earlier attempt at all ten units ended
   with no results, so this is the second.
