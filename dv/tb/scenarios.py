@@ -5,7 +5,7 @@ from .defs import D
 from .env import Env
 from .errors import double_flip
 from .links import TestFailure
-from .model import INTEGER_OPS
+from .model import INTEGER_OPS, line_of
 from . import spec
 
 LINE = D.LINE_BYTES
@@ -94,6 +94,32 @@ async def quarantine_three_ways(env, set_index, bank):
         if await env.read_reg("QUARANTINE_COUNT") == D.NUM_WAY - 1:
             return
     raise TestFailure("three ways of the set were never quarantined")
+
+
+PARK_RESIDENT_TAG = 1                   # tag of the resident line whose chain ends
+PARK_TAGS = (2, 3, 4)                   # tags of the three lines parked in the set
+PARK_EXTRA = 150                        # extra home latency on the parked acquires
+
+
+async def park_three_ways(env, set_index, latency, timeout, ack_idle):
+    """One ADD to the resident line of a set, then three misses of the set whose fills the
+    home node delays, so the resident line's way is the only one a new miss can take."""
+    resident = line_addr(set_index, PARK_RESIDENT_TAG)
+    env.home.latency = (latency, latency)
+    env.counter(resident)
+    env.requester(0, ack_idle=ack_idle)
+    await env.do(0, D.OP_ADD, D.SIZE_64, resident, 1)
+    start = len(env.home.acquire_log)
+    for index, tag in enumerate(PARK_TAGS):
+        addr = line_addr(set_index, tag)
+        env.counter(addr)
+        env.home.delay_for_line[line_of(addr)] = PARK_EXTRA
+        env.requester(1 + index, timeout=timeout, ack_idle=ack_idle).push(
+            D.OP_ADD, D.SIZE_64, addr, 1)
+    await env.run(until=lambda: len(env.home.acquire_log) - start == len(PARK_TAGS),
+                  max_cycles=200, what="three acquires parked")
+    await env.run(cycles=4)
+    return resident
 
 
 class BarrierGenerations:

@@ -174,6 +174,19 @@ ONE_WAY_LINES = 96
 ONE_WAY_OPS = 16           # per requester
 
 
+def push_one_way_lines(env):
+    """Eight full windows fill the tracker, and consecutive requests take other lines of
+    the one-way set."""
+    addresses = [line_addr(ONE_WAY_SET, 100 + index) for index in range(ONE_WAY_LINES)]
+    for addr in addresses:
+        env.counter(addr)
+    requesters = env.add_requesters(D.NUM_TRK // D.WINDOW, first=1, timeout=100000)
+    for step in range(ONE_WAY_OPS):
+        for index, requester in enumerate(requesters):
+            addr = addresses[(step * len(requesters) + index) % ONE_WAY_LINES]
+            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+
+
 @cocotb.test()
 async def test_response_bound_one_way_many_lines(dut):
     """Three ways of a set quarantined, and every tracker entry on a line of its own in
@@ -184,17 +197,8 @@ async def test_response_bound_one_way_many_lines(dut):
     await quarantine_three_ways(env, ONE_WAY_SET, ONE_WAY_POISON_BANK)
     env.home.wb_ack_delay = (HOME_LATENCY - 8, HOME_LATENCY - 8)
     bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY, quarantined=True)
-    addresses = [line_addr(ONE_WAY_SET, 100 + index) for index in range(ONE_WAY_LINES)]
-    for addr in addresses:
-        env.counter(addr)
-
-    # eight full windows fill the tracker, and consecutive requests take other lines
     start = len(env.finals)
-    requesters = env.add_requesters(D.NUM_TRK // D.WINDOW, first=1, timeout=100000)
-    for step in range(ONE_WAY_OPS):
-        for index, requester in enumerate(requesters):
-            addr = addresses[(step * len(requesters) + index) % ONE_WAY_LINES]
-            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+    push_one_way_lines(env)
     try:
         await env.finish(bound=bound)
     finally:
@@ -294,18 +298,10 @@ async def test_response_bound_one_way_many_lines_home_retry(dut):
     env.home.wb_ack_delay = (HOME_LATENCY - 8, HOME_LATENCY - 8)
     bound = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY, CREDIT_GRANT_DELAY,
                                 quarantined=True)
-    addresses = [line_addr(ONE_WAY_SET, 100 + index) for index in range(ONE_WAY_LINES)]
-    for addr in addresses:
-        env.counter(addr)
-
     start = len(env.finals)
     acquires = env.home.acquires
     grants = env.home.grants
-    requesters = env.add_requesters(D.NUM_TRK // D.WINDOW, first=1, timeout=100000)
-    for step in range(ONE_WAY_OPS):
-        for index, requester in enumerate(requesters):
-            addr = addresses[(step * len(requesters) + index) % ONE_WAY_LINES]
-            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+    push_one_way_lines(env)
     try:
         await env.finish(bound=bound)
     finally:

@@ -5,7 +5,7 @@ import cocotb
 from tb.defs import D
 from tb.links import TestFailure
 from tb.model import line_of
-from tb.scenarios import line_addr, make_env
+from tb.scenarios import line_addr, make_env, park_three_ways
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
              parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
@@ -14,12 +14,9 @@ NAME = "top_tagstage"
 OPTIONS = BENCH["parameters"]
 
 SHORT_LATENCY = 24
-PARKED_EXTRA = 150                       # extra home latency on the acquires parked in the set
 QUIET_TIMEOUT = 100000                   # requester timer, so no resend moves a stimulus
 NO_ACK = 10 ** 6                         # idle cycles before an ACK flit, so none moves one
 KINDS = (D.SNP_INV_RET_DIRTY, D.SNP_CLEAN_INV)
-RESIDENT = 1                             # tag of the line whose chain ends
-PARKED = (2, 3, 4)
 WAITING = 5
 SECOND_WAITING = 6
 
@@ -110,25 +107,6 @@ async def end_trial(env, trial):
 # Three ways of the set wait for fills that the home node delays, so the resident line's
 # way is the only one a new miss of the set can take.
 
-async def park_three_ways(env, set_index):
-    resident = line_addr(set_index, RESIDENT)
-    env.home.latency = (SHORT_LATENCY, SHORT_LATENCY)
-    env.counter(resident)
-    env.requester(0, ack_idle=NO_ACK)
-    await env.do(0, D.OP_ADD, D.SIZE_64, resident, 1)
-    parked = [line_addr(set_index, tag) for tag in PARKED]
-    start = len(env.home.acquire_log)
-    for index, addr in enumerate(parked):
-        env.counter(addr)
-        env.home.delay_for_line[line_of(addr)] = PARKED_EXTRA
-        env.requester(1 + index, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK).push(
-            D.OP_ADD, D.SIZE_64, addr, 1)
-    await env.run(until=lambda: len(env.home.acquire_log) - start == len(parked),
-                  max_cycles=200, what="three acquires parked")
-    await env.run(cycles=4)
-    return resident
-
-
 def chain_schedule(ops, gap, miss_at):
     """Send cycles of the chain's operations and of the miss. The s_req arbiter sends one
     flit per cycle, so the operations from the miss's cycle on move one cycle later."""
@@ -142,7 +120,7 @@ async def chain_end_trial(env, set_index, ops, gap, miss_at, snoop_at, kind):
     """ops ADDs on the resident line, gap cycles apart, a miss of a fifth line of the set
     in cycle miss_at of the chain, and a snoop of the resident line snoop_at cycles after
     the last operation (None for no snoop)."""
-    resident = await park_three_ways(env, set_index)
+    resident = await park_three_ways(env, set_index, SHORT_LATENCY, QUIET_TIMEOUT, NO_ACK)
     waiting = line_addr(set_index, WAITING)
     env.counter(waiting)
     trial = Trial(env, (ops, gap, miss_at, snoop_at))
@@ -361,7 +339,7 @@ YIELD_CHAIN = 12
 async def yield_trial(env, set_index, second_at):
     """A long chain on the resident line, a miss that presses for its way from the second
     slot of the chain, and a second miss of the set in cycle second_at (None for none)."""
-    resident = await park_three_ways(env, set_index)
+    resident = await park_three_ways(env, set_index, SHORT_LATENCY, QUIET_TIMEOUT, NO_ACK)
     first = line_addr(set_index, WAITING)
     second = line_addr(set_index, SECOND_WAITING)
     env.counter(first)

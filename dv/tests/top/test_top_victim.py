@@ -7,7 +7,8 @@ from tb.defs import D
 from tb.errors import double_flip
 from tb.links import TestFailure
 from tb.model import line_of, status_name
-from tb.scenarios import line_addr, make_env, random_int_op
+from tb.scenarios import (PARK_RESIDENT_TAG, line_addr, make_env, park_three_ways,
+                          quarantine_three_ways, random_int_op)
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -282,30 +283,8 @@ async def test_victim_pick_under_pressure(dut, seed):
 # ports show the read-out as a WRITEBACK of the resident line and the new acquire of that
 # line when work was left behind.
 
-PARKED_EXTRA = 150                       # extra home latency on the acquires parked in the set
-PARKED_TAGS = (2, 3, 4)
-RESIDENT_TAG = 1
 WAITING_TAG = 5
 YIELD_SETS = range(26, 34)
-
-
-async def park_three_ways(env, set_index):
-    resident = line_addr(set_index, RESIDENT_TAG)
-    env.home.latency = (SHORT_LATENCY, SHORT_LATENCY)
-    env.counter(resident)
-    env.requester(0, ack_idle=NO_ACK)
-    await env.do(0, D.OP_ADD, D.SIZE_64, resident, 1)
-    start = len(env.home.acquire_log)
-    for index, tag in enumerate(PARKED_TAGS):
-        addr = line_addr(set_index, tag)
-        env.counter(addr)
-        env.home.delay_for_line[line_of(addr)] = PARKED_EXTRA
-        env.requester(1 + index, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK).push(
-            D.OP_ADD, D.SIZE_64, addr, 1)
-    await env.run(until=lambda: len(env.home.acquire_log) - start == len(PARKED_TAGS),
-                  max_cycles=200, what="three acquires parked")
-    await env.run(cycles=4)
-    return resident
 
 
 LAST_OPS = (                             # opcode, size, offset in the line, operand
@@ -339,9 +318,9 @@ async def yield_trial(env, set_index, ops, gap, miss_at, last=LAST_OPS[0], snoop
             env.requester(rid, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
             answered.append((env.requesters[rid],
                              await env.do(rid, D.OP_ADD, D.SIZE_64, echo_side, 1)))
-    resident = await park_three_ways(env, set_index)
+    resident = await park_three_ways(env, set_index, SHORT_LATENCY, QUIET_TIMEOUT, NO_ACK)
     if stream:
-        side = line_addr(set_index + len(YIELD_SETS), RESIDENT_TAG)
+        side = line_addr(set_index + len(YIELD_SETS), PARK_RESIDENT_TAG)
         env.counter(side)
         await env.do(40, D.OP_ADD, D.SIZE_64, side, 1)
     waiting = line_addr(set_index, WAITING_TAG)
@@ -462,23 +441,7 @@ async def test_misses_to_set_with_one_usable_way(dut):
     """Misses of eight new lines of a set with three ways quarantined, from twelve
     requesters, with snoops of the set's lines."""
     env = await make_env(dut, NAME, seed=155, options=OPTIONS, home_latency=(16, 40))
-    residents = [line_addr(ONE_WAY_SET, tag) for tag in range(1, D.NUM_WAY + 1)]
-    for resident in residents:
-        await env.do(0, D.OP_LOAD, D.SIZE_64, resident)
-    mask, _ = double_flip("cache_data")
-    env.tolerance.cache_dbe_sets.add((ONE_WAY_SET, ONE_WAY_BANK))
-    for way in range(D.NUM_WAY):
-        env.inject("cache_data", ONE_WAY_BANK, spec.cache_row(ONE_WAY_SET, way), mask)
-    await env.run(cycles=D.NUM_WAY + 2)
-    for resident in residents:
-        answer = await env.do(0, D.OP_LOAD, D.SIZE_64, resident + 8 * ONE_WAY_BANK)
-        require(answer.final[1] == D.ST_POISONED,
-                f"LOAD on a double flip answered {status_name(answer.final[1])}")
-    for _ in range(200):
-        if await env.read_reg("QUARANTINE_COUNT") == D.NUM_WAY - 1:
-            break
-    else:
-        raise TestFailure("three ways of the set were never quarantined")
+    await quarantine_three_ways(env, ONE_WAY_SET, ONE_WAY_BANK)
 
     # A quarantined way is never filled again, so at most one new line is held at a time
     newcomers = {line_of(line_addr(ONE_WAY_SET, tag)) for tag in ONE_WAY_TAGS}
