@@ -175,8 +175,11 @@ check on the routed netlist of each of these seven units.
   `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
   `make mutants` pass, with the figures above, in 1,460 s. ce12c64 differs
   from eb8920e in three tests of the unit bench `rfa_cache`, two assertions
-  of the tag-stage proof, the list of known cover misses and documents, and
-  the commits after it change documents only.
+  of the tag-stage proof, the list of known cover misses and documents. The
+  commits after it change documents, except one that moves two bench
+  set-ups into `dv/tb/scenarios.py` with the same stimulus. `top_tagstage`,
+  `top_victim`, `top_bound` and `top_reach` were run on that one (20 pass,
+  and the two known failures fail), not a full `.ci/run`.
 - `make model`: all 30 runs as expected, in 3,868 s beside the layouts
   with `MODEL_TIME_LIMIT=1800`. The model files are unchanged since.
 - `make synth` of the whole block on 453120f, and `make boundary-check` and
