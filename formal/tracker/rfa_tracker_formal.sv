@@ -47,7 +47,8 @@ module rfa_tracker_formal #(
     input wire [              1:0] ca_hold_valid,
     input wire [ 2*`RFA_SET_W-1:0] ca_hold_set,
     input wire [ 2*`RFA_WAY_W-1:0] ca_hold_way,
-    input wire [   `RFA_SET_W-1:0] co_rdo_set
+    input wire [   `RFA_SET_W-1:0] co_rdo_set,
+    input wire                     ca_lk_pend          // record's way is PEND, whatever it reports
 );
 
   `include "rfa_defs.vh"
@@ -315,6 +316,73 @@ module rfa_tracker_formal #(
     end
   end
 
+  // OUTSTANDING ACQUIRE OF EACH LINE
+  // The tag stage marks a way PEND when it takes it for a miss and keeps it PEND until the
+  // fill, so a record reads a PEND way only for a line whose acquire was acknowledged on
+  // that way and has not filled. The acknowledge of the record's own I3 counts too, because
+  // a victim pick in the record's I2 is folded into it.
+  localparam integer NUM_LINE = 1 << LINE_SEL_W;
+  localparam integer EV_FILL = 0;
+
+  reg     [   NUM_LINE-1:0] pend_reg;
+  reg     [NUM_LINE*SW-1:0] pend_set_reg;
+  reg     [NUM_LINE*WW-1:0] pend_way_reg;
+  wire    [   LINE_SEL_W-1:0] ack_line_sel = ch_line[miss_last_chain*LW+:LINE_SEL_W];
+  wire    [   LINE_SEL_W-1:0] i3_line_sel = i3_line[LINE_SEL_W-1:0];
+  integer                     p;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= {NUM_LINE{1'b0}};
+    end else begin
+      for (p = 0; p < NUM_LINE; p = p + 1) begin
+        if (pend_reg[p] && ca_ev_valid[EV_FILL]
+            && (ca_ev_set[EV_FILL*SW+:SW] == pend_set_reg[p*SW+:SW])
+            && (ca_ev_way[EV_FILL*WW+:WW] == pend_way_reg[p*WW+:WW])) begin
+          pend_reg[p] <= 1'b0;
+        end
+      end
+      if (ca_miss_ack) begin
+        pend_reg[ack_line_sel] <= 1'b1;
+        pend_set_reg[ack_line_sel*SW+:SW] <= ca_miss_set;
+        pend_way_reg[ack_line_sel*WW+:WW] <= ca_miss_way;
+      end
+    end
+  end
+
+  wire lookup_on_pend = (pend_reg[i3_line_sel]
+                         && (pend_set_reg[i3_line_sel*SW+:SW] == ca_lk_set)
+                         && (pend_way_reg[i3_line_sel*WW+:WW] == ca_lk_way))
+      || (ca_miss_ack && (ch_line[miss_last_chain*LW+:LW] == i3_line)
+          && (ca_miss_set == ca_lk_set) && (ca_miss_way == ca_lk_way));
+
+  // A miss timeout names the way of an outstanding acquire, so never the way of a chain
+  // that asks for its line. Only the head of a chain that holds its line asks to issue.
+  reg tmo_on_need;
+  reg issue_not_ready;
+  always @(*) begin
+    tmo_on_need = 1'b0;
+    issue_not_ready = 1'b0;
+    for (p = 0; p < N; p = p + 1) begin
+      if (issue_request[p] && (ch_state[2*en_chain[p*IW+:IW]+:2] != 2'd0)) issue_not_ready = 1'b1;
+    end
+    for (p = 0; p < N; p = p + 1) begin
+      if (co_tmo_valid && ch_valid[p] && ch_has_way[p] && (ch_state[2*p+:2] == 2'd3)
+          && (ch_set[p*SW+:SW] == co_tmo_set) && (ch_way[p*WW+:WW] == co_tmo_way)) begin
+        tmo_on_need = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!tmo_on_need);
+      assume (!issue_not_ready);
+      assume (!(ca_lk_hit && (ca_lk_state == RFA_WS_PEND)) || ca_lk_pend);
+      assume (!(ca_lk_hit && ca_lk_pend) || lookup_on_pend);
+    end
+  end
+
   // ALLOCATION ORDER AND LINE OF EVERY ENTRY
   // prior_reg[e*N+f] is set when entry f was allocated before entry e. Reset starts from an
   // arbitrary total order, and every allocation makes its entry the youngest.
@@ -383,6 +451,8 @@ module rfa_tracker_formal #(
   reg             release_ok;
   reg             age_ok;
   reg             fill_kept_ok;
+  reg             pend_chain_ok;
+  reg             pend_start_ok;
   reg [   IW-1:0] chain_e;
   reg [   IW-1:0] next_e;
   reg [   IW-1:0] tail_c;
@@ -409,6 +479,8 @@ module rfa_tracker_formal #(
     release_ok = 1'b1;
     age_ok = 1'b1;
     fill_kept_ok = 1'b1;
+    pend_chain_ok = 1'b1;
+    pend_start_ok = 1'b1;
 
     for (e = 0; e < N; e = e + 1) begin
       chain_e = en_chain[e*IW+:IW];
@@ -570,6 +642,10 @@ module rfa_tracker_formal #(
                         && (ch_state[2*miss_last_chain+:2] == 2'd3))) begin
       shown_ok = 1'b0;
     end
+
+    // and both still have a queued head, so neither chain can end before the acknowledge
+    if (tr_miss_valid && !ch_head_valid[miss_chain]) shown_ok = 1'b0;
+    if (ack_ok_reg && !ch_head_valid[miss_last_chain]) shown_ok = 1'b0;
     if (ca_miss_ack && !(miss_last_valid && ch_valid[miss_last_chain]
                          && (ch_state[2*miss_last_chain+:2] == 2'd3))) begin
       miss_ok = 1'b0;
@@ -591,6 +667,22 @@ module rfa_tracker_formal #(
     for (a = 0; a < N; a = a + 1) begin
       if (end_pick[a] && ch_valid[a] && (ch_state[2*a+:2] == 2'd1)) fill_kept_ok = 1'b0;
     end
+
+    // an outstanding acquire has the chain of its line waiting on its way
+    for (p = 0; p < NUM_LINE; p = p + 1) begin
+      found = 1'b0;
+      for (a = 0; a < N; a = a + 1) begin
+        if (ch_valid[a] && (ch_line[a*LW+:LINE_SEL_W] == p[LINE_SEL_W-1:0]) && (ch_state[2*a+:2] == 2'd1)
+            && ch_has_way[a] && (ch_set[a*SW+:SW] == pend_set_reg[p*SW+:SW])
+            && (ch_way[a*WW+:WW] == pend_way_reg[p*WW+:WW])) begin
+          found = 1'b1;
+        end
+      end
+      if (pend_reg[p] && !found) pend_chain_ok = 1'b0;
+    end
+
+    // no chain starts from the record of a PEND way, so its state is never read
+    if (al_valid && i3_start && ca_lk_hit && ca_lk_pend) pend_start_ok = 1'b0;
   end
 
   // PROPERTIES
@@ -614,13 +706,15 @@ module rfa_tracker_formal #(
       a_prior_order : assert (prior_ok);
       a_age_order : assert (age_ok);
       a_fill_chain_kept : assert (fill_kept_ok);
+      a_pend_way_has_chain : assert (pend_chain_ok);
+      a_no_start_on_pend_way : assert (pend_start_ok);
     end
   end
 
   // REACHABILITY
   // A request that joins the chain started by the request one cycle ahead, an acknowledged
-  // miss, an issue with a younger entry of its line waiting behind it, and a timeout that
-  // removes a waiting entry.
+  // miss, an issue with a younger entry of its line waiting behind it, a timeout that
+  // removes a waiting entry, and a request that joins on a PEND way.
   reg start_before_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -648,6 +742,7 @@ module rfa_tracker_formal #(
       c_tracker_full : cover (en_valid == {N{1'b1}});
       c_miss_acknowledged : cover (ca_miss_ack);
       c_join_behind_start : cover (al_valid && !i3_start && start_before_reg);
+      c_join_on_pend_way : cover (al_valid && !i3_start && ca_lk_hit && ca_lk_pend);
     end
   end
 

@@ -11,6 +11,11 @@ module rfa_tracker_formal_sva #(
     input wire                             lk_admit,
     input wire [           `RFA_SET_W-1:0] ca_lk_set,
     input wire [           `RFA_WAY_W-1:0] ca_lk_way,
+    input wire                             ca_lk_hit,
+    input wire [                      2:0] ca_lk_state,
+    input wire                             co_tmo_valid,
+    input wire [           `RFA_SET_W-1:0] co_tmo_set,
+    input wire [           `RFA_WAY_W-1:0] co_tmo_way,
     input wire                             i3_start,
     input wire                             i3_has_way,
     input wire [              ENTRY_W-1:0] i3_chain,
@@ -284,6 +289,30 @@ module rfa_tracker_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       al_valid && i3_start && i3_has_way |-> lookup_way_free);
 
+  // TIMEOUT AGAINST A CHAIN THAT ASKS FOR ITS LINE
+  reg     tmo_on_need;
+  integer t;
+  always @(*) begin
+    tmo_on_need = 1'b0;
+    for (t = 0; t < N; t = t + 1) begin
+      if (co_tmo_valid && ch_valid_reg[t] && ch_has_way_reg[t] && (ch_state_reg[2*t+:2] == 2'd3)
+          && (ch_set_reg[t*SW+:SW] == co_tmo_set) && (ch_way_reg[t*WW+:WW] == co_tmo_way)) begin
+        tmo_on_need = 1'b1;
+      end
+    end
+  end
+
+  // The tracker proof assumes that a miss timeout names only the way of an outstanding
+  // acquire, never that of a chain still asking for its line.
+  a_tmo_not_on_asking_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !tmo_on_need);
+
+  // A PEND way always has the chain of its line, so a request that starts a chain never
+  // reads one. Without the HELD report the record of a snoop wait would read PEND here.
+  a_no_start_on_pend_record :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      al_valid && i3_start && ca_lk_hit |-> ca_lk_state != RFA_WS_PEND);
+
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       al_valid |-> ca_lk_set == i3_line[SW-1:0]);
@@ -300,6 +329,11 @@ bind rfa_tracker rfa_tracker_formal_sva #(
     .lk_admit       (lk_admit),
     .ca_lk_set      (ca_lk_set),
     .ca_lk_way      (ca_lk_way),
+    .ca_lk_hit      (ca_lk_hit),
+    .ca_lk_state    (ca_lk_state),
+    .co_tmo_valid   (co_tmo_valid),
+    .co_tmo_set     (co_tmo_set),
+    .co_tmo_way     (co_tmo_way),
     .i3_start       (u_chain.u_lookup.i3_start_reg),
     .i3_has_way     (u_chain.i3_has_way),
     .i3_chain       (u_chain.i3_chain),

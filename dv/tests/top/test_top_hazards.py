@@ -501,6 +501,92 @@ async def test_request_meets_yield_readout(dut):
     report.close()
 
 
+# TP1: REQUEST AGAINST A SNOOP READ-OUT IN A CROWDED SET
+# The resident line is snooped while the other three ways of its set wait for held-back
+# fills. An ADD for a fifth line of the set arrives one or two cycles before the ADD for
+# the snooped line, so both chains need the snooped way. Which of them gets it depends on
+# whether the read-out started before either was waiting, which the ports do not show, so
+# the order is only reported.
+
+CROWD_GAPS = (1, 2)                      # cycles from the fifth line's ADD to the resident's
+
+
+async def crowded_snoop_trial(env, set_index, tag_base, label, offset, gap, kind):
+    """A snoop of the idle resident line in cycle 0, an ADD for a fifth line of the set in
+    cycle offset - gap and an ADD for the resident line in cycle offset (None for none)."""
+    resident, image, warm = await park_three_ways(env, set_index, tag_base)
+    line = line_of(resident)
+    other = line_addr(set_index, tag_base + WAITING_TAG)
+    other_line = line_of(other)
+    trial = Trial(env, label, lead=HIT_PATH + 4)
+    record = trial.snoop(0, line, kind)
+    if offset is not None:
+        trial.request(offset - gap, 30, other, 7)
+        trial.request(offset, 31, resident, 0x400 + offset + 64)
+    await trial.settle()
+
+    errors = trial.timing_errors()
+    requests = [warm] + trial.requests(line)
+    more, ordered, states = serial_check(image, requests)
+    errors += more + answer_counts(trial.requests())
+    errors += serial_check(env.initial_memory.line(other_line), trial.requests(other_line))[0]
+    owned, prefixes = ownership_check(trial, line, ordered, states)
+    errors += owned
+    answers = [cycle for cycle, what, _ in trial.departures(line) if what == "snoop answer"]
+    answer = answers[0] - record["cycle"] if answers else None
+    if answer is None:
+        errors.append("the snoop was not answered")
+
+    again = trial.acquires(line, since=record["cycle"])
+    first_other = trial.acquires(other_line)
+    if offset is not None:
+        await env.drain()
+        errors += await set_keeps_four_ways(env, set_index, tag_base + 8, 40)
+    held = [count for _, count in prefixes if count is not None]
+    note = (f"snoop answered after {answer} cycles with {held[0] if held else '?'} "
+            f"operations, resident acquired again at "
+            f"{[cycle - trial.base for cycle in again]}, fifth line at "
+            f"{[cycle - trial.base for cycle in first_other]}")
+    return errors, note, answer
+
+
+@cocotb.test()
+async def test_request_meets_snoop_readout_in_crowded_set(dut):
+    """ADDs for the snooped line and for a fifth line of its set, the fifth one or two
+    cycles ahead, swept across the snoop read-out while the other ways wait for fills.
+    Every answer must match the serial order, the snoop must carry a prefix of it, and the
+    set must still hold four lines afterwards."""
+    env = await make_env(dut, NAME, seed=254, options=OPTIONS,
+                         home_latency=(SHORT_LATENCY, SHORT_LATENCY))
+    env.requester(0, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+    report = Report(env, "request against a snoop read-out in a crowded set")
+    serial = 0
+
+    def place():
+        nonlocal serial
+        set_index = serial % D.NUM_SET
+        tag_base = 16 * (1 + serial // D.NUM_SET)
+        serial += 1
+        return set_index, tag_base
+
+    _, note, answer = await crowded_snoop_trial(env, *place(), "calibration", None, 0,
+                                                KINDS[0])
+    require(answer is not None, f"calibration: the snoop was not answered ({note})")
+    env.log.info("calibration: %s", note)
+    for gap in CROWD_GAPS:
+        for index, offset in enumerate(range(-HIT_PATH, answer + 1)):
+            kind = KINDS[index % 2]
+            label = f"ADDs at {offset - gap:+d} and {offset:+d} from the snoop"
+
+            async def step(offset=offset, gap=gap, kind=kind, label=label):
+                errors, note, _ = await crowded_snoop_trial(env, *place(), label, offset,
+                                                            gap, kind)
+                return errors, note
+            await guarded(env, report, label, step())
+    await env.finish()
+    report.close()
+
+
 # TP6: SNOOP AND RESEND ON A TIMED-OUT ACQUIRE
 # The home node records the GRANT at once and the beats spend GRANT_TRANSIT cycles in
 # transit, so the miss timeout answers the chain RETRY, the snoop finds the acquire still
@@ -811,5 +897,119 @@ async def test_retry_stream_on_last_usable_way(dut):
             errors, note, _ = await stream_trial(env, serial, label, offset)
             return errors, note
         await guarded(env, report, label, step(), recover=lambda: keep_one_way(env, STREAM_SET))
+    await env.finish()
+    report.close()
+
+
+# TP2: RETRY STREAM ON A LINE WHOSE EMPTY CHAIN ENDS AT ITS FILL
+# The set has one usable way. A miss timeout answers the ADD on line X RETRY while its GRANT
+# is in transit, so X's chain waits for the fill with no entry. 64 ADDs on line Y then fill
+# the tracker and wait for the way, and a stream of ADDs for X, answered RETRY because the
+# tracker is full, runs from an offset around the fill. X's chain must end at the fill and
+# give its way to Y, although refused lookups of X name the way in every cycle.
+
+TIMED_OUT_SET = 46
+FILL_OFFSETS = range(-8, 3)              # stream start from the expected fill cycle
+EXPECTED_FILL = SHORT_LATENCY + GRANT_TRANSIT
+
+
+async def timed_out_stream_trial(env, serial, label, offset):
+    x_addr = line_addr(TIMED_OUT_SET, 16 + 2 * serial)
+    y_addr = line_addr(TIMED_OUT_SET, 17 + 2 * serial)
+    x_line, y_line = line_of(x_addr), line_of(y_addr)
+    images = {x_line: env.home.memory.line(x_line).copy(),
+              y_line: env.home.memory.line(y_line).copy()}
+    env.home.grant_transit[x_line] = GRANT_TRANSIT
+    beats = len(env.grant_beats)
+
+    trial = Trial(env, label, lead=0)
+    first = env.requester(1, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK, backoff=(NEVER, NEVER))
+    mark = len(first.all)
+    first.push(D.OP_ADD, D.SIZE_64, x_addr, 0x55)
+    start = env.cycle
+    await env.run(until=lambda: len(first.all) > mark and first.all[mark].retries,
+                  max_cycles=MISS_TIMEOUT + 400, what=f"{label}: RETRY from the miss timeout")
+    x_request = first.all[mark]
+
+    waiting = [env.requester(10 + index, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+               for index in range(WAITING_REQUESTERS)]
+    for index in range(D.NUM_TRK):
+        waiting[index % WAITING_REQUESTERS].push(D.OP_ADD, D.SIZE_64, y_addr, 1 + index)
+
+    def y_requests():
+        return [r for requester in waiting for r in requester.all if r.line == y_line]
+
+    stream = Stream(env, 20, x_addr + 8)
+    env.at(start + EXPECTED_FILL + offset, stream.start)
+
+    def fills():
+        return [cycle for cycle, _, beat in env.grant_beats[beats:] if beat == 1]
+
+    def first_y():
+        answers = [r.final[0] for r in y_requests() if r.final is not None]
+        return min(answers) if answers else None
+
+    await env.run(until=lambda: fills(), max_cycles=EXPECTED_FILL + 400,
+                  what=f"{label}: fill of X")
+    fill = fills()[0]
+    await env.run(until=lambda: first_y() is not None or env.cycle >= fill + ONE_OWNERSHIP,
+                  max_cycles=2 * ONE_OWNERSHIP, what=f"{label}: first Y answer")
+    errors = []
+    if stream.started is None:
+        errors.append("the stream had not started when Y was first answered")
+    stream.stop()
+    served = first_y()
+    if served is None:
+        errors.append(f"no waiting ADD on Y was answered within {ONE_OWNERSHIP} cycles of "
+                      f"X's fill while the stream lasted")
+    await env.run(until=lambda: all(r.final is not None for r in y_requests())
+                  and len(y_requests()) == D.NUM_TRK, max_cycles=6000,
+                  what=f"{label}: waiting ADDs after the stream stopped")
+    stream.release()
+    first.backoff = (16, 64)
+    first.hold_until = 0
+    await env.drain()
+
+    x_requests = [x_request] + stream.requests()
+    for line, requests in ((x_line, x_requests), (y_line, y_requests())):
+        more, ordered, states = serial_check(images[line], requests)
+        errors += more + answer_counts(requests)
+        errors += ownership_check(trial, line, ordered, states)[0]
+    until = served if served is not None else stream.stopped
+    refused = stream.refused(until)
+    if not refused:
+        errors.append("no ADD of the stream was answered RETRY before Y was served, so "
+                      "the tracker was never full under the stream")
+    idle = stream.idle_cycles(until)
+    note = (f"stream from {stream.started - fill if stream.started else '?'} after X's fill, "
+            f"Y first answered at {served - fill if served is not None else '?'}, "
+            f"{refused} RETRY and {idle} cycles without a flit")
+    return errors, note
+
+
+@cocotb.test()
+async def test_retry_stream_on_timed_out_line(dut):
+    """A stream of ADDs answered RETRY for a line whose chain a miss timeout emptied, while
+    the tracker is full of ADDs waiting for the line's way, the only usable way of its set.
+    The stream starts at offsets around the fill. The oldest waiting ADD must be answered
+    within one ownership of the fill while the stream lasts, and every answer must match
+    the serial order."""
+    env = await make_env(dut, NAME, seed=255, options=OPTIONS,
+                         home_latency=(SHORT_LATENCY, SHORT_LATENCY))
+    env.grant_beats = record_grant_beats(env)
+    env.requester(0, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+    await keep_one_way(env, TIMED_OUT_SET)
+    await program_timeout(env)
+    report = Report(env, "RETRY stream on a timed-out line")
+    for serial, offset in enumerate(FILL_OFFSETS):
+        label = f"stream from {offset:+d} after the expected fill"
+
+        async def step(serial=serial, offset=offset, label=label):
+            return await timed_out_stream_trial(env, serial, label, offset)
+
+        async def recover():
+            await keep_one_way(env, TIMED_OUT_SET)
+            await program_timeout(env)
+        await guarded(env, report, label, step(), recover=recover)
     await env.finish()
     report.close()
