@@ -153,6 +153,18 @@ FADD_OPS = 64       # per FADD requester
 INTEGER_LINES = 4
 INTEGER_OPS = 32    # per integer requester
 
+# WAIT OF A RESIDENT INTEGER HEAD
+# With every line resident and no snoop, no ownership is lost, so the K ownerships of the
+# response bound do not apply and a request waits only for the issue of the entries ahead
+# of it. The oldest unissued entry is a chain head. It becomes ready at most four cycles
+# after the FADD before it on its granule, and the bank hold then issues it at most 15
+# cycles after the limits first hold it back. Each entry ahead therefore costs at most
+# ISSUE_STEP cycles, and the request's own issue one more. Its answer then leaves within
+# the hit path and the response term of the bound.
+FADD_SPACING = 4
+BANK_HOLD_WAIT = 15
+ISSUE_STEP = FADD_SPACING + BANK_HOLD_WAIT
+
 
 @cocotb.test()
 async def test_integer_head_on_fadd_bank(dut):
@@ -179,9 +191,86 @@ async def test_integer_head_on_fadd_bank(dut):
         for step in range(INTEGER_OPS):
             requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
 
+    await finish_integer_heads(env, "integer heads on the bank of an FADD stream", integers)
+
+
+async def finish_integer_heads(env, title, integers):
     def kind(request):
         if request.opc == D.OP_FADD:
             return "FADD"
-        return "integer" if request.addr in integers else None
+        return "integer" if request.addr in integers and request.opc == D.OP_ADD else None
 
-    await finish_with_report(env, "integer heads on the bank of an FADD stream", kind)
+    waits = []
+
+    def integer_waits():
+        waits.extend(head_waits(env, integers))
+        over = [wait for wait in waits if wait[0] > wait[1]]
+        closest = max(waits, key=lambda wait: wait[0] / wait[1], default=None)
+        text = f"{len(over)} of {len(waits)} integer ADDs over their issue bound"
+        if closest is not None:
+            text += f", closest {closest[0]} of {closest[1]} cycles with {closest[2]} ahead"
+            env.log.info("closest integer ADD: %s", closest[3].history())
+        return text
+
+    await finish_with_report(env, title, kind, integer_waits)
+    over = [wait for wait in waits if wait[0] > wait[1]]
+    assert not over, (f"{len(over)} integer ADDs waited past their issue bound, first "
+                      f"{over[0][0]} cycles against {over[0][1]} with {over[0][2]} ahead")
+
+
+# INTEGER HEADS BESIDE FOUR FADD STREAMS ON ONE BANK
+# Each FADD stream issues at most every four cycles on its own granule, so four of them on
+# bank 3 can write its S12 slot in every cycle. That slot is the S10 slot of an integer
+# atomic picked two cycles later, so an integer head on bank 3 finds its write slot taken
+# for as long as the streams last, and only the bank hold lets it issue.
+
+FADD_SETS = (36, 37, 38, 39)
+STREAM_OPS = 128    # per FADD requester, so the streams outlast the response bound
+
+
+@cocotb.test()
+async def test_integer_head_beside_fadd_streams(dut):
+    """Four one-word FADD streams on bank 3 of four lines, from 14 full windows each and
+    longer than the response bound, and integer ADDs on four other resident lines at the
+    same bank. Every integer ADD must be answered within its issue bound."""
+    env = await make_env(dut, NAME, seed=304, options=OPTIONS,
+                         home_latency=(HOME_LATENCY, HOME_LATENCY))
+    words = [line_addr(set_index, 1, 8 * FADD_BANK) for set_index in FADD_SETS]
+    integers = [line_addr(41 + index, 1, 8 * FADD_BANK) for index in range(INTEGER_LINES)]
+    for addr in integers:
+        env.counter(addr)
+
+    # FADD words set to 0.0 and every line resident before the streams
+    for word in words:
+        await env.do(0, D.OP_SWAP, D.SIZE_64, word, 0)
+    for addr in integers:
+        await env.do(0, D.OP_LOAD, D.SIZE_64, addr)
+
+    requesters = env.add_requesters(FADD_REQUESTERS, first=1, timeout=NO_RESEND)
+    for index, requester in enumerate(requesters):
+        for _ in range(STREAM_OPS):
+            requester.push(D.OP_FADD, D.SIZE_64, words[index % len(words)], FP64_ONE)
+    for index, addr in enumerate(integers):
+        requester = env.requester(80 + index, timeout=NO_RESEND)
+        for step in range(INTEGER_OPS):
+            requester.push(D.OP_ADD, D.SIZE_64, addr, 1 + step)
+
+    await finish_integer_heads(env, "integer heads beside four FADD streams", integers)
+
+
+def head_waits(env, addresses):
+    """Latency, bound and entries ahead of every answered request on these addresses. The
+    entries ahead are the requests accepted before it and answered after its acceptance."""
+    spans = []
+    for request in env.finals:
+        accepted = max(cycle for _, cycle in request.deliveries if cycle < request.final[0])
+        spans.append((accepted, request.final[0], request))
+    response_term = 64 * (MESH_CREDIT_DELAY + 1) + spec.HIT_LATENCY_TARGET
+    waits = []
+    for start, end, request in spans:
+        if request.addr not in addresses or request.opc != D.OP_ADD:
+            continue
+        ahead = sum(1 for other_start, other_end, _ in spans
+                    if other_start < start < other_end)
+        waits.append((end - start, ISSUE_STEP * (ahead + 1) + response_term, ahead, request))
+    return waits
