@@ -391,9 +391,12 @@ is a term of that bound which the RTL does not meet, and the others are new.
        (pass) reaches it when replays of answered requests delay the capture
        of the chain's last response (``c_chain_end_after_yield_read``,
        8 hits). On a copy without the fix that test passes and nothing
-       fires. As read from the RTL, the freed way is offered to a pick only
-       from the cycle after (RT10), when the stale end is applied ahead of
-       the pick.
+       fires, also with ``a_chain_way_pinned`` (rfa_tracker_pin_sva), which
+       checks that a chain that holds its line or waits for its fill keeps
+       its way's chain pin. As read from the RTL, the freed way is offered
+       to a pick only from the cycle after (RT10), when the stale end is
+       applied ahead of the pick. The case is neither reached at the top
+       level nor proved unreachable (see the guard-removal runs below).
    * - RT8
      - A snoop is held on a PEND way and its read-out waits for the fill.
        The cache allocates a miss buffer on the same way again and again, and
@@ -664,16 +667,20 @@ copy of the RTL with that guard removed.
        starting or joined chain
      - ``rfa_cache::read_out_around_new_pin`` (pass),
        ``rfa_tracker::lost_in_i3_takes_the_way_of_a_new_chain`` (pass),
-       ``top_hazards::test_request_meets_snoop_readout`` and
-       ``test_request_meets_yield_readout`` (pass), and
+       ``top_hazards::test_request_meets_snoop_readout``,
+       ``test_request_meets_yield_readout`` and
+       ``test_request_meets_snoop_readout_in_crowded_set`` (pass), and
        ``top_basic::test_reset_mid_traffic`` (pass). Both top-level benches
        reach the read-out in I2 and the withheld pin
        (``c_read_out_in_lookup_i2``, ``c_pin_withheld_by_read_out``). On a
-       copy without the pin veto and the LOST of I3, the cache test, both
-       top_hazards tests and ``top_basic::test_reset_mid_traffic`` fail
-       ``a_pin_not_on_empty_way``, and the tracker test fails its own
+       copy without the pin veto and the LOST of I3, the cache test, the
+       first two top_hazards tests and ``top_basic::test_reset_mid_traffic``
+       fail ``a_pin_not_on_empty_way``, and the tracker test fails its own
        check (a miss shown while its set had no usable way). With only the
-       LOST of I3 removed, the three top-level tests pass and nothing fires.
+       LOST of I3 removed, the first two top_hazards tests and the
+       top_basic test pass, the crowded-set test trips
+       ``a_chain_way_unique``, and the tracker test fails its own check
+       (table below).
        ``a_pinned_way_owned`` bound to ``rfa_top`` in every top-level
        bench (fires in ``top_basic`` when chain ends are suppressed).
    * - TP2
@@ -691,13 +698,17 @@ copy of the RTL with that guard removed.
        ``rfa_cache::candidate_avoids_lookup_stream`` (pass),
        ``top_hazards::test_retry_stream_on_last_usable_way`` (pass), which
        reaches the stream of RETRYs to the last way while the tracker waits
-       for it (``c_refused_on_last_way``). On a copy where the I2 record
-       vetoes the victim pick again, that test still passes and nothing
-       fires. A probe on the copy found no pick that the restored veto held
-       back, so the test does not reach the veto, and only
-       ``rfa_cache::victim_vetoed_by_lookup_records`` fails there, on its
-       own check of the acknowledge. The top-level test was not run
-       without the rule that only an admitted request holds a chain.
+       for it (``c_refused_on_last_way``), and
+       ``top_hazards::test_retry_stream_on_timed_out_line`` (pass). In the
+       first, the entry freed by X is taken by a request of the stream,
+       which joins X's chain, so the way is yielded, and the test passes
+       without either guard. In the second, a miss timeout has emptied X's
+       chain and 64 ADDs on Y fill the tracker, so X's chain ends at its
+       fill with refused lookups of X naming the way in every cycle. It
+       fails in all 11 trials both without the rule that only an admitted
+       request holds a chain and with the I2 record veto restored (table
+       below). ``rfa_cache::victim_vetoed_by_lookup_records`` also fails
+       with the veto restored, on its own check of the acknowledge.
    * - TP3
      - A copy of a DONE sequence s is queued as a replay, and the next flit
        of the requester releases s. Sequence s+8 takes the slot and pool
@@ -773,7 +784,11 @@ copy of the RTL with that guard removed.
        without the HELD report that test passes all 30 trials and nothing
        fires, and only ``rfa_cache::miss_fill_hit`` fails, on its own check
        of the report. The same removal on the RTL before the kept chain
-       fired ``a_read_unique`` in the top_hazards test.
+       fired ``a_read_unique`` in the top_hazards test. ``make formal``
+       task tracker_prove (pass) now shows that no chain starts from the
+       record of a PEND way (``a_no_start_on_pend_way``), so the HELD
+       report is dead logic (see the guard-removal runs below). It is still
+       in the RTL.
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could
@@ -1167,3 +1182,145 @@ fired when the test was run on a copy of the RTL with the guard removed.
        cache_tags_cover
      - no guard to remove. The check is ``a_keep_not_on_pick``, which is
        proved.
+
+Guard-removal runs of TP1, TP2, TP6, RT7 and the bank hold
+----------------------------------------------------------
+
+Each guard below was removed on a copy of the RTL outside the product, as a
+deliberate test bug, and the named tests were run on that copy. No switch or
+parameter in the product selects these copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 30 32
+
+   * - Case
+     - Removed on the copy
+     - Test
+     - Result on the copy
+   * - TP1
+     - LOST of I3 takes the way from a starting chain (the ``start_here``
+       term in the chain update of ``rfa_tracker_chain``), pin veto kept
+     - ``top_hazards::test_request_meets_snoop_readout_in_crowded_set``
+     - ``a_chain_way_unique`` fires (two chains hold one way) and stops the
+       simulation
+   * - TP1
+     - the same
+     - ``top_hazards::test_request_meets_snoop_readout``,
+       ``rfa_tracker::lost_in_i3_takes_the_way_of_a_new_chain``
+     - the top-level test passes all 30 trials and nothing fires. The unit
+       test fails its own check (a miss shown while set 5 had no usable
+       way).
+   * - TP2
+     - only an admitted request holds a chain (``lk_admit`` in the I2 hold of
+       ``rfa_tracker_lookup``)
+     - ``top_hazards::test_retry_stream_on_timed_out_line``
+     - 11 of 11 trials fail: no ADD on Y is answered within one ownership
+       (318 cycles) of X's fill while the stream lasts
+   * - TP2
+     - the same
+     - ``top_hazards::test_retry_stream_on_last_usable_way``
+     - passes all 31 trials, Y first answered 71 cycles after X's GRANT as
+       on the product
+   * - TP2
+     - the victim pick vetoed by an I2 record that hits its way, restored
+       in ``rfa_cache_victim``
+     - ``top_hazards::test_retry_stream_on_timed_out_line``
+     - 11 of 11 trials fail as above
+   * - TP2
+     - the same
+     - ``top_hazards::test_retry_stream_on_last_usable_way``
+     - passes all 31 trials
+   * - TP6
+     - the HELD report of a PEND way under a snoop wait (in
+       ``rfa_cache_lookup``, with its ``snp_wait_next`` input)
+     - ``top_hazards`` (6 tests), ``rfa_tracker`` (15), ``rfa_cache`` (42)
+     - every test passes and no checker fires, ``a_no_start_on_pend_record``
+       included, except ``rfa_cache::miss_fill_hit``, which checks the
+       report itself
+   * - RT7
+     - the drop of a chain end that names the way of the previous cycle's
+       yield read-out (in ``rfa_cache_update``)
+     - ``top_victim::test_yield_readout_meets_chain_end`` (361 trials), with
+       ``a_chain_way_pinned``
+     - passes and nothing fires
+   * - RT3
+     - the bank hold (the hold is never made in ``rfa_cache_issue``)
+     - ``top_progress::test_integer_head_on_fadd_bank``
+     - passes, with the same figures as on the product (worst integer ADD
+       23 cycles), so that stimulus never needs the hold
+   * - RT3
+     - the same
+     - ``top_progress::test_integer_head_beside_fadd_streams`` (with 64
+       FADDs per requester)
+     - ``a_blocked_head_issues`` fires. On the product the same test fails
+       its own checks (below).
+
+TP1. The new test sends the ADD for a fifth line of the set one or two cycles
+ahead of the ADD for the snooped line, while the other three ways wait for
+fills. When the read-out reads its banks in the I2 of the second ADD, the
+chain of the fifth line waits for the emptied way. As read from the RTL, a
+starting chain without the LOST of I3 keeps that way and asks for a line
+although its set has no usable way, and the miss of the fifth line is then
+given the same way. On the product the test passes all 60 trials. In 5 of them the snooped
+line was acquired again ahead of the fifth line, although the fifth line's
+ADD was sent one or two cycles earlier. The interface specification frees the
+way for a chain that waits "when the read-out starts", a cycle the ports do not
+show, so the test reports the order and does not check it.
+
+TP2. Both guards act only when a chain ends while refused lookups name its
+way in every cycle and no request can be admitted. In the older test the
+entry freed by X is always taken by a request of the stream, which joins X's
+chain. In the new test the chain is empty from the miss timeout on and the
+tracker stays full of ADDs on Y, so X's chain ends at its fill. Without the
+admission rule the refused lookups keep the chain and its pin, and with the
+I2 record veto they keep the victim pick off the way, so in both copies Y waits
+for as long as the stream lasts.
+
+TP6. The tracker reads the lookup record only for a request that starts a
+chain, and tracker_prove now shows that no request starts a chain from the
+record of a PEND way, whatever state the record reports
+(``a_no_start_on_pend_way``). Its wrapper assumes what the tag stage does: a
+way is PEND from the victim pick of a miss to its fill, so a record that hits
+a PEND way is a lookup of the line whose miss was acknowledged on that way, in
+that cycle or before. The lemma ``a_pend_way_has_chain`` shows that this
+line's chain waits for its fill on that way until FILL_DONE, because a chain
+that waits for its fill is never released (``a_fill_chain_kept``). The lookup
+therefore finds the chain and joins it. Two more assumptions are asserted by
+the twin in every bench: a miss timeout never names the way of a chain that
+asks for its line (``a_tmo_not_on_asking_chain``), and only the head of a
+chain that holds its line asks to issue. The argument follows one line, its
+one chain and its one acknowledged way. It does not depend on the number of
+entries, sets or ways, so it holds at full size as at the proof's four entries
+and two lines. The HELD report of a PEND way under a snoop wait therefore
+never reaches a decision and is dead logic. It is still in the RTL, and
+``a_no_start_on_pend_record`` (rfa_tracker_formal_sva) checks in every bench
+that no start reads a PEND record. On the copy without the report,
+cache_tags_prove and tracker_prove pass. When the report is removed, the
+cover ``c_alloc_on_snoop_wait`` (rfa_cache_sva) and the check of the report in
+``rfa_cache::miss_fill_hit`` must change with it.
+
+RT7. A stale chain end arrives in C+1 and is applied in C+2. A miss takes the
+freed way in C+2 only if it was shown as not new in C+2, so shown since C+1.
+As read from the RTL, the tracker shows the miss of a chain without a way only while
+``ca_set_usable`` is high for its set, and the waiting chain of the yield sees
+the freed way in ``ca_set_usable`` from C+2 at the earliest, so its pick
+comes after the stale end. A pick in C+2 needs another way of the set to have
+become usable at C, after the yield was taken. No test reaches that, and no
+proof here covers it, because it joins the tracker's miss presentation to the
+tag stage's usable flags, which the two proofs each leave free. The drop stays
+in the RTL.
+
+RT3. An FADD stream issues at most every four cycles on its granule, so four
+streams on one bank fill its S12 slot in every cycle, and that slot is the
+S10 write and completion slot of an integer atomic picked two cycles later.
+``top_progress::test_integer_head_beside_fadd_streams`` fails on the product.
+The run lasts 8,648 cycles, and 32 of the 128 integer ADDs wait past
+their issue bound, 5 of them past the response bound (6,030 cycles), the
+worst 6,745 cycles from its request to its answer. ``a_blocked_head_issues``
+does not fire, so no held-back head was left waiting by the bank hold. As
+read from the RTL, the integer heads are not held back by the bank slots but
+by the completion slot, which an FADD picked two cycles earlier takes (S12
+against S10). The tracker counts that slot in the head's readiness, so such
+a head is never reported for the hold and waits for as long as the streams
+last. The test is listed in ``dv/known_failures.txt``.
