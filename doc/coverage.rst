@@ -174,6 +174,13 @@ covers of the victim pick's vetoes that no legal input reaches, listed with
 their reasons in ``dv/coverage/known_misses.txt``. In the run of eb8920e,
 before three tests of the unit bench ``rfa_cache`` were added, 81 were hit.
 
+The vetoes of those five covers were later proved dead in the tag-stage proof
+and removed from the victim pick, and their nine covers went with them (the
+four that were hit always beside a low ``ca_set_usable``, and the five
+misses). The checker now has 81 cover properties and
+``dv/coverage/known_misses.txt`` lists none. ``make coverage`` has not been
+run since that change.
+
 An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.
 Since the cache can no longer ask for a way that rfa_err must refuse, that

@@ -732,25 +732,37 @@ copy of the RTL with that guard removed.
        three cycles of an OK write of its way, as expected while a read-out
        is taken only when no atomic on its line is in flight. The registers
        therefore held the dirty bit in every read-out of those runs, and no
-       run shows that the fix is needed.
+       run shows that the fix is needed. The read-out choice in
+       rfa_cache_issue refuses a way with an atomic anywhere from its issue
+       to its write (``rdo_way_busy``), and the bank read of the read-out comes four
+       cycles after the choice, so the last write of the way is applied to
+       the registers at least three cycles before the flag is taken. No
+       legal input can reach the case at the ports or in the unit bench.
+       The reason lies in the pseudo-operation choice, which the tag-stage
+       proof does not contain, so the guard was neither shown needed nor
+       proved dead, and it stays.
    * - TP5
      - The scrub is chosen in t and taken in t+1. An allocating hit in t
        moves the candidate of t+1 onto the scrub's way, and the victim pick
        of t+1 takes it.
      - wrong quarantine (document gap)
      - the scrub is checked again at its take and dropped when its way
-       changed or a miss names its set, and the victim pick gives way to a
-       scrub, read-out accept or yield taken in its own cycle
+       changed or a miss names its set. The victim pick first also gave way
+       to a scrub started in its cycle or the one before. Those vetoes were
+       later proved dead and removed (the table of the registered
+       pipelines), so the recheck is the only guard.
      - ``rfa_cache::scrub_start_and_victim_pick`` (pass, fails without the
        recheck at the take), ``rfa_cache::traffic_with_misses_and_scrub``
        (pass), ``a_victim_no_scrub_pin``,
        ``top_victim::test_victim_pick_under_pressure`` (pass), which drops a
        scrub take on a set's candidate once because a miss names the set
-       (``c_scrub_dropped_on_candidate``). The test passes and nothing fires
-       without the recheck at the take, and without the same-cycle scrub veto
-       as well, because the pick then meets the scrub-pin record and gives
-       way. Without the recheck and the record veto it trips
-       ``a_pinned_keeps_ownership``.
+       (``c_scrub_dropped_on_candidate``). On a copy without the recheck at
+       the take and without the scrub vetoes, seed 152 of that test trips
+       ``a_scrub_not_on_miss_set`` at cycle 354, and with that assertion
+       also left out of the copy, ``a_pinned_keeps_ownership`` at cycle 852.
+       Before the vetoes were removed, the test passed without the recheck
+       and nothing fired, because the pick met the scrub-pin record and gave
+       way.
    * - TP6
      - After a miss timeout a snoop matches the PEND way while no chain
        exists, and a resend starts a chain whose record reads PEND. After
@@ -1101,39 +1113,45 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``ca_set_usable`` already refuses the pick, and
        ``rfa_cache::no_victim_while_quarantine_due`` passes without the
        guard.
-   * - a scrub started on the candidate in the cycle before the pick
-     - the pick vetoes the way of the scrub-pin set record
-     - no test on this RTL, at the top level or in ``rfa_cache``. A scrub is
-       neither chosen nor taken on a set that ``tr_miss_valid`` names, and a
-       miss is picked in its second cycle shown at the earliest, so the scrub
-       start of the pick cycle and of the cycle before both meet a miss of
-       the set and are dropped. ``top_victim::test_victim_pick_under_pressure``
-       reaches the veto (``c_veto_scrub_record``, two hits) only on a copy
-       without the recheck at the take, and passes there.
-     - ``a_pinned_keeps_ownership`` in that test on a copy without the
-       recheck and this veto. The veto was not removed alone.
+   * - a scrub started on the candidate in the pick cycle or the one before
+     - none since the scrub-pin vetoes were removed as dead logic. A scrub
+       is dropped at its take when ``tr_miss_valid`` names its set, and a
+       miss is picked in its second cycle shown at the earliest, so a scrub
+       start of the pick cycle or the cycle before never meets a pick of its
+       set. cache_tags_prove shows this at two sets of two ways with those
+       rules as assumptions (``a_victim_not_on_scrub_start``,
+       ``a_victim_no_scrub_pin``). The rules do not depend on the number of
+       sets or ways, and the top-level benches assert them
+       (``a_scrub_not_on_miss_set``, ``a_miss_shown_before``).
+     - cache_tags_prove (pass), ``a_pick_not_on_scrub_start`` in every
+       bench. No test reaches the case, as the proof says.
+     - the proof does not close without the scrub rule
+       (``a_victim_not_on_scrub_start`` fails its induction step). The
+       recheck at the take is the guard now (TP5).
    * - a read-out accepted on the candidate in the pick cycle or the one
        before
-     - the pick vetoes the way of the accept and of its record
-     - ``rfa_cache::held_way_not_a_victim`` (``c_veto_rdo_now`` and
-       ``c_veto_rdo_record``, 5 hits each, always with a low
-       ``ca_set_usable``). ``top_victim`` hits neither. An accepted way is
-       PEND, HELD or SNOOPED and no candidate, and
-       ``a_rdo_record_not_on_usable`` (cache_tags_prove) shows that the
-       record never meets the candidate of a usable set.
-     - nothing fired without either veto, and the whole ``rfa_cache`` bench
-       passed, because ``ca_set_usable`` refuses the same picks
+     - none since the read-out accept vetoes were removed as dead logic. An
+       accepted way is PEND, HELD or SNOOPED and no candidate of a usable
+       set.
+     - cache_tags_prove with ``a_victim_not_on_accept`` and
+       ``a_rdo_record_not_on_usable`` (pass), ``a_pick_not_on_accept`` in
+       every bench. ``rfa_cache::held_way_not_a_victim`` meets the accept
+       beside a low ``ca_set_usable`` and passes.
+     - no guard to remove. Before the removal, nothing fired without
+       either veto and the whole ``rfa_cache`` bench passed.
    * - a yield taken on the candidate in the pick cycle or the one before
-     - the pick vetoes the way of the take and of its record
+     - the pick vetoes the way of the take record. The same-cycle veto was
+       removed as dead logic.
      - ``rfa_cache::yield_take_then_victim_pick`` (the record veto alone,
        the chain of the yielded way ending in the cycle before the take),
-       ``rfa_cache::yield_take_beside_victim_pick`` (the same-cycle veto,
-       with a low ``ca_set_usable``). ``top_victim`` hits neither.
-       ``a_yield_take_not_on_usable`` (cache_tags_prove) shows that the
-       same-cycle veto never holds on the candidate of a usable set.
-     - ``a_victim_not_held`` without the record veto. Without the
-       same-cycle veto the test passes, and so does the whole ``rfa_cache``
-       bench, because ``ca_set_usable`` refuses the pick
+       ``rfa_cache::yield_take_beside_victim_pick`` (the take of the pick
+       cycle beside a low ``ca_set_usable``). ``top_victim`` reaches
+       neither. cache_tags_prove with ``a_yield_take_not_on_usable`` and
+       ``a_victim_not_on_yield_take`` (pass) for the take of the pick
+       cycle, ``a_pick_not_on_yield_take`` in every bench.
+     - ``a_victim_not_held`` without the record veto. Before the removal,
+       the test and the whole ``rfa_cache`` bench passed without the
+       same-cycle veto.
    * - a set with no usable way, whose candidate then names a pinned or
        quarantined way
      - the pick is refused while ``ca_set_usable`` is low
@@ -1141,15 +1159,23 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``top_victim::test_yield_readout_meets_chain_end``
      - ``a_pinned_keeps_ownership`` in the pressure test
    * - a candidate that rfa_err shows quarantined
-     - the pick vetoes a candidate set in ``er_quarantine``
-     - ``rfa_cache::quarantined_candidate_of_full_set``, where the set has
-       no allowed way and its tree names the quarantined way
-       (``c_veto_quarantined``, 5 hits, with a low ``ca_set_usable``).
-       ``top_victim`` never hits it, because the candidate leaves out those
-       ways. While rfa_err sets a bit only in the cycle after
-       ``ca_qrt_valid`` names the way, the veto never holds alone.
-     - nothing fired, and the whole ``rfa_cache`` bench passed, because
-       ``ca_set_usable`` refuses the same picks
+     - none since the ``er_quarantine`` veto was removed as dead logic. The
+       candidate leaves out every way in ``er_quarantine`` and the way of
+       ``ca_qrt_valid``, and rfa_err sets a map bit only in the cycle after
+       ``ca_qrt_valid`` names the way, so a quarantined candidate belongs
+       to a set with no allowed way, where ``ca_set_usable`` is low.
+       cache_tags_prove shows this at two sets of two ways with the rfa_err
+       rule as an assumption (``a_victim_not_quarantined``,
+       ``a_victim_quarantine``). The rule and the candidate do not depend on
+       the number of sets or ways, and the top-level benches assert the rule
+       (``a_quarantine_requested``).
+     - cache_tags_prove (pass), ``a_pick_not_quarantined`` in every bench.
+       ``rfa_cache::quarantined_candidate_of_full_set`` meets a quarantined
+       candidate beside a low ``ca_set_usable`` and passes.
+     - the proof fails without the rfa_err rule (``a_victim_quarantine`` in
+       the base case at step 2) and without the rule that a miss is shown
+       twice (the same assertion at step 1, a pick in the first cycle after
+       reset from the reset candidate)
    * - a candidate chosen in the cycle of a pick that took it
      - no acknowledge follows another
      - ``rfa_cache::acknowledged_miss_shown_again``

@@ -609,7 +609,12 @@ gives the pipeline (the state registers with the update records applied):
 * a snoop or yield read-out reads a way only once it is SNOOPED,
 * a scrub starts only on a VALID way that is not pinned,
 * a bit of ``er_quarantine`` never clears, except in the first cycle after
-  reset.
+  reset,
+* a scrub never starts on the set of the miss shown in its cycle,
+* a miss shown without ``tr_miss_new`` was shown in the cycle before, for the
+  same set,
+* a bit of ``er_quarantine`` is set only in the cycle after ``ca_qrt_valid``
+  names its way.
 
 The first three are asserted by the twin, the fill and tracker assumptions
 on the state registers rather than on the state with the records applied.
@@ -626,6 +631,17 @@ never clears a bit before reset (interface specification, Quarantine), and
 ``a_quarantine_sticky`` of rfa_err asserts this in the top-level benches. The
 unit bench has no rfa_err, so no checker asserts it there, and its stand-in
 map only sets bits. The twin does not assert it either.
+
+The last three carry the proof that the victim pick needs no veto for a
+quarantined way, a scrub start or a read-out accept of its cycle or the one
+before, or a yield take of its cycle. They are asserted in the top-level
+benches by ``rfa_cache_env_sva`` (``a_scrub_not_on_miss_set``,
+``a_miss_shown_before`` and ``a_quarantine_requested``), from rfa_cache_issue,
+the tracker and rfa_err in turn. Without the scrub rule the induction step
+fails on ``a_victim_not_on_scrub_start``. Without either of the other two the
+base case fails on ``a_victim_quarantine``: a map bit that rises with no
+request, or a pick in the first cycle after reset, when the candidate
+registers still hold their reset value.
 
 A way holds its line Unique only in VALID and HELD, and only those states
 let an atomic issue to the way or write it. A way is taken from its line by a
@@ -667,8 +683,15 @@ decisions of the cycle, as the tag stage applies them.
   quarantine request is presented (``ca_qrt_valid``) or in the cycle before.
 * ``a_rdo_record_not_on_usable``, ``a_yield_take_not_on_usable``: a read-out
   accept record, or a yield taken in the cycle, never names the candidate of
-  a usable set while a miss of the set could be acknowledged. The vetoes of
-  both therefore hold only beside a low ``ca_set_usable``.
+  a usable set while a miss of the set could be acknowledged.
+* ``a_victim_not_on_accept``, ``a_victim_not_on_yield_take``,
+  ``a_victim_not_on_scrub_start``, ``a_victim_not_quarantined``: a pick that
+  takes the candidate (not the line's own REACQ way) never takes a way named
+  by a read-out accept or its record, a yield take of the cycle, a scrub
+  start or its record, or ``er_quarantine``. The pick has no veto for any of
+  these. The checker of rfa_cache asserts the same in every bench
+  (``a_pick_not_on_accept``, ``a_pick_not_on_yield_take``,
+  ``a_pick_not_on_scrub_start``, ``a_pick_not_quarantined``).
 * ``a_victim_line_out``: with an acknowledge, ``ca_vic_valid`` is high
   exactly when the picked way was VALID in its corrected state.
 * ``a_keep_not_on_pick``: while a yield is open or opens, no victim pick takes
@@ -696,7 +719,9 @@ registered candidate in the cycle after a snoop took it
 (``c_pick_after_pick``), and a pick in a cycle in which the keep flag is
 loaded as kept for an open or opening yield (``c_pick_beside_kept_yield``).
 
-Both tasks passed in about 6 s each on the registered tag stage. While the
+Both tasks passed in about 6 s each on the registered tag stage. With the
+vetoes above removed from the pick, they passed in 28 s and 37 s on a loaded
+machine. While the
 proof was brought up, its induction step failed on three same-cycle meetings
 that the plan had left open, each now handled in the RTL: a snoop match in the cycle a scrub
 starts on its way left the way SNOOPED with a scrub pin (the match now counts

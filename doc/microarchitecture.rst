@@ -356,15 +356,17 @@ every update and decision that can name one way in one cycle, the outcome is:
        for the scrub.
      - ``a_scrub_pin_owned``
    * - scrub start, read-out accept or yield take and victim pick
-     - The pick gives way, and the tracker asks again in t+1 (TP5). In
-       rfa_cache a scrub is dropped at its take when ``tr_miss_valid`` names
-       its set (Pseudo-operation choice), so a scrub start meets a pick only
-       in the proof, where the scrub is a free input. A yield takes
-       only a chain-pinned or quarantined way, but its keep flag misses a
-       chain end of the cycle before the take. The candidate chosen in the
-       take cycle then sees the way free and not the take, and the yield
-       take record vetoes it in the next cycle.
-     - ``a_victim_no_scrub_pin``
+     - A scrub is dropped at its take when ``tr_miss_valid`` names its set
+       (Pseudo-operation choice), and a miss is picked only in its second
+       cycle shown, so a scrub start never meets a pick of its set in that
+       cycle or the next (TP5). A read-out is accepted only on a PEND, HELD
+       or SNOOPED way, which is no candidate. A yield takes only a
+       chain-pinned or quarantined way, but its keep flag misses a chain end
+       of the cycle before the take. The candidate chosen in the take cycle
+       then sees the way free and not the take, and the yield take record
+       vetoes it in the next cycle, and the tracker asks again.
+     - ``a_victim_no_scrub_pin``, ``a_pick_not_on_scrub_start``,
+       ``a_pick_not_on_accept``, ``a_pick_not_on_yield_take``
    * - scrub clear and snoop match
      - The match sees the scrub pin and reports CHAIN with a hold for a way
        without a chain, as the earlier stage did for a snoop in the cycle a
@@ -462,9 +464,10 @@ so the usable ways of the next state are a subset of those the candidate was
 chosen from. When ``ca_set_usable`` of a set is high in t+1, its candidate
 was therefore a legal candidate in the corrected state of t. In t+1 it is
 still one, unless the pick of t (``ca_miss_ack`` in t+1), the registered snoop take,
-``ca_qrt_valid`` or a scrub pin set, read-out accept or yield take record
-names it, and each of these vetoes the pick. The proof of the tag stage
-carries this as its candidate invariant.
+``ca_qrt_valid`` or the yield take record names it, and each of these vetoes
+the pick. A scrub pin set or read-out accept record can name it too, but
+never while a miss of the set can be acknowledged (below). The proof of the
+tag stage carries this as its candidate invariant.
 
 Three decisions of t are not seen by the candidate of t, so that the
 candidate does not wait for the latest logic of the cycle. The pick of t+1
@@ -497,13 +500,10 @@ Each is a register, a decode of registers or an update record, and none is a
 decision of t.
 
 - ``ca_set_usable`` of the miss set is low.
-- The way is quarantined in ``er_quarantine``, named by ``ca_qrt_valid``, or
-  is the way under the quarantine scan pointer in t with the
-  uncorrectable-seen bit set in its corrected state. The ``er_quarantine``
-  veto repeats what the candidate already left out while rfa_err sets map
-  bits only from ``ca_qrt_valid``, and it keeps the pick safe against any
-  other source of the map, as in the proof and the unit testbench.
-- A scrub pin set, read-out accept or yield take record names the way.
+- The way is named by ``ca_qrt_valid``, or is the way under the quarantine
+  scan pointer in t with the uncorrectable-seen bit set in its corrected
+  state.
+- The yield take record names the way.
 - The snoop match of t-1 took the way.
 - The snoop presented in t has the line of the way's tag. The match of t is
   not read, and this compare holds for every way it can take. It also
@@ -513,10 +513,30 @@ decision of t.
   compare against ``tr_miss_line`` that finds the own REACQ way, and the
   candidate way selects the result, so the veto adds no tag select to the
   pick.
-- The scrub start, read-out accept or yield take of t names the way.
 - The way is that of an allocated I3 record.
 
 A vetoed pick makes no acknowledge, and the tracker presents the miss again.
+
+The pick reads no veto for a quarantined way, a scrub start of t or t-1, a
+read-out accept of t or t-1, or a yield take of t. The tag-stage proof shows
+that none of these names the candidate it takes, with these rules of the
+other units as assumptions:
+
+- rfa_err sets a map bit only in the cycle after ``ca_qrt_valid`` names the
+  way, so a way in ``er_quarantine`` was left out by the candidate or is
+  named by ``ca_qrt_valid``.
+- rfa_cache_issue drops a scrub at its take when ``tr_miss_valid`` names its
+  set, and the tracker shows a miss without ``tr_miss_new`` only after
+  showing it in the cycle before. A scrub start of t or t-1 therefore never
+  meets a pick of its set in t.
+
+A read-out is accepted only on a PEND, HELD or SNOOPED way, and a yield
+takes only a way whose keep flag was loaded from a state in which the way
+was chain pinned or quarantined, so in a usable set neither names the
+candidate in the cycle of the pick. The three rules are asserted in the
+top-level benches (``a_quarantine_requested``, ``a_scrub_not_on_miss_set``
+and ``a_miss_shown_before``), and the checker of rfa_cache asserts that the
+pick takes none of these ways.
 
 The quarantine scan and the pick of one cycle can name one way. The scan
 decides from the corrected state of its way, and the pick does not wait for
@@ -553,14 +573,15 @@ What a decision of t+1 sees of t, for the pick:
        cycle after the LOST event of a read-out reaches the tracker.
      - ``a_freed_way_held_back``
    * - record of t+1 and pick of t+1 on one way
-     - A scrub pin set, read-out accept or yield take record vetoes the
-       candidate. A chain end only frees a way. A write, fill or read-out
+     - A yield take record vetoes the candidate. A scrub pin set record
+       never meets a pick of its set, and a read-out accept record names no
+       candidate of a usable set. A chain end only frees a way. A write, fill or read-out
        read record names a pinned, PEND or SNOOPED way, which is no
        candidate.
      - ``a_victim_no_scrub_pin``, ``a_victim_not_held``,
        ``a_write_not_on_victim``
    * - scrub start, read-out accept or yield take of t and pick of t
-     - The pick gives way (TP5).
+     - They never name one way in a usable set (TP5), as above.
      - ``a_victim_no_scrub_pin``, ``a_victim_not_held``
    * - snoop match of t and pick of t on one way
      - The pick gives way to the snoop's line.

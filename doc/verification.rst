@@ -514,21 +514,21 @@ result of the test on a copy of the RTL with only that veto taken out of
        cycles before the pick. The candidate of the pick cycle comes from a
        set with no allowed way, the tree names way 3, and its yield is taken
        in the pick cycle.
-     - ``c_veto_yield_now`` (1), with ``c_veto_unusable``
-     - passes, ``ca_set_usable`` refuses the pick
+     - ``c_veto_unusable``
+     - the same-cycle veto was removed as dead logic (design review, the
+       table of the registered pipelines)
    * - quarantined_candidate_of_full_set
      - Way 3 of a full set is quarantined by the scan through the bench's
        stand-in map, ways 1 and 2 keep their chains and the idle way 0 is
        snooped while a miss of the set is shown. The candidate comes from a
        set with no allowed way and the tree names way 3.
-     - ``c_veto_quarantined`` (5), with ``c_veto_unusable``
-     - passes, ``ca_set_usable`` refuses the pick
+     - ``c_veto_unusable``
+     - the veto was removed as dead logic
    * - held_way_not_a_victim (existing)
      - A chain that ends around a snoop match, with misses of the full set
        shown until the read-out
-     - ``c_veto_rdo_record``, ``c_veto_rdo_now`` (5 each), with
-       ``c_veto_unusable``
-     - passes without either veto, and the whole bench passes
+     - ``c_veto_unusable``
+     - both vetoes were removed as dead logic
 
 The unit bench ``rfa_request`` joins rfa_ingress and rfa_dedupe in a small
 wrapper and plays rfa_resp, rfa_sync and the tracker's room flags. Its model
@@ -1370,44 +1370,25 @@ test_misses_to_set_with_one_usable_way, which was written for the
        its set (``c_scrub_dropped_on_candidate``)
      - test_victim_pick_under_pressure
      - 1 (15 for any way of such a set)
-     - nothing fired without the recheck at the take, nor without the
-       same-cycle scrub veto as well. Without the recheck and the scrub-pin
-       record veto, ``a_pinned_keeps_ownership`` fired (seed 152).
+     - with the scrub vetoes of the pick removed as dead logic, a copy
+       without the recheck at the take trips ``a_scrub_not_on_miss_set``
+       (seed 152), and ``a_pinned_keeps_ownership`` when that assertion is
+       left out of the copy as well
 
-These were not reached by the bench. The unit bench ``rfa_cache`` reaches
-some of them (Tests of rfa_cache for the victim pick vetoes), and the covers
-that no test reaches are listed in ``dv/coverage/known_misses.txt``:
-
-* the ``er_quarantine`` veto. The candidate leaves out the quarantined ways
-  and the quarantine request of its cycle, so it can name a quarantined way
-  only in a set with no allowed way, where ``ca_set_usable`` is low as well.
-  test_misses_to_set_with_one_usable_way did not meet such a candidate with
-  a miss shown. ``rfa_cache::quarantined_candidate_of_full_set`` reaches it
-  beside a low ``ca_set_usable``. Alone it needs a map bit that rfa_err did
-  not set from ``ca_qrt_valid`` one cycle before, so no test reaches
-  ``c_veto_quarantined_alone``. This is reasoning from the RTL, because the
-  tag-stage proof lets ``er_quarantine`` gain any bit.
-* the scrub-pin record veto and the same-cycle scrub veto. A scrub is neither
-  chosen nor taken on a set that ``tr_miss_valid`` names, and a pick needs a
-  miss shown without ``tr_miss_new``, which the tracker showed in the cycle
-  before as well. No pick on this RTL therefore meets a scrub start on its
-  set in its own cycle or the one before, and no unit test can reach either
-  cover with legal stimulus. On the copy without the recheck at the take the
-  record veto is reached (``c_veto_scrub_record`` hit twice in the pressure
-  test, both times alone) and nothing fired. This is reasoning from the RTL.
-  The tag-stage proof takes the scrub as a free input and cannot show it.
-* the read-out accept vetoes. A read-out is accepted on a PEND, HELD or
-  SNOOPED way, which is no candidate. ``rfa_cache::held_way_not_a_victim``
-  reaches both covers, always beside a low ``ca_set_usable``, and
-  ``a_rdo_record_not_on_usable`` in the tag-stage proof shows that the
-  record veto never holds on the candidate of a usable set, so
-  ``c_veto_rdo_record_alone`` cannot be hit.
-* the yield take vetoes. A yield is taken on a chain-pinned or quarantined
-  way, which the candidate leaves out unless the chain ends in the cycle
-  before the take. The 361 trials of test_yield_readout_meets_chain_end did
-  not meet that cycle. ``rfa_cache::yield_take_then_victim_pick`` reaches
-  the record veto alone, and ``rfa_cache::yield_take_beside_victim_pick``
-  the same-cycle veto beside a low ``ca_set_usable``.
+The pick had vetoes for a quarantined way, a scrub start or a read-out
+accept of its cycle or the one before, and a yield take of its cycle, which
+neither this bench nor ``rfa_cache`` could reach except beside a low
+``ca_set_usable``. cache_tags_prove now shows that none of these ever names
+the candidate that a pick takes, and the vetoes and their covers were
+removed (design review, the table of the registered pipelines). The checker
+of rfa_cache asserts in every bench that the pick takes none of these ways
+(``a_pick_not_quarantined``, ``a_pick_not_on_scrub_start``,
+``a_pick_not_on_accept``, ``a_pick_not_on_yield_take``), and the checker
+bound to rfa_top asserts the rules the proof assumes
+(``a_quarantine_requested``, ``a_scrub_not_on_miss_set``,
+``a_miss_shown_before``). The yield take record veto stays. The 361 trials
+of test_yield_readout_meets_chain_end did not reach it, and
+``rfa_cache::yield_take_then_victim_pick`` reaches it alone.
   ``a_yield_take_not_on_usable`` in the tag-stage proof shows that the
   same-cycle veto never holds on the candidate of a usable set.
 

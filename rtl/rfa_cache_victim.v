@@ -29,7 +29,6 @@ module rfa_cache_victim #(
     input wire [`RFA_TAG_UPD_NUM*INDEX_W-1:0] upd_index,
     input wire [`RFA_TAG_UPD_DATA_W-1:0] upd_data,
     input wire [NUM_SET-1:0] set_usable,
-    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
     input wire qrt_valid,  // request of the cycle before
     input wire [INDEX_W-1:0] qrt_index,
     input wire [INDEX_W-1:0] qscan_index,
@@ -54,19 +53,26 @@ module rfa_cache_victim #(
     // DECISIONS AND UPDATES THAT WIN OVER THE CANDIDATE
     input wire               co_snp_valid,
     input wire [ LINE_W-1:0] co_snp_line,
-    input wire               snp_take,             // IDLE or CHAIN match, registered here
+    input wire               snp_take,      // IDLE or CHAIN match, registered here
     input wire [INDEX_W-1:0] snp_index,
     input wire               i2_valid,
     input wire               i2_hit,
     input wire [INDEX_W-1:0] i2_index,
-    input wire               i3_pin,               // allocated I3 record that hits
+    input wire               i3_pin,        // allocated I3 record that hits
     input wire [INDEX_W-1:0] i3_index,
-    input wire               scrub_pin_set,
-    input wire [INDEX_W-1:0] scrub_pin_set_index,
-    input wire               rdo_accept_valid,
-    input wire [INDEX_W-1:0] rdo_accept_index,
-    input wire               yield_fire,
-    input wire [INDEX_W-1:0] yield_index
+
+    // DECISIONS THAT NEVER MEET THE CANDIDATE OF A USABLE SET
+    // The tag-stage proof shows that these never name the candidate while a miss of its
+    // set could take it, so the pick does not read them. The tag stage still connects them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
+    input wire                    scrub_pin_set,
+    input wire [     INDEX_W-1:0] scrub_pin_set_index,
+    input wire                    rdo_accept_valid,
+    input wire [     INDEX_W-1:0] rdo_accept_index,
+    input wire                    yield_fire,
+    input wire [     INDEX_W-1:0] yield_index
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "rfa_cache_way.vh"
@@ -174,14 +180,15 @@ module rfa_cache_victim #(
   reg     [NUM_WAY-1:0] way_line;  // VALID, its line is read out
   reg     [NUM_WAY-1:0] way_marked;  // uncorrectable-seen, the scan may ask for it
   reg     [NUM_WAY-1:0] way_snooped;  // holds the line of the snoop presented now
-  reg     [NUM_WAY-1:0] way_quarantined;
   reg     [INDEX_W-1:0] mw_index;
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [  REC_W-1:0] mw_rec;  // state and uncorrectable-seen bit are read
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [  WAY_W-1:0] cand_way;
   reg     [INDEX_W-1:0] cand_index;
-  reg     [NUM_UPD-1:0] cand_hits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [NUM_UPD-1:0] cand_hits;  // only the yield record is read
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                   cand_ok;
   reg                   miss_ok;
   integer               w;
@@ -196,7 +203,6 @@ module rfa_cache_victim #(
       way_line[w] = mw_rec[REC_STATE+:STATE_W] == WS_VALID;
       way_marked[w] = mw_rec[REC_POISON];
       way_snooped[w] = snp_in_set && (way_tag[mw_index*TAG_W+:TAG_W] == snp_tag);
-      way_quarantined[w] = er_quarantine[mw_index];
     end
     cand_way = cand_way_reg[miss_set*WAY_W+:WAY_W];
     cand_index = {miss_set, cand_way};
@@ -204,16 +210,13 @@ module rfa_cache_victim #(
 
     // The scan pointer wins over the pick on a marked line, because the scan's request of
     // this cycle is not known here. The request of the cycle before is a register.
-    cand_ok = set_usable[miss_set] && !way_quarantined[cand_way]
+    cand_ok = set_usable[miss_set]
         && !(qrt_valid && (qrt_index == cand_index))
         && !((qscan_index == cand_index) && way_marked[cand_way])
-        && !cand_hits[UPD_SCRUB_SET] && !cand_hits[UPD_RDO_ACCEPT] && !cand_hits[UPD_YIELD]
+        && !cand_hits[UPD_YIELD]
         && !(snp_taken_reg && (snp_taken_index_reg == cand_index))
         && !way_snooped[cand_way]
-        && !(i3_pin && (i3_index == cand_index))
-        && !(scrub_pin_set && (scrub_pin_set_index == cand_index))
-        && !(rdo_accept_valid && (rdo_accept_index == cand_index))
-        && !(yield_fire && (yield_index == cand_index));
+        && !(i3_pin && (i3_index == cand_index));
     miss_ok = tr_miss_valid && !tr_miss_new && co_mb_ok && !ca_miss_ack;
 
     if (miss_own != {NUM_WAY{1'b0}}) begin

@@ -182,17 +182,26 @@ module rfa_cache_tags_formal #(
   // The pipeline never sets and clears a scrub pin of one way in one cycle, fills only a
   // PEND way, accepts a read-out only for a PEND, HELD or SNOOPED way without a scrub in
   // flight, reads a snoop or yield line only once it is SNOOPED and starts a scrub only on
-  // an unpinned VALID way, each as the way state it is given shows it. The tracker asks for
-  // a line only when the set holds it in no way other than an INV or REACQ one, except in
-  // the cycle after the line was acknowledged. rfa_err never clears a quarantine bit out of
-  // reset. Lines differ only in their set and low tag bits, so that lines meet in a set.
+  // an unpinned VALID way, each as the way state it is given shows it. It also starts no
+  // scrub on a set that the miss shown in that cycle names. The tracker asks for a line
+  // only when the set holds it in no way other than an INV or REACQ one, except in the
+  // cycle after the line was acknowledged, and a miss shown without tr_miss_new was shown
+  // in the cycle before for the same set. rfa_err never clears a quarantine bit out of
+  // reset, and sets one only in the cycle after ca_qrt_valid names the way. Lines differ
+  // only in their set and low tag bits, so that lines meet in a set.
   localparam integer UPD_SCRUB_SET = 3;
 
   reg [NUM_WAYS_ALL-1:0] quarantine_reg;
   reg                    after_reset_reg;
+  reg [NUM_WAYS_ALL-1:0] requested_reg;  // way named by ca_qrt_valid
+  reg                    miss_shown_reg;
+  reg [       SET_W-1:0] miss_set_reg;
   always @(posedge clk) begin
-    quarantine_reg      <= er_quarantine;
+    quarantine_reg  <= er_quarantine;
     after_reset_reg <= rst_n;
+    requested_reg   <= (rst_n && ca_qrt_valid) ? (1 << {ca_qrt_set, ca_qrt_way}) : '0;
+    miss_shown_reg  <= rst_n && tr_miss_valid;
+    miss_set_reg    <= tr_miss_line[SET_W-1:0];
   end
 
   reg              ack_seen_reg;
@@ -235,7 +244,14 @@ module rfa_cache_tags_formal #(
       assume (!scrub_pin_set || ((way_state[scrub_pin_set_index*STATE_W+:STATE_W] == WS_VALID)
               && !way_pinned[scrub_pin_set_index]));
       assume (!rdo_accept_valid || (!u_dut.scrub_pin_reg[rdo_accept_index] && !scrub_due_here));
-      if (after_reset_reg) assume ((er_quarantine & quarantine_reg) == quarantine_reg);
+      assume (!(scrub_pin_set && tr_miss_valid
+                && (tr_miss_line[SET_W-1:0] == scrub_pin_set_index[INDEX_W-1:WAY_W])));
+      assume (!(tr_miss_valid && !tr_miss_new)
+              || (miss_shown_reg && (miss_set_reg == tr_miss_line[SET_W-1:0])));
+      if (after_reset_reg) begin
+        assume ((er_quarantine & quarantine_reg) == quarantine_reg);
+        assume ((er_quarantine & ~quarantine_reg & ~requested_reg) == '0);
+      end
     end
   end
 
@@ -368,6 +384,11 @@ module rfa_cache_tags_formal #(
       && (u_dut.upd_index[UPD_YIELD*INDEX_W+:INDEX_W] == sym_way);
   wire fill_record_here = u_dut.upd_valid[UPD_FILL]
       && (u_dut.upd_index[UPD_FILL*INDEX_W+:INDEX_W] == sym_way);
+  wire accept_record_here = u_dut.upd_valid[UPD_RDO_ACCEPT]
+      && (u_dut.upd_index[UPD_RDO_ACCEPT*INDEX_W+:INDEX_W] == sym_way);
+  wire scrub_record_here = u_dut.upd_valid[UPD_SCRUB_SET]
+      && (u_dut.upd_index[UPD_SCRUB_SET*INDEX_W+:INDEX_W] == sym_way);
+  wire pick_here = victim_here && (u_dut.u_victim.miss_own == '0);  // the candidate taken
 
   // The candidate of a cycle is chosen without the pick and the snoop match of that cycle
   wire snoop_state_here = co_snp_valid && u_dut.snp_state_write && (u_dut.snp_index == sym_way);
@@ -455,10 +476,22 @@ module rfa_cache_tags_formal #(
               || (((state_here == WS_INV) || (state_here == WS_VALID)
               || (state_here == WS_REACQ)) && !chain_held_reg && !fill_held_reg
               && !scrub_held_reg));
+
+      // The decisions that the pick no longer vetoes never name the candidate it takes. A
+      // REACQ way of the miss line was never vetoed.
       a_rdo_record_not_on_usable :
       assert (!(candidate_here && miss_here && u_dut.u_victim.cand_hits[UPD_RDO_ACCEPT]));
       a_yield_take_not_on_usable :
       assert (!(candidate_here && miss_here && u_dut.yield_fire && (u_dut.yield_index == sym_way)));
+      a_victim_not_on_accept :
+      assert (!(pick_here && ((rdo_accept_valid && (rdo_accept_index == sym_way))
+                || accept_record_here)));
+      a_victim_not_on_yield_take :
+      assert (!(pick_here && u_dut.yield_fire && (u_dut.yield_index == sym_way)));
+      a_victim_not_on_scrub_start :
+      assert (!(pick_here && ((scrub_pin_set && (scrub_pin_set_index == sym_way))
+                || scrub_record_here)));
+      a_victim_not_quarantined : assert (!(pick_here && er_quarantine[sym_way]));
       a_victim_line_out : assert (!ack_here_reg || (ca_vic_valid == line_due_here_reg));
     end
   end

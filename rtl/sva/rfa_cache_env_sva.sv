@@ -18,7 +18,13 @@ module rfa_cache_env_sva #(
     input wire [  NUM_WAYS_ALL-1:0] scrub_pin_reg,
     input wire                      scrub_record,         // scrub pin set record of the cycle
     input wire [       INDEX_W-1:0] scrub_record_index,
-    input wire [  NUM_WAYS_ALL-1:0] way_pinned
+    input wire [  NUM_WAYS_ALL-1:0] way_pinned,
+    input wire                      tr_miss_valid,
+    input wire [    `RFA_SET_W-1:0] tr_miss_set,
+    input wire                      tr_miss_new,
+    input wire [  NUM_WAYS_ALL-1:0] er_quarantine,
+    input wire                      ca_qrt_valid,
+    input wire [       INDEX_W-1:0] ca_qrt_index
 );
 
   localparam [2:0] WS_PEND = 3'd1;
@@ -50,6 +56,30 @@ module rfa_cache_env_sva #(
       scrub_pin_set |-> (way_state[scrub_pin_set_index*3+:3] == WS_VALID)
       && !way_pinned[scrub_pin_set_index]);
 
+  // The victim pick has no veto for a scrub start or a newly quarantined way, because of
+  // these three rules.
+  a_scrub_not_on_miss_set :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      scrub_pin_set && tr_miss_valid |->
+      tr_miss_set != scrub_pin_set_index[INDEX_W-1:INDEX_W-`RFA_SET_W]);
+
+  a_miss_shown_before :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      tr_miss_valid && !tr_miss_new |-> $past(
+      tr_miss_valid
+  ) && ($past(
+      tr_miss_set
+  ) == tr_miss_set));
+
+  a_quarantine_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ##1 (er_quarantine & ~$past(
+      er_quarantine
+  ) & ~($past(
+      ca_qrt_valid
+  ) ? (NUM_WAYS_ALL'(1) << $past(
+      ca_qrt_index
+  )) : '0)) == '0);
+
 endmodule
 
 bind rfa_top rfa_cache_env_sva u_rfa_cache_env_sva (
@@ -66,5 +96,11 @@ bind rfa_top rfa_cache_env_sva u_rfa_cache_env_sva (
     .scrub_pin_reg      (u_cache.u_tags.scrub_pin_reg),
     .scrub_record       (u_cache.u_tags.upd_valid[3]),
     .scrub_record_index (u_cache.u_tags.upd_index[3*(RFA_SET_W+RFA_WAY_W)+:RFA_SET_W+RFA_WAY_W]),
-    .way_pinned         (u_cache.u_tags.way_pinned)
+    .way_pinned         (u_cache.u_tags.way_pinned),
+    .tr_miss_valid      (u_cache.u_tags.tr_miss_valid),
+    .tr_miss_set        (u_cache.u_tags.tr_miss_line[RFA_SET_W-1:0]),
+    .tr_miss_new        (u_cache.u_tags.tr_miss_new),
+    .er_quarantine      (u_cache.u_tags.er_quarantine),
+    .ca_qrt_valid       (u_cache.u_tags.ca_qrt_valid),
+    .ca_qrt_index       ({u_cache.u_tags.ca_qrt_set, u_cache.u_tags.ca_qrt_way})
 );

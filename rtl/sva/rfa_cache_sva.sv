@@ -119,7 +119,6 @@ module rfa_cache_sva (
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] pick_cand_index,
     input wire [                     `RFA_TAG_UPD_NUM-1:0] pick_cand_hits,
     input wire [                         `RFA_NUM_SET-1:0] pick_set_usable,
-    input wire [                         `RFA_NUM_WAY-1:0] pick_quarantined,
     input wire [                         `RFA_NUM_WAY-1:0] pick_marked,
     input wire [                         `RFA_NUM_WAY-1:0] pick_snooped,
     input wire                                             pick_qrt_valid,
@@ -504,37 +503,25 @@ module rfa_cache_sva (
   localparam integer UPD_RDO_ACCEPT = 5;
   localparam integer UPD_YIELD = 7;
   localparam integer V_UNUSABLE = 0;
-  localparam integer V_QUARANTINED = 1;
-  localparam integer V_QRT_REQUEST = 2;
-  localparam integer V_SCAN = 3;
-  localparam integer V_SCRUB_RECORD = 4;
-  localparam integer V_RDO_RECORD = 5;
-  localparam integer V_YIELD_RECORD = 6;
-  localparam integer V_SNOOP_TAKEN = 7;
-  localparam integer V_SNOOPED = 8;
-  localparam integer V_LOOKUP = 9;
-  localparam integer V_SCRUB_NOW = 10;
-  localparam integer V_RDO_NOW = 11;
-  localparam integer V_YIELD_NOW = 12;
-  localparam integer NUM_VETO = 13;
+  localparam integer V_QRT_REQUEST = 1;
+  localparam integer V_SCAN = 2;
+  localparam integer V_YIELD_RECORD = 3;
+  localparam integer V_SNOOP_TAKEN = 4;
+  localparam integer V_SNOOPED = 5;
+  localparam integer V_LOOKUP = 6;
+  localparam integer NUM_VETO = 7;
 
   logic [NUM_VETO-1:0] veto;
   logic pick_open;
   always_comb begin
     pick_open = pick_miss_ok && (pick_own == '0);
     veto[V_UNUSABLE] = !pick_set_usable[pick_set];
-    veto[V_QUARANTINED] = pick_quarantined[pick_cand_way];
     veto[V_QRT_REQUEST] = pick_qrt_valid && (pick_qrt_index == pick_cand_index);
     veto[V_SCAN] = (pick_qscan_index == pick_cand_index) && pick_marked[pick_cand_way];
-    veto[V_SCRUB_RECORD] = pick_cand_hits[UPD_SCRUB_SET];
-    veto[V_RDO_RECORD] = pick_cand_hits[UPD_RDO_ACCEPT];
     veto[V_YIELD_RECORD] = pick_cand_hits[UPD_YIELD];
     veto[V_SNOOP_TAKEN] = pick_snp_taken && (pick_snp_index == pick_cand_index);
     veto[V_SNOOPED] = pick_snooped[pick_cand_way];
     veto[V_LOOKUP] = pick_i3_pin && (pick_i3_index == pick_cand_index);
-    veto[V_SCRUB_NOW] = pick_scrub_set && (pick_scrub_index == pick_cand_index);
-    veto[V_RDO_NOW] = pick_rdo_valid && (pick_rdo_index == pick_cand_index);
-    veto[V_YIELD_NOW] = pick_yield_fire && (pick_yield_index == pick_cand_index);
   end
 
   function automatic logic veto_alone(input logic [NUM_VETO-1:0] vetoes, input integer index);
@@ -545,10 +532,6 @@ module rfa_cache_sva (
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_UNUSABLE]);
   c_veto_unusable_alone :
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_UNUSABLE));
-  c_veto_quarantined :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_QUARANTINED]);
-  c_veto_quarantined_alone :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_QUARANTINED));
   c_veto_qrt_request :
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_QRT_REQUEST]);
   c_veto_qrt_request_alone :
@@ -557,16 +540,6 @@ module rfa_cache_sva (
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCAN]);
   c_veto_scan_alone :
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_SCAN));
-  c_veto_scrub_record :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCRUB_RECORD]);
-  c_veto_scrub_record_alone :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(
-      veto, V_SCRUB_RECORD
-  ));
-  c_veto_rdo_record :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_RDO_RECORD]);
-  c_veto_rdo_record_alone :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_RDO_RECORD));
   c_veto_yield_record :
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_YIELD_RECORD]);
   c_veto_yield_record_alone :
@@ -577,12 +550,30 @@ module rfa_cache_sva (
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SNOOP_TAKEN]);
   c_veto_snoop_taken_alone :
   cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto_alone(veto, V_SNOOP_TAKEN));
-  c_veto_scrub_now :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_SCRUB_NOW]);
-  c_veto_rdo_now :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_RDO_NOW]);
-  c_veto_yield_now :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_open && veto[V_YIELD_NOW]);
+
+  // DECISIONS THAT THE PICK DOES NOT READ
+  // The tag-stage proof shows that a quarantined way, a scrub start or its record, a
+  // read-out accept or its record and a yield take never name the candidate that the pick
+  // takes, so the pick has no veto for them.
+  wire pick_takes_candidate = victim_take && (pick_own == '0);
+
+  a_pick_not_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_takes_candidate |-> !er_quarantine[pick_cand_index]);
+
+  a_pick_not_on_scrub_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_takes_candidate |-> !pick_cand_hits[UPD_SCRUB_SET]
+      && !(pick_scrub_set && (pick_scrub_index == pick_cand_index)));
+
+  a_pick_not_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_takes_candidate |-> !pick_cand_hits[UPD_RDO_ACCEPT]
+      && !(pick_rdo_valid && (pick_rdo_index == pick_cand_index)));
+
+  a_pick_not_on_yield_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_takes_candidate |-> !(pick_yield_fire && (pick_yield_index == pick_cand_index)));
 
   // A chain end one cycle after a yield read-out of its way, dropped by the tag stage
   c_chain_end_after_yield_read :
@@ -719,7 +710,6 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .pick_cand_index   (u_tags.u_victim.cand_index),
     .pick_cand_hits    (u_tags.u_victim.cand_hits),
     .pick_set_usable   (u_tags.u_victim.set_usable),
-    .pick_quarantined  (u_tags.u_victim.way_quarantined),
     .pick_marked       (u_tags.u_victim.way_marked),
     .pick_snooped      (u_tags.u_victim.way_snooped),
     .pick_qrt_valid    (u_tags.u_victim.qrt_valid),
@@ -729,12 +719,12 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .pick_snp_index    (u_tags.u_victim.snp_taken_index_reg),
     .pick_i3_pin       (u_tags.u_victim.i3_pin),
     .pick_i3_index     (u_tags.u_victim.i3_index),
-    .pick_scrub_set    (u_tags.u_victim.scrub_pin_set),
-    .pick_scrub_index  (u_tags.u_victim.scrub_pin_set_index),
-    .pick_rdo_valid    (u_tags.u_victim.rdo_accept_valid),
-    .pick_rdo_index    (u_tags.u_victim.rdo_accept_index),
-    .pick_yield_fire   (u_tags.u_victim.yield_fire),
-    .pick_yield_index  (u_tags.u_victim.yield_index),
+    .pick_scrub_set    (u_tags.scrub_pin_set),
+    .pick_scrub_index  (u_tags.scrub_pin_set_index),
+    .pick_rdo_valid    (u_tags.rdo_accept_valid),
+    .pick_rdo_index    (u_tags.rdo_accept_index),
+    .pick_yield_fire   (u_tags.yield_fire),
+    .pick_yield_index  (u_tags.yield_index),
     .pick_cand_way_reg (u_tags.u_victim.cand_way_reg),
     .chain_end_stale   (u_tags.u_update.chain_end_stale),
     .scrub_next_kind   (u_issue.next_kind_reg),
