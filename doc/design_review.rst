@@ -576,10 +576,21 @@ finding.
        earlier RTL too, which never had the fault), ``make formal`` task
        cache_tags_prove (pass),
        ``top_tagstage::test_snoop_at_chain_end_with_waiting_miss`` and
-       ``top_tagstage::test_yield_chain_ends_under_budget`` (pass). Both
-       top_tagstage tests also pass on the earlier RTL, and
-       the ports do not show the snoop match, so no run shows that they
-       reach the case.
+       ``top_tagstage::test_yield_chain_ends_under_budget`` (pass). The
+       first test reads from each snoop answer how many of the chain's ADDs
+       it holds, checks that this is a prefix that holds every ADD answered
+       before the snoop was sent, and requires trials in which the snoop met
+       the chain before its last ADD and with that ADD still in the unit
+       (48 and 96 of 144). All five top_tagstage tests, in this form, also
+       pass on the RTL before the registered victim candidate (6071619),
+       which never had the fault. The port outcomes of the two RTLs differ
+       only in the cycle at which they switch: a snoop sent with the chain's
+       last ADD is ordered after it on the earlier RTL and before it now,
+       and a snoop of the victim candidate wins up to 2 cycles after the
+       miss on the earlier RTL and up to 4 now. The interface specification
+       leaves both orders free (Snoops), so no check at the ports can fail
+       on the earlier RTL without taking its expected value from the
+       design, and no run shows that the tests reach the case.
    * - TR2
      - ``tr_miss_line`` still ran through the whole victim pick to
        ``ca_miss_ack``, ``ca_miss_way`` and ``ca_vic_line``, about 1.4 to

@@ -387,7 +387,9 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
      - default
      - snoops, allocating hits and yield read-outs swept across the cycle of a
        victim pick on the same way, and across the last issues of a short
-       chain while another line of the set waits
+       chain while another line of the set waits. Each snoop answer must hold
+       a prefix of the chain that includes every operation answered before
+       the snoop was sent.
    * - ``top_pipeline``
      - default
      - requests, copies, acks, snoops and misses placed one to a few cycles

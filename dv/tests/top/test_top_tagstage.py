@@ -26,6 +26,7 @@ SECOND_WAITING = 6
 # from the boundaries of the two victim-pick sweeps. The ports do not show the match, so
 # these only count the trials aimed at it, one cycle either side.
 WINDOW_SNOOP = (0, 1, 2)
+WORD_MOD = 1 << 64
 WINDOW_MISS = (1, 2)
 LONG_CHAIN = 9
 
@@ -78,6 +79,9 @@ class Trial:
                            for cycle, line, *_ in home.writeback_log[self.marks[2]:]]
         self.answers = [(cycle, line, image is not None)
                         for cycle, line, _, image in home.snoop_log[self.marks[3]:]]
+        self.images = [(cycle, line, image) for cycle, line, _, image in home.snoop_log[self.marks[3]:]]
+        self.results = {name: [requester.all[-1].final for requester in requesters]
+                        for name, requesters in self.sends.items()}
 
     def first(self, entries, line):
         return next((entry[0] for entry in entries if entry[1] == line), None)
@@ -141,6 +145,38 @@ async def chain_end_trial(env, set_index, ops, gap, miss_at, snoop_at, kind):
     return trial, line_of(resident), line_of(waiting)
 
 
+def snoop_prefix(trial, resident, operands):
+    """Number of the chain's ADDs that the snoop answer of the resident line holds, read
+    from its data against the old values the chain got back, or None without data."""
+    image = next((image for _, line, image in trial.images if line == resident), None)
+    if image is None:
+        return None
+    word = image.read(0, 8)
+    olds = [final[2] for final in trial.results["chain"]]
+    values = olds + [(olds[-1] + operands[-1]) % WORD_MOD]
+    require(word in values, f"trial {trial.label}: snoop answer {word:#x} is the value after "
+                            f"no prefix of the chain ({[hex(value) for value in values]})")
+    return values.index(word)
+
+
+def snoop_meeting(trial, resident, operands):
+    """Where the snoop met the chain, as the ports show it. Every operation answered on
+    m_rsp before the snoop was sent on s_snp executed before the snoop matched, so the
+    answer must hold it."""
+    held = snoop_prefix(trial, resident, operands)
+    if held is None:
+        return "no data"
+    answered_before = sum(1 for final in trial.results["chain"] if final[0] < trial.snoop_sent)
+    require(held >= answered_before,
+            f"trial {trial.label}: snoop answer holds {held} of the chain's operations, but "
+            f"{answered_before} were answered before the snoop was sent")
+    if held < len(operands):
+        return "before the last operation"
+    if trial.results["chain"][-1][0] > trial.snoop_sent:
+        return "with the last operation in the unit"
+    return "after the last answer"
+
+
 def classify_chain_end(trial, resident, waiting):
     granted = trial.first(trial.grants, waiting)
     written = trial.first(trial.writebacks, resident)
@@ -183,18 +219,25 @@ async def test_snoop_at_chain_end_with_waiting_miss(dut):
                     env, set_index, ops, 1, miss_at, snoop_at, kind)
                 outcome = classify_chain_end(trial, resident, waiting)
                 tally[outcome] += 1
+                meeting = snoop_meeting(trial, resident, [1 + index for index in range(ops)])
+                tally[f"snoop met the chain {meeting}"] += 1
                 chain = trial.sent("chain")
                 snoop_after = trial.snoop_sent - chain[-1]
                 miss_after_last = trial.sent("miss")[0] - chain[-1]
                 if snoop_after in WINDOW_SNOOP and miss_after_last in WINDOW_MISS:
                     tally["of which in the chain-end window"] += 1
                 lines.append(f"ops {ops} miss at {trial.sent('miss')[0] - chain[0]:+d} "
-                             f"snoop at {snoop_after:+d} from the last op: {outcome}")
+                             f"snoop at {snoop_after:+d} from the last op: {outcome}, met the "
+                             f"chain {meeting}")
                 trial_index += 1
     report(env, f"CHAIN END AND SNOOP, {trial_index} trials", tally, lines)
     require(tally["snoop answered after the waiting line's GRANT"] == 0,
             "a snoop of the resident line was answered after the fill of the line that took "
             "its way")
+    require(tally["snoop met the chain with the last operation in the unit"]
+            and tally["snoop met the chain before the last operation"],
+            "no snoop answer showed a snoop that met the chain's last operation in the unit "
+            "and one that met the chain before it")
 
 
 @cocotb.test()
