@@ -881,9 +881,10 @@ hang or wrong quarantine in the cases worked, and reported these gaps:
        ``co_snp_line`` side by side with the own REACQ compare, and the
        candidate way selects the result. A compare of the set alone, which
        the reviewer offered, would refuse a pick for every snoop to the
-       set. The ``er_quarantine`` veto is kept, read per way in the same
-       way, because the proof and the unit testbench drive the map freely.
-       No test fails without it.
+       set. The ``er_quarantine`` veto was kept, read per way in the same
+       way, because the proof and the unit testbench drove the map freely.
+       No test failed without it, and it was later proved dead and removed
+       (the table of the registered pipelines).
      - ``make synth`` of the whole block times these paths. On 453120f
        every path has at least +5.0 ps, and none of the five worst
        (to +53.8 ps) ends at the acknowledge or the pick

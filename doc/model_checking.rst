@@ -470,9 +470,10 @@ Left out
   take records and takes are left out as well. A read-out accept is only
   taken on a way that the state registers already show PEND, HELD or
   SNOOPED, which is never a candidate while ``FIX_SNOOP_PIN`` is on, so the
-  model has no read-out accept veto. In run ``mc10_snoop_pin`` the pick
-  takes the way in the cycle in which the snoop read-out is taken, which
-  that veto would refuse in the RTL.
+  model has no read-out accept veto, and the RTL has none either. In run
+  ``mc10_snoop_pin`` the pick takes the way in the cycle in which the snoop
+  read-out is taken. In the RTL that way is SNOOPED and no candidate of a
+  usable set.
 - The old tag of an INV way. The model keeps no line for an INV way, so the
   tag compare with the snoop's line never refuses an INV way, which the RTL
   can do.

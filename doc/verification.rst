@@ -1391,8 +1391,6 @@ bound to rfa_top asserts the rules the proof assumes
 ``a_miss_shown_before``). The yield take record veto stays. The 361 trials
 of test_yield_readout_meets_chain_end did not reach it, and
 ``rfa_cache::yield_take_then_victim_pick`` reaches it alone.
-  ``a_yield_take_not_on_usable`` in the tag-stage proof shows that the
-  same-cycle veto never holds on the candidate of a usable set.
 
 Each guard removal was run on a copy of ``rtl`` and ``dv`` outside the
 repository, with only that guard taken out of ``rfa_cache_victim.v`` or
@@ -1401,12 +1399,15 @@ copies that name two). The
 copy's bench was built with ``--relative`` and seeded from the unchanged
 model, and only the test that reached the case was run. The copy without the
 recheck at the take was also run with coverage, for the count above. A fired assertion stops the simulator, so in the pressure runs seed 153
-did not run after seed 152 failed. The reasons given for the unreached
-vetoes are read from the RTL and were not proved, except the two proof
-assertions named above. The unit tests were run on copies of the whole tree
-outside the repository, with one veto removed from ``rfa_cache_victim.v`` in
-each, and the copies without the quarantine, same-cycle yield and read-out
-accept vetoes were also run with the whole ``rfa_cache`` bench.
+did not run after seed 152 failed. The unit tests were run on copies of the
+whole tree outside the repository, with one veto removed from
+``rfa_cache_victim.v`` in each, and the copies without the quarantine,
+same-cycle yield and read-out accept vetoes were also run with the whole
+``rfa_cache`` bench. Those vetoes are now gone from the RTL, and the TP5
+copy without the recheck at the take was run again on the RTL without them
+(seed 152 of the pressure test, once with ``a_scrub_not_on_miss_set`` and
+once without it). Since the removal, ``rfa_cache``, ``top_victim``,
+``top_tagstage``, ``top_snoop`` and ``top_basic`` pass.
 
 Cover points
 ------------
@@ -1647,13 +1648,12 @@ Not covered yet
   outnumber the copies.
 * The writeback slots get only check-bit flips (``test_err_log_every_ram``),
   so their data-bit syndromes are not checked.
-* Of the vetoes of the victim pick, the ``er_quarantine`` veto and the
-  scrub-pin, read-out accept and yield take vetoes are reached by no top-level
-  test. The bench ``top_victim`` aims at them and lists what it reached (see
-  Bench top_victim). The unit bench ``rfa_cache`` reaches all but the two
-  scrub vetoes, and only the yield take record veto alone. Only that veto
-  trips an assertion when removed. Without the ``er_quarantine``, same-cycle
-  yield or read-out accept veto, ``ca_set_usable`` refuses the same picks. ``top_reach::test_quarantine_ways_together`` and
+* The yield take record veto of the victim pick is reached by no top-level
+  test, only by ``rfa_cache::yield_take_then_victim_pick``. The vetoes of a
+  quarantined way, a scrub start, a read-out accept and a same-cycle yield
+  take were proved dead in the tag-stage proof and removed, and that proof
+  rests on three rules of other units that only the top-level benches
+  assert. ``top_reach::test_quarantine_ways_together`` and
   ``top_edges::test_quarantine_last_way_refused`` pass without the RT11 fix,
   and ``top_victim::test_scan_meets_victim_pick`` reaches both RT11 meetings.
 * Several errors found in one cycle, and the pick among them in ERR_LOG, are
