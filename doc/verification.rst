@@ -1407,7 +1407,10 @@ same-cycle yield and read-out accept vetoes were also run with the whole
 copy without the recheck at the take was run again on the RTL without them
 (seed 152 of the pressure test, once with ``a_scrub_not_on_miss_set`` and
 once without it). Since the removal, ``rfa_cache``, ``top_victim``,
-``top_tagstage``, ``top_snoop`` and ``top_basic`` pass.
+``top_tagstage``, ``top_snoop``, ``top_basic``, ``top_reach``,
+``top_scrub``, ``top_edges``, ``top_faults``, ``top_hazards`` and
+``top_faults_seed2`` pass (88 tests), with the new assertions bound. The
+other benches were not run on it.
 
 Cover points
 ------------
