@@ -7,38 +7,45 @@ SBY          ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_JOBS  ?= $(JOBS)
 
-# proof folder, .sby file and task
-# The longest tasks come first, so that they start before the short ones fill the cores.
-FORMAL_TASKS := \
-  coh/coh.sby:bmc4 \
-  coh/coh.sby:bmc \
-  tracker/tracker.sby:prove \
-  dedupe/dedupe.sby:prove \
-  cache_tags/cache_tags.sby:prove \
-  cache_tags/cache_tags.sby:cover \
-  fifo/fifo.sby:depth2 \
-  fifo/fifo.sby:depth3 \
-  fifo/fifo.sby:depth4 \
-  fifo/fifo.sby:depth8 \
-  credit_cnt/credit_cnt.sby:init4 \
-  credit_cnt/credit_cnt.sby:init8 \
-  credit_cnt/credit_cnt.sby:init2_max4
+# TASK LIST
+# Every task of every .sby file under formal/ runs, the longest time limit first, so that
+# the long proofs start before the short ones fill the slots. The list is read from sby
+# when the target runs, and FORMAL_TASKS on the command line replaces it. A .sby file
+# that sby cannot list, or that has no [tasks] section, gets a task that fails.
+# Kept out: the bmc tasks of dedupe and tracker run the wrapper of the unbounded prove task
+# of their file to a fixed depth (dedupe bmc takes about 900 s), and the tracker cover task
+# is run by hand.
+FORMAL_EXCLUDED := \
+  dedupe/dedupe.sby:bmc \
+  tracker/tracker.sby:bmc \
+  tracker/tracker.sby:cover
 
-.PHONY: formal
+FORMAL_FOUND = $(shell cd formal && for file in */*.sby; do \
+    tasks=$$($(SBY) --dumptasks $$file 2>/dev/null) || tasks=; \
+    for task in $${tasks:-no_task_list}; do \
+      limit=$$(sed -n "s/^$$task: *timeout *//p" $$file | head -n 1); \
+      limit=$${limit:-$$(sed -n 's/^timeout *//p' $$file | head -n 1)}; \
+      echo "$${limit:-100000} $$file:$$task"; \
+    done; \
+  done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+FORMAL_TASKS = $(filter-out $(FORMAL_EXCLUDED),$(FORMAL_FOUND))
 
-# At most FORMAL_JOBS tasks run at once, each in its own work folder, because the time limit
-# of a task is wall-clock time.
+.PHONY: formal formal-tasks
+
+# RUNNING
+# Each task is a target of a sub-make, so that at most FORMAL_JOBS run at once, or, under a
+# parallel make, so that they draw on its jobs beside the other targets. The limit of a task
+# is wall-clock time, so the tasks must not share a core more than a make job would.
+FORMAL_PARALLEL = $(if $(filter --jobserver-auth=%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
+
 formal:
 	mkdir -p $(FORMAL_BUILD)
-	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I '{}' sh -c ' \
-	  item={}; file=$${item%%:*}; task=$${item#*:}; \
-	  name=$$(basename $$file .sby)_$$task; \
-	  work=$(abspath $(FORMAL_BUILD))/$$name; \
-	  rm -rf $$work; \
-	  cd formal/$$(dirname $$file) && $(SBY) -f -d $$work $$(basename $$file) $$task \
-	    > $(abspath $(FORMAL_BUILD))/$$name.out 2>&1' || true; \
+	@printf '%s\n' $(FORMAL_TASKS) > $(FORMAL_BUILD)/tasks.txt
+	@grep -q . $(FORMAL_BUILD)/tasks.txt || { echo "make formal: no proof task found"; exit 1; }
+	@+$(MAKE) --no-print-directory -k $(FORMAL_PARALLEL) formal-tasks \
+	  FORMAL_RUN="$$(tr ':' '@' < $(FORMAL_BUILD)/tasks.txt)" || true; \
 	fail=0; \
-	for item in $(FORMAL_TASKS); do \
+	for item in $$(cat $(FORMAL_BUILD)/tasks.txt); do \
 	  file=$${item%%:*}; task=$${item#*:}; \
 	  name=$$(basename $$file .sby)_$$task; \
 	  work=$(abspath $(FORMAL_BUILD))/$$name; \
@@ -49,3 +56,13 @@ formal:
 	done; \
 	if [ $$fail -ne 0 ]; then echo "make formal: FAIL"; else echo "make formal: PASS"; fi; \
 	exit $$fail
+
+formal-tasks: $(addprefix formal-task/,$(FORMAL_RUN))
+
+formal-task/%:
+	@item='$*'; file=$${item%%@*}; task=$${item#*@}; \
+	name=$$(basename $$file .sby)_$$task; \
+	work=$(abspath $(FORMAL_BUILD))/$$name; \
+	rm -rf $$work; \
+	cd formal/$$(dirname $$file) && $(SBY) -f -d $$work $$(basename $$file) $$task \
+	  > $(abspath $(FORMAL_BUILD))/$$name.out 2>&1
