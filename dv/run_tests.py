@@ -16,6 +16,7 @@ import ast
 import importlib.util
 import json
 import os
+import shlex
 import shutil
 import signal
 import subprocess
@@ -152,6 +153,70 @@ def expand_sources(items):
     return unique, includes
 
 
+# JOB SLOTS
+
+class JobSlots:
+    """Up to limit tasks at once. Under a parallel make, every task past the first takes a
+    token of make's job server and gives it back when it ends, so the runner shares make's
+    jobs with the targets beside it and grows as they finish."""
+
+    def __init__(self, limit):
+        self.limit = max(1, limit)
+        self.tokens = []
+        self.server = None
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if not flag.startswith("--jobserver-auth="):
+                continue
+            try:
+                self.server = os.open(flag.partition("fifo:")[2], os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                # A job server that cannot be reached gets one task at a time, as in sby.
+                print(f"cannot reach make's job server ({flag}), running one task at a time",
+                      flush=True)
+                self.limit = 1
+
+    def take(self, busy):
+        """True when one more task may start beside busy running ones."""
+        if busy >= self.limit:
+            return False
+        if self.server is None or busy < 1 + len(self.tokens):
+            return True
+        try:
+            token = os.read(self.server, 1)
+        except BlockingIOError:
+            return False
+        if not token:
+            return False
+        self.tokens.append(token)
+        return True
+
+    def give_back(self, busy):
+        while self.server is not None and len(self.tokens) > max(0, busy - 1):
+            os.write(self.server, self.tokens.pop())
+
+
+def serve_jobs(limit, folder):
+    """Give this process and its children a job server of limit jobs, unless make's is
+    there. The fifo keeps its tokens only while a descriptor is open, so the descriptor is
+    returned and must stay open for the whole run."""
+    if "--jobserver-auth=" in os.environ.get("MAKEFLAGS", ""):
+        return None
+    path = Path(folder) / "jobserver.fifo"
+    path.unlink(missing_ok=True)
+    os.mkfifo(path)
+    server = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+    os.write(server, b"+" * (max(1, limit) - 1))
+    os.environ["MAKEFLAGS"] = f" -j{max(1, limit)} --jobserver-auth=fifo:{path}"
+    return server
+
+
+def child_environment():
+    """The environment of a build or simulation. Make's job server stays with the runner,
+    because the model build runs its own make with a fixed -j."""
+    return {name: value for name, value in os.environ.items()
+            if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 # ONE BENCH, IN ITS OWN PROCESS
 
 def bench_seed(bench):
@@ -271,7 +336,7 @@ def run_child(command, log, timeout):
     """Run one phase in its own process group, so that a time-out also ends the
     simulator and compiler processes below it. Returns the exit code, None on time-out."""
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT,
-                               start_new_session=True)
+                               env=child_environment(), start_new_session=True)
     try:
         return process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -358,7 +423,8 @@ def run_bench(bench, settings, built):
 
 def run_all(benches, settings, jobs):
     """Build every distinct model first, the largest first, and start the benches of a
-    model as soon as it is built, the longest first. Returns {bench name: outcome}."""
+    model as soon as it is built, the longest first. Returns ({bench name: outcome},
+    {model key: build outcome})."""
     groups = {}
     for bench in benches:
         key = model_key(bench, settings)
@@ -369,25 +435,39 @@ def run_all(benches, settings, jobs):
     def size(key):
         return (groups[key][0]["toplevel"] != "rfa_top", -len(groups[key]))
 
+    waiting = [(build_model, (key, groups[key], settings)) for key in sorted(groups, key=size)]
     outcomes = {}
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        pending = {pool.submit(build_model, key, groups[key], settings) for key in
-                   sorted(groups, key=size)}
-        while pending:
-            done, pending = wait(pending, return_when=FIRST_COMPLETED)
-            for future in done:
-                result = future.result()
-                if isinstance(result[0], str):
-                    key, built = result
-                    order = sorted(groups[key], key=lambda b: -b.get("timeout_s", 600))
-                    pending |= {pool.submit(run_bench, bench, settings, built)
-                                for bench in order}
-                    continue
-                bench, outcome = result
-                outcomes[bench["name"]] = outcome
-                print(f"  {bench['name']:<24} {len(outcome['tests']):3d} tests "
-                      f"{outcome['seconds']:6.1f} s  {outcome['error'] or ''}", flush=True)
-    return outcomes
+    models = {}
+    running = set()
+    slots = JobSlots(jobs)
+    try:
+        with ThreadPoolExecutor(max_workers=slots.limit) as pool:
+            while waiting or running:
+                while waiting and slots.take(len(running)):
+                    function, arguments = waiting.pop(0)
+                    running.add(pool.submit(function, *arguments))
+                # A token of make's job server can turn up at any time, so look again soon.
+                done, running = wait(running, timeout=1 if waiting else None,
+                                     return_when=FIRST_COMPLETED)
+                slots.give_back(len(running))
+                for future in done:
+                    result = future.result()
+                    if isinstance(result[0], str):
+                        key, built = result
+                        models[key] = dict(toplevel=groups[key][0]["toplevel"],
+                                           seconds=built["seconds"], error=built["error"])
+                        print(f"  {'model ' + key:<36} {built['seconds']:6.1f} s  "
+                              f"{built['error'] or ''}", flush=True)
+                        order = sorted(groups[key], key=lambda b: -b.get("timeout_s", 600))
+                        waiting += [(run_bench, (bench, settings, built)) for bench in order]
+                        continue
+                    bench, outcome = result
+                    outcomes[bench["name"]] = outcome
+                    print(f"  {bench['name']:<24} {len(outcome['tests']):3d} tests "
+                          f"{outcome['seconds']:6.1f} s  {outcome['error'] or ''}", flush=True)
+    finally:
+        slots.give_back(0)
+    return outcomes, models
 
 
 def parse_junit(path):
@@ -578,8 +658,8 @@ def main():
 
     (build_root / OUTCOMES).unlink(missing_ok=True)
     build_root.mkdir(parents=True, exist_ok=True)
-    outcomes = run_all(benches, settings, args.j)
-    run = dict(test=args.test, coverage=args.coverage, outcomes=outcomes)
+    outcomes, models = run_all(benches, settings, args.j)
+    run = dict(test=args.test, coverage=args.coverage, outcomes=outcomes, models=models)
     (build_root / OUTCOMES).write_text(json.dumps(run, indent=1) + "\n")
     if args.no_report:
         print(f"results kept in {build_root / OUTCOMES}")
