@@ -32,6 +32,7 @@ TESTS = ROOT / "dv" / "tests"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 SVA_LIST = "rtl/rfa_sva.f"
 OUTCOMES = "outcomes.json"
+BUILD_TIME_LIMIT = 1800
 BENCH_KEYS = {
     "name", "toplevel", "sources", "parameters", "defines", "sva", "timeout_s",
     "wno_fatal", "seed", "build_args",
@@ -365,7 +366,9 @@ def build_model(key, benches, settings):
     model_dir = settings["build_root"] / "models" / key
     model_dir.mkdir(parents=True, exist_ok=True)
     log_path = model_dir / "build.log"
-    timeout = max(bench.get("timeout_s", 600) for bench in benches)
+    # A build gets at least BUILD_TIME_LIMIT, because the time limit of a short bench is no
+    # measure of its model. An rfa_top build ran past 600 s on a loaded 8-core machine.
+    timeout = max([BUILD_TIME_LIMIT] + [bench.get("timeout_s", 600) for bench in benches])
     started = time.time()
     with open(log_path, "w") as log:
         code = run_child(child_command(benches[0], settings, "build"), log, timeout)
