@@ -15,10 +15,13 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 UNITS = ROOT / "dv" / "mutants" / "units_in_ci.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
@@ -141,7 +144,8 @@ def run_eqy(row, work, timeout):
     # machine, and a proof cut short fails the run.
     try:
         process = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                                 timeout=2 * timeout, env=dict(os.environ, TMPDIR="/tmp"))
+                                 timeout=2 * timeout,
+                                 env=dict(run_tests.child_environment(), TMPDIR="/tmp"))
     except FileNotFoundError:
         return row, "not proved (eqy is not installed)", ""
     except subprocess.TimeoutExpired:
@@ -189,6 +193,17 @@ def run_one(row, work, timeout, baseline, seed_models):
     if test not in verdicts:
         return row, f"test {test} did not run", output[-2000:]
     return row, "killed" if failing else "survived", ""
+
+
+def report_baseline(wanted_tests, baseline):
+    for bench, tests in sorted(wanted_tests.items()):
+        verdicts = baseline[bench]
+        broken = sorted(name for name, failed in verdicts.items()
+                        if failed and (tests is None or name in tests))
+        missing = sorted(set(tests or ()) - set(verdicts))
+        print(f"baseline {bench}: {len(tests) if tests else len(verdicts)} tests, "
+              f"{len(broken)} failing on the unchanged tree {broken if broken else ''}"
+              f"{' missing ' + str(missing) if missing else ''}")
 
 
 def timed(function):
@@ -244,9 +259,6 @@ def main():
 
     work = Path(args.build).resolve()
     work.mkdir(parents=True, exist_ok=True)
-    bad = 0
-    killed = 0
-    proved = 0
     started = time.time()
 
     # BASELINE
@@ -261,44 +273,73 @@ def main():
             wanted_tests[bench] = None
         elif wanted_tests.get(bench, set()) is not None:
             wanted_tests.setdefault(bench, set()).add(test)
-    baseline = {}
-    seed_models = None
-    if wanted_tests:
-        baseline, seed_models, note = run_baseline(wanted_tests, work, args.timeout, args.j)
-        if note:
-            print(f"baseline: {note}")
-            return 1
-    for bench, tests in sorted(wanted_tests.items()):
-        verdicts = baseline[bench]
-        broken = sorted(name for name, failed in verdicts.items()
-                        if failed and (tests is None or name in tests))
-        missing = sorted(set(tests or ()) - set(verdicts))
-        print(f"baseline {bench}: {len(tests) if tests else len(verdicts)} tests, "
-              f"{len(broken)} failing on the unchanged tree {broken if broken else ''}"
-              f"{' missing ' + str(missing) if missing else ''}")
-    print(f"baseline done after {time.time() - started:.0f} s", flush=True)
 
-    # MUTANTS
-    # Top-level rows go first, because their builds are the longest.
-    chosen.sort(key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
-    with ThreadPoolExecutor(max_workers=args.j) as pool:
-        for row, verdict, detail, seconds in pool.map(
-                lambda r: timed(run_one)(r, work, args.timeout, baseline, seed_models),
-                chosen):
-            note = ""
-            if verdict.startswith("killed"):
-                killed += 1
-            elif verdict.startswith("proved"):
-                proved += 1
-            elif verdict.startswith("survived") and row["id"] in waivers:
-                note = f" (waived: {waivers[row['id']]})"
-            else:
-                bad += 1
-            print(f"m{row['id']:<4} {row['unit']:<12} {row['file']}:{row['line']:<5} "
-                  f"{row['operator']:<14} {row['test']:<48} {seconds:5.0f} s  {verdict}{note}",
-                  flush=True)
-            if detail:
-                print(detail)
+    def baseline_task():
+        return "baseline", run_baseline(wanted_tests, work, args.timeout, args.j)
+
+    def row_task(row, baseline, seed_models):
+        return "row", timed(run_one)(row, work, args.timeout, baseline, seed_models)
+
+    # ORDER
+    # The baseline goes first, and the eqy proofs, which need no model, start beside it
+    # because they are the longest rows. The simulated rows follow the baseline, top-level
+    # rows first because their builds are the longest. Every task holds one job of the
+    # job server, and the baseline run takes more for its own builds and tests.
+    proofs = [row for row in chosen if row["test"].startswith("eqy::")]
+    simulated = sorted((row for row in chosen if not row["test"].startswith("eqy::")),
+                       key=lambda row: (not row["test"].startswith("top_"), int(row["id"])))
+    waiting = [(baseline_task, ())] if wanted_tests else []
+    waiting += [(row_task, (row, {}, None)) for row in proofs]
+
+    server = run_tests.serve_jobs(args.j, work)
+    slots = run_tests.JobSlots(args.j)
+    bad = 0
+    killed = 0
+    proved = 0
+    baseline_failed = False
+    running = set()
+    try:
+        with ThreadPoolExecutor(max_workers=slots.limit) as pool:
+            while waiting or running:
+                while waiting and slots.take(len(running)):
+                    function, arguments = waiting.pop(0)
+                    running.add(pool.submit(function, *arguments))
+                done, running = wait(running, timeout=1 if waiting else None,
+                                     return_when=FIRST_COMPLETED)
+                slots.give_back(len(running))
+                for future in done:
+                    kind, result = future.result()
+                    if kind == "baseline":
+                        baseline, seed_models, note = result
+                        if note:
+                            print(f"baseline: {note}", flush=True)
+                            baseline_failed = True
+                            continue
+                        report_baseline(wanted_tests, baseline)
+                        print(f"baseline done after {time.time() - started:.0f} s", flush=True)
+                        waiting += [(row_task, (row, baseline, seed_models)) for row in simulated]
+                        continue
+                    row, verdict, detail, seconds = result
+                    note = ""
+                    if verdict.startswith("killed"):
+                        killed += 1
+                    elif verdict.startswith("proved"):
+                        proved += 1
+                    elif verdict.startswith("survived") and row["id"] in waivers:
+                        note = f" (waived: {waivers[row['id']]})"
+                    else:
+                        bad += 1
+                    print(f"m{row['id']:<4} {row['unit']:<12} {row['file']}:{row['line']:<5} "
+                          f"{row['operator']:<14} {row['test']:<48} {seconds:5.0f} s  "
+                          f"{verdict}{note}", flush=True)
+                    if detail:
+                        print(detail)
+    finally:
+        slots.give_back(0)
+        if server is not None:
+            os.close(server)
+    if baseline_failed:
+        return 1
     print(f"mutants: {killed} killed, {proved} proved equivalent, "
           f"{len(chosen) - killed - proved} neither, {waived} waived, {bad} unexplained, "
           f"{time.time() - started:.0f} s")
