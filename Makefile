@@ -18,6 +18,11 @@ SLANG_LINT     := $(SLANG) -q -Wextra -Werror
 FORMAT_FLAGS := rtl/lint/verible.format
 FORMAT_FILES := $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv)
 
+# TEST_RUN= on the command line makes test and coverage read the run already in TEST_BUILD.
+TEST_BUILD ?= $(BUILD)/tests
+TEST_JOBS  ?= $(JOBS)
+TEST_RUN   ?= sim
+
 export TMPDIR := /tmp
 
 # Synthesis and layout on ASAP7, outside CI.
@@ -34,15 +39,19 @@ include formal/formal.mk
 
 all: ci
 
-# The checks run in three rounds, each as wide as the machine: lint, elaboration and the
-# proofs, then the test suite with its coverage, then the mutants. Keeping the rounds apart
-# stops the wall-clock limits of the proofs and benches from being eaten by the others on a
-# small machine. Every round runs even when an earlier one failed, and ci fails at the end.
+# CONTINUOUS INTEGRATION
+# All checks share one make of JOBS jobs. The bench runner, the mutant runner and the proof
+# sub-make take one of make's job tokens for each task past their first, so the long proofs
+# and the mutants overlap the benches, and no more tasks run at once than JOBS. That keeps
+# the wall-clock limits of proofs and benches safe on two cores. sim is named first because
+# make's first job holds no token, so the test run can later take every token. The second
+# round judges the test run for make test and make coverage. It runs even when the first
+# failed, and ci fails at the end.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target lint elab formal || status=1; \
-	$(MAKE) --no-print-directory -k test coverage || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target \
+	  sim mutants formal lint elab || status=1; \
+	$(MAKE) --no-print-directory -k test coverage TEST_RUN= || status=1; \
 	if [ $$status -ne 0 ]; then echo "make ci: FAIL"; else echo "make ci: PASS"; fi; \
 	exit $$status
 
@@ -111,13 +120,11 @@ elab:
 # TESTS
 # One run of every bench, built with line and user coverage, serves both make test and make
 # coverage. The run itself passes whenever it finished, and each target judges its results.
-TEST_BUILD ?= $(BUILD)/tests
-
 sim:
-	env -u RFA_COVERAGE_DIR $(PYTHON) dv/run_tests.py --coverage --no-report -j $(JOBS) \
+	env -u RFA_COVERAGE_DIR $(PYTHON) dv/run_tests.py --coverage --no-report -j $(TEST_JOBS) \
 	  --build $(TEST_BUILD)
 
-test: sim
+test: $(TEST_RUN)
 	$(PYTHON) dv/run_tests.py --report --build $(TEST_BUILD)
 
 # PERFORMANCE TARGETS

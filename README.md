@@ -63,9 +63,9 @@ CI runs `.ci/run`, which installs the Python packages (cocotb 2.1.0,
 cocotb-coverage 2.0, softfloatpy) and calls `make ci`. The tools must be on
 PATH: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 with `yosys-smtbmc` and `yices-smt2`, and eqy. Every target takes
-`BUILD=<folder>` (default `build`), and `make test` runs `JOBS` benches at
-once (default the number of cores). To run the benches or the `make perf-*`
-targets outside `.ci/run`, install the same packages first:
+`BUILD=<folder>` (default `build`). `JOBS` (default the number of cores) sets
+how many tasks run at once. To run the benches or the `make perf-*` targets
+outside `.ci/run`, install the same packages first:
 
 ```
 python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
@@ -75,10 +75,10 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 |---|---|---|
 | `make lint` | Verilator -Wall and slang on the default and the minimal build, with and without the checkers, and on each of the ten shared leaf modules (RAM wrappers, SECDED, parity, credit counter, FIFO and link) as a top with its checker, a Verible format check of every RTL and checker file, and `dv/check_defs.py`, which compares the testbench encodings with the RTL's definitions header | yes |
 | `make elab` | Yosys reads both builds and the ten shared leaf modules and fails on a latch, a combinational loop, or an undriven or multiply driven net | yes |
-| `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on, built with line and user coverage. The run is kept in `<BUILD>/tests` and shared with `make coverage`. | yes |
+| `make test` | every cocotb bench under `dv/tests` on Verilator with assertions on, built with line and user coverage, `TEST_JOBS` at a time (default `JOBS`). The run is kept in `<BUILD>/tests` and shared with `make coverage`. | yes |
 | `make coverage` | line, branch, cover-property and functional coverage, read from the same test run as `make test`. Either target run alone makes the run first. | yes |
-| `make formal` | the SymbiYosys proof tasks listed in `formal/formal.mk`, `FORMAL_JOBS` at a time (default `JOBS`), each in its own work folder under `<BUILD>/formal`. `FORMAL_TASKS` on the command line picks some of them. | yes |
-| `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default the number of cores), each built from the unchanged model | yes |
+| `make formal` | every SymbiYosys task of the `.sby` files under `formal/`, except the three that `formal/formal.mk` keeps out, `FORMAL_JOBS` at a time (default `JOBS`), each in its own work folder under `<BUILD>/formal`. `FORMAL_TASKS` on the command line picks some of them. | yes |
+| `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default `JOBS`), each built from the unchanged model | yes |
 | `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, run in `<BUILD>/perf`, printing its figure against the target | no |
 | `make model` | the 30 rumur runs of the two models in `dv/murphi`, about 25 minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
@@ -87,10 +87,19 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 | `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the two timing exceptions of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
 | `make format` | Verible formatting of the RTL and checker files in place | no |
 
-`make ci` runs three rounds, each with `JOBS` processes: lint, elaboration
-and the proofs, then one test run that `make test` and `make coverage` both
-judge, then the mutants. A test listed in `dv/known_failures.txt` is reported
-but does not fail `make test`.
+`make ci` runs the test run, the mutants, the proofs, lint and elaboration in
+one make of `JOBS` jobs, and then judges the test run for `make test` and
+`make coverage`. The bench runner, the mutant runner and the proofs take
+make's job tokens for their parallel tasks, so the long proofs and the
+mutants overlap the benches and no more than `JOBS` tasks run at once. A test
+listed in `dv/known_failures.txt` is reported but does not fail `make test`.
+
+The bench runner builds one Verilator model for all benches of the same top
+level, sources, parameters and defines. It builds every model first, the
+whole-block ones first, and starts the benches of each model in the order of
+their `timeout_s`, longest first. The proofs start in the order of their time
+limits, longest first, and the mutant runner starts the eqy proofs beside the
+run that builds the unchanged models.
 
 The flow targets `make synth`, `make pnr`, `make netlist-check` and
 `make boundary-check` work in `<BUILD>/syn/<design>`, where the flow leaves
