@@ -43,8 +43,8 @@ formal:
 	@printf '%s\n' $(FORMAL_TASKS) > $(FORMAL_BUILD)/tasks.txt
 	@grep -q . $(FORMAL_BUILD)/tasks.txt || { echo "make formal: no proof task found"; exit 1; }
 	@+$(MAKE) --no-print-directory -k $(FORMAL_PARALLEL) formal-tasks \
-	  FORMAL_RUN="$$(tr ':' '@' < $(FORMAL_BUILD)/tasks.txt)" || true; \
-	fail=0; \
+	  FORMAL_RUN="$$(tr ':' '@' < $(FORMAL_BUILD)/tasks.txt)" || true
+	@fail=0; \
 	for item in $$(cat $(FORMAL_BUILD)/tasks.txt); do \
 	  file=$${item%%:*}; task=$${item#*:}; \
 	  name=$$(basename $$file .sby)_$$task; \
