@@ -28,6 +28,8 @@ class Home:
         self.acquire_hooks = []               # called with (cycle, line) on ACQUIRE_UNIQUE
         self.writeback_hooks = []             # called with (cycle, line) on WRITEBACK beat 0
         self.grant_hooks = []                 # called with (cycle, line, flits) before a GRANT
+        self.credit_burst = None              # (count, longest hold) for CREDIT_GRANT bursts
+        self.credit_burst_shuffle = False     # send a burst in random order, not in due order
         self.reset()
 
     def reset(self):
@@ -59,6 +61,8 @@ class Home:
         self.last_snoop_kind = {}
         self.withheld_wb_acks = 0
         self.gap_until = 0
+        self.held_credits = []                # (due cycle, tag) kept for the next burst
+        self.credit_bursts = []               # (cycle, tags) of every burst sent
 
     # MESSAGES FROM THE UNIT
     def on_hreq(self, cycle, fields):
@@ -238,18 +242,37 @@ class Home:
             if due:
                 self.timed = [item for item in self.timed if item[0] > cycle]
                 for _, kind, payload in due:
-                    if kind == "credit":
+                    if kind == "credit" and self.credit_burst is not None:
+                        self.held_credits.append((cycle, payload))
+                    elif kind == "credit":
                         self.out.append((HGNT.pack(type=D.HGNT_CREDIT, tag=payload), None))
                     elif kind == "grant":
                         self.out.extend(payload)
                     elif kind == "snoop":
                         line, snoop_type = payload
                         self.snoop(cycle, line, snoop_type)
+        if self.held_credits:
+            self.send_credit_burst(cycle)
         if self.snoop_rate and self.random.random() < self.snoop_rate:
             line = self.pick_snoop_line()
             if line is not None:
                 dirty = self.random.random() < self.snoop_dirty_share
                 self.snoop(cycle, line, D.SNP_INV_RET_DIRTY if dirty else D.SNP_CLEAN_INV)
+
+    def send_credit_burst(self, cycle):
+        """Queue the held CREDIT_GRANTs together once count of them are due or the first
+        has been held for the longest hold, so they go out back to back when the unit
+        returns its s_hgnt credits in time."""
+        count, longest = self.credit_burst or (1, 0)
+        if len(self.held_credits) < count and cycle - self.held_credits[0][0] < longest:
+            return
+        tags = [tag for _, tag in self.held_credits]
+        if self.credit_burst_shuffle:
+            self.random.shuffle(tags)
+        for tag in tags:
+            self.out.append((HGNT.pack(type=D.HGNT_CREDIT, tag=tag), None))
+        self.credit_bursts.append((cycle, tags))
+        self.held_credits = []
 
     def grant(self, cycle, line, tag):
         image = self.memory.line(line)
@@ -313,4 +336,5 @@ class Home:
     def quiet(self):
         return not (self.requests or self.out or self.snoops or self.snoop_out
                     or self.wb_waiting or self.writeback_beats or self.retried
+                    or self.held_credits
                     or any(item[1] in ("credit", "grant") for item in self.timed))
