@@ -24,16 +24,19 @@ REPORT_LIMIT = 5
 
 class ResendMonitor:
     """Times every credited ACQUIRE_UNIQUE on m_hreq from its CREDIT_GRANT on s_hgnt. A
-    resend counts as waiting from RESEND_PIPELINE cycles after its CREDIT_GRANT, and no
-    younger resend, first acquire or new writeback may leave while one waits."""
+    resend counts as waiting from RESEND_PIPELINE cycles after its CREDIT_GRANT. No
+    younger resend and no first acquire may leave while one waits, and at most one
+    WRITEBACK may begin, the one the unit may have started before the resend was ready."""
 
     def __init__(self, env):
         self.env = env
         self.waiting = {}               # tag -> cycle of its CREDIT_GRANT
+        self.writebacks_passing = {}    # tag -> WRITEBACKs begun while its resend waited
         self.resends = []               # (CREDIT_GRANT cycle, resend cycle, tag)
         self.credit_cycles = []
         self.order_errors = []
-        self.priority_errors = []
+        self.acquire_errors = []
+        self.writeback_errors = []
         self.first_acquires = 0
         self.writebacks_started = 0
         self.writeback_beats = []       # cycles of WRITEBACK flits
@@ -62,6 +65,7 @@ class ResendMonitor:
                 fields = HGNT.unpack(flit)
                 if fields["type"] == D.HGNT_CREDIT:
                     self.waiting[fields["tag"]] = cycle
+                    self.writebacks_passing[fields["tag"]] = 0
                     self.credit_cycles.append(cycle)
                     self.open_at_credit.append(tuple(self.snoops_open.values()))
             return drive_hgnt(cycle, flit)
@@ -82,12 +86,13 @@ class ResendMonitor:
             self.writeback_beats.append(cycle)
             if fields["beat"] == 0:
                 self.writebacks_started += 1
-                self.passed(cycle, f"WRITEBACK beat 0 of slot {tag} line {fields['line']:#x}")
+                self.writeback_begins(cycle, tag, fields["line"])
             return
         if fields["type"] != D.HREQ_ACQUIRE:
             return
         if fields["credit"]:
             granted = self.waiting.pop(tag, None)
+            self.writebacks_passing.pop(tag, None)
             if granted is None:
                 return
             older = sorted((other_granted, other) for other, other_granted in self.waiting.items()
@@ -99,15 +104,26 @@ class ResendMonitor:
             self.resends.append((granted, cycle, tag))
             return
         self.first_acquires += 1
-        self.passed(cycle, f"first ACQUIRE_UNIQUE of miss buffer {tag} line "
-                           f"{fields['line']:#x}")
-
-    def passed(self, cycle, what):
-        waiting = sorted((granted, tag) for tag, granted in self.waiting.items()
-                         if cycle - granted >= RESEND_PIPELINE)
+        waiting = self.ready(cycle)
         if waiting:
-            self.priority_errors.append(f"{what} left at {cycle} while the resends "
-                                        f"(CREDIT_GRANT cycle, buffer) {waiting} waited")
+            self.acquire_errors.append(
+                f"first ACQUIRE_UNIQUE of miss buffer {tag} line {fields['line']:#x} left at "
+                f"{cycle} while the resends (CREDIT_GRANT cycle, buffer) {waiting} waited")
+
+    def ready(self, cycle):
+        return sorted((granted, tag) for tag, granted in self.waiting.items()
+                      if cycle - granted >= RESEND_PIPELINE)
+
+    def writeback_begins(self, cycle, slot, line):
+        waiting = self.ready(cycle)
+        for _, tag in waiting:
+            self.writebacks_passing[tag] += 1
+        passed = [(granted, tag) for granted, tag in waiting if self.writebacks_passing[tag] > 1]
+        if passed:
+            self.writeback_errors.append(
+                f"WRITEBACK beat 0 of slot {slot} line {line:#x} left at {cycle}, a second "
+                f"WRITEBACK begun while the resends (CREDIT_GRANT cycle, buffer) {passed} "
+                f"waited")
 
     # RESULTS
     def waits(self):
@@ -157,9 +173,10 @@ class ResendMonitor:
         return (f"longest resend {self.longest()} cycles, {len(late)} of {len(waits)} resends "
                 f"over R = {spec.BOUND_RESEND}, mean {sum(waits) / max(1, len(waits)):.1f}, "
                 f"shortest {min(waits, default=0)}, {len(self.order_errors)} out of "
-                f"CREDIT_GRANT order, {len(self.priority_errors)} first acquires or new "
-                f"writebacks past a waiting resend (of {self.first_acquires} and "
-                f"{self.writebacks_started}), longest CREDIT_GRANT run {max(runs, default=0)}")
+                f"CREDIT_GRANT order, {len(self.acquire_errors)} of {self.first_acquires} "
+                f"first acquires past a waiting resend, {len(self.writeback_errors)} of "
+                f"{self.writebacks_started} writebacks begun as the second past one, longest "
+                f"CREDIT_GRANT run {max(runs, default=0)}")
 
     def check(self):
         errors = []
@@ -170,7 +187,8 @@ class ResendMonitor:
                           f"after its CREDIT_GRANT at cycle {granted}, more than R = "
                           f"{spec.BOUND_RESEND} ({len(late)} of {len(self.resends)} resends)")
         errors += self.order_errors[:REPORT_LIMIT]
-        errors += self.priority_errors[:REPORT_LIMIT]
+        errors += self.acquire_errors[:REPORT_LIMIT]
+        errors += self.writeback_errors[:REPORT_LIMIT]
         if self.waiting:
             errors.append(f"CREDIT_GRANTs never followed by their resend: {self.waiting}")
         for error in errors:
