@@ -137,7 +137,7 @@ class ResendMonitor:
         return max(self.waits(), default=0)
 
     def back_to_back_runs(self):
-        """Lengths of the runs of CREDIT_GRANTs in consecutive cycles on s_hgnt."""
+        """Runs of CREDIT_GRANTs in consecutive cycles on s_hgnt, as lists of indices."""
         runs = []
         for index, cycle in enumerate(self.credit_cycles):
             if index and cycle == self.credit_cycles[index - 1] + 1:
