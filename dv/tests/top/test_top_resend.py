@@ -18,15 +18,17 @@ OPTIONS = BENCH["parameters"]
 HOME_LATENCY = 120
 CREDIT_GRANT_DELAY = 80
 MESH_CREDIT_DELAY = 1
-RESEND_PIPELINE = 3        # CREDIT_GRANT to its resend with nothing else to send
+RESEND_WAITS_FROM = 2      # cycles from a CREDIT_GRANT until its resend waits
+ACQUIRE_LAG = 1            # an acquire taken in cycle t is on m_hreq in t + 1
+WRITEBACK_LAG = 4          # longest start of a writeback to its beat 0 on m_hreq
 REPORT_LIMIT = 5
 
 
 class ResendMonitor:
-    """Times every credited ACQUIRE_UNIQUE on m_hreq from its CREDIT_GRANT on s_hgnt. A
-    resend counts as waiting from RESEND_PIPELINE cycles after its CREDIT_GRANT. No
-    younger resend and no first acquire may leave while one waits, and at most one
-    WRITEBACK may begin, the one the unit may have started before the resend was ready."""
+    """Times every credited ACQUIRE_UNIQUE on m_hreq from its CREDIT_GRANT on s_hgnt. No
+    younger resend and no first acquire may leave while one waits, and no writeback may
+    start. A WRITEBACK whose beat 0 comes up to WRITEBACK_LAG cycles into the wait may have
+    started before it, so one such WRITEBACK is let through."""
 
     def __init__(self, env):
         self.env = env
@@ -104,26 +106,31 @@ class ResendMonitor:
             self.resends.append((granted, cycle, tag))
             return
         self.first_acquires += 1
-        waiting = self.ready(cycle)
+        waiting = self.ready(cycle - ACQUIRE_LAG)
         if waiting:
             self.acquire_errors.append(
                 f"first ACQUIRE_UNIQUE of miss buffer {tag} line {fields['line']:#x} left at "
                 f"{cycle} while the resends (CREDIT_GRANT cycle, buffer) {waiting} waited")
 
-    def ready(self, cycle):
+    def ready(self, taken):
+        """Resends that waited in cycle taken, oldest first."""
         return sorted((granted, tag) for tag, granted in self.waiting.items()
-                      if cycle - granted >= RESEND_PIPELINE)
+                      if taken - granted >= RESEND_WAITS_FROM)
 
     def writeback_begins(self, cycle, slot, line):
-        waiting = self.ready(cycle)
+        what = f"WRITEBACK beat 0 of slot {slot} line {line:#x} left at {cycle}"
+        started = self.ready(cycle - WRITEBACK_LAG)
+        if started:
+            self.writeback_errors.append(f"{what}, so it started while the resends "
+                                         f"(CREDIT_GRANT cycle, buffer) {started} waited")
+            return
+        waiting = self.ready(cycle - ACQUIRE_LAG)
         for _, tag in waiting:
             self.writebacks_passing[tag] += 1
         passed = [(granted, tag) for granted, tag in waiting if self.writebacks_passing[tag] > 1]
         if passed:
-            self.writeback_errors.append(
-                f"WRITEBACK beat 0 of slot {slot} line {line:#x} left at {cycle}, a second "
-                f"WRITEBACK begun while the resends (CREDIT_GRANT cycle, buffer) {passed} "
-                f"waited")
+            self.writeback_errors.append(f"{what}, the second WRITEBACK to pass the waiting "
+                                         f"resends (CREDIT_GRANT cycle, buffer) {passed}")
 
     # RESULTS
     def waits(self):
@@ -175,7 +182,7 @@ class ResendMonitor:
                 f"shortest {min(waits, default=0)}, {len(self.order_errors)} out of "
                 f"CREDIT_GRANT order, {len(self.acquire_errors)} of {self.first_acquires} "
                 f"first acquires past a waiting resend, {len(self.writeback_errors)} of "
-                f"{self.writebacks_started} writebacks begun as the second past one, longest "
+                f"{self.writebacks_started} writebacks started while one waited, longest "
                 f"CREDIT_GRANT run {max(runs, default=0)}")
 
     def check(self):
