@@ -1087,6 +1087,11 @@ time and never acquires a line again before the WB_ACK of its last WRITEBACK.
 For a valid victim a miss buffer is taken only when its writeback slot is
 free, and the fill waits until the victim has been read out.
 
+The unit takes GRANT beats in the order they arrive on ``s_hgnt``, and RETRY,
+CREDIT_GRANT and WB_ACK in the order they arrive, but a RETRY, CREDIT_GRANT or
+WB_ACK is taken in the cycle after it arrives even when GRANT beats that
+arrived before it still wait for their victim's read-out.
+
 The home node must:
 
 * keep a precise directory and record the unit as owner when it sends GRANT
@@ -1244,8 +1249,10 @@ costs the wait for a way, the acquire and the line work:
   from the first holder of the set that is read out for a snoop, or else from
   the oldest holder by a yield. That holder may still wait up to ``A`` for
   its own fill, because its acquire can be answered RETRY too, and then runs
-  its own hold and read-out. The WB_ACK of the chain's own WRITEBACK and a
-  free miss buffer come within ``L`` and are waited for at the same time.
+  its own hold and read-out. The chain's own WRITEBACK leaves within ``W``
+  of its read-out (below) and its WB_ACK within ``L`` after that, a free
+  miss buffer comes within ``L``, and these are waited for at the same time.
+  ``W + L`` is less than ``A + E``.
 * The acquire takes ``A``.
 * The line work takes ``E``.
 
@@ -1302,6 +1309,46 @@ on a line of its own in that set, so each ownership completes one operation.
 The other stimuli measured against the bound are given in the verification
 plan (Bench top_bound).
 
+The resend term ``R`` is a limit on the unit, counted from the cycle the
+CREDIT_GRANT is on ``s_hgnt``. Its worst case has every miss buffer parked
+after RETRY, the home sending the CREDIT_GRANTs back to back, and writebacks
+and snoop read-outs waiting, with ``m_hreq`` credits returned in the cycle
+after each flit and ``HREQ_CREDITS`` at least 3:
+
+* A CREDIT_GRANT on ``s_hgnt`` in cycle ``c`` with nothing else to send gives
+  the credited ACQUIRE_UNIQUE on ``m_hreq`` in cycle ``c + 3``.
+* RETRY, CREDIT_GRANT and WB_ACK are taken in the cycle after they arrive
+  (Messages), so at most one resend a cycle becomes ready to send.
+* Credited acquires go out in the order of their CREDIT_GRANTs, ahead of
+  every first acquire and of every writeback that has not started. Snoop
+  read-outs and snoop answers do not use ``m_hreq``.
+* Take a busy period to be the cycles in which a credited acquire waits. In
+  its first six cycles the unit can lose cycles to the beats of the one
+  writeback started before it and to credits still held by flits sent before
+  it. A credit spent on an acquire is back for use three cycles later, and
+  one spent on a writeback beat at most six cycles after the writeback
+  started. After those six cycles only credited acquires hold credits, at
+  most three at a time, so one is sent in every cycle.
+
+At most six cycles of a busy period are lost, and the resends become ready
+no faster than one a cycle, so at most six resends wait ahead of any resend.
+The worst case is ``3 + 6 = 9`` cycles, which the shipped ``R`` of 16 cycles
+covers. The number of miss buffers does not enter it.
+
+A writeback whose line is ready to send waits for at most the writeback in
+flight, the credited acquires that wait or become ready meanwhile, one first
+acquire (first acquires and writebacks are taken in turn), and its second
+credit. Under the home-node rules at most ``NUM_MB + 1`` credited acquires
+can pass it, because the first acquire that passes it is the only one that
+can lead to a second resend of the same miss buffer. Its second beat is on
+``m_hreq`` within ``W`` = 40 cycles of the cycle it was ready, at 16 miss
+buffers.
+
+The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit. Two GRANTs
+whose victims are not yet read out can hold all four credits until the
+first of the two fills. That wait comes before the CREDIT_GRANT is on
+``s_hgnt``, so it is outside ``R``, and ``D`` counts it as the home's.
+
 If the home node breaks ``L``, the miss timeout still answers every waiting
 entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no
 request waits forever on a lost grant, but ``B`` no longer holds.
@@ -1324,7 +1371,9 @@ Home-channel errors
 ~~~~~~~~~~~~~~~~~~~
 
 Every error below is logged in HOME_ERR_LOG (first one kept), sets IRQ cause
-HOME_ERR, and returns the flit's credit. Home-channel errors are fatal to the
+HOME_ERR, and returns the flit's credit. The first one is taken in the order
+the unit takes the flits (Messages), so a RETRY, CREDIT_GRANT or WB_ACK can be
+logged ahead of a GRANT beat that arrived before it. Home-channel errors are fatal to the
 lines involved, and a reset is the way to recover.
 
 .. list-table:: Home-channel errors

@@ -844,16 +844,17 @@ rfa_coh is split along its channels, and the writeback RAM stays at
 module         contents
 =============  ================================================================
 rfa_coh        yield accept, writeback RAM, home-channel error log
-rfa_coh_grant  s_hgnt receiver and queue, grant head decode, fill register
+rfa_coh_grant  s_hgnt receiver, beat and message queues, head decodes,
+               fill register
 rfa_coh_mb     miss buffers, room flags (``co_mb_ok``, ``co_yld_ready``),
-               miss-line compare, acquire order, timeouts, fill wait of snoop
-               slots
+               miss-line compare, resend and first-acquire queues, timeouts,
+               fill wait of snoop slots
 rfa_coh_snp    snoop slots with the presented and the pending snoop,
                writeback-slot match of a snoop result, s_snp receiver,
                m_snprsp sender
 rfa_coh_rdo    hold request register, read-out request register
 rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
-               m_hreq sender
+               m_hreq sender and its arbitration
 =============  ================================================================
 
 rfa_coh takes ``NUM_MB`` and ``NUM_SNP_SLOT`` and passes them down, so it can
@@ -2082,9 +2083,9 @@ ca_mb_alloc       1       cache to coh, equal to ca_miss_ack, with the victim:
 ================  ======  ======================================================
 
 On ``ca_miss_ack`` the way becomes PEND with the new tag and its fill pin,
-rfa_coh takes its lowest free miss buffer, sends ACQUIRE_UNIQUE and, for a
-valid victim, asks for the victim's read-out into that buffer's writeback
-slot. The fill of a way waits until the read-out of its victim has read
+rfa_coh takes its lowest free miss buffer, offers its ACQUIRE_UNIQUE to the
+m_hreq sender (see Acquire order) and, for a valid victim, asks for the
+victim's read-out into that buffer's writeback slot. The fill of a way waits until the read-out of its victim has read
 every bank (second review, SR2).
 
 The tracker presents a miss from its registers in every cycle in which a
@@ -2181,6 +2182,158 @@ miss, because the tracker links the second behind the first. rfa_coh does
 not compare a new line with the lines of its miss buffers, and
 ``a_one_acquire_per_line`` (rfa_coh_mb_sva) checks that no two buffers in
 use hold one line.
+
+Acquire order
+~~~~~~~~~~~~~
+
+A miss buffer with an ACQUIRE_UNIQUE to send belongs to one of two classes.
+A resend has taken its CREDIT_GRANT and sends the acquire again with the
+credit flag. A first acquire was allocated on ``ca_mb_alloc`` and has not
+sent its acquire yet. rfa_coh_mb keeps one queue of buffer numbers per class,
+each ``NUM_MB`` deep:
+
+=================  ==========================================================
+queue              contents, in order of entry
+=================  ==========================================================
+``u_resend_fifo``  buffers in RESEND, pushed in the cycle their CREDIT_GRANT
+                   is taken
+``u_first_fifo``   buffers in ACQ, pushed in the cycle of their allocation
+                   when the sender does not take the acquire at once
+=================  ==========================================================
+
+A buffer is in at most one queue and leaves it only from the head, when the
+sender takes its acquire. The acquire offered to the sender is, in this
+order:
+
+#. the head of the resend queue,
+#. the head of the first-acquire queue,
+#. the buffer allocated in this cycle, when both queues are empty. Its
+   acquire can leave in the cycle of the allocation, as before.
+
+So no acquire is passed by a younger one of its class, and no first acquire
+leaves while a resend waits. The offer reads only queue registers: the tag is
+the head entry, the credit flag is the resend queue's non-empty flag, and the
+line is ``mb_line_reg`` selected by the tag, a 16-to-1 multiplexer as deep as
+the lowest-index pick it replaces. Both queues are reset empty.
+
+Cases the order has to survive:
+
+* A miss timeout during a resend removes nothing from a queue. It answers the
+  chain's waiting entries RETRY, and the buffer keeps its place in the resend
+  queue. The timer restarts when the resend leaves, and the buffer does not
+  time out again before its grant.
+* A RETRY of a credited acquire breaks the home-node rules. The unit takes it
+  like any RETRY: the buffer parks again, and its next CREDIT_GRANT puts it
+  at the tail of the resend queue as the youngest resend.
+* A snoop held on a parked or resending buffer waits for the fill, as for any
+  outstanding acquire, and touches neither queue nor ``m_hreq``. Under the
+  home-node rules it cannot happen, because the home has not recorded the
+  unit as owner of a line whose acquire it retried.
+
+Requests on m_hreq
+~~~~~~~~~~~~~~~~~~
+
+The m_hreq sender in rfa_coh_wb loads at most one flit per cycle into its
+output register, and each flit takes one credit. It has three kinds of work:
+acquires, writebacks read back from the writeback RAM, and direct writebacks
+sent from the read-out data queue while the line is written into the RAM. A
+writeback needs two credits when it starts. A RAM writeback started in cycle
+t reads its second beat in t+1, which takes the second credit, and loads its
+beats in t+3 and t+4. A direct writeback loads its beats in t and t+1.
+
+In each cycle the sender serves, in this order:
+
+#. the beats of a writeback already started. No acquire is loaded in t+1,
+   t+3 and t+4 of a RAM writeback or in t+1 of a direct one.
+#. the resend at the head of the resend queue. While a resend waits, no
+   writeback starts, direct or from the RAM.
+#. a first acquire or a writeback start, in turn. A first acquire that leaves
+   while a writeback is ready sets ``wb_owed_reg``. While it is set, a first
+   acquire waits as long as a writeback is ready, and the register clears
+   when a writeback starts.
+
+A writeback is ready when its slot holds both beats in the RAM (READY) or its
+line is at the head of the read-out data queue and can go direct. The snoop
+reads of the RAM keep their place behind writeback starts.
+
+Two bounds follow, with the home returning each m_hreq credit in the cycle
+after its flit:
+
+* A resend waits for at most the writeback started before the resend queue
+  became non-empty. The derivation of the resend term is in the interface
+  specification (Response bound).
+* A ready writeback waits for at most the writeback in flight, every resend
+  that waits or arrives meanwhile, one first acquire and its second credit.
+  Only one first acquire can pass it, so only one buffer can be allocated,
+  retried and credited again, and at most ``NUM_MB + 1`` resends pass it.
+  This gives the writeback wait ``W`` of the interface specification
+  (Response bound).
+
+``W`` keeps the property that the writeback slots rest on. A miss buffer is
+taken only with a free writeback slot, and the slot frees on WB_ACK, so a
+writeback that could be passed without bound by acquires would hold back
+allocations, and with them the victim picks that eviction relies on.
+
+Grant queues
+~~~~~~~~~~~~
+
+The s_hgnt receiver splits the flits by their type field as they arrive.
+GRANT beats go to the beat queue, RETRY, CREDIT_GRANT and WB_ACK to the
+message queue:
+
+=================  =============  ===============================================
+queue              entries        contents
+=================  =============  ===============================================
+``u_beat_fifo``    4              whole flit with its slice parity results
+``u_msg_fifo``     4              type, tag, beat, slice-0 and any-slice parity
+                                  results
+=================  =============  ===============================================
+
+Each queue has four entries because the home holds four credits and can spend
+them all on one kind. A flit with a parity error in slice 0 is sorted by its
+received type field and dropped at the head of the queue it lands in.
+
+The message queue takes its head in every cycle it is valid, so a RETRY or
+CREDIT_GRANT is taken in the cycle after it arrives and the queue never holds
+more than one flit under a home that sends one flit per cycle. The beat queue
+head still waits until its victim has been read out and the fill register is
+free. Nothing in the message queue waits for it.
+
+Each miss buffer still sees its own home answers in the order of the
+interface specification:
+
+* A buffer gets GRANT, or RETRY followed by CREDIT_GRANT. RETRY and
+  CREDIT_GRANT share the message queue and keep their order.
+* The GRANT of a resend arrives after the resend, which left after its
+  CREDIT_GRANT was taken.
+* A GRANT in the beat queue keeps its buffer allocated until its second beat
+  is taken, so no new acquire, RETRY or CREDIT_GRANT of that buffer can
+  follow it.
+* WB_ACK names a writeback slot. A slot's WRITEBACK leaves only after its own
+  read-out, and a line is acquired again only after the WB_ACK of its last
+  WRITEBACK, so taking a WB_ACK ahead of a waiting GRANT changes nothing that
+  the GRANT depends on.
+
+The home answers an acquire with GRANT or RETRY, never both. If a RETRY
+names the buffer whose GRANT beat 0 is taken in the same cycle, the beat is
+taken and the RETRY is dropped as unexpected.
+
+Both queues can free an entry in one cycle, while the receiver returns one
+credit per cycle. rfa_coh_grant counts the frees not yet passed on in
+``free_owed_reg`` and passes one per cycle. A cycle with two frees has at
+least two flits queued, so the count never exceeds three, and a credit leaves
+at most three cycles after its entry freed. With four credits and a credit
+loop of three cycles, this does not slow a stream of one flit per cycle.
+
+Two flits of the queues can be dropped as home-channel errors in one cycle.
+Both raise the cause, and the beat queue's is logged. Because a message can
+pass GRANT beats, HOME_ERR_LOG holds the first error in the order the unit
+takes the flits.
+
+Two GRANTs whose victims are not yet read out can hold all four s_hgnt
+credits, and the home then cannot send a CREDIT_GRANT until one of them
+fills. That wait comes before the CREDIT_GRANT is on s_hgnt, so it is not
+part of ``R``. The victim read-out is asked for when the buffer is allocated.
 
 Fills and read-outs
 -------------------
@@ -2649,15 +2802,16 @@ parameters:
   used to wait for the credit decision of the cycle and, through the freed
   buffer, for the admission decision.
 - ``s_hgnt`` (rfa_coh) drops nothing and keeps no balance
-  (``KEEP_BALANCE`` = 0), so each freed grant queue entry returns its credit
-  directly. The slice errors are queued with the flit, and the head logic
-  judges them, because a GRANT beat with bad data slices is still filled,
-  with every granule poisoned.
+  (``KEEP_BALANCE`` = 0). Its buffer frees come from the beat and message
+  queues through ``free_owed_reg``, one per cycle (see Grant queues). The
+  slice errors are queued with the flit, and the head logic judges them,
+  because a GRANT beat with bad data slices is still filled, with every
+  granule poisoned.
 - ``s_snp`` (rfa_coh) drops a flit with a parity error and returns its credit
   at once.
 
 In every case a credit also goes back when the unit frees the buffer (the
-input FIFO head, the grant queue head or the snoop slot).
+input FIFO head, a grant queue head or the snoop slot).
 
 Errors and configuration
 ------------------------
