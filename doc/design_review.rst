@@ -1167,3 +1167,132 @@ fired when the test was run on a copy of the RTL with the guard removed.
        cache_tags_cover
      - no guard to remove. The check is ``a_keep_not_on_pick``, which is
        proved.
+
+Review of the acquire order
+---------------------------
+
+The fix of RT15 orders credited resends ahead of first acquires, gives
+writebacks and first acquires turns on ``m_hreq``, and splits the grant queue
+into a beat queue and a message queue. It was written into the
+microarchitecture note (Acquire order, Requests on m_hreq, Grant queues) and
+into the interface specification (Messages, Response bound, Home-channel
+errors) first. One reviewer who had no part in it read those sections with
+the requirements and the plan, read no RTL, and worked the cases below
+through a cycle model of the sender built from the note's rules:
+
+- a RETRY of the resend itself, and a miss timeout while a buffer is parked,
+  in the resend queue and after its resend,
+- a snoop held on a buffer that waits for its resend,
+- a yield writeback that takes the last free writeback slot while resends
+  and first acquires wait,
+- the order within each class and between the classes, the bound on the
+  wait of a resend and of a writeback, and a CREDIT_GRANT or RETRY behind a
+  GRANT whose victim is not yet read out,
+- ``R`` at 16 CREDIT_GRANTs sent back to back with writebacks waiting, and
+  reset in mid-resend.
+
+The review found ``R`` sound at that worst case (at most 7 cycles in its
+model, 9 derived) and the order within and between the classes sound. The
+rows below are its findings. The note and the specification were fixed for
+every row before the RTL was written, except where a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CO1
+     - A freed buffer that last held line X is taken for line Y with both
+       acquire queues empty, and its acquire leaves in the same cycle. The
+       note said that the offer reads its line from ``mb_line_reg``, which
+       still holds X in that cycle, so the home would grant X into the way
+       tagged Y.
+     - data corruption if built as written
+     - the note now takes the tag from the free-buffer pick and the line
+       from ``ca_mb_line`` for an acquire sent in the cycle of its
+       allocation, as the RTL before did, and ``a_acquire_line`` checks
+       every ACQUIRE_UNIQUE against the line of the buffer it names
+     - ``a_acquire_line`` (rfa_coh_sva) in every top-level bench
+   * - CO2
+     - Misses acknowledged every three cycles against a home that answers
+       in 10 cycles each need a first acquire and a RAM writeback. A RAM
+       writeback holds two credits for six cycles, so the sender falls
+       behind, ready writebacks pile up, and the writeback of one miss
+       waited 60 cycles in the reviewer's model, against the ``W`` of 40
+       cycles that the note gave. ``W`` was also counted from READY in one
+       place and from the read-out in the other.
+     - bound miss
+     - writebacks start in read-out order (``u_ready_fifo``, and a direct
+       writeback only while no line waits in the RAM). ``co_mb_ok`` and
+       ``co_yld_ready`` are held low while four or more writebacks wait to
+       start. ``W`` is counted from the read-out and derived again as 64
+       cycles, so ``W + L`` is at most ``A + E``
+     - ``a_backlog_bounded`` and ``a_resend_before_writeback``
+       (rfa_coh_wb_sva) in every top-level bench, ``make
+       perf-distinct-miss``. ``W`` itself is derived and not checked by a
+       test
+   * - CO3
+     - The home breaks the one-answer rule and sends GRANT beats 0 and 1 of
+       buffer 5 and then a RETRY of buffer 5. The beats wait for the victim
+       read-out and the RETRY passes them, parks the buffer and turns the
+       beats into unexpected flits. The buffer then waits for a CREDIT_GRANT
+       that never comes, and a snoop of its line is held for good, taking
+       one of the four snoop slots.
+     - hang after a home breach
+     - rfa_coh_grant counts the GRANT beats of each buffer in the beat queue,
+       and a RETRY or CREDIT_GRANT taken while its buffer has one is dropped
+       as unexpected, so the outcome follows arrival order. The case is
+       listed in Home-channel errors
+     - ``rfa_coh::retry_behind_queued_grant_dropped``
+   * - CO4
+     - A miss timeout fires while the buffer is parked or in the resend
+       queue. The resend leaves and the home never grants it. The requests
+       that joined the chain after the timeout wait forever, against the
+       specification's claim that no request waits forever on a lost grant.
+     - specification gap, under a home that breaks ``L``
+     - none in the RTL, because a buffer times out once, as before this
+       change. The Response bound now promises RETRY only for the entries
+       that wait when the timeout fires
+     - no test, stated as a known issue
+   * - CO5
+     - Two GRANTs whose victims are still being read out fill the beat
+       queue and hold all four ``s_hgnt`` credits, so the home cannot send
+       a CREDIT_GRANT that it owes within ``D``. The note charged this wait
+       to the home's ``D``, and nothing bounds it.
+     - specification gap
+     - none in this revision. The Response bound now says that ``D`` and
+       ``L`` are counted from the cycle the home has a credit and that ``B``
+       does not count the unit's hold of the credit. Bounding it needs an
+       order for victim read-outs, which are taken after snoop read-outs and
+       lowest slot first
+     - no test, stated as a known issue
+   * - CO6
+     - A RETRY of a credited acquire, and a RETRY or GRANT for a buffer that
+       is allocated but has not sent its acquire, were not in the error
+       table. A model built from the specification could not predict them.
+     - specification gap (home breaches only)
+     - a buffer waits for a grant from its first acquire until an answer is
+       taken. A RETRY of a credited acquire is dropped as unexpected, which
+       ``mb_credited_reg`` detects. Both are in Home-channel errors
+     - ``rfa_coh::retry_of_credited_acquire_dropped``
+   * - CO7
+     - ``HREQ_CREDITS`` of 2 makes the resend wait grow with the number of
+       miss buffers, and 1 stops every writeback, because a start needs two
+       credits.
+     - specification gap, hang at 1
+     - the parameter table requires at least 3, and ``rfa_coh_sva`` stops
+       elaboration below that
+     - ``make lint`` (the checkers are elaborated with the default of 4)
+   * - CO8
+     - The busy-period argument said six cycles for a writeback credit where
+       it is seven after the start, a free miss buffer was said to come
+       within ``L`` also with RETRY, the error logged when both grant queues
+       drop a flit in one cycle was not stated, and the ``R`` term did not
+       give its condition on ``m_hreq`` credits.
+     - document errors
+     - all four corrected in the interface specification
+     - none needed

@@ -44,7 +44,7 @@ unit has exactly one clock domain and one reset.
      - Initial credit count for ``m_evt``
    * - ``HREQ_CREDITS``
      - 4
-     - Initial credit count for ``m_hreq``
+     - Initial credit count for ``m_hreq``, at least 3
    * - ``SNPRSP_CREDITS``
      - 4
      - Initial credit count for ``m_snprsp``
@@ -1235,7 +1235,8 @@ its request flit on ``s_req``. The bound assumes:
      - 64 cycles
    * - ``R``
      - resend: the unit sends each credited ACQUIRE_UNIQUE on ``m_hreq``
-       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``
+       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``, when the home
+       returns each ``m_hreq`` credit in the cycle after its flit
      - 16 cycles
    * - ``A``
      - acquire, ``L`` without RETRY and ``2L + D + R`` with it
@@ -1251,8 +1252,9 @@ costs the wait for a way, the acquire and the line work:
   its own fill, because its acquire can be answered RETRY too, and then runs
   its own hold and read-out. The chain's own WRITEBACK leaves within ``W``
   of its read-out (below) and its WB_ACK within ``L`` after that, a free
-  miss buffer comes within ``L``, and these are waited for at the same time.
-  ``W + L`` is less than ``A + E``.
+  miss buffer comes within ``L`` (within ``D + R + L`` when every buffer is
+  parked after RETRY), and these are waited for at the same time. ``W + L``
+  and ``D + R + L`` are at most ``A + E``.
 * The acquire takes ``A``.
 * The line work takes ``E``.
 
@@ -1326,32 +1328,48 @@ after each flit and ``HREQ_CREDITS`` at least 3:
   its first six cycles the unit can lose cycles to the beats of the one
   writeback started before it and to credits still held by flits sent before
   it. A credit spent on an acquire is back for use three cycles later, and
-  one spent on a writeback beat at most six cycles after the writeback
-  started. After those six cycles only credited acquires hold credits, at
-  most three at a time, so one is sent in every cycle.
+  one spent on a writeback beat at most seven cycles after the writeback
+  started, which is at most six cycles into the busy period. After those six
+  cycles only credited acquires hold credits, at most three at a time, so one
+  is sent in every cycle.
 
 At most six cycles of a busy period are lost, and the resends become ready
 no faster than one a cycle, so at most six resends wait ahead of any resend.
 The worst case is ``3 + 6 = 9`` cycles, which the shipped ``R`` of 16 cycles
 covers. The number of miss buffers does not enter it.
 
-A writeback whose line is ready to send waits for at most the writeback in
-flight, the credited acquires that wait or become ready meanwhile, one first
-acquire (first acquires and writebacks are taken in turn), and its second
-credit. Under the home-node rules at most ``NUM_MB + 1`` credited acquires
-can pass it, because the first acquire that passes it is the only one that
-can lead to a second resend of the same miss buffer. Its second beat is on
-``m_hreq`` within ``W`` = 40 cycles of the cycle it was ready, at 16 miss
-buffers.
+The writeback wait ``W`` runs from the cycle the line of a WRITEBACK is read
+out of the cache to the cycle its second beat is on ``m_hreq``. The unit
+starts writebacks in the order their lines were read out, takes first
+acquires and writebacks in turn, and takes no miss buffer and no yield while
+four or more writebacks wait to start, so at most five writebacks are read out
+before it and not yet started. Ahead of it go those five writebacks, one first
+acquire for each writeback start, and every credited acquire that waits or
+becomes ready meanwhile. At most ``NUM_MB + 6`` of those can pass it, because
+only a first acquire sent in the meantime can lead to a second resend of the
+same miss buffer. A writeback from the RAM holds its two credits for six
+cycles each, an acquire holds its credit for three, and the two beats of a
+writeback from the RAM can keep an acquire from one free credit for two
+cycles. This work therefore needs at most
+``6 * 12 + 6 * 3 + (NUM_MB + 6) * 3 + 6 * 2`` credit-cycles, which four
+credits serve in 42 cycles at 16 miss buffers. With up to seven cycles for
+the credits held when the line is read out, four for its write into the RAM,
+five for its own beats and one for each of up to six snoop reads of the RAM,
+``W`` is 64 cycles. ``W`` is derived and not checked by a test, and ``W + L``
+is at most ``A + E`` because ``W`` is at most ``E``.
 
 The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit. Two GRANTs
 whose victims are not yet read out can hold all four credits until the
-first of the two fills. That wait comes before the CREDIT_GRANT is on
-``s_hgnt``, so it is outside ``R``, and ``D`` counts it as the home's.
+first of the two fills. This revision gives no bound on that time, and ``D``
+and ``L`` are counted by the home from the cycle it has a credit, so ``B``
+does not count it. The unit asks for each victim read-out when it takes the
+miss buffer.
 
-If the home node breaks ``L``, the miss timeout still answers every waiting
-entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no
-request waits forever on a lost grant, but ``B`` no longer holds.
+If the home node breaks ``L``, the miss timeout still answers every entry of
+the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its
+acquire, but ``B`` no longer holds. A miss buffer times out once (Miss
+timeout), so a request that joins the chain after the timeout waits for the
+late grant.
 
 Miss timeout
 ~~~~~~~~~~~~
@@ -1373,7 +1391,13 @@ Home-channel errors
 Every error below is logged in HOME_ERR_LOG (first one kept), sets IRQ cause
 HOME_ERR, and returns the flit's credit. The first one is taken in the order
 the unit takes the flits (Messages), so a RETRY, CREDIT_GRANT or WB_ACK can be
-logged ahead of a GRANT beat that arrived before it. Home-channel errors are fatal to the
+logged ahead of a GRANT beat that arrived before it. When a GRANT beat and one
+of the other messages are dropped in the same cycle, the GRANT beat is logged.
+
+A miss buffer waits for a grant from the cycle its first ACQUIRE_UNIQUE is
+sent until a GRANT beat 0 or a RETRY for it is taken. A miss buffer that is
+allocated but has not sent its acquire, or that is parked or resending, does
+not wait for a grant. Home-channel errors are fatal to the
 lines involved, and a reset is the way to recover.
 
 .. list-table:: Home-channel errors
@@ -1391,9 +1415,13 @@ lines involved, and a reset is the way to recover.
    * - GRANT beat for a miss buffer not waiting for a grant, beat 1 not
        after beat 0, or beat 0 twice
      - flit dropped (unexpected)
-   * - RETRY for a miss buffer not waiting for a grant
+   * - RETRY for a miss buffer not waiting for a grant, including one whose
+       credited ACQUIRE_UNIQUE was sent
      - flit dropped (unexpected)
    * - CREDIT_GRANT for a miss buffer not parked after RETRY
+     - flit dropped (unexpected)
+   * - RETRY or CREDIT_GRANT that arrives while a GRANT beat for the same
+       miss buffer, which arrived before it, has not been taken
      - flit dropped (unexpected)
    * - WB_ACK for a writeback slot with no WRITEBACK sent
      - flit dropped (unexpected)

@@ -2072,8 +2072,9 @@ tr_miss_new       1       tracker: the presented miss differs from the one of th
                           previous cycle (register)
 ca_set_usable     64      cache: the set has a victim candidate (register)
 co_mb_ok          1       coh: a miss buffer with a free writeback slot exists,
-                          and no writeback of the line presented in the cycle
-                          before is outstanding (register)
+                          fewer than four writebacks wait to start, and no
+                          writeback of the line presented in the cycle before
+                          is outstanding (register)
 ca_miss_ack       1       cache: the miss presented in the cycle before was
                           acknowledged (register)
 ca_miss_set       6       (register)
@@ -2125,11 +2126,12 @@ whether the count is at least one or at least two is needed.
      - set in t when
    * - ``co_yld_ready``
      - no yield is open after t, ``ca_yld_valid`` is high in t and was not
-       taken, and the count is at least one, or at least two when the
-       acknowledge of t is possible
+       taken, fewer than four writebacks wait to start, and the count is at
+       least one, or at least two when the acknowledge of t is possible
    * - ``co_mb_ok``
      - the count is at least one, or at least two when a yield is waiting
-       as above, and the line compare below found nothing
+       as above, fewer than four writebacks wait to start, and the line
+       compare below found nothing
    * - line compare
      - ``tr_miss_line`` of t matches neither a writeback slot in use, nor
        ``ca_vic_line`` of an allocation seen in t, nor ``ca_yld_line`` of a
@@ -2211,10 +2213,14 @@ order:
    acquire can leave in the cycle of the allocation, as before.
 
 So no acquire is passed by a younger one of its class, and no first acquire
-leaves while a resend waits. The offer reads only queue registers: the tag is
-the head entry, the credit flag is the resend queue's non-empty flag, and the
-line is ``mb_line_reg`` selected by the tag, a 16-to-1 multiplexer as deep as
-the lowest-index pick it replaces. Both queues are reset empty.
+leaves while a resend waits. For a queued buffer the tag is the head entry and
+the line is ``mb_line_reg`` selected by it, a 16-to-1 multiplexer as deep as
+the lowest-index pick it replaces. For the buffer allocated in the cycle the
+tag is the free-buffer pick and the line is ``ca_mb_line``, as before, because
+``mb_line_reg`` is written only at the end of that cycle. The credit flag is
+the resend queue's non-empty flag. ``a_acquire_line`` (rfa_coh_sva) checks
+that every ACQUIRE_UNIQUE carries the line of the buffer it names. Both queues
+are reset empty.
 
 Cases the order has to survive:
 
@@ -2222,9 +2228,14 @@ Cases the order has to survive:
   chain's waiting entries RETRY, and the buffer keeps its place in the resend
   queue. The timer restarts when the resend leaves, and the buffer does not
   time out again before its grant.
-* A RETRY of a credited acquire breaks the home-node rules. The unit takes it
-  like any RETRY: the buffer parks again, and its next CREDIT_GRANT puts it
-  at the tail of the resend queue as the youngest resend.
+* A RETRY of a credited acquire breaks the home-node rules. Each buffer keeps
+  ``mb_credited_reg``, set when its resend leaves and cleared when the buffer
+  is taken again, and such a RETRY is dropped as unexpected. The buffer keeps
+  waiting for its grant, and the miss timeout answers its chain.
+* A buffer waits for a grant only in WAIT, from the cycle its first acquire
+  leaves until an answer is taken. A buffer in either queue is not waiting,
+  so a RETRY or GRANT for it is unexpected, and a stray CREDIT_GRANT cannot
+  put it into the resend queue.
 * A snoop held on a parked or resending buffer waits for the fill, as for any
   outstanding acquire, and touches neither queue nor ``m_hreq``. Under the
   home-node rules it cannot happen, because the home has not recorded the
@@ -2253,8 +2264,23 @@ In each cycle the sender serves, in this order:
    when a writeback starts.
 
 A writeback is ready when its slot holds both beats in the RAM (READY) or its
-line is at the head of the read-out data queue and can go direct. The snoop
-reads of the RAM keep their place behind writeback starts.
+line is at the head of the read-out data queue. Writebacks start in the order
+their lines were read out. ``u_ready_fifo`` holds the READY slots in the order
+the read-out data queue wrote them into the RAM, and a RAM writeback starts
+from its head. A line at the head of the read-out data queue is younger than
+every READY slot, so it goes direct only while ``u_ready_fifo`` is empty. The
+snoop reads of the RAM keep their place behind writeback starts.
+
+rfa_coh_wb counts the writebacks taken and not yet started in
+``unsent_reg``. While four or more wait, ``co_mb_ok`` and ``co_yld_ready``
+are held low, so no new victim or yield adds to them. Without this, misses
+acknowledged every few cycles against a fast home can take writeback slots
+faster than the sender starts writebacks, because a RAM writeback holds its
+two credits for six cycles, and a writeback read out late then waits behind
+up to 15 others. The limit leaves the acquire rate of the distinct-miss
+target alone, since there a writeback starts a few cycles after its
+read-out. ``unsent_reg`` can reach six, with one acknowledge and one yield
+take already decided when it reaches four.
 
 Two bounds follow, with the home returning each m_hreq credit in the cycle
 after its flit:
@@ -2262,12 +2288,10 @@ after its flit:
 * A resend waits for at most the writeback started before the resend queue
   became non-empty. The derivation of the resend term is in the interface
   specification (Response bound).
-* A ready writeback waits for at most the writeback in flight, every resend
-  that waits or arrives meanwhile, one first acquire and its second credit.
-  Only one first acquire can pass it, so only one buffer can be allocated,
-  retried and credited again, and at most ``NUM_MB + 1`` resends pass it.
-  This gives the writeback wait ``W`` of the interface specification
-  (Response bound).
+* A writeback read out waits for at most the five writebacks read out before
+  it, one first acquire for each writeback start ahead of it, and the
+  resends that wait or arrive meanwhile. This gives the writeback wait ``W``
+  of the interface specification (Response bound).
 
 ``W`` keeps the property that the writeback slots rest on. A miss buffer is
 taken only with a free writeback slot, and the slot frees on WB_ACK, so a
@@ -2285,8 +2309,8 @@ message queue:
 queue              entries        contents
 =================  =============  ===============================================
 ``u_beat_fifo``    4              whole flit with its slice parity results
-``u_msg_fifo``     4              type, tag, beat, slice-0 and any-slice parity
-                                  results
+``u_msg_fifo``     4              type, tag, beat and whether any slice had a
+                                  parity error
 =================  =============  ===============================================
 
 Each queue has four entries because the home holds four credits and can spend
@@ -2314,9 +2338,12 @@ interface specification:
   WRITEBACK, so taking a WB_ACK ahead of a waiting GRANT changes nothing that
   the GRANT depends on.
 
-The home answers an acquire with GRANT or RETRY, never both. If a RETRY
-names the buffer whose GRANT beat 0 is taken in the same cycle, the beat is
-taken and the RETRY is dropped as unexpected.
+The home answers an acquire with GRANT or RETRY, never both. To keep the
+outcome of a breach in arrival order, rfa_coh_grant counts the GRANT beats of
+each buffer in the beat queue (``queued_reg``, incremented when a beat enters
+and decremented when it leaves). A RETRY or CREDIT_GRANT taken while its
+buffer has a beat queued is dropped as unexpected, as the single queue did. A
+WB_ACK names a writeback slot and is not held to this.
 
 Both queues can free an entry in one cycle, while the receiver returns one
 credit per cycle. rfa_coh_grant counts the frees not yet passed on in
@@ -2333,7 +2360,10 @@ takes the flits.
 Two GRANTs whose victims are not yet read out can hold all four s_hgnt
 credits, and the home then cannot send a CREDIT_GRANT until one of them
 fills. That wait comes before the CREDIT_GRANT is on s_hgnt, so it is not
-part of ``R``. The victim read-out is asked for when the buffer is allocated.
+part of ``R``. The victim read-out is asked for when the buffer is allocated,
+but the read-out register serves snoop read-outs first and writeback slots
+lowest first, so this revision gives no bound on how long a GRANT beat holds
+its credit. The interface specification (Response bound) states the gap.
 
 Fills and read-outs
 -------------------

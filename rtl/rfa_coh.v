@@ -131,6 +131,7 @@ module rfa_coh #(
   wire [                NUM_MB-1:0] wb_filled;
   wire [                NUM_MB-1:0] wb_dirty;
   wire                              miss_line_busy;
+  wire                              wb_backlog;
   wire                              snp_wb_hit;
   wire [            MB_INDEX_W-1:0] snp_wb_slot;
 
@@ -142,12 +143,13 @@ module rfa_coh #(
   wire [            RFA_LINE_W-1:0] acq_line;
   wire                              acq_credit_flag;
   wire                              acq_commit;
-  wire                              head_wait;
-  wire                              head_beat1;
-  wire                              head_park;
-  wire                              head_vic_pend;
-  wire [             RFA_SET_W-1:0] head_set;
-  wire [             RFA_WAY_W-1:0] head_way;
+  wire                              beat_wait;
+  wire                              beat_second;
+  wire                              beat_vic_pend;
+  wire [             RFA_SET_W-1:0] beat_set;
+  wire [             RFA_WAY_W-1:0] beat_way;
+  wire                              msg_wait;
+  wire                              msg_park;
   wire [NUM_SNP_SLOT*SET_WAY_W-1:0] snp_hold_set_way;
   wire [          NUM_SNP_SLOT-1:0] snp_fill_wait;
   wire [          NUM_SNP_SLOT-1:0] snp_look;
@@ -159,8 +161,9 @@ module rfa_coh #(
   wire                              vic_alloc = ca_mb_alloc && ca_vic_valid;
 
   // GRANT CHANNEL
-  wire [            MB_INDEX_W-1:0] head_slot;
-  wire                              head_beat;
+  wire [            MB_INDEX_W-1:0] beat_slot;
+  wire                              beat_number;
+  wire [            MB_INDEX_W-1:0] msg_slot;
   wire                              grant_fill;
   wire                              retry_take;
   wire                              credit_take;
@@ -170,6 +173,7 @@ module rfa_coh #(
   wire                              head_par_err;
   wire                              head_unexpected;
   wire [           HOME_TYPE_W-1:0] head_type;
+  wire                              head_beat;
   wire [              RFA_MB_W-1:0] head_tag;
 
   rfa_coh_grant #(
@@ -182,16 +186,18 @@ module rfa_coh #(
       .s_hgnt_flit    (s_hgnt_flit),
       .s_hgnt_par     (s_hgnt_par),
       .s_hgnt_credit  (s_hgnt_credit),
-      .head_slot      (head_slot),
-      .head_beat      (head_beat),
-      .head_wait      (head_wait),
-      .head_beat1     (head_beat1),
-      .head_park      (head_park),
-      .head_vic_pend  (head_vic_pend),
-      .head_set       (head_set),
-      .head_way       (head_way),
-      .wb_sent        (wb_sent),
+      .beat_slot      (beat_slot),
+      .beat_number    (beat_number),
+      .beat_wait      (beat_wait),
+      .beat_second    (beat_second),
+      .beat_vic_pend  (beat_vic_pend),
+      .beat_set       (beat_set),
+      .beat_way       (beat_way),
       .grant_fill     (grant_fill),
+      .msg_slot       (msg_slot),
+      .msg_wait       (msg_wait),
+      .msg_park       (msg_park),
+      .wb_sent        (wb_sent),
       .retry_take     (retry_take),
       .credit_take    (credit_take),
       .wb_ack_take    (wb_ack_take),
@@ -207,6 +213,7 @@ module rfa_coh #(
       .head_par_err   (head_par_err),
       .head_unexpected(head_unexpected),
       .head_type      (head_type),
+      .head_beat      (head_beat),
       .head_tag       (head_tag)
   );
 
@@ -234,6 +241,7 @@ module rfa_coh #(
       .wb_free           (wb_free),
       .wb_free_next      (wb_free_next),
       .miss_line_busy    (miss_line_busy),
+      .wb_backlog        (wb_backlog),
       .alloc_slot        (alloc_slot),
       .ca_yld_valid      (ca_yld_valid),
       .ca_yld_line       (ca_yld_line),
@@ -246,15 +254,17 @@ module rfa_coh #(
       .acq_line          (acq_line),
       .acq_credit_flag   (acq_credit_flag),
       .acq_commit        (acq_commit),
-      .head_slot         (head_slot),
-      .head_beat         (head_beat),
-      .head_wait         (head_wait),
-      .head_beat1        (head_beat1),
-      .head_park         (head_park),
-      .head_vic_pend     (head_vic_pend),
-      .head_set          (head_set),
-      .head_way          (head_way),
+      .beat_slot         (beat_slot),
+      .beat_number       (beat_number),
+      .beat_wait         (beat_wait),
+      .beat_second       (beat_second),
+      .beat_vic_pend     (beat_vic_pend),
+      .beat_set          (beat_set),
+      .beat_way          (beat_way),
       .grant_fill        (grant_fill),
+      .msg_slot          (msg_slot),
+      .msg_wait          (msg_wait),
+      .msg_park          (msg_park),
       .retry_take        (retry_take),
       .credit_take       (credit_take),
       .fill_done         (fill_done),
@@ -504,7 +514,8 @@ module rfa_coh #(
       .ca_rdo_poison    (ca_rdo_poison),
       .ca_rdo_dirty     (ca_rdo_dirty),
       .wb_ack           (wb_ack_take),
-      .wb_ack_slot      (head_slot),
+      .wb_ack_slot      (msg_slot),
+      .wb_backlog       (wb_backlog),
       .wb_free          (wb_free),
       .wb_free_next     (wb_free_next),
       .wb_sent          (wb_sent),

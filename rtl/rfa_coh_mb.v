@@ -24,6 +24,7 @@ module rfa_coh_mb #(
     input  wire [     NUM_MB-1:0] wb_free,
     input  wire [     NUM_MB-1:0] wb_free_next,
     input  wire                   miss_line_busy,
+    input  wire                   wb_backlog,
     output wire [ MB_INDEX_W-1:0] alloc_slot,
 
     // YIELD WRITEBACK SLOT
@@ -41,16 +42,20 @@ module rfa_coh_mb #(
     output wire                   acq_credit_flag,
     input  wire                   acq_commit,
 
-    // GRANT CHANNEL HEAD
-    input  wire [MB_INDEX_W-1:0] head_slot,
-    input  wire                  head_beat,
-    output wire                  head_wait,      // waiting for GRANT or RETRY
-    output wire                  head_beat1,     // beat 0 taken
-    output wire                  head_park,      // waiting for CREDIT_GRANT
-    output wire                  head_vic_pend,
-    output wire [`RFA_SET_W-1:0] head_set,
-    output wire [`RFA_WAY_W-1:0] head_way,
+    // GRANT BEAT QUEUE HEAD
+    input  wire [MB_INDEX_W-1:0] beat_slot,
+    input  wire                  beat_number,
+    output wire                  beat_wait,      // waiting for GRANT or RETRY
+    output wire                  beat_second,    // beat 0 taken
+    output wire                  beat_vic_pend,
+    output wire [`RFA_SET_W-1:0] beat_set,
+    output wire [`RFA_WAY_W-1:0] beat_way,
     input  wire                  grant_fill,
+
+    // MESSAGE QUEUE HEAD
+    input  wire [MB_INDEX_W-1:0] msg_slot,
+    output wire                  msg_wait,    // first acquire sent, no answer taken yet
+    output wire                  msg_park,    // waiting for CREDIT_GRANT
     input  wire                  retry_take,
     input  wire                  credit_take,
 
@@ -76,6 +81,7 @@ module rfa_coh_mb #(
 
   localparam integer MB_STATE_W = 3;
   localparam integer SET_WAY_W = RFA_SET_W + RFA_WAY_W;
+  localparam integer MB_COUNT_W = $clog2(NUM_MB + 1);
   localparam [NUM_MB-1:0] MB_ONE = 1;
 
   // MISS BUFFER STATES
@@ -108,6 +114,7 @@ module rfa_coh_mb #(
   reg                          mb_timed_out_reg                           [0:NUM_MB-1];
   reg                          mb_tmo_pend_reg                            [0:NUM_MB-1];
   reg                          mb_vic_pend_reg                            [0:NUM_MB-1];
+  reg                          mb_credited_reg                            [0:NUM_MB-1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_MB*MB_STATE_W-1:0] mb_state_flat;  // read by the checker only
@@ -123,14 +130,12 @@ module rfa_coh_mb #(
   endgenerate
 
   reg [NUM_MB-1:0] mb_free_vec;
-  reg [NUM_MB-1:0] mb_acq_vec;
   reg [NUM_MB-1:0] mb_tmo_vec;
 
   always @(*) begin : p_mb_vectors
     integer i;
     for (i = 0; i < NUM_MB; i = i + 1) begin
       mb_free_vec[i] = (mb_state_reg[i] == MB_FREE);
-      mb_acq_vec[i]  = (mb_state_reg[i] == MB_ACQ) || (mb_state_reg[i] == MB_RESEND);
       mb_tmo_vec[i]  = mb_tmo_pend_reg[i];
     end
   end
@@ -173,14 +178,14 @@ module rfa_coh_mb #(
   wire miss_yield_match = yield_accept && (ca_yld_line == tr_miss_line);
   wire line_busy = miss_line_busy || miss_vic_match || miss_yield_match;
 
-  wire yield_ready_next = yield_want && (ack_possible ? room_two : room_one);
+  wire yield_ready_next = yield_want && !wb_backlog && (ack_possible ? room_two : room_one);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mb_ok_reg       <= 1'b0;
       yield_ready_reg <= 1'b0;
     end else begin
-      mb_ok_reg       <= !line_busy && (yield_want ? room_two : room_one);
+      mb_ok_reg       <= !line_busy && !wb_backlog && (yield_want ? room_two : room_one);
       yield_ready_reg <= yield_ready_next;
     end
   end
@@ -188,26 +193,74 @@ module rfa_coh_mb #(
   assign co_mb_ok     = mb_ok_reg;
   assign co_yld_ready = yield_ready_reg;
 
-  // GRANT CHANNEL HEAD
-  wire [MB_STATE_W-1:0] head_state = mb_state_reg[head_slot];
+  // GRANT CHANNEL HEADS
+  wire [MB_STATE_W-1:0] beat_state = mb_state_reg[beat_slot];
+  wire [MB_STATE_W-1:0] msg_state = mb_state_reg[msg_slot];
 
-  assign head_wait     = (head_state == MB_WAIT);
-  assign head_beat1    = (head_state == MB_BEAT1);
-  assign head_park     = (head_state == MB_PARK);
-  assign head_vic_pend = mb_vic_pend_reg[head_slot];
-  assign head_set      = mb_set_reg[head_slot];
-  assign head_way      = mb_way_reg[head_slot];
+  assign beat_wait     = (beat_state == MB_WAIT);
+  assign beat_second   = (beat_state == MB_BEAT1);
+  assign beat_vic_pend = mb_vic_pend_reg[beat_slot];
+  assign beat_set      = mb_set_reg[beat_slot];
+  assign beat_way      = mb_way_reg[beat_slot];
+  assign msg_wait      = (msg_state == MB_WAIT) && !mb_credited_reg[msg_slot];
+  assign msg_park      = (msg_state == MB_PARK);
 
-  // ACQUIRES
-  // A buffer taken this cycle sends its ACQUIRE_UNIQUE at once when no older one waits.
-  wire acq_waiting = |mb_acq_vec;
-  wire [MB_INDEX_W-1:0] acq_waiting_tag = lowest_mb(mb_acq_vec);
-  wire acq_at_alloc = acq_commit && !acq_waiting;
+  // ACQUIRE QUEUES
+  // Resends go before first acquires, and each class leaves in the order it entered. A
+  // buffer taken this cycle sends its ACQUIRE_UNIQUE at once when both queues are empty.
+  wire                  resend_empty;
+  wire                  first_empty;
+  wire [MB_INDEX_W-1:0] resend_head;
+  wire [MB_INDEX_W-1:0] first_head;
+  wire                  resend_wait = !resend_empty;
+  wire                  acq_waiting = resend_wait || !first_empty;
+  wire [MB_INDEX_W-1:0] acq_waiting_tag = resend_wait ? resend_head : first_head;
+  wire                  acq_at_alloc = acq_commit && !acq_waiting;
+  wire                  first_push = ca_mb_alloc && !acq_at_alloc;
+  wire                  first_pop = acq_commit && !resend_wait && !first_empty;
+  wire                  resend_pop = acq_commit && resend_wait;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  resend_full;  // read by the checker only, a buffer is queued once
+  wire                  first_full;  // read by the checker only
+  wire [MB_COUNT_W-1:0] resend_count;  // read by the checker only
+  wire [MB_COUNT_W-1:0] first_count;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rfa_fifo #(
+      .DEPTH(NUM_MB),
+      .WIDTH(MB_INDEX_W)
+  ) u_resend_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (credit_take),
+      .push_data(msg_slot),
+      .pop      (resend_pop),
+      .head     (resend_head),
+      .full     (resend_full),
+      .empty    (resend_empty),
+      .count    (resend_count)
+  );
+
+  rfa_fifo #(
+      .DEPTH(NUM_MB),
+      .WIDTH(MB_INDEX_W)
+  ) u_first_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (first_push),
+      .push_data(alloc_slot),
+      .pop      (first_pop),
+      .head     (first_head),
+      .full     (first_full),
+      .empty    (first_empty),
+      .count    (first_count)
+  );
 
   assign acq_valid       = acq_waiting || ca_mb_alloc;
   assign acq_tag         = acq_waiting ? acq_waiting_tag : alloc_slot;
   assign acq_line        = acq_waiting ? mb_line_reg[acq_waiting_tag] : ca_mb_line;
-  assign acq_credit_flag = acq_waiting && (mb_state_reg[acq_waiting_tag] == MB_RESEND);
+  assign acq_credit_flag = resend_wait;
 
   // MISS BUFFER UPDATE
   always @(*) begin : p_mb_next
@@ -218,11 +271,11 @@ module rfa_coh_mb #(
         mb_state_next[i] = acq_at_alloc ? MB_WAIT : MB_ACQ;
       end else if (acq_commit && (acq_tag == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_WAIT;
-      end else if (grant_fill && (head_slot == i[MB_INDEX_W-1:0])) begin
-        mb_state_next[i] = head_beat ? MB_FILL : MB_BEAT1;
-      end else if (retry_take && (head_slot == i[MB_INDEX_W-1:0])) begin
+      end else if (grant_fill && (beat_slot == i[MB_INDEX_W-1:0])) begin
+        mb_state_next[i] = beat_number ? MB_FILL : MB_BEAT1;
+      end else if (retry_take && (msg_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_PARK;
-      end else if (credit_take && (head_slot == i[MB_INDEX_W-1:0])) begin
+      end else if (credit_take && (msg_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_RESEND;
       end else if (fill_done && fill_beat && (fill_slot == i[MB_INDEX_W-1:0])) begin
         mb_state_next[i] = MB_FREE;
@@ -256,6 +309,7 @@ module rfa_coh_mb #(
         mb_timed_out_reg[i] <= 1'b0;
         mb_tmo_pend_reg[i]  <= 1'b0;
         mb_vic_pend_reg[i]  <= 1'b0;
+        mb_credited_reg[i]  <= 1'b0;
       end else begin
         mb_state_reg[i] <= mb_state_next[i];
 
@@ -276,6 +330,12 @@ module rfa_coh_mb #(
           mb_tmo_pend_reg[i] <= 1'b1;
         end else if (tmo_slot == i[MB_INDEX_W-1:0]) begin
           mb_tmo_pend_reg[i] <= 1'b0;
+        end
+
+        if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin
+          mb_credited_reg[i] <= 1'b0;
+        end else if (resend_pop && (acq_tag == i[MB_INDEX_W-1:0])) begin
+          mb_credited_reg[i] <= 1'b1;
         end
 
         if (ca_mb_alloc && (alloc_slot == i[MB_INDEX_W-1:0])) begin

@@ -16,11 +16,11 @@ module rfa_coh_wb #(
     input  wire                       m_hreq_credit,
 
     // ACQUIRES FROM THE MISS BUFFERS
-    input  wire                   acq_valid,
-    input  wire [ MB_INDEX_W-1:0] acq_tag,
-    input  wire [`RFA_LINE_W-1:0] acq_line,
-    input  wire                   acq_credit_flag,
-    output wire                   acq_commit,
+    input wire acq_valid,
+    input wire [MB_INDEX_W-1:0] acq_tag,
+    input wire [`RFA_LINE_W-1:0] acq_line,
+    input wire acq_credit_flag,  // a resend, which goes before any writeback start
+    output wire acq_commit,
 
     // SLOT ALLOCATION
     input wire                   wb_alloc,
@@ -55,6 +55,7 @@ module rfa_coh_wb #(
     input wire [MB_INDEX_W-1:0] wb_ack_slot,
 
     // SLOT STATUS
+    output wire                   wb_backlog,      // enough writebacks wait to start
     output wire [     NUM_MB-1:0] wb_free,
     output reg  [     NUM_MB-1:0] wb_free_next,
     output wire [     NUM_MB-1:0] wb_sent,
@@ -109,6 +110,9 @@ module rfa_coh_wb #(
   localparam [HREQ_CNT_W-1:0] TWO_CREDITS = 2;
   localparam [RDO_COUNT_W-1:0] RDO_ROOM = RDO_DEPTH[RDO_COUNT_W-1:0];
   localparam integer WB_STATE_W = 3;
+  localparam integer SLOT_COUNT_W = $clog2(NUM_SLOT + 1);
+  localparam integer UNSENT_W = (NUM_SLOT > 4) ? SLOT_COUNT_W : 3;
+  localparam [UNSENT_W-1:0] BACKLOG_LIMIT = 4;
 
   // SLOT STATES
   localparam [WB_STATE_W-1:0] WB_FREE = 0;
@@ -141,7 +145,6 @@ module rfa_coh_wb #(
   reg [NUM_SLOT-1:0] sent_vec;
   reg [NUM_SLOT-1:0] filled_vec;
   reg [NUM_SLOT-1:0] dirty_vec;
-  reg [NUM_SLOT-1:0] ready_vec;
   reg [NUM_SLOT-1:0] rdo_vec;
   reg [NUM_SLOT-1:0] lose_vec;
   reg [NUM_SLOT-1:0] miss_match;
@@ -155,7 +158,6 @@ module rfa_coh_wb #(
       filled_vec[i] = (state_reg[i] == WB_READY) || (state_reg[i] == WB_SEND)
                     || (state_reg[i] == WB_SENT);
       dirty_vec[i] = dirty_reg[i];
-      ready_vec[i] = (state_reg[i] == WB_READY);
       rdo_vec[i] = rdo_pend_reg[i];
       lose_vec[i] = lose_reg[i];
       miss_match[i] = (state_reg[i] != WB_FREE) && (line_reg[i] == miss_line);
@@ -278,26 +280,91 @@ module rfa_coh_wb #(
   reg p2_snoop_reg;
   reg direct_beat1_reg;
 
+  // M_HREQ ARBITRATION
+  // Beats already started go first, then a waiting resend, then first acquires and
+  // writeback starts in turn. No writeback starts while a resend waits, so a resend waits
+  // for at most the beats of one writeback. A first acquire that passes a ready writeback
+  // leaves the next turn to writebacks, so neither kind can hold the other back.
+  wire ram_beats_due = wb_beat1_reg || (p1_valid_reg && !p1_snoop_reg)
+                    || (p2_valid_reg && !p2_snoop_reg) || (p3_valid_reg && !p3_snoop_reg);
+  wire out_busy = (p3_valid_reg && !p3_snoop_reg) || wb_beat1_reg || direct_beat1_reg;
+  wire port_free = !wb_beat1_reg && !snp_beat1_reg;
+  wire resend_wait = acq_valid && acq_credit_flag;
+
+  // Writebacks start in the order their lines were read out. The lines in the RAM are older
+  // than the one at the head of the read-out queue, so a direct writeback goes only when
+  // none waits in the RAM.
+  wire ready_empty;
+  wire [MB_INDEX_W-1:0] ready_head;
+  wire ready_push = rdo_pop && !direct_beat1_reg;
+  wire wb_any_ready = !ready_empty;
+  wire [MB_INDEX_W-1:0] wb_start_slot = ready_head;
+  wire direct_ready = !rdo_empty && (state_reg[rdo_head_slot] == WB_RDO);
+  wire wb_waiting = wb_any_ready || direct_ready;
+  reg wb_owed_reg;
+
+  assign acq_commit = acq_valid && credit_ok && !out_busy
+                   && (acq_credit_flag || !(wb_owed_reg && wb_waiting));
+
   // DIRECT WRITEBACK
   // A victim line is sent straight from the read-out queue while it is written into the
   // RAM, when the channel is quiet and two credits are there. This keeps the writeback
   // slot, and with it the miss buffer of the same index, free for reuse about six cycles
   // earlier. Otherwise the beats are read back from the RAM later.
-  wire ram_beats_due = wb_beat1_reg || (p1_valid_reg && !p1_snoop_reg)
-                    || (p2_valid_reg && !p2_snoop_reg) || (p3_valid_reg && !p3_snoop_reg);
-  wire direct_start = !rdo_empty && !rdo_beat_reg && (state_reg[rdo_head_slot] == WB_RDO)
-                   && !ram_beats_due && !direct_beat1_reg && (credit_count >= TWO_CREDITS);
+  wire direct_start = direct_ready && !rdo_beat_reg && !ram_beats_due && !direct_beat1_reg
+                   && ready_empty && !resend_wait && !acq_commit
+                   && (credit_count >= TWO_CREDITS);
 
-  wire port_free = !wb_beat1_reg && !snp_beat1_reg;
-  wire                  out_busy = (p3_valid_reg && !p3_snoop_reg) || wb_beat1_reg
-                                || direct_start || direct_beat1_reg;
-  assign acq_commit = acq_valid && credit_ok && !out_busy;
-
-  wire wb_any_ready = |ready_vec;
-  wire [MB_INDEX_W-1:0] wb_start_slot = lowest_slot(ready_vec);
-  wire wb_start = wb_any_ready && port_free && !acq_commit && !direct_start && !direct_beat1_reg
-                && (credit_count >= TWO_CREDITS);
+  wire wb_start = wb_any_ready && port_free && !resend_wait && !acq_commit && !direct_start
+                && !direct_beat1_reg && (credit_count >= TWO_CREDITS);
   assign snp_rd_grant = snp_rd_req && port_free && !wb_start;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ready_full;  // read by the checker only, a slot is queued once
+  wire [SLOT_COUNT_W-1:0] ready_count;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rfa_fifo #(
+      .DEPTH(NUM_SLOT),
+      .WIDTH(MB_INDEX_W)
+  ) u_ready_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ready_push),
+      .push_data(rdo_head_slot),
+      .pop      (wb_start),
+      .head     (ready_head),
+      .full     (ready_full),
+      .empty    (ready_empty),
+      .count    (ready_count)
+  );
+
+  // WRITEBACK BACKLOG
+  // Counts the writebacks taken and not yet started. Miss buffers are not taken while four
+  // or more wait, so that a writeback never waits behind more than a few others.
+  reg [UNSENT_W-1:0] unsent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unsent_reg <= {UNSENT_W{1'b0}};
+    end else begin
+      unsent_reg <= unsent_reg + {{(UNSENT_W - 1) {1'b0}}, wb_alloc}
+                  + {{(UNSENT_W - 1) {1'b0}}, wb_yield_alloc}
+                  - {{(UNSENT_W - 1) {1'b0}}, wb_start || direct_start};
+    end
+  end
+
+  assign wb_backlog = (unsent_reg >= BACKLOG_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_owed_reg <= 1'b0;
+    end else if (wb_start || direct_start) begin
+      wb_owed_reg <= 1'b0;
+    end else if (acq_commit && !acq_credit_flag && wb_waiting) begin
+      wb_owed_reg <= 1'b1;
+    end
+  end
 
   wire credit_send = acq_commit || wb_start || wb_beat1_reg || direct_start || direct_beat1_reg;
 

@@ -304,12 +304,38 @@ module rfa_coh_formal #(
 
   // ENVIRONMENT
   // Snoops arrive only with a free slot, and the home node returns no credit it is not
-  // owed. Read-out returns and miss-buffer allocations are free, including a line for a
-  // read-out the cache never took and an allocation on the followed way while it is held.
+  // owed. The cache takes a miss only after co_mb_ok and never in two cycles in a row, and
+  // returns a writeback line only for a read-out it took, in order, because the acquire
+  // and writeback queues hold each buffer and slot once. Lines sent to snoop slots and the
+  // lines and ways of allocations are free, including a line for a snoop read-out the
+  // cache never took and an allocation on the followed way while it is held.
+  reg alloc_allowed_reg;
+  wire rdo_take = co_rdo_valid && ca_rdo_ready && !co_rdo_dest[RFA_MB_W];
+  wire rdo_back = ca_rdo_data_valid && !ca_rdo_dest[RFA_MB_W];
+  reg [RFA_MB_W:0] rdo_dest_reg[0:1];
+  reg [1:0] rdo_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_allowed_reg <= 1'b0;
+      rdo_count_reg     <= 2'd0;
+    end else begin
+      alloc_allowed_reg <= co_mb_ok && !ca_mb_alloc;
+      rdo_count_reg     <= rdo_count_reg + {1'b0, rdo_take} - {1'b0, rdo_back};
+      if (rdo_back) rdo_dest_reg[0] <= rdo_dest_reg[1];
+      if (rdo_take) begin
+        if (rdo_count_reg == (rdo_back ? 2'd1 : 2'd0)) rdo_dest_reg[0] <= co_rdo_dest;
+        else rdo_dest_reg[1] <= co_rdo_dest;
+      end
+    end
+  end
+
   always @(*) begin
     if (rst_n) begin
       assume (!s_snp_valid || (|u_dut.u_snp.slot_free));
       assume (!m_snprsp_credit || (credit_count < CREDITS));
+      assume (!ca_mb_alloc || alloc_allowed_reg);
+      assume (!rdo_back || ((rdo_count_reg != 2'd0) && (ca_rdo_dest == rdo_dest_reg[0])));
     end
   end
 

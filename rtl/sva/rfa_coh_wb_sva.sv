@@ -2,7 +2,8 @@
 `include "rfa_widths.vh"
 module rfa_coh_wb_sva #(
     parameter integer NUM_MB     = 16,
-    parameter integer MB_INDEX_W = 4
+    parameter integer MB_INDEX_W = 4,
+    parameter integer UNSENT_W   = 5
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -19,12 +20,21 @@ module rfa_coh_wb_sva #(
     input wire                  wb_alloc,
     input wire [MB_INDEX_W-1:0] wb_alloc_slot,
     input wire                  wb_yield_alloc,
-    input wire [MB_INDEX_W-1:0] wb_yield_slot
+    input wire [MB_INDEX_W-1:0] wb_yield_slot,
+    input wire [  UNSENT_W-1:0] unsent,
+    input wire                  resend_wait,
+    input wire                  direct_start,
+    input wire                  rdo_slot_waits
 );
 
   // READ-OUT QUEUE
   a_rdo_room :
   assert property (@(posedge clk) disable iff (!rst_n) rdo_push |-> !rdo_full);
+
+  // A writeback line comes back only to a slot whose read-out was taken, because the
+  // ready queue holds each slot once.
+  a_rdo_line_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rdo_push |-> rdo_slot_waits);
 
   // RAM READ PORT
   a_one_reader :
@@ -34,6 +44,15 @@ module rfa_coh_wb_sva #(
 
   a_acquire_not_between_beats :
   assert property (@(posedge clk) disable iff (!rst_n) acq_commit |-> !wb_beat1_reg && !wb_start);
+
+  // ARBITRATION
+  // No writeback starts while a resend waits, and the backlog limit of four leaves room
+  // for one acknowledge and one yield take already decided.
+  a_resend_before_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_wait |-> !wb_start && !direct_start);
+
+  a_backlog_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) unsent <= 6);
 
   // SLOT ALLOCATION
   a_alloc_free_slot :
@@ -67,22 +86,28 @@ endmodule
 
 bind rfa_coh_wb rfa_coh_wb_sva #(
     .NUM_MB    (NUM_MB),
-    .MB_INDEX_W(MB_INDEX_W)
+    .MB_INDEX_W(MB_INDEX_W),
+    .UNSENT_W  (UNSENT_W)
 ) u_rfa_coh_wb_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rdo_push      (rdo_push),
-    .rdo_full      (rdo_full),
-    .wb_start      (wb_start),
-    .wb_beat1_reg  (wb_beat1_reg),
-    .snp_rd_grant  (snp_rd_grant),
-    .snp_beat1_reg (snp_beat1_reg),
-    .acq_commit    (acq_commit),
-    .m_hreq_valid  (m_hreq_valid),
-    .m_hreq_head   ({m_hreq_flit[RFA_HREQ_BEAT_LSB], m_hreq_flit[RFA_HREQ_TAG_LSB+RFA_MB_W-1:0]}),
-    .wb_free       (wb_free),
-    .wb_alloc      (wb_alloc),
-    .wb_alloc_slot (wb_alloc_slot),
+    .clk(clk),
+    .rst_n(rst_n),
+    .rdo_push(rdo_push),
+    .rdo_full(rdo_full),
+    .wb_start(wb_start),
+    .wb_beat1_reg(wb_beat1_reg),
+    .snp_rd_grant(snp_rd_grant),
+    .snp_beat1_reg(snp_beat1_reg),
+    .acq_commit(acq_commit),
+    .m_hreq_valid(m_hreq_valid),
+    .m_hreq_head({m_hreq_flit[RFA_HREQ_BEAT_LSB], m_hreq_flit[RFA_HREQ_TAG_LSB+RFA_MB_W-1:0]}),
+    .wb_free(wb_free),
+    .wb_alloc(wb_alloc),
+    .wb_alloc_slot(wb_alloc_slot),
     .wb_yield_alloc(wb_yield_alloc),
-    .wb_yield_slot (wb_yield_slot)
+    .wb_yield_slot(wb_yield_slot),
+    .unsent(unsent_reg),
+    .resend_wait(resend_wait),
+    .direct_start(direct_start),
+    .rdo_slot_waits((state_reg[ca_rdo_dest[MB_INDEX_W-1:0]] == WB_RDO)
+                    && !rdo_pend_reg[ca_rdo_dest[MB_INDEX_W-1:0]])
 );

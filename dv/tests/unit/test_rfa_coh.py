@@ -20,6 +20,7 @@ BENCH = dict(
 )
 
 SK = dict(MISS=0, IDLE=1, CHAIN=2, PEND=3, GONE=4)
+RESEND_BOUND = 16              # R of the interface specification
 SNOOP_DEST = 1 << D.MB_W
 LINE_MASK = (1 << 512) - 1
 
@@ -77,6 +78,12 @@ class CohBench:
         self.snoop_at_take = []
         self.rdo_again = []
         self.last_rdo_take = -10
+        self.hold_readouts = False
+        self.retry_tags = set()
+        self.retry_credited = False
+        self.credit_delay = 2
+        self.credit_driven = {}
+        self.resends = []
 
     # LOW-LEVEL DRIVE
     def set(self, name, value):
@@ -133,6 +140,9 @@ class CohBench:
             self.hgnt_credits -= 1
             self.set("s_hgnt_flit", flit)
             self.set("s_hgnt_par", parity(flit, D.HGNT_PAR_W))
+            fields = HGNT.unpack(flit)
+            if fields["type"] == D.HGNT_CREDIT:
+                self.credit_driven[fields["tag"]] = self.cycle
 
         self.set("m_hreq_credit", int(self.pop_credit(self.hreq_credit_due)))
         self.set("m_snprsp_credit", int(self.pop_credit(self.snprsp_credit_due)))
@@ -182,7 +192,8 @@ class CohBench:
         if self.fill_go is not None and self.get("co_fill_valid"):
             fill_ready = int(self.fill_go == self.fill_key())
         self.set("ca_fill_ready", fill_ready)
-        self.set("ca_rdo_ready", int(self.rdo_go and bool(self.get("co_rdo_valid"))))
+        self.set("ca_rdo_ready", int(self.rdo_go and bool(self.get("co_rdo_valid"))
+                                     and not self.hold_readouts))
 
     def pop_credit(self, queue):
         if queue and queue[0] <= self.cycle:
@@ -242,7 +253,8 @@ class CohBench:
         else:
             self.fill_go = None
 
-        rdo_taken = bool(get("ca_rdo_ready")) and bool(get("co_rdo_valid"))
+        rdo_taken = (bool(get("ca_rdo_ready")) and bool(get("co_rdo_valid"))
+                     and not self.hold_readouts)
         if get("co_rdo_valid") and self.cycle == self.last_rdo_take + 1:
             self.rdo_again.append(self.cycle)
         if rdo_taken:
@@ -281,9 +293,16 @@ class CohBench:
     def on_hreq(self, fields):
         self.hreq_credit_due.append(self.cycle + 3)
         if fields["type"] == D.HREQ_ACQUIRE:
-            self.acquires.append((self.cycle, fields["tag"], fields["line"]))
-            if not self.hold_grants:
-                self.at(self.grant_latency, lambda t=fields["tag"]: self.send_grant(t))
+            tag = fields["tag"]
+            self.acquires.append((self.cycle, tag, fields["line"]))
+            if fields["credit"]:
+                self.resends.append((self.cycle, tag, self.cycle - self.credit_driven.pop(tag)))
+            if tag in self.retry_tags and not fields["credit"]:
+                self.at(self.grant_latency, lambda t=tag: self.send_retry(t, credit=True))
+            elif self.retry_credited and fields["credit"]:
+                self.at(self.grant_latency, lambda t=tag: self.send_retry(t, credit=False))
+            elif not self.hold_grants:
+                self.at(self.grant_latency, lambda t=tag: self.send_grant(t))
         else:
             wb = self.writebacks[(fields["tag"], fields["line"])]
             wb[fields["beat"]] = fields["data"]
@@ -299,6 +318,12 @@ class CohBench:
         for beat in (0, 1):
             self.hgnt_out.append(HGNT.pack(type=D.HGNT_GRANT, tag=tag, beat=beat,
                                            data=random.getrandbits(256), poison=0))
+
+    def send_retry(self, tag, credit):
+        self.hgnt_out.append(HGNT.pack(type=D.HGNT_RETRY, tag=tag))
+        if credit:
+            self.at(self.credit_delay,
+                    lambda: self.hgnt_out.append(HGNT.pack(type=D.HGNT_CREDIT, tag=tag)))
 
     def send_wb_ack(self, tag):
         self.hgnt_out.append(HGNT.pack(type=D.HGNT_WB_ACK, tag=tag))
@@ -477,3 +502,54 @@ async def readout_not_requested_twice(dut):
     await bench.until(lambda: len(bench.answers) == 8, limit=1000)
     assert len([r for r in bench.rdo_taken if r[2] & SNOOP_DEST]) == 8
     assert not bench.rdo_again, f"read-out presented again in {bench.rdo_again}"
+
+
+@cocotb.test()
+async def credit_grant_passes_stalled_grant(dut):
+    """A CREDIT_GRANT behind a GRANT whose victim is not yet read out is taken at once, and
+    its resend leaves within R."""
+    bench = await new_bench(dut)
+    bench.hold_readouts = True
+    bench.retry_tags = {1}
+    bench.miss(0xA100, (6 << 2) | 1, victim=0xB100)
+    bench.miss(0xA200, (7 << 2) | 2)
+    await bench.until(lambda: bench.resends, limit=200)
+    _, tag, wait = bench.resends[0]
+    assert tag == 1 and wait <= RESEND_BOUND, f"resend of buffer {tag} took {wait} cycles"
+    assert not bench.fills, "the stalled GRANT filled before its victim was read out"
+    bench.hold_readouts = False
+    await bench.until(lambda: len(bench.fills) == 4, limit=200)
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def retry_behind_queued_grant_dropped(dut):
+    """A RETRY that arrives while a GRANT beat of its buffer waits in the beat queue is
+    dropped as unexpected, and the GRANT fills once the victim is read out."""
+    bench = await new_bench(dut)
+    bench.hold_readouts = True
+    bench.miss(0xC100, (8 << 2) | 0, victim=0xC900)
+    await bench.until(lambda: bench.acquires, limit=100)
+    await bench.cycles(bench.grant_latency + 4)
+    bench.hgnt_out.append(HGNT.pack(type=D.HGNT_RETRY, tag=bench.acquires[0][1]))
+    await bench.until(lambda: bench.home_errors, limit=50)
+    bench.hold_readouts = False
+    await bench.until(lambda: len(bench.fills) == 2, limit=200)
+    await bench.cycles(20)
+    assert len(bench.acquires) == 1, "the buffer sent another acquire"
+    assert len(bench.home_errors) == 1
+
+
+@cocotb.test()
+async def retry_of_credited_acquire_dropped(dut):
+    """A RETRY of a credited ACQUIRE_UNIQUE is dropped as unexpected, and the buffer sends
+    no second resend."""
+    bench = await new_bench(dut)
+    bench.retry_tags = {0}
+    bench.retry_credited = True
+    bench.miss(0xD100, (9 << 2) | 3)
+    await bench.until(lambda: bench.resends, limit=200)
+    await bench.until(lambda: bench.home_errors, limit=50)
+    await bench.cycles(40)
+    assert len(bench.resends) == 1 and len(bench.acquires) == 2
+    assert not bench.fills
