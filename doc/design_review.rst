@@ -6,7 +6,8 @@ and who worked concrete cases through it. Every fault below was shown with a
 failing case, and the plan was fixed before RTL started. A second review, of
 the link and home-node protocol, added the SR rows. A third review, of the
 split tag stage and the tracker pipeline, added the TR rows. The KP rows come
-from a review of the yield keep flag.
+from a review of the yield keep flag, and the CO rows from a review of the
+acquire order.
 
 The last column of every table names the test (bench::test) or the run that
 covers the finding. The results of TR1, TR2 and RT8 to RT13 are from the
@@ -296,7 +297,8 @@ Findings after the RTL
 The small-size proofs, the long fault seeds and the directed tests found the
 faults below in the RTL. RT3 is a gap between the plan and the RTL of DR11,
 RT14 is a fault of the response bound in the interface specification, RT15
-is a term of that bound which the RTL does not meet, and the others are new.
+is a term of that bound which the RTL did not meet until the acquire order
+was changed, and the others are new.
 
 .. list-table::
    :header-rows: 1
@@ -521,13 +523,15 @@ is a term of that bound which the RTL does not meet, and the others are new.
        not yet read out. No constant ``R`` follows from the present terms
        of the bound.
      - response bound term not met
-     - none in this revision. A fix would order credited resends ahead of
-       new acquires and bound the grant queue's wait for a read-out, which
-       changes what rfa_coh decides in a cycle and needs its own review.
-       Every request of both tests met the response bound.
+     - credited resends go ahead of first acquires and in the order of their
+       CREDIT_GRANTs, no writeback starts while a resend waits, and RETRY,
+       CREDIT_GRANT and WB_ACK queue apart from GRANT beats, reviewed below
+       (Review of the acquire order)
      - ``top_bound::test_resend_under_load_highest_first`` and
-       ``top_bound::test_resend_under_load_lowest_first`` (fail, listed in
-       ``dv/known_failures.txt``)
+       ``top_bound::test_resend_under_load_lowest_first`` (pass, longest
+       resend 7 cycles in each), ``a_resend_within_bound``
+       in every top-level bench, ``make formal`` tasks coh_order_order2 and
+       coh_order_order4 (pass, bounded)
 
 Review of the pipelines
 -----------------------

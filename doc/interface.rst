@@ -1335,6 +1335,11 @@ after each flit and ``HREQ_CREDITS`` at least 3:
 
 At most six cycles of a busy period are lost, and the resends become ready
 no faster than one a cycle, so at most six resends wait ahead of any resend.
+At the ports, a resend waits from cycle ``c + 2``, and no writeback starts
+after that while it waits. A writeback from the RAM puts its two beats on
+``m_hreq`` four and five cycles after it starts, and a direct writeback one
+and two cycles after, so the beats of at most one writeback can reach
+``m_hreq`` while a resend waits, ahead of it.
 The worst case is ``3 + 6 = 9`` cycles, which the shipped ``R`` of 16 cycles
 covers. The number of miss buffers does not enter it.
 

@@ -117,7 +117,11 @@ Left out
 - Sequence wrap. Two sequences never wrap, so the need for a bound on flit
   lifetime against the 8-bit sequence is not checked.
 - More than one miss buffer, the set-pressure yield, parity errors on s_req
-  (they behave like drops), poison, barriers and monitors.
+  (they behave like drops), poison, barriers and monitors. With one miss
+  buffer the model has no order among acquires to check, and it takes
+  s_hgnt flits in arrival order with no wait for a victim read-out, so the
+  RTL's passing of a waiting GRANT by RETRY, CREDIT_GRANT or WB_ACK is not
+  modelled. The model was not changed for the acquire order.
 - The hold count of four. It is cut to one so that the line changes hands
   inside a chain.
 - More than one copy of a sequence waiting in s_req at a time.
