@@ -33,7 +33,8 @@ Running
 
 ``make formal`` runs the tasks below at most ``FORMAL_JOBS`` at a time
 (default ``JOBS``, the number of cores), longest first: coh_bmc4, coh_bmc,
-tracker_prove, dedupe_prove, then the short ones. Each runs under the time
+coh_order_order2, coh_order_order4, tracker_prove, dedupe_prove, then the
+short ones. Each runs under the time
 limit of its ``.sby`` file, which is wall-clock time, so on a machine with
 few cores the tasks must not all share it at once. Work folders go to
 ``$(BUILD)/formal``. ``FORMAL_TASKS`` on the command line runs only the
@@ -61,10 +62,11 @@ Results
 -------
 
 The times are wall-clock seconds on the 8-core build machine shared with
-other jobs, so they vary between runs. The coh_bmc and coh_bmc4 rows come
-from one run of each task on the revision that registers the snoop result,
-on the wrapper without the cache assumptions (see rfa_coh below), and the
-other rows from one ``make formal`` run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
+other jobs, so they vary between runs. The four coh rows come from runs on
+the revision with the acquire queues, ``coh_bmc`` and ``coh_bmc4`` side by
+side in one ``make formal`` run and the two order tasks in another, at a
+load average near 20, and the other rows from one earlier ``make formal``
+run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
 task passed, and the longest were coh_bmc4 (341 s), tracker_prove
 (111 s) and coh_bmc (97 s), all run side by side.
 
@@ -141,14 +143,28 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - bmc
      - 50
      - PASS
-     - 33
+     - 880
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
      - 70
      - PASS
-     - 161
+     - 849
+   * - coh_order_order2
+     - 2 miss buffers, 2 snoop slots
+     - abc bmc3
+     - bmc
+     - 20
+     - PASS
+     - 229
+   * - coh_order_order4
+     - 4 miss buffers, 2 snoop slots
+     - abc bmc3
+     - bmc
+     - 16
+     - PASS
+     - 378
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
@@ -330,15 +346,20 @@ does not age the hold.
 
 The wrapper keeps its own record of the miss buffers in the last row, taken
 in the lookup cycle, so a buffer allocated on the way later excuses nothing.
-Every other input is free, with two assumptions:
+Every other input is free, with these assumptions:
 
 * a snoop arrives only while a snoop slot is free, and other snoops may
   arrive in every such cycle,
-* the home node returns no snoop-response credit it is not owed.
+* the home node returns no snoop-response or ``m_hreq`` credit it is not
+  owed, and sends on ``s_hgnt`` only with a credit,
+* the cache takes a miss only after ``co_mb_ok`` and never in two cycles in
+  a row, and returns a writeback line only for a read-out it took, in order
+  (see the acquire order below).
 
-Read-out returns and miss-buffer allocations are free. The cache may send a
-line to any snoop destination in any cycle, and it may allocate a miss buffer
-on the followed way while the snoop is held. The design handles both:
+The lines of allocations and the lines sent to snoop destinations are free.
+The cache may send a line to any snoop destination in any cycle, and it may
+allocate a miss buffer on the followed way while the snoop is held. The
+design handles both:
 
 * A snoop slot takes a line only after rfa_coh has seen the cache take its
   read-out, and only once. Any other line sent to a snoop destination is
@@ -378,13 +399,13 @@ Properties:
      - 29
      - 50
      - starting by cycle 19
-     - 33
+     - 880
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - 54
      - 70
      - starting by cycle 14
-     - 161
+     - 849
 
 A hold cannot start before cycle 5, because the tag stage answers a snoop
 one cycle after it is presented, and a run of depth N follows a hold with
@@ -396,6 +417,54 @@ the wrapper without the cache assumptions, and with a bound of 53 the
 before the snoop result was registered and were not repeated, so the two
 bounds are known to hold but not known to be the worst case on this
 revision.
+
+The acquire order has its own wrapper, ``rfa_coh_order_formal``, in
+``formal/coh/coh_order.sby``, with the tasks ``coh_order_order2`` at 2 miss
+buffers and ``coh_order_order4`` at 4, both with 2 snoop slots and the
+shipped 4 ``m_hreq`` credits. The home returns each ``m_hreq`` credit in the
+cycle after its flit and sends on ``s_hgnt`` only with a credit, and the
+cache takes a miss only after ``co_mb_ok`` and returns a writeback line only
+for a read-out it took, in order. Every other input is free. Flit data and
+all but the two low line bits are tied to zero at the unit's ports, because
+no property reads them, which removes the registers that carry them.
+The wrapper keeps a matrix of which buffer entered its state before which,
+and asserts:
+
+* ``a_acquire_in_class_order``: an acquire leaves only when no buffer of its
+  class (ACQ or RESEND) that entered it earlier still waits, and a buffer
+  sent in the cycle of its allocation passes no waiting first acquire,
+* ``a_first_after_resends``: no first acquire leaves while a resend waits,
+* ``a_resend_within_bound``: a credited ACQUIRE_UNIQUE is on ``m_hreq``
+  within 9 cycles of its CREDIT_GRANT on ``s_hgnt``, the worst case derived
+  in the interface specification (Response bound), which is tighter than the
+  specification's ``R`` of 16,
+* ``a_resend_before_writeback``, ``a_message_not_held``,
+  ``a_free_owed_bounded`` and ``a_backlog_bounded`` for the rules behind
+  them.
+
+Both tasks are bounded, at depth 20 and 16, so they check resends whose
+CREDIT_GRANT arrives by cycle 10 and 6. A copy of rfa_coh_mb that serves the
+first-acquire queue ahead of the resend queue fails ``a_first_after_resends``
+at step 9 of the 2-buffer task. The twins are ``a_acquire_in_class_order``
+(rfa_coh_mb_sva), which stamps every buffer with the cycle it entered its
+class, and ``a_resend_within_bound`` (rfa_coh_sva), which asserts the
+specification's ``R`` of 16 in every top-level bench and does not count
+cycles in which the home holds back an ``m_hreq`` credit.
+
+The wrapper of ``coh_bmc`` and ``coh_bmc4`` got the same cache assumptions
+when the acquire queues came in. With an acknowledge that found no free
+buffer, or a writeback line for a slot that asked for none, a queue held a
+buffer twice and the followed snoop waited for a fill that never came
+(``coh_bmc`` failed at step 36). The checker of rfa_coh asserts both rules in
+simulation (``a_alloc_after_ok``, and ``a_rdo_line_expected`` in the checker
+of rfa_coh_wb). Its home now sends on ``s_hgnt`` only with a credit and
+returns no ``m_hreq`` credit it is not owed, flit data and all but three
+line bits are tied to zero at the unit's ports, and ``coh_bmc`` got the 900 s
+limit of ``coh_bmc4``. Without the ties and the credit assumptions
+``coh_bmc`` passed step 47 after 380 s and timed out in step 48 on the shared
+machine. With them the two tasks passed in 880 s and 849 s, close to their
+900 s limit, against 97 s and 341 s in the last ``.ci/run`` before the
+acquire queues, so on a loaded machine either can time out.
 
 Neither bound is proved without a depth limit. An unbounded run with
 ``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
@@ -730,6 +799,11 @@ Not proved
   rule that the issue and write stages of rfa_cache act only on an owned way
   is asserted in simulation only (``a_write_unique_granule0`` and
   ``a_write_unique_granule1`` in the checker of rfa_cache).
+* The acquire order and the resend bound of rfa_coh are shown by bounded
+  runs only, to depth 20 at 2 miss buffers and 16 at 4, so only resends
+  whose CREDIT_GRANT arrives early in a run are followed to the bound. The
+  writeback wait ``W`` of the interface specification is derived and not
+  checked by any proof or test.
 * Progress within a bound is shown only for a held snoop in rfa_coh, by
   bounded runs, and only for the cycles that rfa_coh itself spends. The waits
   of the tracker, the cache and the home node beyond their allowances, and

@@ -12,6 +12,8 @@ FORMAL_JOBS  ?= $(JOBS)
 FORMAL_TASKS := \
   coh/coh.sby:bmc4 \
   coh/coh.sby:bmc \
+  coh/coh_order.sby:order2 \
+  coh/coh_order.sby:order4 \
   tracker/tracker.sby:prove \
   dedupe/dedupe.sby:prove \
   cache_tags/cache_tags.sby:prove \

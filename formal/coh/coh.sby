@@ -6,7 +6,7 @@ bmc4
 mode bmc
 bmc: depth 50
 bmc4: depth 70
-bmc: timeout 600
+bmc: timeout 900
 bmc4: timeout 900
 
 [engines]

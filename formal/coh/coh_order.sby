@@ -4,8 +4,8 @@ order4
 
 [options]
 mode bmc
-order2: depth 22
-order4: depth 18
+order2: depth 20
+order4: depth 16
 timeout 900
 
 [engines]

@@ -92,6 +92,19 @@ module rfa_coh_formal #(
   wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome;
   wire [`RFA_MB_W:0] co_err_row;
 
+  // DATA AND LINE TIES
+  // Flit data and the upper line bits take no part in the properties, so they are tied to
+  // zero at the unit's ports, which removes the registers that carry them.
+  localparam integer LINE_KEEP = 3;
+  wire [`RFA_HGNT_W-1:0] hgnt_flit_tied = s_hgnt_flit & ~({`RFA_BEAT_W{1'b1}} << RFA_HGNT_DATA_LSB);
+  wire [`RFA_SNP_W-1:0] snp_flit_tied = {
+    {(`RFA_SNP_W - RFA_SNP_LINE_LSB - LINE_KEEP) {1'b0}}, s_snp_flit[RFA_SNP_LINE_LSB+LINE_KEEP-1:0]
+  };
+  wire [`RFA_LINE_W-1:0] tr_miss_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, tr_miss_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_mb_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_mb_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_vic_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_vic_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_yld_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_yld_line[LINE_KEEP-1:0]};
+
   rfa_coh #(
       .HREQ_CREDITS  (CREDITS),
       .SNPRSP_CREDITS(CREDITS),
@@ -107,25 +120,25 @@ module rfa_coh_formal #(
       .m_hreq_par(m_hreq_par),
       .m_hreq_credit(m_hreq_credit),
       .s_hgnt_valid(s_hgnt_valid),
-      .s_hgnt_flit(s_hgnt_flit),
+      .s_hgnt_flit(hgnt_flit_tied),
       .s_hgnt_par(s_hgnt_par),
       .s_hgnt_credit(s_hgnt_credit),
       .s_snp_valid(s_snp_valid),
-      .s_snp_flit(s_snp_flit),
+      .s_snp_flit(snp_flit_tied),
       .s_snp_par(s_snp_par),
       .s_snp_credit(s_snp_credit),
       .m_snprsp_valid(m_snprsp_valid),
       .m_snprsp_flit(m_snprsp_flit),
       .m_snprsp_par(m_snprsp_par),
       .m_snprsp_credit(m_snprsp_credit),
-      .tr_miss_line(tr_miss_line),
+      .tr_miss_line(tr_miss_line_tied),
       .co_mb_ok(co_mb_ok),
       .ca_mb_alloc(ca_mb_alloc),
       .ca_mb_set(ca_mb_set),
       .ca_mb_way(ca_mb_way),
-      .ca_mb_line(ca_mb_line),
+      .ca_mb_line(ca_mb_line_tied),
       .ca_vic_valid(ca_vic_valid),
-      .ca_vic_line(ca_vic_line),
+      .ca_vic_line(ca_vic_line_tied),
       .co_fill_valid(co_fill_valid),
       .co_fill_set(co_fill_set),
       .co_fill_way(co_fill_way),
@@ -152,7 +165,7 @@ module rfa_coh_formal #(
       .ca_yld_valid(ca_yld_valid),
       .ca_yld_set(ca_yld_set),
       .ca_yld_way(ca_yld_way),
-      .ca_yld_line(ca_yld_line),
+      .ca_yld_line(ca_yld_line_tied),
       .co_yld_ready(co_yld_ready),
       .co_hold_valid(co_hold_valid),
       .co_hold_set(co_hold_set),
@@ -303,13 +316,14 @@ module rfa_coh_formal #(
   end
 
   // ENVIRONMENT
-  // Snoops arrive only with a free slot, and the home node returns no credit it is not
-  // owed. The cache takes a miss only after co_mb_ok and never in two cycles in a row, and
+  // Snoops arrive only with a free slot, the home node sends on s_hgnt only with a credit,
+  // and it returns no credit it is not owed. The cache takes a miss only after co_mb_ok and never in two cycles in a row, and
   // returns a writeback line only for a read-out it took, in order, because the acquire
   // and writeback queues hold each buffer and slot once. Lines sent to snoop slots and the
   // lines and ways of allocations are free, including a line for a snoop read-out the
   // cache never took and an allocation on the followed way while it is held.
   reg alloc_allowed_reg;
+  reg [2:0] hgnt_credits_reg;  // home-side count of s_hgnt credits
   wire rdo_take = co_rdo_valid && ca_rdo_ready && !co_rdo_dest[RFA_MB_W];
   wire rdo_back = ca_rdo_data_valid && !ca_rdo_dest[RFA_MB_W];
   reg [RFA_MB_W:0] rdo_dest_reg[0:1];
@@ -319,7 +333,9 @@ module rfa_coh_formal #(
     if (!rst_n) begin
       alloc_allowed_reg <= 1'b0;
       rdo_count_reg     <= 2'd0;
+      hgnt_credits_reg  <= RFA_HGNT_CREDITS[2:0];
     end else begin
+      hgnt_credits_reg  <= hgnt_credits_reg - {2'd0, s_hgnt_valid} + {2'd0, s_hgnt_credit};
       alloc_allowed_reg <= co_mb_ok && !ca_mb_alloc;
       rdo_count_reg     <= rdo_count_reg + {1'b0, rdo_take} - {1'b0, rdo_back};
       if (rdo_back) rdo_dest_reg[0] <= rdo_dest_reg[1];
@@ -330,10 +346,13 @@ module rfa_coh_formal #(
     end
   end
 
+
   always @(*) begin
     if (rst_n) begin
       assume (!s_snp_valid || (|u_dut.u_snp.slot_free));
       assume (!m_snprsp_credit || (credit_count < CREDITS));
+      assume (!m_hreq_credit || (u_dut.u_wb.credit_count < CREDITS));
+      assume (!s_hgnt_valid || (hgnt_credits_reg != 3'd0));
       assume (!ca_mb_alloc || alloc_allowed_reg);
       assume (!rdo_back || ((rdo_count_reg != 2'd0) && (ca_rdo_dest == rdo_dest_reg[0])));
     end

@@ -88,6 +88,19 @@ module rfa_coh_order_formal #(
   wire [`RFA_WB_CHECK_W-1:0] co_err_syndrome;
   wire [`RFA_MB_W:0] co_err_row;
 
+  // DATA AND LINE TIES
+  // Flit data and the upper line bits take no part in the properties, so they are tied to
+  // zero at the unit's ports, which removes the registers that carry them.
+  localparam integer LINE_KEEP = 2;
+  wire [`RFA_HGNT_W-1:0] hgnt_flit_tied = s_hgnt_flit & ~({`RFA_BEAT_W{1'b1}} << RFA_HGNT_DATA_LSB);
+  wire [`RFA_SNP_W-1:0] snp_flit_tied = {
+    {(`RFA_SNP_W - RFA_SNP_LINE_LSB - LINE_KEEP) {1'b0}}, s_snp_flit[RFA_SNP_LINE_LSB+LINE_KEEP-1:0]
+  };
+  wire [`RFA_LINE_W-1:0] tr_miss_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, tr_miss_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_mb_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_mb_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_vic_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_vic_line[LINE_KEEP-1:0]};
+  wire [`RFA_LINE_W-1:0] ca_yld_line_tied = {{(`RFA_LINE_W - LINE_KEEP) {1'b0}}, ca_yld_line[LINE_KEEP-1:0]};
+
   rfa_coh #(
       .HREQ_CREDITS  (CREDITS),
       .SNPRSP_CREDITS(CREDITS),
@@ -103,25 +116,25 @@ module rfa_coh_order_formal #(
       .m_hreq_par(m_hreq_par),
       .m_hreq_credit(m_hreq_credit_reg),
       .s_hgnt_valid(s_hgnt_valid),
-      .s_hgnt_flit(s_hgnt_flit),
+      .s_hgnt_flit(hgnt_flit_tied),
       .s_hgnt_par(s_hgnt_par),
       .s_hgnt_credit(s_hgnt_credit),
       .s_snp_valid(s_snp_valid),
-      .s_snp_flit(s_snp_flit),
+      .s_snp_flit(snp_flit_tied),
       .s_snp_par(s_snp_par),
       .s_snp_credit(s_snp_credit),
       .m_snprsp_valid(m_snprsp_valid),
       .m_snprsp_flit(m_snprsp_flit),
       .m_snprsp_par(m_snprsp_par),
       .m_snprsp_credit(m_snprsp_credit),
-      .tr_miss_line(tr_miss_line),
+      .tr_miss_line(tr_miss_line_tied),
       .co_mb_ok(co_mb_ok),
       .ca_mb_alloc(ca_mb_alloc),
       .ca_mb_set(ca_mb_set),
       .ca_mb_way(ca_mb_way),
-      .ca_mb_line(ca_mb_line),
+      .ca_mb_line(ca_mb_line_tied),
       .ca_vic_valid(ca_vic_valid),
-      .ca_vic_line(ca_vic_line),
+      .ca_vic_line(ca_vic_line_tied),
       .co_fill_valid(co_fill_valid),
       .co_fill_set(co_fill_set),
       .co_fill_way(co_fill_way),
@@ -148,7 +161,7 @@ module rfa_coh_order_formal #(
       .ca_yld_valid(ca_yld_valid),
       .ca_yld_set(ca_yld_set),
       .ca_yld_way(ca_yld_way),
-      .ca_yld_line(ca_yld_line),
+      .ca_yld_line(ca_yld_line_tied),
       .co_yld_ready(co_yld_ready),
       .co_hold_valid(co_hold_valid),
       .co_hold_set(co_hold_set),
@@ -231,18 +244,6 @@ module rfa_coh_order_formal #(
     end
   end
 
-  // Data and the upper line bits take no part in the properties, so they are held at zero
-  // to keep the unrolled problem small. Four lines remain.
-  localparam integer LINE_KEEP = 2;
-
-  always @(*) begin
-    assume (s_hgnt_flit[RFA_HGNT_DATA_LSB+:RFA_BEAT_W] == {RFA_BEAT_W{1'b0}});
-    assume (tr_miss_line[RFA_LINE_W-1:LINE_KEEP] == '0);
-    assume (ca_mb_line[RFA_LINE_W-1:LINE_KEEP] == '0);
-    assume (ca_vic_line[RFA_LINE_W-1:LINE_KEEP] == '0);
-    assume (ca_yld_line[RFA_LINE_W-1:LINE_KEEP] == '0);
-    assume (s_snp_flit[RFA_SNP_W-1:16] == '0);
-  end
 
   always @(*) begin
     if (rst_n) begin
