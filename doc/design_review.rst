@@ -1197,8 +1197,9 @@ through a cycle model of the sender built from the note's rules:
 
 The review found ``R`` sound at that worst case (at most 7 cycles in its
 model, 9 derived) and the order within and between the classes sound. The
-rows below are its findings. The note and the specification were fixed for
-every row before the RTL was written, except where a row says otherwise.
+rows below are its findings. The note, the specification and the RTL were
+fixed for every row, except where a row says otherwise. The results in the
+last column are from runs on the revision that adds this section.
 
 .. list-table::
    :header-rows: 1
@@ -1236,9 +1237,9 @@ every row before the RTL was written, except where a row says otherwise.
        start. ``W`` is counted from the read-out and derived again as 64
        cycles, so ``W + L`` is at most ``A + E``
      - ``a_backlog_bounded`` and ``a_resend_before_writeback``
-       (rfa_coh_wb_sva) in every top-level bench, ``make
-       perf-distinct-miss``. ``W`` itself is derived and not checked by a
-       test
+       (rfa_coh_wb_sva) in every top-level bench, and ``make
+       perf-distinct-miss`` (0.126 per cycle, 0.127 before the change).
+       ``W`` itself is derived and not checked by a test
    * - CO3
      - The home breaks the one-answer rule and sends GRANT beats 0 and 1 of
        buffer 5 and then a RETRY of buffer 5. The beats wait for the victim
@@ -1251,7 +1252,7 @@ every row before the RTL was written, except where a row says otherwise.
        and a RETRY or CREDIT_GRANT taken while its buffer has one is dropped
        as unexpected, so the outcome follows arrival order. The case is
        listed in Home-channel errors
-     - ``rfa_coh::retry_behind_queued_grant_dropped``
+     - ``rfa_coh::retry_behind_queued_grant_dropped`` (pass)
    * - CO4
      - A miss timeout fires while the buffer is parked or in the resend
        queue. The resend leaves and the home never grants it. The requests
@@ -1282,7 +1283,7 @@ every row before the RTL was written, except where a row says otherwise.
      - a buffer waits for a grant from its first acquire until an answer is
        taken. A RETRY of a credited acquire is dropped as unexpected, which
        ``mb_credited_reg`` detects. Both are in Home-channel errors
-     - ``rfa_coh::retry_of_credited_acquire_dropped``
+     - ``rfa_coh::retry_of_credited_acquire_dropped`` (pass)
    * - CO7
      - ``HREQ_CREDITS`` of 2 makes the resend wait grow with the number of
        miss buffers, and 1 stops every writeback, because a start needs two
