@@ -44,7 +44,7 @@ unit has exactly one clock domain and one reset.
      - Initial credit count for ``m_evt``
    * - ``HREQ_CREDITS``
      - 4
-     - Initial credit count for ``m_hreq``
+     - Initial credit count for ``m_hreq``, at least 3
    * - ``SNPRSP_CREDITS``
      - 4
      - Initial credit count for ``m_snprsp``
@@ -1087,6 +1087,11 @@ time and never acquires a line again before the WB_ACK of its last WRITEBACK.
 For a valid victim a miss buffer is taken only when its writeback slot is
 free, and the fill waits until the victim has been read out.
 
+The unit takes GRANT beats in the order they arrive on ``s_hgnt``, and RETRY,
+CREDIT_GRANT and WB_ACK in the order they arrive, but a RETRY, CREDIT_GRANT or
+WB_ACK is taken in the cycle after it arrives even when GRANT beats that
+arrived before it still wait for their victim's read-out.
+
 The home node must:
 
 * keep a precise directory and record the unit as owner when it sends GRANT
@@ -1230,7 +1235,8 @@ its request flit on ``s_req``. The bound assumes:
      - 64 cycles
    * - ``R``
      - resend: the unit sends each credited ACQUIRE_UNIQUE on ``m_hreq``
-       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``
+       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``, when the home
+       returns each ``m_hreq`` credit in the cycle after its flit
      - 16 cycles
    * - ``A``
      - acquire, ``L`` without RETRY and ``2L + D + R`` with it
@@ -1244,8 +1250,11 @@ costs the wait for a way, the acquire and the line work:
   from the first holder of the set that is read out for a snoop, or else from
   the oldest holder by a yield. That holder may still wait up to ``A`` for
   its own fill, because its acquire can be answered RETRY too, and then runs
-  its own hold and read-out. The WB_ACK of the chain's own WRITEBACK and a
-  free miss buffer come within ``L`` and are waited for at the same time.
+  its own hold and read-out. The chain's own WRITEBACK leaves within ``W``
+  of its read-out (below) and its WB_ACK within ``L`` after that, a free
+  miss buffer comes within ``L`` (within ``D + R + L`` when every buffer is
+  parked after RETRY), and these are waited for at the same time. ``W + L``
+  and ``D + R + L`` are at most ``A + E``.
 * The acquire takes ``A``.
 * The line work takes ``E``.
 
@@ -1302,9 +1311,70 @@ on a line of its own in that set, so each ownership completes one operation.
 The other stimuli measured against the bound are given in the verification
 plan (Bench top_bound).
 
-If the home node breaks ``L``, the miss timeout still answers every waiting
-entry of the line RETRY ``MISS_TIMEOUT`` cycles after its acquire, so no
-request waits forever on a lost grant, but ``B`` no longer holds.
+The resend term ``R`` is a limit on the unit, counted from the cycle the
+CREDIT_GRANT is on ``s_hgnt``. Its worst case has every miss buffer parked
+after RETRY, the home sending the CREDIT_GRANTs back to back, and writebacks
+and snoop read-outs waiting, with ``m_hreq`` credits returned in the cycle
+after each flit and ``HREQ_CREDITS`` at least 3:
+
+* A CREDIT_GRANT on ``s_hgnt`` in cycle ``c`` with nothing else to send gives
+  the credited ACQUIRE_UNIQUE on ``m_hreq`` in cycle ``c + 3``.
+* RETRY, CREDIT_GRANT and WB_ACK are taken in the cycle after they arrive
+  (Messages), so at most one resend a cycle becomes ready to send.
+* Credited acquires go out in the order of their CREDIT_GRANTs, ahead of
+  every first acquire and of every writeback that has not started. Snoop
+  read-outs and snoop answers do not use ``m_hreq``.
+* Take a busy period to be the cycles in which a credited acquire waits. In
+  its first six cycles the unit can lose cycles to the beats of the one
+  writeback started before it and to credits still held by flits sent before
+  it. A credit spent on an acquire is back for use three cycles later, and
+  one spent on a writeback beat at most seven cycles after the writeback
+  started, which is at most six cycles into the busy period. After those six
+  cycles only credited acquires hold credits, at most three at a time, so one
+  is sent in every cycle.
+
+At most six cycles of a busy period are lost, and the resends become ready
+no faster than one a cycle, so at most six resends wait ahead of any resend.
+At the ports, a resend waits from cycle ``c + 2``, and no writeback starts
+after that while it waits. A writeback from the RAM puts its two beats on
+``m_hreq`` four and five cycles after it starts, and a direct writeback one
+and two cycles after, so the beats of at most one writeback can reach
+``m_hreq`` while a resend waits, ahead of it.
+The worst case is ``3 + 6 = 9`` cycles, which the shipped ``R`` of 16 cycles
+covers. The number of miss buffers does not enter it.
+
+The writeback wait ``W`` runs from the cycle the line of a WRITEBACK is read
+out of the cache to the cycle its second beat is on ``m_hreq``. The unit
+starts writebacks in the order their lines were read out, takes first
+acquires and writebacks in turn, and takes no miss buffer and no yield while
+four or more writebacks wait to start, so at most five writebacks are read out
+before it and not yet started. Ahead of it go those five writebacks, one first
+acquire for each writeback start, and every credited acquire that waits or
+becomes ready meanwhile. At most ``NUM_MB + 6`` of those can pass it, because
+only a first acquire sent in the meantime can lead to a second resend of the
+same miss buffer. A writeback from the RAM holds its two credits for six
+cycles each, an acquire holds its credit for three, and the two beats of a
+writeback from the RAM can keep an acquire from one free credit for two
+cycles. This work therefore needs at most
+``6 * 12 + 6 * 3 + (NUM_MB + 6) * 3 + 6 * 2`` credit-cycles, which four
+credits serve in 42 cycles at 16 miss buffers. With up to seven cycles for
+the credits held when the line is read out, four for its write into the RAM,
+five for its own beats and one for each of up to six snoop reads of the RAM,
+``W`` is 64 cycles. ``W`` is derived and not checked by a test, and ``W + L``
+is at most ``A + E`` because ``W`` is at most ``E``.
+
+The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit. Two GRANTs
+whose victims are not yet read out can hold all four credits until the
+first of the two fills. This revision gives no bound on that time, and ``D``
+and ``L`` are counted by the home from the cycle it has a credit, so ``B``
+does not count it. The unit asks for each victim read-out when it takes the
+miss buffer.
+
+If the home node breaks ``L``, the miss timeout still answers every entry of
+the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its
+acquire, but ``B`` no longer holds. A miss buffer times out once (Miss
+timeout), so a request that joins the chain after the timeout waits for the
+late grant.
 
 Miss timeout
 ~~~~~~~~~~~~
@@ -1324,7 +1394,15 @@ Home-channel errors
 ~~~~~~~~~~~~~~~~~~~
 
 Every error below is logged in HOME_ERR_LOG (first one kept), sets IRQ cause
-HOME_ERR, and returns the flit's credit. Home-channel errors are fatal to the
+HOME_ERR, and returns the flit's credit. The first one is taken in the order
+the unit takes the flits (Messages), so a RETRY, CREDIT_GRANT or WB_ACK can be
+logged ahead of a GRANT beat that arrived before it. When a GRANT beat and one
+of the other messages are dropped in the same cycle, the GRANT beat is logged.
+
+A miss buffer waits for a grant from the cycle its first ACQUIRE_UNIQUE is
+sent until a GRANT beat 0 or a RETRY for it is taken. A miss buffer that is
+allocated but has not sent its acquire, or that is parked or resending, does
+not wait for a grant. Home-channel errors are fatal to the
 lines involved, and a reset is the way to recover.
 
 .. list-table:: Home-channel errors
@@ -1342,9 +1420,13 @@ lines involved, and a reset is the way to recover.
    * - GRANT beat for a miss buffer not waiting for a grant, beat 1 not
        after beat 0, or beat 0 twice
      - flit dropped (unexpected)
-   * - RETRY for a miss buffer not waiting for a grant
+   * - RETRY for a miss buffer not waiting for a grant, including one whose
+       credited ACQUIRE_UNIQUE was sent
      - flit dropped (unexpected)
    * - CREDIT_GRANT for a miss buffer not parked after RETRY
+     - flit dropped (unexpected)
+   * - RETRY or CREDIT_GRANT that arrives while a GRANT beat for the same
+       miss buffer, which arrived before it, has not been taken
      - flit dropped (unexpected)
    * - WB_ACK for a writeback slot with no WRITEBACK sent
      - flit dropped (unexpected)
