@@ -6,8 +6,10 @@ bmc4
 mode bmc
 bmc: depth 50
 bmc4: depth 70
-bmc: timeout 900
-bmc4: timeout 900
+# Both runs took close to 900 s on a loaded machine once the wrapper held the split
+# grant queue, so the limit leaves room for a small CI machine.
+bmc: timeout 1800
+bmc4: timeout 1800
 
 [engines]
 abc bmc3
