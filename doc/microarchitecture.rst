@@ -1565,10 +1565,16 @@ same-granule operations are always on one chain:
 
 A one-word stream that forwards its reads writes its bank in every slot, so
 the limits alone would keep out a head that must read that bank for as long
-as the stream runs. The tracker therefore reports the oldest ready head, one
-that meets every rule above except the read and write slots, whenever the
-limits hold it back. The report is registered, so it reaches the cache in
-the cycle after the pick that found the head held back:
+as the stream runs. The same happens to an integer head beside a run of
+FADDs on any bank, because an FADD picked two cycles earlier completes in
+the cycle the integer op would (S12 against S10), so every pick finds the
+integer completion slot taken. The tracker therefore reports the oldest
+ready head, one that meets every rule above except the read, write and
+completion slots, whenever the limits hold it back. A head that waits only
+for room in the completion queue is not ready and is not reported, because
+no atomic can issue until rfa_resp frees an entry. The report is registered,
+so it reaches the cache in the cycle after the pick that found the head held
+back:
 
 ==============  ======  ==================================================
 signal          width   meaning (tracker to cache, register, S4)
@@ -1593,8 +1599,22 @@ the last one opens. A fill or read-out that meets a held slot claims its own
 slot as before, so it waits for at most one hold. Each hold costs a stream on
 the held bank one write slot and one pick.
 
+The tracker sees the room only inside the two completion flags, which carry
+the same room term. It takes the room as present when either flag is set.
+The FADD completion slot is closed by nothing but the hold of an integer
+head, in the one pick six cycles after the hold is made. In that pick an
+integer head whose own slot is also taken is not reported. The hold is
+already made by then, so the head still issues in the held pick.
+
 The oldest ready head issues at most 15 cycles after the first cycle in which
-the limits held it back (``a_blocked_head_issues`` in rfa_bank_claim_sva).
+the limits held it back. rfa_bank_claim_sva checks this bound twice:
+
+- ``a_blocked_head_issues`` counts the registered claims of one entry in a
+  row.
+- ``a_oldest_head_issues`` does not trust the claim. It works out the oldest
+  ready head itself, from the tracker's entries, chain flags, same-granule
+  gaps and age matrix and from the completion-queue room in rfa_cache_issue,
+  and counts the picks in a row in which that head was not issued.
 
 Issue register, tracker to cache, valid in S4:
 
