@@ -1595,26 +1595,51 @@ made. Atomics, fills, read-outs and scrub all treat the held slots as taken,
 and the slots are opened only in the cycle the hold was made for. The head is
 then the oldest eligible head unless an older one has become ready in the
 meantime. One hold is kept at a time, and the next can be made in the cycle
-the last one opens. A fill or read-out that meets a held slot claims its own
-slot as before, so it waits for at most one hold. Each hold costs a stream on
-the held bank one write slot and one pick.
+the last one opens. The cache keeps counting claims while a hold is pending.
+A fill or read-out that meets a held slot claims its own slot as before, so
+it waits for at most one hold.
+
+A hold costs a stream that writes the held bank two picks, the one whose
+write meets the held read and the one whose write meets the held write. An
+integer hold also closes the FADD completion slot of the pick six cycles
+after it, on every bank. When the held head's run of claims is still counted
+in the held pick, the cache makes a second hold there from that head's last
+claim. The head has issued by then, so this hold costs one more pick and
+keeps no head.
 
 The tracker sees the room only inside the two completion flags, which carry
-the same room term. It takes the room as present when either flag is set.
-The FADD completion slot is closed by nothing but the hold of an integer
-head, in the one pick six cycles after the hold is made. In that pick an
-integer head whose own slot is also taken is not reported. The hold is
-already made by then, so the head still issues in the held pick.
+the same room term, so it takes the room as present when either flag is set.
+Both flags are low when the queue is short of room, and also in the pick six
+cycles after an integer hold if the FADD of two picks earlier took the
+integer slot. The tracker keeps its last claim through every pick with both
+flags low, so the run of an oldest head that is not the held one is not
+broken there. While the queue stays short, the cache goes on making holds
+from the kept claim, and their slots open unused until room returns.
 
-The oldest ready head issues at most 15 cycles after the first cycle in which
-the limits held it back. rfa_bank_claim_sva checks this bound twice:
+The oldest ready head issues at most 16 picks after the first pick in which
+the limits held it back, counting only picks with room. With no other hold
+pending it takes 12: four picks held back, the hold in the next cycle and
+eight cycles to the held pick. A hold pending for another head was made in
+that first pick at the latest and opens eight cycles later, and the next
+hold is made in that cycle from the claims counted meanwhile. A hold whose
+read would land on a reserved scrub slot is made a cycle later, but that
+cannot happen to the hold made when a pending one opens, because the
+reservation would meet the pending hold's write. rfa_bank_claim_sva checks
+the bound twice:
 
 - ``a_blocked_head_issues`` counts the registered claims of one entry in a
   row.
 - ``a_oldest_head_issues`` does not trust the claim. It works out the oldest
   ready head itself, from the tracker's entries, chain flags, same-granule
-  gaps and age matrix and from the completion-queue room in rfa_cache_issue,
-  and counts the picks in a row in which that head was not issued.
+  gaps and age matrix, and counts the picks in a row in which that head was
+  not issued.
+
+Both counts stand still in a pick without room in the completion queue
+(``cq_room`` in rfa_cache_issue), so such a pick neither adds to a wait nor
+ends it. The queue is not sized so that a ready head always has room, and a
+hold keeps no queue entry for its pick. If room comes and goes with the
+period of the holds, a head can miss every held pick, and both checks then
+fire (design review, BH3).
 
 Issue register, tracker to cache, valid in S4:
 
@@ -1764,8 +1789,7 @@ Bank claim one cycle late
 the cache's hold logic and back into the limits. It is now a tracker
 register, and the cache counts three registered claims in a row and makes
 the hold with the fourth. The hold is made in the same cycle as before,
-counted from the first pick that held the head back, and
-``a_blocked_head_issues`` keeps its bound of 15 cycles.
+counted from the first pick that held the head back.
 
 Miss handshake
 ^^^^^^^^^^^^^^
