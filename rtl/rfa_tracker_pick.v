@@ -136,7 +136,7 @@ module rfa_tracker_pick #(
   end
 
   // ISSUE ELIGIBILITY
-  reg [    N-1:0] ready_request;  // eligible but for the bank slots
+  reg [    N-1:0] ready_request;  // eligible but for the bank and completion slots
   reg [    N-1:0] issue_request;
   reg [    N-1:0] miss_request;
   reg [    N-1:0] miss_other_request;
@@ -150,11 +150,17 @@ module rfa_tracker_pick #(
   reg             read_ok;
   reg             write_ok;
   reg             done_ok;
+  reg             head_ok;
+  reg             room_ok;
   reg [ASK_W-1:0] entry_ask;
 
   always @(*) begin : issue_eligibility
     integer e;
     integer k;
+    // Both completion flags carry the completion-queue room, so either flag stands for
+    // it. A head kept back by its completion slot alone must still be reported, because
+    // an FADD run takes the integer slot in every pick.
+    room_ok = ca_cmp_ok_int || ca_cmp_ok_fp;
     for (e = 0; e < N; e = e + 1) begin
       skip_lo[e]   = 1'b0;
       skip_hi[e]   = 1'b0;
@@ -181,9 +187,10 @@ module rfa_tracker_pick #(
           : &(ca_wr_ok_int | ~en_mask[e*MASK_W+:MASK_W]);
       done_ok = en_fp[e] ? ca_cmp_ok_fp : ca_cmp_ok_int;
 
-      ready_request[e] = en_valid_reg[e] && en_head_reg[e]
-          && chain_issue_ok[en_chain_reg[e*IW+:IW]] && !gap_block[e] && done_ok;
-      issue_request[e] = ready_request[e] && read_ok && write_ok;
+      head_ok = en_valid_reg[e] && en_head_reg[e] && chain_issue_ok[en_chain_reg[e*IW+:IW]]
+          && !gap_block[e];
+      ready_request[e] = head_ok && room_ok;
+      issue_request[e] = head_ok && done_ok && read_ok && write_ok;
       entry_ask = chain_ask[en_chain_reg[e*IW+:IW]*ASK_W+:ASK_W];
       miss_request[e] = en_valid_reg[e] && en_head_reg[e] && (entry_ask == ASK_LINE);
       miss_other_request[e] = miss_request[e]
@@ -301,18 +308,25 @@ module rfa_tracker_pick #(
 
   // HISTORY AND CLAIM REGISTERS
   // The claim leaves as a register, so the limits never run through the fifth age pick
-  // into the cache in one cycle.
+  // into the cache in one cycle. Both completion flags are low when the queue is short of
+  // room, and also in the pick six cycles after an integer hold if an FADD took the
+  // integer slot. The claim is kept through such a pick so that the run of claims that
+  // the cache counts is not broken.
   always @(posedge clk) begin
     if (!rst_n) begin
       hist_valid_reg  <= {HIST{1'b0}};
       claim_valid_reg <= 1'b0;
     end else begin
-      hist_valid_reg  <= {hist_valid_reg[HIST-2:0], pick_valid};
-      claim_valid_reg <= claim_valid;
+      hist_valid_reg <= {hist_valid_reg[HIST-2:0], pick_valid};
+      if (room_ok) begin
+        claim_valid_reg <= claim_valid;
+      end
     end
-    claim_entry_reg <= encode(ready_grant);
-    claim_mask_reg <= claim_mask;
-    claim_fp_reg <= claim_fp;
+    if (room_ok) begin
+      claim_entry_reg <= encode(ready_grant);
+      claim_mask_reg  <= claim_mask;
+      claim_fp_reg    <= claim_fp;
+    end
     hist_chain_reg <= {hist_chain_reg[(HIST-1)*IW-1:0], pick_chain};
     hist_mask_reg <= {hist_mask_reg[(HIST-1)*MASK_W-1:0], pick_mask};
     hist_fp_reg <= {hist_fp_reg[HIST-2:0], pick_fp};
