@@ -1324,3 +1324,117 @@ by the completion slot, which an FADD picked two cycles earlier takes (S12
 against S10). The tracker counts that slot in the head's readiness, so such
 a head is never reported for the hold and waits for as long as the streams
 last. The test is listed in ``dv/known_failures.txt``.
+
+Review of the bank hold for completion-slot conflicts
+-----------------------------------------------------
+
+The issue section of the microarchitecture note was changed so that the
+tracker reports an oldest ready head that the completion slot keeps back,
+and a reviewer who read no RTL worked cases through the note alone. The BH
+rows are those findings. The last row is the run of the new check on a
+copy of the RTL without the change, as a deliberate test bug.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - BH1
+     - A hold for head Y is made in h. X becomes the oldest ready head in
+       pick h, on a bank that FADD streams write in every slot, and cannot
+       use Y's held slots. The next hold is made when Y's opens in h+8, and
+       X issues in h+16, against the bound of 15 that the note gave.
+     - bound miss
+     - The note now says that claims are counted while a hold is pending
+       and gives the bound as 16 picks, 12 with no hold pending. Both
+       checks use 16.
+     - no test targets this case
+   * - BH2
+     - The same as BH1 with an FADD picked in h+4. In h+6 both completion
+       flags are low (integer slot taken by that FADD, FADD slot closed by
+       Y's hold), the tracker read that as no room and reported nothing,
+       and X's run started again. X issued in h+19.
+     - bound miss
+     - The tracker keeps its last claim through a pick with both flags
+       low, so the run is not broken. A separate room flag would be
+       cleaner, but it adds a port to rfa_cache and rfa_top.
+     - no test targets this case
+   * - BH3
+     - The completion queue frees one entry every other cycle, so room is
+       present in even picks only. Room-less picks broke the claim run,
+       and a hold keeps no queue entry for its pick.
+     - open
+     - Room-less picks keep the claim, and both checks stand still in
+       them, so a head that misses every held pick makes them fire. The
+       queue is not resized and a hold still keeps no entry, so a head
+       can still miss every held pick when room comes and goes with the
+       period of the holds.
+     - no test targets this case
+   * - BH4
+     - A snoop hits a line whose chain holds four queued integer ADDs
+       beside four FADD streams. Each ADD needs its own hold, and the line
+       leaves 66 cycles after the first held pick, against the E = 64 of
+       the response bound.
+     - open
+     - Not changed here. The derivation of E and B in the interface
+       specification does not count the issue wait of held operations.
+     - no test targets this case
+   * - BH5
+     - Four FADD streams write bank 3 in every slot. A fill or read-out
+       blocked there claims slot 8, where the FADD of the previous pick
+       writes, so the claim is never placed and the read-out waits for as
+       long as the streams last.
+     - open
+     - Not changed here. The reviewer proposes placing the claim in slot
+       10, as the hold's read is placed.
+     - no test targets this case. As read from rfa_cache_issue, the
+       claim is dropped whenever the FADD of the previous pick writes one
+       of its banks in slot 8.
+   * - BH6
+     - The note gave the cost of a hold as one write slot and one pick.
+       A stream on the held bank loses two picks, an integer hold closes
+       the FADD completion slot of one pick on every bank, and a second
+       hold is made in the held pick from the issued head's last claim.
+     - note only
+     - The note now gives these costs.
+     - ``make perf-contended-add``
+
+The failing test of RT3 passes with the change and has left
+``dv/known_failures.txt``. Before the change, a trace of that test showed
+the oldest integer head kept back in 7,108 picks, 7,017 of them with the
+integer completion flag low and the FADD flag set, and 6,982 of those with
+no claim. Only 90 had the bank slots as the sole limit.
+
+With the change, the benches top_progress, rfa_tracker, top_basic,
+top_pipeline, top_hazards, top_targets, top_faults_seed2, top_starve and
+top_scrub pass (48 tests), and so do the tracker_prove, tracker_bmc and
+tracker_cover proofs. ``make perf-contended-add`` measures 1.000 ADDs per
+cycle and ``make perf-hit-latency`` 13 cycles. The mutant rows 2, 3 and 4 of
+rfa_tracker_pick are killed by ``rfa_tracker::few_lines_all_ops``.
+
+The new check was run as a deliberate test bug on a copy of the RTL outside
+the product, which has the tracker pick without the change and the checker
+with it. No switch or parameter in the product selects that copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Copy
+     - Test
+     - Result
+   * - the product before the change (claims leave out a head kept back by
+       its completion slot)
+     - ``top_progress::test_integer_head_beside_fadd_streams``
+     - ``a_oldest_head_issues`` fires at 13,386 ns, in the 17th pick that
+       keeps the first integer head back, and stops the simulation.
+       ``a_blocked_head_issues`` does not fire, because no claim is made.
+   * - the product
+     - the same
+     - passes, with 0 of 128 integer ADDs over their issue bound and the
+       worst integer ADD answered 102 cycles after its request (6,745
+       before the change)
