@@ -27,9 +27,11 @@ module rfa_cache_lookup #(
     input wire [`RFA_TAG_UPD_NUM*INDEX_W-1:0] upd_index,
     input wire [`RFA_TAG_UPD_DATA_W-1:0] upd_data,
 
-    // NEXT STATE OF EVERY WAY, FOR THE I2 RECORD
-    input wire [NUM_WAYS_ALL*STATE_W-1:0] state_next,
-    input wire [        NUM_WAYS_ALL-1:0] snp_wait_next,
+    // SNOOP MATCH OF THIS CYCLE
+    input wire               snp_state_write,
+    input wire               snp_wait_write,
+    input wire [STATE_W-1:0] snp_state,
+    input wire [INDEX_W-1:0] snp_index,
 
     // VICTIM PICK OF THIS CYCLE AND ACKNOWLEDGE OF THE CYCLE BEFORE
     input wire              victim_take,
@@ -106,7 +108,32 @@ module rfa_cache_lookup #(
   wire [WAY_W-1:0] kept_way = ack_own_line ? ack_way : i2_way_reg;
   wire kept_hit = ack_own_line || (i2_hit_reg && !ack_took_way && !victim_took_way);
   wire [INDEX_W-1:0] kept_index = {i2_set, kept_way};
-  wire [STATE_W-1:0] kept_state = state_next[kept_index*STATE_W+:STATE_W];
+
+  // NEXT STATE OF THE KEPT WAY
+  // The way is read from its registers and takes the records and decisions of I2 in the
+  // order of the next-state logic. Taking it from the next state of all ways put the
+  // snoop match and the victim pick ahead of a 256-to-1 select.
+  wire [REC_W-1:0] kept_rec = way_update(
+      way_rec[kept_index*REC_W+:REC_W], way_hits(upd_valid, upd_index, kept_index), upd_data
+  );
+  wire kept_snooped = snp_index == kept_index;
+  wire kept_victim = victim_take && (tr_miss_line[SET_W-1:0] == i2_set) && (victim_way == kept_way);
+  reg [STATE_W-1:0] kept_state;
+  reg kept_snp_wait;
+
+  always @(*) begin
+    kept_state = kept_rec[REC_STATE+:STATE_W];
+    kept_snp_wait = kept_rec[REC_SNP_WAIT];
+    if (snp_state_write && kept_snooped) begin
+      kept_state = snp_state;
+    end
+    if (snp_wait_write && kept_snooped) begin
+      kept_snp_wait = 1'b1;
+    end
+    if (kept_victim) begin
+      kept_state = WS_PEND;
+    end
+  end
 
   // A PEND way under a snoop wait turns HELD at its fill, and the snoop's read-out follows,
   // so a chain that starts on it is reported HELD and waits for LOST.
@@ -118,7 +145,7 @@ module rfa_cache_lookup #(
     i3_hit_next   = kept_hit && (kept_state != WS_INV);
     i3_way_next   = kept_way;
     i3_state_next = kept_state;
-    if ((kept_state == WS_PEND) && snp_wait_next[kept_index]) begin
+    if ((kept_state == WS_PEND) && kept_snp_wait) begin
       i3_state_next = WS_HELD;
     end
     if (victim_own_line) begin

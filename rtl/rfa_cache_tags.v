@@ -137,13 +137,6 @@ module rfa_cache_tags #(
   reg [NUM_WAYS_ALL-1:0] snp_wait_next;
   reg [NUM_SET*PLRU_W-1:0] plru_next;
 
-  // Next state before the victim pick, for the yield keep flag
-  reg [NUM_WAYS_ALL*STATE_W-1:0] state_before_pick;
-  reg [NUM_WAYS_ALL-1:0] chain_pin_before_pick;
-  reg [NUM_WAYS_ALL-1:0] fill_pin_before_pick;
-  reg [NUM_WAYS_ALL-1:0] scrub_pin_before_pick;
-  reg [NUM_WAYS_ALL-1:0] yield_before_pick;
-
   // LINE FIELDS
   wire [SET_W-1:0] miss_set = tr_miss_line[SET_W-1:0];
   wire [TAG_W-1:0] miss_tag = tr_miss_line[LINE_W-1:SET_W];
@@ -277,6 +270,15 @@ module rfa_cache_tags #(
       .upd_data             (upd_data)
   );
 
+  // SNOOP MATCH RESULT
+  wire [  WAY_W-1:0] snp_way;
+  wire               snp_arm;
+  wire               snp_state_write;
+  wire               snp_wait_write;
+  wire [STATE_W-1:0] snp_state;
+  wire [  SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
+  wire [INDEX_W-1:0] snp_index = {snp_set, snp_way};
+
   // LOOKUP RECORDS
   wire               i2_valid;
   wire               i2_hit;
@@ -293,32 +295,34 @@ module rfa_cache_tags #(
       .STATE_W  (STATE_W),
       .REC_WIDTH(REC_W)
   ) u_lookup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lk_valid     (lk_valid),
-      .lk_line      (lk_line),
-      .way_rec      (way_rec),
-      .way_tag      (tag_flat),
-      .upd_valid    (upd_valid),
-      .upd_index    (upd_index),
-      .upd_data     (upd_data),
-      .state_next   (state_next),
-      .snp_wait_next(snp_wait_next),
-      .victim_take  (victim_take),
-      .victim_way   (victim_way),
-      .tr_miss_line (tr_miss_line),
-      .ack_valid    (ca_miss_ack),
-      .ack_set      (ca_miss_set),
-      .ack_way      (ca_miss_way),
-      .ack_line     (ack_line),
-      .i2_valid_reg (i2_valid),
-      .i2_hit_reg   (i2_hit),
-      .i2_index     (i2_index),
-      .i3_valid_reg (i3_valid),
-      .ca_lk_hit    (ca_lk_hit),
-      .ca_lk_set    (ca_lk_set),
-      .ca_lk_way    (ca_lk_way),
-      .ca_lk_state  (ca_lk_state)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lk_valid       (lk_valid),
+      .lk_line        (lk_line),
+      .way_rec        (way_rec),
+      .way_tag        (tag_flat),
+      .upd_valid      (upd_valid),
+      .upd_index      (upd_index),
+      .upd_data       (upd_data),
+      .snp_state_write(snp_state_write),
+      .snp_wait_write (snp_wait_write),
+      .snp_state      (snp_state),
+      .snp_index      (snp_index),
+      .victim_take    (victim_take),
+      .victim_way     (victim_way),
+      .tr_miss_line   (tr_miss_line),
+      .ack_valid      (ca_miss_ack),
+      .ack_set        (ca_miss_set),
+      .ack_way        (ca_miss_way),
+      .ack_line       (ack_line),
+      .i2_valid_reg   (i2_valid),
+      .i2_hit_reg     (i2_hit),
+      .i2_index       (i2_index),
+      .i3_valid_reg   (i3_valid),
+      .ca_lk_hit      (ca_lk_hit),
+      .ca_lk_set      (ca_lk_set),
+      .ca_lk_way      (ca_lk_way),
+      .ca_lk_state    (ca_lk_state)
   );
 
   // The pin of an allocated I3 record is left off when a read-out read record empties the
@@ -330,14 +334,6 @@ module rfa_cache_tags #(
   wire               lk_pin = i3_alloc && !lk_pin_hits[UPD_RDO_READ];
 
   // SNOOP MATCH
-  wire [  WAY_W-1:0] snp_way;
-  wire               snp_arm;
-  wire               snp_state_write;
-  wire               snp_wait_write;
-  wire [STATE_W-1:0] snp_state;
-  wire [  SET_W-1:0] snp_set = co_snp_line[SET_W-1:0];
-  wire [INDEX_W-1:0] snp_index = {snp_set, snp_way};
-
   rfa_cache_match #(
       .NUM_SET     (NUM_SET),
       .NUM_WAY     (NUM_WAY),
@@ -474,11 +470,6 @@ module rfa_cache_tags #(
         snp_wait_write && (snp_index == e[INDEX_W-1:0]),
         snp_state
       );
-      state_before_pick[e*STATE_W+:STATE_W] = next_rec[REC_STATE+:STATE_W];
-      chain_pin_before_pick[e] = next_rec[REC_CHAIN];
-      fill_pin_before_pick[e] = next_rec[REC_FILL];
-      scrub_pin_before_pick[e] = next_rec[REC_SCRUB];
-      yield_before_pick[e] = next_rec[REC_YIELD];
       next_rec =
           victim_next(next_rec, victim_take && (victim_index == e[INDEX_W-1:0]), victim_line_out);
       state_next[e*STATE_W+:STATE_W] = next_rec[REC_STATE+:STATE_W];
@@ -521,33 +512,32 @@ module rfa_cache_tags #(
       .STATE_W  (STATE_W),
       .REC_WIDTH(REC_W)
   ) u_yield (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .way_rec              (way_rec),
-      .way_tag              (tag_flat),
-      .upd_valid            (upd_valid),
-      .upd_index            (upd_index),
-      .upd_data             (upd_data),
-      .set_usable           (usable_reg),
-      .er_quarantine        (er_quarantine),
-      .state_before_pick    (state_before_pick),
-      .chain_pin_before_pick(chain_pin_before_pick),
-      .fill_pin_before_pick (fill_pin_before_pick),
-      .scrub_pin_before_pick(scrub_pin_before_pick),
-      .yield_before_pick    (yield_before_pick),
-      .tr_press_valid       (tr_press_valid),
-      .tr_press_set         (tr_press_set),
-      .tr_press_way         (tr_press_way),
-      .ca_yld_valid         (ca_yld_valid),
-      .ca_yld_set           (ca_yld_set),
-      .ca_yld_way           (ca_yld_way),
-      .ca_yld_line          (ca_yld_line),
-      .co_yld_ready         (co_yld_ready),
-      .ca_qrt_valid         (ca_qrt_valid),
-      .ca_qrt_set           (ca_qrt_set),
-      .ca_qrt_way           (ca_qrt_way),
-      .qrt_ask              (qrt_ask),
-      .qscan_index          (qscan_index)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .way_rec        (way_rec),
+      .way_tag        (tag_flat),
+      .upd_valid      (upd_valid),
+      .upd_index      (upd_index),
+      .upd_data       (upd_data),
+      .set_usable     (usable_reg),
+      .er_quarantine  (er_quarantine),
+      .lk_pin         (lk_pin),
+      .lk_pin_index   (lk_pin_index),
+      .snp_state_write(snp_state_write),
+      .snp_index      (snp_index),
+      .tr_press_valid (tr_press_valid),
+      .tr_press_set   (tr_press_set),
+      .tr_press_way   (tr_press_way),
+      .ca_yld_valid   (ca_yld_valid),
+      .ca_yld_set     (ca_yld_set),
+      .ca_yld_way     (ca_yld_way),
+      .ca_yld_line    (ca_yld_line),
+      .co_yld_ready   (co_yld_ready),
+      .ca_qrt_valid   (ca_qrt_valid),
+      .ca_qrt_set     (ca_qrt_set),
+      .ca_qrt_way     (ca_qrt_way),
+      .qrt_ask        (qrt_ask),
+      .qscan_index    (qscan_index)
   );
 
   // HOLD ARM

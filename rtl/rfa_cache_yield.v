@@ -25,12 +25,11 @@ module rfa_cache_yield #(
     input wire [NUM_SET-1:0] set_usable,
     input wire [NUM_WAYS_ALL-1:0] er_quarantine,
 
-    // NEXT WAY STATE BEFORE THE VICTIM PICK
-    input wire [NUM_WAYS_ALL*STATE_W-1:0] state_before_pick,
-    input wire [NUM_WAYS_ALL-1:0] chain_pin_before_pick,
-    input wire [NUM_WAYS_ALL-1:0] fill_pin_before_pick,
-    input wire [NUM_WAYS_ALL-1:0] scrub_pin_before_pick,
-    input wire [NUM_WAYS_ALL-1:0] yield_before_pick,
+    // DECISIONS OF THIS CYCLE BEFORE THE VICTIM PICK
+    input wire lk_pin,
+    input wire [INDEX_W-1:0] lk_pin_index,
+    input wire snp_state_write,  // always to HELD or SNOOPED
+    input wire [INDEX_W-1:0] snp_index,
 
     // SET PRESSURE
     input  wire              tr_press_valid,
@@ -136,15 +135,24 @@ module rfa_cache_yield #(
   wire load_press = !yield_valid_reg && press_valid;
   wire load_evict = !yield_valid_reg && !press_valid && qrt_evict;
 
-  // Each of the three ways is checked on its own, and the load only selects the result, so
-  // that the scan's record read does not run into the next-state select.
+  // Each of the three ways is read on its own and the load only selects the result, so
+  // that the scan's record read does not run into the select. The flag reads the way's own
+  // registers with the records, the lookup pin and the snoop match applied. Selected from
+  // the next state of all ways, it had the snoop match ahead of a 256-to-1 select. A snoop
+  // match writes only HELD or SNOOPED, so it always clears the flag.
   function automatic keep_of;
     input [INDEX_W-1:0] way_index;
     input evict;
+    reg [REC_W-1:0] current;
+    reg pinned_now;
+    reg snooped_now;
     begin
-      keep_of = (state_before_pick[way_index*STATE_W+:STATE_W] == WS_VALID)
-          && !fill_pin_before_pick[way_index] && !scrub_pin_before_pick[way_index]
-          && !yield_before_pick[way_index] && (chain_pin_before_pick[way_index] || evict);
+      current = rec_of(way_rec, upd_valid, upd_index, upd_data, way_index);
+      pinned_now = current[REC_CHAIN] || (lk_pin && (lk_pin_index == way_index));
+      snooped_now = snp_state_write && (snp_index == way_index);
+      keep_of = (current[REC_STATE+:STATE_W] == WS_VALID) && !snooped_now
+          && !current[REC_FILL] && !current[REC_SCRUB] && !current[REC_YIELD]
+          && (pinned_now || evict);
     end
   endfunction
 
