@@ -256,9 +256,55 @@ not run again after the merge.
 
 The rfa_cache run was made before ``ca_fill_ready`` and ``ca_rdo_ready``
 became decodes of the registered pseudo-operation choice and before the
-keep flag of ``ca_yld_valid`` was registered. No unit run of rfa_tracker,
-rfa_coh or rfa_cache was made on the landed RTL, so the rule that each unit
-alone meets its budgets is not shown for them.
+keep flag of ``ca_yld_valid`` was registered. No unit run of rfa_tracker or
+rfa_coh was made on the landed RTL, so the rule that each unit alone meets
+its budgets is not shown for them.
+
+Tag-stage timing
+~~~~~~~~~~~~~~~~
+
+On 453120f the three worst paths of the whole block ran from the update
+records of the tag stage through the next state of all 256 ways and a
+256-to-1 select into the yield keep flag and the I2 lookup record (see Whole
+block). From 7c35f05 the keep flag and the lookup record read the registers
+of their own way and apply the records and decisions of the cycle to that
+way alone (microarchitecture notes, One-way reads). Every cycle decides as
+before, and we checked this as follows:
+
+* Yosys's equivalence passes (``equiv_make``, ``equiv_struct``,
+  ``equiv_simple``, ``equiv_induct``) compared the tag stage of 7c35f05 with
+  that of 2215245, register for register, and found every output and every
+  register input equal at 2 sets of 2 ways.
+* Both tasks of the tag-stage proof (``cache_tags.sby`` prove and cover)
+  pass.
+* The benches rfa_cache, top_basic, top_tagstage, top_victim, top_snoop,
+  top_hazards, top_pipeline, top_targets and top_faults_seed2 pass (77
+  tests).
+* Of the mutant rows in the tag-stage files, row 44 is still proved
+  equivalent by ``eqy::rfa_cache_tags_keep`` and row 45 is killed by
+  ``rfa_cache::miss_fill_hit``.
+
+The cycle targets were measured again on 7c35f05:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - measured
+     - target
+   * - ``make perf-hit-latency``
+     - 13 cycles
+     - at most 14 cycles
+   * - ``make perf-contended-add``
+     - 1.000 per cycle
+     - at least 0.9 per cycle
+
+No unit run ``make synth SYN_DESIGN=rfa_cache NUM_CORES=2`` of 7c35f05 has
+finished, so the slack of the three paths after the change is not
+measured. A run of the unchanged RTL (2215245) was stopped in
+ABC after 30 minutes on the loaded machine to make room for it, so the unit
+has no figure from before the change either. The whole block was not
+synthesized again.
 
 Whole block
 ~~~~~~~~~~~

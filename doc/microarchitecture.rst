@@ -291,7 +291,7 @@ Decisions
      - ``ca_yld_set``, ``ca_yld_way``, ``ca_yld_line`` registers
    * - yield keep
      - next state before the victim pick, of the way that the yield names in
-       the next cycle
+       the next cycle, formed from that way's registers
      - ``ca_yld_valid``, the AND of the open yield and its keep flag
    * - quarantine scan
      - corrected state of the scan way, ``er_quarantine``
@@ -435,6 +435,29 @@ way state, into ``u_yield/yield_keep_reg``. The next paths had +4.4 ps (to
 ``ca_lk_hit``) and +27.6 ps (``ca_lk_state``). With the flag taken before the
 pick, ``make synth`` of 453120f gives +5.0 ps on the same path, which is the
 worst of the block, and +28.8 ps into ``ca_lk_hit``.
+
+One-way reads
+^^^^^^^^^^^^^
+
+The yield keep flag and the I2 lookup record each need the next state of one
+way whose index comes from registers (the way of the open yield, the press
+way or the scan way, and the way of the I2 record). They form it from that
+way's own registers instead of selecting it from the next state of all 256
+ways:
+
+* the way's record is selected from the state registers by its index,
+* the update records that name the way are applied in the order of the
+  record table,
+* the lookup pin and the snoop match of the cycle, and for the lookup record
+  also the victim pick, are applied when their index equals the way.
+
+The result equals the next state of that way in every cycle, so no decision
+and no port changes. The 256-to-1 selects now read registers, and a decision
+of the cycle meets only an index compare. Before, the snoop match and the
+victim pick ran through the select, and on 453120f these were the three
+worst paths of the block: +5.0 ps into ``yield_keep_reg``, +28.8 ps into
+``ca_lk_hit`` and +52.1 ps into ``ca_lk_state``. The unit run after the
+change is given in Implementation, Tag-stage timing.
 
 Victim candidate
 ^^^^^^^^^^^^^^^^
@@ -594,7 +617,8 @@ The lookup moves from one combinational stage to a record kept from I1 to I3
   when the victim pick of I1 or of I2 gives the way to another line, because
   the pick does not look at a request before it is allocated. When the
   acknowledge of I1 or the pick of I2 gives the record's own line a way, the
-  record takes that way. A PEND way under a snoop wait is reported HELD,
+  record takes that way. The next state is formed from the registers of that
+  one way (see One-way reads). A PEND way under a snoop wait is reported HELD,
   the state its fill leaves. The tracker keeps the chain of a PEND way
   until the fill (TP6), so a request for that line joins the chain and
   its record is not read. The result is registered as ``ca_lk_hit``,
