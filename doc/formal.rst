@@ -31,18 +31,21 @@ twin, and the sections below name the ones that are not.
 Running
 -------
 
-``make formal`` runs the tasks below at most ``FORMAL_JOBS`` at a time
-(default ``JOBS``, the number of cores), longest first: coh_bmc4, coh_bmc,
-coh_order_order2, coh_order_order4, tracker_prove, dedupe_prove, then the
-short ones. Each runs under the time
-limit of its ``.sby`` file, which is wall-clock time, so on a machine with
-few cores the tasks must not all share it at once. Work folders go to
+``make formal`` finds its tasks in the ``.sby`` files under ``formal/`` and
+runs them at most ``FORMAL_JOBS`` at a time (default ``JOBS``, the number of
+cores), or on the job tokens of the calling make, longest time limit first.
+Three tasks are left out of the list with their reasons in
+``formal/formal.mk``: the bounded runs of the dedupe and tracker wrappers,
+whose prove tasks check the same properties without a bound, and the
+tracker cover task, which is run by hand. Each runs under the
+time limit of its ``.sby`` file, which is wall-clock time, so on a machine
+with few cores the tasks must not all share it at once. Work folders go to
 ``$(BUILD)/formal``. ``FORMAL_TASKS`` on the command line runs only the
 tasks it names, each written as ``fifo/fifo.sby:depth2``. The target prints
 one line per task with its status and wall time, and it fails unless every
-status file reads PASS. A failed assertion, a time-out, an
-induction that does not close, a missing tool or a missing status file all
-fail it.
+status file reads PASS. A failed assertion, a time-out, an induction that
+does not close, a missing tool, a ``.sby`` file that lists no task or a
+missing status file all fail it.
 
 A bounded task (mode ``bmc``) of depth N checks every trace of cycles 0 to
 N-1, where cycle 0 is in reset. It says nothing about longer traces. A

@@ -1622,20 +1622,17 @@ proves it in 172 s, with the other rows as in the table. A proof now gets twice 
 CI
 --
 
-``make ci`` runs the checks in three rounds, each with ``JOBS`` processes
-(default the number of cores):
-
-* lint, elaboration and the proofs
-* one run of every bench, built with coverage, which ``make test`` and
-  ``make coverage`` both judge
-* the mutants
-
-We keep the rounds apart because the proofs and the benches have wall-clock
-time limits, and on a two-core machine a round that shared its cores with
-another could miss them. Every round runs even when an earlier one failed,
-and ``make ci`` fails at the end if any target failed. In the test run every
-distinct model is built before any bench starts, and the benches then start
-longest first, as ranked by their ``timeout_s``.
+``make ci`` runs every check in one make of ``JOBS`` jobs (default the
+number of cores): the test run, the mutants, the proofs, lint and
+elaboration. The bench runner, the mutant runner and the proof sub-make each
+take one of make's job tokens for every task past their first, so the long
+proofs and the mutant rows overlap the benches and no more than ``JOBS``
+tasks run at once. That keeps the wall-clock limits of the proofs and the
+benches safe on a two-core machine. A second round then judges the one test
+run for ``make test`` and ``make coverage``. It runs even when the first
+failed, and ``make ci`` fails at the end if any target failed. In the test
+run every distinct model is built before any bench starts, and the benches
+then start longest first, as ranked by their ``timeout_s``.
 
 Not covered yet
 ---------------
