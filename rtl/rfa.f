@@ -10,6 +10,8 @@ rtl/rfa_fifo.v
 rtl/rfa_link_tx.v
 rtl/rfa_link_rx.v
 rtl/rfa_ingress.v
+rtl/rfa_dedupe_replay.v
+rtl/rfa_dedupe_room.v
 rtl/rfa_dedupe.v
 rtl/rfa_tracker_age.v
 rtl/rfa_tracker_opnd.v

@@ -24,7 +24,7 @@ module rfa_dedupe #(
     output reg                   dd_pool_ok_taken,  // room when it takes one
     output reg  [    POOL_W-1:0] dd_pool_idx,
     output reg                   dd_ack_err,
-    output reg  [RPL_FREE_W-1:0] dd_rpl_free,
+    output wire [RPL_FREE_W-1:0] dd_rpl_free,
 
     // COMMITS FROM INGRESS (I3)
     input wire                  dq_commit_new,
@@ -55,11 +55,11 @@ module rfa_dedupe #(
     input  wire                     rs_rpl_ready,
 
     // ERROR REPORTS
-    output reg [                  1:0] dd_ce,         // per pool copy
-    output reg [                  1:0] dd_ue,
-    output reg [`RFA_POOL_CHECK_W-1:0] dd_syndrome0,
-    output reg [`RFA_POOL_CHECK_W-1:0] dd_syndrome1,
-    output reg [           POOL_W-1:0] dd_err_row
+    output wire [                  1:0] dd_ce,         // per pool copy
+    output wire [                  1:0] dd_ue,
+    output wire [`RFA_POOL_CHECK_W-1:0] dd_syndrome0,
+    output wire [`RFA_POOL_CHECK_W-1:0] dd_syndrome1,
+    output wire [           POOL_W-1:0] dd_err_row
 );
 
   `include "rfa_defs.vh"
@@ -80,20 +80,8 @@ module rfa_dedupe #(
   localparam integer COUNT_W = $clog2(WINDOW + 1);
   localparam integer FREE_W = $clog2(NUM_POOL + 1);
   localparam integer POOL_WORD_W = RFA_POOL_DATA_W + RFA_POOL_CHECK_W;
-  localparam integer REPLAY_REQ_W = RID_W + SEQ_W;
-  localparam integer REPLAY_QUEUE_W = REPLAY_REQ_W + POOL_W;
   localparam integer HOLD_W = $clog2(REPLAY_DEPTH + 4);
-  localparam integer REPLAY_OUT_W = RID_W + SEQ_W + RFA_STATUS_W + RFA_VALUE_W;
-  localparam integer REPLAY_OUT_DEPTH = 4;
-  localparam integer OUT_COUNT_W = $clog2(REPLAY_OUT_DEPTH + 1);
-  localparam [FREE_W:0] RESERVE_LIMIT = POOL_RESERVE[FREE_W:0];
-  localparam [FREE_W:0] ROOM_ONE = {{FREE_W{1'b0}}, 1'b1};
-  localparam [FREE_W:0] ROOM_TWO = ROOM_ONE + ROOM_ONE;
-  localparam [RPL_FREE_W-1:0] RPL_ALL = REPLAY_DEPTH[RPL_FREE_W-1:0];
-  localparam [RPL_FREE_W-1:0] RPL_ONE = {{(RPL_FREE_W - 1) {1'b0}}, 1'b1};
   localparam [FREE_W-1:0] POOL_ALL = NUM_POOL[FREE_W-1:0];
-  localparam [SEQ_W-1:0] WINDOW_SEQ = WINDOW[SEQ_W-1:0];
-  localparam [OUT_COUNT_W:0] OUT_LIMIT = REPLAY_OUT_DEPTH[OUT_COUNT_W:0];
   localparam [HOLD_W-1:0] HOLD_ONE = {{(HOLD_W - 1) {1'b0}}, 1'b1};
 
   // WINDOW STATE
@@ -117,6 +105,7 @@ module rfa_dedupe #(
   reg [NUM_POOL-1:0] orphan_reg;  // released while held, freed by its last replay
   reg [NUM_POOL-1:0] orphan_next;
   reg [NUM_POOL-1:0] held;
+  reg [WINDOW-1:0] held_slot;  // requester's slots whose entry is held, by slot index
 
   function [POOL_W:0] first_set;  // {found, index}
     input [NUM_POOL-1:0] vector;
@@ -162,7 +151,7 @@ module rfa_dedupe #(
 
   reg     [ WINDOW-1:0] release_by_dist;  // by distance from the base
   reg     [ WINDOW-1:0] release_mask;  // by slot index
-  reg     [COUNT_W-1:0] release_count;
+  wire    [COUNT_W-1:0] release_count;
   reg                   release_run;
   reg     [ SLOT_W-1:0] walk_slot;
   reg     [SLOTS_W-1:0] new_slots;
@@ -170,14 +159,12 @@ module rfa_dedupe #(
 
   always @(*) begin
     release_by_dist = {WINDOW{1'b0}};
-    release_count   = {COUNT_W{1'b0}};
     release_run     = ack_live;
     for (k = 0; k < WINDOW; k = k + 1) begin
       walk_slot = base_slot + k[SLOT_W-1:0];
       release_run = release_run && (ack_dist > k[SEQ_W-1:0])
                  && (cur_slots[walk_slot*STATE_W+:STATE_W] == SLOT_DONE);
       release_by_dist[k] = release_run;
-      release_count = release_count + {{(COUNT_W - 1) {1'b0}}, release_run};
     end
   end
 
@@ -190,10 +177,41 @@ module rfa_dedupe #(
     end
   end
 
-  wire ack_err = ack_live && (ack_dist > {{(SEQ_W - COUNT_W) {1'b0}}, release_count});
+  // RUN LENGTH AND ROOM
+  wire [FREE_W-1:0] free_total;
+  wire [COUNT_W-1:0] release_taken;
+  wire ack_past_stop;
+  wire seq_outside;
+  wire seq_is_base;
+  wire room_alone;
+  wire room_taken;
+  wire [SEQ_W-1:0] seq_from_base = dq_seq - cur_base;
+
+  rfa_dedupe_room #(
+      .WINDOW      (WINDOW),
+      .NUM_POOL    (NUM_POOL),
+      .POOL_RESERVE(POOL_RESERVE)
+  ) u_room (
+      .dq_valid       (dq_valid),
+      .release_by_dist(release_by_dist),
+      .held_slot      (held_slot),
+      .base_slot      (base_slot),
+      .ack_dist       (ack_dist),
+      .seq_from_base  (seq_from_base),
+      .free_total     (free_total),
+      .dq_commit_new  (dq_commit_new),
+      .release_count  (release_count),
+      .release_taken  (release_taken),
+      .ack_past_stop  (ack_past_stop),
+      .seq_outside    (seq_outside),
+      .seq_is_base    (seq_is_base),
+      .room_alone     (room_alone),
+      .room_taken     (room_taken)
+  );
+
+  wire ack_err = ack_live && ack_past_stop;
 
   wire [SEQ_W-1:0] new_base = cur_base + {{(SEQ_W - COUNT_W) {1'b0}}, release_count};
-  wire [SEQ_W-1:0] seq_dist = dq_seq - new_base;
   wire [SLOT_W-1:0] seq_slot = dq_seq[SLOT_W-1:0];
   wire seq_released = release_mask[seq_slot];
 
@@ -210,7 +228,7 @@ module rfa_dedupe #(
     end else begin
       seq_state = cur_slots[seq_slot*STATE_W+:STATE_W];
     end
-    if (seq_dist >= WINDOW_SEQ) begin
+    if (seq_outside) begin
       class_next = CLASS_OUTSIDE;
     end else begin
       case (seq_state)
@@ -279,7 +297,6 @@ module rfa_dedupe #(
   wire [POOL_W-1:0] read_entry;
   reg [NUM_POOL-1:0] live_entry;  // owned by a slot that is not FREE
   reg [NUM_POOL-1:0] seq_owner;
-  reg [WINDOW-1:0] held_slot;  // requester's slots whose entry is held, by slot index
   integer h;
 
   always @(*) begin : p_hold_view
@@ -376,29 +393,29 @@ module rfa_dedupe #(
   // Released entries that were not held are free at the end of this cycle. A held entry
   // can only reach a zero count at the I3 drop or the replay read, so at most two are
   // freed late.
-  reg [COUNT_W-1:0] held_release_count;
-  integer c;
-  always @(*) begin
-    held_release_count = {COUNT_W{1'b0}};
-    for (c = 0; c < WINDOW; c = c + 1) begin
-      held_release_count = held_release_count
-                         + {{(COUNT_W - 1) {1'b0}}, release_mask[c] && held_slot[c]};
-    end
-  end
-
-  wire [COUNT_W-1:0] release_taken = dq_valid ? release_count - held_release_count : {COUNT_W{1'b0}};
   wire late_drop = hold_drop && late_free[i3_entry_reg];
   wire late_read = replay_read && late_free[read_entry] && !(late_drop && (read_entry == i3_entry_reg));
 
+  // FREE COUNT
+  // Entries freed by this cycle's ack and by a last replay are added to free_count_reg one
+  // cycle late, from registers, to keep the release walk and the hold scan off the counter.
+  // The pool's free entries are free_total, which carries the late part.
+  reg [COUNT_W-1:0] release_taken_reg;  // ack frees not yet in free_count_reg
+  reg late_drop_reg;
+  reg late_read_reg;
+
+  assign free_total = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_taken_reg}
+                    + {{(FREE_W - 1) {1'b0}}, late_drop_reg} + {{(FREE_W - 1) {1'b0}}, late_read_reg};
+
   always @(*) begin
-    free_count_next = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_taken};
+    free_count_next = free_count_reg + {{(FREE_W - COUNT_W) {1'b0}}, release_taken_reg};
+    if (late_drop_reg) begin
+      free_count_next = free_count_next + 1'b1;
+    end
+    if (late_read_reg) begin
+      free_count_next = free_count_next + 1'b1;
+    end
     if (rs_cancel_valid) begin
-      free_count_next = free_count_next + 1'b1;
-    end
-    if (late_drop) begin
-      free_count_next = free_count_next + 1'b1;
-    end
-    if (late_read) begin
       free_count_next = free_count_next + 1'b1;
     end
     if (dq_commit_new) begin
@@ -438,96 +455,75 @@ module rfa_dedupe #(
     end
   end
 
-  // POOL ROOM
-  // The room counts the free entries and those this flit's ack frees, less the entry
-  // committed in this cycle. Held entries that reach a zero count here are left out. The reserve applies to a sequence other than the base.
-  wire [FREE_W:0] room = {1'b0, free_count_reg} + {{(FREE_W + 1 - COUNT_W) {1'b0}}, release_taken}
-                       - {{FREE_W{1'b0}}, dq_commit_new};
-  wire seq_is_base = (seq_dist == {SEQ_W{1'b0}});
-  wire room_alone = seq_is_base ? (room >= ROOM_ONE) : (room > RESERVE_LIMIT);
-  wire room_taken = seq_is_base ? (room >= ROOM_TWO) : (room > RESERVE_LIMIT + ROOM_ONE);
-
   // ANSWER REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      pool_free_reg    <= {NUM_POOL{1'b1}};
-      orphan_reg       <= {NUM_POOL{1'b0}};
-      hold_count_reg   <= {(NUM_POOL * HOLD_W) {1'b0}};
-      free_count_reg   <= POOL_ALL;
-      offer_valid_reg  <= 1'b0;
-      dd_pool_idx      <= {POOL_W{1'b0}};
-      dd_pool_ok       <= 1'b0;
-      dd_pool_ok_taken <= 1'b0;
-      dd_ack_err       <= 1'b0;
-      dd_class         <= CLASS_NEW;
+      pool_free_reg     <= {NUM_POOL{1'b1}};
+      orphan_reg        <= {NUM_POOL{1'b0}};
+      hold_count_reg    <= {(NUM_POOL * HOLD_W) {1'b0}};
+      free_count_reg    <= POOL_ALL;
+      release_taken_reg <= {COUNT_W{1'b0}};
+      late_drop_reg     <= 1'b0;
+      late_read_reg     <= 1'b0;
+      offer_valid_reg   <= 1'b0;
+      dd_pool_idx       <= {POOL_W{1'b0}};
+      dd_pool_ok        <= 1'b0;
+      dd_pool_ok_taken  <= 1'b0;
+      dd_ack_err        <= 1'b0;
+      dd_class          <= CLASS_NEW;
     end else begin
-      pool_free_reg    <= pool_free_next;
-      orphan_reg       <= orphan_next;
-      hold_count_reg   <= hold_count_next;
-      free_count_reg   <= free_count_next;
-      offer_valid_reg  <= offer_early || offer_again;
-      dd_pool_idx      <= offer_next;
-      dd_pool_ok       <= room_alone;
-      dd_pool_ok_taken <= room_taken;
-      dd_ack_err       <= dq_valid && ack_err;
-      dd_class         <= class_next;
+      pool_free_reg     <= pool_free_next;
+      orphan_reg        <= orphan_next;
+      hold_count_reg    <= hold_count_next;
+      free_count_reg    <= free_count_next;
+      release_taken_reg <= release_taken;
+      late_drop_reg     <= late_drop;
+      late_read_reg     <= late_read;
+      offer_valid_reg   <= offer_early || offer_again;
+      dd_pool_idx       <= offer_next;
+      dd_pool_ok        <= room_alone;
+      dd_pool_ok_taken  <= room_taken;
+      dd_ack_err        <= dq_valid && ack_err;
+      dd_class          <= class_next;
     end
   end
 
-  // REPLAY REQUESTS
-  wire [REPLAY_QUEUE_W-1:0] replay_queue_head;
-  wire [REPLAY_REQ_W-1:0] replay_head = replay_queue_head[REPLAY_QUEUE_W-1:POOL_W];
-  wire replay_full;
-  wire replay_empty;
-  wire [RPL_FREE_W-1:0] replay_count;
-  wire replay_issue;
+  // REPLAY QUEUE AND READ-OUT
+  wire [POOL_WORD_W-1:0] pool_rdata0;
+  wire [POOL_WORD_W-1:0] pool_rdata1;
 
-  rfa_fifo #(
-      .DEPTH(REPLAY_DEPTH),
-      .WIDTH(REPLAY_QUEUE_W)
-  ) u_replay_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (dq_commit_replay),
-      .push_data({dq_commit_rid, dq_commit_seq, i3_entry_reg}),
-      .pop      (replay_issue),
-      .head     (replay_queue_head),
-      .full     (replay_full),
-      .empty    (replay_empty),
-      .count    (replay_count)
+  rfa_dedupe_replay #(
+      .RID_W       (RID_W),
+      .POOL_W      (POOL_W),
+      .REPLAY_DEPTH(REPLAY_DEPTH),
+      .RPL_FREE_W  (RPL_FREE_W)
+  ) u_replay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dq_commit_replay(dq_commit_replay),
+      .dq_commit_rid   (dq_commit_rid),
+      .dq_commit_seq   (dq_commit_seq),
+      .commit_entry    (i3_entry_reg),
+      .replay_read     (replay_read),
+      .read_entry      (read_entry),
+      .pool_rdata0     (pool_rdata0),
+      .pool_rdata1     (pool_rdata1),
+      .dd_rpl_free     (dd_rpl_free),
+      .dd_rpl_valid    (dd_rpl_valid),
+      .dd_rpl_rid      (dd_rpl_rid),
+      .dd_rpl_seq      (dd_rpl_seq),
+      .dd_rpl_status   (dd_rpl_status),
+      .dd_rpl_value    (dd_rpl_value),
+      .rs_rpl_ready    (rs_rpl_ready),
+      .dd_ce           (dd_ce),
+      .dd_ue           (dd_ue),
+      .dd_syndrome0    (dd_syndrome0),
+      .dd_syndrome1    (dd_syndrome1),
+      .dd_err_row      (dd_err_row)
   );
 
-  // Free entries are registered, so ingress can reserve them for the flits in I1 and I2.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dd_rpl_free <= RPL_ALL;
-    end else if (dq_commit_replay && !replay_issue) begin
-      dd_rpl_free <= dd_rpl_free - RPL_ONE;
-    end else if (replay_issue && !dq_commit_replay) begin
-      dd_rpl_free <= dd_rpl_free + RPL_ONE;
-    end
-  end
-
-  // REPLAY READ (R0)
-  // Every queued replay is sent. Its entry was held from I1, so it still holds the row of
-  // the replayed sequence even when the window has moved past it.
-  assign read_entry = replay_queue_head[POOL_W-1:0];
-
-  reg r1_valid_reg;
-  reg r2_valid_reg;
-  reg [REPLAY_REQ_W-1:0] r1_req_reg;
-  reg [REPLAY_REQ_W-1:0] r2_req_reg;
-  reg [POOL_W-1:0] r1_row_reg;
-  reg [POOL_W-1:0] r2_row_reg;
-  wire [OUT_COUNT_W-1:0] out_count;
-
-  assign replay_issue = !replay_empty
-                     && ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, r1_valid_reg}
-                         + {{OUT_COUNT_W{1'b0}}, r2_valid_reg} < OUT_LIMIT);
-  assign replay_read = replay_issue;
-
   // Replay reads take the port ahead of captures.
-  assign dd_cap_ready = !replay_issue;
+  assign dd_cap_ready = !replay_read;
   assign cap_fire = rs_cap_valid && dd_cap_ready;
 
   // POOL RAMS
@@ -545,8 +541,6 @@ module rfa_dedupe #(
   wire pool_en = cap_fire || replay_read;
   wire [POOL_W-1:0] pool_addr = replay_read ? read_entry : rs_cap_pool;
   wire [POOL_WORD_W-1:0] pool_wdata = {cap_check, cap_word};
-  wire [POOL_WORD_W-1:0] pool_rdata0;
-  wire [POOL_WORD_W-1:0] pool_rdata1;
 
   rfa_ram_sp #(
       .DEPTH(NUM_POOL),
@@ -572,112 +566,9 @@ module rfa_dedupe #(
       .rdata(pool_rdata1)
   );
 
-  // READ PIPE (R1, R2)
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid_reg <= 1'b0;
-      r2_valid_reg <= 1'b0;
-    end else begin
-      r1_valid_reg <= replay_read;
-      r2_valid_reg <= r1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    r1_req_reg <= replay_head;
-    r1_row_reg <= read_entry;
-    r2_req_reg <= r1_req_reg;
-    r2_row_reg <= r1_row_reg;
-  end
-
-  // COPY SELECTION
-  wire [RFA_POOL_DATA_W-1:0] fixed0;
-  wire [RFA_POOL_DATA_W-1:0] fixed1;
-  wire [RFA_POOL_CHECK_W-1:0] syndrome0;
-  wire [RFA_POOL_CHECK_W-1:0] syndrome1;
-  wire single0;
-  wire single1;
-  wire double0;
-  wire double1;
-
-  rfa_secded_dec #(
-      .DATA_W (RFA_POOL_DATA_W),
-      .CHECK_W(RFA_POOL_CHECK_W)
-  ) u_pool_dec0 (
-      .data_in   (pool_rdata0[RFA_POOL_DATA_W-1:0]),
-      .check_in  (pool_rdata0[POOL_WORD_W-1:RFA_POOL_DATA_W]),
-      .data_out  (fixed0),
-      .syndrome  (syndrome0),
-      .single_err(single0),
-      .double_err(double0)
-  );
-
-  rfa_secded_dec #(
-      .DATA_W (RFA_POOL_DATA_W),
-      .CHECK_W(RFA_POOL_CHECK_W)
-  ) u_pool_dec1 (
-      .data_in   (pool_rdata1[RFA_POOL_DATA_W-1:0]),
-      .check_in  (pool_rdata1[POOL_WORD_W-1:RFA_POOL_DATA_W]),
-      .data_out  (fixed1),
-      .syndrome  (syndrome1),
-      .single_err(single1),
-      .double_err(double1)
-  );
-
-  reg [RFA_POOL_DATA_W-1:0] chosen;
-  always @(*) begin
-    if (!double0) begin
-      chosen = fixed0;
-    end else if (!double1) begin
-      chosen = fixed1;
-    end else begin
-      chosen = {RFA_ST_POISONED, {RFA_VALUE_W{1'b0}}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dd_ce <= {2{1'b0}};
-      dd_ue <= {2{1'b0}};
-    end else begin
-      dd_ce <= {r2_valid_reg && single1, r2_valid_reg && single0};
-      dd_ue <= {r2_valid_reg && double1, r2_valid_reg && double0};
-    end
-  end
-
-  always @(posedge clk) begin
-    dd_syndrome0 <= syndrome0;
-    dd_syndrome1 <= syndrome1;
-    dd_err_row   <= r2_row_reg;
-  end
-
-  // REPLAY OUTPUT
-  wire [REPLAY_OUT_W-1:0] out_head;
-  wire out_full;
-  wire out_empty;
-
-  rfa_fifo #(
-      .DEPTH(REPLAY_OUT_DEPTH),
-      .WIDTH(REPLAY_OUT_W)
-  ) u_replay_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (r2_valid_reg),
-      .push_data({r2_req_reg, chosen}),
-      .pop      (dd_rpl_valid && rs_rpl_ready),
-      .head     (out_head),
-      .full     (out_full),
-      .empty    (out_empty),
-      .count    (out_count)
-  );
-
-  assign dd_rpl_valid  = !out_empty;
-  assign dd_rpl_rid    = out_head[REPLAY_OUT_W-1-:RID_W];
-  assign dd_rpl_seq    = out_head[RFA_POOL_DATA_W+:SEQ_W];
-  assign dd_rpl_status = out_head[RFA_VALUE_W+:RFA_STATUS_W];
-  assign dd_rpl_value  = out_head[RFA_VALUE_W-1:0];
-
-  // Counts and full flags are checked by the bound assertions only.
-  wire unused_ok = &{1'b0, seq_entry[POOL_W], replay_count, replay_full, out_full, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
+  // The base flag is read by the bound assertions only.
+  wire unused_ok = &{
+    1'b0, seq_entry[POOL_W], seq_is_base, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]
+  };
 
 endmodule

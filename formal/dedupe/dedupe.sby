@@ -13,7 +13,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe.v rfa_dedupe_formal.sv
+read_slang -I . -U SYNTHESIS --top rfa_dedupe_formal rfa_ram_sp.v rfa_secded_enc.v rfa_secded_dec.v rfa_fifo.v rfa_dedupe_replay.v rfa_dedupe_room.v rfa_dedupe.v rfa_dedupe_formal.sv
 prep -top rfa_dedupe_formal
 
 [files]
@@ -23,5 +23,7 @@ prep -top rfa_dedupe_formal
 ../../rtl/rfa_secded_enc.v
 ../../rtl/rfa_secded_dec.v
 ../../rtl/rfa_fifo.v
+../../rtl/rfa_dedupe_replay.v
+../../rtl/rfa_dedupe_room.v
 ../../rtl/rfa_dedupe.v
 rfa_dedupe_formal.sv

@@ -138,7 +138,7 @@ module rfa_dedupe_formal #(
   wire [       NUM_POOL-1:0] pool_free = u_dut.pool_free_reg;
   wire [ NUM_POOL*RID_W-1:0] owner_rid = u_dut.owner_rid_reg;
   wire [NUM_POOL*SLOT_W-1:0] owner_slot = u_dut.owner_slot_reg;
-  wire [         FREE_W-1:0] free_count = u_dut.free_count_reg;
+  wire [         FREE_W-1:0] free_count = u_dut.free_total;
   wire [         WINDOW-1:0] release_mask = u_dut.release_mask;
   wire [        COUNT_W-1:0] release_count = u_dut.release_count;
   wire [         POOL_W-1:0] offer = u_dut.dd_pool_idx;
@@ -376,8 +376,8 @@ module rfa_dedupe_formal #(
   wire i3_ref = u_dut.i3_hold_reg && (u_dut.i3_entry_reg == sym_pool);
   wire [REQ_W-1:0] i2_req = {i2_rid_reg, i2_seq_reg};
   wire [REQ_W-1:0] i3_req = {dq_commit_rid, dq_commit_seq};
-  wire [PTR_W-1:0] queue_rd = u_dut.u_replay_fifo.rd_ptr_reg;
-  wire [PTR_W:0] queue_count = u_dut.u_replay_fifo.count_reg;
+  wire [PTR_W-1:0] queue_rd = u_dut.u_replay.u_replay_fifo.rd_ptr_reg;
+  wire [PTR_W:0] queue_count = u_dut.u_replay.u_replay_fifo.count_reg;
 
   reg queue_refs_ok;
   integer queue_refs;
@@ -389,7 +389,7 @@ module rfa_dedupe_formal #(
     queue_refs = 0;
     for (q = 0; q < DEPTH; q = q + 1) begin
       queue_pos  = queue_rd + q[PTR_W-1:0];
-      queue_item = u_dut.u_replay_fifo.entry[queue_pos];
+      queue_item = u_dut.u_replay.u_replay_fifo.entry[queue_pos];
       if ((q < queue_count) && (queue_item[POOL_W-1:0] == sym_pool)) begin
         queue_refs = queue_refs + 1;
         if (queue_item[REQ_W+POOL_W-1:POOL_W] != pool_owner_reg) queue_refs_ok = 1'b0;
@@ -414,7 +414,7 @@ module rfa_dedupe_formal #(
       if (u_dut.i3_hold_reg && (u_dut.i3_entry_reg == he[POOL_W-1:0])) refs = refs + 1;
       for (hq = 0; hq < DEPTH; hq = hq + 1) begin
         hold_pos  = queue_rd + hq[PTR_W-1:0];
-        hold_item = u_dut.u_replay_fifo.entry[hold_pos];
+        hold_item = u_dut.u_replay.u_replay_fifo.entry[hold_pos];
         if ((hq < queue_count) && (hold_item[POOL_W-1:0] == he[POOL_W-1:0])) refs = refs + 1;
       end
       if ({{(32 - HOLD_W) {1'b0}}, u_dut.hold_count_reg[he*HOLD_W+:HOLD_W]} != refs) begin
@@ -432,8 +432,8 @@ module rfa_dedupe_formal #(
 
   wire replay_read = u_dut.replay_read;
   wire read_pool = replay_read && (u_dut.read_entry == sym_pool);
-  wire r1_pool = u_dut.r1_valid_reg && (u_dut.r1_row_reg == sym_pool);
-  wire r2_pool = u_dut.r2_valid_reg && (u_dut.r2_row_reg == sym_pool);
+  wire r1_pool = u_dut.u_replay.r1_valid_reg && (u_dut.u_replay.r1_row_reg == sym_pool);
+  wire r2_pool = u_dut.u_replay.r2_valid_reg && (u_dut.u_replay.r2_row_reg == sym_pool);
 
   reg [POOL_WORD_W-1:0] expect1_row_reg;
   reg [POOL_WORD_W-1:0] expect2_row_reg;
@@ -483,8 +483,8 @@ module rfa_dedupe_formal #(
       a_replay_data :
       assert (!r2_pool || ((u_dut.u_pool_ram0.rdata_reg == expect2_row_reg)
                            && (u_dut.u_pool_ram1.rdata_reg == expect2_row_reg)
-                           && (u_dut.r2_req_reg == expect2_req_reg)));
-      a_replay_owner : assert (!read_pool || (u_dut.replay_head == pool_owner_reg));
+                           && (u_dut.u_replay.r2_req_reg == expect2_req_reg)));
+      a_replay_owner : assert (!read_pool || (u_dut.u_replay.replay_head == pool_owner_reg));
 
       // strengthening
       a_live_state : assert (sym_live_reg == (sym_in_window && (sym_state != SLOT_FREE)));
@@ -494,12 +494,12 @@ module rfa_dedupe_formal #(
       a_entry_unique : assert (only_entry);
       a_captured_row :
       assert (!sym_captured_reg || ((ram0_entry == sym_row_reg) && (ram1_entry == sym_row_reg)));
-      a_read_pipe : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram0.array_rvalid_reg);
-      a_read_pipe1 : assert (!u_dut.r1_valid_reg || u_dut.u_pool_ram1.array_rvalid_reg);
+      a_read_pipe : assert (!u_dut.u_replay.r1_valid_reg || u_dut.u_pool_ram0.array_rvalid_reg);
+      a_read_pipe1 : assert (!u_dut.u_replay.r1_valid_reg || u_dut.u_pool_ram1.array_rvalid_reg);
       a_read_stage1 :
       assert (!r1_pool || ((u_dut.u_pool_ram0.array_rdata_reg == expect1_row_reg)
                            && (u_dut.u_pool_ram1.array_rdata_reg == expect1_row_reg)
-                           && (u_dut.r1_req_reg == expect1_req_reg)));
+                           && (u_dut.u_replay.r1_req_reg == expect1_req_reg)));
       a_pool_live :
       assert (!pool_live || ((owner_rid[sym_pool*RID_W+:RID_W] == pool_rid)
                              && (owner_slot[sym_pool*SLOT_W+:SLOT_W] == pool_slot)
@@ -521,7 +521,7 @@ module rfa_dedupe_formal #(
       a_queue_count : assert ({1'b0, queue_count} <= DEPTH);
       a_queue_room : assert ({28'd0, dd_rpl_free} + {27'd0, queue_count} == DEPTH);
       a_holds : assert (holds_ok);
-      a_queue_ptrs : assert (u_dut.u_replay_fifo.wr_ptr_reg == queue_rd + queue_count[PTR_W-1:0]);
+      a_queue_ptrs : assert (u_dut.u_replay.u_replay_fifo.wr_ptr_reg == queue_rd + queue_count[PTR_W-1:0]);
       a_i2_hold : assert (!(i2_valid_reg && (dd_class == CLASS_REPLAY)) || u_dut.i2_hold_reg);
       a_i3_hold : assert (!dq_commit_replay || u_dut.i3_hold_reg);
       a_reserve : assert (!started_reg || !dd_pool_ok || reserve_kept_reg);

@@ -20,7 +20,7 @@ module rfa_dedupe_formal_sva #(
     input wire [          NUM_POOL-1:0] orphan_reg,
     input wire [    NUM_POOL*RID_W-1:0] owner_rid_reg,
     input wire [   NUM_POOL*SLOT_W-1:0] owner_slot_reg,
-    input wire [            FREE_W-1:0] free_count_reg,
+    input wire [            FREE_W-1:0] free_total,
     input wire [            POOL_W-1:0] dd_pool_idx,
     input wire                          offer_valid_reg,
     input wire                          dd_pool_ok,
@@ -108,7 +108,7 @@ module rfa_dedupe_formal_sva #(
   wire commit_released = dq_valid && (dq_rid == dq_commit_rid)
       && release_mask[dq_commit_seq[SLOT_W-1:0]];
   wire [SEQ_W-1:0] seq_dist = dq_seq - base_reg[dq_rid*SEQ_W+:SEQ_W] - SEQ_W'(release_count);
-  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(release_count)
+  wire [FREE_W:0] room = (FREE_W + 1)'(free_total) + (FREE_W + 1)'(release_count)
       - (FREE_W + 1)'(dq_commit_new);  // for a flit in I1, with its own ack applied
 
   // A live pair holds the one sequence of its slot inside the window, so the check per
@@ -168,12 +168,12 @@ module rfa_dedupe_formal_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) offer_valid_reg |-> pool_free_reg[dd_pool_idx]);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_total) == $countones(
       pool_free_reg
   ));
 
   a_pool_total :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count_reg) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_total) + $countones(
       live_reg
   ) + $countones(
       orphan_reg
@@ -200,7 +200,7 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .orphan_reg     (orphan_reg),
     .owner_rid_reg  (owner_rid_reg),
     .owner_slot_reg (owner_slot_reg),
-    .free_count_reg (free_count_reg),
+    .free_total     (free_total),
     .dd_pool_idx    (dd_pool_idx),
     .offer_valid_reg(offer_valid_reg),
     .dd_pool_ok     (dd_pool_ok),
@@ -219,13 +219,13 @@ bind rfa_dedupe rfa_dedupe_formal_sva #(
     .rs_cancel_pool (rs_cancel_pool),
     .cap_fire       (cap_fire),
     .cap_word       (cap_word),
-    .r2_valid_reg   (r2_valid_reg),
+    .r2_valid_reg   (u_replay.r2_valid_reg),
     .rs_cap_pool    (rs_cap_pool),
-    .replay_row     (r2_row_reg),
+    .replay_row     (u_replay.r2_row_reg),
     .read_entry     (read_entry),
     .replay_read    (replay_read),
-    .replay_head    (replay_head),
-    .chosen         (chosen),
-    .double0        (double0),
-    .double1        (double1)
+    .replay_head    (u_replay.replay_head),
+    .chosen         (u_replay.chosen),
+    .double0        (u_replay.double0),
+    .double1        (u_replay.double1)
 );

@@ -19,7 +19,7 @@ module rfa_dedupe_sva #(
     input wire [  NUM_RID*WINDOW*2-1:0] slot_state_reg,
     input wire [NUM_RID*`RFA_SEQ_W-1:0] base_reg,
     input wire [          NUM_POOL-1:0] pool_free_reg,
-    input wire [            FREE_W-1:0] free_count_reg,
+    input wire [            FREE_W-1:0] free_total,        // free entries, late frees included
     input wire [           COUNT_W-1:0] release_taken,
     input wire [   NUM_POOL*HOLD_W-1:0] hold_count_reg,
     input wire [          NUM_POOL-1:0] orphan_reg,
@@ -73,14 +73,14 @@ module rfa_dedupe_sva #(
   wire [SEQ_W-1:0] commit_dist = dq_commit_seq - base_reg[dq_commit_rid*SEQ_W+:SEQ_W];
 
   // Pool room of the request in I1, counted from the registers as the specification counts it
-  wire [FREE_W:0] room = (FREE_W + 1)'(free_count_reg) + (FREE_W + 1)'(release_taken)
+  wire [FREE_W:0] room = (FREE_W + 1)'(free_total) + (FREE_W + 1)'(release_taken)
       - (FREE_W + 1)'(dq_commit_new);
   wire room_alone = seq_is_base ? (int'(room) >= 1) : (int'(room) > POOL_RESERVE);
   wire room_taken = seq_is_base ? (int'(room) >= 2) : (int'(room) > POOL_RESERVE + 1);
 
   // POOL ACCOUNTING
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count_reg == $countones(pool_free_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) free_total == $countones(pool_free_reg));
 
   a_offer_free :
   assert property (@(posedge clk) disable iff (!rst_n) offer_valid_reg |-> pool_free_reg[dd_pool_idx]);
@@ -188,7 +188,7 @@ module rfa_dedupe_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) replay_read);
 
   c_reserve_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) dq_valid && (int'(free_count_reg) <= POOL_RESERVE));
+  cover property (@(posedge clk) disable iff (!rst_n) dq_valid && (int'(free_total) <= POOL_RESERVE));
 
   c_commit_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -230,7 +230,7 @@ bind rfa_dedupe rfa_dedupe_sva #(
     .slot_state_reg  (slot_state_reg),
     .base_reg        (base_reg),
     .pool_free_reg   (pool_free_reg),
-    .free_count_reg  (free_count_reg),
+    .free_total      (free_total),
     .release_taken   (release_taken),
     .hold_count_reg  (hold_count_reg),
     .orphan_reg      (orphan_reg),
@@ -254,11 +254,11 @@ bind rfa_dedupe rfa_dedupe_sva #(
     .offer_valid_reg (offer_valid_reg),
     .offer_early     (offer_early),
     .dd_rpl_free     (dd_rpl_free),
-    .replay_full     (replay_full),
-    .replay_count    (replay_count),
+    .replay_full     (u_replay.replay_full),
+    .replay_count    (u_replay.replay_count),
     .cap_fire        (cap_fire),
     .replay_read     (replay_read),
-    .replay_head     (replay_head),
+    .replay_head     (u_replay.replay_head),
     .rs_cap_rid      (rs_cap_rid),
     .rs_cap_slot     (cap_slot),
     .rs_cap_pool     (rs_cap_pool),
