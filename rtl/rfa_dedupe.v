@@ -350,6 +350,7 @@ module rfa_dedupe #(
   reg     [NUM_POOL-1:0] retire;
   reg     [NUM_POOL-1:0] late_free;  // held before this cycle, freed at its end
   reg     [  HOLD_W-1:0] count_after;
+  reg     [  SLOT_W-1:0] owner_distance;  // from the base, so the release walk is read directly
   integer                e;
 
   always @(*) begin
@@ -359,9 +360,10 @@ module rfa_dedupe #(
     for (e = 0; e < NUM_POOL; e = e + 1) begin
       offer_select[e] = offer_valid_reg && (dd_pool_idx == e[POOL_W-1:0]);
       commit_select[e] = dq_commit_new && (dq_commit_pool == e[POOL_W-1:0]);
+      owner_distance = owner_slot_reg[e*SLOT_W+:SLOT_W] - base_slot;
       release_entry[e] = dq_valid && live_entry[e]
                       && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
-                      && release_mask[owner_slot_reg[e*SLOT_W+:SLOT_W]];
+                      && release_by_dist[owner_distance];
 
       count_after = hold_count_reg[e*HOLD_W+:HOLD_W];
       if (hold_start && (seq_entry[POOL_W-1:0] == e[POOL_W-1:0])) begin
