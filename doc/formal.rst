@@ -274,11 +274,13 @@ in the design before the replay holds. A copy of the current design in
 which an ack frees a held entry at once fails ``a_holds`` in the induction
 step.
 
-The free count, that it equals the number of free entries, is not in the
-proof, because a release frees the entries of every pair and only the
-followed pair is constrained. The twin checks it in every simulation as
-``a_free_count``, together with ``a_pool_total``, that the free count plus
-the number of live pairs and orphan entries equals the pool size, and
+The free count, that ``free_total`` (``free_count_reg`` with the entries
+freed in the previous cycle that it has not yet taken) equals the number of
+free entries, is not in the proof, because a release frees the entries of
+every pair and only the followed pair is constrained. The twin checks it in
+every simulation as ``a_free_count``, together with ``a_pool_total``, that
+the free count plus the number of live pairs and orphan entries equals the
+pool size, and
 ``a_cancel_entry`` for the cancel assumption. The twin also asserts
 ``a_live_in_window``, that a live pair's sequence lies in its window, which
 makes its per-pair ``a_new_once`` the per-sequence property,

@@ -1055,6 +1055,59 @@ register            width            meaning
 The I1 lookup of the held entry has the form of the release compare (rid
 and slot against every entry). It has not been timed by ``make synth``.
 
+Pool count
+~~~~~~~~~~
+
+The free entries of the pool are kept in four registers. Entries freed by
+the ack in I1 and by a last replay wait one cycle in three small registers
+before ``free_count_reg`` takes them:
+
+=====================  =====  ================================================
+register               width  meaning
+=====================  =====  ================================================
+``free_count_reg``     9      free entries, less those in the three below
+``release_taken_reg``  4      entries freed by the previous cycle's ack
+``late_drop_reg``      1      an entry freed by the previous cycle's I3 return
+``late_read_reg``      1      an entry freed by the previous cycle's replay
+                              read
+=====================  =====  ================================================
+
+Their sum (``free_total``) equals the number of free entries in every cycle,
+and the room flags count from it as the table under Dedupe answer gives.
+``dd_pool_ok`` and ``dd_pool_ok_taken`` are therefore those of an exact
+count, cycle for cycle. ``free_count_reg`` is loaded from the three
+registers, the cancel and the commit, and no path from I1 ends at it. Before
+this change the ack release, the hold scan and the room compare ran from the
+ingress head register into ``free_count_reg``, with +49.4 ps of setup slack
+in the whole-block synthesis.
+
+The room compares are made beside the release walk rather than after it:
+
+* for each count the ack can free (0 to 8), the four compares of the table
+  are made on ``free_total`` less the commit of the cycle,
+* for each length of the released run, the slots of the run that no replay
+  holds are counted from the held view,
+* the end of the run (``release_stop``, one bit for each of the 9 lengths)
+  picks that count, the compares it selects, whether the sequence is the new
+  base, whether it lies outside the window, and whether the ack stopped short
+  of its sequence (``dd_ack_err``).
+
+Dedupe modules
+~~~~~~~~~~~~~~
+
+The pool RAMs stay in the top module, so the testbench reaches them at
+``u_dedupe.u_pool_ram0`` and ``u_dedupe.u_pool_ram1``.
+
+==================  ==========================================================
+module              contents
+==================  ==========================================================
+rfa_dedupe          windows, ack release and class, pool owners, replay
+                    holds, offer, pool count, pool RAMs and their port
+rfa_dedupe_room     end of the released run and what it picks, room flags
+rfa_dedupe_replay   replay request queue, read pipe (R1, R2), copy selection,
+                    error reports, replay output queue
+==================  ==========================================================
+
 Launch rule
 ~~~~~~~~~~~
 
