@@ -107,16 +107,27 @@ module rfa_dedupe #(
   reg [NUM_POOL-1:0] held;
   reg [WINDOW-1:0] held_slot;  // requester's slots whose entry is held, by slot index
 
+  // The lowest set bit is found by a tree of pairs, each taking its lower half when that
+  // half has a bit set. A loop of ifs over the entries maps to a chain as long as the pool.
   function [POOL_W:0] first_set;  // {found, index}
     input [NUM_POOL-1:0] vector;
+    reg [NUM_POOL-1:0] found;
+    reg [NUM_POOL*POOL_W-1:0] index;
+    reg [POOL_W-1:0] upper_bit;
+    integer level;
     integer i;
     begin
-      first_set = {(POOL_W + 1) {1'b0}};
-      for (i = NUM_POOL - 1; i >= 0; i = i - 1) begin
-        if (vector[i]) begin
-          first_set = {1'b1, i[POOL_W-1:0]};
+      found = vector;
+      index = {(NUM_POOL * POOL_W) {1'b0}};
+      for (level = 0; level < POOL_W; level = level + 1) begin
+        upper_bit = {{(POOL_W - 1) {1'b0}}, 1'b1} << level;
+        for (i = 0; i < (NUM_POOL >> (level + 1)); i = i + 1) begin
+          index[i*POOL_W+:POOL_W] = found[2*i] ? index[2*i*POOL_W+:POOL_W]
+              : (index[(2*i+1)*POOL_W+:POOL_W] | upper_bit);
+          found[i] = found[2*i] || found[2*i+1];
         end
       end
+      first_set = {found[0], index[POOL_W-1:0] & {POOL_W{found[0]}}};
     end
   endfunction
 
