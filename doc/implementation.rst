@@ -260,6 +260,47 @@ keep flag of ``ca_yld_valid`` was registered. No unit run of rfa_tracker,
 rfa_coh or rfa_cache was made on the landed RTL, so the rule that each unit
 alone meets its budgets is not shown for them.
 
+rfa_dedupe was run alone again at full size (128 requesters) with the shares
+of the constraint file, before and after its pool count was restructured as
+the microarchitecture note gives under Pool count. The RTL of 2215245 is that
+of 453120f, the whole-block run below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - RTL
+     - cells
+     - area
+     - worst setup slack, WC
+   * - ``make synth SYN_DESIGN=rfa_dedupe``
+     - 2215245, before the change
+     - 72,718
+     - 12,737 um2
+     - -224.3 ps (``dq_rid`` to ``free_count_reg``), +25.5 ps between
+       registers (``base_reg`` to ``free_count_reg``)
+
+On 2215245 the worst I1 paths of the unit run end at ``free_count_reg``
+(-224.3 ps), ``dd_pool_idx`` (-34.5 ps), ``dd_pool_ok`` (+45.6 ps),
+``hold_count_reg`` (+163.1 ps) and ``pool_free_reg`` (+186.7 ps), all from
+``dq_rid``. The ``dd_pool_idx`` path ends in a chain of about 16 AND-OR
+cells, the lowest-set-bit search over the 256 entries written as a loop of
+ifs. The search is now a tree of pairs. The run of the restructured RTL was
+not finished when this revision was made, so its slack is not known.
+
+The same endpoint has +49.4 ps in the whole-block run, 273.7 ps more than in
+the unit run. ``dq_rid``, ``dq_seq`` and ``dq_ack`` enter the unit run at
+their share of 250 ps. In the whole block they leave a register of
+rfa_ingress, and a register of this netlist shows about 90 ps from clock to
+output at WC, so the share accounts for about 160 ps of the difference. The
+rest comes from the different mapping of the flat unit and the hierarchical
+block and is not broken down further. Before placement the whole-block run
+has no wire between the two units, which is what the share leaves room for.
+The layout of rfa_dedupe at 32 requesters, with the same share and real
+wires, reached -244.3 ps in clock tree synthesis, close to the unit run. We
+therefore keep the share of 250 ps. A unit run that meets it leaves about
+160 ps more in the whole-block synthesis.
+
 Whole block
 ~~~~~~~~~~~
 

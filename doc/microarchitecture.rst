@@ -1053,7 +1053,8 @@ register            width            meaning
 ==================  ===============  ===================================
 
 The I1 lookup of the held entry has the form of the release compare (rid
-and slot against every entry). It has not been timed by ``make synth``.
+and slot against every entry). In ``make synth SYN_DESIGN=rfa_dedupe`` on
+2215245 its path from ``dq_rid`` into ``hold_count_reg`` has +163.1 ps.
 
 Pool count
 ~~~~~~~~~~
@@ -1091,6 +1092,10 @@ The room compares are made beside the release walk rather than after it:
   picks that count, the compares it selects, whether the sequence is the new
   base, whether it lies outside the window, and whether the ack stopped short
   of its sequence (``dd_ack_err``).
+
+The offer searches for the lowest free entry and the lowest entry freed by
+the ack with a tree of pairs over the 256 entries, and the REPLAY lookup
+finds its held entry the same way.
 
 Dedupe modules
 ~~~~~~~~~~~~~~
