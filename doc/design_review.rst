@@ -1365,7 +1365,9 @@ read from the RTL, the integer heads are not held back by the bank slots but
 by the completion slot, which an FADD picked two cycles earlier takes (S12
 against S10). The tracker counts that slot in the head's readiness, so such
 a head is never reported for the hold and waits for as long as the streams
-last. The test is listed in ``dv/known_failures.txt``.
+last. The test was listed in ``dv/known_failures.txt`` until the change
+described in Review of the bank hold for completion-slot conflicts, with
+which it passes.
 
 Review of the acquire order
 ---------------------------

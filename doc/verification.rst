@@ -236,11 +236,12 @@ Response bound
    bound ``B`` of its accepted copy, taken without home RETRY. The check is
    skipped, with a warning in the log, where the specification's assumptions
    are broken on purpose: home RETRY, a provoked miss timeout, stretched home
-   latency and slow WB_ACK. The bench ``top_bound`` checks the bound with
-   home RETRY, passing its CREDIT_GRANT delay. The check takes ``K`` =
-   ``ceil(N / H)`` even in tests that quarantine ways, which is stricter than
-   the specification for those sets, except where a test gives the bound of
-   a set with a quarantined way itself (Bench top_bound, Bench top_reach).
+   latency and slow WB_ACK. The benches ``top_bound`` and ``top_resend``
+   check the bound with home RETRY, passing their CREDIT_GRANT delay. The
+   check takes ``K`` = ``ceil(N / H)`` even in tests that quarantine ways,
+   which is stricter than the specification for those sets, except where a
+   test gives the bound of a set with a quarantined way itself (Bench
+   top_bound, Bench top_reach).
 
 Double-bit errors in the cache make a granule poisoned at a moment the model
 cannot know. A directed test names the set and bank it has flipped. The random
@@ -362,6 +363,10 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
    * - ``top_bound``
      - default
      - the response bound on its worst case
+   * - ``top_resend``
+     - default
+     - the resend term ``R`` and the acquire order on ``m_hreq`` under home
+       RETRY, with CREDIT_GRANTs sent in bursts
    * - ``top_reach``
      - default
      - cases that the other benches do not reach: the full input buffer, ways
@@ -402,13 +407,13 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
        meet
    * - ``top_hazards``
      - default
-     - a request swept across the snoop read-out of an idle line and across a
+     - a request swept across the snoop read-out of an idle line, across the
+       same read-out in a set whose other ways wait for fills and across a
        yield read-out of its line, a stream of requests answered RETRY for the
-       line in the last usable way of a set while a full tracker waits for
-       that way, and a snoop swept across the resends that follow a miss
-       timeout. Each sweep steps one cycle at a time over a window that the
-       14-cycle hit-latency target shows to hold every stage of the request
-       against the event.
+       line in the last usable way of a set, or for a line whose chain a miss
+       timeout emptied, while a full tracker waits for that way, and a snoop
+       swept across the resends that follow a miss timeout (see Bench
+       top_hazards)
    * - ``top_scrub``
      - default
      - scrub progress over a full cache of idle lines with single flips,
@@ -910,12 +915,12 @@ stricter check.
    * - test_response_bound_deep_chain
      - a 56-deep chain on one line, snooped one cycle after every GRANT, four
        more hot lines in its set, WB_ACK 112 cycles after the WRITEBACK
-     - 2,108 cycles (35%)
+     - 2,105 cycles (35%)
      - 6,030
    * - test_response_bound_deep_chain_home_retry
      - the same, with every first acquire answered RETRY and its
        CREDIT_GRANT 80 cycles later
-     - 4,946 cycles (38%)
+     - 4,942 cycles (38%)
      - 12,942
    * - test_response_bound_one_way_many_lines
      - three ways of the set quarantined by double flips, then eight full
@@ -931,7 +936,8 @@ stricter check.
        answered RETRY, random snoops go to lines with queued work, WB_ACK
        comes after 112 cycles, and the tracker stays full (57,061 RETRY
        answers to requesters).
-     - 5,670 cycles (44%), 21 on a barrier operation
+     - 5,670 cycles (44%), 21 on a barrier operation, before the new
+       acquire order
      - 12,942
    * - test_response_bound_one_way_many_lines_home_retry
      - the one-usable-way stimulus, with every first acquire answered RETRY
@@ -939,7 +945,8 @@ stricter check.
      - 22,528 cycles (44%)
      - 51,342
 
-The home answers seen were ``L`` = 121 in the two tests without RETRY, and
+In the run before the new acquire order, the home answers seen were
+``L`` = 121 in the two tests without RETRY, and
 ``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the deep-chain and
 random-set tests with it. The unit resent within 4 and 5 cycles of the
 CREDIT_GRANT in those two. In the one-usable-way test with RETRY the home
@@ -966,7 +973,7 @@ longer than ``R``.
 
    * - Test
      - Stimulus
-     - Longest resend
+     - Longest resend before the new acquire order
    * - test_resend_under_load_highest_first
      - 64 requesters with 48 ADDs each, every request on a line of its own
        across the 64 sets, so every miss past the first 256 evicts a victim.
@@ -980,33 +987,122 @@ longer than ``R``.
      - the same, lowest held tag first
      - 42 cycles (tag 2), 4 of 3,072 resends over ``R``
 
-Both tests fail against ``R`` = 16 and are listed in
-``dv/known_failures.txt``. We traced the internal signals of the coherence
-agent in a first version of the stimulus (16 requesters, home answers in 2
-to 6 cycles, longest resends 25 and 36 cycles) and saw two causes:
+Both tests failed against ``R`` = 16 until rfa_coh took the acquire order of
+the microarchitecture note (Acquire order). A trace of an earlier version of
+the stimulus had shown two causes. The acquire pick served the lowest miss
+buffer first with direct writebacks ahead of any acquire, and a CREDIT_GRANT
+waited in the one grant queue behind a GRANT whose victim had not been read
+out.
 
-* The acquire pick serves the lowest miss buffer first, and a direct
-  writeback goes ahead of any acquire. Miss buffer 15 took its CREDIT_GRANT
-  from the grant queue 4 cycles after it arrived. Seven resends of buffers 8
-  to 14, three new acquires of buffers 4 to 6 and four direct writebacks
-  then went first, and its resend left 22 cycles after the CREDIT_GRANT.
-* A CREDIT_GRANT waits in the grant queue behind a GRANT beat 0 whose
-  victim has not been read out yet. Victim read-outs are taken by lowest
-  slot, after snoop read-outs. The CREDIT_GRANT of miss buffer 0 waited
-  behind the GRANT of buffer 14 and its resend left 36 cycles after it.
+rfa_coh now sends credited resends first, in the order of their
+CREDIT_GRANTs, gives writebacks and first acquires turns, and keeps GRANT
+beats and the other messages in separate grant queues. Both tests pass
+unchanged, and the longest resend was 7 cycles against ``R`` = 16. The
+interface specification derives a worst case of 9 cycles (Response bound).
+The bench ``top_resend`` checks the order itself.
 
-We did not trace the two tests as shipped. The specification's ``R`` was not
-changed.
-
-The figures of this bench were measured with
-``python3 dv/run_tests.py --bench top_bound -j 2``. Five of its seven tests
-pass, and the two resend tests fail as listed. The figures of ``top_reach``
-and ``top_progress`` were measured with
+The longest resend of 7 cycles and the worst responses of
+test_response_bound_deep_chain, test_response_bound_deep_chain_home_retry
+and the two one-usable-way tests were measured with
+``python3 dv/run_tests.py --bench top_bound -j 2`` on the RTL with the new
+acquire order. The other figures of this bench (the resend figures in the
+table, the random-set figure and the home answers) come from the same
+command before it, when those four bound tests gave 2,108, 4,946, 9,536 and
+22,528 cycles. The figures of ``top_reach`` and of the first three
+``top_progress`` tests were measured with
 ``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
 on the revision that counts ``K`` = ``N`` for a set with a quarantined way,
 when all 12 tests of the three benches passed. The two deep-chain tests
 gave 2,075 and 4,932 cycles on the RTL before the registered tag-stage and
 request pipelines.
+
+Bench top_resend
+~~~~~~~~~~~~~~~~
+
+This bench times every credited ACQUIRE_UNIQUE on ``m_hreq`` from its
+CREDIT_GRANT on ``s_hgnt`` and judges the order of ``m_hreq`` while a resend
+waits. Every first acquire is answered RETRY, and the home node holds the
+CREDIT_GRANTs and sends them back to back in bursts, in shuffled order.
+For a CREDIT_GRANT on ``s_hgnt`` in cycle ``c``, the resend waits from
+``c + 2``. An acquire taken in one cycle is on ``m_hreq`` in the next, and a
+WRITEBACK shows its beat 0 up to four cycles after its start. The bench
+checks:
+
+* every resend within ``R``, taken from the spec constant ``BOUND_RESEND``
+* resends in CREDIT_GRANT order, so no resend leaves while an older one
+  waits
+* no first acquire on ``m_hreq`` from ``c + 3`` until the resend leaves
+* no WRITEBACK beat 0 from ``c + 6``, and at most one from ``c + 3`` to
+  ``c + 5``, because that writeback can have started before the resend was
+  ready
+* a resend for every CREDIT_GRANT
+* the serial replay, the counter sums and the unique responses, and the
+  response bound at ``L`` = 120, ``Cr`` = 1 and ``D`` = 80
+
+.. list-table:: Tests of top_resend
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - test_resend_worst_case (seed 91)
+     - Every way of sets 0 to 59 is made resident and dirty, and two lines of
+       each of sets 60 to 63. 16 requesters then send 24 misses each to new
+       lines of sets 0 to 59, so every miss evicts a dirty victim. The home
+       answers in 1 to 3 cycles and WB_ACK comes 1 to 3 cycles after the
+       WRITEBACK. The CREDIT_GRANTs are held until all 16 miss buffers are
+       parked, or the first has waited 76 cycles, and then sent back to
+       back. 8 requesters keep deep ADD chains on the eight hot lines of
+       sets 60 to 63, which are snooped when a burst starts, and the home
+       sends a random snoop in about 5% of the cycles. The test fails unless
+       a burst of 16 CREDIT_GRANTs meets a WRITEBACK beat and a snoop
+       answered with data.
+   * - test_resend_random_long (seed 93)
+     - 48 requesters send 128 operations each, 30% of them ADDs on eight
+       counter lines and the rest random integer operations on six lines of
+       every set. The home latency range changes every 1,500 cycles between
+       1 to 4, 1 to 40 and 1 to 120 cycles, so that short answers crowd
+       ``m_hreq`` now and then. CREDIT_GRANTs come 1 to 56 cycles after the
+       RETRY, in shuffled bursts of up to 8 held for at most 24 cycles, and
+       the home snoops a line with queued work in about 3% of the cycles.
+       The test fails unless it saw a resend, a writeback and a snoop.
+
+Each test logs one line starting ``RESEND`` with the longest and mean resend,
+the resends over ``R``, the order, acquire and writeback errors and the
+longest run of CREDIT_GRANTs. The bench was also run on a copy of the RTL
+outside the product with the fixed-priority pick of the earlier rfa_coh, as
+a deliberate test bug.
+
+.. list-table:: Results of top_resend
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - RTL
+     - Test
+     - Longest resend (over ``R``)
+     - Order
+   * - earlier fixed-priority pick
+     - test_resend_worst_case
+     - 26 cycles (16 of 425)
+     - 180 resends out of order, 6 first acquires and 32 writebacks started
+       while a resend waited
+   * - earlier fixed-priority pick
+     - test_resend_random_long
+     - 77 cycles (3 of 1,718)
+     - 278 resends out of order, 264 first acquires and 78 writebacks
+   * - new acquire order
+     - test_resend_worst_case
+     - 6 cycles (0 of 429)
+     - nothing out of order
+   * - new acquire order
+     - test_resend_random_long
+     - 7 cycles (0 of 1,683)
+     - nothing out of order
+
+The bench takes about 1 min 45 s on one built model. Three rules of the
+acquire order cannot be seen at the ports: the order of first acquires among
+themselves, the turns of first acquires and writebacks, and the writeback
+wait ``W``.
 
 Bench top_reach
 ~~~~~~~~~~~~~~~
@@ -1060,7 +1156,8 @@ the bound without RETRY, ``B`` = 6,030 cycles in the first test and 23,694
 cycles for the set with quarantined ways in the second. A snooped hot line frees its
 way at the read-out while the side line waits for one. The worst latency is
 630 cycles on the side line and 741 on a hot line with four usable ways, and
-2,255 cycles on both with one (run given under Bench top_bound). With one
+2,255 cycles on both with one (the three-bench run given under Bench
+top_bound). With one
 usable way, the side line's last requests wait until the hot chain has
 completed the operations older than them.
 
@@ -1145,18 +1242,48 @@ latency it saw in a line starting ``PROGRESS``.
    * - test_integer_head_on_fadd_bank
      - a one-word FP64 FADD stream from 56 full windows on bank 3, and ADDs
        on four resident lines at the same bank
-     - 257 cycles (FADD), 146 (ADD)
+     - 257 cycles (FADD), 146 (ADD), before the issue bound was checked
+   * - test_integer_head_beside_fadd_streams
+     - four one-word FP64 FADD streams on bank 3 of four lines, from 14 full
+       windows each and longer than the response bound, and ADDs on four
+       resident lines at the same bank
+     - 96 cycles (FADD), 102 (ADD)
 
 These stimuli aim at cases that the derivation of the bound may not count (set
 pressure in several sets at once, a re-acquire that passes an older head, an
-integer head beside the FADD stream). Two of them are also counted at the
+integer head beside FADD streams). Two of them are also counted at the
 ports and printed. In the first test all four sets wrote back within one
 window of 120 cycles. In the second, 33 acquires of a hot line were sent while
 a request on a waiting line, older than every unanswered request of that hot
-line, was still unanswered. The FADD test does not show at the ports that an
-integer head waited behind the bank hold. The worst of these tests reaches
-12% of the bound, so they do not show that the bound holds for these cases.
-The figures are from the run given under Bench top_bound.
+line, was still unanswered. The worst of the first three tests reaches 12% of
+the bound, so they do not show that the bound holds for these cases. Their
+figures are from the three-bench run given under Bench top_bound.
+
+The two FADD tests keep every line resident and send no snoop, so no
+ownership is lost and an integer ADD waits only for the issue of the entries
+ahead of it. Each integer ADD is checked against an issue bound of
+``19 x (a + 1) + 14 + 64 x (Cr + 1)`` cycles, where ``a`` is the number of
+requests accepted before it and answered after its acceptance. The 19
+cycles per entry are the 4 cycles from the FADD ahead on a granule and the
+15 of the bank hold, and the rest is the hit-latency target and the response
+term. Each test logs how many ADDs went over that bound and the closest one.
+Note that the microarchitecture note now bounds the bank hold at 16 picks
+with room, and the test still takes 15 cycles, so a failure of this check
+alone does not show a breach of the note.
+
+test_integer_head_on_fadd_bank passes against the issue bound, but a copy of
+the RTL without the bank hold passes with the same figures, so that stimulus
+never needs the hold. test_integer_head_beside_fadd_streams needs it. Four
+streams on one bank write its S12 slot in every cycle, and that is the S10
+write and completion slot of an integer atomic picked two cycles later. On
+the RTL before the bank hold counted the completion slot as a limit, 32 of
+the 128 ADDs went over their issue bound and 5 over ``B``, the worst
+answered 6,745 cycles after its request. On a copy without the bank hold
+the test trips ``a_blocked_head_issues``. With the change it passes, with
+the worst ADD and FADD figures in the table. These runs and the copies,
+which were deliberate test bugs outside the product, are described in the
+design review (Guard-removal runs of TP1, TP2, TP6, RT7 and the bank hold,
+and Review of the bank hold for completion-slot conflicts).
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -1262,6 +1389,71 @@ handles flits in arrival order, so both must be admitted. The registered
 request stage admits both, and the test passes and is no longer a known
 failure. The bench takes about 80 s on one core.
 
+Bench top_hazards
+~~~~~~~~~~~~~~~~~
+
+This bench sweeps a request, or a stream of them, across a read-out or a
+fill of its line, one cycle at a time. Every stage of a request lies between
+its flit on ``s_req`` and its response, which the hit-latency target puts at
+most 14 cycles apart, and a read-out lies between the event that starts it
+and the flit that carries its data. A request sent from 14 cycles before
+that event up to that flit therefore meets the read-out in each of its own
+stages. Each test first runs a calibration trial for the answer cycle, and
+then logs one line starting ``HAZARD`` with its trials and failures.
+
+.. list-table:: Tests of top_hazards
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - test_request_meets_snoop_readout
+     - An ADD for an idle resident line swept across the snoop read-out of
+       that line, with both snoop types. The ADD is answered once with its
+       serial value, after a new GRANT when the snoop took the line without
+       it, the snoop answer holds a prefix of the serial order, and the set
+       still holds four lines afterwards.
+   * - test_request_meets_yield_readout
+     - An ADD for a line that yields its way to a waiting miss, swept across
+       the yield read-out, with the same checks
+   * - test_request_meets_snoop_readout_in_crowded_set
+     - ADDs for the snooped line and for a fifth line of its set, the fifth
+       one or two cycles ahead, swept across the snoop read-out while the
+       other three ways wait for fills, with the same checks (TP1)
+   * - test_snoop_and_resend_on_timed_out_acquire
+     - A miss timeout answers six ADDs RETRY while their GRANT is in transit,
+       and a snoop of the line and the six resends are swept across each
+       other. The snoop is held until the fill and answers with the line
+       after exactly four of the resent ADDs, within one ownership of the
+       fill, and every resend is answered once with its serial value (TP6).
+   * - test_retry_stream_on_last_usable_way
+     - A stream of ADDs answered RETRY for the line in the last usable way of
+       a set, while the tracker is full of ADDs that wait for that way, with
+       its start swept across the end of the line's chain. The oldest waiting
+       ADD is answered within one ownership of the way while the stream
+       lasts, and every waiting ADD once it stops (TP2).
+   * - test_retry_stream_on_timed_out_line
+     - A miss timeout empties the chain of line X in the only usable way of
+       its set, 64 ADDs on line Y fill the tracker, and a stream of ADDs on X
+       answered RETRY starts from 8 cycles before to 2 after the expected
+       fill. An ADD on Y is answered within one ownership of X's fill while
+       the stream lasts (TP2).
+
+The crowded-set test passes all 60 trials, and in 5 of them the snooped line
+was acquired again ahead of the fifth line although the fifth line's ADD was
+sent earlier. The interface specification frees the way for a waiting chain
+when the read-out starts, a cycle that the ports do not show, so the test
+logs that order and does not check it. The timed-out-line test passes its
+11 trials, and test_retry_stream_on_last_usable_way its 31. In the older
+stream test the entry that X frees is taken by a request of the stream,
+which joins X's chain, so that test passes without either TP2 guard. The
+design review gives the runs of these tests on copies without the TP1, TP2
+and TP6 guards (Guard-removal runs of TP1, TP2, TP6, RT7 and the bank hold).
+In short, the crowded-set test trips ``a_chain_way_unique`` without the LOST
+of I3. The timed-out-line test fails all 11 trials on either TP2 copy, the
+one without the rule that only an admitted request holds a chain and the one
+with the I2 record veto of the victim pick restored.
+
 Bench top_victim
 ~~~~~~~~~~~~~~~~
 
@@ -1331,8 +1523,8 @@ specification.
 The bench takes about 310 s on one core under a load of about 15. The counts
 below are from one run of the whole bench, and the split of
 ``c_veto_unusable`` from runs of single tests.
-test_misses_to_set_with_one_usable_way, which was written for the
-``er_quarantine`` veto, hits none of the covers named here.
+test_misses_to_set_with_one_usable_way was written for the ``er_quarantine``
+veto, which has since been removed, and hits none of the covers named here.
 
 .. list-table:: Cases reached by top_victim, with covers hit in one run
    :header-rows: 1
@@ -1360,10 +1552,13 @@ test_misses_to_set_with_one_usable_way, which was written for the
        (``c_chain_end_after_yield_read``)
      - test_yield_readout_meets_chain_end, in the trials with replays
      - 8
-     - nothing fired and the test passed. As read from the RTL, the way
-       freed by the read-out is offered to a pick only from the cycle after
-       (RT10), when the stale end's record is applied ahead of the pick, so
-       the end clears no new pin.
+     - nothing fired and the test passed, also with ``a_chain_way_pinned``.
+       As read from the RTL, the way freed by the read-out is offered to a
+       pick only from the cycle after (RT10), when the stale end's record is
+       applied ahead of the pick, so the end clears no new pin. An earlier
+       pick needs another way of the set to become usable after the yield
+       was taken, which no test reaches and no proof covers, so the drop
+       stays in the RTL.
    * - a low ``ca_set_usable`` (``c_veto_unusable``)
      - test_yield_readout_meets_chain_end, test_victim_pick_under_pressure
      - 76, 13 alone (70 and 9 in the first test, 6 and 4 in the second)
@@ -1860,9 +2055,10 @@ check in the environment, with ``dv/run_tests.py --filter top_ -j 2``. All 173
 tests pass, the 25 of these two benches included, so none is listed in
 ``dv/known_failures.txt``. No bench leaves a port rule off. We did not run the
 unit benches or ``make test``. Since that run ``top_bound`` has five more
-tests. In the run given under Bench top_bound three of them pass and the two
-resend tests fail. The bench ``top_victim`` came later and was run on its
-own, with coverage, where its 5 tests pass.
+tests, which pass in the runs given under Bench top_bound, the two resend
+tests since the new acquire order. The benches ``top_victim`` and
+``top_resend`` came later. ``top_victim`` was run on its own, with coverage,
+where its 5 tests pass, and ``top_resend`` as given under its own heading.
 
 Trace
 ~~~~~
@@ -1910,9 +2106,9 @@ Trace
    * - Every accepted request is answered within the response bound
      - Requirements, invariants
      - the bound check of every bench that keeps its assumptions,
-       ``top_bound`` (seven tests, two failing on ``R``),
+       ``top_bound`` (seven tests), ``top_resend`` (two tests),
        ``top_reach::test_bound_one_usable_way``,
-       ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (three
+       ``top_reach::test_bound_four_snooped_ways``, ``top_progress`` (four
        tests)
    * - Serial replay, counter sums, no two different responses
      - Requirements, checks
@@ -2082,6 +2278,12 @@ Trace
      - Ordering
      - ``top_monitor`` (four tests), RELEASE events against the barrier model
        in every bench
+   * - Credited resends within ``R`` of their CREDIT_GRANT, in CREDIT_GRANT
+       order and ahead of first acquires and writeback starts
+     - Messages; Response bound
+     - ``top_resend`` (two tests),
+       ``top_bound::test_resend_under_load_highest_first``,
+       ``top_bound::test_resend_under_load_lowest_first``
    * - One ACQUIRE_UNIQUE per line at a time, credited only after
        CREDIT_GRANT
      - Home-node protocol
@@ -2115,7 +2317,8 @@ Trace
    * - A request during a read-out queues behind it
      - Snoops
      - ``top_hazards::test_request_meets_snoop_readout``,
-       ``top_hazards::test_request_meets_yield_readout``
+       ``top_hazards::test_request_meets_yield_readout``,
+       ``top_hazards::test_request_meets_snoop_readout_in_crowded_set``
    * - Hold counted at the fill, miss-timeout RETRYs subtracted
      - Snoop hold
      - ``top_cases::test_snoop_hold_4_5_40_queued``,
