@@ -434,6 +434,10 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
      - default
      - held snoops on bank-0 lines answered in time beside a one-word ADD
        stream on bank 0
+   * - ``top_fadd_bank``
+     - default
+     - snoops, fills and victim read-outs beside four FADD streams that write
+       one bank in nearly every cycle
    * - ``top_victim``
      - default
      - misses swept across the quarantine scan visit of a marked line, random
@@ -1157,6 +1161,71 @@ line, was still unanswered. The FADD test does not show at the ports that an
 integer head waited behind the bank hold. The worst of these tests reaches
 12% of the bound, so they do not show that the bound holds for these cases.
 The figures are from the run given under Bench top_bound.
+
+Bench top_fadd_bank
+~~~~~~~~~~~~~~~~~~~
+
+Four FADD streams run on bank 6, two on FP64 words and two on FP32 words, each
+word in a line of its own and fed by six requesters with windows of two. An
+FADD on a word issues at most every four cycles, so the four streams together
+complete about one FADD per cycle and write bank 6 in almost every cycle. They
+run for 8,330 cycles. Everything else a test places falls in the first 2,000
+cycles, so every request and snoop still sees the streams for longer than the
+response bound without RETRY (``B`` = 6,030 cycles at ``L`` = 120 and ``Cr`` =
+1). The integer ADDs placed beside the streams use bank 1, so only the fills
+and read-outs need bank 6. An integer head on the stream bank is the case of
+test_integer_head_beside_fadd_streams in ``top_progress``.
+
+The specification gives no cycle bound for a snoop answer. We therefore hold
+each snoop to ``B``, from its flit on ``s_snp`` to the last flit of its answer,
+and report how many answers took longer than ``E`` = 64 cycles. Every snoop
+answer and every WRITEBACK must hold its line after a prefix of the line's
+serial order. The prefix contains every request answered before the snoop flit
+(or the WRITEBACK) and no request that reached the unit after the answer. The
+usual end checks also run. When a request is late they are repeated without
+the bound, so the line images are still compared.
+
+.. list-table:: Tests of top_fadd_bank
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Stimulus
+     - Seen
+   * - test_snoop_on_fadd_bank
+     - 24 idle resident lines, three in four dirty on bank 6, snooped one every
+       50 cycles, and 12 lines snooped as one of two to six queued ADDs
+       reaches the unit
+     - 4 snoop answers over ``B`` (worst 6,417 cycles), 10 answered only after
+       the streams ended, 6 requests over ``B`` (worst 7,554 cycles)
+   * - test_miss_fill_on_fadd_bank
+     - 96 ADDs on 48 missing lines in sets with free ways, in bursts of eight
+       lines every 300 cycles
+     - 16 requests over ``B`` (worst 6,766 cycles), up to 6,643 cycles after
+       the second GRANT beat of their line
+   * - test_victim_readout_on_fadd_bank
+     - 24 misses into 12 full sets of lines dirty on bank 6, in bursts of six
+       every 250 cycles
+     - 16 requests over ``B`` (worst 8,050 cycles), up to 7,458 cycles after
+       the second GRANT beat, 14 of the 24 victim WRITEBACKs sent while the
+       streams ran
+
+All three tests fail. The late accesses were answered only once the streams
+had ended, so their waits measure the length of the streams and not a limit
+of the unit. In the fill test the second GRANT beat of the first late line
+came 105 cycles after its ACQUIRE_UNIQUE, and the home then held no ``s_hgnt``
+credit until the streams ended, because the unit kept the GRANT beats it could
+not write. In the victim test the GRANTs held every credit from the first
+burst on. The specification leaves that wait without a bound, but the
+requests still waited up to 7,458 cycles after their own second GRANT beat,
+which alone is more than ``B``. In the snoop test the unit held all four snoop
+slots, so one snoop waited 6,768 cycles for an ``s_snp`` credit before its
+flit could be sent.
+
+Snoop data, WRITEBACK data, the serial replay and the counter sums matched the
+model in every test. The figures come from
+``python3 dv/run_tests.py --bench top_fadd_bank -j 2 --build build/b``, in
+which each test took 22 to 39 s on one core.
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~
