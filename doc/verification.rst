@@ -1222,6 +1222,13 @@ which alone is more than ``B``. In the snoop test the unit held all four snoop
 slots, so one snoop waited 6,768 cycles for an ``s_snp`` credit before its
 flit could be sent.
 
+We also ran copies of the bench with only two and three of the streams, which
+were not added to the suite. At 0.50 and 0.75 FADDs per cycle every snoop was
+answered within 63 cycles, every miss ADD within 155 cycles and every victim
+WRITEBACK was sent while the streams ran. Those copies fail only their check
+of the stream rate, so the late answers above need the bank written in every
+cycle.
+
 Snoop data, WRITEBACK data, the serial replay and the counter sums matched the
 model in every test. The figures come from
 ``python3 dv/run_tests.py --bench top_fadd_bank -j 2 --build build/b``, in
