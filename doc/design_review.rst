@@ -1565,9 +1565,12 @@ copy of the RTL without the change, as a deliberate test bug.
      - open
      - Not changed here. The reviewer proposes placing the claim in slot
        10, as the hold's read is placed.
-     - no test targets this case. As read from rfa_cache_issue, the
-       claim is dropped whenever the FADD of the previous pick writes one
-       of its banks in slot 8.
+     - the three tests of ``top_fadd_bank`` fail on the product and are
+       listed in ``dv/known_failures.txt``. With four FADD streams on bank
+       6, snoop answers, fills and victim read-outs of that bank wait until
+       the streams end (worst 6,417, 6,766 and 8,050 cycles against ``B`` =
+       6,030). With two or three streams every snoop is answered within 63
+       cycles and every fill within 155.
    * - BH6
      - The note gave the cost of a hold as one write slot and one pick.
        A stream on the held bank loses two picks, an integer hold closes
