@@ -1145,15 +1145,15 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``rfa_cache::no_victim_while_quarantine_due`` passes without the
        guard.
    * - a scrub started on the candidate in the pick cycle or the one before
-     - none since the scrub-pin vetoes were removed as dead logic. A scrub
-       is dropped at its take when ``tr_miss_valid`` names its set, and a
-       miss is picked in its second cycle shown at the earliest, so a scrub
-       start of the pick cycle or the cycle before never meets a pick of its
-       set. cache_tags_prove shows this at two sets of two ways with those
-       rules as assumptions (``a_victim_not_on_scrub_start``,
-       ``a_victim_no_scrub_pin``). The rules do not depend on the number of
-       sets or ways, and the top-level benches assert them
-       (``a_scrub_not_on_miss_set``, ``a_miss_shown_before``).
+     - none. The scrub-pin vetoes were proved dead and removed, together with
+       the scrub inputs of ``rfa_cache_victim``. A scrub is dropped at its
+       take when ``tr_miss_valid`` names its set, and a miss is picked in its
+       second cycle shown at the earliest, so a scrub start of the pick cycle
+       or the cycle before never meets a pick of its set. cache_tags_prove
+       shows this at two sets of two ways with those rules as assumptions
+       (``a_victim_not_on_scrub_start``, ``a_victim_no_scrub_pin``). The rules
+       do not depend on the number of sets or ways, and the top-level benches
+       assert them (``a_scrub_not_on_miss_set``, ``a_miss_shown_before``).
      - cache_tags_prove (pass), ``a_pick_not_on_scrub_start`` in every
        bench. No test reaches the case, as the proof says.
      - the proof does not close without the scrub rule
@@ -1161,9 +1161,9 @@ fired when the test was run on a copy of the RTL with the guard removed.
        recheck at the take is the guard now (TP5).
    * - a read-out accepted on the candidate in the pick cycle or the one
        before
-     - none since the read-out accept vetoes were removed as dead logic. An
-       accepted way is PEND, HELD or SNOOPED and no candidate of a usable
-       set.
+     - none. The read-out accept vetoes were proved dead and removed, together
+       with the accept inputs of ``rfa_cache_victim``. An accepted way is
+       PEND, HELD or SNOOPED and no candidate of a usable set.
      - cache_tags_prove with ``a_victim_not_on_accept`` and
        ``a_rdo_record_not_on_usable`` (pass), ``a_pick_not_on_accept`` in
        every bench. ``rfa_cache::held_way_not_a_victim`` meets the accept
@@ -1172,7 +1172,8 @@ fired when the test was run on a copy of the RTL with the guard removed.
        either veto and the whole ``rfa_cache`` bench passed.
    * - a yield taken on the candidate in the pick cycle or the one before
      - the pick vetoes the way of the take record. The same-cycle veto was
-       removed as dead logic.
+       proved dead and removed, together with the take inputs of
+       ``rfa_cache_victim``.
      - ``rfa_cache::yield_take_then_victim_pick`` (the record veto alone,
        the chain of the yielded way ending in the cycle before the take),
        ``rfa_cache::yield_take_beside_victim_pick`` (the take of the pick
@@ -1190,11 +1191,12 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``top_victim::test_yield_readout_meets_chain_end``
      - ``a_pinned_keeps_ownership`` in the pressure test
    * - a candidate that rfa_err shows quarantined
-     - none since the ``er_quarantine`` veto was removed as dead logic. The
-       candidate leaves out every way in ``er_quarantine`` and the way of
+     - none. The ``er_quarantine`` veto was proved dead and removed, and
+       ``rfa_cache_victim`` no longer has the map as an input. The candidate
+       leaves out every way in ``er_quarantine`` and the way of
        ``ca_qrt_valid``, and rfa_err sets a map bit only in the cycle after
-       ``ca_qrt_valid`` names the way, so a quarantined candidate belongs
-       to a set with no allowed way, where ``ca_set_usable`` is low.
+       ``ca_qrt_valid`` names the way, so a quarantined candidate belongs to a
+       set with no allowed way, where ``ca_set_usable`` is low.
        cache_tags_prove shows this at two sets of two ways with the rfa_err
        rule as an assumption (``a_victim_not_quarantined``,
        ``a_victim_quarantine``). The rule and the candidate do not depend on

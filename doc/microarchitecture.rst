@@ -540,8 +540,9 @@ decision of t.
 
 A vetoed pick makes no acknowledge, and the tracker presents the miss again.
 
-The pick reads no veto for a quarantined way, a scrub start of t or t-1, a
-read-out accept of t or t-1, or a yield take of t. The tag-stage proof shows
+The pick has no veto for a quarantined way, a scrub start of t or t-1, a
+read-out accept of t or t-1, or a yield take of t, and rfa_cache_victim has no
+input for them. The tag-stage proof shows
 that none of these names the candidate it takes, with these rules of the
 other units as assumptions:
 

@@ -59,20 +59,7 @@ module rfa_cache_victim #(
     input wire               i2_hit,
     input wire [INDEX_W-1:0] i2_index,
     input wire               i3_pin,        // allocated I3 record that hits
-    input wire [INDEX_W-1:0] i3_index,
-
-    // DECISIONS THAT NEVER MEET THE CANDIDATE OF A USABLE SET
-    // The tag-stage proof shows that these never name the candidate while a miss of its
-    // set could take it, so the pick does not read them. The tag stage still connects them.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [NUM_WAYS_ALL-1:0] er_quarantine,
-    input wire                    scrub_pin_set,
-    input wire [     INDEX_W-1:0] scrub_pin_set_index,
-    input wire                    rdo_accept_valid,
-    input wire [     INDEX_W-1:0] rdo_accept_index,
-    input wire                    yield_fire,
-    input wire [     INDEX_W-1:0] yield_index
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [INDEX_W-1:0] i3_index
 );
 
   `include "rfa_cache_way.vh"
@@ -187,7 +174,7 @@ module rfa_cache_victim #(
   reg     [  WAY_W-1:0] cand_way;
   reg     [INDEX_W-1:0] cand_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg     [NUM_UPD-1:0] cand_hits;  // only the yield record is read
+  reg     [NUM_UPD-1:0] cand_hits;  // the pick reads the yield record, the checkers more
   /* verilator lint_on UNUSEDSIGNAL */
   reg                   cand_ok;
   reg                   miss_ok;
