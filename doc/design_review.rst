@@ -804,18 +804,18 @@ copy of the RTL with that guard removed.
        fails without the fix),
        ``top_hazards::test_snoop_and_resend_on_timed_out_acquire`` (pass,
        16 of its 30 trials failed without the fix), ``a_fill_chain_kept``
-       (rfa_tracker_sva and the tracker proof). The tag stage still reports
-       a PEND way under a snoop wait as HELD, the earlier fix. The
-       top_hazards test allocates resends on such a way
-       (``c_alloc_on_snoop_wait``), each joining the kept chain. On a copy
-       without the HELD report that test passes all 30 trials and nothing
-       fires, and only ``rfa_cache::miss_fill_hit`` fails, on its own check
-       of the report. The same removal on the RTL before the kept chain
-       fired ``a_read_unique`` in the top_hazards test. ``make formal``
-       task tracker_prove (pass) now shows that no chain starts from the
-       record of a PEND way (``a_no_start_on_pend_way``), so the HELD
-       report is dead logic (see the guard-removal runs below). It is still
-       in the RTL.
+       (rfa_tracker_sva and the tracker proof). The tag stage first also
+       reported a PEND way under a snoop wait as HELD. The top_hazards test
+       allocates resends on such a way (``c_alloc_on_snoop_wait``), each
+       joining the kept chain. On a copy without the HELD report that test
+       passed all 30 trials and nothing fired, and only
+       ``rfa_cache::miss_fill_hit`` failed, on its own check of the report.
+       The same removal on the RTL before the kept chain fired
+       ``a_read_unique`` in the top_hazards test. ``make formal`` task
+       tracker_prove (pass) shows that no chain starts from the record of a
+       PEND way (``a_no_start_on_pend_way``), so the HELD report was dead
+       logic (see the guard-removal runs below). It has been removed, and
+       the record of such a way now reads PEND.
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could
@@ -1337,12 +1337,14 @@ chain that holds its line asks to issue. The argument follows one line, its
 one chain and its one acknowledged way. It does not depend on the number of
 entries, sets or ways, so it holds at full size as at the proof's four entries
 and two lines. The HELD report of a PEND way under a snoop wait therefore
-never reaches a decision and is dead logic. It is still in the RTL, and
-``a_no_start_on_pend_record`` (rfa_tracker_formal_sva) checks in every bench
-that no start reads a PEND record. On the copy without the report,
-cache_tags_prove and tracker_prove pass. When the report is removed, the
-cover ``c_alloc_on_snoop_wait`` (rfa_cache_sva) and the check of the report in
-``rfa_cache::miss_fill_hit`` must change with it.
+never reached a decision and was dead logic. It has been removed from
+rfa_cache_lookup together with the snoop-wait bit that it read, and
+``a_no_start_on_pend_record`` (rfa_tracker_formal_sva) still checks in every
+bench that no start reads a PEND record. The cover ``c_alloc_on_snoop_wait``
+(rfa_cache_sva) now asks for a request allocated on a PEND way with the snoop
+wait set whose record reads PEND, and ``rfa_cache::miss_fill_hit`` checks that
+the lookup under the snoop wait reads PEND. On the RTL without the report,
+cache_tags_prove and tracker_prove pass.
 
 RT7. A stale chain end arrives in C+1 and is applied in C+2. A miss takes the
 freed way in C+2 only if it was shown as not new in C+2, so shown since C+1.

@@ -640,16 +640,16 @@ The lookup moves from one combinational stage to a record kept from I1 to I3
   the pick does not look at a request before it is allocated. When the
   acknowledge of I1 or the pick of I2 gives the record's own line a way, the
   record takes that way. The next state is formed from the registers of that
-  one way (see One-way reads). A PEND way under a snoop wait is reported HELD,
-  the state its fill leaves. The tracker keeps the chain of a PEND way
-  until the fill (TP6), so a request for that line joins the chain and
-  its record is not read. The result is registered as ``ca_lk_hit``,
-  ``ca_lk_way`` and ``ca_lk_state``, with ``ca_lk_set`` from the line.
+  one way (see One-way reads). A PEND way is reported PEND, also under a
+  snoop wait. The tracker keeps the chain of a PEND way until the fill
+  (TP6), so a request for that line joins the chain and its record is not
+  read. The result is registered as ``ca_lk_hit``, ``ca_lk_way`` and
+  ``ca_lk_state``, with ``ca_lk_set`` from the line.
 - I3: ``ca_lk_*`` are these registers. ``ca_lk_state`` equals the state
-  register of the way at the start of I3, apart from the HELD of a snoop
-  wait. At the end of I3 the chain pin of the way is set when ``lk_alloc``
-  (an ingress register valid in I3) and ``ca_lk_hit``, unless a read-out read
-  record empties the way in I3. The snoop match of I3 counts that pin.
+  register of the way at the start of I3. At the end of I3 the chain pin of
+  the way is set when ``lk_alloc`` (an ingress register valid in I3) and
+  ``ca_lk_hit``, unless a read-out read record empties the way in I3. The
+  snoop match of I3 counts that pin.
 
 What the tracker gets in I3 for its new entry:
 
@@ -1461,7 +1461,7 @@ pipeline must give the same split:
      - arm on ``ca_hold_valid[1]`` in I3, not in the record (VALID)
      - applied, the budget is counted with no entry queued
    * - snoop match of I2
-     - in the record (HELD, SNOOPED, or HELD for a snoop wait on PEND),
+     - in the record (HELD or SNOOPED, or PEND with the snoop wait set),
        and its arm in I3
      - the arm finds a hold already set and changes nothing
    * - snoop match of I3
@@ -1506,8 +1506,9 @@ later arms that chain and its hold request finds it, and the resends link
 behind the hold. FILL_DONE then counts the budget from the entries queued
 at that time, and the read-out follows the hold done as for any chain held
 on an acquire. A late fill for a chain with no entries makes it READY and
-empty, and it is released. The HELD that the tag stage reports for a PEND
-way under a snoop wait is therefore never read by a starting chain.
+empty, and it is released. A starting chain therefore never reads the
+record of a PEND way, and the tag stage reports such a way as PEND also
+under a snoop wait.
 
 A new chain that started after the snoop could not do the same, because
 rfa_coh sends its hold request a few cycles after the match and the tracker

@@ -29,7 +29,6 @@ module rfa_cache_lookup #(
 
     // SNOOP MATCH OF THIS CYCLE
     input wire               snp_state_write,
-    input wire               snp_wait_write,
     input wire [STATE_W-1:0] snp_state,
     input wire [INDEX_W-1:0] snp_index,
 
@@ -113,30 +112,26 @@ module rfa_cache_lookup #(
   // The way is read from its registers and takes the records and decisions of I2 in the
   // order of the next-state logic. Taking it from the next state of all ways put the
   // snoop match and the victim pick ahead of a 256-to-1 select.
-  wire [REC_W-1:0] kept_rec = way_update(
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_W-1:0] kept_rec = way_update(  // only the state is read
       way_rec[kept_index*REC_W+:REC_W], way_hits(upd_valid, upd_index, kept_index), upd_data
   );
+  /* verilator lint_on UNUSEDSIGNAL */
   wire kept_snooped = snp_index == kept_index;
   wire kept_victim = victim_take && (tr_miss_line[SET_W-1:0] == i2_set) && (victim_way == kept_way);
   reg [STATE_W-1:0] kept_state;
-  reg kept_snp_wait;
 
   always @(*) begin
     kept_state = kept_rec[REC_STATE+:STATE_W];
-    kept_snp_wait = kept_rec[REC_SNP_WAIT];
     if (snp_state_write && kept_snooped) begin
       kept_state = snp_state;
-    end
-    if (snp_wait_write && kept_snooped) begin
-      kept_snp_wait = 1'b1;
     end
     if (kept_victim) begin
       kept_state = WS_PEND;
     end
   end
 
-  // A PEND way under a snoop wait turns HELD at its fill, and the snoop's read-out follows,
-  // so a chain that starts on it is reported HELD and waits for LOST.
+  // I3 RECORD
   reg i3_hit_next;
   reg [WAY_W-1:0] i3_way_next;
   reg [STATE_W-1:0] i3_state_next;
@@ -145,9 +140,6 @@ module rfa_cache_lookup #(
     i3_hit_next   = kept_hit && (kept_state != WS_INV);
     i3_way_next   = kept_way;
     i3_state_next = kept_state;
-    if ((kept_state == WS_PEND) && kept_snp_wait) begin
-      i3_state_next = WS_HELD;
-    end
     if (victim_own_line) begin
       i3_hit_next   = 1'b1;
       i3_way_next   = victim_way;

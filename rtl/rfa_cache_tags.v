@@ -305,7 +305,6 @@ module rfa_cache_tags #(
       .upd_index      (upd_index),
       .upd_data       (upd_data),
       .snp_state_write(snp_state_write),
-      .snp_wait_write (snp_wait_write),
       .snp_state      (snp_state),
       .snp_index      (snp_index),
       .victim_take    (victim_take),

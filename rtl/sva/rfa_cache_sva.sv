@@ -95,6 +95,7 @@ module rfa_cache_sva (
     input wire                                             i3_alloc,
     input wire [                                      2:0] ca_lk_state,
     input wire [          3*`RFA_NUM_SET*`RFA_NUM_WAY-1:0] state_reg,
+    input wire [            `RFA_NUM_SET*`RFA_NUM_WAY-1:0] snp_wait_reg,
     input wire                                             i3_valid,
     input wire                                             lk_alloc,
     input wire                                             ca_lk_hit,
@@ -491,10 +492,11 @@ module rfa_cache_sva (
       i3_valid && ca_lk_hit && !lk_alloc
       && (lookup_set_quarantined == ~(RFA_NUM_WAY'(1) << ca_lk_way)) && set_waited_for);
 
-  // A request allocated on a PEND way with a snoop wait, which its record reports HELD
+  // A request allocated on a PEND way with a snoop wait
   c_alloc_on_snoop_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
-      i3_alloc && (ca_lk_state == WS_HELD) && (state_reg[lk_pin_index*3+:3] == WS_PEND));
+      i3_alloc && (ca_lk_state == WS_PEND) && (state_reg[lk_pin_index*3+:3] == WS_PEND)
+      && snp_wait_reg[lk_pin_index]);
 
   // VICTIM PICK VETOES
   // Each veto of the pick is covered where a miss could otherwise be acknowledged, on its
@@ -686,6 +688,7 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .i3_alloc          (u_tags.i3_alloc),
     .ca_lk_state       (ca_lk_state),
     .state_reg         (u_tags.state_reg),
+    .snp_wait_reg      (u_tags.snp_wait_reg),
     .i3_valid          (u_tags.i3_valid),
     .lk_alloc          (lk_alloc),
     .ca_lk_hit         (ca_lk_hit),

@@ -642,9 +642,10 @@ async def miss_fill_hit(dut):
     assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["PEND"]
     snoop = await bench.snoop(line)
     assert snoop["ca_snp_kind"] == SK["PEND"]
-    # a chain that starts now waits behind the snoop, which takes the line after the fill
+    # The lookup under the snoop wait still reads PEND. Only a request that joins the
+    # line's chain can meet it, and the tracker reads the record only for a new chain.
     got = await bench.lookup(line, alloc=0)
-    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["HELD"], \
+    assert got["ca_lk_hit"] and got["ca_lk_state"] == WS["PEND"], \
         f"PEND way under a snoop wait reported {got['ca_lk_state']}"
     index = (5 << 2) | 0
     data = random.getrandbits(512)
