@@ -804,18 +804,18 @@ copy of the RTL with that guard removed.
        fails without the fix),
        ``top_hazards::test_snoop_and_resend_on_timed_out_acquire`` (pass,
        16 of its 30 trials failed without the fix), ``a_fill_chain_kept``
-       (rfa_tracker_sva and the tracker proof). The tag stage still reports
-       a PEND way under a snoop wait as HELD, the earlier fix. The
-       top_hazards test allocates resends on such a way
-       (``c_alloc_on_snoop_wait``), each joining the kept chain. On a copy
-       without the HELD report that test passes all 30 trials and nothing
-       fires, and only ``rfa_cache::miss_fill_hit`` fails, on its own check
-       of the report. The same removal on the RTL before the kept chain
-       fired ``a_read_unique`` in the top_hazards test. ``make formal``
-       task tracker_prove (pass) now shows that no chain starts from the
-       record of a PEND way (``a_no_start_on_pend_way``), so the HELD
-       report is dead logic (see the guard-removal runs below). It is still
-       in the RTL.
+       (rfa_tracker_sva and the tracker proof). The tag stage first also
+       reported a PEND way under a snoop wait as HELD. The top_hazards test
+       allocates resends on such a way (``c_alloc_on_snoop_wait``), each
+       joining the kept chain. On a copy without the HELD report that test
+       passed all 30 trials and nothing fired, and only
+       ``rfa_cache::miss_fill_hit`` failed, on its own check of the report.
+       The same removal on the RTL before the kept chain fired
+       ``a_read_unique`` in the top_hazards test. ``make formal`` task
+       tracker_prove (pass) shows that no chain starts from the record of a
+       PEND way (``a_no_start_on_pend_way``), so the HELD report was dead
+       logic (see the guard-removal runs below). It has been removed, and
+       the record of such a way now reads PEND.
    * - TP7
      - The distinct-miss target had about 2 cycles of margin in miss-buffer
        occupancy, and the registered read-out choice and fill beats could
@@ -1145,15 +1145,15 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``rfa_cache::no_victim_while_quarantine_due`` passes without the
        guard.
    * - a scrub started on the candidate in the pick cycle or the one before
-     - none since the scrub-pin vetoes were removed as dead logic. A scrub
-       is dropped at its take when ``tr_miss_valid`` names its set, and a
-       miss is picked in its second cycle shown at the earliest, so a scrub
-       start of the pick cycle or the cycle before never meets a pick of its
-       set. cache_tags_prove shows this at two sets of two ways with those
-       rules as assumptions (``a_victim_not_on_scrub_start``,
-       ``a_victim_no_scrub_pin``). The rules do not depend on the number of
-       sets or ways, and the top-level benches assert them
-       (``a_scrub_not_on_miss_set``, ``a_miss_shown_before``).
+     - none. The scrub-pin vetoes were proved dead and removed, together with
+       the scrub inputs of ``rfa_cache_victim``. A scrub is dropped at its
+       take when ``tr_miss_valid`` names its set, and a miss is picked in its
+       second cycle shown at the earliest, so a scrub start of the pick cycle
+       or the cycle before never meets a pick of its set. cache_tags_prove
+       shows this at two sets of two ways with those rules as assumptions
+       (``a_victim_not_on_scrub_start``, ``a_victim_no_scrub_pin``). The rules
+       do not depend on the number of sets or ways, and the top-level benches
+       assert them (``a_scrub_not_on_miss_set``, ``a_miss_shown_before``).
      - cache_tags_prove (pass), ``a_pick_not_on_scrub_start`` in every
        bench. No test reaches the case, as the proof says.
      - the proof does not close without the scrub rule
@@ -1161,9 +1161,9 @@ fired when the test was run on a copy of the RTL with the guard removed.
        recheck at the take is the guard now (TP5).
    * - a read-out accepted on the candidate in the pick cycle or the one
        before
-     - none since the read-out accept vetoes were removed as dead logic. An
-       accepted way is PEND, HELD or SNOOPED and no candidate of a usable
-       set.
+     - none. The read-out accept vetoes were proved dead and removed, together
+       with the accept inputs of ``rfa_cache_victim``. An accepted way is
+       PEND, HELD or SNOOPED and no candidate of a usable set.
      - cache_tags_prove with ``a_victim_not_on_accept`` and
        ``a_rdo_record_not_on_usable`` (pass), ``a_pick_not_on_accept`` in
        every bench. ``rfa_cache::held_way_not_a_victim`` meets the accept
@@ -1172,7 +1172,8 @@ fired when the test was run on a copy of the RTL with the guard removed.
        either veto and the whole ``rfa_cache`` bench passed.
    * - a yield taken on the candidate in the pick cycle or the one before
      - the pick vetoes the way of the take record. The same-cycle veto was
-       removed as dead logic.
+       proved dead and removed, together with the take inputs of
+       ``rfa_cache_victim``.
      - ``rfa_cache::yield_take_then_victim_pick`` (the record veto alone,
        the chain of the yielded way ending in the cycle before the take),
        ``rfa_cache::yield_take_beside_victim_pick`` (the take of the pick
@@ -1190,11 +1191,12 @@ fired when the test was run on a copy of the RTL with the guard removed.
        ``top_victim::test_yield_readout_meets_chain_end``
      - ``a_pinned_keeps_ownership`` in the pressure test
    * - a candidate that rfa_err shows quarantined
-     - none since the ``er_quarantine`` veto was removed as dead logic. The
-       candidate leaves out every way in ``er_quarantine`` and the way of
+     - none. The ``er_quarantine`` veto was proved dead and removed, and
+       ``rfa_cache_victim`` no longer has the map as an input. The candidate
+       leaves out every way in ``er_quarantine`` and the way of
        ``ca_qrt_valid``, and rfa_err sets a map bit only in the cycle after
-       ``ca_qrt_valid`` names the way, so a quarantined candidate belongs
-       to a set with no allowed way, where ``ca_set_usable`` is low.
+       ``ca_qrt_valid`` names the way, so a quarantined candidate belongs to a
+       set with no allowed way, where ``ca_set_usable`` is low.
        cache_tags_prove shows this at two sets of two ways with the rfa_err
        rule as an assumption (``a_victim_not_quarantined``,
        ``a_victim_quarantine``). The rule and the candidate do not depend on
@@ -1335,12 +1337,14 @@ chain that holds its line asks to issue. The argument follows one line, its
 one chain and its one acknowledged way. It does not depend on the number of
 entries, sets or ways, so it holds at full size as at the proof's four entries
 and two lines. The HELD report of a PEND way under a snoop wait therefore
-never reaches a decision and is dead logic. It is still in the RTL, and
-``a_no_start_on_pend_record`` (rfa_tracker_formal_sva) checks in every bench
-that no start reads a PEND record. On the copy without the report,
-cache_tags_prove and tracker_prove pass. When the report is removed, the
-cover ``c_alloc_on_snoop_wait`` (rfa_cache_sva) and the check of the report in
-``rfa_cache::miss_fill_hit`` must change with it.
+never reached a decision and was dead logic. It has been removed from
+rfa_cache_lookup together with the snoop-wait bit that it read, and
+``a_no_start_on_pend_record`` (rfa_tracker_formal_sva) still checks in every
+bench that no start reads a PEND record. The cover ``c_alloc_on_snoop_wait``
+(rfa_cache_sva) now asks for a request allocated on a PEND way with the snoop
+wait set whose record reads PEND, and ``rfa_cache::miss_fill_hit`` checks that
+the lookup under the snoop wait reads PEND. On the RTL without the report,
+cache_tags_prove and tracker_prove pass.
 
 RT7. A stale chain end arrives in C+1 and is applied in C+2. A miss takes the
 freed way in C+2 only if it was shown as not new in C+2, so shown since C+1.
