@@ -1569,12 +1569,16 @@ copy of the RTL without the change, as a deliberate test bug.
      - open
      - Not changed here. The reviewer proposes placing the claim in slot
        10, as the hold's read is placed.
-     - the three tests of ``top_fadd_bank`` fail on the product and are
-       listed in ``dv/known_failures.txt``. With four FADD streams on bank
-       6, snoop answers, fills and victim read-outs of that bank wait until
-       the streams end (worst 6,417, 6,766 and 8,050 cycles against ``B`` =
-       6,030). With two or three streams every snoop is answered within 63
-       cycles and every fill within 155.
+     - bench ``top_fadd_bank``. On the RTL before the bank hold for the
+       completion slot and the one-way tag-stage reads, all three of its
+       tests failed (worst snoop answer 6,417 cycles, fill 6,766, victim
+       miss 8,050, against ``B`` = 6,030). On the landed RTL the snoop test
+       passes (every snoop answered within 171 cycles), and the fill and
+       victim tests still fail (worst request 7,044 and 7,494 cycles) and
+       are listed in ``dv/known_failures.txt``. There the unit also holds
+       the ``s_hgnt`` credits of GRANT beats it cannot write (CO5), so the
+       home's answers wait too. With two or three streams every snoop was
+       answered within 63 cycles and every fill within 155.
    * - BH6
      - The note gave the cost of a hold as one write slot and one pick.
        A stream on the held bank loses two picks, an integer hold closes

@@ -65,11 +65,14 @@ Results
 -------
 
 The times are wall-clock seconds on the 8-core build machine shared with
-other jobs, so they vary between runs. The four coh rows come from runs on
-the revision with the acquire queues, ``coh_bmc`` and ``coh_bmc4`` side by
-side in one ``make formal`` run and the two order tasks in another, at a
-load average near 20, and the other rows from one earlier ``make formal``
-run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
+other jobs, so they vary between runs. The ``coh_bmc`` and ``coh_bmc4``
+rows come from the ``.ci/run`` of 367d2dc, where every task of the list
+passed beside the test run and the mutants. The two order rows come from a
+``make formal`` run on the revision with the acquire queues at a load
+average near 20, and the other rows from one earlier ``make formal`` run.
+Since the acquire queues, ``coh_bmc`` stops at depth 46 and both held-snoop
+tasks have a limit of 1,800 s, because depth 50 ran past 1,800 s in an
+earlier CI run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
 task passed, and the longest were coh_bmc4 (341 s), tracker_prove
 (111 s) and coh_bmc (97 s), all run side by side.
 
@@ -144,16 +147,16 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - 2 miss buffers, 2 snoop slots
      - abc bmc3
      - bmc
-     - 50
+     - 46
      - PASS
-     - 880
+     - 487
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - abc bmc3
      - bmc
      - 70
      - PASS
-     - 849
+     - 1,007
    * - coh_order_order2
      - 2 miss buffers, 2 snoop slots
      - abc bmc3
@@ -402,15 +405,15 @@ Properties:
    * - coh_bmc
      - 2 miss buffers, 2 snoop slots
      - 29
-     - 50
-     - starting by cycle 19
-     - 880
+     - 46
+     - starting by cycle 15
+     - 487
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
      - 54
      - 70
      - starting by cycle 14
-     - 849
+     - 1,007
 
 A hold cannot start before cycle 5, because the tag stage answers a snoop
 one cycle after it is presented, and a run of depth N follows a hold with
@@ -469,7 +472,9 @@ limit of ``coh_bmc4``. Without the ties and the credit assumptions
 ``coh_bmc`` passed step 47 after 380 s and timed out in step 48 on the shared
 machine. With them the two tasks passed in 880 s and 849 s, close to their
 900 s limit, against 97 s and 341 s in the last ``.ci/run`` before the
-acquire queues, so on a loaded machine either can time out.
+acquire queues. In the next ``.ci/run`` ``coh_bmc`` took 1,619 s to pass
+step 48 and timed out at 1,800 s, so it now stops at depth 46 (487 s in the
+``.ci/run`` of 367d2dc) and both tasks have a limit of 1,800 s.
 
 Neither bound is proved without a depth limit. An unbounded run with
 ``abc pdr`` on an earlier form of the 2-slot wrapper, which assumed the
@@ -478,7 +483,8 @@ no induction invariants have been written. The 4-slot task stops at depth 70
 because each further step costs more than the one before. A run with a bound
 of 60 took about 300 s to pass step 77, and step 78 had not finished five
 minutes later. On the shared build machine the 4-slot task has taken up to
-442 s to pass step 69, so its time limit is 900 s instead of 600 s. The
+442 s to pass step 69, and 1,007 s with the acquire queues, so its time
+limit is 1,800 s. The
 times in the table are from runs of the two tasks side by side on that
 machine while other jobs ran.
 

@@ -256,9 +256,26 @@ not run again after the merge.
 
 The rfa_cache run was made before ``ca_fill_ready`` and ``ca_rdo_ready``
 became decodes of the registered pseudo-operation choice and before the
-keep flag of ``ca_yld_valid`` was registered. No unit run of rfa_tracker or
-rfa_coh was made on the landed RTL, so the rule that each unit alone meets
-its budgets is not shown for them.
+keep flag of ``ca_yld_valid`` was registered.
+
+rfa_coh was run alone at full size (16 miss buffers, 4 snoop slots) on
+35ff9e7, whose rfa_coh RTL is that of this revision with the new acquire
+order. No unit run of rfa_tracker was made on the redesign, so the rule that
+each unit alone meets its budgets is not shown for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - RTL
+     - cells
+     - worst setup slack, WC and BC
+     - worst hold slack, WC and BC
+   * - ``make synth SYN_DESIGN=rfa_coh``
+     - 35ff9e7, acquire order
+     - 56,568
+     - +337.1 ps, +408.8 ps
+     - +41.2 ps, +14.5 ps
 
 Tag-stage timing
 ~~~~~~~~~~~~~~~~
@@ -299,9 +316,10 @@ The cycle targets were measured again on 7c35f05:
      - 1.000 per cycle
      - at least 0.9 per cycle
 
-No unit run ``make synth SYN_DESIGN=rfa_cache NUM_CORES=2`` of 7c35f05 has
-finished, so the slack of the three paths after the change is not
-measured. A run of the unchanged RTL (2215245) was stopped in
+The unit run ``make synth SYN_DESIGN=rfa_cache NUM_CORES=2`` of 7c35f05 was
+still in ABC after about two hours beside a layout and the test runs, and it
+was stopped to give the machine to the CI run, so the slack of the three
+paths after the change is not measured. A run of the unchanged RTL (2215245) was stopped in
 ABC after 30 minutes on the loaded machine to make room for it, so the unit
 has no figure from before the change either. The whole block was not
 synthesized again.

@@ -1323,43 +1323,45 @@ the bound, so the line images are still compared.
      - 24 idle resident lines, three in four dirty on bank 6, snooped one every
        50 cycles, and 12 lines snooped as one of two to six queued ADDs
        reaches the unit
-     - 4 snoop answers over ``B`` (worst 6,417 cycles), 10 answered only after
-       the streams ended, 6 requests over ``B`` (worst 7,554 cycles)
+     - passes, every snoop answered within 171 cycles, worst request 327
+       cycles
    * - test_miss_fill_on_fadd_bank
      - 96 ADDs on 48 missing lines in sets with free ways, in bursts of eight
        lines every 300 cycles
-     - 16 requests over ``B`` (worst 6,766 cycles), up to 6,643 cycles after
+     - 32 requests over ``B`` (worst 7,044 cycles), up to 6,925 cycles after
        the second GRANT beat of their line
    * - test_victim_readout_on_fadd_bank
      - 24 misses into 12 full sets of lines dirty on bank 6, in bursts of six
        every 250 cycles
-     - 16 requests over ``B`` (worst 8,050 cycles), up to 7,458 cycles after
-       the second GRANT beat, 14 of the 24 victim WRITEBACKs sent while the
-       streams ran
+     - 2 requests over ``B`` (worst 7,494 cycles), up to 7,217 cycles after
+       the second GRANT beat, all 24 victim WRITEBACKs sent while the streams
+       ran
 
-All three tests fail. The late accesses were answered only once the streams
+The fill and victim tests fail and are listed in ``dv/known_failures.txt``
+(design review BH5). The late accesses were answered only once the streams
 had ended, so their waits measure the length of the streams and not a limit
-of the unit. In the fill test the second GRANT beat of the first late line
-came 105 cycles after its ACQUIRE_UNIQUE, and the home then held no ``s_hgnt``
-credit until the streams ended, because the unit kept the GRANT beats it could
-not write. In the victim test the GRANTs held every credit from the first
-burst on. The specification leaves that wait without a bound, but the
-requests still waited up to 7,458 cycles after their own second GRANT beat,
-which alone is more than ``B``. In the snoop test the unit held all four snoop
-slots, so one snoop waited 6,768 cycles for an ``s_snp`` credit before its
-flit could be sent.
+of the unit. The unit keeps the GRANT beats it cannot write and with them
+the ``s_hgnt`` credits, so the home's later answers wait too (design review
+CO5), and the home model saw answers delayed up to 7,008 cycles in the fill
+test.
 
-We also ran copies of the bench with only two and three of the streams, which
-were not added to the suite. At 0.50 and 0.75 FADDs per cycle every snoop was
-answered within 63 cycles, every miss ADD within 155 cycles and every victim
-WRITEBACK was sent while the streams ran. Those copies fail only their check
-of the stream rate, so the late answers above need the bank written in every
-cycle.
+On the RTL before the bank hold for the completion slot and the one-way
+tag-stage reads, all three tests failed: 4 snoop answers over ``B`` (worst
+6,417 cycles) with the unit holding all four snoop slots, 16 fill requests
+over ``B`` (worst 6,766) and 16 victim requests over ``B`` (worst 8,050), with
+only 14 of the 24 victim WRITEBACKs sent while the streams ran.
+
+We also ran copies of the bench with only two and three of the streams, on
+that earlier RTL, which were not added to the suite. At 0.50 and 0.75 FADDs
+per cycle every snoop was answered within 63 cycles, every miss ADD within
+155 cycles and every victim WRITEBACK was sent while the streams ran. Those
+copies fail only their check of the stream rate, so the late answers need
+the bank written in every cycle.
 
 Snoop data, WRITEBACK data, the serial replay and the counter sums matched the
 model in every test. The figures come from
-``python3 dv/run_tests.py --bench top_fadd_bank -j 2 --build build/b``, in
-which each test took 22 to 39 s on one core.
+``python3 dv/run_tests.py --bench top_fadd_bank``, in which each test took
+22 to 39 s on one core.
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~

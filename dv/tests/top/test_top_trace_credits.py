@@ -4,11 +4,11 @@ from test_top_trace import credit_counts, credits_env, mixed_traffic
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
              parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1,
-                         "RSP_CREDITS": 3, "EVT_CREDITS": 2, "HREQ_CREDITS": 2,
+                         "RSP_CREDITS": 3, "EVT_CREDITS": 2, "HREQ_CREDITS": 3,
                          "SNPRSP_CREDITS": 2},
              defines={}, sva=True, timeout_s=900)
 NAME = "top_trace_credits"
-COUNTS = {"m_rsp": 3, "m_evt": 2, "m_hreq": 2, "m_snprsp": 2}
+COUNTS = {"m_rsp": 3, "m_evt": 2, "m_hreq": 3, "m_snprsp": 2}
 
 
 @cocotb.test()
