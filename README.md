@@ -20,8 +20,10 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, and the whole block meets 425 MHz in synthesis, but three of the ten
-units (rfa_tracker, rfa_cache and rfa_dedupe) have no layout on this RTL (see
+place, but four units (rfa_coh, rfa_tracker, rfa_cache and rfa_dedupe) have
+no passing layout on this RTL, the whole block has not been synthesized
+since the changes of this revision, and fills and victim read-outs on a bank
+that four FADD streams write in every cycle wait until the streams end (see
 the known issues).
 
 ## Features
@@ -41,8 +43,9 @@ runs in the top-level tests through the ports.
   arrives while its original is in flight, bit-exact replay from a response
   pool kept in two copies, and credit recovery for dropped flits.
 - 16 miss buffers with their own writeback slots, home RETRY and
-  CREDIT_GRANT, four snoop slots served round-robin, the bounded snoop hold
-  and miss timeouts.
+  CREDIT_GRANT, credited resends sent ahead of first acquires in the order of
+  their CREDIT_GRANTs, four snoop slots served round-robin, the bounded snoop
+  hold and miss timeouts.
 - 256 hardware barriers with generations and staged member counts, 128
   address monitors with WAKE events, error counters and logs, line
   quarantine, the interrupt, and the APB4 register block (`sw/rfa_regs.h`).
@@ -122,23 +125,24 @@ name and `--test` a regular expression on the test names.
 
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
-The test, coverage and mutant figures are from the `.ci/run` of ce12c64.
+The test, coverage, proof and mutant figures are from the `.ci/run` of
+367d2dc (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 13 cycles | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
-| ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.127 per cycle | `make perf-distinct-miss` |
+| ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 322: 320 pass, and the two resend tests of `top_bound` fail and are listed as known failures (see the known issues) | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,093 of 3,097) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.5% (1,152 of 1,158) | `make coverage` |
-| SystemVerilog cover properties | every one | 85 of 90. The other five are listed in `dv/coverage/known_misses.txt` with the reason no legal input reaches them | `make coverage` |
+| tests | all pass | 333: 331 pass, and two tests of `top_fadd_bank` fail and are listed as known failures (see the known issues). In the run of 367d2dc the two tests of `top_trace_credits` did not build, and they pass on 727955f | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,191 of 3,194), without `top_trace_credits` | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,183 of 1,187), without `top_trace_credits` | `make coverage` |
+| SystemVerilog cover properties | every one | 83 of 83, with no known miss | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
-| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70), one cover task | every task passes | 13 of 13 tasks pass | `make formal` |
+| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
-| rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,460 s (24 minutes) for `.ci/run` of ce12c64 on eight cores beside one layout, and 4,182 s (70 minutes) for eb8920e pinned to two cores (`taskset -c 0,1`) beside layouts on the other cores | `make ci` |
+| rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
+| CI time | about 30 minutes, within 120 on two cores | 1,886 s (31 minutes) for `.ci/run` of 367d2dc on eight cores beside `make model` and a unit synthesis. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -146,9 +150,10 @@ delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (453120f, the RTL of this revision) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (453120f, before the changes of this revision) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
+| rfa_coh alone, full size (35ff9e7, the rfa_coh RTL of this revision) | 56,568 and 6 RAM macros | 8,347 um2 | +337.1 ps | +14.5 ps | `make synth SYN_DESIGN=rfa_coh` |
 
 On the netlist of 453120f, `make boundary-check` passes: every signal
 between two units arrives by 700 ps at the slow corner, the latest being
@@ -159,7 +164,8 @@ in 13 cycles and a miss in 146.
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
 the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
-The layouts below were made on a copy of 453120f.
+The layouts below were made on a copy of 453120f. The RTL of the first six
+units is unchanged since, and rfa_coh has the new acquire order since.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
@@ -176,116 +182,152 @@ check on the routed netlist of each of these seven units.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit eb8920e, pinned
-  to two cores (`taskset -c 0,1`) beside the layouts: `make lint`,
-  `make elab`, `make test`, `make coverage`, `make formal` and
-  `make mutants` pass in 4,182 s.
-- `.ci/run` of ce12c64 in the same way on eight cores, beside one layout:
-  `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
-  `make mutants` pass, with the figures above, in 1,460 s. ce12c64 differs
-  from eb8920e in three tests of the unit bench `rfa_cache`, two assertions
-  of the tag-stage proof, the list of known cover misses and documents. The
-  commits after it change documents, except one that moves two bench
-  set-ups into `dv/tb/scenarios.py` with the same stimulus. `top_tagstage`,
-  `top_victim`, `top_bound` and `top_reach` were run on that one (20 pass,
-  and the two known failures fail), not a full `.ci/run`.
-- `make model`: all 30 runs as expected, in 3,868 s beside the layouts
-  with `MODEL_TIME_LIMIT=1800`. The model files are unchanged since.
-- `make synth` of the whole block on 453120f, and `make boundary-check` and
-  `make netlist-check` on its netlist. The RTL has not changed since.
-- `make pnr` of all ten units on 453120f, of which seven finished and
-  passed, and `make netlist-check` on each of their routed netlists.
-- Fault seeds 9 to 40 of `top_faults_seedN`, outside CI (`RFA_FAULT_SEEDS`,
-  verification plan, Fault injection): all 32 pass.
-- Not run for this release: a finished layout of rfa_tracker, rfa_cache
-  and rfa_dedupe (see the known issues), unit synthesis of rfa_tracker,
-  rfa_coh and rfa_cache at full size on the redesign.
-- No release tag was made, because rfa_tracker, rfa_cache and rfa_dedupe
-  have not passed `make pnr`.
+- `.ci/run` on a clean clone with an empty HOME, of commit 367d2dc on
+  eight cores, beside `make model` and a unit synthesis, in 1,886 s:
+  `make lint`, `make elab`, `make formal` (15 of 15) and `make mutants` (38
+  killed, 2 proved equivalent, 2 waived) pass. `make test` and
+  `make coverage` failed on one bench: `top_trace_credits` was built with
+  two `m_hreq` credits, which the checker now refuses because the
+  specification asks for at least 3, and `top_fadd_bank`'s snoop test,
+  listed as a known failure, passed. Every other test passed, and the
+  coverage goals were met without that bench. 727955f builds
+  `top_trace_credits` with three credits and lists only the two tests that
+  fail, and `top_trace_credits` and `top_fadd_bank` were run on it alone (2
+  pass, and the two listed tests fail).
+- An earlier `.ci/run` of aa8609a (before the dedupe restructure, the
+  removal of the dead tag-stage logic and the `top_fadd_bank` bench) found
+  `coh_bmc` past its 1,800 s limit at depth 50, and was stopped after its
+  proofs and mutants (38 killed, 2 proved, 2 waived) to make room for the
+  run above. The 2-buffer run now stops at depth 46.
+- `make model` of 367d2dc with `MODEL_TIME_LIMIT=1800`, beside the CI
+  runs: all 30 runs as expected, in 3,048 s.
+- `make synth SYN_DESIGN=rfa_coh` on 35ff9e7, whose rfa_coh RTL is that of
+  this revision: +337.1 ps at the slow corner.
+- `make pnr SYN_DESIGN=rfa_tracker` on 2215245, stopped in detailed routing
+  (see the known issues).
+- `make synth` of the whole block, `make boundary-check` and
+  `make netlist-check` were last run on 453120f, and `make pnr` of
+  rfa_ingress, rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp on
+  453120f, whose RTL of those six units is that of this revision.
+- Not run for this release: `make synth` of the whole block on this RTL,
+  a unit synthesis of rfa_tracker, rfa_cache or rfa_dedupe that finished,
+  and a finished layout of rfa_coh, rfa_tracker, rfa_cache and rfa_dedupe.
+  Fault seeds 9 to 40 were last run on 453120f.
+- No release tag was made, because four units have no passing layout, the
+  whole block has not been synthesized on this RTL, and the two known
+  failures of `top_fadd_bank` are a wait without bound under FADD streams.
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- The whole block meets 425 MHz before placement by +5.0 ps (`make synth`
-  of 453120f). The worst paths start at the tag stage's update records and
-  end at the yield keep flag (+5.0 ps), the lookup hit (+28.8 ps) and the
-  lookup state (+52.1 ps), and rfa_dedupe's I1 path to the pool's free count
-  has +49.4 ps. The whole block is not laid out, and the units are laid out
-  alone with budgets at their ports and the large ones at reduced sizes, so
-  the slack of these paths after routing at full size is not known.
-- Three units have no layout on this RTL: rfa_tracker at 16 entries,
-  rfa_cache at 8 sets and rfa_dedupe at 32 requesters. The machine's 23 GB
-  of memory stopped them. rfa_tracker was ended in its first
-  detailed-routing iteration at 8.2 GB. rfa_cache was ended in detailed
-  placement and, resumed, stopped by hand in clock tree synthesis to keep
-  memory for other layouts. rfa_dedupe was ended in detailed placement and,
-  resumed, was still in clock tree synthesis when this revision was made,
-  with -244.3 ps of setup slack at the slow corner on the path into its
-  pool's free count. No figure after routing exists for the three
-  (implementation note, Layout). An earlier attempt at all ten units ended
-  with no results, so this is the second.
-- The rule that each unit alone meets its budgets is shown after routing
-  for the seven units laid out, rfa_resp and rfa_coh at reduced sizes. It is
-  not shown for rfa_tracker and rfa_cache, which were not synthesized alone
-  on the redesign, and rfa_dedupe misses it in its layout so far (above).
+- Four FADD streams that write one bank in every cycle hold off the fills
+  of that bank, and the misses whose victims lie there, until the streams
+  end. A blocked fill or read-out claims a bank slot that the FADD of the
+  previous pick writes, so the claim is never placed (design review BH5),
+  and meanwhile the unit holds the `s_hgnt` credits of the GRANT beats it
+  cannot write (CO5). Two tests of `top_fadd_bank` see requests answered
+  after 7,044 and 7,494 cycles against the response bound of 6,030 and are
+  listed in `dv/known_failures.txt`. Its snoop test passes, with every snoop
+  answered within 171 cycles. With two or three streams every fill was
+  answered within 155 cycles. The fix proposed in the review (the claim
+  placed in a later slot) is not made.
+- The whole block was last synthesized on 453120f, where it met 425 MHz by
+  +5.0 ps before placement. Since then the tag stage reads the way records
+  of the lookup state and the yield keep flag one way at a time, rfa_dedupe
+  takes its released pool entries into the free count a cycle late with an
+  exact correction, the victim pick lost four dead vetoes, and rfa_coh and
+  the tracker's issue pick changed. These were made to raise the margin
+  towards 235 ps (or, for rfa_coh and the pick, for the orders below), but
+  no whole-block `make synth` has been run on them, so the margin they give
+  is not known. The unit syntheses of rfa_cache and rfa_dedupe on this RTL
+  ran beside a layout or the CI runs and did not get through ABC (rfa_cache
+  was stopped after two hours, and rfa_dedupe was still in ABC when this
+  revision was made), so they give no figure. rfa_coh alone at full size has +337.1 ps
+  (`make synth SYN_DESIGN=rfa_coh`).
+- On the revision before these changes, rfa_dedupe alone at full size
+  missed its budgets by -224.3 ps into the pool's free count
+  (`make synth SYN_DESIGN=rfa_dedupe`), against +49.4 ps on the same
+  endpoint in the whole block. About 160 ps of the difference is the 250 ps
+  input share of `dq_rid`, `dq_seq` and `dq_ack`, which leave an ingress
+  register about 90 ps after the clock in the whole block. The share was
+  kept, so the shares still add to the period.
+- Four units have no passing layout on this RTL. rfa_tracker (16 entries,
+  31,821 cells) was laid out on 2215245, whose tracker differs from this
+  one only in the issue pick, with no other layout beside it but with unit
+  syntheses and test runs on the same machine. It reached +83.7 ps of setup slack after
+  global routing and ended its first detailed-routing pass with 11,961
+  violations at a peak of 10.8 GB, and it was stopped in the next pass after
+  three hours to give the machine to the CI run. rfa_cache (8 sets) and
+  rfa_dedupe (32 requesters) were not laid out, and the rfa_coh layout of
+  453120f is before the new acquire order. The earlier attempts ran out of
+  the machine's memory beside other layouts.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
-  note, Unit budgets). `make boundary-check` measures them on the
-  whole-block netlist at 687.0 ps (`rs_cap_value`) and 667.4 ps, so
-  `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
+  note, Unit budgets). `make boundary-check` measured them on the
+  whole-block netlist of 453120f at 687.0 ps (`rs_cap_value`) and 667.4 ps,
+  so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
   the units laid out.
 - The response bound of the specification is derived, not proved. The
-  worst-case bench `top_bound` reaches 2,108 of 6,030 cycles without RETRY
-  and 4,946 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
-  ways, or 22,528 of 51,342 there with home RETRY. The limit of 68
-  ways that `a_way_wait_bounded` allows to pass a waiting chain is reasoned,
-  not proved.
-- The unit misses the specification's resend term R = 16 cycles from
-  CREDIT_GRANT to the credited ACQUIRE_UNIQUE. With a home that answers in
-  1 to 3 cycles and every first acquire retried, the two resend tests of
-  `top_bound` see 28 and 42 cycles. Lower miss buffers and direct
-  writebacks go first on `m_hreq`, and a CREDIT_GRANT can wait in the grant
-  queue behind a GRANT whose victim is not yet read out. Both tests are
-  listed in `dv/known_failures.txt`. Every request of both tests met the
-  response bound, but its derivation counts R in each acquire with RETRY.
-- Three cases that the derivation of the bound may not count (set pressure
-  in several sets, a re-acquire after a snoop that passes an older waiting
-  head, an integer head behind an FADD stream under the bank hold) are
-  driven by `top_progress`. No run came near the bound, and the ports do not
-  show that an integer head waited behind the bank hold.
-- The held-snoop bound is checked by bounded runs only (2 miss buffers and 2
-  snoop slots to depth 50, 1 miss buffer and 4 snoop slots to depth 70).
-  The longest tasks took up to 343 s (`coh_bmc4`) and 563 s
-  (`dedupe_prove`) in the CI runs of this revision beside layouts, against
-  a 900 s limit per task.
+  worst-case bench `top_bound` reaches 2,105 of 6,030 cycles without RETRY
+  and 4,942 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
+  ways, or 22,528 of 51,342 there with home RETRY. The limit of 68 ways that
+  `a_way_wait_bounded` allows to pass a waiting chain is reasoned, not
+  proved. The design review of the bank hold found that the line-work term
+  `E` does not count the issue wait of held operations (BH4) and that a head
+  can miss every held pick when the completion-queue room comes and goes
+  with the period of the holds (BH3). Neither is fixed, and no test targets
+  them.
+- The writeback wait `W` of the response bound (64 cycles from the
+  read-out) is derived and not checked by a test. While GRANTs wait for
+  their victims' read-out the unit can hold all four `s_hgnt` credits for a
+  time the specification does not bound, and the bound does not count it
+  (design review CO5). A request that joins a chain after its miss buffer
+  timed out waits for the late grant, so a home that never grants leaves it
+  waiting (design review CO4).
+- The acquire order and the resend bound are proved by bounded runs only
+  (depth 20 at 2 miss buffers, 16 at 4), and the held-snoop bound likewise
+  (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop
+  slots to depth 70). The 2-buffer held-snoop run was cut from depth 50 to
+  46 on this revision, because the wrapper with the split grant queue ran
+  past 1,800 s at depth 50 in CI. The proofs of the victim pick without its
+  removed vetoes assume three rules of rfa_err, rfa_cache_issue and the
+  tracker, which only the top-level benches assert.
 - The bench `top_hazards` reaches the cases of design review TP1, TP2 and
-  TP6 at the ports, but some parts of their fixes are shown only by unit
-  tests. With only the LOST of I3 removed (TP1), the three top-level tests
-  of TP1 pass and no checker fires. The TP2 test reaches the RETRY stream
-  to the last usable way, but on a copy with the I2 record veto restored it
-  holds back no pick, and it was not run without the rule that only an
-  admitted request holds a chain. A copy without the HELD report of a PEND
-  way under a snoop wait (TP6) passes the TP6 test in all 30 trials.
+  TP6 at the ports. On copies of the RTL with one guard removed, the
+  crowded-set test trips `a_chain_way_unique` without the LOST of I3, and
+  the timed-out-line stream test fails without the rule that only an
+  admitted request holds a chain and with the I2 record veto restored. The
+  HELD report of a PEND way under a snoop wait was proved dead by the
+  tracker proof (`a_no_start_on_pend_way`) and removed. The interface
+  specification does not say from which cycle a chain of another line
+  counts as waiting at a snoop read-out, and in 5 of 60 trials the snooped
+  line took the way ahead of an ADD sent one or two cycles earlier.
 - The bench `top_victim` reaches RT11 in the cycle of the quarantine request
   and in the next, the snoop-take veto, the `ca_set_usable` veto, the TP5
   recheck at the scrub take and the RT7 drop of a stale chain end. A copy of
-  the RTL without each of the first three guards trips an assertion in it.
-  Without the TP5 recheck the scrub-pin record veto refuses the pick and
-  nothing fires, and without the RT7 drop nothing fires either, so no
-  top-level run shows that those two guards are needed. The `er_quarantine`,
-  scrub-pin, read-out accept and yield take vetoes are reached by no
-  top-level test. The unit bench `rfa_cache` reaches the `er_quarantine`,
-  read-out accept and yield take vetoes, and only the yield take record veto
-  alone. Without that veto `a_victim_not_held` fires, and without each of
-  the others the tests pass because `ca_set_usable` refuses the same picks.
-  No test reaches the two scrub vetoes, because a scrub take is dropped on a
-  set that a miss names, nor `c_veto_quarantined_alone` and
-  `c_veto_rdo_record_alone`. These five covers are listed in
-  `dv/coverage/known_misses.txt` with their reasons.
-- The TP4 dirty-flag guard was run with the fix removed. `rfa_cache`,
-  `top_snoop`, `top_basic` and `top_faults_seed2` pass and nothing fires,
-  so no run shows that the guard is needed.
+  the RTL without any one of the first four guards trips an assertion in
+  it. Without the RT7 drop nothing fires, also with `a_chain_way_pinned`,
+  and no proof covers the case, so no run shows that guard is needed. The
+  yield take record veto is reached only by the unit bench `rfa_cache`,
+  where `a_victim_not_held` fires without it.
+- The TP4 dirty-flag guard is reached by no test and is not proved dead. A
+  read-out is chosen only when no atomic on its way is in flight up to its
+  write, and its bank read comes four cycles later, so the flag taken from
+  the way-state registers would be the same. This reason lies outside the
+  tag-stage proof.
+- The five tests of `top_tagstage` also pass on the RTL before the
+  registered victim candidate. The first test reads the snoop answer's
+  prefix at the ports, but the two RTLs differ there only in cycle offsets
+  that the interface specification leaves free, so no run shows that the
+  tests reach the case of design review TR1.
+- `top_progress::test_integer_head_beside_fadd_streams` reaches an integer
+  head that the completion slot keeps back beside four FADD streams, and the
+  head now gets the bank hold (worst integer ADD 102 cycles, 6,745 before
+  the change). The single-stream test `test_integer_head_on_fadd_bank`
+  passes on a copy without the bank hold with the same figures, so that
+  stimulus never needs the hold. The test allows 15 cycles of hold wait,
+  one less than the 16 picks the microarchitecture note now gives.
 - The Murphi pipeline model leaves out yields, scrub, quarantine, the write
   record, the dirty bit, pool and replay. Its victim pick therefore has no
   quarantine, scrub, yield or read-out-accept veto, and the veto on a low
@@ -294,20 +336,16 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the cycle it is chosen, ends a chain that a miss timeout empties where the
   RTL keeps it for its fill (TP6), checks the line compare of `co_mb_ok`
   only in its run with two miss buffers, and has three lines in a set only
-  with three requests and no miss timeout.
+  with three requests and no miss timeout. The message model has one miss
+  buffer, so it has no acquire order and no split grant queue.
 - A scrub visit that has been owed for two cycles reserves two slots on
   every bank, so an integer stream gives up to four picks to each visit. In
   `top_scrub::test_scrub_idle_lines_dense_stream` (`make test`), at
   SCRUB_INTERVAL 8 and 64-bit ADDs on all eight banks, the stream completes
   0.548 ADDs per cycle while the scrub corrects all 240 flipped lines in
-  2,067 cycles against a bound of 2,112. The same stream ran at 0.986 per
-  cycle on the RTL before the reservation, where it let one of the 240
-  scrubs through in 8,694 cycles. At the reset value of SCRUB_INTERVAL
-  (1,024) the cost is at most four picks per 1,024 cycles, and the
-  performance targets are measured with the scrub off.
-- The five tests of `top_tagstage` also pass on the RTL before the earlier
-  tag-stage change, and the ports do not show the snoop match, so no run
-  shows that the tests of design review TR1 reach the case.
+  2,067 cycles against a bound of 2,112. At the reset value of
+  SCRUB_INTERVAL (1,024) the cost is at most four picks per 1,024 cycles,
+  and the performance targets are measured with the scrub off.
 - An `s_req` SYNC with two flips in one parity slice that make it read as a
   request, while fewer than 8 credits are owed, is executed as a request of
   requester 0 with the SYNC count as its sequence. Parity cannot see it, and
@@ -324,21 +362,22 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - Barrier arrivals are sustained at about one every two cycles, because the
   barrier table has one port.
 - The two-core CI time was measured only beside layouts on the other
-  cores: 4,182 s for eb8920e, inside the 120-minute limit. An idle two-core
-  machine was not timed.
-- `rtl/rfa_top.v` (1,094 lines), `rtl/rfa_cache.v` (752), `rtl/rfa_dedupe.v`
-  (683) and `rtl/rfa_cache_tags.v` (622) are past 600 lines of text. Counted
+  cores, on an earlier revision with the earlier three-round `make ci`
+  (4,182 s). The shared job pool of this revision was not timed on two
+  cores.
+- `rtl/rfa_top.v` (1,094 lines), `rtl/rfa_cache.v` (752), `rtl/rfa_coh_wb.v`
+  (658) and `rtl/rfa_cache_tags.v` (604) are past 600 lines of text. Counted
   without blank lines, comments, port declarations, module parameters and
-  named connections (a `localparam` counts), every RTL file is under 600
-  lines of logic. The largest is `rtl/rfa_dedupe.v` with 459, and
-  `rtl/rfa_top.v` (358) and `rtl/rfa_cache.v` (173) are mostly instances.
+  named connections, every RTL file is under 600 lines of logic. The
+  largest is `rtl/rfa_coh_wb.v` with about 430, and `rtl/rfa_top.v` (about
+  360) and `rtl/rfa_cache.v` (about 185) are mostly instances.
 - Some header parameters of the cache and tracker units still repeat
   defaults (way-state, snoop-kind, read-kind and pseudo-kind widths, the
   event and hold channel counts) instead of taking shared macros.
-- No mutant row falls on the victim pick's registered vetoes. The rows are
-  drawn at random, and the three drawn from the tag stage (43 to 45) land
-  elsewhere in it. The vetoes are checked by the guard-removal runs of the
-  design review instead.
-- `make model` ran beside the layouts with `MODEL_TIME_LIMIT=1800`, because
-  its longest run (`msg`) took 945 s there, past the default limit of 300 s.
-  An idle machine was not timed.
+- No mutant row falls on the victim pick's remaining registered vetoes. The
+  rows are drawn at random, and the three drawn from the tag stage (43 to
+  45) land elsewhere in it. The vetoes are checked by the guard-removal runs
+  of the design review instead.
+- `make model` ran beside the CI runs with `MODEL_TIME_LIMIT=1800`,
+  because its longest run (`msg`) took 531 s there, past the default limit
+  of 300 s. An idle machine was not timed.
