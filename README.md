@@ -126,7 +126,7 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-367d2dc (see What was run for this release).
+727955f (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -134,15 +134,15 @@ The test, coverage, proof and mutant figures are from the `.ci/run` of
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 333: 331 pass, and two tests of `top_fadd_bank` fail and are listed as known failures (see the known issues). In the run of 367d2dc the two tests of `top_trace_credits` did not build, and they pass on 727955f | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,191 of 3,194), without `top_trace_credits` | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,183 of 1,187), without `top_trace_credits` | `make coverage` |
+| tests | all pass | 333: 331 pass, and two tests of `top_fadd_bank` fail and are listed as known failures (see the known issues) | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,191 of 3,194) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,183 of 1,187) | `make coverage` |
 | SystemVerilog cover properties | every one | 83 of 83, with no known miss | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,886 s (31 minutes) for `.ci/run` of 367d2dc on eight cores beside `make model` and a unit synthesis. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,703 s (28 minutes) for `.ci/run` of 727955f on eight cores beside a unit synthesis. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -182,6 +182,11 @@ check on the routed netlist of each of these seven units.
 
 ## What was run for this release
 
+- `.ci/run` on a clean clone with an empty HOME, of commit 727955f (later
+  commits change documents only) on eight cores beside a unit synthesis, in
+  1,703 s: `make lint`, `make elab`, `make test` (331 pass, 2 listed known
+  failures), `make coverage`, `make formal` (15 of 15) and `make mutants`
+  (38 killed, 2 proved equivalent, 2 waived) pass.
 - `.ci/run` on a clean clone with an empty HOME, of commit 367d2dc on
   eight cores, beside `make model` and a unit synthesis, in 1,886 s:
   `make lint`, `make elab`, `make formal` (15 of 15) and `make mutants` (38
@@ -192,8 +197,7 @@ check on the routed netlist of each of these seven units.
   listed as a known failure, passed. Every other test passed, and the
   coverage goals were met without that bench. 727955f builds
   `top_trace_credits` with three credits and lists only the two tests that
-  fail, and `top_trace_credits` and `top_fadd_bank` were run on it alone (2
-  pass, and the two listed tests fail).
+  fail.
 - An earlier `.ci/run` of aa8609a (before the dedupe restructure, the
   removal of the dead tag-stage logic and the `top_fadd_bank` bench) found
   `coh_bmc` past its 1,800 s limit at depth 50, and was stopped after its
