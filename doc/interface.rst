@@ -411,9 +411,10 @@ arrives, and applies it in the next cycle.
      - ``min(d, 8 - O)`` credits returned, and ``R`` and ``O`` grow by the
        same number
    * - behind (``d < 0``)
-     - ``min(-d, 8 + O)`` credits withheld: that many of the credits that
-       fall due next (freed buffers, later SYNCs) are not returned. ``R``
-       and ``O`` shrink by the same number.
+     - ``min(-d, 8 + O)`` credits withheld, counting a credit already freed
+       but not yet returned: that many of the credits that fall due next
+       (freed buffers, later SYNCs) are not returned. ``R`` and ``O`` shrink
+       by the same number.
 
 A correct count is never cut. A count that is too high returns only the
 credits that were lost, and ``R`` then matches the mesh again. A count that
@@ -936,7 +937,9 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    for every opcode but BAR_ARRIVE and BAR_QUERY, a tracker entry. It is
    answered RETRY when the tracker is full, when the pool is full, or when its
    sequence is not ``base`` and 64 or fewer pool entries are free (the pool
-   reserve). A barrier operation is also answered RETRY while the barrier
+   reserve). A tracker entry is free again for a request whose flit
+   arrives in the cycle the entry's response is on ``m_rsp``, or later.
+   A barrier operation is also answered RETRY while the barrier
    table is being cleared after reset or its queue is nearly full (see Barrier
    operations). Otherwise it is admitted and its slot becomes IN_FLIGHT. Free
    pool entries are counted after the request's own ack and after every
@@ -1011,7 +1014,9 @@ Cycle 0 is the cycle the request flit is valid on ``s_req``.
      - ``m_rsp`` flit valid by cycle 14
    * - 64-bit ADD to one word from 64 requesters with full windows
      - at least 0.9 OK completions per cycle, sustained after warm-up
-   * - Atomics to distinct missing lines, home latency 120 cycles
+   * - Atomics to distinct missing lines, home latency 120 cycles (every
+       ACQUIRE_UNIQUE answered by its second GRANT beat and every WRITEBACK
+       by its WB_ACK 120 cycles after it, the ``L`` of the Response bound)
      - at least 0.12 completions per cycle
    * - 1% of ``s_req``, ``m_rsp`` and ``m_evt`` flits dropped, 1 in 1000
        with a single-bit flip, SRAM flips injected
@@ -1159,16 +1164,12 @@ issued when the snoop matches. Operations already issued finish. Then exactly
 is then read out and the snoop is answered with the line's data after all of
 them. The way stays reserved for the line, and if the chain still holds
 operations the line is acquired again. If a chain of another line in the set
-is waiting for a way when the read-out starts, the way is instead freed as
-after a yield, and the snooped chain then waits for a way like any other
-chain. A snoop held on an outstanding acquire counts ``q`` when the fill
-completes, so operations that linked while the acquire was outstanding are
-counted too. The snoop data therefore always equals
+(the same ``addr[11:6]``) is waiting for a way when the read-out starts, the
+way is instead freed as after a yield, and the snooped chain then waits for a way like any other
+chain. A snoop held on an outstanding acquire counts ``q`` at the fill, so
+entries that a miss timeout answered RETRY are not counted and resends that
+joined behind the fill are. The snoop data therefore always equals
 the line's value after a prefix of its allocation order.
-
-If a miss timeout answers waiting entries of the chain RETRY, their number is
-subtracted from the held snoop's remaining count (not below zero). Once the
-count is zero the snoop is answered right after the fill.
 
 When a chain waits because every usable way of its set is pinned, the oldest
 pinned chain of the set is put under the same hold rule. After its
@@ -1389,6 +1390,14 @@ with an empty chain leaves the line resident. The count also runs while the
 buffer is parked after a home RETRY. A miss buffer times out at most once
 between its allocation and its grant, even when its ACQUIRE_UNIQUE is resent
 after the timeout. ``MISS_TIMEOUT = 0`` disables the timeout.
+
+The timeout fires ``MISS_TIMEOUT`` cycles after the ACQUIRE_UNIQUE (or the
+resend) is on ``m_hreq``. Its RETRYs reach ``m_rsp`` from 7 cycles after
+that, at most one every second cycle. Completions, other timeouts and
+``m_rsp`` credits can delay them further. A write of MISS_TIMEOUT applies at
+once to a buffer already waiting, counted from its ACQUIRE_UNIQUE (or
+resend), so a buffer that has waited longer than the new value times out at
+once.
 
 Home-channel errors
 ~~~~~~~~~~~~~~~~~~~
@@ -1628,8 +1637,9 @@ sends nothing on the ports and changes no data.
 Reset
 -----
 
-While ``rst_n`` is low every valid output and every credit output is low,
-PREADY is low, ``irq`` is low, and no input is accepted. The link partners
+From the first clock edge at which ``rst_n`` is low until reset ends, every
+valid output and every credit output is low, PREADY is low and ``irq`` is
+low. No input is accepted while ``rst_n`` is low. The link partners
 (mesh and home node) are reset with the unit, so no flit is in flight across
 a reset. A reset discards every line held, dirty lines included, every open
 window and every pooled response.
@@ -1817,15 +1827,18 @@ IRQ causes, one bit each in IRQ_STATUS and IRQ_ENABLE:
      - an ``s_req`` parity or overfill drop
 
 A cause that is set in the same cycle as a W1C write to its IRQ_STATUS bit
-stays set, so no event is lost to a clear.
+stays set, so no event is lost to a clear. A write of IRQ_STATUS or
+IRQ_ENABLE changes the register at the end of the cycle in which PREADY
+completes it. ``irq`` follows IRQ_STATUS in the same cycle and IRQ_ENABLE
+one cycle later.
 
 ERR_LOG holds the first SRAM error after VALID was cleared, except that an
 uncorrectable error replaces a logged correctable one. The RAM field is 0 for
 cache data, 1 for tracker operands, 2 for pool copy 0, 3 for pool copy 1, 4
 for writeback slots and 5 for the barrier table. ROW is the row within that
-RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits), for
-writeback slots ``{slot[3:0], beat}`` and for the barrier table the barrier
-ID. For tracker operands and the pool copies it is the entry, which is not
+RAM. For cache data it is ``{bank[2:0], set[5:0], way[1:0]}`` (11 bits, set
+is ``addr[11:6]`` and bank is ``addr[5:3]``), for writeback slots
+``{slot[3:0], beat}`` and for the barrier table the barrier ID. For tracker operands and the pool copies it is the entry, which is not
 seen at the ports. SYNDROME is formed as in SECDED code and zero-extended.
 When several errors are found in one cycle, the log takes an uncorrectable
 one before a correctable one, then the lowest RAM field, and within cache
@@ -1835,15 +1848,21 @@ A W1C write of VALID takes effect at the end of the cycle in which PREADY
 completes the write. An SRAM error found in that cycle is logged as the first
 error after the clear, so VALID stays set and the other fields describe that
 error. An error found in an earlier cycle while VALID is set is not logged,
-as before any clear. HOME_ERR_LOG follows the same rule for home-channel
-errors. Writing 0 to VALID changes nothing.
+as before any clear. Clearing VALID leaves the other fields as they were.
+HOME_ERR_LOG follows the same rule for home-channel errors. Writing 0 to
+VALID changes nothing.
 
 HOME_ERR_LOG holds the first home-channel error after VALID was cleared.
 CHANNEL is 0 for ``s_hgnt`` and 1 for ``s_snp``. KIND is 0 for a parity error
 and 1 for an unexpected message. TYPE, BEAT and ID are copied from the flit as
 received (ID is the 4-bit tag zero-extended for ``s_hgnt``, the snoop ID for
-``s_snp``).
+``s_snp``). For an ``s_snp`` parity error TYPE is the snoop type
+zero-extended and BEAT is 0.
 
-BAR_STAGE takes effect in rfa_sync after a few cycles, during which
-STAGE_BUSY is set. A BAR_STAGE write while STAGE_BUSY is set, including during
-the clearing walk, gets PSLVERR and is dropped.
+BAR_STAGE takes effect in rfa_sync when the staged count is written to the
+barrier table. STAGE_BUSY is set from the cycle after PREADY completes the
+write until then. This has no fixed limit, because the write waits for room
+in the queue of RELEASE events, which drains only as they leave on
+``m_evt``, so software reads BAR_STATUS before each BAR_STAGE write. A
+BAR_STAGE write while STAGE_BUSY is set, including during the clearing walk,
+gets PSLVERR and is dropped.
