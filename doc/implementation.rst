@@ -407,9 +407,13 @@ runs.
      - +5.0 ps
      - -1.4 ps
 
-The RTL of the landed revision is that of 453120f. Later commits change
-checkers, tests, proofs and documents only, and ``make synth`` reads no
-checker. At the fast corner the worst setup slack of 453120f is +1,185.3 ps.
+The whole-block figures are of the RTL of 453120f. Since then the RTL of
+four units has changed: the tag stage, lookup, victim pick and yield of
+rfa_cache, the miss buffers, grants and writebacks of rfa_coh (the acquire
+order), rfa_dedupe, and the issue pick of rfa_tracker. The other six units
+and ``rfa_top`` are unchanged. The whole block has not been synthesized on
+the present RTL. At the fast corner the worst setup slack of 453120f is
++1,185.3 ps.
 
 Per unit instance, on 453120f:
 
@@ -662,7 +666,10 @@ Results
 
 The runs below use the unit budgets and the reference register, with ABC's
 delay target and two flow cores each (three for the second rfa_coh run), on
-a copy of commit 453120f, whose RTL is that of the landed revision. They ran
+a copy of commit 453120f. The RTL of rfa_ingress, rfa_regs, rfa_err,
+rfa_alu, rfa_sync and rfa_resp is unchanged since, so their rows hold for
+the present RTL. The rfa_coh row is of the RTL before the acquire order, and
+rfa_coh has no layout on the present RTL. They ran
 on the shared 8-core machine with 23 GB of memory, beside the whole-block
 synthesis and the test runs.
 
@@ -732,8 +739,8 @@ rfa_sync give the same figures as their runs with the same budgets on a copy
 of af0a807, because their RTL and the flow are unchanged. rfa_coh's earlier
 failure in clock tree synthesis is gone with the reference register.
 
-Three units have no layout on the landed RTL. All were started on the same
-copy, and the machine's 23 GB of memory stopped them:
+Three units have no layout on the RTL of 453120f, and their RTL has changed
+since. All were started on the same copy, and the machine's 23 GB of memory stopped them:
 
 * rfa_tracker at 16 entries reached detailed routing. The kernel ended it for
   memory at 8.2 GB in the first routing iteration, with 2,310 violations at
