@@ -623,7 +623,7 @@ Reduced sizes
 
 Five units are past 40,000 cells at full size. ``make pnr`` lays them out at
 reduced sizes, passed as top parameters from ``syn/config.mk``. Each reduced
-unit keeps every pick, CAM, queue and RAM wrapper of the full unit, with fewer
+unit keeps every pick, CAM and queue of the full unit, with fewer
 requesters, entries, miss buffers or sets. ``make synth`` stays at full size,
 and a layout runs in a flow variant of its own (``pnr``), so it never reuses a
 full-size synthesis of the same unit.
@@ -660,6 +660,44 @@ full-size synthesis of the same unit.
 completion per tracker entry and four barrier completions. ``NUM_SET`` of
 rfa_cache sets the number of sets, and its submodules take their index widths
 from it.
+
+The RAM wrappers build any array of at most 4,096 bits from flops and tile
+larger ones from macros. At the reduced sizes the cache data banks and the
+writeback RAM fall below that limit, so the layouts of rfa_cache and rfa_coh
+contain no macro of their own and time those arrays as flops. The tracker
+operand RAM and the response pools stay macros. The table counts the arrays
+by the wrapper rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - array
+     - full size
+     - in ``make pnr``
+   * - rfa_cache
+     - data, one per bank (8)
+     - 256 x 73, 3 ``fakeram7_256x32`` each, 24 in all
+     - 32 x 73 (2,336 bits), flops
+   * - rfa_coh
+     - writeback RAM
+     - 32 x 270, 6 ``fakeregfile_32x46``
+     - 8 x 270 (2,160 bits), flops
+   * - rfa_dedupe
+     - response pool, two copies
+     - 256 x 140, 5 ``fakeram7_256x32`` each, 10 in all
+     - unchanged, 10 macros (the pool size is not reduced)
+   * - rfa_tracker
+     - operand RAM
+     - 64 x 266, 5 ``fakeregfile_64x64``
+     - 16 x 266 (4,256 bits), 6 ``fakeregfile_32x46``
+   * - rfa_resp
+     - completion queue
+     - 68 x 161, flops by design
+     - 20 x 161, flops by design
+
+With the two ``fakeram7_256x32`` of the barrier table in rfa_sync, the full
+block has 47 macros, as the whole-block synthesis reports.
 
 Results
 ~~~~~~~

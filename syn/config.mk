@@ -17,8 +17,13 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
 # REDUCED SIZES
 # make pnr lays out the units past 40,000 cells at these sizes, with fewer requesters,
-# entries, miss buffers or sets but every pick, CAM, queue and RAM wrapper of the full
-# unit. syn/syn.mk sets SYN_REDUCED for make pnr only, so make synth stays at full size.
+# entries, miss buffers or sets but every pick, CAM and queue of the full unit.
+# syn/syn.mk sets SYN_REDUCED for make pnr only, so make synth stays at full size.
+# The RAM wrappers build any array of at most 4,096 bits from flops. At these sizes the
+# cache data banks (32 x 73) and the writeback RAM of rfa_coh (8 x 270) are therefore
+# flops, where the full units use macros. The tracker operand RAM (16 x 266) and the
+# two response pools of rfa_dedupe (256 x 140, not reduced) stay macros, and rfa_resp
+# has no RAM.
 PNR_PARAMS_rfa_cache = NUM_SET 8
 PNR_PARAMS_rfa_dedupe = NUM_RID 32
 PNR_PARAMS_rfa_coh = NUM_MB 4 NUM_SNP_SLOT 2
