@@ -181,8 +181,9 @@ Protocol review
        for operations among them, so the snoop waits for operations that no
        longer exist.
      - hang
-     - the removed entries are subtracted from the held count, and the snoop
-       is answered right after the fill once the count is zero
+     - the held count is taken at the fill, so entries that a miss timeout
+       answered RETRY are not counted, and the snoop is answered right after
+       the fill when none are left
      - ``top_cases::test_sr6_timeout_under_held_snoop`` (pass)
 
 Two cases are not faults but sit close to a limit. The distinct-miss target

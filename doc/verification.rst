@@ -2397,7 +2397,7 @@ Trace
      - ``top_hazards::test_request_meets_snoop_readout``,
        ``top_hazards::test_request_meets_yield_readout``,
        ``top_hazards::test_request_meets_snoop_readout_in_crowded_set``
-   * - Hold counted at the fill, miss-timeout RETRYs subtracted
+   * - Hold counted at the fill, after the miss-timeout RETRYs
      - Snoop hold
      - ``top_cases::test_snoop_hold_4_5_40_queued``,
        ``top_cases::test_sr6_timeout_under_held_snoop``,
