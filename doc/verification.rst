@@ -363,6 +363,10 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
    * - ``top_bound``
      - default
      - the response bound on its worst case
+   * - ``top_readout``
+     - default
+     - the response bound on random traffic to crowded sets with a home that
+       answers at once
    * - ``top_resend``
      - default
      - the resend term ``R`` and the acquire order on ``m_hreq`` under home
@@ -386,8 +390,9 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
    * - ``top_credit_sync``
      - default
      - ``s_req`` SYNC flits with a count ahead or behind after two flips in one
-       parity slice, and a SYNC read as an ADD, with the mesh's credit count
-       checked every cycle
+       parity slice, a SYNC behind that arrives as the last credited flit
+       leaves the input buffer, and a SYNC read as an ADD, with the mesh's
+       credit count checked every cycle
    * - ``top_tagstage``
      - default
      - snoops, allocating hits and yield read-outs swept across the cycle of a
@@ -441,8 +446,8 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
        stream on bank 0
    * - ``top_fadd_bank``
      - default
-     - snoops, fills and victim read-outs beside four FADD streams that write
-       one bank in nearly every cycle
+     - snoops, fills and victim read-outs beside FADD streams that write one
+       bank in nearly every cycle
    * - ``top_victim``
      - default
      - misses swept across the quarantine scan visit of a marked line, random
@@ -1336,9 +1341,31 @@ the bound, so the line images are still compared.
      - 2 requests over ``B`` (worst 7,494 cycles), up to 7,217 cycles after
        the second GRANT beat, all 24 victim WRITEBACKs sent while the streams
        ran
+   * - test_miss_beside_fadd_granule_fast_home
+     - one ADD on a missing line beside the granule streams, ``L`` = 20
+     - the ADD answered after 3,278 cycles against ``B`` = 2,830, 3,251 cycles
+       after its second GRANT beat, once the streams had ended
+   * - test_new_lines_between_fadds
+     - 42 ADDs to new lines, one after every 40 FADDs, ``L`` = 120
+     - 10 requests over ``B`` (worst 6,935 cycles), the home short of an
+       ``s_hgnt`` credit for 7,477 cycles
 
-The fill and victim tests fail and are listed in ``dv/known_failures.txt``
-(design review BH5). The late accesses were answered only once the streams
+Two more tests put the streams on one granule. Sixteen requesters with
+windows of four keep 64-bit FADDs going to offset 0 of bank 6 in four lines
+(sets 8 to 11), four requesters to a line. Here ``L`` is taken as the
+specification counts it, from the cycle the home has an ``s_hgnt`` credit,
+and each test also fails if the home took longer than the ``L`` of its bound.
+
+* test_miss_beside_fadd_granule_fast_home has the home queue each GRANT 18
+  cycles after its acquire (``L`` = 20, so ``B`` = 2,830) and places one ADD
+  on a missing line 200 cycles into streams of 3,330 cycles.
+* test_new_lines_between_fadds keeps ``L`` = 120 and places an ADD to a line
+  not used before after every 40 FADD completions during the first 2,000
+  cycles. The new lines share sets 16 to 23, so the later ones evict dirty
+  lines.
+
+The fill, victim and granule tests fail and are listed in
+``dv/known_failures.txt`` (design review BH5). The late accesses were answered only once the streams
 had ended, so their waits measure the length of the streams and not a limit
 of the unit. The unit keeps the GRANT beats it cannot write and with them
 the ``s_hgnt`` credits, so the home's later answers wait too (design review
@@ -1361,7 +1388,48 @@ the bank written in every cycle.
 Snoop data, WRITEBACK data, the serial replay and the counter sums matched the
 model in every test. The figures come from
 ``python3 dv/run_tests.py --bench top_fadd_bank``, in which each test took
-22 to 39 s on one core.
+22 to 39 s on one core. The granule tests were run alone with ``--test`` and
+took about 12 s each.
+
+Bench top_readout
+~~~~~~~~~~~~~~~~~
+
+Here the home answers at once: GRANT beat 1 two cycles after the
+ACQUIRE_UNIQUE and WB_ACK one cycle after the last WRITEBACK beat, with no
+snoops, no RETRY and ``MISS_TIMEOUT`` at 0. Sixty-four requesters with full
+windows send 48 random integer atomics and LOADs each over 400 lines spread
+evenly over a few sets, so the sets are always crowded and lines are yielded
+and evicted all the time.
+
+``B`` is computed from the ``L`` seen at the ports. We count ``L`` as the
+specification does, from the ACQUIRE_UNIQUE to the second GRANT beat and from
+the last WRITEBACK beat to WB_ACK, less the cycles in which the home had a
+flit to send and no ``s_hgnt`` credit. Beats queue behind each other on
+``s_hgnt``, so ``L`` comes to 36 to 40 cycles. Every request must be answered
+within that ``B``, and the usual end checks run.
+
+.. list-table:: Tests of top_readout
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Sets, seed
+     - Seen
+   * - test_readout_crowded_sets
+     - 32, seed 56
+     - 5 requests over ``B`` = 3,406, worst 9,092 cycles
+   * - test_readout_crowded_sets_sixteen
+     - 16, seed 1
+     - 4 requests over ``B`` = 3,342, worst 12,105 cycles
+
+Both tests fail and are listed in ``dv/known_failures.txt``. In each, the
+worst request found its line resident and waited until the line's WRITEBACK
+left, which happened only once the miss traffic died down. The seeds were
+chosen from a scan of this stimulus outside the suite: at 32 sets seeds 51,
+55 and 56 failed and seeds 30 to 41, 50, 52 to 54 and 57 to 61 passed, and at
+16 sets seeds 1 to 4 failed and seed 5 passed. The figures come from
+``python3 dv/run_tests.py --bench top_readout``, which took 48 s for both
+tests.
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -2254,10 +2322,11 @@ Trace
      - ``top_cases::test_sr1_credit_recovery``,
        ``top_trace::test_request_parity_drops``,
        ``top_faults::test_fault_injection_seeds``
-   * - Corrupted ``s_req`` SYNC ahead, behind, with a full buffer, and read as
-       a request at O = 8
+   * - Corrupted ``s_req`` SYNC ahead, behind, with a full buffer, behind in
+       the cycle the last credited flit leaves the buffer, and read as a
+       request at O = 8
      - Corrupted SYNC on ``s_req``
-     - ``top_credit_sync`` (five tests)
+     - ``top_credit_sync`` (six tests)
    * - A SYNC read as a request while O is below 8 is handled as that
        request
      - Corrupted SYNC on ``s_req``
@@ -2356,6 +2425,10 @@ Trace
      - Ordering
      - ``top_monitor`` (four tests), RELEASE events against the barrier model
        in every bench
+   * - Every request within ``B`` with a home that answers at once and the
+       sets crowded
+     - Response bound
+     - ``top_readout`` (two tests)
    * - Credited resends within ``R`` of their CREDIT_GRANT, in CREDIT_GRANT
        order and ahead of first acquires and writeback starts
      - Messages; Response bound
