@@ -622,8 +622,9 @@ MISS_RID = 40
 
 def granule_figures(env, streams, times, home, adds):
     return (f"home answered within {home.latency()} cycles of having an s_hgnt credit and "
-            f"was short of one for {home.credit_wait} cycles, "f"{len(adds)} ADDs on missing lines answered within {worst_latency(adds)} "
-            f"cycles, {after_streams(streams, adds)} only after the streams ended, at most "
+            f"was short of one for {home.credit_wait} cycles, {len(adds)} ADDs on missing "
+            f"lines answered within {worst_latency(adds)} cycles, "
+            f"{after_streams(streams, adds)} only after the streams ended, at most "
             f"{max(fill_waits(times, adds), default=0)} cycles after the second GRANT beat, "
             f"{len(env.home.writeback_log)} WRITEBACKs, worst request "
             f"{worst_latency(env.finals)} cycles, {streams.rate():.3f} FADDs per cycle over "
