@@ -2972,14 +2972,9 @@ parameters:
   its credit, and keeps the SYNC count. The balance is signed, so a SYNC count
   that is behind withholds credits. The receiver also keeps the owed count of
   the interface specification (Corrupted SYNC on ``s_req``), bounds each SYNC
-  step by it, and drops a flit that arrives while every credit is owed. The
-  head register frees its buffer in every cycle it is valid, so the freed
-  buffer is the head valid register. The owed count register takes a credit
-  off when the credit register returns it, and the count that the SYNC
-  bounds and the overfill check read is that register less the credit
-  register. The owed count is then updated from registers only, where it
-  used to wait for the credit decision of the cycle and, through the freed
-  buffer, for the admission decision.
+  step by it, and drops a flit that arrives while every credit is owed
+  (SYNC step on ``s_req`` below). The head register frees its buffer in
+  every cycle it is valid, so the freed buffer is the head valid register.
 - ``s_hgnt`` (rfa_coh) drops nothing and keeps no balance
   (``KEEP_BALANCE`` = 0). Its buffer frees come from the beat and message
   queues through ``free_owed_reg``, one per cycle (see Grant queues). The
@@ -2991,6 +2986,85 @@ parameters:
 
 In every case a credit also goes back when the unit frees the buffer (the
 input FIFO head, a grant queue head or the snoop slot).
+
+SYNC step on ``s_req``
+~~~~~~~~~~~~~~~~~~~~~~
+
+A good SYNC that arrives in cycle T is registered with the limits of its
+step, and the step reaches ``R``, the owed count and the balance in T+1. The
+registers of the receiver are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Holds
+   * - ``rcv_count_reg``
+     - ``R``, the good credited flits counted, modulo 256
+   * - ``owed_reg``
+     - the flits counted less the credits on the wire up to the cycle
+       before, signed
+   * - ``balance_reg``
+     - credits due and not yet decided, signed (negative while a behind step
+       withholds)
+   * - ``credit_reg``
+     - ``s_req_credit``
+   * - ``sync_valid_reg``, ``sync_count_reg``
+     - the SYNC of the cycle before and its count
+   * - ``sync_room_reg``, ``sync_spare_reg``
+     - ``8 - O`` and ``8 + O`` of the cycle the SYNC arrived
+
+The owed count ``O`` of a cycle is ``owed_reg`` less ``credit_reg``, because a
+credit counts as returned in the cycle it is on the wire. In T+1 the step is
+``d`` cut to ``min(d, room)`` when ahead and to ``-min(-d, spare)`` when
+behind, and it is added to ``R``, to ``owed_reg`` and to the balance in the
+same cycle. A credit is paid in a cycle when the balance with that cycle's
+returns and step is above zero.
+
+Two rules keep the step exact:
+
+- No credit is decided in the cycle T that a good SYNC arrives, so
+  ``credit_reg`` is low in T+1. A credit decided in T would leave in T+1,
+  before the step reaches the balance, while ``O`` of T still counts it as
+  owed. A behind step could then not withhold it, and ``O`` would end one
+  below the specification's value. The credit stays in the balance and is
+  paid in T+1 or later, or withheld by the step.
+- In T+1 the owed count lacks the step of T until the end of the cycle. The
+  SYNC held the wire in T and ``credit_reg`` is low in T+1, so nothing else
+  has moved the owed count. ``O`` of T+1 is therefore ``O`` of T plus the
+  step, and a SYNC arriving in T+1 and the overfill check in T+1 use the
+  registered limits moved by the step. They are taken from the difference
+  without waiting for the step: room less ``d`` and spare plus ``d``, or
+  room 0 and spare 16 for a cut ahead step, or room 16 and spare 0 for a cut
+  behind step. A flit is an overfill in T+1 when that room is 0.
+
+In any other cycle the limits and the overfill check read ``O`` from the two
+registers alone, so every path into the limit registers and the overfill
+check starts at a register.
+
+We worked these cases through the rules (``O`` of the SYNC cycle on the left):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - The last buffer frees in T, the cycle a SYNC with ``d = -25``
+       arrives, ``O = 1``
+     - 9 withheld, the freed buffer's credit among them, ``O = -8``
+   * - A credit is on the wire in T, ``O = 0`` after it, ``d = -25``
+     - 8 withheld, ``O = -8``
+   * - ``O = 8`` (buffer full), ``d = 40``
+     - nothing returned, ``O = 8``
+   * - ``O = -8``, ``d = -3``
+     - nothing withheld, ``O = -8``
+   * - SYNCs in T and T+1, ``O = 0``, each ``d`` at least 8 behind
+     - 8 withheld by the first, none by the second, ``O = -8``
+   * - A SYNC in T with ``O = 1`` and ``d = 7``, then a SYNC read as a
+       request in T+1
+     - 7 returned, the flit in T+1 dropped as an overfill, ``O = 8``
 
 Errors and configuration
 ------------------------
