@@ -1,6 +1,8 @@
 import cocotb
 
+from tb import spec
 from tb.defs import D
+from tb.flits import REQ
 from tb.links import TestFailure
 from tb.scenarios import line_addr, make_env, fill_counter
 
@@ -190,3 +192,144 @@ async def test_sync_read_as_request_full_buffer(dut):
     require(opcode == D.OP_ADD, f"the corrupted SYNC reads as opcode {opcode}, not ADD")
     drops = await env.read_reg("REQ_PAR_DROPS")
     require(drops == 1, f"REQ_PAR_DROPS {drops}, expected 1 for the overfill")
+
+
+# SYNC BEHIND AS THE LAST CREDIT LEAVES
+
+RACE_RID = 1
+RACE_LOST = D.REQ_CREDITS - 1
+RACE_BEHIND = 32
+RACE_IDLE = 30                                # cycles before the good SYNC
+
+
+class ScriptedSends:
+    """Takes over s_req from the requesters while a script of (kind, flit) steps runs,
+    one step a cycle, and records every cycle in which s_req_credit is high."""
+
+    def __init__(self, env, fault):
+        self.env = env
+        self.fault = fault
+        self.script = []
+        self.sent = {}                        # step name -> cycle driven
+        self.credits = []
+        own_drive = env.drive_requests
+        sample = env.s_req.sample_credit
+
+        def drive(cycle):
+            if not self.script:
+                own_drive(cycle)
+                return
+            name, kind, flit = self.script.pop(0)
+            link = env.s_req
+            if kind == "sync":
+                link.drive_sync()
+            elif kind in ("flit", "lost"):
+                require(link.credits > 0, f"script step {name} in cycle {cycle} has no credit")
+                self.fault.dropping = kind == "lost"
+                link.drive(cycle, flit)
+                self.fault.dropping = False
+            else:
+                link.drive(cycle, None)
+            self.sent[name] = cycle
+            if name != "idle":
+                env.log.info("cycle %d: s_req %s, mesh holds %d credits", cycle, name,
+                             link.credits)
+
+        def seen_credit():
+            if int(env.dut.s_req_credit.value):
+                self.credits.append(env.cycle)
+                if self.script:
+                    env.log.info("cycle %d: s_req_credit high", env.cycle)
+            sample()
+
+        env.drive_requests = drive
+        env.s_req.sample_credit = seen_credit
+
+    async def play(self, steps):
+        self.script = list(steps)
+        await self.env.run(until=lambda: not self.script, max_cycles=len(steps) + 10,
+                           what="scripted s_req steps")
+
+    def credits_from(self, first, last=None):
+        return [cycle for cycle in self.credits
+                if cycle >= first and (last is None or cycle <= last)]
+
+
+def ack_flit(requester):
+    return REQ.pack(rid=requester.rid, seq=0, ack=requester.ack_abs % (1 << D.SEQ_W),
+                    opc=D.OP_ACK)
+
+
+@cocotb.test()
+async def test_sync_behind_as_last_credit_leaves(dut):
+    """Seven credited flits lost, an ACK with the last credit, and a SYNC 32 behind the
+    flits sent, placed in the cycle the ACK leaves the input buffer. The SYNC must
+    withhold nine credits, the ACK's first, and the next good SYNC must give the mesh its
+    eight credits back."""
+    env, fault = await setup(dut, 76)
+    script = ScriptedSends(env, fault)
+    addr = line_addr(5, 3)
+    await warm_up(env, RACE_RID, addr, 40)
+    requester = env.requesters[RACE_RID]
+    await env.run(until=lambda: env.s_req.credits == D.REQ_CREDITS, max_cycles=200,
+                  what="s_req credits back after the warm-up")
+    await env.run(cycles=10)
+
+    # ACK TO CREDIT TIMING
+    await script.play([("probe", "flit", ack_flit(requester))])
+    await env.run(cycles=20)
+    probe = script.credits_from(script.sent["probe"])
+    require(len(probe) == 1, f"one ACK gave credits in cycles {probe}")
+    credit_gap = probe[0] - script.sent["probe"]
+    require(credit_gap >= 2, f"the ACK's credit came {credit_gap} cycles after it, too soon "
+            f"for a SYNC to follow it")
+
+    # PAD SO THAT TWO FLIPS TAKE 32 OFF THE COUNT
+    # The SYNC count must have bit 6 set and bit 5 clear, so that flipping both takes 32 off.
+    def count_at_sync():
+        return (env.s_req.count + RACE_LOST + 1) % spec.SYNC_COUNT_MOD
+
+    while count_at_sync() % 128 not in range(64, 96):
+        await script.play([("pad", "flit", ack_flit(requester))])
+        await env.run(until=lambda: env.s_req.credits == D.REQ_CREDITS, max_cycles=100,
+                      what="credit of a padding ACK")
+    await env.run(cycles=10)
+    require(count_at_sync() % 128 in range(64, 96), "a flit was sent during the padding")
+
+    # LOSSES, THE ACK AND THE SYNC BEHIND
+    fault.pick_bits = lambda count: [D.REQ_SEQ_LSB + 5, D.REQ_SEQ_LSB + 6]
+    steps = [(f"lost {index}", "lost", ack_flit(requester)) for index in range(RACE_LOST)]
+    steps.append(("ack", "flit", ack_flit(requester)))
+    steps += [("gap", "idle", None)] * (credit_gap - 2)
+    steps.append(("bad sync", "sync", None))
+    steps += [("idle", "idle", None)] * RACE_IDLE
+    steps.append(("good sync", "sync", None))
+    await script.play(steps)
+    await env.run(cycles=40)
+
+    require(fault.dropped == RACE_LOST, f"{fault.dropped} flits dropped, expected {RACE_LOST}")
+    sent = fault.sent_count
+    seen = fault.seen_count
+    require(signed_count(seen - sent) == -RACE_BEHIND,
+            f"the SYNC count {sent} was seen as {seen}, not {RACE_BEHIND} behind")
+    require(script.sent["bad sync"] - script.sent["ack"] == credit_gap - 1,
+            "the SYNC did not arrive in the cycle the ACK leaves the input buffer")
+
+    # CREDITS AGAINST THE RULE
+    # At the SYNC, R is the flits sent less the seven lost and O is 1, so d = -25 and
+    # min(25, 8 + 1) = 9 credits are withheld: the ACK's and eight of the next SYNC's 16.
+    bad = script.sent["bad sync"]
+    good = script.sent["good sync"]
+    early = script.credits_from(bad, good)
+    require(not early, f"s_req_credit high in cycles {[c - bad for c in early]} after the "
+            f"SYNC {RACE_BEHIND} behind, with O at 1 in its cycle, when the ACK's credit "
+            f"and eight more must be withheld")
+    returned = script.credits_from(good + 1)
+    require(len(returned) == D.REQ_CREDITS,
+            f"{len(returned)} credits after the next good SYNC, expected {D.REQ_CREDITS}")
+    require(env.s_req.credits == D.REQ_CREDITS,
+            f"the mesh holds {env.s_req.credits} s_req credits, expected {D.REQ_CREDITS}")
+
+    # TRAFFIC AFTER THE RECOVERY
+    fill_counter([env.requester(2, timeout=3000)], 24, addr, seed=76)
+    await finish_with_all_credits(env, fault)
