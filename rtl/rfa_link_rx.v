@@ -42,6 +42,7 @@ module rfa_link_rx #(
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [COUNT_W-1:0] COUNT_CREDITS = CREDITS[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
+  localparam [COUNT_W-1:0] COUNT_DOUBLE = COUNT_CREDITS + COUNT_CREDITS;
 
   // PARITY
   wire par_err;
@@ -67,6 +68,7 @@ module rfa_link_rx #(
 
   // SYNC COUNT
   wire [BALANCE_W-1:0] sync_delta;
+  wire sync_hold;  // no credit decided this cycle
   wire credit_next;
   reg credit_reg;
   wire drop_return = (DROP_CREDIT != 0) && rx_drop;
@@ -84,15 +86,34 @@ module rfa_link_rx #(
       // here is the register less the credit register. The register itself then takes the
       // return from the credit register and never waits for the credit decision.
       wire [BALANCE_W-1:0] owed = owed_reg - {{(BALANCE_W - 1) {1'b0}}, credit_reg};
+      wire owed_at_limit = !owed[BALANCE_W-1] && (owed >= BALANCE_CREDITS);
+      wire [COUNT_W-1:0] room_owed = COUNT_CREDITS - owed[COUNT_W-1:0];
+      wire [COUNT_W-1:0] spare_owed = COUNT_CREDITS + owed[COUNT_W-1:0];
+
+      // The step of the SYNC before reaches the owed register one cycle late. Only that step
+      // and the credit on the wire have moved the owed count since that SYNC arrived, so the
+      // limits and the overfill check take its limits moved by both instead.
+      wire [COUNT_W-1:0] sync_room_after;
+      wire [COUNT_W-1:0] sync_spare_after;
+      wire [COUNT_W-1:0] credit_count = {{(COUNT_W - 1) {1'b0}}, credit_reg};
+      wire [COUNT_W-1:0] room = sync_valid_reg ? sync_room_after + credit_count : room_owed;
+      wire [COUNT_W-1:0] spare = sync_valid_reg ? sync_spare_after - credit_count : spare_owed;
 
       // The sender holds no credit when it sends a SYNC, so CREDITS less the owed count is the
       // number of flits lost since the last one. A flit that arrives while every credit is
       // owed had no credit, and only a SYNC misread as a credited flit can do that.
-      wire owed_full = !owed[BALANCE_W-1] && (owed >= BALANCE_CREDITS);
-      wire [COUNT_W-1:0] room = COUNT_CREDITS - owed[COUNT_W-1:0];
-      wire [COUNT_W-1:0] spare = COUNT_CREDITS + owed[COUNT_W-1:0];
+      wire owed_full = sync_valid_reg ? (sync_room_after == COUNT_ZERO) && !credit_reg
+                                      : owed_at_limit;
 
-      assign overfill = !par_err && !is_sync && owed_full;
+      // A behind step must be able to withhold every credit not yet on the wire when its SYNC
+      // arrived, so no credit is decided in that cycle. A SYNC that repeats the count of a
+      // SYNC in the cycle before never steps back, and it lets the credit go, so a mesh that
+      // sends SYNCs back to back still gets its credits.
+      wire sync_repeat = sync_valid_reg && (s_flit[SYNC_COUNT_LSB+:COUNT_W] == sync_count_reg);
+
+      assign sync_hold = sync_good && !sync_repeat;
+
+      assign overfill  = !par_err && !is_sync && owed_full;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -113,14 +134,26 @@ module rfa_link_rx #(
       wire [COUNT_W-1:0] sync_diff = sync_count_reg - rcv_count_reg;
       wire sync_behind = sync_diff[COUNT_W-1];
       wire [COUNT_W-1:0] sync_back = COUNT_ZERO - sync_diff;
-      wire [COUNT_W-1:0] sync_take = (sync_diff > sync_room_reg) ? sync_room_reg : sync_diff;
-      wire [COUNT_W-1:0] sync_keep = (sync_back > sync_spare_reg) ? sync_spare_reg : sync_back;
+      wire sync_cut_ahead = sync_diff > sync_room_reg;
+      wire sync_cut_behind = sync_back > sync_spare_reg;
+      wire [COUNT_W-1:0] sync_take = sync_cut_ahead ? sync_room_reg : sync_diff;
+      wire [COUNT_W-1:0] sync_keep = sync_cut_behind ? sync_spare_reg : sync_back;
       wire [COUNT_W-1:0] sync_step = sync_behind ? COUNT_ZERO - sync_keep : sync_take;
       wire [BALANCE_W-1:0] sync_step_wide = {
         {(BALANCE_W - COUNT_W) {sync_step[COUNT_W-1]}}, sync_step
       };
 
       assign sync_delta = sync_valid_reg ? sync_step_wide : BALANCE_ZERO;
+
+      // Limits after the step, as room less the step and spare plus the step. A cut step
+      // leaves them at 0 and 2 * CREDITS.
+      wire [COUNT_W-1:0] room_moved = sync_room_reg - sync_diff;
+      wire [COUNT_W-1:0] spare_moved = sync_spare_reg + sync_diff;
+
+      assign sync_room_after = sync_behind ? (sync_cut_behind ? COUNT_DOUBLE : room_moved)
+                                           : (sync_cut_ahead ? COUNT_ZERO : room_moved);
+      assign sync_spare_after = sync_behind ? (sync_cut_behind ? COUNT_ZERO : spare_moved)
+                                            : (sync_cut_ahead ? COUNT_DOUBLE : spare_moved);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -138,6 +171,7 @@ module rfa_link_rx #(
     end else begin : g_no_sync
       assign overfill   = 1'b0;
       assign sync_delta = BALANCE_ZERO;
+      assign sync_hold  = 1'b0;
 
       wire unused_ok = &{1'b0, sync_good};
     end
@@ -155,7 +189,7 @@ module rfa_link_rx #(
                                        + {{(BALANCE_W - 1) {1'b0}}, drop_return};
       wire withheld = (CREDIT_SYNC != 0) && balance_sum[BALANCE_W-1];
 
-      assign credit_next = !withheld && (balance_sum != BALANCE_ZERO);
+      assign credit_next = !withheld && !sync_hold && (balance_sum != BALANCE_ZERO);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -167,7 +201,7 @@ module rfa_link_rx #(
     end else begin : g_direct
       assign credit_next = rx_free;
 
-      wire unused_ok = &{1'b0, sync_delta, drop_return};
+      wire unused_ok = &{1'b0, sync_delta, drop_return, sync_hold};
     end
   endgenerate
 

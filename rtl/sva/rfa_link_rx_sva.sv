@@ -14,7 +14,8 @@ module rfa_link_rx_sva #(
     input wire             rx_valid,
     input wire [PAR_W-1:0] rx_slice_err,
     input wire             rx_drop,
-    input wire             sync_good
+    input wire             sync_good,
+    input wire             sync_hold
 );
 
   // SENDER MODEL
@@ -67,6 +68,13 @@ module rfa_link_rx_sva #(
   assert property (@(posedge clk)
       (KEEP_BALANCE != 0) || ((CREDIT_SYNC == 0) && (DROP_CREDIT == 0)));
 
+  // The step of a SYNC reaches the balance one cycle late, so the credit decision waits too.
+  a_credit_held_after_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_hold |=> !s_credit);
+
+  a_hold_on_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_hold |-> sync_good);
+
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> !s_credit);
 
@@ -92,5 +100,6 @@ bind rfa_link_rx rfa_link_rx_sva #(
     .rx_valid    (rx_valid),
     .rx_slice_err(rx_slice_err),
     .rx_drop     (rx_drop),
-    .sync_good   (sync_good)
+    .sync_good   (sync_good),
+    .sync_hold   (sync_hold)
 );
