@@ -1623,3 +1623,91 @@ with it. No switch or parameter in the product selects that copy.
      - passes, with 0 of 128 integer ADDs over their issue bound and the
        worst integer ADD answered 102 cycles after its request (6,745
        before the change)
+
+Review of the SYNC withhold count
+---------------------------------
+
+The ``s_req`` receiver holds the credit decision in the cycle a good SYNC
+arrives, and a SYNC or overfill check in the cycle after a SYNC reads the
+limits moved by that SYNC's step (microarchitecture note, SYNC step on
+``s_req``). Before the RTL was changed, a reviewer who read no RTL worked
+these rules through the interface specification and the note, with the
+cases of that section, a SYNC with a parity error, a credited flit read as
+a SYNC, and back-to-back SYNCs. The review found the limit arithmetic and
+the range of ``O`` sound in every case it tried. The SW rows are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - SW1
+     - One flit is lost and seven wait in the buffer. The mesh, holding no
+       credit, sends its SYNC in every cycle. With the credit held in every
+       SYNC cycle, no credit is ever returned and ``s_req`` stops.
+     - hang
+     - A SYNC that repeats the count of a good SYNC in the cycle before
+       does not hold the credit, because its step is never behind. The
+       reviewer's fix (pay in the SYNC cycle and take the paid credit off
+       the spare) was not taken, because it returns the credit of a freed
+       buffer that the specification counts among those withheld. The
+       same reviewer worked the repeat rule in a second round (a repeat
+       after a held SYNC, after a cut in either direction, with a credit
+       on the wire, and after a SYNC with a parity error) and found no
+       fault.
+     - ``rfa_link_rx::test_sync_in_every_cycle``
+   * - SW2
+     - The specification does not say whether ``O`` and ``R`` of a SYNC
+       cycle include a step applied in that cycle, or that no credit is
+       returned in the cycle after a SYNC that is not a repeat. A model
+       that reads ``O`` before the step lets a second SYNC in the next
+       cycle withhold 8 more, to ``O = -16``.
+     - specification gap
+     - The note gives both rules. The Corrupted SYNC section of the
+       specification is not changed here.
+     - ``rfa_link_rx::test_sync_behind_twice_in_a_row``
+   * - SW3
+     - A credited flit that two flips in the first slice turn into a SYNC
+       arrives while the mesh still holds credits. A count ahead then
+       returns up to ``8 - O`` credits that the mesh does not miss, and it
+       can hold 14. The overfill drop keeps the buffer safe. This does not
+       depend on the change.
+     - specification gap
+     - Not changed here. The guarantee of the specification that the mesh
+       never holds more than 8 credits assumes that every SYNC is a SYNC.
+     - no test targets this case
+
+The repeat compare runs from the ``s_req`` count field to the credit
+decision, beside the parity check of the first slice and the opcode decode
+that a SYNC needs already. The receiver has not been synthesized with it.
+
+The failing-case tests were run as a deliberate test bug on copies of the
+RTL outside the product. No switch or parameter in the product selects them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Copy
+     - Test
+     - Result
+   * - the product before the change
+     - ``top_credit_sync::test_sync_behind_as_last_credit_leaves``
+     - the ACK's credit is on ``s_req_credit`` in the cycle after the SYNC,
+       and ``a_owed_range`` (rfa_ingress_sva) stops the simulation at
+       3,116 ns
+   * - the product before the change
+     - the first three tests of the ``rfa_link_rx`` bench
+     - ``O`` reaches -9 in the first, the receiver owes -24 against -8 in
+       the second, and in the third a flit is taken with ``O`` at 8
+   * - the change with the credit held in every SYNC cycle
+     - ``rfa_link_rx::test_sync_in_every_cycle``
+     - the mesh holds 0 credits after 30 cycles of SYNCs, against 8
+   * - the product
+     - all of the above
+     - pass

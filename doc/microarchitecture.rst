@@ -3022,7 +3022,7 @@ behind, and it is added to ``R``, to ``owed_reg`` and to the balance in the
 same cycle. A credit is paid in a cycle when the balance with that cycle's
 returns and step is above zero.
 
-Two rules keep the step exact:
+Three rules keep the step exact:
 
 - No credit is decided in the cycle T that a good SYNC arrives, so
   ``credit_reg`` is low in T+1. A credit decided in T would leave in T+1,
@@ -3030,14 +3030,21 @@ Two rules keep the step exact:
   owed. A behind step could then not withhold it, and ``O`` would end one
   below the specification's value. The credit stays in the balance and is
   paid in T+1 or later, or withheld by the step.
+- A SYNC that carries the same count as a good SYNC in the cycle before is
+  a repeat, and the credit is decided as usual in its cycle. A repeat never
+  steps back. After a held SYNC its difference is the part of the first
+  difference that the cut left over, and the cut has already taken ``O`` to
+  the limit on that side. Without this rule a mesh that sends its SYNC in
+  every cycle while it holds no credit would never get a credit back.
 - In T+1 the owed count lacks the step of T until the end of the cycle. The
-  SYNC held the wire in T and ``credit_reg`` is low in T+1, so nothing else
-  has moved the owed count. ``O`` of T+1 is therefore ``O`` of T plus the
-  step, and a SYNC arriving in T+1 and the overfill check in T+1 use the
-  registered limits moved by the step. They are taken from the difference
-  without waiting for the step: room less ``d`` and spare plus ``d``, or
-  room 0 and spare 16 for a cut ahead step, or room 16 and spare 0 for a cut
-  behind step. A flit is an overfill in T+1 when that room is 0.
+  SYNC held the wire in T, so no flit was counted, and only the step and
+  ``credit_reg`` move ``O`` between T and T+1. A SYNC arriving in T+1 and
+  the overfill check in T+1 therefore use the registered limits moved by
+  the step, with ``credit_reg`` added to the room and taken off the spare.
+  The moved limits come from the difference without waiting for the step:
+  room less ``d`` and spare plus ``d``, or room 0 and spare 16 for a cut
+  ahead step, or room 16 and spare 0 for a cut behind step. A flit is an
+  overfill in T+1 when the room is 0.
 
 In any other cycle the limits and the overfill check read ``O`` from the two
 registers alone, so every path into the limit registers and the overfill
@@ -3065,6 +3072,10 @@ We worked these cases through the rules (``O`` of the SYNC cycle on the left):
    * - A SYNC in T with ``O = 1`` and ``d = 7``, then a SYNC read as a
        request in T+1
      - 7 returned, the flit in T+1 dropped as an overfill, ``O = 8``
+   * - One flit lost, the other seven in the buffer, and the same honest
+       SYNC (``d = 1``) in every cycle while the mesh holds no credit
+     - the first SYNC holds the credit for one cycle, and from T+1 the
+       credits of the freed buffers and the lost flit are paid one a cycle
 
 Errors and configuration
 ------------------------
