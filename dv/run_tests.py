@@ -16,6 +16,7 @@ import ast
 import importlib.util
 import json
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -406,7 +407,7 @@ def run_bench(bench, settings, built):
             code = run_child(child_command(bench, settings, "test"), log, timeout)
     timed_out = code is None and not built["error"]
     outcome = dict(log=str(log_path), seconds=time.time() - started, code=code,
-                   timed_out=timed_out, tests=[], error=None)
+                   timed_out=timed_out, tests=[], failures={}, error=None)
     if built["error"]:
         outcome["error"] = f"{built['error']} (log {built['log']})"
         outcome["log"] = built["log"]
@@ -415,6 +416,7 @@ def run_bench(bench, settings, built):
     if results.exists():
         try:
             outcome["tests"] = parse_junit(results)
+            outcome["failures"] = failure_messages(results)
         except ET.ParseError as error:
             outcome["error"] = f"unreadable results: {error}"
     if not outcome["tests"] and outcome["error"] is None:
@@ -487,23 +489,85 @@ def parse_junit(path):
     return tests
 
 
+def failure_messages(path):
+    """Test name -> [exception type, message] of every failed test. A test scored after
+    the simulator stopped carries cocotb's SimFailure."""
+    failures = {}
+    for case in ET.parse(path).getroot().iter("testcase"):
+        element = case.find("failure")
+        if element is None:
+            element = case.find("error")
+        if element is not None:
+            failures[case.get("name")] = [element.get("type", ""), element.get("message", "")]
+    return failures
+
+
 # KNOWN FAILURES
 
 def read_known_failures():
+    """<bench>::<test> -> (regular expression, reason). An entry starts with the test name
+    at the start of a line, and indented message: and reason: lines follow it. The
+    message stays on one line, and an indented line without a key continues the reason."""
     listed = {}
     problems = []
     if not KNOWN_FAILURES.exists():
         return listed, [f"{KNOWN_FAILURES.relative_to(ROOT)} is missing"]
+    entries = []
+    field = None
     for number, raw in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
+            field = None
             continue
-        parts = line.split(None, 1)
-        if "::" not in parts[0] or len(parts) < 2:
-            problems.append(f"known_failures.txt line {number} is not '<bench>::<test>  <reason>'")
+        if not raw[0].isspace():
+            if "::" not in line or " " in line:
+                problems.append(f"known_failures.txt line {number} is not '<bench>::<test>'")
+                entries.append(None)
+                continue
+            entries.append(dict(name=line, number=number, fields={}))
+            field = None
             continue
-        listed[parts[0]] = parts[1].strip()
+        entry = entries[-1] if entries else None
+        if entry is None:
+            problems.append(f"known_failures.txt line {number} belongs to no test")
+            continue
+        key, colon, value = line.partition(":")
+        if colon and key in ("message", "reason"):
+            if key in entry["fields"]:
+                problems.append(f"known_failures.txt line {number} repeats {key}:")
+            field = key
+            entry["fields"][key] = value.strip()
+        elif field == "reason":
+            entry["fields"][field] += " " + line
+        else:
+            problems.append(f"known_failures.txt line {number} is not 'message:' or 'reason:', "
+                            f"or continues a message")
+    for entry in filter(None, entries):
+        where = f"known_failures.txt line {entry['number']} ({entry['name']})"
+        missing = [key for key in ("message", "reason") if not entry["fields"].get(key)]
+        if missing:
+            problems.append(f"{where} has no {' or '.join(missing)}")
+            continue
+        if entry["name"] in listed:
+            problems.append(f"{where} is listed twice")
+            continue
+        try:
+            pattern = re.compile(entry["fields"]["message"])
+        except re.error as error:
+            problems.append(f"{where}: bad message expression ({error})")
+            continue
+        listed[entry["name"]] = (pattern, entry["fields"]["reason"])
     return listed, problems
+
+
+def known_failure(listed, key, failure):
+    """True when a failed test is listed and failed with the message it is listed with. A
+    test scored after the simulator stopped is never a known failure, because the stop
+    may have come from an assertion."""
+    if key not in listed or failure is None:
+        return False
+    kind, message = failure
+    return kind != "SimFailure" and listed[key][0].search(message) is not None
 
 
 # RESULTS
@@ -539,14 +603,18 @@ def summarize(benches, problems, outcomes):
     failed_benches = []
     for bench in benches:
         outcome = outcomes[bench["name"]]
+        failures = outcome.get("failures", {})
         for test, status in outcome["tests"]:
-            rows.append((bench["name"], test, status))
-        # An assertion stops the simulator, so a listed test that trips one is still known
-        stopped_on_listed = (outcome["error"] or "").startswith("simulator exited") and all(
-            status == "pass" or f"{bench['name']}::{test}" in listed
-            for test, status in outcome["tests"])
-        if outcome["error"] and not stopped_on_listed:
-            failed_benches.append((bench["name"], outcome["error"], outcome["log"]))
+            rows.append((bench["name"], test, status, failures.get(test)))
+        # A stopped simulator fails its bench even when every test in it is listed, because
+        # the stop is most often an assertion, and the tests after it did not run.
+        if outcome["error"]:
+            error = outcome["error"]
+            stopped = [test for test, status in outcome["tests"]
+                       if (failures.get(test) or [""])[0] == "SimFailure"]
+            if stopped:
+                error += f", stopped in {stopped[0]}"
+            failed_benches.append((bench["name"], error, outcome["log"]))
 
     passed = 0
     failed = 0
@@ -555,7 +623,7 @@ def summarize(benches, problems, outcomes):
     listed_passing = []
     print()
     print(f"{'bench::test':<60} result")
-    for bench_name, test, status in rows:
+    for bench_name, test, status, failure in rows:
         key = f"{bench_name}::{test}"
         if status == "pass":
             passed += 1
@@ -565,12 +633,20 @@ def summarize(benches, problems, outcomes):
                 listed_passing.append(key)
         else:
             failed += 1
-            if key in listed:
+            message = failure[1].splitlines()[0] if failure and failure[1] else ""
+            if known_failure(listed, key, failure):
                 known += 1
-                result = f"known failure ({status}): {listed[key]}"
+                result = f"known failure ({status}): {listed[key][1]}"
+            elif failure and failure[0] == "SimFailure":
+                unexpected += 1
+                result = "fail: the simulator had stopped"
             else:
                 unexpected += 1
                 result = status if status == "fail" else f"fail ({status})"
+                if key in listed:
+                    result += ", not with its listed message"
+                if message:
+                    result += f": {message}"
         print(f"{key:<60} {result}")
     for bench_name, error, log in failed_benches:
         failed += 1
@@ -585,7 +661,7 @@ def summarize(benches, problems, outcomes):
         print(f"known failures list: {problem}")
 
     print()
-    print(f"known failures: {known} (listed in dv/known_failures.txt)")
+    print(f"known failures: {known} (listed in dv/known_failures.txt with their messages)")
     if listed_passing:
         print(f"listed but passing: {len(listed_passing)} ({', '.join(listed_passing)})")
     if not rows:
