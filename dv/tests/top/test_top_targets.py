@@ -5,6 +5,7 @@ import cocotb
 
 from tb.defs import D
 from tb.links import TestFailure
+from tb.model import INTEGER_OPS, line_of, op_name, status_name
 from tb.scenarios import line_addr, make_env, fill_counter, completions_between, target_line
 from tb import spec
 
@@ -16,26 +17,68 @@ OPTIONS = BENCH["parameters"]
 LONG = os.environ.get("RFA_LONG") == "1"
 
 
+HIT_OPS = INTEGER_OPS + [D.OP_FADD, D.OP_MON_ARM]
+HIT_CASES = ([(opc, size) for opc in HIT_OPS for size in (D.SIZE_32, D.SIZE_64)]
+             + [(D.OP_CAS128, D.SIZE_128)])
+HIT_BANKS = (0, 6)                      # each case is measured on a word of each
+HIT_IDLE = 48                           # cycles after the warming LOAD, past its ACK
+FP_ONE = {D.SIZE_32: 0x3F800000, D.SIZE_64: 0x3FF0000000000000}
+
+
+def case_name(opc, size):
+    return f"{op_name(opc)} {8 * spec.SIZE_BYTES[size]}-bit"
+
+
+def hit_operand(env, opc, size, addr):
+    """An operand for each opcode, with the compare value of CAS and CAS128 taken from
+    the line as granted, so that they write."""
+    nbytes = spec.SIZE_BYTES[size]
+    old = env.memory.line(line_of(addr)).read(addr % D.LINE_BYTES, nbytes)
+    if opc == D.OP_CAS128:
+        return old | (old ^ 0x5A5A) << spec.OPND_B128_LSB
+    if opc == D.OP_CAS:
+        return old | (old ^ 0x5A) << spec.OPND_B_LSB
+    if opc == D.OP_FADD:
+        return FP_ONE[size]
+    return 0x3
+
+
 @cocotb.test()
 async def test_target_hit_latency(dut):
-    """Uncontended hit: m_rsp flit valid by cycle 14 after the s_req flit."""
+    """Every opcode that can hit, on 32 and 64 bits, alone in an idle unit: m_rsp flit
+    valid by cycle 14 after the s_req flit."""
     env = await make_env(dut, NAME, seed=51, options=OPTIONS)
-    worst = 0
-    for index in range(16):
-        addr = line_addr(index % 8, 1, 8 * (index % 8))
-        await env.do(1, D.OP_LOAD, D.SIZE_64, addr)
-        await env.run(cycles=30)
-        opc = (D.OP_ADD, D.OP_SWAP, D.OP_CAS, D.OP_LOAD)[index % 4]
-        request = await env.do(1, opc, D.SIZE_64 if index % 2 else D.SIZE_32, addr, 3)
-        if not request.hit:
-            raise TestFailure(f"{request.describe()} missed after its warming LOAD")
-        latency = request.final[0] - request.deliveries[0][1]
-        worst = max(worst, latency)
+    figures = {}
+    index = 0
+    for opc, size in HIT_CASES:
+        for bank in HIT_BANKS:
+            addr = line_addr(index % D.NUM_SET, 1 + index // D.NUM_SET, 8 * bank)
+            index += 1
+            await env.do(1, D.OP_LOAD, D.SIZE_64, addr)
+            await env.run(cycles=HIT_IDLE)
+            request = await env.do(1, opc, size, addr, hit_operand(env, opc, size, addr))
+            if not request.hit:
+                raise TestFailure(f"{request.describe()} missed after its warming LOAD")
+            if request.final[1] != D.ST_OK:
+                raise TestFailure(f"{request.describe()} answered "
+                                  f"{status_name(request.final[1])}, OK expected")
+            latency = request.final[0] - request.deliveries[0][1]
+            name = case_name(opc, size)
+            figures[name] = max(figures.get(name, 0), latency)
+
+    for name, latency in figures.items():
+        text = f"HIT {name}: {latency} cycles"
+        env.log.info(text)
+        print(text, flush=True)
+    worst = max(figures.values())
     good = target_line(env, "hit_latency", worst, spec.HIT_LATENCY_TARGET,
                        higher_is_better=False, unit=" cycles")
     await env.finish()
     if not good:
-        raise TestFailure(f"hit latency {worst} cycles, target {spec.HIT_LATENCY_TARGET}")
+        over = ", ".join(f"{name} {latency}" for name, latency in figures.items()
+                         if latency > spec.HIT_LATENCY_TARGET)
+        raise TestFailure(f"hit latency {worst} cycles, target {spec.HIT_LATENCY_TARGET} "
+                          f"cycles, over target: {over}")
 
 
 @cocotb.test()
