@@ -16,7 +16,10 @@ module rfa_bank_claim_sva #(
     input wire [          NUM_ENTRY-1:0] gap_block,
     input wire [          NUM_ENTRY-1:0] issue_grant,
     input wire [NUM_ENTRY*NUM_ENTRY-1:0] older,
-    input wire                           cq_room
+    input wire                           cq_room,
+    input wire                           hold_claim,
+    input wire                           is_valid,
+    input wire [         `RFA_TRK_W-1:0] is_entry
 );
 
   localparam integer COUNT_W = $clog2(BLOCKED_BOUND + 2);
@@ -99,6 +102,11 @@ module rfa_bank_claim_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(kept_reg) <= BLOCKED_BOUND);
 
   // CORNERS
+  // The claim is a cycle old when the hold is made, so the head can issue in that cycle.
+  c_hold_after_issue :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hold_claim ##1 (is_valid && (is_entry == entry_reg)));
+
   c_long_wait_ends :
   cover property (@(posedge clk) disable iff (!rst_n) int'(blocked_reg) >= 8 ##1 !tr_claim_valid);
 
@@ -119,5 +127,8 @@ bind rfa_top rfa_bank_claim_sva u_rfa_bank_claim_sva (
     .gap_block     (u_tracker.u_pick.gap_block),
     .issue_grant   (u_tracker.u_pick.issue_grant),
     .older         (u_tracker.u_pick.u_age.older_reg),
-    .cq_room       (u_cache.u_issue.cq_room)
+    .cq_room       (u_cache.u_issue.cq_room),
+    .hold_claim    (u_cache.u_issue.hold_claim),
+    .is_valid      (is_valid),
+    .is_entry      (is_entry)
 );
