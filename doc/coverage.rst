@@ -181,6 +181,12 @@ misses). The checker now has 81 cover properties and
 ``dv/coverage/known_misses.txt`` lists none. ``make coverage`` has not been
 run since that change.
 
+The cover ``c_hold_after_issue`` of rfa_bank_claim_sva marks a bank hold
+whose head issues in the hold cycle. A run of the benches ``top_targets``,
+``top_fadd_bank`` and ``top_progress`` alone, with
+``dv/run_tests.py --coverage``, hit it 8, 29 and 94 times, so it is not a
+known miss. ``make coverage`` has not been run with it.
+
 An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.
 Since the cache can no longer ask for a way that rfa_err must refuse, that
