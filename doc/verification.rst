@@ -127,8 +127,8 @@ Home-node model
 
 The home node keeps the memory image with a poison bit per granule and a
 precise directory, and records the unit as owner when it queues a GRANT. It
-handles ``m_hreq`` in order with a configurable latency (fixed at 120 for the
-miss target, random in stress runs). It can answer RETRY and send the
+handles ``m_hreq`` in order with a configurable latency, random in stress
+runs. It can answer RETRY and send the
 CREDIT_GRANT later, stretch one line's latency, separate the two GRANT beats,
 discard the data of a WRITEBACK from a non-owner while still answering WB_ACK,
 and withhold WB_ACK until every earlier snoop of the line is answered.
@@ -751,14 +751,17 @@ a request only when the request is answered after the line's next GRANT.
        600 cycles in transit, so the snoop arrives first)
      - SR6
    * - test_target_hit_latency
-     - worst latency of 16 uncontended hits, target 14 cycles
+     - every opcode that can hit (integer, SWAP, CAS, LOAD, FADD and MON_ARM
+       on 32 and 64 bits, and CAS128), each alone on an idle unit on two
+       banks, worst latency against the target of 14 cycles
      - Targets
    * - test_target_contended_add
      - 64 requesters on one word with full windows after 300 cycles of
        warm-up, target 0.9 per cycle
      - Targets
    * - test_target_distinct_miss
-     - distinct missing lines, home latency 120, target 0.12 per cycle
+     - distinct missing lines in a full cache, home latency 120 to GRANT
+       beat 1 and to WB_ACK, target 0.12 per cycle
      - Targets
    * - test_fault_injection_seeds
      - 1% drops and 1/1000 flips on the three fabric channels, credit
@@ -891,6 +894,22 @@ a request only when the request is answered after the line's next GRANT.
 Each target test prints one line in the form
 ``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
 is missed. The targets are those of the requirements.
+
+The hit-latency test also prints one ``HIT`` line per opcode and size with
+its worse latency of the two banks. Each request follows a LOAD that brings
+its line in and 48 idle cycles, so the requester's ACK has gone and nothing
+else is in the unit.
+
+In the distinct-miss test the home takes the specification's ``L`` (Response
+bound) for every answer. GRANT beat 1 comes 120 cycles after its
+ACQUIRE_UNIQUE and WB_ACK 120 cycles after beat 1 of its WRITEBACK. Because
+``s_hgnt`` carries one flit per cycle, a GRANT whose beat 0 would meet
+another answer moves both beats to the latest two free cycles before, so no
+answer is later than 120 cycles unless the unit holds its ``s_hgnt``
+credits. The test prints the range of home answer times seen at the ports.
+The rate is counted from the first WRITEBACK, once every miss evicts a line,
+to the cycle in which fewer than four requests per requester are left to
+send.
 
 Bench top_bound
 ~~~~~~~~~~~~~~~
@@ -1906,6 +1925,15 @@ run for ``make test`` and ``make coverage``. It runs even when the first
 failed, and ``make ci`` fails at the end if any target failed. In the test
 run every distinct model is built before any bench starts, and the benches
 then start longest first, as ranked by their ``timeout_s``.
+
+A test that fails for a known reason is listed in ``dv/known_failures.txt``
+with a regular expression for its failure message and the reason. The report
+of ``make test`` takes a failed test as known only when it is listed and its
+message, read from the bench's ``results.xml``, matches. A listed test that
+fails with another message fails ``make test``. A bench whose simulator
+stops (an assertion, a crash) fails ``make test`` in every case, because the
+tests after the stop do not run and cocotb scores them with ``SimFailure``.
+A listed test that passes is reported as listed but passing.
 
 Not covered yet
 ---------------

@@ -4,6 +4,7 @@ import random
 import cocotb
 
 from tb.defs import D
+from tb.flits import HGNT
 from tb.links import TestFailure
 from tb.model import INTEGER_OPS, line_of, op_name, status_name
 from tb.scenarios import line_addr, make_env, fill_counter, completions_between, target_line
@@ -23,6 +24,7 @@ HIT_CASES = ([(opc, size) for opc in HIT_OPS for size in (D.SIZE_32, D.SIZE_64)]
 HIT_BANKS = (0, 6)                      # each case is measured on a word of each
 HIT_IDLE = 48                           # cycles after the warming LOAD, past its ACK
 FP_ONE = {D.SIZE_32: 0x3F800000, D.SIZE_64: 0x3FF0000000000000}
+HOME_LEAD = 16                          # cycles a home answer is planned ahead
 
 
 def case_name(opc, size):
@@ -108,28 +110,117 @@ async def test_target_contended_add(dut):
                           f"{spec.CONTENDED_ADD_TARGET}")
 
 
+class AnswerSlots:
+    """Home queue for s_hgnt that puts GRANT beat 1 and WB_ACK exactly at the home
+    latency. The home hands each answer over lead cycles early. When the cycle before a
+    GRANT's beat 1 is taken, both beats move to the latest two free cycles before it, so
+    no answer comes later than the latency. The cycles a later answer needs are always
+    free, because those of earlier answers come before them."""
+
+    def __init__(self, env, lead):
+        self.env = env
+        self.lead = lead
+        self.pending = {}                     # s_hgnt cycle -> (flit, line)
+
+    def append(self, item):
+        self.place([item])
+
+    def extend(self, items):
+        self.place(list(items))
+
+    def place(self, items):
+        last = self.env.cycle + self.lead
+        while any(cycle in self.pending for cycle in range(last - len(items) + 1, last + 1)):
+            last -= 1
+        if last - len(items) + 1 < self.env.cycle:
+            raise TestFailure(f"home: no free s_hgnt cycles for an answer within "
+                              f"{self.lead} cycles of cycle {self.env.cycle}")
+        for offset, item in enumerate(items):
+            self.pending[last - len(items) + 1 + offset] = item
+
+    def popleft(self):
+        """The oldest answer due by this cycle, or no flit."""
+        due = [cycle for cycle in self.pending if cycle <= self.env.cycle]
+        if not due:
+            return None, None
+        return self.pending.pop(min(due))
+
+    def __len__(self):
+        return len(self.pending)
+
+    def __iter__(self):
+        return iter([self.pending[cycle] for cycle in sorted(self.pending)])
+
+
+class HomeAnswers:
+    """Cycles from each ACQUIRE_UNIQUE to its GRANT beat 1 and from beat 1 of each
+    WRITEBACK to its WB_ACK, as seen on the ports."""
+
+    def __init__(self, env):
+        self.grants = []
+        self.wb_acks = []
+        home = env.home
+        drive = env.s_hgnt.drive
+
+        def seen(cycle, flit):
+            if flit is not None:
+                fields = HGNT.unpack(flit)
+                if fields["type"] == D.HGNT_GRANT and fields["beat"] == 1:
+                    asked = next(entry[0] for entry in reversed(home.acquire_log)
+                                 if entry[2] == fields["tag"])
+                    self.grants.append(cycle - asked)
+                elif fields["type"] == D.HGNT_WB_ACK:
+                    asked = next(entry[0] for entry in reversed(home.writeback_log)
+                                 if entry[2] == fields["tag"])
+                    self.wb_acks.append(cycle - asked)
+            return drive(cycle, flit)
+
+        env.s_hgnt.drive = seen
+
+    def describe(self, latency):
+        parts = []
+        for name, waits in (("GRANT", self.grants), ("WB_ACK", self.wb_acks)):
+            late = sum(1 for wait in waits if wait > latency)
+            parts.append(f"{len(waits)} {name} after {min(waits, default=0)} to "
+                         f"{max(waits, default=0)} cycles ({late} over {latency})")
+        return ", ".join(parts)
+
+
 @cocotb.test()
 async def test_target_distinct_miss(dut):
-    """Atomics to distinct missing lines with a 120-cycle home latency."""
-    env = await make_env(dut, NAME, seed=53, options=OPTIONS,
-                         home_latency=(spec.MISS_HOME_LATENCY, spec.MISS_HOME_LATENCY))
+    """Atomics to distinct missing lines in a full cache with a 120-cycle home latency,
+    counted to GRANT beat 1 and to WB_ACK."""
+    latency = spec.MISS_HOME_LATENCY
+    env = await make_env(dut, NAME, seed=53, options=OPTIONS)
+    env.home.latency = (latency - HOME_LEAD, latency - HOME_LEAD)
+    env.home.wb_ack_delay = (latency - HOME_LEAD, latency - HOME_LEAD)
+    env.home.out = AnswerSlots(env, HOME_LEAD)
+    answers = HomeAnswers(env)
     requesters = env.add_requesters(32, timeout=8000)
-    per_requester = 60 if LONG else 24
+    per_requester = 120 if LONG else 60
     tag = 1
     for requester in requesters:
         for _ in range(per_requester):
             requester.push(D.OP_ADD, D.SIZE_64, line_addr(tag % 64, 1 + tag // 64), 1)
             tag += 1
-    start = env.cycle
-    warm_up = 400
+
+    # The count starts with the first WRITEBACK, once the cache is full and every miss
+    # evicts a line. The fills into free ways before it would raise the rate.
+    await env.run(until=lambda: env.home.writeback_log, max_cycles=100000,
+                  what="first eviction")
+    start = env.home.writeback_log[0][0]
     await env.run(until=lambda: sum(len(r.pending) for r in requesters) < 32 * 4,
                   max_cycles=100000, what="distinct misses")
     end = env.cycle
-    completed = completions_between(env, start + warm_up, end)
-    rate = completed / max(1, end - start - warm_up)
+    completed = completions_between(env, start, end)
+    rate = completed / max(1, end - start)
+    home = answers.describe(latency)
+    env.log.info("distinct misses: %d completions in cycles %d to %d, home answers %s",
+                 completed, start, end, home)
+    print(f"distinct misses: home answers {home}", flush=True)
     good = target_line(env, "distinct_miss", rate, spec.DISTINCT_MISS_TARGET,
                        unit=" per cycle")
-    await env.finish()
+    await env.finish(bound=spec.response_bound(latency, 1))
     if not good:
         raise TestFailure(f"distinct misses {rate:.3f} per cycle, target "
                           f"{spec.DISTINCT_MISS_TARGET}")
