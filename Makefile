@@ -129,16 +129,19 @@ test: $(TEST_RUN)
 
 # PERFORMANCE TARGETS
 # Each runs one test of the top_targets bench, which prints its figure against the target.
+# A missed target fails here even when the test is listed as a known failure.
 .PHONY: perf-hit-latency perf-contended-add perf-distinct-miss
+PERF_LOG := $(BUILD)/perf/top_targets/run.log
+PERF_RUN = $(PYTHON) dv/run_tests.py --filter top_targets --test '$(1)$$' --build $(BUILD)/perf; \
+  status=$$?; grep -h -E '^(HIT|distinct misses|TARGET)' $(PERF_LOG); \
+  grep -q -E '^TARGET .* PASS$$' $(PERF_LOG) || status=1; exit $$status
+
 perf-hit-latency:
-	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_hit_latency$$' --build $(BUILD)/perf; \
-	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+	$(call PERF_RUN,test_target_hit_latency)
 perf-contended-add:
-	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_contended_add$$' --build $(BUILD)/perf; \
-	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+	$(call PERF_RUN,test_target_contended_add)
 perf-distinct-miss:
-	$(PYTHON) dv/run_tests.py --filter top_targets --test 'test_target_distinct_miss$$' --build $(BUILD)/perf; \
-	  status=$$?; grep -h 'TARGET' $(BUILD)/perf/top_targets/run.log; exit $$status
+	$(call PERF_RUN,test_target_distinct_miss)
 
 # Murphi models of the retransmission protocol and the Unique handoff, outside CI.
 model:
