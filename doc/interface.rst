@@ -1201,9 +1201,10 @@ its request flit on ``s_req``. The bound assumes:
 
 * ``L``: every ACQUIRE_UNIQUE is answered by its second GRANT beat, or by
   RETRY, within ``L`` cycles, and every WRITEBACK by its WB_ACK within ``L``
-  cycles
+  cycles, not counting the cycles in which the home waits for an ``s_hgnt``
+  credit
 * ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
-  credited acquire is granted within ``L``
+  credited acquire is granted within ``L``, counted in the same way
 * ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
 * the home node returns every ``m_hreq`` credit in the cycle after its flit
 * the home node sends at most one snoop per line per GRANT, as required
@@ -1238,31 +1239,49 @@ its request flit on ``s_req``. The bound assumes:
        within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``, when the home
        returns each ``m_hreq`` credit in the cycle after its flit
      - 16 cycles
+   * - ``T``
+     - read-out turn, the cycles one read-out holds the unit's read-out
+       request register, from its load to the load of the next (below)
+     - 48 cycles
+   * - ``V``
+     - read-out wait, from the cycle a read-out is asked for to the cycle
+       the cache takes it, ``13T`` for a writeback slot (victim or yield)
+       and ``9T`` for a snoop slot
+     - 624 or 432 cycles
+   * - ``G``
+     - grant credit hold, the cycles the unit keeps an ``s_hgnt`` credit
+       after its flit, ``V + 4F + 11`` with ``V`` of a writeback slot and a
+       fill beat taken within ``F`` = 20 cycles (below)
+     - 715 cycles
    * - ``A``
-     - acquire, ``L`` without RETRY and ``2L + D + R`` with it
-     - 120 or 336 cycles at ``L = 120``, ``D = 80``
+     - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
+     - 835 or 2,481 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
 costs the wait for a way, the acquire and the line work:
 
-* The wait for a way is at most ``A + E``. Under set pressure the way comes
-  from the first holder of the set that is read out for a snoop, or else from
-  the oldest holder by a yield. That holder may still wait up to ``A`` for
-  its own fill, because its acquire can be answered RETRY too, and then runs
-  its own hold and read-out. The chain's own WRITEBACK leaves within ``W``
-  of its read-out (below) and its WB_ACK within ``L`` after that, a free
-  miss buffer comes within ``L`` (within ``D + R + L`` when every buffer is
-  parked after RETRY), and these are waited for at the same time. ``W + L``
-  and ``D + R + L`` are at most ``A + E``.
-* The acquire takes ``A``.
-* The line work takes ``E``.
+* The wait for a way is at most ``A + E + V``. Under set pressure the way
+  comes from the first holder of the set that is read out for a snoop, or
+  else from the oldest holder by a yield. That holder may still wait up to
+  ``A`` for its own fill, because its acquire can be answered RETRY too, and
+  then runs its own hold, waits up to ``V`` for its read-out and is read
+  out. The chain's own WRITEBACK leaves within ``W`` of its read-out (below)
+  and its WB_ACK within ``L + G`` after that, a free miss buffer comes
+  within ``L + G`` (within ``D + R + L + 2G`` when every buffer is parked
+  after RETRY), and these are waited for at the same time. ``W + L + G`` and
+  ``D + R + L + 2G`` are at most ``A + E + V``.
+* The acquire takes ``A``. The fill also waits for the read-out of the
+  victim, which is asked for when the miss buffer is taken and is taken
+  within ``V``, and ``V`` is less than ``G``.
+* The line work takes ``E``, and the read-out that ends it waits up to
+  ``V``.
 
 A chain that yields, or frees its way after a snoop, waits for a way as soon
 as its read-out is done, and the waiting chains of the set are given ways in
 the order of their oldest unissued operations. For the request at the end of
-that chain this costs the hold of another chain on every ownership, which is
-the ``E`` inside the wait term.
+that chain this costs the hold and read-out of another chain on every
+ownership, which is the ``E + V`` inside the wait term.
 For a request on a younger chain every ownership taken ahead of it completes
 at least ``min(H, q)`` older operations, so the older work ahead of it is
 finished within the same ``K`` ownerships.
@@ -1277,7 +1296,7 @@ per tracker entry. We have reasoned both counts through but not proved them.
 The responses of a full window then leave in at most ``64 * (Cr + 1)``
 cycles, plus the 14 cycles of the hit path::
 
-    B = K * (2A + 2E) + 64 * (Cr + 1) + 14
+    B = K * (2A + 2E + 2V) + 64 * (Cr + 1) + 14
 
 .. list-table:: Bound at the shipped sizes, ``L = 120``, ``D = 80``, ``Cr = 1``
    :header-rows: 1
@@ -1287,17 +1306,17 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 6,030 cycles
-     - 2,108 cycles (35%), deep chain
+     - 48,878 cycles
+     - 2,108 cycles (4%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 12,942 cycles
-     - 4,946 cycles (38%), deep chain
+     - 101,550 cycles
+     - 4,946 cycles (5%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 23,694 cycles
-     - 9,536 cycles (40%), one usable way
+     - 195,086 cycles
+     - 9,536 cycles (5%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 51,342 cycles
-     - 22,528 cycles (44%), one usable way
+     - 405,774 cycles
+     - 22,528 cycles (6%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1363,12 +1382,46 @@ five for its own beats and one for each of up to six snoop reads of the RAM,
 ``W`` is 64 cycles. ``W`` is derived and not checked by a test, and ``W + L``
 is at most ``A + E`` because ``W`` is at most ``E``.
 
-The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit. Two GRANTs
-whose victims are not yet read out can hold all four credits until the
-first of the two fills. This revision gives no bound on that time, and ``D``
-and ``L`` are counted by the home from the cycle it has a credit, so ``B``
-does not count it. The unit asks for each victim read-out when it takes the
-miss buffer.
+The read-out wait ``V`` runs from the cycle a read-out is asked for to the
+cycle the cache takes it. A writeback slot asks when its miss buffer is taken
+with a valid victim, or when the hold of its yield is done, and a snoop slot
+when its hold is done or its line is found idle. The unit loads one read-out
+at a time into its request register. Writeback slots are served in the order
+they asked, snoop slots round-robin, and a snoop read-out loaded while a
+writeback slot waits gives the next turn to the writeback slot. So a read-out
+is loaded after at most:
+
+* for a writeback slot, 12 others: the one in the register when it asks, the
+  writeback slots that asked before it, at most five because at most six
+  writebacks are taken and not started (above), and one snoop read-out before
+  each of those six writeback turns, its own included,
+* for a snoop slot, 8 others: the one in the register, the three other snoop
+  slots, and one writeback read-out before each of those four snoop turns.
+
+A read-out holds the register for at most ``T`` cycles from its load to the
+load of the next. It is presented one cycle after its load, waits up to 10
+cycles for atomics of its line issued before its hold was done (a victim has
+none), up to 14 cycles for the beats of one GRANT that the cache fills first,
+and up to 20 cycles for its bank slots, and the register loads again two
+cycles after the take, or once the read-out data queue has room for a
+writeback slot. This gives ``T`` of 48 cycles, and ``V`` of ``13T`` or
+``9T``. The bank wait holds only once a blocked read-out's claim is always
+placed (design review, BH5). ``T`` is derived and not checked by a test, and
+the turn counts are checked by ``a_wb_rdo_turns`` and ``a_snp_rdo_turns``
+in every bench.
+
+The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit, and the
+unit can hold all four of them with GRANT beats whose victims are not yet read
+out. The unit takes a RETRY, CREDIT_GRANT or WB_ACK in the cycle after it
+arrives, and a GRANT beat once the victim of its miss buffer is read out and
+the fill register is free. Each victim is asked for before its ACQUIRE_UNIQUE
+leaves, so it is read out, and its line back, within ``V + 8`` cycles of
+every GRANT beat behind which it waits. At most four beats are queued, the
+cache takes a fill beat within ``F`` = 20 cycles, and a freed credit leaves
+within three cycles, so the unit returns every ``s_hgnt`` credit within
+``G = V + 4F + 11`` cycles of its flit. A home that waits for a credit
+answers at most ``G`` cycles later than ``L`` and ``D`` allow, and ``A``
+counts that wait on every answer of the home.
 
 If the home node breaks ``L``, the miss timeout still answers every entry of
 the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its

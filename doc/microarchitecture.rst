@@ -898,7 +898,8 @@ rfa_coh_mb     miss buffers, room flags (``co_mb_ok``, ``co_yld_ready``),
 rfa_coh_snp    snoop slots with the presented and the pending snoop,
                writeback-slot match of a snoop result, s_snp receiver,
                m_snprsp sender
-rfa_coh_rdo    hold request register, read-out request register
+rfa_coh_rdo    hold request register, read-out request register and
+               writeback read-out queue
 rfa_coh_wb     writeback slots, read-out data queue, writeback RAM ports,
                m_hreq sender and its arbitration
 =============  ================================================================
@@ -2509,10 +2510,10 @@ takes the flits.
 Two GRANTs whose victims are not yet read out can hold all four s_hgnt
 credits, and the home then cannot send a CREDIT_GRANT until one of them
 fills. That wait comes before the CREDIT_GRANT is on s_hgnt, so it is not
-part of ``R``. The victim read-out is asked for when the buffer is allocated,
-but the read-out register serves snoop read-outs first and writeback slots
-lowest first, so this revision gives no bound on how long a GRANT beat holds
-its credit. The interface specification (Response bound) states the gap.
+part of ``R``. The victim read-out is asked for when the buffer is allocated
+and is served within the read-out wait of Read-out order, so a GRANT beat
+holds its credit for at most the grant credit hold ``G`` of the interface
+specification (Response bound).
 
 Fills and read-outs
 -------------------
@@ -2906,6 +2907,111 @@ round-robin, starting after the slot it served last. With a fixed pick, a
 stream of missing snoops in slot 0 kept a held snoop in slot 1 from being
 answered for as long as the stream ran (found by the small-size rfa_coh
 proof).
+
+Read-out order
+~~~~~~~~~~~~~~
+
+rfa_coh_rdo loads one read-out at a time into its request register, and only
+while the register is empty. Two kinds ask for it:
+
+* a snoop slot in its read-out state, once its fill wait is over,
+* a writeback slot, for the victim of a miss buffer taken with a valid
+  victim (in the cycle of ``ca_mb_alloc``) or for a yield (in the cycle the
+  tracker reports the yield's hold done, ``wb_rdo_start``).
+
+Writeback slots are served in the order they asked. ``order_reg`` is a queue
+of writeback slot numbers, ``NUM_MB`` deep, with its count in
+``order_count_reg``. A victim enters it in the cycle of its allocation unless
+the register loads that victim in the same cycle, which it does when the
+register is empty, nothing else waits and the read-out data queue has room
+(the cache may then have chosen it ahead, as before). A yield enters in the
+cycle of its hold done. A victim and a yield can enter in one cycle, the
+victim first, so the queue takes up to two entries a cycle. A slot is in the
+queue at most once, and it leaves only from the head, in the cycle the
+register loads it. The set, way and lose flag of the head slot are selected
+by the head entry. The queue is reset empty, and the checker asserts that
+its contents are exactly the slots with ``wb_rdo_req`` set
+(``a_order_matches_requests``).
+
+Snoop slots are served round-robin among themselves. Between the two kinds,
+in a cycle in which the register is empty:
+
+#. While ``rdo_wb_owed_reg`` is set and a writeback slot waits, the head
+   writeback slot is loaded, once the read-out data queue has room. No snoop
+   read-out is loaded until then.
+#. Otherwise a waiting snoop read-out is loaded. If a writeback slot waits,
+   ``rdo_wb_owed_reg`` is set.
+#. Otherwise the head writeback slot is loaded when the data queue has room.
+
+``rdo_wb_owed_reg`` clears when a writeback slot is loaded, so when both kinds
+wait they take turns, and neither can be held back by a stream of the other.
+
+A read-out is loaded after at most:
+
+* for a writeback slot, 12 others: the read-out in the register when it
+  asks, the writeback slots ahead of it in the queue, and one snoop read-out
+  before each writeback turn, its own included. At most six writebacks are
+  taken and not started (Requests on m_hreq), and a queued slot has not
+  started, so at most five slots are ahead of it.
+* for a snoop slot, 8 others: the read-out in the register, the three other
+  snoop slots, and one writeback read-out before each snoop turn, its own
+  included.
+
+The checker of rfa_coh_rdo counts, for every waiting slot, the read-outs
+loaded ahead of it, and ``a_wb_rdo_turns`` and ``a_snp_rdo_turns`` assert
+these counts in every bench. The interface specification (Response bound)
+turns them into the read-out wait ``V`` and the grant credit hold ``G``.
+
+Cases the order has to survive:
+
+* A victim and a yield ask in the same cycle as the head is loaded. The
+  count drops by one and rises by two, and the two new entries land behind
+  the remaining ones, the victim first.
+* A writeback slot at the head with no room in the read-out data queue,
+  ``rdo_wb_owed_reg`` clear and a snoop read-out waiting. The snoop read-out
+  is loaded and sets the flag, and the next load is the head slot.
+* A snoop slot whose fill wait ends while a writeback slot is owed its turn.
+  It waits for that one writeback load.
+* A yield taken into a slot whose previous WRITEBACK has just been
+  acknowledged. It asks only at its hold done and queues behind every slot
+  that asked before, whatever its number.
+
+The other picks of rfa_coh that several requesters share:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - pick
+     - order
+     - why a waiting requester is served
+   * - hold request register (rfa_coh_rdo)
+     - yield, then lowest snoop slot
+     - one hold is sent per cycle, a slot has one hold at a time, and its
+       next hold needs a new snoop through the tag stage, so a hold waits at
+       most ``NUM_SNP_SLOT`` cycles
+   * - snoop presentation to the tag stage (rfa_coh_snp)
+     - lowest slot in NEW
+     - one slot is presented per cycle and a slot is NEW once per snoop, so
+       a snoop waits at most ``NUM_SNP_SLOT - 1`` cycles
+   * - timeout report (rfa_coh_mb)
+     - lowest buffer with a timeout pending
+     - one report per cycle, and a buffer times out once per allocation, so
+       a report waits at most ``NUM_MB - 1`` cycles
+   * - writeback RAM read of a snoop slot (rfa_coh_wb)
+     - writeback start first
+     - a RAM writeback start needs two of the four ``m_hreq`` credits and
+       holds them for six cycles, so the port is free without a start within
+       a few cycles
+   * - m_snprsp sender, RAM read among snoop slots
+     - round-robin
+     - as above
+   * - acquires, writeback starts
+     - queues and turns
+     - Acquire order, Requests on m_hreq
+
+Miss buffer, yield slot and snoop slot allocation take the lowest free entry.
+No requester waits on those picks.
 
 Every input of the read-out request register is now a register of rfa_coh
 or a decode of the registered ``ca_rdo_ready``, so the request path no
