@@ -2933,45 +2933,57 @@ by the head entry. The queue is reset empty, and the checker asserts that
 its contents are exactly the slots with ``wb_rdo_req`` set
 (``a_order_matches_requests``).
 
-Snoop slots are served round-robin among themselves. Between the two kinds,
-in a cycle in which the register is empty:
+Snoop slots are served round-robin among themselves, and ahead of writeback
+slots, with one exception. ``rdo_wb_wait_reg`` counts the cycles since a
+writeback slot was last loaded while the queue holds a slot, and restarts at
+zero when the queue is empty or a writeback slot is loaded. It stops at
+``WB_WAIT_LIMIT`` (64). In a cycle in which the register is empty:
 
-#. While ``rdo_wb_owed_reg`` is set and a writeback slot waits, the head
-   writeback slot is loaded, once the read-out data queue has room. No snoop
-   read-out is loaded until then.
-#. Otherwise a waiting snoop read-out is loaded. If a writeback slot waits,
-   ``rdo_wb_owed_reg`` is set.
+#. While the count is at 64, the head writeback slot is loaded, once the
+   read-out data queue has room. No snoop read-out is loaded until then.
+#. Otherwise a waiting snoop read-out is loaded.
 #. Otherwise the head writeback slot is loaded when the data queue has room.
 
-``rdo_wb_owed_reg`` clears when a writeback slot is loaded, so when both kinds
-wait they take turns, and neither can be held back by a stream of the other.
+A snoop read-out therefore waits for at most one writeback read-out per
+turn, and writeback slots get a turn at least every 64 cycles plus the turn
+of the read-out in the register. We chose an age limit over strict turns
+because turns put a writeback read-out ahead of many held snoops, and the
+snoop answer time is part of the line work ``E``. Snoops arrive only as fast
+as the home grants lines again, and the limit acts only under a stream of
+them.
 
 A read-out is loaded after at most:
 
-* for a writeback slot, 12 others: the read-out in the register when it
-  asks, the writeback slots ahead of it in the queue, and one snoop read-out
-  before each writeback turn, its own included. At most six writebacks are
-  taken and not started (Requests on m_hreq), and a queued slot has not
-  started, so at most five slots are ahead of it.
-* for a snoop slot, 8 others: the read-out in the register, the three other
-  snoop slots, and one writeback read-out before each snoop turn, its own
-  included.
+* for a writeback slot, five other writeback slots: the slots ahead of it in
+  the queue. At most six writebacks are taken and not started (Requests on
+  m_hreq), and a queued slot has not started. Each of the six writeback loads
+  up to its own comes within 64 cycles of the previous one, plus the turn of
+  the read-out in the register then.
+* for a snoop slot, 7 others after the one in the register: the three other
+  snoop slots and one writeback read-out before each snoop turn, its own
+  included. A writeback slot is loaded while a snoop waits only when the count
+  is at 64, and the count restarts at that load, so a snoop read-out is loaded
+  between two such writeback loads as long as one turn is shorter than 64
+  cycles.
 
-The checker of rfa_coh_rdo counts, for every waiting slot, the read-outs
-loaded ahead of it, and ``a_wb_rdo_turns`` and ``a_snp_rdo_turns`` assert
-these counts in every bench. The interface specification (Response bound)
-turns them into the read-out wait ``V`` and the grant credit hold ``G``.
+The checker of rfa_coh_rdo asserts the writeback rule (``a_wb_rdo_due``) and
+counts, for every waiting slot, the read-outs loaded ahead of it
+(``a_wb_rdo_ahead`` at most five writeback slots, ``a_snp_rdo_ahead`` at most
+seven read-outs). The interface specification (Response bound) turns these
+into the read-out wait ``V`` and the grant credit hold ``G``.
 
 Cases the order has to survive:
 
 * A victim and a yield ask in the same cycle as the head is loaded. The
   count drops by one and rises by two, and the two new entries land behind
   the remaining ones, the victim first.
-* A writeback slot at the head with no room in the read-out data queue,
-  ``rdo_wb_owed_reg`` clear and a snoop read-out waiting. The snoop read-out
-  is loaded and sets the flag, and the next load is the head slot.
-* A snoop slot whose fill wait ends while a writeback slot is owed its turn.
-  It waits for that one writeback load.
+* The count reaches 64 while the data queue has no room. Nothing is loaded
+  until room returns, which takes at most the return and write of the lines
+  already taken, and then the head slot is loaded.
+* A snoop slot whose fill wait ends in a cycle with the count at 64. It waits
+  for that one writeback load.
+* The queue empties with the count at 64 (its last slot loaded). The count
+  restarts, and a victim that enters next waits its own 64 cycles.
 * A yield taken into a slot whose previous WRITEBACK has just been
   acknowledged. It asks only at its hold done and queues behind every slot
   that asked before, whatever its number.
