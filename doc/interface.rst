@@ -1245,17 +1245,17 @@ its request flit on ``s_req``. The bound assumes:
      - 48 cycles
    * - ``V``
      - read-out wait, from the cycle a read-out is asked for to the cycle
-       the cache takes it, ``6 * (64 + T) + T`` for a writeback slot (victim
-       or yield) and ``9T`` for a snoop slot
-     - 720 or 432 cycles
+       the cache takes it, ``6 * (64 + 2T) + T`` for a writeback slot
+       (victim or yield) and ``9T`` for a snoop slot
+     - 1,008 or 432 cycles
    * - ``G``
      - grant credit hold, the cycles the unit keeps an ``s_hgnt`` credit
        after its flit, ``V + 4F + 11`` with ``V`` of a writeback slot and a
        fill beat taken within ``F`` = 20 cycles (below)
-     - 811 cycles
+     - 1,099 cycles
    * - ``A``
      - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
-     - 931 or 2,769 cycles at ``L = 120``, ``D = 80``
+     - 1,219 or 3,633 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
@@ -1306,17 +1306,17 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 55,022 cycles
-     - 2,108 cycles (4%), deep chain
+     - 73,454 cycles
+     - 2,108 cycles (3%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 113,838 cycles
-     - 4,946 cycles (4%), deep chain
+     - 150,702 cycles
+     - 4,946 cycles (3%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 219,662 cycles
-     - 9,536 cycles (4%), one usable way
+     - 293,390 cycles
+     - 9,536 cycles (3%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 454,926 cycles
-     - 22,528 cycles (5%), one usable way
+     - 602,382 cycles
+     - 22,528 cycles (4%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1390,22 +1390,23 @@ at a time into its request register, and a read-out holds the register for
 at most ``T`` cycles from its load to the load of the next. Writeback slots
 are served in the order they asked and snoop slots round-robin. Snoop slots
 go first, except that once writeback slots have waited 64 cycles without a
-load, the next load is a writeback slot. So:
+load, not counting cycles in which a writeback read-out holds the register,
+the next load is a writeback slot. So:
 
 * a writeback slot waits for at most five other writeback slots, because at
   most six writebacks are taken and not started (above), and each of those
-  six loads, its own included, comes within ``64 + T`` cycles of the one
-  before or of its request. Its wait is ``V = 6 * (64 + T) + T``.
+  six loads, its own included, comes within ``64 + 2T`` cycles of the one
+  before or of its request. Its wait is ``V = 6 * (64 + 2T) + T``.
 * a snoop slot is loaded after the read-out in the register, the three other
   snoop slots and at most one writeback slot before each of these four snoop
-  turns, because ``T`` is less than 64. Its wait is ``9T``.
+  turns. Its wait is ``9T``.
 
 A read-out is presented one cycle after its load, waits up to 10 cycles for
 atomics of its line issued before its hold was done (a victim has none), up
 to 14 cycles for the beats of one GRANT that the cache fills first, and up
 to 20 cycles for its bank slots, and the register loads again two cycles
 after the take, or once the read-out data queue has room for a writeback
-slot. This gives ``T`` of 48 cycles, ``V`` of 720 cycles for a writeback
+slot. This gives ``T`` of 48 cycles, ``V`` of 1,008 cycles for a writeback
 slot and 432 for a snoop slot. The bank wait holds only once a blocked
 read-out's claim is always placed (design review, BH5). ``T`` is derived and
 not checked by a test. The order and the counts of read-outs loaded ahead are

@@ -2934,10 +2934,10 @@ its contents are exactly the slots with ``wb_rdo_req`` set
 (``a_order_matches_requests``).
 
 Snoop slots are served round-robin among themselves, and ahead of writeback
-slots, with one exception. ``rdo_wb_wait_reg`` counts the cycles since a
-writeback slot was last loaded while the queue holds a slot, and restarts at
-zero when the queue is empty or a writeback slot is loaded. It stops at
-``WB_WAIT_LIMIT`` (64). In a cycle in which the register is empty:
+slots, with one exception. ``rdo_wb_wait_reg`` counts the cycles in which
+the queue holds a slot and the register is empty or holds a snoop read-out.
+It restarts at zero when the queue is empty or a writeback slot is loaded,
+and stops at ``WB_WAIT_LIMIT`` (64). In a cycle in which the register is empty:
 
 #. While the count is at 64, the head writeback slot is loaded, once the
    read-out data queue has room. No snoop read-out is loaded until then.
@@ -2945,8 +2945,8 @@ zero when the queue is empty or a writeback slot is loaded. It stops at
 #. Otherwise the head writeback slot is loaded when the data queue has room.
 
 A snoop read-out therefore waits for at most one writeback read-out per
-turn, and writeback slots get a turn at least every 64 cycles plus the turn
-of the read-out in the register. We chose an age limit over strict turns
+turn, however long the cache takes a read-out, and writeback slots are
+loaded at most 64 cycles plus two read-out turns apart while one waits. We chose an age limit over strict turns
 because turns put a writeback read-out ahead of many held snoops, and the
 snoop answer time is part of the line work ``E``. Snoops arrive only as fast
 as the home grants lines again, and the limit acts only under a stream of
@@ -2957,14 +2957,14 @@ A read-out is loaded after at most:
 * for a writeback slot, five other writeback slots: the slots ahead of it in
   the queue. At most six writebacks are taken and not started (Requests on
   m_hreq), and a queued slot has not started. Each of the six writeback loads
-  up to its own comes within 64 cycles of the previous one, plus the turn of
-  the read-out in the register then.
+  up to its own comes within 64 cycles and two read-out turns of the one
+  before.
 * for a snoop slot, 7 others after the one in the register: the three other
   snoop slots and one writeback read-out before each snoop turn, its own
   included. A writeback slot is loaded while a snoop waits only when the count
-  is at 64, and the count restarts at that load, so a snoop read-out is loaded
-  between two such writeback loads as long as one turn is shorter than 64
-  cycles.
+  is at 64. The count restarts at that load and does not run while the
+  writeback read-out holds the register, so the waiting snoop read-out is
+  loaded next.
 
 The checker of rfa_coh_rdo asserts the writeback rule (``a_wb_rdo_due``) and
 counts, for every waiting slot, the read-outs loaded ahead of it
