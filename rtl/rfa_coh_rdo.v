@@ -1,10 +1,11 @@
 // Hold and read-out requests of the coherence agent.
 `include "rfa_widths.vh"
 module rfa_coh_rdo #(
-    parameter integer NUM_MB       = `RFA_NUM_MB,
-    parameter integer MB_INDEX_W   = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
+    parameter integer NUM_MB = `RFA_NUM_MB,
+    parameter integer MB_INDEX_W = (NUM_MB > 1) ? $clog2(NUM_MB) : 1,
     parameter integer NUM_SNP_SLOT = `RFA_NUM_SNP_SLOT,
-    parameter integer SNP_SLOT_W   = $clog2(NUM_SNP_SLOT)
+    parameter integer SNP_SLOT_W = $clog2(NUM_SNP_SLOT),
+    parameter integer WB_WAIT_LIMIT = 64  // snoop-first cycles before a writeback turn
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,12 +30,16 @@ module rfa_coh_rdo #(
     output wire [                        NUM_SNP_SLOT-1:0] snp_rdo_taken,
 
     // WRITEBACK SLOTS
-    input  wire [                        NUM_MB-1:0] wb_rdo_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                        NUM_MB-1:0] wb_rdo_req,        // read by the checker only
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [NUM_MB*(`RFA_SET_W+`RFA_WAY_W)-1:0] wb_rdo_set_way,
     input  wire [                        NUM_MB-1:0] wb_rdo_lose,
     input  wire                                      wb_rdo_room,
     output wire [                        NUM_MB-1:0] wb_rdo_ack,
     output wire                                      wb_rdo_issued,
+    input  wire                                      wb_rdo_start,
+    input  wire [                    MB_INDEX_W-1:0] wb_rdo_start_slot,
 
     // VICTIM OF A NEW MISS BUFFER
     input  wire                  vic_alloc,
@@ -59,17 +64,6 @@ module rfa_coh_rdo #(
   localparam integer RDO_SNOOP_BIT = RFA_MB_W;
   localparam [NUM_MB-1:0] MB_ONE = 1;
   localparam [NUM_SNP_SLOT-1:0] SNP_ONE = 1;
-
-  function [MB_INDEX_W-1:0] lowest_mb;
-    input [NUM_MB-1:0] vector;
-    integer k;
-    begin
-      lowest_mb = {MB_INDEX_W{1'b0}};
-      for (k = NUM_MB - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) lowest_mb = k[MB_INDEX_W-1:0];
-      end
-    end
-  endfunction
 
   function [SNP_SLOT_W-1:0] lowest_snp;
     input [NUM_SNP_SLOT-1:0] vector;
@@ -141,33 +135,92 @@ module rfa_coh_rdo #(
   assign co_hold_set   = hold_set_reg;
   assign co_hold_way   = hold_way_reg;
 
+  // WRITEBACK READ-OUT ORDER
+  // Writeback slots are read out in the order they asked, a victim from its allocation and a
+  // yield from the end of its hold. Both can ask in one cycle, so the queue takes two entries
+  // a cycle. A slot is queued at most once and leaves only from the head.
+  localparam integer ORDER_COUNT_W = $clog2(NUM_MB + 1);
+  localparam [ORDER_COUNT_W-1:0] ORDER_ONE = 1;
+
+  reg [NUM_MB*MB_INDEX_W-1:0] order_reg;  // head in the low bits
+  reg [NUM_MB*MB_INDEX_W-1:0] order_next;
+  reg [ORDER_COUNT_W-1:0] order_count_reg;
+  wire order_push_alloc = vic_alloc && !rdo_load_alloc;
+  wire order_push_yield = wb_rdo_start;
+  wire order_pop;
+  wire order_wait = (order_count_reg != {ORDER_COUNT_W{1'b0}});
+  wire [MB_INDEX_W-1:0] order_head = order_reg[MB_INDEX_W-1:0];
+  wire [ORDER_COUNT_W-1:0] order_base = order_count_reg - (order_pop ? ORDER_ONE : {ORDER_COUNT_W{1'b0}});
+  wire [ORDER_COUNT_W-1:0] order_yield_at = order_base + (order_push_alloc ? ORDER_ONE : {ORDER_COUNT_W{1'b0}});
+  wire [NUM_MB*MB_INDEX_W-1:0] order_shifted = order_pop ? (order_reg >> MB_INDEX_W) : order_reg;
+
+  always @(*) begin : p_order_next
+    integer e;
+    for (e = 0; e < NUM_MB; e = e + 1) begin
+      if (order_push_alloc && (order_base == e[ORDER_COUNT_W-1:0])) begin
+        order_next[MB_INDEX_W*e+:MB_INDEX_W] = alloc_slot;
+      end else if (order_push_yield && (order_yield_at == e[ORDER_COUNT_W-1:0])) begin
+        order_next[MB_INDEX_W*e+:MB_INDEX_W] = wb_rdo_start_slot;
+      end else begin
+        order_next[MB_INDEX_W*e+:MB_INDEX_W] = order_shifted[MB_INDEX_W*e+:MB_INDEX_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_count_reg <= {ORDER_COUNT_W{1'b0}};
+      order_reg       <= {(NUM_MB * MB_INDEX_W) {1'b0}};
+    end else begin
+      order_count_reg <= order_yield_at + (order_push_yield ? ORDER_ONE : {ORDER_COUNT_W{1'b0}});
+      order_reg       <= order_next;
+    end
+  end
+
   // READ-OUT REQUESTS
-  // Snoop read-outs go first, round-robin among the slots, so a stream of snoops through
-  // one slot cannot starve the read-out of another. A new request is loaded only into an
-  // empty register.
+  // Snoop read-outs go first, round-robin among the slots, so a stream of snoops through one
+  // slot cannot starve the read-out of another. Once writeback slots have waited
+  // WB_WAIT_LIMIT cycles without a load, no snoop read-out is loaded until the head slot is,
+  // so a stream of snoops cannot starve them either. The wait is not counted while a
+  // writeback read-out holds the register, so that a snoop read-out goes between two such
+  // loads however long the cache takes. A new request is loaded only into an empty register.
+  localparam integer WB_WAIT_W = $clog2(WB_WAIT_LIMIT + 1);
+  localparam [WB_WAIT_W-1:0] WB_WAIT_DUE = WB_WAIT_LIMIT[WB_WAIT_W-1:0];
+
   reg rdo_valid_reg;
   reg [RFA_SET_W-1:0] rdo_set_reg;
   reg [RFA_WAY_W-1:0] rdo_way_reg;
   reg [RDO_DEST_W-1:0] rdo_dest_reg;
   reg rdo_lose_reg;
+  reg [WB_WAIT_W-1:0] rdo_wb_wait_reg;
 
   reg [SNP_SLOT_W-1:0] rdo_snp_last_reg;
   wire rdo_snp_any = |snp_rdo_req;
   wire [SNP_SLOT_W-1:0] rdo_snp_slot = next_snp(snp_rdo_req, rdo_snp_last_reg);
   wire [    NUM_SNP_SLOT-1:0] rdo_snp_pick = rdo_snp_any ? (SNP_ONE << rdo_snp_slot) : {NUM_SNP_SLOT{1'b0}};
-  wire rdo_wb_any = (|wb_rdo_req) && wb_rdo_room;
-  wire [MB_INDEX_W-1:0] rdo_wb_slot = lowest_mb(wb_rdo_req);
-  wire [NUM_MB-1:0] rdo_wb_pick = (|wb_rdo_req) ? (MB_ONE << rdo_wb_slot) : {NUM_MB{1'b0}};
-  wire rdo_load_snp = !rdo_valid_reg && rdo_snp_any;
-  wire rdo_load_wb = !rdo_valid_reg && !rdo_snp_any && rdo_wb_any;
+  wire rdo_wb_due = (rdo_wb_wait_reg == WB_WAIT_DUE);
+  wire rdo_snp_go = rdo_snp_any && !rdo_wb_due;
+  wire rdo_wb_any = order_wait && wb_rdo_room;
+  wire [MB_INDEX_W-1:0] rdo_wb_slot = order_head;
+  wire [NUM_MB-1:0] rdo_wb_pick = order_wait ? (MB_ONE << rdo_wb_slot) : {NUM_MB{1'b0}};
+  wire rdo_load_snp = !rdo_valid_reg && rdo_snp_go;
+  wire rdo_load_wb = !rdo_valid_reg && !rdo_snp_go && rdo_wb_any;
   wire rdo_issued = rdo_valid_reg && ca_rdo_ready;
   reg [SET_WAY_W-1:0] rdo_snp_set_way;
   reg [SET_WAY_W-1:0] rdo_wb_set_way;
   reg rdo_wb_lose;
 
-  assign rdo_load_alloc = !rdo_valid_reg && !rdo_snp_any && !(|wb_rdo_req) && vic_alloc
-                       && wb_rdo_room;
+  assign order_pop = rdo_load_wb;
+  assign rdo_load_alloc = !rdo_valid_reg && !rdo_snp_any && !order_wait && vic_alloc && wb_rdo_room;
   assign wb_rdo_issued = rdo_issued && !rdo_dest_reg[RDO_SNOOP_BIT];
+
+  always @(posedge clk) begin
+    if (!rst_n || !order_wait || rdo_load_wb) begin
+      rdo_wb_wait_reg <= {WB_WAIT_W{1'b0}};
+    end else if (!rdo_wb_due && !(rdo_valid_reg && !rdo_dest_reg[RDO_SNOOP_BIT])) begin
+      rdo_wb_wait_reg <= rdo_wb_wait_reg + 1'b1;
+    end
+  end
 
   always @(*) begin : p_rdo_select
     integer s;

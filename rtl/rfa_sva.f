@@ -16,6 +16,7 @@ rtl/sva/rfa_cache_sva.sv
 rtl/sva/rfa_cache_pseudo_sva.sv
 rtl/sva/rfa_alu_sva.sv
 rtl/sva/rfa_coh_snp_sva.sv
+rtl/sva/rfa_coh_rdo_sva.sv
 rtl/sva/rfa_coh_mb_sva.sv
 rtl/sva/rfa_coh_wb_sva.sv
 rtl/sva/rfa_coh_sva.sv

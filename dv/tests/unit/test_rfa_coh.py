@@ -553,3 +553,44 @@ async def retry_of_credited_acquire_dropped(dut):
     await bench.cycles(40)
     assert len(bench.resends) == 1 and len(bench.acquires) == 2
     assert not bench.fills
+
+
+@cocotb.test()
+async def writeback_readouts_in_request_order(dut):
+    """Two writeback slots wait for the read-out register. Buffer 1 asks for its victim's
+    read-out first and buffer 0 later, and the victims are read out in that order."""
+    bench = await new_bench(dut)
+    bench.hold_grants = True
+    bench.hold_readouts = True
+    snoop_line, snoop_index = 0x5500, (13 << 2) | 3
+    bench.snoop_kinds[snoop_line] = (SK["IDLE"], snoop_index)
+    bench.snoop(1, snoop_line)
+    await bench.until(lambda: bench.get("co_rdo_valid") and bench.get("co_rdo_dest") & SNOOP_DEST)
+
+    # Buffer 0 waits for its grant, so the first victim goes to buffer 1.
+    bench.miss(0xA200, (12 << 2) | 0)
+    await bench.until(lambda: len(bench.acquires) == 1)
+    first_index, second_index = (10 << 2) | 1, (11 << 2) | 2
+    bench.miss(0xB200, first_index, victim=0xB900)
+    await bench.until(lambda: len(bench.acquires) == 2)
+    assert [tag for _, tag, _ in bench.acquires] == [0, 1]
+    first_ask = bench.allocs[-1][0]
+
+    # Buffer 0 fills and takes the second victim while the first still waits.
+    bench.release_grants()
+    await bench.until(lambda: len(bench.fills) == 2)
+    bench.miss(0xC200, second_index, victim=0xC900)
+    await bench.until(lambda: len(bench.acquires) == 3)
+    assert bench.acquires[2][1] == 0
+    second_ask = bench.allocs[-1][0]
+    await bench.cycles(4)
+
+    bench.hold_readouts = False
+    await bench.until(lambda: len(bench.rdo_taken) == 3, limit=100)
+    victims = [index for _, index, dest in bench.rdo_taken if not dest & SNOOP_DEST]
+    assert victims == [first_index, second_index], (
+        f"the victim of buffer 0, asked in cycle {second_ask}, was read out before the one of"
+        f" buffer 1, asked in cycle {first_ask}")
+    await bench.until(lambda: len(bench.fills) == 6 and 1 in bench.answers, limit=300)
+    assert bench.answers[1] == line_data(snoop_index)
+    assert not bench.home_errors
