@@ -1470,12 +1470,15 @@ last column are from runs on the revision that adds this section.
        a CREDIT_GRANT that it owes within ``D``. The note charged this wait
        to the home's ``D``, and nothing bounds it.
      - specification gap
-     - none in this revision. The Response bound now says that ``D`` and
-       ``L`` are counted from the cycle the home has a credit and that ``B``
-       does not count the unit's hold of the credit. Bounding it needs an
-       order for victim read-outs, which are taken after snoop read-outs and
-       lowest slot first
-     - no test, stated as a known issue
+     - Writeback slots are read out in the order they asked, and a
+       writeback slot is loaded after at most 64 cycles of snoop read-outs
+       (microarchitecture note, Read-out order), so each victim read-out has
+       the wait ``V``. The Response bound counts the home's wait for a
+       credit as ``G`` in every answer (Review of the read-out order)
+     - ``rfa_coh::writeback_readouts_in_request_order`` (pass, fails without
+       the change), ``a_wb_rdo_ahead``, ``a_snp_rdo_ahead`` and
+       ``a_wb_rdo_due`` (rfa_coh_rdo_sva) in every bench. ``G`` itself is
+       derived and not checked by a test
    * - CO6
      - A RETRY of a credited acquire, and a RETRY or GRANT for a buffer that
        is allocated but has not sent its acquire, were not in the error
@@ -1623,3 +1626,93 @@ with it. No switch or parameter in the product selects that copy.
      - passes, with 0 of 128 integer ADDs over their issue bound and the
        worst integer ADD answered 102 cycles after its request (6,745
        before the change)
+
+Review of the read-out order
+----------------------------
+
+The read-out register of rfa_coh served snoop read-outs first and writeback
+slots lowest number first. A yield read-out in slot 7 then waited from cycle
+1,307 to 12,707 of a crowded-set run with a fast home while slots 0 to 4 kept
+taking victim read-outs, and a LOAD was answered 10,858 cycles after it
+arrived against ``B`` = 3,438. The new order, a queue of writeback slots in
+request order and a writeback turn after 64 cycles of snoop read-outs, was
+written into the microarchitecture note (Read-out order) and the interface
+specification (Response bound) first. A reviewer who read no RTL worked the
+cases through those sections. A first version with strict turns between
+snoop and writeback read-outs failed ``coh_bmc`` at step 35, one writeback
+turn past the held-snoop bound of 29, and was replaced before the review.
+The reviewer found the queue rules (two entries in one cycle, a pop with
+pushes, one entry per slot), the direct victim load, the counts of read-outs
+loaded ahead and the arithmetic of ``V``, ``G``, ``A`` and ``B`` sound. The
+other shared picks of rfa_coh were read for renewed requests of a lower index
+that pass a waiting one (table at the end of Read-out order). Each of them
+serves one request per cycle to requesters that cannot ask again within that
+wait, so only the writeback read-out pick was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - RO1
+     - The count reaches 64 while snoop read-outs hold the register, and a
+       held snoop that asks next waits for one writeback turn. The held-snoop
+       proofs stop below depth 64, so they could not reach the rule.
+     - bound miss (proof does not reach the case)
+     - ``WB_WAIT_LIMIT`` is a parameter of rfa_coh, and both held-snoop
+       proofs build it with 4. The wrapper charges to the cache a cycle in
+       which the writeback turn waits for room and the oldest writeback line
+       is later than its allowance
+     - ``coh_bmc`` and ``coh_bmc4`` pass with held-snoop bounds of 33 and
+       58 cycles, one writeback turn over the 29 and 54 before. With the
+       limit at 4 and the bound at 29, ``coh_bmc`` fails at step 36. Holds
+       are followed to the bound when they start by cycle 11 and 10
+   * - RO2
+     - ``T`` counted 14 cycles for one GRANT filled ahead of a read-out and
+       20 for its bank slots. Under the slot-10 claim proposed for BH5 a
+       read-out waits for a stream of fills on its banks, and even one GRANT
+       ahead costs about 32 cycles from presentation to take.
+     - bound miss
+     - ``T`` is now 45 cycles with 32 from presentation to take. The
+       specification says that ``T``, ``V``, ``G`` and ``B`` hold only once
+       a bank-claim rule lets a read-out wait for at most one GRANT, which
+       this revision does not have
+     - open, with BH5. ``T`` is derived and not checked by a test
+   * - RO3
+     - The home can have all 16 GRANTs ready at once. The last beat waits
+       for the victim read-out and then for 28 fills, while ``G`` counted
+       four.
+     - bound miss (derivation)
+     - ``G`` is now the home's wait for a credit,
+       ``V + 8 + 28F + 16 * 4 + 3`` (1,604 cycles), and ``A`` and ``B``
+       were recomputed
+     - derived, not checked by a test
+   * - RO4
+     - The note gave no reset of the writeback wait count.
+     - note error
+     - The note says that the count resets to zero
+     - none needed
+
+The unit test was run as a deliberate test bug on a copy of the RTL outside
+the product, with the read-out pick before the change. No switch or
+parameter in the product selects that copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Copy
+     - Test
+     - Result
+   * - the product before the change (writeback read-outs lowest slot
+       first)
+     - ``rfa_coh::writeback_readouts_in_request_order``
+     - fails: the victim of buffer 0, asked in cycle 23, is read out before
+       the victim of buffer 1, asked in cycle 14
+   * - the product with the change
+     - the same test
+     - passes, the two victims are read out in the order they asked

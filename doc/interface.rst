@@ -1242,20 +1242,20 @@ its request flit on ``s_req``. The bound assumes:
    * - ``T``
      - read-out turn, the cycles one read-out holds the unit's read-out
        request register, from its load to the load of the next (below)
-     - 48 cycles
+     - 45 cycles
    * - ``V``
      - read-out wait, from the cycle a read-out is asked for to the cycle
        the cache takes it, ``6 * (64 + 2T) + T`` for a writeback slot
        (victim or yield) and ``9T`` for a snoop slot
-     - 1,008 or 432 cycles
+     - 969 or 405 cycles
    * - ``G``
-     - grant credit hold, the cycles the unit keeps an ``s_hgnt`` credit
-       after its flit, ``V + 4F + 11`` with ``V`` of a writeback slot and a
-       fill beat taken within ``F`` = 20 cycles (below)
-     - 1,099 cycles
+     - grant credit wait, the cycles an answer of the home can wait for an
+       ``s_hgnt`` credit, ``V + 28F + 75`` with ``V`` of a writeback slot
+       and a fill beat taken within ``F`` = 20 cycles (below)
+     - 1,604 cycles
    * - ``A``
      - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
-     - 1,219 or 3,633 cycles at ``L = 120``, ``D = 80``
+     - 1,724 or 5,148 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
@@ -1306,17 +1306,17 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 73,454 cycles
-     - 2,108 cycles (3%), deep chain
+     - 88,366 cycles
+     - 2,108 cycles (2%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 150,702 cycles
-     - 4,946 cycles (3%), deep chain
+     - 197,934 cycles
+     - 4,946 cycles (2%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 293,390 cycles
+     - 353,038 cycles
      - 9,536 cycles (3%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 602,382 cycles
-     - 22,528 cycles (4%), one usable way
+     - 791,310 cycles
+     - 22,528 cycles (3%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1401,15 +1401,18 @@ the next load is a writeback slot. So:
   snoop slots and at most one writeback slot before each of these four snoop
   turns. Its wait is ``9T``.
 
-A read-out is presented one cycle after its load, waits up to 10 cycles for
-atomics of its line issued before its hold was done (a victim has none), up
-to 14 cycles for the beats of one GRANT that the cache fills first, and up
-to 20 cycles for its bank slots, and the register loads again two cycles
-after the take, or once the read-out data queue has room for a writeback
-slot. This gives ``T`` of 48 cycles, ``V`` of 1,008 cycles for a writeback
-slot and 432 for a snoop slot. The bank wait holds only once a blocked
-read-out's claim is always placed (design review, BH5). ``T`` is derived and
-not checked by a test. The order and the counts of read-outs loaded ahead are
+A read-out is presented one cycle after its load and waits up to 10 cycles
+for atomics of its line issued before its hold was done (a victim has none).
+The cache then takes it within 32 cycles, which covers the beats of one GRANT
+that the cache fills first and the claim of the read-out's own bank slots,
+and the register loads again two cycles after the take, or once the read-out
+data queue has room for a writeback slot. This gives ``T`` of 45 cycles,
+``V`` of 969 cycles for a writeback slot and 405 for a snoop slot. The
+32 cycles need a bank-claim rule under which a blocked read-out is always
+claimed and waits for the fills of at most one GRANT (design review, BH5).
+The claim rule of this revision does not give that, so ``T``, and with it
+``V``, ``G`` and ``B``, hold only once such a rule is in place. ``T`` is
+derived and not checked by a test. The order and the counts of read-outs loaded ahead are
 checked by ``a_wb_rdo_due``, ``a_wb_rdo_ahead`` and ``a_snp_rdo_ahead`` in
 every bench.
 
@@ -1419,12 +1422,15 @@ out. The unit takes a RETRY, CREDIT_GRANT or WB_ACK in the cycle after it
 arrives, and a GRANT beat once the victim of its miss buffer is read out and
 the fill register is free. Each victim is asked for before its ACQUIRE_UNIQUE
 leaves, so it is read out, and its line back, within ``V + 8`` cycles of
-every GRANT beat behind which it waits. At most four beats are queued, the
-cache takes a fill beat within ``F`` = 20 cycles, and a freed credit leaves
-within three cycles, so the unit returns every ``s_hgnt`` credit within
-``G = V + 4F + 11`` cycles of its flit. A home that waits for a credit
-answers at most ``G`` cycles later than ``L`` and ``D`` allow, and ``A``
-counts that wait on every answer of the home.
+every GRANT beat behind which it waits. After that the beats leave one fill at
+a time, each within ``F`` = 20 cycles, a message leaves within four cycles of
+its arrival, and a freed credit returns within three cycles. The home can have
+every answer ready at once, at most 32 GRANT beats and 16 other messages. An
+answer behind all of them waits for the victim, for 28 fills (four of the
+beats ahead hold the credits it waits for) and for the messages, so it gets
+its credit within ``G = V + 8 + 28F + 16 * 4 + 3`` cycles. A home that waits
+for a credit therefore answers at most ``G`` cycles later than ``L`` and ``D``
+allow, and ``A`` counts that wait on every answer of the home.
 
 If the home node breaks ``L``, the miss timeout still answers every entry of
 the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its

@@ -2512,8 +2512,8 @@ credits, and the home then cannot send a CREDIT_GRANT until one of them
 fills. That wait comes before the CREDIT_GRANT is on s_hgnt, so it is not
 part of ``R``. The victim read-out is asked for when the buffer is allocated
 and is served within the read-out wait of Read-out order, so a GRANT beat
-holds its credit for at most the grant credit hold ``G`` of the interface
-specification (Response bound).
+holds its credit for a bounded time, which the interface specification
+counts in the grant credit wait ``G`` (Response bound).
 
 Fills and read-outs
 -------------------
@@ -2937,7 +2937,8 @@ Snoop slots are served round-robin among themselves, and ahead of writeback
 slots, with one exception. ``rdo_wb_wait_reg`` counts the cycles in which
 the queue holds a slot and the register is empty or holds a snoop read-out.
 It restarts at zero when the queue is empty or a writeback slot is loaded,
-and stops at ``WB_WAIT_LIMIT`` (64). In a cycle in which the register is empty:
+and stops at ``WB_WAIT_LIMIT`` (64, a parameter of rfa_coh). The count
+resets to zero. In a cycle in which the register is empty:
 
 #. While the count is at 64, the head writeback slot is loaded, once the
    read-out data queue has room. No snoop read-out is loaded until then.

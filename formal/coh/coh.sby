@@ -16,8 +16,8 @@ bmc4: timeout 1800
 abc bmc3
 
 [script]
-bmc: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=2 -G NUM_MB=2 -G ANSWER_BOUND=29 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_link_rx.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh_grant.v rfa_coh_rdo.v rfa_link_tx.v rfa_coh.v rfa_coh_formal.sv
-bmc4: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=4 -G NUM_MB=1 -G ANSWER_BOUND=54 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_link_rx.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh_grant.v rfa_coh_rdo.v rfa_link_tx.v rfa_coh.v rfa_coh_formal.sv
+bmc: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=2 -G NUM_MB=2 -G ANSWER_BOUND=33 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_link_rx.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh_grant.v rfa_coh_rdo.v rfa_link_tx.v rfa_coh.v rfa_coh_formal.sv
+bmc4: read_slang -I . -U SYNTHESIS -G NUM_SNP_SLOT=4 -G NUM_MB=1 -G ANSWER_BOUND=58 --top rfa_coh_formal rfa_ram_1r1w.v rfa_secded_enc.v rfa_secded_dec.v rfa_parity_gen.v rfa_parity_chk.v rfa_credit_cnt.v rfa_fifo.v rfa_link_rx.v rfa_coh_snp.v rfa_coh_mb.v rfa_coh_wb.v rfa_coh_grant.v rfa_coh_rdo.v rfa_link_tx.v rfa_coh.v rfa_coh_formal.sv
 prep -top rfa_coh_formal
 
 [files]

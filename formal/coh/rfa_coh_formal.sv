@@ -12,7 +12,8 @@ module rfa_coh_formal #(
     parameter integer READY_WAIT   = 2,
     parameter integer DATA_WAIT    = 3,
     parameter integer CREDIT_WAIT  = 3,
-    parameter integer ANSWER_BOUND = 29
+    parameter integer ANSWER_BOUND = 29,
+    parameter integer WB_WAIT_LIMIT = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -110,7 +111,8 @@ module rfa_coh_formal #(
       .SNPRSP_CREDITS(CREDITS),
       .NUM_MB        (NUM_MB),
       .NUM_SNP_SLOT  (NUM_SNP_SLOT),
-      .TIMEOUT_W     (TIMEOUT_W)
+      .TIMEOUT_W     (TIMEOUT_W),
+      .WB_WAIT_LIMIT (WB_WAIT_LIMIT)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -293,9 +295,24 @@ module rfa_coh_formal #(
   wire late_ready = ready_wanted && (ready_wait_reg == READY_WAIT - 1);
   wire late_data = data_due_reg && (data_wait_reg == DATA_WAIT - 1) && !sym_data;
   wire late_credit = credit_wanted && (credit_wait_reg == CREDIT_WAIT - 1);
+
+  // A writeback turn at the read-out limit waits for room in the read-out data queue, which
+  // frees only when the cache returns the writeback lines it took. A cycle in which that
+  // turn waits and the oldest line is later than DATA_WAIT is charged to the cache.
+  reg  [  WAIT_W-1:0] line_wait_reg;
+  wire                line_back = ca_rdo_data_valid && !ca_rdo_dest[RFA_MB_W];
+  wire                line_wanted = (u_dut.u_wb.rdo_inflight_reg != '0) && !line_back;
+
+  always @(posedge clk) begin
+    if (!rst_n || !line_wanted) line_wait_reg <= {WAIT_W{1'b0}};
+    else if (line_wait_reg < DATA_WAIT - 1) line_wait_reg <= line_wait_reg + 1'b1;
+  end
+
+  wire late_room = u_dut.u_rdo.rdo_wb_due && !co_rdo_valid && !u_dut.wb_rdo_room
+                   && line_wanted && (line_wait_reg == DATA_WAIT - 1);
   wire late_fill = (sym_state == SS_RDO) && u_dut.u_snp.rdo_pend_reg[sym_slot]
                    && (|(hold_fill_reg & ~mb_free));
-  wire excused = late_done || late_ready || late_data || late_credit || late_fill;
+  wire excused = late_done || late_ready || late_data || late_credit || late_fill || late_room;
 
   // HOLD AGE
   // The age runs from the first cycle of the hold to the cycle the slot is free again.
