@@ -1476,7 +1476,9 @@ last column are from runs on the revision that adds this section.
        the wait ``V``. The Response bound counts the home's wait for a
        credit as ``G`` in every answer (Review of the read-out order)
      - ``rfa_coh::writeback_readouts_in_request_order`` (pass, fails without
-       the change), ``a_wb_rdo_ahead``, ``a_snp_rdo_ahead`` and
+       the change), ``top_readout`` (both tests pass, worst request 433
+       cycles against ``B`` = 3,150 and 430 against 2,894, as the bench
+       computes ``B``), ``a_wb_rdo_ahead``, ``a_snp_rdo_ahead`` and
        ``a_wb_rdo_due`` (rfa_coh_rdo_sva) in every bench. ``G`` itself is
        derived and not checked by a test
    * - CO6
