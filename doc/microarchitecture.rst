@@ -1702,8 +1702,8 @@ and the slots are opened only in the cycle the hold was made for. The head is
 then the oldest eligible head unless an older one has become ready in the
 meantime. One hold is kept at a time, and the next can be made in the cycle
 the last one opens. The cache keeps counting claims while a hold is pending.
-A fill or read-out that meets a held slot claims its own slot as before, so
-it waits for at most one hold.
+A fill or read-out never claims a held slot and never delays a hold (Claims
+of fills and read-outs).
 
 A hold costs a stream that writes the held bank two picks, the one whose
 write meets the held read and the one whose write meets the held write. An
@@ -2581,9 +2581,8 @@ cycle.
 
 A choice of t reads or fills its banks in slot 4 counted from t (slot 3 from
 the cycle it is taken), and a scrub rewrites in slot 7. The registered issue
-limits of t+1 include the choice of t, and the claim of a fill or read-out
-held back by the banks still lies eight cycles ahead of the cycle it is made
-in. The scrub pointer moves on in the cycle the scrub is taken.
+limits of t+1 include the choice of t and the claim made in t (below). The
+scrub pointer moves on in the cycle the scrub is taken.
 
 The scrub is checked again in the cycle it is taken, against the way state
 and ``way_pinned`` of that cycle, and dropped when its way is no longer
@@ -2609,6 +2608,63 @@ cycles later, and fills and read-outs work in slot 3 from the take, so
 neither meets the pick of the choice cycle. ``a_scrub_take_not_on_pick``
 checks the take and ``a_bank_port_single`` the ports. A scrub chosen in a
 reserved cycle is never dropped this way.
+
+Claims of fills and read-outs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill or read-out that rfa_coh presents in t, that is not taken in t, and
+that only its bank slots keep from the choice of t, claims its banks in slot
+10 counted from t. A fill claims the four banks of its beat and a read-out
+every bank. A presented fill is claimed ahead of a read-out, as in the
+choice. From the limits registered in t on, the claimed slot counts as taken
+for atomics, so the FADD picked in t+1, the integer atomic picked in t+3 and
+the read of the pick of t+8 are kept off those banks. The choice of t+6,
+taken in t+7, reads or fills in the claimed slot. Any fill or read-out
+chosen then may use it, and a scrub never does.
+
+Slot 10 is the first slot that no atomic picked up to t can reach, so a
+stream that writes its bank in every pick cannot fill it before the claim is
+made. Counted from t:
+
+=========================================  ============
+access already placed or placeable         slot
+=========================================  ============
+FADD write of the pick of t-1              8
+FADD write of the pick of t (not visible)  9
+integer write of the picks of t-1 and t    6, 7
+read of the pick of t                      2
+fill, read-out or scrub chosen up to t     4 at most
+scrub rewrite of a choice up to t          7 at most
+read of a hold made in t                   10
+writes of holds made in t-5 and t-7        10
+reserved scrub slot                        any
+=========================================  ============
+
+The claim is therefore made only when slot 10 of its banks is free of every
+hold, the hold made in t and the held writes included, and is not a
+reserved scrub slot. A hold never gives way to a claim, so a hold is still
+free on every slot when it is made, and the bound on the oldest ready head
+does not change. One claim is kept at a time, from the cycle it is made to
+its slot.
+
+A claim is blocked in the cycle a hold is made and in the cycle five
+(integer) or seven (FADD) cycles later, when the held write lies in slot 10.
+Holds are made at least eight cycles apart, so holds block at most two
+cycles in a row. A scrub reservation made in r blocks the claim of r+1, and
+can add a third cycle to such a run. The wait of a fill or read-out that
+only its bank slots hold back, counted from the cycle it is first presented
+(p), is then bounded as follows:
+
+- A claim made up to p-1 by another request is gone by p+10.
+- The claim is made by p+13 and taken seven cycles later, by p+20, and the
+  banks are read or filled in p+23.
+- A read-out is claimed only while no fill is ready, so it also waits for
+  the fill beats that are claimed ahead of it, at most 14 cycles each.
+
+A stream that writes a claimed bank in every pick loses one pick for each
+claim, and two for a read-out claim when it also reads. The claim rule is
+the same for integer streams, which write in slot 7 and never reach slot 10
+either.
 
 Scrub interval and reserved slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
