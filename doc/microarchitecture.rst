@@ -2615,12 +2615,18 @@ Claims of fills and read-outs
 A fill or read-out that rfa_coh presents in t, that is not taken in t, and
 that only its bank slots keep from the choice of t, claims its banks in slot
 10 counted from t. A fill claims the four banks of its beat and a read-out
-every bank. A presented fill is claimed ahead of a read-out, as in the
-choice. From the limits registered in t on, the claimed slot counts as taken
-for atomics, so the FADD picked in t+1, the integer atomic picked in t+3 and
-the read of the pick of t+8 are kept off those banks. The choice of t+6,
-taken in t+7, reads or fills in the claimed slot. Any fill or read-out
-chosen then may use it, and a scrub never does.
+every bank. From the limits registered in t on, the claimed slot counts as
+taken for atomics, so the FADD picked in t+1, the integer atomic picked in
+t+3 and the read of the pick of t+8 are kept off those banks. The choice of
+t+6, taken in t+7, reads or fills in the claimed slot. A scrub never uses
+it.
+
+When a fill and a read-out both wait for a claim, the claims take turns, and
+the one that did not get the last claim gets this one. In the choice cycle
+of a read-out claim a ready read-out goes ahead of a fill, and a fill uses
+the slot only when no read-out is ready. A fill claim needs no such rule,
+because fills go first in every choice. Without the turns a read-out could
+wait for as long as grants keep fills coming.
 
 Slot 10 is the first slot that no atomic picked up to t can reach, so a
 stream that writes its bank in every pick cannot fill it before the claim is
@@ -2650,16 +2656,21 @@ its slot.
 A claim is blocked in the cycle a hold is made and in the cycle five
 (integer) or seven (FADD) cycles later, when the held write lies in slot 10.
 Holds are made at least eight cycles apart, so holds block at most two
-cycles in a row. A scrub reservation made in r blocks the claim of r+1, and
-can add a third cycle to such a run. The wait of a fill or read-out that
-only its bank slots hold back, counted from the cycle it is first presented
-(p), is then bounded as follows:
+cycles in a row. A scrub reservation blocks one claim (below), and
+reservations are at least seven cycles apart, so at most three cycles in a
+row are blocked. The wait of a fill or read-out that only its bank slots
+hold back, counted from the cycle it is first presented (p), is then
+bounded as follows:
 
-- A claim made up to p-1 by another request is gone by p+10.
-- The claim is made by p+13 and taken seven cycles later, by p+20, and the
-  banks are read or filled in p+23.
-- A read-out is claimed only while no fill is ready, so it also waits for
-  the fill beats that are claimed ahead of it, at most 14 cycles each.
+- A claim made up to p-1 is gone by p+10.
+- At most one claim of the other kind is made ahead of it, by p+13, and is
+  gone by p+24.
+- Its own claim is made by p+27 and taken seven cycles later, by p+34, and
+  the banks are read or filled in p+37.
+
+``a_blocked_fill_taken`` and ``a_blocked_rdo_taken`` (rfa_pseudo_wait_sva)
+count the cycles in a row in which a presented fill or read-out is held back
+by its bank slots alone, and fire above 34.
 
 A stream that writes a claimed bank in every pick loses one pick for each
 claim, and two for a read-out claim when it also reads. The claim rule is
@@ -2687,22 +2698,28 @@ reservation cycle r, for a scrub choice in r+4:
   (slot 7) of the pick of r, which the reservation cannot see. The FADD
   write of that pick (slot 9) misses both slots.
 * Of the earlier picks, only an FADD picked in r-1 can write in slot 8. It
-  is in the reservation register in r, and the reservation waits for a cycle
-  in which slot 8 is free.
+  is in the reservation register in r. When it holds slot 8, the
+  reservation takes slots 10 and 13 for a choice in r+6 instead (the far
+  reservation), which no pick made up to r can reach. The near reservation
+  is taken whenever it is free, so a stream that writes one bank in every
+  pick still lets the scrub in.
 * From the limits registered in r on, both slots count as taken on every
   bank. No later pick reads or writes in them, and the pick of r+4 cannot
   write in the rewrite slot, so the take is never dropped for a pick.
 * The reservation is made only when no hold or fill or read-out claim holds
-  either slot. A claim is not made into a reserved slot, and a hold whose
-  read would land in one is made a cycle later. The hold writes lie past
-  every reserved slot.
-* While the reservation waits, no other scrub is chosen. In r+4 the scrub
-  goes ahead of a fill or read-out. If the way is no longer a candidate, the
-  visit is passed over as usual and the slots stay unused.
+  either slot, the hold and the claim made in r included. A claim is not
+  made into a reserved slot, so the near reservation of r blocks the claim
+  of r+1 and the far one the claim of r+3. A hold whose read would land in
+  a reserved slot is made a cycle later. The hold writes lie past every
+  reserved slot.
+* While the reservation waits, no other scrub is chosen. In r+4 (r+6 for
+  the far reservation) the scrub goes ahead of a fill or read-out. If the
+  way is no longer a candidate, the visit is passed over as usual and the
+  slots stay unused.
 
 A scrub owed on a way that stays a candidate is therefore chosen at most six
-cycles after the visit falls due, and taken a cycle later, unless an FADD,
-hold or claim holds slot 8 or 11 at the reservation. We wait two cycles
+cycles after the visit falls due (eight with the far reservation), and taken
+a cycle later, unless a hold or claim holds the reserved slots. We wait two cycles
 before reserving so that a scrub can still use a free pair that sparse
 traffic leaves, while the reserved choice stays inside an interval of eight
 cycles. A reserved scrub takes the same bank slots as any other scrub. A

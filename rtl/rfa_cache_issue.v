@@ -104,7 +104,7 @@ module rfa_cache_issue #(
   localparam integer K_WR_FP = 9;
   localparam integer K_PS = 3;
   localparam integer K_SCRUB_WR = 6;
-  localparam integer K_CLAIM = 8;
+  localparam integer K_CLAIM = 10;  // first slot that no atomic picked so far can reach
   localparam integer RESV_W = SLOTS * NUM_BANK;
 
   // ATOMIC HOLD WINDOW
@@ -117,16 +117,21 @@ module rfa_cache_issue #(
   // SCRUB RESERVATION
   // A scrub due for SCRUB_WAIT cycles reserves its read and rewrite slots on every bank for
   // a choice SCRUB_LEAD cycles later. No pick made before the reservation reaches either
-  // slot, except an FADD picked in the cycle before, which the reservation checks.
+  // slot, except an FADD picked in the cycle before, which the reservation checks. When
+  // that FADD holds the read slot, the reservation is made for a choice SCRUB_LEAD_FAR
+  // cycles later instead, whose slots no earlier pick reaches.
   localparam integer SCRUB_WAIT = 2;
   localparam integer SCRUB_LEAD = 4;
+  localparam integer SCRUB_LEAD_FAR = 6;
   localparam integer WAIT_W = 2;
   localparam integer OWED_W = 2;
   localparam integer LEAD_W = 3;
-  localparam integer SCRUB_SLOTS = SCRUB_LEAD + K_SCRUB_WR + 1;
+  localparam integer SCRUB_SLOTS = SCRUB_LEAD_FAR + K_SCRUB_WR + 1;
   localparam [SCRUB_SLOTS-1:0] SCRUB_PAIR = (1 << K_PS) | (1 << K_SCRUB_WR);
   localparam integer K_RESV_RD = SCRUB_LEAD + K_PS;  // next-cycle index of the reserved read
   localparam integer K_RESV_WR = SCRUB_LEAD + K_SCRUB_WR;
+  localparam integer K_FAR_RD = SCRUB_LEAD_FAR + K_PS;
+  localparam integer K_FAR_WR = SCRUB_LEAD_FAR + K_SCRUB_WR;
 
   wire [       BANK_W-1:0] is_bank1 = is_bank + {{(BANK_W - 1) {1'b0}}, 1'b1};
 
@@ -351,8 +356,13 @@ module rfa_cache_issue #(
   wire scrub_go = scrub_turn && scrub_open && scrub_candidate && (scrub_slot == NO_BANK);
   wire scrub_first = scrub_forced && scrub_turn && scrub_candidate;
 
-  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK) && !scrub_first;
+  // A slot claimed for a read-out goes to a read-out, and to a fill only when none is ready
+  reg own_rdo_reg;  // the pending claim was made for a read-out
+  wire own_due = (own_reg[(K_PS+1)*NUM_BANK+:NUM_BANK] != NO_BANK);
   wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK) && !scrub_first;
+  wire rdo_first = own_due && own_rdo_reg && rdo_go;
+  wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK) && !scrub_first
+                 && !rdo_first;
 
   reg [PSEUDO_KIND_W-1:0] sel_kind_next;
   always @(*) begin
@@ -382,19 +392,28 @@ module rfa_cache_issue #(
     next_rdo_ahead_reg  <= !rdo_again;
   end
 
-  // A fill or read-out that is shown and held back by the banks claims its banks eight
-  // cycles ahead. No atomic picked from the next cycle on can take that slot, and the
-  // choice four cycles later, for the cycle after, uses it.
+  // CLAIM OF A BLOCKED FILL OR READ-OUT
+  // A fill or read-out that is shown and held back by the banks claims its banks ten cycles
+  // ahead, past the FADD write of this cycle's pick, which is not seen yet. The choice six
+  // cycles later, for the cycle after, uses the slot. The claim gives way to every hold,
+  // the one made now included, so a hold is still free when it is made. When a fill and a
+  // read-out both wait, the claims take turns, because fills alone can come for as long as
+  // grants arrive.
+  reg claim_rdo_last_reg;  // the last claim placed was for a read-out
+  wire fill_claimable = fill_again && fill_ready_but_slot && !fill_go;
+  wire rdo_claimable = rdo_again && rdo_ready_but_slot && !rdo_go;
+  wire rdo_claims = rdo_claimable && (!fill_claimable || !claim_rdo_last_reg);
   reg [NUM_BANK-1:0] claim_mask;
+  wire claim_placed = (claim_mask != NO_BANK);
   always @(*) begin
     claim_mask = NO_BANK;
-    if (fill_again && fill_ready_but_slot && !fill_go) begin
-      claim_mask = fill_mask;
-    end else if (!fill_ready_but_slot && rdo_again && rdo_ready_but_slot && !rdo_go) begin
+    if (rdo_claims) begin
       claim_mask = ALL_BANKS;
+    end else if (fill_claimable) begin
+      claim_mask = fill_mask;
     end
-    if ((own_reg != {RESV_W{1'b0}}) || (((busy_now[K_CLAIM*NUM_BANK+:NUM_BANK]
-        | hold_now[K_CLAIM*NUM_BANK+:NUM_BANK]) & claim_mask) != NO_BANK)
+    if ((own_reg != {RESV_W{1'b0}})
+        || ((hold_next[(K_CLAIM-1)*NUM_BANK+:NUM_BANK] & claim_mask) != NO_BANK)
         || scrub_resv_shift[K_CLAIM-1]) begin
       claim_mask = NO_BANK;
     end
@@ -415,6 +434,16 @@ module rfa_cache_issue #(
       cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
       inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
           - {{(COUNT_W - 1) {1'b0}}, xr_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_rdo_reg        <= 1'b0;
+      claim_rdo_last_reg <= 1'b0;
+    end else if (claim_placed) begin
+      own_rdo_reg        <= rdo_claims;
+      claim_rdo_last_reg <= rdo_claims;
     end
   end
 
@@ -526,16 +555,22 @@ module rfa_cache_issue #(
 
   // SCRUB WAIT AND RESERVATION
   // The wait counts the cycles a scrub has been due, across a take that gave way. The
-  // reservation is made only where the two slots are free of atomics, claims and holds.
+  // reservation is made only where the two slots are free of atomics, claims and holds,
+  // at the near lead when it can be.
   reg [WAIT_W-1:0] scrub_wait_reg;
   wire scrub_late = scrub_turn && (scrub_wait_reg == SCRUB_WAIT[WAIT_W-1:0]);
   wire scrub_resv_free = ((busy_now[(K_RESV_RD+1)*NUM_BANK+:NUM_BANK]
                          | own_next[K_RESV_RD*NUM_BANK+:NUM_BANK]
                          | hold_next[K_RESV_RD*NUM_BANK+:NUM_BANK]
                          | hold_next[K_RESV_WR*NUM_BANK+:NUM_BANK]) == NO_BANK);
+  wire scrub_far_free = ((own_next[K_FAR_RD*NUM_BANK+:NUM_BANK]
+                        | hold_next[K_FAR_RD*NUM_BANK+:NUM_BANK]
+                        | hold_next[K_FAR_WR*NUM_BANK+:NUM_BANK]) == NO_BANK);
   wire scrub_reserve = scrub_late && (scrub_lead_reg == {LEAD_W{1'b0}}) && scrub_candidate
-                       && !scrub_go && scrub_resv_free;
-  wire [LEAD_W-1:0] lead_after = scrub_reserve ? SCRUB_LEAD[LEAD_W-1:0] : lead_shift;
+                       && !scrub_go && (scrub_resv_free || scrub_far_free);
+  wire [LEAD_W-1:0] lead_after = !scrub_reserve ? lead_shift
+                               : scrub_resv_free ? SCRUB_LEAD[LEAD_W-1:0]
+                               : SCRUB_LEAD_FAR[LEAD_W-1:0];
   assign scrub_resv_after = (lead_after == {LEAD_W{1'b0}}) ?
       {SCRUB_SLOTS{1'b0}} : (SCRUB_PAIR << lead_after);
 

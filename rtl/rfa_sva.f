@@ -34,3 +34,4 @@ rtl/sva/rfa_coh_hold_sva.sv
 rtl/sva/rfa_coh_formal_sva.sv
 rtl/sva/rfa_bank_claim_sva.sv
 rtl/sva/rfa_tracker_pin_sva.sv
+rtl/sva/rfa_pseudo_wait_sva.sv
