@@ -338,3 +338,50 @@ class Home:
                     or self.wb_waiting or self.writeback_beats or self.retried
                     or self.held_credits
                     or any(item[1] in ("credit", "grant") for item in self.timed))
+
+
+class HomeLatency:
+    """The home's answer times as the specification counts L: from the ACQUIRE_UNIQUE to
+    its second GRANT beat and from the last WRITEBACK beat to its WB_ACK, less the cycles
+    in which the home had a flit to send but no s_hgnt credit."""
+
+    def __init__(self, env):
+        self.env = env
+        self.starved = 0                      # cycles without a credit, running total
+        self.acquired = {}                    # tag -> (cycle, starved)
+        self.written = {}
+        self.acquire = 0
+        self.wb_ack = 0
+        self.credit_wait = 0                  # cycles the home held flits with no credit
+        on_hreq = env.home.on_hreq
+        drive = env.s_hgnt.drive
+
+        def seen_hreq(cycle, fields):
+            if fields["type"] == D.HREQ_ACQUIRE:
+                self.acquired[fields["tag"]] = (cycle, self.starved)
+            elif fields["beat"] == 1:
+                self.written[fields["tag"]] = (cycle, self.starved)
+            on_hreq(cycle, fields)
+
+        def seen_hgnt(cycle, flit):
+            if flit is None and env.home.out and not env.s_hgnt.credits:
+                self.starved += 1
+                self.credit_wait += 1
+            if flit is not None:
+                fields = HGNT.unpack(flit)
+                kind, tag = fields["type"], fields["tag"]
+                if kind == D.HGNT_GRANT and fields["beat"] == 1 and tag in self.acquired:
+                    self.acquire = max(self.acquire, self.wait(cycle, self.acquired.pop(tag)))
+                elif kind == D.HGNT_WB_ACK and tag in self.written:
+                    self.wb_ack = max(self.wb_ack, self.wait(cycle, self.written.pop(tag)))
+            return drive(cycle, flit)
+
+        env.home.on_hreq = seen_hreq
+        env.s_hgnt.drive = seen_hgnt
+
+    def wait(self, cycle, start):
+        sent, starved = start
+        return cycle - sent - (self.starved - starved)
+
+    def latency(self):
+        return max(self.acquire, self.wb_ack)

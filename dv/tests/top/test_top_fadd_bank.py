@@ -4,6 +4,7 @@ from tb import spec
 from tb.coverage import report
 from tb.defs import D
 from tb.flits import HGNT, SNP
+from tb.home import HomeLatency
 from tb.links import TestFailure
 from tb.model import LineImage, execute_memory_op, line_of
 from tb.scenarios import line_addr, make_env
@@ -58,25 +59,35 @@ def require(condition, message):
 
 
 class FaddStreams:
-    def __init__(self, env):
+    def __init__(self, env, streams=STREAMS, requesters=STREAM_REQUESTERS,
+                 window=STREAM_WINDOW, cycles=STREAM_CYCLES):
         self.env = env
+        self.cycles = cycles
         self.words = []
         self.feeds = []
         self.start_cycle = None
         self.end_cycle = None
+        self.counted = 0                      # finals scanned by completed()
+        self.done = 0
         rid = FIRST_STREAM_RID
-        for set_index, size, offset, addend in STREAMS:
+        for set_index, size, offset, addend in streams:
             addr = word(set_index, 1, FADD_BANK, offset)
             self.words.append((addr, size))
-            for _ in range(STREAM_REQUESTERS):
-                requester = env.requester(rid, timeout=NO_RESEND, window=STREAM_WINDOW)
+            for _ in range(requesters):
+                requester = env.requester(rid, timeout=NO_RESEND, window=window)
                 self.feeds.append((requester, addr, size, addend))
                 rid += 1
 
     def start(self):
         self.start_cycle = self.env.cycle
-        self.end_cycle = self.env.cycle + STREAM_CYCLES
+        self.end_cycle = self.env.cycle + self.cycles
         self.top_up()
+
+    def completed(self):
+        finals = self.env.finals
+        self.done += sum(1 for request in finals[self.counted:] if request.opc == D.OP_FADD)
+        self.counted = len(finals)
+        return self.done
 
     def running(self):
         return self.end_cycle is not None and self.env.cycle < self.end_cycle
@@ -85,7 +96,7 @@ class FaddStreams:
         if not self.running():
             return
         for requester, addr, size, addend in self.feeds:
-            while len(requester.pending) < 2 * STREAM_WINDOW:
+            while len(requester.pending) < 2 * requester.window:
                 requester.push(D.OP_FADD, size, addr, addend)
 
     def rate(self):
@@ -185,35 +196,36 @@ class Overdue:
     """Logs the first request and the first snoop found open for longer than the bound,
     with the home view of their lines. The end checks fail them."""
 
-    def __init__(self, env, times):
+    def __init__(self, env, times, bound=BOUND):
         self.env = env
         self.times = times
+        self.bound = bound
         self.request = None
         self.snoop = None
 
     def look(self):
         env = self.env
         if self.snoop is None:
-            snoops = self.times.overdue_snoops(BOUND)
+            snoops = self.times.overdue_snoops(self.bound)
             if snoops:
                 self.snoop = (env.cycle, snoops[0][1])
                 env.log.warning("cycle %d: snoop on line %#x open for %d cycles, more than "
-                                "B = %d%s", env.cycle, snoops[0][1], snoops[0][0], BOUND,
+                                "B = %d%s", env.cycle, snoops[0][1], snoops[0][0], self.bound,
                                 self.times.line_story(snoops[0][1]))
         if self.request is None:
-            late = overdue_requests(env, BOUND)
+            late = overdue_requests(env, self.bound)
             if late:
                 self.request = (env.cycle, late[0])
                 env.log.warning("cycle %d: %d requests open for more than B = %d%s%s",
-                                env.cycle, len(late), BOUND, env.stuck(),
+                                env.cycle, len(late), self.bound, env.stuck(),
                                 self.times.line_story(line_of(late[0].addr)))
 
 
-async def run_with_streams(env, streams, times, schedule):
+async def run_with_streams(env, streams, times, schedule, bound=BOUND):
     """Run the streams to their end, with schedule a list of (offset from the stream
     start, action) and actions free to add (condition, action) pairs to waiting."""
     waiting = []
-    overdue = Overdue(env, times)
+    overdue = Overdue(env, times, bound)
     schedule = sorted(schedule, key=lambda item: item[0])
     streams.start()
     while streams.running():
@@ -249,12 +261,12 @@ async def setup_lines(env, operations):
                   what="setup of the resident lines")
 
 
-async def start_env(dut, seed):
+async def start_env(dut, seed, grant_delay=HOME_GRANT_DELAY, **stream_options):
     # The home queues a GRANT at its latency and sends its beats behind those of earlier
     # GRANTs, so it is set short of L to keep bursts of misses within L at the ports.
     env = await make_env(dut, NAME, seed=seed, options=OPTIONS,
-                         home_latency=(HOME_GRANT_DELAY, HOME_GRANT_DELAY))
-    streams = FaddStreams(env)
+                         home_latency=(grant_delay, grant_delay))
+    streams = FaddStreams(env, **stream_options)
     times = PortTimes(env)
     await setup_lines(env, [(D.OP_SWAP, size, addr, 0) for addr, size in streams.words])
     return env, streams, times
@@ -317,7 +329,7 @@ def snoop_events(times):
             for sent, answered, line, _, image in times.snoops]
 
 
-async def finish(env, times, title, figures):
+async def finish(env, times, title, figures, bound=BOUND):
     """End checks of the environment and the line images, then one report line."""
     errors = []
     compared = ""
@@ -325,7 +337,7 @@ async def finish(env, times, title, figures):
         await env.drain()
         await env.sweep()
         try:
-            result = env.check(bound=BOUND)
+            result = env.check(bound=bound)
         except TestFailure as failure:
             # Checked again without the bound, so that the line images are still compared
             # when a request was late. A replay error raises here as well.
@@ -335,8 +347,8 @@ async def finish(env, times, title, figures):
 
         # No cycle bound is given for a snoop answer, so each is held to the response bound
         errors += [f"snoop answer of line {line:#x} {wait} cycles after the snoop, more "
-                   f"than B = {BOUND}" for wait, line in times.snoop_waits()
-                   if wait > BOUND]
+                   f"than B = {bound}" for wait, line in times.snoop_waits()
+                   if wait > bound]
         events = snoop_events(times) + writeback_events(env)
         errors += image_errors(env, result, events)
         compared = (f", {len(times.snoops)} snoop answers and {len(env.home.writeback_log)} "
@@ -344,8 +356,8 @@ async def finish(env, times, title, figures):
         for error in errors[:10]:
             env.log.error("%s", error)
     finally:
-        over = sum(1 for request in env.finals if latency(request) > BOUND)
-        text = (f"FADD_BANK {title}: {figures()}, {over} requests over B = {BOUND} cycles, "
+        over = sum(1 for request in env.finals if latency(request) > bound)
+        text = (f"FADD_BANK {title}: {figures()}, {over} requests over B = {bound} cycles, "
                 f"home answered within L = {times.home_latency}{compared}")
         env.log.info("%s", text)
         print(text, flush=True)
@@ -595,5 +607,116 @@ async def test_victim_readout_on_fadd_bank(dut):
     require(len(answered) == len(misses), "not every miss ADD was answered")
     require(len(during) >= len(misses), f"only {len(during)} WRITEBACKs during the streams "
             f"for {len(misses)} misses into full sets")
+    require(streams.rate() >= STREAM_RATE_MIN, f"the streams reached {streams.rate():.3f} "
+            f"FADDs per cycle, below {STREAM_RATE_MIN}, so the bank was not kept busy")
+
+
+# ONE GRANULE OF FOUR LINES
+
+GRANULE_STREAMS = tuple((set_index, D.SIZE_64, 0, 0x3FF0000000000000)   # 1.0
+                        for set_index in (8, 9, 10, 11))
+GRANULE_REQUESTERS = 4                        # per line
+GRANULE_WINDOW = 4
+MISS_RID = 40
+
+
+def granule_figures(env, streams, times, home, adds):
+    return (f"home answered within {home.latency()} cycles of having an s_hgnt credit and "
+            f"was short of one for {home.credit_wait} cycles, "f"{len(adds)} ADDs on missing lines answered within {worst_latency(adds)} "
+            f"cycles, {after_streams(streams, adds)} only after the streams ended, at most "
+            f"{max(fill_waits(times, adds), default=0)} cycles after the second GRANT beat, "
+            f"{len(env.home.writeback_log)} WRITEBACKs, worst request "
+            f"{worst_latency(env.finals)} cycles, {streams.rate():.3f} FADDs per cycle over "
+            f"{streams.cycles} cycles")
+
+
+def require_home_within(home, home_latency):
+    require(home.latency() <= home_latency, f"the home answered within {home.latency()} "
+            f"cycles of having an s_hgnt credit, more than the L = {home_latency} of the "
+            f"bound")
+
+
+# The home answers in 20 cycles, so B is small and one starved fill shows at once. GRANT
+# beats leave the home two cycles after the queued delay when s_hgnt is free.
+FAST_HOME_LATENCY = 20
+FAST_GRANT_DELAY = FAST_HOME_LATENCY - 2
+FAST_BOUND = spec.response_bound(FAST_HOME_LATENCY, MESH_CREDIT_DELAY)
+FAST_STREAM_CYCLES = WARMUP + FAST_BOUND + 300
+
+
+@cocotb.test()
+async def test_miss_beside_fadd_granule_fast_home(dut):
+    """Sixteen requesters keep 64-bit FADDs going to one granule of four resident lines,
+    so its bank is written in every cycle, and one ADD goes to a missing line. With the
+    home answering in 20 cycles the ADD must be answered within B."""
+    env, streams, times = await start_env(
+        dut, seed=604, grant_delay=FAST_GRANT_DELAY, streams=GRANULE_STREAMS,
+        requesters=GRANULE_REQUESTERS, window=GRANULE_WINDOW, cycles=FAST_STREAM_CYCLES)
+    home = HomeLatency(env)
+    addr = word(20, MISS_TAG, OTHER_BANK)
+    env.counter(addr)
+    requester = env.requester(MISS_RID, timeout=NO_RESEND)
+
+    def place(waiting):
+        requester.push(D.OP_ADD, D.SIZE_64, addr, 5)
+
+    await run_with_streams(env, streams, times, [(WARMUP, place)], bound=FAST_BOUND)
+    adds = [r for r in env.finals if r.addr == addr]
+    await finish(env, times, "one fill beside a granule of four FADD lines",
+                 lambda: granule_figures(env, streams, times, home, adds), bound=FAST_BOUND)
+    require(len(adds) == 1, "the ADD to the missing line was not answered")
+    require_home_within(home, FAST_HOME_LATENCY)
+    require(streams.rate() >= STREAM_RATE_MIN, f"the streams reached {streams.rate():.3f} "
+            f"FADDs per cycle, below {STREAM_RATE_MIN}, so the bank was not kept busy")
+
+
+# An ADD to a line not used before goes out after every 40 FADD completions. The new
+# lines share eight sets, so that later ones evict dirty lines and need read-outs too.
+FADDS_PER_ADD = 40
+NEW_LINE_SETS = range(16, 24)
+NEW_LINE_RIDS = range(40, 48)
+
+
+@cocotb.test()
+async def test_new_lines_between_fadds(dut):
+    """Sixteen requesters keep 64-bit FADDs going to one granule of four resident lines
+    while an ADD to a new line follows every 40 FADDs, with home latency 120. Every
+    request must be answered within B."""
+    env, streams, times = await start_env(
+        dut, seed=605, streams=GRANULE_STREAMS, requesters=GRANULE_REQUESTERS,
+        window=GRANULE_WINDOW)
+    home = HomeLatency(env)
+    requesters = [env.requester(rid, timeout=NO_RESEND, late_copy=LATE_COPY)
+                  for rid in NEW_LINE_RIDS]
+    placed = []
+
+    def activity_over():
+        return env.cycle - streams.start_cycle >= WARMUP + ACTIVITY
+
+    def place_next(waiting, threshold):
+        def condition():
+            return streams.completed() >= threshold or activity_over()
+
+        def action():
+            if activity_over():
+                return
+            index = len(placed)
+            sets = len(NEW_LINE_SETS)
+            addr = word(NEW_LINE_SETS[index % sets], MISS_TAG + index // sets, OTHER_BANK)
+            env.counter(addr)
+            placed.append(addr)
+            requesters[index % len(requesters)].push(D.OP_ADD, D.SIZE_64, addr, 1 + index)
+            waiting.append(place_next(waiting, threshold + FADDS_PER_ADD))
+        return condition, action
+
+    def start_adds(waiting):
+        waiting.append(place_next(waiting, streams.completed() + FADDS_PER_ADD))
+
+    await run_with_streams(env, streams, times, [(WARMUP, start_adds)])
+    adds = [r for r in env.finals if r.addr in placed]
+    await finish(env, times, "new lines between FADDs on one granule",
+                 lambda: granule_figures(env, streams, times, home, adds))
+    require(len(adds) == len(placed), "not every ADD to a new line was answered")
+    require_home_within(home, HOME_LATENCY)
     require(streams.rate() >= STREAM_RATE_MIN, f"the streams reached {streams.rate():.3f} "
             f"FADDs per cycle, below {STREAM_RATE_MIN}, so the bank was not kept busy")
