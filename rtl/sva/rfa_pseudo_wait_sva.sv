@@ -38,11 +38,15 @@ module rfa_pseudo_wait_sva #(
   end
 
   // PROPERTIES
+  // Checked only while a request waits, because a unit bench can clock the checker before
+  // it drives reset, and the counts start from random values.
   a_blocked_fill_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_wait_reg) <= WAIT_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_waits |-> int'(fill_wait_reg) < WAIT_BOUND);
 
   a_blocked_rdo_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rdo_wait_reg) <= WAIT_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdo_waits |-> int'(rdo_wait_reg) < WAIT_BOUND);
 
   // CORNERS
   c_fill_claim_used :
