@@ -1566,19 +1566,12 @@ copy of the RTL without the change, as a deliberate test bug.
        blocked there claims slot 8, where the FADD of the previous pick
        writes, so the claim is never placed and the read-out waits for as
        long as the streams last.
-     - open
-     - Not changed here. The reviewer proposes placing the claim in slot
-       10, as the hold's read is placed.
-     - bench ``top_fadd_bank``. On the RTL before the bank hold for the
-       completion slot and the one-way tag-stage reads, all three of its
-       tests failed (worst snoop answer 6,417 cycles, fill 6,766, victim
-       miss 8,050, against ``B`` = 6,030). On the landed RTL the snoop test
-       passes (every snoop answered within 171 cycles), and the fill and
-       victim tests still fail (worst request 7,044 and 7,494 cycles) and
-       are listed in ``dv/known_failures.txt``. There the unit also holds
-       the ``s_hgnt`` credits of GRANT beats it cannot write (CO5), so the
-       home's answers wait too. With two or three streams every snoop was
-       answered within 63 cycles and every fill within 155.
+     - hang-like wait
+     - The claim now lies in slot 10, the first slot that no atomic picked
+       so far can reach (microarchitecture note, Claims of fills and
+       read-outs). Its review is given below (BC1 to BC3).
+     - bench ``top_fadd_bank``, all five tests pass (results under Review of
+       the claim for fills and read-outs)
    * - BH6
      - The note gave the cost of a hold as one write slot and one pick.
        A stream on the held bank loses two picks, an integer hold closes
@@ -1623,3 +1616,122 @@ with it. No switch or parameter in the product selects that copy.
      - passes, with 0 of 128 integer ADDs over their issue bound and the
        worst integer ADD answered 102 cycles after its request (6,745
        before the change)
+
+Review of the claim for fills and read-outs
+-------------------------------------------
+
+A fill or read-out held back by its bank slots now claims slot 10 instead
+of slot 8, and when a fill and a read-out both wait, the claims take turns.
+The rule was written into the microarchitecture note (Claims of fills and
+read-outs) first. One reviewer who had no part in it read that section with
+the stage, issue, pseudo-operation and scrub sections, the DR11 and BH rows
+and the Response bound, read no RTL, and worked cases through the slots:
+FADD and integer streams, a hold made in the claim cycle, holds whose writes
+fall on the claimed slot, scrub reservations, a claim left unused and a
+read-out claim taken by a fill.
+
+The review found the slot arithmetic sound. No pick made up to the claim
+cycle reaches slot 10, a hold is never met by a claim, the 16-pick bound of
+the oldest ready head is unchanged, and a fill is taken at most 20 cycles
+after it is presented under the first rule. The rows below are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - BC1
+     - A read-out claimed only while no fill was ready, and a read-out claim
+       went to any fill chosen in its choice cycle. After a reset, with 251
+       ways INV, FADD streams on bank 6 and misses to about 250 new lines,
+       the fills are victimless, a beat 1 claims every 11 cycles, and the
+       snoop read-out of a hot line waits for all of them (about 2,760
+       cycles against ``E`` = 64). The planned check restarted its count at
+       every take and would not have fired.
+     - bound miss
+     - Claims alternate between a waiting fill and a waiting read-out, and
+       in the choice cycle of a read-out claim a ready read-out goes ahead
+       of a fill. A fill or read-out then waits for at most one claim of the
+       other kind and is taken by p+34. The check counts the wait of each
+       presented request.
+     - ``a_blocked_fill_taken`` and ``a_blocked_rdo_taken``
+       (rfa_pseudo_wait_sva) in every top-level bench. No test builds the
+       cold-fill case.
+   * - BC2
+     - ``E`` (64 cycles) covers the fill writes, held operations, read-out
+       and answer of one ownership. Beside integer streams on banks 2 and 6
+       both fill beats and the read-out wait for claims, about 64 cycles
+       before any held operation.
+     - bound miss in the derivation
+     - Open. ``E`` and ``B`` of the interface specification are not changed
+       here, as for BH4. The waits seen in the benches are far inside
+       ``B``.
+     - no test targets this case
+   * - BC3
+     - The scrub reservation needs slot 8 free of the FADD of the pick
+       before, so beside the FADD streams of BH5 no reservation is made and
+       no scrub is chosen while the streams run.
+     - specification gap
+     - When that FADD holds slot 8, the reservation takes slots 10 and 13 for
+       a choice six cycles later. The near reservation is still taken
+       whenever it is free.
+     - ``top_scrub`` and ``rfa_cache::scrub_wait_bounded_under_stream``
+       pass. No test runs the scrub beside FADD streams.
+
+With the change the benches below pass, and the two tests that the review
+of the bank hold left failing have left ``dv/known_failures.txt``, together
+with the two tests of one granule of four FADD lines. The figures are the
+worst request of each test. The fill and read-out waits (cycles held back by
+the bank slots alone) were read from a copy of the checker that records its
+largest counts, over the first three tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Test
+     - Before
+     - After
+     - Bound
+   * - ``top_fadd_bank::test_snoop_on_fadd_bank``
+     - pass
+     - 327 cycles, snoops within 75
+     - ``B`` = 6,030
+   * - ``top_fadd_bank::test_miss_fill_on_fadd_bank``
+     - 7,044 cycles
+     - 161 cycles
+     - ``B`` = 6,030
+   * - ``top_fadd_bank::test_victim_readout_on_fadd_bank``
+     - 7,494 cycles
+     - 357 cycles
+     - ``B`` = 6,030
+   * - ``top_fadd_bank::test_miss_beside_fadd_granule_fast_home``
+     - 3,278 cycles
+     - 62 cycles
+     - ``B`` = 2,830 (``L`` = 20)
+   * - ``top_fadd_bank::test_new_lines_between_fadds``
+     - 6,935 cycles
+     - 149 cycles
+     - ``B`` = 6,030
+   * - fill and read-out waits, first three tests
+     - never taken while the streams run
+     - 8 and 9 cycles
+     - 34 cycles
+
+The streams kept 0.960 to 0.997 FADDs per cycle in every test. The benches
+top_fadd_bank, top_progress, top_targets, top_pipeline, top_hazards,
+top_basic, top_scrub, top_starve, top_faults_seed2, top_smoke, rfa_tracker
+and rfa_cache pass (81 tests). ``make perf-hit-latency`` measures 13 cycles,
+``make perf-contended-add`` 1.000 ADDs per cycle and ``make
+perf-distinct-miss`` 0.127 per cycle.
+
+The new check was run as a deliberate test bug on a copy of the RTL outside
+the product, which has the issue logic without the change and the checker
+with it. There ``a_blocked_rdo_taken`` fires at 7,416 ns in
+``top_fadd_bank::test_snoop_on_fadd_bank`` and stops the simulation. The
+before figures of the fill and victim tests are those of the unchanged RTL.
+No switch or parameter in the product selects that copy.
