@@ -1733,5 +1733,7 @@ The new check was run as a deliberate test bug on a copy of the RTL outside
 the product, which has the issue logic without the change and the checker
 with it. There ``a_blocked_rdo_taken`` fires at 7,416 ns in
 ``top_fadd_bank::test_snoop_on_fadd_bank`` and stops the simulation. The
-before figures of the fill and victim tests are those of the unchanged RTL.
-No switch or parameter in the product selects that copy.
+before column comes from a second such copy without the new checker, where
+the four tests of fills and read-outs fail with the figures given (32, 2, 1
+and 10 requests over ``B``). No switch or parameter in the product selects
+either copy.
