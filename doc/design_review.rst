@@ -1725,7 +1725,7 @@ largest counts, over the first three tests only.
 The streams kept 0.960 to 0.997 FADDs per cycle in every test. The benches
 top_fadd_bank, top_progress, top_targets, top_pipeline, top_hazards,
 top_basic, top_scrub, top_starve, top_faults_seed2, top_smoke, rfa_tracker
-and rfa_cache pass (81 tests). ``make perf-hit-latency`` measures 13 cycles,
+and rfa_cache pass (96 tests). ``make perf-hit-latency`` measures 13 cycles,
 ``make perf-contended-add`` 1.000 ADDs per cycle and ``make
 perf-distinct-miss`` 0.127 per cycle.
 
