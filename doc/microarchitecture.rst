@@ -1703,8 +1703,8 @@ and the slots are opened only in the cycle the hold was made for. The head is
 then the oldest eligible head unless an older one has become ready in the
 meantime. One hold is kept at a time, and the next can be made in the cycle
 the last one opens. The cache keeps counting claims while a hold is pending.
-A fill or read-out that meets a held slot claims its own slot as before, so
-it waits for at most one hold.
+A fill or read-out never claims a held slot and never delays a hold (Claims
+of fills and read-outs).
 
 A hold costs a stream that writes the held bank two picks, the one whose
 write meets the held read and the one whose write meets the held write. An
@@ -2582,9 +2582,8 @@ cycle.
 
 A choice of t reads or fills its banks in slot 4 counted from t (slot 3 from
 the cycle it is taken), and a scrub rewrites in slot 7. The registered issue
-limits of t+1 include the choice of t, and the claim of a fill or read-out
-held back by the banks still lies eight cycles ahead of the cycle it is made
-in. The scrub pointer moves on in the cycle the scrub is taken.
+limits of t+1 include the choice of t and the claim made in t (below). The
+scrub pointer moves on in the cycle the scrub is taken.
 
 The scrub is checked again in the cycle it is taken, against the way state
 and ``way_pinned`` of that cycle, and dropped when its way is no longer
@@ -2611,6 +2610,74 @@ neither meets the pick of the choice cycle. ``a_scrub_take_not_on_pick``
 checks the take and ``a_bank_port_single`` the ports. A scrub chosen in a
 reserved cycle is never dropped this way.
 
+Claims of fills and read-outs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill or read-out that rfa_coh presents in t, that is not taken in t, and
+that only its bank slots keep from the choice of t, claims its banks in slot
+10 counted from t. A fill claims the four banks of its beat and a read-out
+every bank. From the limits registered in t on, the claimed slot counts as
+taken for atomics, so the FADD picked in t+1, the integer atomic picked in
+t+3 and the read of the pick of t+8 are kept off those banks. The choice of
+t+6, taken in t+7, reads or fills in the claimed slot. A scrub never uses
+it.
+
+When a fill and a read-out both wait for a claim, the claims take turns, and
+the one that did not get the last claim gets this one. In the choice cycle
+of a read-out claim a ready read-out goes ahead of a fill, and a fill uses
+the slot only when no read-out is ready. A fill claim needs no such rule,
+because fills go first in every choice. Without the turns a read-out could
+wait for as long as grants keep fills coming.
+
+Slot 10 is the first slot that no atomic picked up to t can reach, so a
+stream that writes its bank in every pick cannot fill it before the claim is
+made. Counted from t:
+
+=========================================  ============
+access already placed or placeable         slot
+=========================================  ============
+FADD write of the pick of t-1              8
+FADD write of the pick of t (not visible)  9
+integer write of the picks of t-1 and t    6, 7
+read of the pick of t                      2
+fill, read-out or scrub chosen up to t     4 at most
+scrub rewrite of a choice up to t          7 at most
+read of a hold made in t                   10
+writes of holds made in t-5 and t-7        10
+reserved scrub slot                        any
+=========================================  ============
+
+The claim is therefore made only when slot 10 of its banks is free of every
+hold, the hold made in t and the held writes included, and is not a
+reserved scrub slot. A hold never gives way to a claim, so a hold is still
+free on every slot when it is made, and the bound on the oldest ready head
+does not change. One claim is kept at a time, from the cycle it is made to
+its slot.
+
+A claim is blocked in the cycle a hold is made and in the cycle five
+(integer) or seven (FADD) cycles later, when the held write lies in slot 10.
+Holds are made at least eight cycles apart, so holds block at most two
+cycles in a row. A scrub reservation blocks one claim (below), and
+reservations are at least seven cycles apart, so at most three cycles in a
+row are blocked. The wait of a fill or read-out that only its bank slots
+hold back, counted from the cycle it is first presented (p), is then
+bounded as follows:
+
+- A claim made up to p-1 is gone by p+10.
+- At most one claim of the other kind is made ahead of it, by p+13, and is
+  gone by p+24.
+- Its own claim is made by p+27 and taken seven cycles later, by p+34, and
+  the banks are read or filled in p+37.
+
+``a_blocked_fill_taken`` and ``a_blocked_rdo_taken`` (rfa_pseudo_wait_sva)
+count the cycles in a row in which a presented fill or read-out is held back
+by its bank slots alone, and fire above 34.
+
+A stream that writes a claimed bank in every pick loses one pick for each
+claim, and two for a read-out claim when it also reads. The claim rule is
+the same for integer streams, which write in slot 7 and never reach slot 10
+either.
+
 Scrub interval and reserved slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2632,22 +2699,28 @@ reservation cycle r, for a scrub choice in r+4:
   (slot 7) of the pick of r, which the reservation cannot see. The FADD
   write of that pick (slot 9) misses both slots.
 * Of the earlier picks, only an FADD picked in r-1 can write in slot 8. It
-  is in the reservation register in r, and the reservation waits for a cycle
-  in which slot 8 is free.
+  is in the reservation register in r. When it holds slot 8, the
+  reservation takes slots 10 and 13 for a choice in r+6 instead (the far
+  reservation), which no pick made up to r can reach. The near reservation
+  is taken whenever it is free, so a stream that writes one bank in every
+  pick still lets the scrub in.
 * From the limits registered in r on, both slots count as taken on every
   bank. No later pick reads or writes in them, and the pick of r+4 cannot
   write in the rewrite slot, so the take is never dropped for a pick.
 * The reservation is made only when no hold or fill or read-out claim holds
-  either slot. A claim is not made into a reserved slot, and a hold whose
-  read would land in one is made a cycle later. The hold writes lie past
-  every reserved slot.
-* While the reservation waits, no other scrub is chosen. In r+4 the scrub
-  goes ahead of a fill or read-out. If the way is no longer a candidate, the
-  visit is passed over as usual and the slots stay unused.
+  either slot, the hold and the claim made in r included. A claim is not
+  made into a reserved slot, so the near reservation of r blocks the claim
+  of r+1 and the far one the claim of r+3. A hold whose read would land in
+  a reserved slot is made a cycle later. The hold writes lie past every
+  reserved slot.
+* While the reservation waits, no other scrub is chosen. In r+4 (r+6 for
+  the far reservation) the scrub goes ahead of a fill or read-out. If the
+  way is no longer a candidate, the visit is passed over as usual and the
+  slots stay unused.
 
 A scrub owed on a way that stays a candidate is therefore chosen at most six
-cycles after the visit falls due, and taken a cycle later, unless an FADD,
-hold or claim holds slot 8 or 11 at the reservation. We wait two cycles
+cycles after the visit falls due (eight with the far reservation), and taken
+a cycle later, unless a hold or claim holds the reserved slots. We wait two cycles
 before reserving so that a scrub can still use a free pair that sparse
 traffic leaves, while the reserved choice stays inside an interval of eight
 cycles. A reserved scrub takes the same bank slots as any other scrub. A
