@@ -1673,18 +1673,18 @@ wait, so only the writeback read-out pick was changed.
        read-out waits for a stream of fills on its banks, and even one GRANT
        ahead costs about 32 cycles from presentation to take.
      - bound miss
-     - ``T`` is now 45 cycles with 32 from presentation to take. The
-       specification says that ``T``, ``V``, ``G`` and ``B`` hold only once
-       a bank-claim rule lets a read-out wait for at most one GRANT, which
-       this revision does not have
-     - open, with BH5. ``T`` is derived and not checked by a test
+     - The claim of fills and read-outs now takes turns (BC1), so a
+       read-out held back by bank slots is taken within 34 cycles of its
+       presentation, and ``T`` is 47 cycles
+     - ``a_blocked_rdo_taken`` (rfa_pseudo_wait_sva) in every bench. ``T``
+       itself is derived and not checked by a test
    * - RO3
      - The home can have all 16 GRANTs ready at once. The last beat waits
        for the victim read-out and then for 28 fills, while ``G`` counted
        four.
      - bound miss (derivation)
      - ``G`` is now the home's wait for a credit,
-       ``V + 8 + 28F + 16 * 4 + 3`` (1,604 cycles), and ``A`` and ``B``
+       ``V + 8 + 28F + 16 * 4 + 3`` (1,630 cycles), and ``A`` and ``B``
        were recomputed
      - derived, not checked by a test
    * - RO4

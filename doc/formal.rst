@@ -392,6 +392,10 @@ Properties:
   with a line for its own read-out, which the cache took and has not yet
   answered.
 
+Both tasks build rfa_coh with ``WB_WAIT_LIMIT`` of 4 in place of the shipped
+64, so that a writeback read-out's turn after snoop read-outs falls inside
+their depth, and each bound includes one such turn.
+
 .. list-table:: Held-snoop bound
    :header-rows: 1
    :widths: 16 28 10 10 20 16
@@ -404,16 +408,16 @@ Properties:
      - Time (s)
    * - coh_bmc
      - 2 miss buffers, 2 snoop slots
-     - 29
+     - 33
      - 46
-     - starting by cycle 15
-     - 487
+     - starting by cycle 11
+     - 161
    * - coh_bmc4
      - 1 miss buffer, 4 snoop slots
-     - 54
+     - 58
      - 70
-     - starting by cycle 14
-     - 1,007
+     - starting by cycle 10
+     - 229
 
 A hold cannot start before cycle 5, because the tag stage answers a snoop
 one cycle after it is presented, and a run of depth N follows a hold with
@@ -510,7 +514,7 @@ size and checks the held answer against ``T``.
 
 The twin, ``rfa_coh_formal_sva``, follows every hold of every snoop slot in
 simulation at full size, with the same allowances and the same charging, and
-asserts the bound of ``coh_bmc4`` (54 cycles) and ``a_line_after_readout``
+asserts a bound of 54 cycles and ``a_line_after_readout``
 for every slot. ``c_hold_judged`` covers a hold followed to its end. The twin
 still asserts the two cache cases that the proof no longer assumes, a line
 sent to a snoop slot without a taken read-out (``a_rdo_data_due``, with

@@ -1243,20 +1243,20 @@ its request flit on ``s_req``. The bound assumes:
    * - ``T``
      - read-out turn, the cycles one read-out holds the unit's read-out
        request register, from its load to the load of the next (below)
-     - 45 cycles
+     - 47 cycles
    * - ``V``
      - read-out wait, from the cycle a read-out is asked for to the cycle
        the cache takes it, ``6 * (64 + 2T) + T`` for a writeback slot
        (victim or yield) and ``9T`` for a snoop slot
-     - 969 or 405 cycles
+     - 995 or 423 cycles
    * - ``G``
      - grant credit wait, the cycles an answer of the home can wait for an
        ``s_hgnt`` credit, ``V + 28F + 75`` with ``V`` of a writeback slot
        and a fill beat taken within ``F`` = 20 cycles (below)
-     - 1,604 cycles
+     - 1,630 cycles
    * - ``A``
      - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
-     - 1,724 or 5,148 cycles at ``L = 120``, ``D = 80``
+     - 1,750 or 5,226 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
@@ -1307,16 +1307,16 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 88,366 cycles
+     - 90,030 cycles
      - 2,108 cycles (2%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 197,934 cycles
+     - 201,262 cycles
      - 4,946 cycles (2%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 353,038 cycles
+     - 359,694 cycles
      - 9,536 cycles (3%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 791,310 cycles
+     - 804,622 cycles
      - 22,528 cycles (3%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
@@ -1404,16 +1404,13 @@ the next load is a writeback slot. So:
 
 A read-out is presented one cycle after its load and waits up to 10 cycles
 for atomics of its line issued before its hold was done (a victim has none).
-The cache then takes it within 32 cycles, which covers the beats of one GRANT
-that the cache fills first and the claim of the read-out's own bank slots,
-and the register loads again two cycles after the take, or once the read-out
-data queue has room for a writeback slot. This gives ``T`` of 45 cycles,
-``V`` of 969 cycles for a writeback slot and 405 for a snoop slot. The
-32 cycles need a bank-claim rule under which a blocked read-out is always
-claimed and waits for the fills of at most one GRANT (design review, BH5).
-The claim rule of this revision does not give that, so ``T``, and with it
-``V``, ``G`` and ``B``, hold only once such a rule is in place. ``T`` is
-derived and not checked by a test. The order and the counts of read-outs loaded ahead are
+The cache then takes it within 34 cycles, because a read-out held back by
+bank slots gets a bank claim after at most one fill claim, and the register
+loads again two cycles after the take, or once the read-out data queue has
+room for a writeback slot. This gives ``T`` of 47 cycles, ``V`` of 995
+cycles for a writeback slot and 423 for a snoop slot. ``T`` is derived and
+not checked by a test, but the 34 cycles of the cache are checked in every
+bench. The order and the counts of read-outs loaded ahead are
 checked by ``a_wb_rdo_due``, ``a_wb_rdo_ahead`` and ``a_snp_rdo_ahead`` in
 every bench.
 
