@@ -1757,8 +1757,8 @@ findings.
        that reads ``O`` before the step lets a second SYNC in the next
        cycle withhold 8 more, to ``O = -16``.
      - specification gap
-     - The note gives both rules. The Corrupted SYNC section of the
-       specification is not changed here.
+     - The note and the specification (Corrupted SYNC on ``s_req``) give
+       both rules.
      - ``rfa_link_rx::test_sync_behind_twice_in_a_row``
    * - SW3
      - A credited flit that two flips in the first slice turn into a SYNC
@@ -1767,8 +1767,8 @@ findings.
        can hold 14. The overfill drop keeps the buffer safe. This does not
        depend on the change.
      - specification gap
-     - Not changed here. The guarantee of the specification that the mesh
-       never holds more than 8 credits assumes that every SYNC is a SYNC.
+     - The RTL is not changed. The specification now limits its guarantee
+       to SYNCs sent as SYNCs and gives the extra credits of this case.
      - no test targets this case
 
 The repeat compare runs from the ``s_req`` count field to the credit

@@ -386,7 +386,10 @@ Corrupted SYNC on ``s_req``
 Parity misses two flips in one 32-bit slice, and the opcode and the count of
 a SYNC share the first slice. A SYNC can therefore arrive with a wrong count,
 or read as a credited request. Whatever a good SYNC says, the unit never
-leaves the mesh holding more than 8 ``s_req`` credits.
+leaves the mesh holding more than 8 ``s_req`` credits, as long as every SYNC
+was sent as one. A credited flit that two flips turn into a SYNC can return
+up to ``8 - O`` credits that the mesh did not lose, and the overfill drop
+(below) then keeps the input buffer safe.
 
 For this the unit keeps ``O``, the number of credits it owes the mesh: the
 flits counted in ``R`` less the credits returned, which is the flits in its
@@ -397,7 +400,11 @@ of flits lost since the previous SYNC.
 
 The unit takes the difference ``d = C - R`` of a good SYNC as a signed 8-bit
 number (-128 to 127), with ``R`` and ``O`` taken in the cycle the SYNC
-arrives, and applies it in the next cycle.
+arrives, and applies it in the next cycle. ``R`` and ``O`` of that cycle
+include the step of a SYNC in the cycle before. No credit is returned in the
+cycle after a good SYNC, unless that SYNC repeats the count of a good SYNC in
+the cycle before it, so a behind count can withhold the credit that would
+have left then.
 
 .. list-table:: SYNC outcomes on ``s_req``
    :header-rows: 1
