@@ -1029,6 +1029,35 @@ unchanged, and the longest resend was 7 cycles against ``R`` = 16. The
 interface specification derives a worst case of 9 cycles (Response bound).
 The bench ``top_resend`` checks the order itself.
 
+Each resend test also fails unless one credit batch held all eight high miss
+buffers and at least one victim was written back. Whether the eight park
+together within the 60-cycle hold depends on the seed, and with writeback
+read-outs served in the order they asked (microarchitecture note, Read-out
+order) the highest-first test reaches a batch of eight with seed 90 and the
+lowest-first test with seed 89. On that RTL,
+``python3 dv/run_tests.py --bench top_bound -j 2`` passed all seven tests of
+the bench and gave these resend figures:
+
+.. list-table:: Resend results with the read-out order
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Longest resend
+     - Resends over ``R``
+     - Credit batches (largest)
+   * - test_resend_under_load_highest_first
+     - 7 cycles (tag 3)
+     - 0 of 3,072
+     - 20 (8)
+   * - test_resend_under_load_lowest_first
+     - 7 cycles (tag 1)
+     - 0 of 3,072
+     - 26 (8)
+
+The same run gave the worst responses of the bound table for the other five
+tests, except 5,671 cycles in the random-set test.
+
 The longest resend of 7 cycles and the worst responses of
 test_response_bound_deep_chain, test_response_bound_deep_chain_home_retry
 and the two one-usable-way tests were measured with

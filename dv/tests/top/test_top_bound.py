@@ -401,7 +401,7 @@ async def resend_under_load(dut, seed, descending):
 async def test_resend_under_load_highest_first(dut):
     """Parked high miss buffers credited together, highest first, beside new misses and
     writebacks of the low ones, each resend within R."""
-    await resend_under_load(dut, seed=88, descending=True)
+    await resend_under_load(dut, seed=90, descending=True)
 
 
 @cocotb.test()
