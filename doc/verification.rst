@@ -930,7 +930,10 @@ values. A test with home RETRY fails when a resend took longer than ``R``.
 The home model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE at the
 earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
-stricter check.
+stricter check. The nominal values also leave out the read-out wait ``V``
+and the grant credit wait ``G`` of the specification, so they are about
+fifteen times below its present bound (6,030 against 90,030 cycles without
+RETRY).
 
 .. list-table:: Response bound tests
    :header-rows: 1
@@ -1458,21 +1461,30 @@ within that ``B``, and the usual end checks run.
 
 .. list-table:: Tests of top_readout
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 28 14 30 28
 
    * - Test
      - Sets, seed
-     - Seen
+     - Seen, read-out pick by slot index
+     - Seen, read-outs in request order
    * - test_readout_crowded_sets
      - 32, seed 56
      - 5 requests over ``B`` = 3,406, worst 9,092 cycles
+     - worst 439 cycles, ``B`` = 3,150
    * - test_readout_crowded_sets_sixteen
      - 16, seed 1
      - 4 requests over ``B`` = 3,342, worst 12,105 cycles
+     - worst 431 cycles, ``B`` = 2,926
 
-Both tests fail and are listed in ``dv/known_failures.txt``. In each, the
-worst request found its line resident and waited until the line's WRITEBACK
-left, which happened only once the miss traffic died down. The seeds were
+The first column of results is a deliberate test bug, a copy of the RTL
+outside the product whose read-out pick takes the lowest writeback slot
+first. There, in each test, the worst request found its line resident and
+waited until the line's WRITEBACK left, which happened only once the miss
+traffic died down. The product serves writeback read-outs in the order they
+asked, and both tests pass. ``B`` here is computed with the terms of the
+specification before the read-out wait ``V`` and the grant credit wait ``G``
+were counted, which is far below the bound the specification now gives, so
+the check is stricter than the specification. The seeds were
 chosen from a scan of this stimulus outside the suite: at 32 sets seeds 51,
 55 and 56 failed and seeds 30 to 41, 50, 52 to 54 and 57 to 61 passed, and at
 16 sets seeds 1 to 4 failed and seed 5 passed. The figures come from
