@@ -1370,36 +1370,46 @@ the bound, so the line images are still compared.
 
 .. list-table:: Tests of top_fadd_bank
    :header-rows: 1
-   :widths: 25 40 35
+   :widths: 22 30 24 24
 
    * - Test
      - Stimulus
-     - Seen
+     - Seen, claim in slot 8 (before the mend)
+     - Seen, claim in slot 10
    * - test_snoop_on_fadd_bank
      - 24 idle resident lines, three in four dirty on bank 6, snooped one every
        50 cycles, and 12 lines snooped as one of two to six queued ADDs
        reaches the unit
      - passes, every snoop answered within 171 cycles, worst request 327
        cycles
+     - passes, every snoop answered within 75 cycles, worst request 327
+       cycles
    * - test_miss_fill_on_fadd_bank
      - 96 ADDs on 48 missing lines in sets with free ways, in bursts of eight
        lines every 300 cycles
      - 32 requests over ``B`` (worst 7,044 cycles), up to 6,925 cycles after
        the second GRANT beat of their line
+     - passes, worst request 161 cycles, at most 46 cycles after the second
+       GRANT beat
    * - test_victim_readout_on_fadd_bank
      - 24 misses into 12 full sets of lines dirty on bank 6, in bursts of six
        every 250 cycles
      - 2 requests over ``B`` (worst 7,494 cycles), up to 7,217 cycles after
        the second GRANT beat, all 24 victim WRITEBACKs sent while the streams
        ran
+     - passes, worst ADD 169 cycles, every victim WRITEBACK within 42 cycles
+       of the acquire of its miss buffer
    * - test_miss_beside_fadd_granule_fast_home
      - one ADD on a missing line beside the granule streams, ``L`` = 20
      - the ADD answered after 3,278 cycles against ``B`` = 2,830, 3,251 cycles
        after its second GRANT beat, once the streams had ended
+     - passes, the ADD answered after 62 cycles
    * - test_new_lines_between_fadds
      - 42 ADDs to new lines, one after every 40 FADDs, ``L`` = 120
      - 10 requests over ``B`` (worst 6,935 cycles), the home short of an
        ``s_hgnt`` credit for 7,477 cycles
+     - passes, every ADD answered within 149 cycles, the home never short of
+       an ``s_hgnt`` credit
 
 Two more tests put the streams on one granule. Sixteen requesters with
 windows of four keep 64-bit FADDs going to offset 0 of bank 6 in four lines
@@ -1415,13 +1425,16 @@ and each test also fails if the home took longer than the ``L`` of its bound.
   cycles. The new lines share sets 16 to 23, so the later ones evict dirty
   lines.
 
-The fill, victim and granule tests fail and are listed in
-``dv/known_failures.txt`` (design review BH5). The late accesses were answered only once the streams
-had ended, so their waits measure the length of the streams and not a limit
-of the unit. The unit keeps the GRANT beats it cannot write and with them
-the ``s_hgnt`` credits, so the home's later answers wait too (design review
+The third column is a deliberate test bug, a copy of the RTL outside the
+product whose blocked fills and read-outs claim slot 8 (design review BH5).
+There the late accesses were answered only once the streams had ended, so
+their waits measure the length of the streams and not a limit of the unit.
+The unit kept the GRANT beats it could not write and with them the
+``s_hgnt`` credits, so the home's later answers waited too (design review
 CO5), and the home model saw answers delayed up to 7,008 cycles in the fill
-test.
+test. In the product a fill or read-out held back by bank slots claims slot
+10, and ``a_blocked_fill_taken`` and ``a_blocked_rdo_taken``
+(rfa_pseudo_wait_sva) fire in any bench if one waits more than 34 cycles.
 
 On the RTL before the bank hold for the completion slot and the one-way
 tag-stage reads, all three tests failed: 4 snoop answers over ``B`` (worst
