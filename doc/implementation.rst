@@ -703,13 +703,15 @@ Results
 ~~~~~~~
 
 The runs below use the unit budgets and the reference register, with ABC's
-delay target and two flow cores each (three for the second rfa_coh run), on
-a copy of commit 453120f. The RTL of rfa_ingress, rfa_regs, rfa_err,
-rfa_alu, rfa_sync and rfa_resp is unchanged since, so their rows hold for
-the present RTL. The rfa_coh row is of the RTL before the acquire order, and
-rfa_coh has no layout on the present RTL. They ran
-on the shared 8-core machine with 23 GB of memory, beside the whole-block
-synthesis and the test runs.
+delay target. All but the rfa_tracker row ran with two flow cores each
+(three for the second rfa_coh run) on a copy of commit 453120f. The RTL of
+rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp is unchanged since, so
+their rows hold for the present RTL. The rfa_ingress row is of the receiver
+before the SYNC credit hold, and the rfa_coh row of the RTL before the
+acquire order and the read-out order. The rfa_tracker row ran with four flow
+cores on a copy of 743ac78, whose tracker RTL is that of the present
+revision, beside the test runs and no other layout (peak memory 11.3 GB,
+63 minutes). They ran on the shared 8-core machine with 23 GB of memory.
 
 .. list-table::
    :header-rows: 1
@@ -770,6 +772,13 @@ synthesis and the test runs.
      - +40.8 ps, +294.3 ps
      - +64.3 ps, +35.7 ps
      - pass
+   * - ``make pnr SYN_DESIGN=rfa_tracker``
+     - 16 entries
+     - 31,712
+     - 4,838 um2
+     - +91.3 ps, +339.9 ps
+     - +33.0 ps, +9.4 ps
+     - pass
 
 ``make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr`` passes the reset
 check on the routed netlist of each unit in the table. rfa_err, rfa_regs and
@@ -777,8 +786,8 @@ rfa_sync give the same figures as their runs with the same budgets on a copy
 of af0a807, because their RTL and the flow are unchanged. rfa_coh's earlier
 failure in clock tree synthesis is gone with the reference register.
 
-Three units have no layout on the RTL of 453120f, and their RTL has changed
-since. All were started on the same copy, and the machine's 23 GB of memory stopped them:
+On the copy of 453120f three more units were started, and the machine's
+23 GB of memory stopped them beside the other layouts:
 
 * rfa_tracker at 16 entries reached detailed routing. The kernel ended it for
   memory at 8.2 GB in the first routing iteration, with 2,310 violations at

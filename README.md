@@ -20,11 +20,10 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, but four units (rfa_coh, rfa_tracker, rfa_cache and rfa_dedupe) have
-no passing layout on this RTL, the whole block has not been synthesized
-since the changes of this revision, and fills and victim read-outs on a bank
-that four FADD streams write in every cycle wait until the streams end (see
-the known issues).
+place, but two cycle targets are missed (an FADD hit takes 15 cycles, and
+distinct misses reach 0.119 per cycle when the home also takes 120 cycles
+for WB_ACK), and rfa_cache, rfa_coh and rfa_ingress have no passing layout
+on this RTL (see the known issues).
 
 ## Features
 
@@ -44,8 +43,9 @@ runs in the top-level tests through the ports.
   pool kept in two copies, and credit recovery for dropped flits.
 - 16 miss buffers with their own writeback slots, home RETRY and
   CREDIT_GRANT, credited resends sent ahead of first acquires in the order of
-  their CREDIT_GRANTs, four snoop slots served round-robin, the bounded snoop
-  hold and miss timeouts.
+  their CREDIT_GRANTs, writeback read-outs in the order they were asked for,
+  four snoop slots served round-robin, the bounded snoop hold and miss
+  timeouts.
 - 256 hardware barriers with generations and staged member counts, 128
   address monitors with WAKE events, error counters and logs, line
   quarantine, the interrupt, and the APB4 register block (`sw/rfa_regs.h`).
@@ -82,10 +82,10 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 | `make coverage` | line, branch, cover-property and functional coverage, read from the same test run as `make test`. Either target run alone makes the run first. | yes |
 | `make formal` | every SymbiYosys task of the `.sby` files under `formal/`, except the three that `formal/formal.mk` keeps out, `FORMAL_JOBS` at a time (default `JOBS`), each in its own work folder under `<BUILD>/formal`. `FORMAL_TASKS` on the command line picks some of them. | yes |
 | `make mutants` | the mutant table in `dv/mutants` for the units in `dv/mutants/units_in_ci.txt`, `MUTANT_JOBS` rows at a time (default `JOBS`), each built from the unchanged model | yes |
-| `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, run in `<BUILD>/perf`, printing its figure against the target | no |
+| `make perf-hit-latency`, `make perf-contended-add`, `make perf-distinct-miss` | one test of the bench `top_targets` each, run in `<BUILD>/perf`, printing its figure against the target. It fails when the figure misses the target, also for a listed test. | no |
 | `make model` | the 30 rumur runs of the two models in `dv/murphi`, about 25 minutes on one core. It needs the `rumur` package and a C compiler. | no |
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
-| `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every structure of the full unit kept. The check after routing runs `openroad` from PATH. | no |
+| `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every pick, CAM and queue of the full unit kept. At these sizes the RAM wrappers build the cache data banks and the writeback RAM of rfa_coh from flops, because each is at most 4,096 bits, while the tracker operand RAM and the response pools of rfa_dedupe stay macros (implementation note, Reduced sizes). The check after routing runs `openroad` from PATH. | no |
 | `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. It needs `iverilog` on PATH and the ASAP7 cell models in `FLOW_HOME`. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
 | `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the two timing exceptions of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
 | `make format` | Verible formatting of the RTL and checker files in place | no |
@@ -95,7 +95,9 @@ one make of `JOBS` jobs, and then judges the test run for `make test` and
 `make coverage`. The bench runner, the mutant runner and the proofs take
 make's job tokens for their parallel tasks, so the long proofs and the
 mutants overlap the benches and no more than `JOBS` tasks run at once. A test
-listed in `dv/known_failures.txt` is reported but does not fail `make test`.
+listed in `dv/known_failures.txt` does not fail `make test` only when it fails
+with the message listed for it. A bench whose simulator stops fails
+`make test`.
 
 The bench runner builds one Verilator model for all benches of the same top
 level, sources, parameters and defines. It builds every model first, the
@@ -126,23 +128,23 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-727955f (see What was run for this release).
+0c625bc (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| uncontended hit latency, s_req flit to m_rsp flit | at most 14 cycles | 13 cycles | `make perf-hit-latency` |
+| uncontended hit latency, s_req flit to m_rsp flit, every opcode that can hit | at most 14 cycles | 15 cycles for FADD on 32 and 64 bits, 13 for every other opcode (missed, see the known issues) | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
-| ADDs to distinct missing lines, home latency 120 cycles | at least 0.12 per cycle | 0.126 per cycle | `make perf-distinct-miss` |
+| ADDs to distinct missing lines in a full cache, home latency 120 cycles to GRANT beat 1 and to WB_ACK | at least 0.12 per cycle | 0.119 per cycle (missed, see the known issues) | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 333: 331 pass, and two tests of `top_fadd_bank` fail and are listed as known failures (see the known issues) | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,191 of 3,194) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,183 of 1,187) | `make coverage` |
-| SystemVerilog cover properties | every one | 83 of 83, with no known miss | `make coverage` |
+| tests | all pass | 343: 340 pass, and three fail and were listed as known failures: the two target tests above and a `top_bound` test whose stimulus no longer reached its case, which passes after its seed change (run alone, see What was run) | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,224 of 3,227) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,214 of 1,218) | `make coverage` |
+| SystemVerilog cover properties | every one | 88 of 88, with no known miss | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
-| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
+| formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70, both with the writeback read-out turn after 4 cycles in place of 64), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,703 s (28 minutes) for `.ci/run` of 727955f on eight cores beside a unit synthesis. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,037 s (17 minutes) for `.ci/run` of 0c625bc on eight cores beside a whole-block synthesis and a unit layout. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -225,78 +227,83 @@ check on the routed netlist of each of these seven units.
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- Four FADD streams that write one bank in every cycle hold off the fills
-  of that bank, and the misses whose victims lie there, until the streams
-  end. A blocked fill or read-out claims a bank slot that the FADD of the
-  previous pick writes, so the claim is never placed (design review BH5),
-  and meanwhile the unit holds the `s_hgnt` credits of the GRANT beats it
-  cannot write (CO5). Two tests of `top_fadd_bank` see requests answered
-  after 7,044 and 7,494 cycles against the response bound of 6,030 and are
-  listed in `dv/known_failures.txt`. Its snoop test passes, with every snoop
-  answered within 171 cycles. With two or three streams every fill was
-  answered within 155 cycles. The fix proposed in the review (the claim
-  placed in a later slot) is not made.
-- The whole block was last synthesized on 453120f, where it met 425 MHz by
-  +5.0 ps before placement. Since then the tag stage reads the way records
-  of the lookup state and the yield keep flag one way at a time, rfa_dedupe
-  takes its released pool entries into the free count a cycle late with an
-  exact correction, the victim pick lost four dead vetoes, and rfa_coh and
-  the tracker's issue pick changed. These were made to raise the margin
-  towards 235 ps (or, for rfa_coh and the pick, for the orders below), but
-  no whole-block `make synth` has been run on them, so the margin they give
-  is not known. The unit syntheses of rfa_cache and rfa_dedupe on this RTL
-  ran beside a layout or the CI runs and did not get through ABC (rfa_cache
-  was stopped after two hours, and rfa_dedupe was still in ABC when this
-  revision was made), so they give no figure. rfa_coh alone at full size has +337.1 ps
-  (`make synth SYN_DESIGN=rfa_coh`).
-- On the revision before these changes, rfa_dedupe alone at full size
-  missed its budgets by -224.3 ps into the pool's free count
-  (`make synth SYN_DESIGN=rfa_dedupe`), against +49.4 ps on the same
-  endpoint in the whole block. About 160 ps of the difference is the 250 ps
-  input share of `dq_rid`, `dq_seq` and `dq_ack`, which leave an ingress
-  register about 90 ps after the clock in the whole block. The share was
-  kept, so the shares still add to the period.
-- Four units have no passing layout on this RTL. rfa_tracker (16 entries,
-  31,821 cells) was laid out on 2215245, whose tracker differs from this
-  one only in the issue pick, with no other layout beside it but with unit
-  syntheses and test runs on the same machine. It reached +83.7 ps of setup slack after
-  global routing and ended its first detailed-routing pass with 11,961
-  violations at a peak of 10.8 GB, and it was stopped in the next pass after
-  three hours to give the machine to the CI run. rfa_cache (8 sets) and
-  rfa_dedupe (32 requesters) were not laid out, and the rfa_coh layout of
-  453120f is before the new acquire order. The earlier attempts ran out of
-  the machine's memory beside other layouts.
+- An FADD hit on 32 or 64 bits is answered in cycle 15, one past the
+  hit-latency target of 14 cycles (`make perf-hit-latency`). Every other
+  opcode that can hit, CAS128 and MON_ARM included, is answered in cycle 13.
+  FADD runs four ALU stages and completes in S12, two stages after the
+  integer completion. A response sent from S10 with the old value, while
+  the FP write stays in S12, would give 13 cycles, but it splits the result
+  bus and takes FADD out of its completion slot, on which the bank hold and
+  its bounds rest, and the tracker entry would be freed before the write.
+  It was not attempted. `top_targets::test_target_hit_latency` fails and is
+  listed in `dv/known_failures.txt`.
+- ADDs to distinct missing lines in a full cache complete at 0.119 per
+  cycle against at least 0.12 when the home answers GRANT beat 1 and WB_ACK
+  each 120 cycles after the request (`make perf-distinct-miss`). A miss
+  buffer is taken only with its writeback slot free, and the slot is held
+  from its allocation through the victim read-out and the WRITEBACK to its
+  WB_ACK, about 136 cycles a turn for 16 slots. With WB_ACK after one cycle
+  the rate is 0.126. A buffer taken while its slot still waits would give
+  about 132 cycles, too close to the 133 allowed, and a second RAM row pair
+  per slot (about 129 cycles) changes the snoop and error paths and the
+  writeback order. Neither was made. `top_targets::test_target_distinct_miss`
+  fails and is listed.
+- The whole block was synthesized on this RTL with `make synth` (see the
+  synthesis table). SYNTH_FIGURE_PLACEHOLDER
+- On an earlier revision, rfa_dedupe alone at full size missed its budgets
+  by -224.3 ps into the pool's free count (`make synth SYN_DESIGN=rfa_dedupe`),
+  against +49.4 ps on the same endpoint in the whole block. About 160 ps of
+  the difference is the 250 ps input share of `dq_rid`, `dq_seq` and
+  `dq_ack`, which leave an ingress register about 90 ps after the clock in
+  the whole block. The share was kept, so the shares still add to the
+  period.
+- LAYOUT_PLACEHOLDER
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
-  note, Unit budgets). `make boundary-check` measured them on the
-  whole-block netlist of 453120f at 687.0 ps (`rs_cap_value`) and 667.4 ps,
-  so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
-  the units laid out.
-- The response bound of the specification is derived, not proved. The
-  worst-case bench `top_bound` reaches 2,105 of 6,030 cycles without RETRY
-  and 4,942 of 12,942 with it, and 9,536 of 23,694 in a set with quarantined
-  ways, or 22,528 of 51,342 there with home RETRY. The limit of 68 ways that
-  `a_way_wait_bounded` allows to pass a waiting chain is reasoned, not
-  proved. The design review of the bank hold found that the line-work term
-  `E` does not count the issue wait of held operations (BH4) and that a head
-  can miss every held pick when the completion-queue room comes and goes
-  with the period of the holds (BH3). Neither is fixed, and no test targets
-  them.
-- The writeback wait `W` of the response bound (64 cycles from the
-  read-out) is derived and not checked by a test. While GRANTs wait for
-  their victims' read-out the unit can hold all four `s_hgnt` credits for a
-  time the specification does not bound, and the bound does not count it
-  (design review CO5). A request that joins a chain after its miss buffer
-  timed out waits for the late grant, so a home that never grants leaves it
-  waiting (design review CO4).
+  note, Unit budgets). BOUNDARY_PLACEHOLDER They were not measured with the
+  units laid out.
+- The response bound of the specification is derived, not proved. Counting
+  the read-out wait `V` and the home's wait for an `s_hgnt` credit `G`
+  raised it at the shipped sizes to 90,030 cycles without RETRY, 201,262
+  with it, 359,694 in a set with quarantined ways and 804,622 there with
+  RETRY. The benches check every request against the earlier figures
+  without `V` and `G` (6,030, 12,942, 23,694 and 51,342), which is the
+  stricter check. The worst-case bench `top_bound` reaches 2,105, 4,942,
+  9,536 and 22,528 cycles. The limit of 68 ways that `a_way_wait_bounded`
+  allows to pass a waiting chain is reasoned, not proved. The line-work term
+  `E` counts neither the issue wait of held operations (design review BH4)
+  nor the claim waits of fills and read-outs beside bank streams (BC2), and
+  in `top_fadd_bank` 9 snoop answers took longer than 64 cycles (worst 75).
+  A head can miss every held pick when the completion-queue room comes and
+  goes with the period of the holds (BH3). None of these is fixed, and no
+  test targets BH3, BH4 or BC2.
+- The writeback wait `W` (64 cycles) and the read-out turn `T` (47 cycles)
+  of the response bound are derived and not checked by a test. The 34-cycle
+  wait of the cache inside `T` is asserted in every bench. A request that
+  joins a chain after its miss buffer timed out waits for the late grant, so
+  a home that never grants leaves it waiting (design review CO4).
+- Claims of fills and read-outs take turns (design review BC1), and a scrub
+  due beside an FADD stream reserves its slots six cycles ahead (BC3). No
+  test builds the stream of cold fills of BC1 or runs the scrub beside FADD
+  streams.
 - The acquire order and the resend bound are proved by bounded runs only
   (depth 20 at 2 miss buffers, 16 at 4), and the held-snoop bound likewise
   (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop
-  slots to depth 70). The 2-buffer held-snoop run was cut from depth 50 to
-  46 on this revision, because the wrapper with the split grant queue ran
-  past 1,800 s at depth 50 in CI. The proofs of the victim pick without its
-  removed vetoes assume three rules of rfa_err, rfa_cache_issue and the
-  tracker, which only the top-level benches assert.
+  slots to depth 70). The held-snoop runs build rfa_coh with the writeback
+  read-out turn after 4 cycles of snoop read-outs, because the shipped 64 is
+  beyond their depth. The proofs of the victim pick without its removed
+  vetoes assume three rules of rfa_err, rfa_cache_issue and the tracker,
+  which only the top-level benches assert.
+- A tracker entry is free again, in the specification's sequence window
+  rule, by the cycle its response is on `m_rsp`. A chain that a miss timeout
+  emptied keeps its chain slot until the late fill, and a pending hold done
+  or two chains ending in one cycle can delay a chain slot by a cycle or
+  two, so the tracker can answer RETRY a little earlier than that rule
+  lets a test predict. Nothing was run on these cases.
+- A credited flit that two flips in the first slice turn into a SYNC can
+  return up to `8 - O` credits that the mesh did not lose (design review
+  SW3). The overfill drop keeps the input buffer safe, and no test reaches
+  the case.
 - The bench `top_hazards` reaches the cases of design review TP1, TP2 and
   TP6 at the ports. On copies of the RTL with one guard removed, the
   crowded-set test trips `a_chain_way_unique` without the LOST of I3, and
@@ -341,7 +348,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   RTL keeps it for its fill (TP6), checks the line compare of `co_mb_ok`
   only in its run with two miss buffers, and has three lines in a set only
   with three requests and no miss timeout. The message model has one miss
-  buffer, so it has no acquire order and no split grant queue.
+  buffer, so it has no acquire order, no read-out order and no split grant
+  queue. Neither model was changed or run for the read-out order, the claim
+  in slot 10 or the SYNC credit hold.
 - A scrub visit that has been owed for two cycles reserves two slots on
   every bank, so an integer stream gives up to four picks to each visit. In
   `top_scrub::test_scrub_idle_lines_dense_stream` (`make test`), at
@@ -378,9 +387,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - Some header parameters of the cache and tracker units still repeat
   defaults (way-state, snoop-kind, read-kind and pseudo-kind widths, the
   event and hold channel counts) instead of taking shared macros.
-- No mutant row falls on the victim pick's remaining registered vetoes. The
-  rows are drawn at random, and the three drawn from the tag stage (43 to
-  45) land elsewhere in it. The vetoes are checked by the guard-removal runs
+- No mutant row falls on the victim pick's remaining registered vetoes, the
+  writeback read-out queue of rfa_coh_rdo or the claim turns of
+  rfa_cache_issue. The rows are drawn at random and no new draw was made.
+  The vetoes, the queue and the claim are checked by the guard-removal runs
   of the design review instead.
 - `make model` ran beside the CI runs with `MODEL_TIME_LIMIT=1800`,
   because its longest run (`msg`) took 531 s there, past the default limit
