@@ -166,8 +166,11 @@ in 13 cycles and a miss in 146.
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
 the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
-The layouts below were made on a copy of 453120f. The RTL of the first six
-units is unchanged since, and rfa_coh has the new acquire order since.
+The first seven layouts below were made on a copy of 453120f. The RTL of
+rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp is unchanged since,
+rfa_ingress has the SYNC credit hold since, and rfa_coh the acquire order and
+the read-out order. rfa_tracker was laid out on a copy of 743ac78, whose
+tracker RTL is that of this revision.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
@@ -178,9 +181,10 @@ units is unchanged since, and rfa_coh has the new acquire order since.
 | rfa_sync | full | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
 | rfa_coh | 4 miss buffers, 2 snoop slots | 42,890 | 6,422 um2 | +284.9 ps, +385.8 ps | +60.2 ps, +33.5 ps | `make pnr SYN_DESIGN=rfa_coh` |
 | rfa_resp | 16 entries | 25,177 | 3,358 um2 | +40.8 ps, +294.3 ps | +64.3 ps, +35.7 ps | `make pnr SYN_DESIGN=rfa_resp` |
+| rfa_tracker | 16 entries | 31,712 | 4,838 um2 | +91.3 ps, +339.9 ps | +33.0 ps, +9.4 ps | `make pnr SYN_DESIGN=rfa_tracker` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset
-check on the routed netlist of each of these seven units.
+check on the routed netlist of each of these eight units.
 
 ## What was run for this release
 
