@@ -177,9 +177,10 @@ before three tests of the unit bench ``rfa_cache`` were added, 81 were hit.
 The vetoes of those five covers were later proved dead in the tag-stage proof
 and removed from the victim pick, and their nine covers went with them (the
 four that were hit always beside a low ``ca_set_usable``, and the five
-misses). The checker now has 81 cover properties and
-``dv/coverage/known_misses.txt`` lists none. ``make coverage`` has not been
-run since that change.
+misses). The checkers now have 88 cover properties, with
+``c_hold_after_issue`` restored, and ``dv/coverage/known_misses.txt`` lists
+none. The ``make coverage`` of the ``.ci/run`` of 0c625bc hit all 88, with
+99.9% of lines (3,224 of 3,227) and 99.7% of branches (1,214 of 1,218).
 
 The cover ``c_hold_after_issue`` of rfa_bank_claim_sva marks a bank hold
 whose head issues in the hold cycle. A run of the benches ``top_targets``,

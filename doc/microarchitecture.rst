@@ -2757,6 +2757,9 @@ Run on the whole design with the registered request stage, tag stage and
 tracker, the bench top_targets measured 0.127 distinct-line misses per cycle
 (0.126 before), which puts the mean buffer turn at 16 / 0.127, about 126
 cycles. The turn was derived from the rate and not traced buffer by buffer.
+That home sent WB_ACK four cycles after the WRITEBACK. With WB_ACK 120 cycles
+after it, as the target now defines the home, a traced run gave a turn of
+about 136 cycles, set by the writeback slot, and 0.119 misses per cycle.
 The same run measured a hit latency of 13 cycles and 1.000 contended ADDs per
 cycle.
 
