@@ -406,16 +406,24 @@ runs.
      - 96,046 um2
      - +5.0 ps
      - -1.4 ps
+   * - the present RTL (that of 0c625bc)
+     - 677,926 and 47 RAM macros
+     - 96,742 um2
+     - -124.7 ps
+     - -1.4 ps
 
-The whole-block figures are of the RTL of 453120f. Since then the RTL of
-four units has changed: the tag stage, lookup, victim pick and yield of
-rfa_cache, the miss buffers, grants and writebacks of rfa_coh (the acquire
-order), rfa_dedupe, and the issue pick of rfa_tracker. The other six units
-and ``rfa_top`` are unchanged. The whole block has not been synthesized on
-the present RTL. At the fast corner the worst setup slack of 453120f is
-+1,185.3 ps.
+The present RTL was synthesized on a merge whose RTL is that of 0c625bc and
+of the landed revision, in 68 minutes beside the CI runs and two unit
+layouts. Its worst paths are in rfa_dedupe: from the ingress head register,
+through ``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the
+late correction of the pool's free count, into ``late_read_reg`` (-124.7 ps)
+and ``late_drop_reg`` (-120.0 ps). The dedupe restructure that added that
+correction had not been synthesized before, and its paths into the free
+count itself (``pool_free_reg``) have +80.0 ps. The next unit is rfa_cache
+with +225.6 ps, so the tag-stage changes since 453120f raised its margin
+from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps.
 
-Per unit instance, on 453120f:
+Per unit instance, on the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -424,45 +432,45 @@ Per unit instance, on 453120f:
      - cells
      - worst setup slack WC
      - worst hold slack BC
-   * - ``u_cache``
-     - 245,021
-     - +5.0 ps
-     - +23.9 ps
    * - ``u_dedupe``
-     - 72,517
-     - +49.4 ps
+     - 75,314
+     - -124.7 ps
      - +36.7 ps
+   * - ``u_cache``
+     - 239,478
+     - +225.6 ps
+     - +23.5 ps
    * - ``u_tracker``
-     - 168,434
-     - +356.8 ps
+     - 169,469
+     - +373.1 ps
      - -1.4 ps
    * - ``u_ingress``
-     - 20,298
-     - +673.3 ps
+     - 20,456
+     - +731.3 ps
      - +43.1 ps
-   * - ``u_coh`` (worst of its parts, ``u_wb``)
-     - 55,410 in its listed parts
-     - +747.8 ps
-     - +36.7 ps
    * - ``u_alu``
-     - 12,306
-     - +774.7 ps
-     - +49.2 ps
+     - 12,311
+     - +759.5 ps
+     - +49.9 ps
+   * - ``u_coh`` (worst of its parts, ``u_wb``)
+     - 59,738 in its listed parts
+     - +793.8 ps
+     - +36.7 ps
    * - ``u_resp``
      - 81,933
-     - +1,145.6 ps
+     - +1,242.4 ps
      - +50.5 ps
    * - ``gen_sync.u_sync``
-     - 15,086
-     - +1,238.7 ps
-     - +15.0 ps
+     - 15,068
+     - +1,247.7 ps
+     - +14.8 ps
    * - ``u_regs``
      - 994
      - +1,313.1 ps
      - +45.3 ps
    * - ``u_err``
      - 3,044
-     - +1,609.0 ps
+     - +1,610.6 ps
      - +49.7 ps
 
 The worst paths of 453120f all start at the update records of the tag stage
@@ -589,6 +597,13 @@ netlist showed its constant, unread and untimed bits apart.
      - 667.4 ps
      - 513.1 ps (``ca_rdo_ready``, cache to coh)
      - 123 s
+   * - present RTL (0c625bc)
+     - 267
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 571.3 ps
+     - 392.9 ps (``ca_rdo_ready``, cache to coh)
+     - under 1 minute
 
 The rows are ``make boundary-check NETLIST=<file>`` on the netlist of
 ``make synth`` at each commit. On each, the two exceptions arrive within
