@@ -22,8 +22,9 @@ value.
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
 place, but two cycle targets are missed (an FADD hit takes 15 cycles, and
 distinct misses reach 0.119 per cycle when the home also takes 120 cycles
-for WB_ACK), and rfa_cache, rfa_coh and rfa_ingress have no passing layout
-on this RTL (see the known issues).
+for WB_ACK), the whole block misses 425 MHz in synthesis by 124.7 ps inside
+rfa_dedupe, and rfa_cache, rfa_coh, rfa_ingress and rfa_dedupe have no
+passing layout on this RTL (see the known issues).
 
 ## Features
 
@@ -152,12 +153,13 @@ delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (453120f, before the changes of this revision) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (this RTL, that of 0c625bc) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps (missed, see the known issues) | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (453120f) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
 | rfa_coh alone, full size (35ff9e7, the rfa_coh RTL of this revision) | 56,568 and 6 RAM macros | 8,347 um2 | +337.1 ps | +14.5 ps | `make synth SYN_DESIGN=rfa_coh` |
 
-On the netlist of 453120f, `make boundary-check` passes: every signal
+On the netlist of this RTL, `make boundary-check` passes: every signal
 between two units arrives by 700 ps at the slow corner, the latest being
 `rs_cap_value` at 687.0 ps of its 750 ps share, and `make netlist-check`
 passes the reset check from X and the smoke test, which sees a hit answered
@@ -188,44 +190,40 @@ check on the routed netlist of each of these eight units.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit 727955f (later
-  commits change documents only) on eight cores beside a unit synthesis, in
-  1,703 s: `make lint`, `make elab`, `make test` (331 pass, 2 listed known
-  failures), `make coverage`, `make formal` (15 of 15) and `make mutants`
-  (38 killed, 2 proved equivalent, 2 waived) pass.
-- `.ci/run` on a clean clone with an empty HOME, of commit 367d2dc on
-  eight cores, beside `make model` and a unit synthesis, in 1,886 s:
-  `make lint`, `make elab`, `make formal` (15 of 15) and `make mutants` (38
-  killed, 2 proved equivalent, 2 waived) pass. `make test` and
-  `make coverage` failed on one bench: `top_trace_credits` was built with
-  two `m_hreq` credits, which the checker now refuses because the
-  specification asks for at least 3, and `top_fadd_bank`'s snoop test,
-  listed as a known failure, passed. Every other test passed, and the
-  coverage goals were met without that bench. 727955f builds
-  `top_trace_credits` with three credits and lists only the two tests that
-  fail.
-- An earlier `.ci/run` of aa8609a (before the dedupe restructure, the
-  removal of the dead tag-stage logic and the `top_fadd_bank` bench) found
-  `coh_bmc` past its 1,800 s limit at depth 50, and was stopped after its
-  proofs and mutants (38 killed, 2 proved, 2 waived) to make room for the
-  run above. The 2-buffer run now stops at depth 46.
-- `make model` of 367d2dc with `MODEL_TIME_LIMIT=1800`, beside the CI
-  runs: all 30 runs as expected, in 3,048 s.
-- `make synth SYN_DESIGN=rfa_coh` on 35ff9e7, whose rfa_coh RTL is that of
-  this revision: +337.1 ps at the slow corner.
-- `make pnr SYN_DESIGN=rfa_tracker` on 2215245, stopped in detailed routing
-  (see the known issues).
-- `make synth` of the whole block, `make boundary-check` and
-  `make netlist-check` were last run on 453120f, and `make pnr` of
-  rfa_ingress, rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp on
-  453120f, whose RTL of those six units is that of this revision.
-- Not run for this release: `make synth` of the whole block on this RTL,
-  a unit synthesis of rfa_tracker, rfa_cache or rfa_dedupe that finished,
-  and a finished layout of rfa_coh, rfa_tracker, rfa_cache and rfa_dedupe.
-  Fault seeds 9 to 40 were last run on 453120f.
-- No release tag was made, because four units have no passing layout, the
-  whole block has not been synthesized on this RTL, and the two known
-  failures of `top_fadd_bank` are a wait without bound under FADD streams.
+- `.ci/run` on a clean clone with an empty HOME, of commit a44c7d3 on eight
+  cores beside the whole-block synthesis and two unit layouts, in 1,047 s:
+  `make lint`, `make elab`, `make test` (341 pass, 2 listed known failures,
+  the two missed targets), `make coverage`, `make formal` (15 of 15) and
+  `make mutants` (38 killed, 2 proved equivalent, 2 waived) pass. Later
+  commits change documents and the message of one known failure.
+- `.ci/run` of 0c625bc the same way, in 1,037 s: pass, with 340 tests
+  passing and three listed, the third being
+  `top_bound::test_resend_under_load_highest_first`, whose seed 88 no longer
+  parked the eight high miss buffers together under the read-out order. Seed
+  90 reaches that case again, and the test passes in the run above.
+- The new tests on the RTL before each mend, as deliberate test bugs on
+  copies outside the product: `top_readout` (2 tests), the four fill and
+  granule tests of `top_fadd_bank` and the SYNC test of `top_credit_sync`
+  fail there, and pass on this RTL. The figures are in the design review
+  and the verification plan.
+- `make synth` of the whole block on a merge whose RTL is that of 0c625bc
+  and of this revision (68 minutes), then `make boundary-check` (pass) and
+  `make netlist-check` (pass: reset from X, smoke test with a 13-cycle hit
+  and a 146-cycle miss) on its netlist.
+- `make pnr SYN_DESIGN=rfa_tracker` on 743ac78, whose tracker RTL is that of
+  this revision: pass, and `make netlist-check SYN_DESIGN=rfa_tracker
+  SYN_VARIANT=pnr` passes the reset check.
+- `make pnr SYN_DESIGN=rfa_dedupe` on 8fa25f2 (dedupe RTL as this
+  revision), stopped in detailed routing (see the known issues).
+  INGRESS_RUN_PLACEHOLDER
+- `make pnr` of rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp was last
+  run on 453120f, whose RTL of those units is that of this revision.
+- Not run for this release: layouts of rfa_coh and rfa_cache, `make model`
+  (last run on 367d2dc, all 30 runs as expected; neither model covers the
+  changes of this revision), fault seeds 9 to 40 (last run on 453120f), and a
+  unit synthesis of any unit.
+- No release tag was made, because two cycle targets and the clock are
+  missed in synthesis and four units have no passing layout on this RTL.
 
 ## Known issues
 
@@ -252,8 +250,15 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   per slot (about 129 cycles) changes the snoop and error paths and the
   writeback order. Neither was made. `top_targets::test_target_distinct_miss`
   fails and is listed.
-- The whole block was synthesized on this RTL with `make synth` (see the
-  synthesis table). SYNTH_FIGURE_PLACEHOLDER
+- The whole block misses 425 MHz in synthesis by -124.7 ps at the slow
+  corner (`make synth`, before placement). The worst paths run inside
+  rfa_dedupe, from `dq_rid` (which leaves the ingress head register and
+  arrives at 140.8 ps) through the late correction of the pool's free
+  count into `late_read_reg` and `late_drop_reg`. That correction came with
+  the dedupe restructure of the previous revision, which had not been
+  synthesized. Every other unit has at least +225.6 ps (rfa_cache), so the
+  tag-stage changes since 453120f raised its margin from +5.0 ps. No fix
+  was made.
 - On an earlier revision, rfa_dedupe alone at full size missed its budgets
   by -224.3 ps into the pool's free count (`make synth SYN_DESIGN=rfa_dedupe`),
   against +49.4 ps on the same endpoint in the whole block. About 160 ps of
@@ -261,11 +266,22 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   `dq_ack`, which leave an ingress register about 90 ps after the clock in
   the whole block. The share was kept, so the shares still add to the
   period.
-- LAYOUT_PLACEHOLDER
+- rfa_cache, rfa_coh, rfa_ingress and rfa_dedupe have no passing layout on
+  this RTL. rfa_dedupe (32 requesters, 58,062 cells, RTL unchanged since
+  the previous revision) reached -6.33 ps of setup slack after global
+  routing on the path from `dq_rid` into `late_read_reg`, and it was
+  stopped in its first detailed-routing iteration (4,661 violations at 30%,
+  14.6 GB) to keep memory for the rfa_ingress layout and the whole-block
+  synthesis. INGRESS_PLACEHOLDER rfa_coh and rfa_cache changed in this
+  revision and were not laid out, and rfa_cache (8 sets) has never finished
+  a layout. Layouts run one large unit at a time on this machine, and
+  rfa_tracker alone took 63 minutes at a peak of 11.3 GB.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
-  note, Unit budgets). BOUNDARY_PLACEHOLDER They were not measured with the
-  units laid out.
+  note, Unit budgets). `make boundary-check` measured them on the
+  whole-block netlist of this RTL at 687.0 ps (`rs_cap_value`) and 571.3 ps,
+  so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
+  the units laid out.
 - The response bound of the specification is derived, not proved. Counting
   the read-out wait `V` and the home's wait for an `s_hgnt` credit `G`
   raised it at the shipped sizes to 90,030 cycles without RETRY, 201,262
