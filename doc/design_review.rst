@@ -1911,7 +1911,8 @@ top_fadd_bank, top_progress, top_targets, top_pipeline, top_hazards,
 top_basic, top_scrub, top_starve, top_faults_seed2, top_smoke, rfa_tracker
 and rfa_cache pass (96 tests). ``make perf-hit-latency`` measures 13 cycles,
 ``make perf-contended-add`` 1.000 ADDs per cycle and ``make
-perf-distinct-miss`` 0.127 per cycle.
+perf-distinct-miss`` 0.127 per cycle with the earlier home model, which sent
+WB_ACK four cycles after the WRITEBACK.
 
 The new check was run as a deliberate test bug on a copy of the RTL outside
 the product, which has the issue logic without the change and the checker

@@ -1397,8 +1397,9 @@ the bound, so the line images are still compared.
      - 2 requests over ``B`` (worst 7,494 cycles), up to 7,217 cycles after
        the second GRANT beat, all 24 victim WRITEBACKs sent while the streams
        ran
-     - passes, worst ADD 169 cycles, every victim WRITEBACK within 42 cycles
-       of the acquire of its miss buffer
+     - passes, worst request 357 cycles, the 24 miss ADDs within 169
+       cycles, every victim WRITEBACK within 42 cycles of the acquire of its
+       miss buffer
    * - test_miss_beside_fadd_granule_fast_home
      - one ADD on a missing line beside the granule streams, ``L`` = 20
      - the ADD answered after 3,278 cycles against ``B`` = 2,830, 3,251 cycles
