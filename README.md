@@ -129,7 +129,7 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-0c625bc (see What was run for this release).
+a44c7d3 (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -137,7 +137,7 @@ The test, coverage, proof and mutant figures are from the `.ci/run` of
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines in a full cache, home latency 120 cycles to GRANT beat 1 and to WB_ACK | at least 0.12 per cycle | 0.119 per cycle (missed, see the known issues) | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 343: 340 pass, and three fail and were listed as known failures: the two target tests above and a `top_bound` test whose stimulus no longer reached its case, which passes after its seed change (run alone, see What was run) | `make test` |
+| tests | all pass | 343: 341 pass, and the two target tests above fail and are listed as known failures | `make test` |
 | line coverage of the RTL units | 90% | 99.9% (3,224 of 3,227) | `make coverage` |
 | branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,214 of 1,218) | `make coverage` |
 | SystemVerilog cover properties | every one | 88 of 88, with no known miss | `make coverage` |
@@ -145,7 +145,7 @@ The test, coverage, proof and mutant figures are from the `.ci/run` of
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70, both with the writeback read-out turn after 4 cycles in place of 64), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,037 s (17 minutes) for `.ci/run` of 0c625bc on eight cores beside a whole-block synthesis and a unit layout. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,047 s (17 minutes) for `.ci/run` of a44c7d3 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
