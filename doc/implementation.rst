@@ -406,13 +406,13 @@ runs.
      - 96,046 um2
      - +5.0 ps
      - -1.4 ps
-   * - the present RTL (that of 0c625bc)
+   * - the present RTL (that of 3a6705e)
      - 677,926 and 47 RAM macros
      - 96,742 um2
      - -124.7 ps
      - -1.4 ps
 
-The present RTL was synthesized on a merge whose RTL is that of 0c625bc and
+The present RTL was synthesized on a merge whose RTL is that of 3a6705e and
 of the landed revision, in 68 minutes beside the CI runs and two unit
 layouts. Its worst paths are in rfa_dedupe: from the ingress head register,
 through ``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the
@@ -597,7 +597,7 @@ netlist showed its constant, unread and untimed bits apart.
      - 667.4 ps
      - 513.1 ps (``ca_rdo_ready``, cache to coh)
      - 123 s
-   * - present RTL (0c625bc)
+   * - present RTL (3a6705e)
      - 267
      - none
      - 687.0 ps (``rs_cap_value``)

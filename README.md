@@ -129,7 +129,7 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-a44c7d3 (see What was run for this release).
+de6be42 (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -145,7 +145,7 @@ a44c7d3 (see What was run for this release).
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70, both with the writeback read-out turn after 4 cycles in place of 64), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,047 s (17 minutes) for `.ci/run` of a44c7d3 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,047 s (17 minutes) for `.ci/run` of de6be42 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -153,7 +153,7 @@ delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (this RTL, that of 0c625bc) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps (missed, see the known issues) | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (this RTL, that of 3a6705e) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps (missed, see the known issues) | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (453120f) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
@@ -190,13 +190,13 @@ check on the routed netlist of each of these eight units.
 
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit a44c7d3 on eight
+- `.ci/run` on a clean clone with an empty HOME, of commit de6be42 on eight
   cores beside the whole-block synthesis and two unit layouts, in 1,047 s:
   `make lint`, `make elab`, `make test` (341 pass, 2 listed known failures,
   the two missed targets), `make coverage`, `make formal` (15 of 15) and
   `make mutants` (38 killed, 2 proved equivalent, 2 waived) pass. Later
   commits change documents and the message of one known failure.
-- `.ci/run` of 0c625bc the same way, in 1,037 s: pass, with 340 tests
+- `.ci/run` of 3a6705e the same way, in 1,037 s: pass, with 340 tests
   passing and three listed, the third being
   `top_bound::test_resend_under_load_highest_first`, whose seed 88 no longer
   parked the eight high miss buffers together under the read-out order. Seed
@@ -206,7 +206,7 @@ check on the routed netlist of each of these eight units.
   granule tests of `top_fadd_bank` and the SYNC test of `top_credit_sync`
   fail there, and pass on this RTL. The figures are in the design review
   and the verification plan.
-- `make synth` of the whole block on a merge whose RTL is that of 0c625bc
+- `make synth` of the whole block on a merge whose RTL is that of 3a6705e
   and of this revision (68 minutes), then `make boundary-check` (pass) and
   `make netlist-check` (pass: reset from X, smoke test with a 13-cycle hit
   and a 146-cycle miss) on its netlist.
