@@ -718,15 +718,15 @@ Results
 ~~~~~~~
 
 The runs below use the unit budgets and the reference register, with ABC's
-delay target. All but the rfa_tracker row ran with two flow cores each
+delay target. All but the rfa_tracker and rfa_ingress rows ran with two flow cores each
 (three for the second rfa_coh run) on a copy of commit 453120f. The RTL of
 rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp is unchanged since, so
-their rows hold for the present RTL. The rfa_ingress row is of the receiver
-before the SYNC credit hold, and the rfa_coh row of the RTL before the
-acquire order and the read-out order. The rfa_tracker row ran with four flow
-cores on a copy of 743ac78, whose tracker RTL is that of the present
+their rows hold for the present RTL. The rfa_coh row is of the RTL before
+the acquire order and the read-out order. The rfa_tracker row ran with four
+flow cores on a copy of 743ac78, whose tracker RTL is that of the present
 revision, beside the test runs and no other layout (peak memory 11.3 GB,
-63 minutes). They ran on the shared 8-core machine with 23 GB of memory.
+63 minutes). The rfa_ingress row ran with two flow cores on a copy of
+540df39, whose RTL is that of the present revision (61 minutes, 6.7 GB). They ran on the shared 8-core machine with 23 GB of memory.
 
 .. list-table::
    :header-rows: 1
@@ -740,10 +740,10 @@ revision, beside the test runs and no other layout (peak memory 11.3 GB,
      - result
    * - ``make pnr SYN_DESIGN=rfa_ingress``
      - full
-     - 20,291
-     - 2,943 um2
-     - +50.9 ps, +147.7 ps
-     - +46.8 ps, +36.0 ps
+     - 20,491
+     - 2,972 um2
+     - +54.8 ps, +149.6 ps
+     - +40.4 ps, +37.3 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_regs``
      - full

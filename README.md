@@ -23,8 +23,8 @@ This is not release 1.0. The RTL, the testbench and the checks in CI are in
 place, but two cycle targets are missed (an FADD hit takes 15 cycles, and
 distinct misses reach 0.119 per cycle when the home also takes 120 cycles
 for WB_ACK), the whole block misses 425 MHz in synthesis by 124.7 ps inside
-rfa_dedupe, and rfa_cache, rfa_coh, rfa_ingress and rfa_dedupe have no
-passing layout on this RTL (see the known issues).
+rfa_dedupe, and rfa_cache, rfa_coh and rfa_dedupe have no passing layout on
+this RTL (see the known issues).
 
 ## Features
 
@@ -168,15 +168,15 @@ in 13 cycles and a miss in 146.
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
 the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
-The first seven layouts below were made on a copy of 453120f. The RTL of
-rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp is unchanged since,
-rfa_ingress has the SYNC credit hold since, and rfa_coh the acquire order and
-the read-out order. rfa_tracker was laid out on a copy of 743ac78, whose
-tracker RTL is that of this revision.
+The layouts of rfa_regs, rfa_err, rfa_alu, rfa_sync, rfa_resp and rfa_coh
+below were made on a copy of 453120f. The RTL of the first five is unchanged
+since, and rfa_coh has the acquire order and the read-out order since.
+rfa_tracker was laid out on a copy of 743ac78 and rfa_ingress on a copy of
+540df39, whose RTL of those units is that of this revision.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
-| rfa_ingress | full | 20,291 | 2,943 um2 | +50.9 ps, +147.7 ps | +46.8 ps, +36.0 ps | `make pnr SYN_DESIGN=rfa_ingress` |
+| rfa_ingress | full | 20,491 | 2,972 um2 | +54.8 ps, +149.6 ps | +40.4 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_ingress` |
 | rfa_regs | full | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
 | rfa_err | full | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
 | rfa_alu | full | 11,424 | 1,496 um2 | +298.5 ps, +390.6 ps | +72.2 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_alu` |
@@ -215,7 +215,9 @@ check on the routed netlist of each of these eight units.
   SYN_VARIANT=pnr` passes the reset check.
 - `make pnr SYN_DESIGN=rfa_dedupe` on 8fa25f2 (dedupe RTL as this
   revision), stopped in detailed routing (see the known issues).
-  INGRESS_RUN_PLACEHOLDER
+- `make pnr SYN_DESIGN=rfa_ingress NUM_CORES=2` on 540df39, whose RTL is
+  that of this revision: pass, and its routed netlist passes the reset
+  check.
 - `make pnr` of rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp was last
   run on 453120f, whose RTL of those units is that of this revision.
 - Not run for this release: layouts of rfa_coh and rfa_cache, `make model`
@@ -266,13 +268,12 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   `dq_ack`, which leave an ingress register about 90 ps after the clock in
   the whole block. The share was kept, so the shares still add to the
   period.
-- rfa_cache, rfa_coh, rfa_ingress and rfa_dedupe have no passing layout on
-  this RTL. rfa_dedupe (32 requesters, 58,062 cells, RTL unchanged since
+- rfa_cache, rfa_coh and rfa_dedupe have no passing layout on this RTL. rfa_dedupe (32 requesters, 58,062 cells, RTL unchanged since
   the previous revision) reached -6.33 ps of setup slack after global
   routing on the path from `dq_rid` into `late_read_reg`, and it was
   stopped in its first detailed-routing iteration (4,661 violations at 30%,
   14.6 GB) to keep memory for the rfa_ingress layout and the whole-block
-  synthesis. INGRESS_PLACEHOLDER rfa_coh and rfa_cache changed in this
+  synthesis. rfa_coh and rfa_cache changed in this
   revision and were not laid out, and rfa_cache (8 sets) has never finished
   a layout. Layouts run one large unit at a time on this machine, and
   rfa_tracker alone took 63 minutes at a peak of 11.3 GB.
