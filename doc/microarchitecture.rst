@@ -1089,6 +1089,26 @@ count, so at most two entries are freed that way in one cycle. The room
 flags leave out a held entry that the request's own ack releases, and an
 entry freed by its last replay is counted from the next cycle.
 
+The two late frees of a cycle can only fall on the entry that I3 returns
+(``i3_entry_reg``) and the entry that the replay read names
+(``read_entry``). Both indices leave registers, so the owner, the count and
+the free and orphan flags of those two entries are selected while ``dq_rid``
+is still on its way. Only one rid compare, one bit of the release walk and
+the count test follow the arrival of ``dq_rid``. When both indices name the
+same entry in a cycle with an I3 return, the entry is counted once, as a
+late drop.
+
+The count test must include the hold that a REPLAY in I1 adds, but it does
+not need the entry found by the I1 lookup. The lookup finds an entry only
+when that entry is live and owns the flit's slot. If the same ack released
+that entry, it would also release the slot, and the flit would be NEW
+rather than REPLAY. A released entry therefore gains a hold in the same
+cycle only when the lookup finds no owner and names entry 0. The test reads
+that case (a REPLAY whose lookup found nothing) instead of the lookup index,
+and the free and orphan flags of every entry are decided the same way. The
+count itself still takes the lookup index, after the I3 return and the read
+have been subtracted.
+
 ==================  ===============  ===================================
 register            width            meaning
 ==================  ===============  ===================================

@@ -359,10 +359,16 @@ module rfa_dedupe #(
   reg     [NUM_POOL-1:0] offer_select;
   reg     [NUM_POOL-1:0] commit_select;
   reg     [NUM_POOL-1:0] retire;
-  reg     [NUM_POOL-1:0] late_free;  // held before this cycle, freed at its end
-  reg     [  HOLD_W-1:0] count_after;
+  reg     [  HOLD_W-1:0] count_kept;  // hold count after the drop and the read
   reg     [  SLOT_W-1:0] owner_distance;  // from the base, so the release walk is read directly
+  reg                    count_zero;
   integer                e;
+
+  // A retiring entry never starts a hold in the same cycle unless the seq search found no
+  // owner and so named entry 0, because a live owner of the flit's slot is retired only
+  // when its slot is released, and a released slot is not a REPLAY. The zero test of the
+  // hold count therefore reads this term instead of seq_entry.
+  wire                   start_unowned = hold_start && !seq_entry[POOL_W];
 
   always @(*) begin
     pool_free_next  = pool_free_reg;
@@ -375,23 +381,30 @@ module rfa_dedupe #(
       release_entry[e] = dq_valid && live_entry[e]
                       && (owner_rid_reg[e*RID_W+:RID_W] == dq_rid)
                       && release_by_dist[owner_distance];
+      retire[e] = orphan_reg[e] || release_entry[e];
 
-      count_after = hold_count_reg[e*HOLD_W+:HOLD_W];
-      if (hold_start && (seq_entry[POOL_W-1:0] == e[POOL_W-1:0])) begin
-        count_after = count_after + HOLD_ONE;
-      end
+      // Hold count
+      count_kept = hold_count_reg[e*HOLD_W+:HOLD_W];
       if (hold_drop && (i3_entry_reg == e[POOL_W-1:0])) begin
-        count_after = count_after - HOLD_ONE;
+        count_kept = count_kept - HOLD_ONE;
       end
       if (replay_read && (read_entry == e[POOL_W-1:0])) begin
-        count_after = count_after - HOLD_ONE;
+        count_kept = count_kept - HOLD_ONE;
       end
-      hold_count_next[e*HOLD_W+:HOLD_W] = count_after;
+      if (hold_start && (seq_entry[POOL_W-1:0] == e[POOL_W-1:0])) begin
+        hold_count_next[e*HOLD_W+:HOLD_W] = count_kept + HOLD_ONE;
+      end else begin
+        hold_count_next[e*HOLD_W+:HOLD_W] = count_kept;
+      end
 
-      retire[e] = orphan_reg[e] || release_entry[e];
-      late_free[e] = retire[e] && held[e] && (count_after == {HOLD_W{1'b0}});
-      orphan_next[e] = retire[e] && (count_after != {HOLD_W{1'b0}});
-      if (retire[e] && (count_after == {HOLD_W{1'b0}})) begin
+      // Free or orphan
+      if ((e == 0) && start_unowned) begin
+        count_zero = (count_kept == {HOLD_W{1'b1}});
+      end else begin
+        count_zero = (count_kept == {HOLD_W{1'b0}});
+      end
+      orphan_next[e] = retire[e] && !count_zero;
+      if (retire[e] && count_zero) begin
         pool_free_next[e] = 1'b1;
       end
       if (rs_cancel_valid && (rs_cancel_pool == e[POOL_W-1:0])) begin
@@ -403,11 +416,79 @@ module rfa_dedupe #(
     end
   end
 
+  // LATE FREE
   // Released entries that were not held are free at the end of this cycle. A held entry
   // can only reach a zero count at the I3 drop or the replay read, so at most two are
-  // freed late.
-  wire late_drop = hold_drop && late_free[i3_entry_reg];
-  wire late_read = replay_read && late_free[read_entry] && !(late_drop && (read_entry == i3_entry_reg));
+  // freed late. Both entries come from registers, so their owner and count are selected
+  // while dq_rid is on its way, and only one compare and one walk bit follow it.
+  reg [RID_W-1:0] drop_rid;
+  reg [SLOT_W-1:0] drop_slot;
+  reg [HOLD_W-1:0] drop_count;
+  reg drop_free;
+  reg drop_orphan;
+  reg [RID_W-1:0] read_rid;
+  reg [SLOT_W-1:0] read_slot;
+  reg [HOLD_W-1:0] read_count;
+  reg read_free;
+  reg read_orphan;
+
+  always @(*) begin : p_late_pick
+    integer p;
+    reg drop_here;
+    reg read_here;
+    drop_rid    = {RID_W{1'b0}};
+    drop_slot   = {SLOT_W{1'b0}};
+    drop_count  = {HOLD_W{1'b0}};
+    drop_free   = 1'b0;
+    drop_orphan = 1'b0;
+    read_rid    = {RID_W{1'b0}};
+    read_slot   = {SLOT_W{1'b0}};
+    read_count  = {HOLD_W{1'b0}};
+    read_free   = 1'b0;
+    read_orphan = 1'b0;
+    for (p = 0; p < NUM_POOL; p = p + 1) begin
+      drop_here   = (i3_entry_reg == p[POOL_W-1:0]);
+      read_here   = (read_entry == p[POOL_W-1:0]);
+      drop_rid    = drop_rid | (owner_rid_reg[p*RID_W+:RID_W] & {RID_W{drop_here}});
+      drop_slot   = drop_slot | (owner_slot_reg[p*SLOT_W+:SLOT_W] & {SLOT_W{drop_here}});
+      drop_count  = drop_count | (hold_count_reg[p*HOLD_W+:HOLD_W] & {HOLD_W{drop_here}});
+      drop_free   = drop_free | (pool_free_reg[p] & drop_here);
+      drop_orphan = drop_orphan | (orphan_reg[p] & drop_here);
+      read_rid    = read_rid | (owner_rid_reg[p*RID_W+:RID_W] & {RID_W{read_here}});
+      read_slot   = read_slot | (owner_slot_reg[p*SLOT_W+:SLOT_W] & {SLOT_W{read_here}});
+      read_count  = read_count | (hold_count_reg[p*HOLD_W+:HOLD_W] & {HOLD_W{read_here}});
+      read_free   = read_free | (pool_free_reg[p] & read_here);
+      read_orphan = read_orphan | (orphan_reg[p] & read_here);
+    end
+  end
+
+  // Early terms
+  wire same_entry = (read_entry == i3_entry_reg);
+  wire drop_also_read = replay_read && same_entry;
+  wire read_also_drop = hold_drop && same_entry;
+  wire [HOLD_W-1:0] drop_kept = drop_count - HOLD_ONE - {{(HOLD_W - 1) {1'b0}}, drop_also_read};
+  wire [HOLD_W-1:0] read_kept = read_count - HOLD_ONE - {{(HOLD_W - 1) {1'b0}}, read_also_drop};
+  wire drop_live = !drop_free && !drop_orphan;
+  wire read_live = !read_free && !read_orphan;
+  wire [SLOT_W-1:0] drop_distance = drop_slot - base_slot;
+  wire [SLOT_W-1:0] read_distance = read_slot - base_slot;
+
+  // Zero count
+  wire drop_zero = (start_unowned && (i3_entry_reg == {POOL_W{1'b0}}))
+                 ? (drop_kept == {HOLD_W{1'b1}}) : (drop_kept == {HOLD_W{1'b0}});
+  wire read_zero = (start_unowned && (read_entry == {POOL_W{1'b0}}))
+                 ? (read_kept == {HOLD_W{1'b1}}) : (read_kept == {HOLD_W{1'b0}});
+
+  // Retire
+  wire drop_retire = drop_orphan
+                  || (dq_valid && drop_live && (drop_rid == dq_rid) && release_by_dist[drop_distance]);
+  wire read_retire = read_orphan
+                  || (dq_valid && read_live && (read_rid == dq_rid) && release_by_dist[read_distance]);
+
+  // When both name one entry, the drop frees it and the read does not count it again.
+  wire late_drop = hold_drop && (drop_count != {HOLD_W{1'b0}}) && drop_retire && drop_zero;
+  wire late_read = replay_read && !read_also_drop && (read_count != {HOLD_W{1'b0}})
+                && read_retire && read_zero;
 
   // FREE COUNT
   // Entries freed by this cycle's ack and by a last replay are added to free_count_reg one
@@ -580,8 +661,6 @@ module rfa_dedupe #(
   );
 
   // The base flag is read by the bound assertions only.
-  wire unused_ok = &{
-    1'b0, seq_entry[POOL_W], seq_is_base, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]
-  };
+  wire unused_ok = &{1'b0, seq_is_base, rs_cancel_seq[SEQ_W-1:SLOT_W], rs_cap_seq[SEQ_W-1:SLOT_W]};
 
 endmodule
