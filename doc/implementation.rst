@@ -365,6 +365,80 @@ wires, reached -244.3 ps in clock tree synthesis, close to the unit run. We
 therefore keep the share of 250 ps. A unit run that meets it leaves about
 160 ps more in the whole-block synthesis.
 
+Late frees
+~~~~~~~~~~
+
+On 3a6705e rfa_dedupe decided a late free for each of the 256 pool entries
+after the release compare, and then picked the I3 entry and the replay
+read entry out of them. The present RTL selects those two entries first and
+compares after, as the microarchitecture note gives under Replay holds.
+Every register takes the same value in every cycle as before. We checked
+this as follows:
+
+* Yosys's equivalence passes (``equiv_make``, ``equiv_simple``,
+  ``equiv_induct``) compared rfa_dedupe, with its rfa_dedupe_room and
+  rfa_dedupe_replay, of 3a6705e and of the present RTL, register for
+  register. Every output and every register input is equal at 2
+  requesters, a window of 4 and 8 pool entries, and at 4 requesters, a
+  window of 8 and 16 pool entries. The passes assume only that both designs
+  hold the same state, so the result does not depend on reachable states.
+  With the entry-0 term of the late drop's count test removed (a deliberate
+  test bug), the same check leaves ``late_drop`` unproven.
+* The dedupe proof (``dedupe.sby`` prove) passes.
+* The benches top_smoke, top_replay, top_resend, top_faults,
+  top_faults_seed1, top_faults_seed2, top_edges, top_spec, top_cases and
+  top_model_cases pass (79 tests). There is no unit bench of rfa_dedupe.
+* ``make lint`` and ``make elab`` pass.
+
+The unit was synthesized before and after at the reduced size of the layout
+(``make synth SYN_DESIGN=rfa_dedupe SYN_REDUCED=1``, 32 requesters). The
+slack of each endpoint was read with OpenSTA from the netlist that the
+target left, with its libraries and constraint file. All figures are at WC
+and before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - 3a6705e
+     - present RTL
+   * - ``late_read_reg`` (from ``dq_rid``)
+     - +494.5 ps
+     - +794.4 ps
+   * - ``late_drop_reg`` (from ``dq_rid``)
+     - +498.7 ps
+     - +784.1 ps
+   * - ``hold_count_reg`` (from ``dq_rid``)
+     - +516.9 ps
+     - +666.9 ps
+   * - ``pool_free_reg`` (from ``dq_rid``)
+     - +594.9 ps
+     - +746.3 ps
+   * - ``orphan_reg`` (from ``dq_rid``)
+     - +613.2 ps
+     - +814.4 ps
+   * - ``dd_pool_ok`` (from ``dq_rid``)
+     - +476.3 ps
+     - +665.2 ps
+   * - ``dd_cap_ready`` (output)
+     - +238.5 ps
+     - +77.4 ps
+   * - worst setup slack of the unit
+     - +182.2 ps (``dd_rpl_rid``)
+     - +77.4 ps (``dd_cap_ready``)
+   * - cells
+     - 58,062
+     - 58,338
+   * - area
+     - 10,704.6 um2
+     - 10,815.1 um2
+
+The logic in front of ``dd_cap_ready`` did not change. In the present
+netlist the port hangs at the end of a chain of four buffers that ABC built
+for the fan-out of the replay read. ABC maps with the clock period as its
+only delay target and does not see the port's share, so the depth of that
+chain varies between runs.
+
 Whole block
 ~~~~~~~~~~~
 
@@ -406,14 +480,14 @@ runs.
      - 96,046 um2
      - +5.0 ps
      - -1.4 ps
-   * - the present RTL (that of 3a6705e)
+   * - late frees picked from every entry (3a6705e)
      - 677,926 and 47 RAM macros
      - 96,742 um2
      - -124.7 ps
      - -1.4 ps
 
-The present RTL was synthesized on a merge whose RTL is that of 3a6705e and
-of the landed revision, in 68 minutes beside the CI runs and two unit
+3a6705e was synthesized on a merge whose RTL is that of 3a6705e and of
+the landed revision, in 68 minutes beside the CI runs and two unit
 layouts. Its worst paths are in rfa_dedupe: from the ingress head register,
 through ``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the
 late correction of the pool's free count, into ``late_read_reg`` (-124.7 ps)
@@ -421,9 +495,11 @@ and ``late_drop_reg`` (-120.0 ps). The dedupe restructure that added that
 correction had not been synthesized before, and its paths into the free
 count itself (``pool_free_reg``) have +80.0 ps. The next unit is rfa_cache
 with +225.6 ps, so the tag-stage changes since 453120f raised its margin
-from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps.
+from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps. The
+late frees now select their two entries before the compare (see Late
+frees), and the whole block has not been synthesized since.
 
-Per unit instance, on the present RTL:
+Per unit instance, on 3a6705e:
 
 .. list-table::
    :header-rows: 1
