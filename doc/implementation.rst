@@ -385,59 +385,99 @@ this as follows:
   With the entry-0 term of the late drop's count test removed (a deliberate
   test bug), the same check leaves ``late_drop`` unproven.
 * The dedupe proof (``dedupe.sby`` prove) passes.
-* The benches top_smoke, top_replay, top_resend, top_faults,
+* The benches rfa_request, top_smoke, top_replay, top_resend, top_faults,
   top_faults_seed1, top_faults_seed2, top_edges, top_spec, top_cases and
-  top_model_cases pass (79 tests). There is no unit bench of rfa_dedupe.
+  top_model_cases pass (90 tests). Mutant rows 37, 38 and 40, whose lines
+  lie in rfa_dedupe, are still killed.
 * ``make lint`` and ``make elab`` pass.
 
-The unit was synthesized before and after at the reduced size of the layout
-(``make synth SYN_DESIGN=rfa_dedupe SYN_REDUCED=1``, 32 requesters). The
-slack of each endpoint was read with OpenSTA from the netlist that the
-target left, with its libraries and constraint file. All figures are at WC
-and before placement.
+The unit was synthesized before and after, at the reduced size of the
+layout (``make synth SYN_DESIGN=rfa_dedupe SYN_REDUCED=1``, 32 requesters)
+and at full size (``make synth SYN_DESIGN=rfa_dedupe``). The slack of each
+endpoint was read with OpenSTA from the netlist that the target left, with
+its libraries and constraint file. All figures are at WC and before
+placement, and the endpoint rows give the worst path from ``dq_rid``,
+``dq_seq``, ``dq_ack`` or ``dq_valid``.
 
 .. list-table::
    :header-rows: 1
 
    * - endpoint
-     - 3a6705e
-     - present RTL
-   * - ``late_read_reg`` (from ``dq_rid``)
+     - 3a6705e, 32 requesters
+     - present RTL, 32 requesters
+     - 3a6705e, 128 requesters
+     - present RTL, 128 requesters
+   * - ``late_read_reg``
      - +494.5 ps
      - +794.4 ps
-   * - ``late_drop_reg`` (from ``dq_rid``)
+     - +484.2 ps
+     - +563.8 ps
+   * - ``late_drop_reg``
      - +498.7 ps
      - +784.1 ps
-   * - ``hold_count_reg`` (from ``dq_rid``)
+     - +492.8 ps
+     - +529.9 ps
+   * - ``hold_count_reg``
      - +516.9 ps
      - +666.9 ps
-   * - ``pool_free_reg`` (from ``dq_rid``)
+     - +627.2 ps
+     - +478.2 ps
+   * - ``pool_free_reg``
      - +594.9 ps
      - +746.3 ps
-   * - ``orphan_reg`` (from ``dq_rid``)
+     - +594.5 ps
+     - +547.4 ps
+   * - ``orphan_reg``
      - +613.2 ps
      - +814.4 ps
-   * - ``dd_pool_ok`` (from ``dq_rid``)
+     - +611.7 ps
+     - +596.8 ps
+   * - ``dd_pool_idx``
+     - +575.3 ps
+     - +663.5 ps
+     - +499.6 ps
+     - +470.8 ps
+   * - ``dd_pool_ok``, ``dd_pool_ok_taken``
      - +476.3 ps
      - +665.2 ps
+     - +500.9 ps
+     - +502.3 ps
    * - ``dd_cap_ready`` (output)
      - +238.5 ps
      - +77.4 ps
+     - +179.2 ps
+     - +150.8 ps
    * - worst setup slack of the unit
      - +182.2 ps (``dd_rpl_rid``)
      - +77.4 ps (``dd_cap_ready``)
+     - +179.2 ps (``dd_cap_ready``)
+     - +150.8 ps (``dd_cap_ready``)
    * - cells
      - 58,062
      - 58,338
+     - 77,668
+     - 77,224
    * - area
      - 10,704.6 um2
      - 10,815.1 um2
+     - 13,324.9 um2
+     - 13,360.8 um2
+
+In the present netlist at 128 requesters the late drop follows the release
+walk and its buffers by six cells. Most of its path lies before that, in the
+requester select, the ack distance, the walk and the buffers that carry each
+walk bit to the 256 entries, so the gain at full size is smaller than at 32
+requesters. At full size ``hold_count_reg`` and ``pool_free_reg`` lose
+slack. The worst ``hold_count_reg`` path ends in a carry chain, so the I1
+lookup enters the count as an add rather than as a select, and the worst
+``pool_free_reg`` endpoint is that of entry 0, the one entry whose count
+test reads the lookup.
 
 The logic in front of ``dd_cap_ready`` did not change. In the present
-netlist the port hangs at the end of a chain of four buffers that ABC built
-for the fan-out of the replay read. ABC maps with the clock period as its
-only delay target and does not see the port's share, so the depth of that
-chain varies between runs.
+netlist at 32 requesters the port hangs at the end of a chain of four
+buffers that ABC built for the fan-out of the replay read. ABC maps with
+the clock period as its only delay target and does not see the port's
+share, so the depth of that chain varies between runs.
 
 Whole block
 ~~~~~~~~~~~
