@@ -365,6 +365,120 @@ wires, reached -244.3 ps in clock tree synthesis, close to the unit run. We
 therefore keep the share of 250 ps. A unit run that meets it leaves about
 160 ps more in the whole-block synthesis.
 
+Late frees
+~~~~~~~~~~
+
+On 3a6705e rfa_dedupe decided a late free for each of the 256 pool entries
+after the release compare, and then picked the I3 entry and the replay
+read entry out of them. The present RTL selects those two entries first and
+compares after, as the microarchitecture note gives under Replay holds.
+Every register takes the same value in every cycle as before. We checked
+this as follows:
+
+* Yosys's equivalence passes (``equiv_make``, ``equiv_simple``,
+  ``equiv_induct``) compared rfa_dedupe, with its rfa_dedupe_room and
+  rfa_dedupe_replay, of 3a6705e and of the present RTL, register for
+  register. Every output and every register input is equal at 2
+  requesters, a window of 4 and 8 pool entries, and at 4 requesters, a
+  window of 8 and 16 pool entries. The passes assume only that both designs
+  hold the same state, so the result does not depend on reachable states.
+  With the entry-0 term of the late drop's count test removed (a deliberate
+  test bug), the same check leaves ``late_drop`` unproven.
+* The dedupe proof (``dedupe.sby`` prove) passes.
+* The benches rfa_request, top_smoke, top_replay, top_resend, top_faults,
+  top_faults_seed1, top_faults_seed2, top_edges, top_spec, top_cases and
+  top_model_cases pass (90 tests). Mutant rows 37, 38 and 40, whose lines
+  lie in rfa_dedupe, are still killed.
+* ``make lint`` and ``make elab`` pass.
+
+The unit was synthesized before and after, at the reduced size of the
+layout (``make synth SYN_DESIGN=rfa_dedupe SYN_REDUCED=1``, 32 requesters)
+and at full size (``make synth SYN_DESIGN=rfa_dedupe``). The slack of each
+endpoint was read with OpenSTA from the netlist that the target left, with
+its libraries and constraint file. All figures are at WC and before
+placement, and the endpoint rows give the worst path from ``dq_rid``,
+``dq_seq``, ``dq_ack`` or ``dq_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - 3a6705e, 32 requesters
+     - present RTL, 32 requesters
+     - 3a6705e, 128 requesters
+     - present RTL, 128 requesters
+   * - ``late_read_reg``
+     - +494.5 ps
+     - +794.4 ps
+     - +484.2 ps
+     - +563.8 ps
+   * - ``late_drop_reg``
+     - +498.7 ps
+     - +784.1 ps
+     - +492.8 ps
+     - +529.9 ps
+   * - ``hold_count_reg``
+     - +516.9 ps
+     - +666.9 ps
+     - +627.2 ps
+     - +478.2 ps
+   * - ``pool_free_reg``
+     - +594.9 ps
+     - +746.3 ps
+     - +594.5 ps
+     - +547.4 ps
+   * - ``orphan_reg``
+     - +613.2 ps
+     - +814.4 ps
+     - +611.7 ps
+     - +596.8 ps
+   * - ``dd_pool_idx``
+     - +575.3 ps
+     - +663.5 ps
+     - +499.6 ps
+     - +470.8 ps
+   * - ``dd_pool_ok``, ``dd_pool_ok_taken``
+     - +476.3 ps
+     - +665.2 ps
+     - +500.9 ps
+     - +502.3 ps
+   * - ``dd_cap_ready`` (output)
+     - +238.5 ps
+     - +77.4 ps
+     - +179.2 ps
+     - +150.8 ps
+   * - worst setup slack of the unit
+     - +182.2 ps (``dd_rpl_rid``)
+     - +77.4 ps (``dd_cap_ready``)
+     - +179.2 ps (``dd_cap_ready``)
+     - +150.8 ps (``dd_cap_ready``)
+   * - cells
+     - 58,062
+     - 58,338
+     - 77,668
+     - 77,224
+   * - area
+     - 10,704.6 um2
+     - 10,815.1 um2
+     - 13,324.9 um2
+     - 13,360.8 um2
+
+In the present netlist at 128 requesters the late drop follows the release
+walk and its buffers by six cells. Most of its path lies before that, in the
+requester select, the ack distance, the walk and the buffers that carry each
+walk bit to the 256 entries, so the gain at full size is smaller than at 32
+requesters. At full size ``hold_count_reg`` and ``pool_free_reg`` lose
+slack. The worst ``hold_count_reg`` path ends in a carry chain, so the I1
+lookup enters the count as an add rather than as a select, and the worst
+``pool_free_reg`` endpoint is that of entry 0, the one entry whose count
+test reads the lookup.
+
+The logic in front of ``dd_cap_ready`` did not change. In the present
+netlist at 32 requesters the port hangs at the end of a chain of four
+buffers that ABC built for the fan-out of the replay read. ABC maps with
+the clock period as its only delay target and does not see the port's
+share, so the depth of that chain varies between runs.
+
 Whole block
 ~~~~~~~~~~~
 
@@ -406,14 +520,14 @@ runs.
      - 96,046 um2
      - +5.0 ps
      - -1.4 ps
-   * - the present RTL (that of 3a6705e)
+   * - late frees picked from every entry (3a6705e)
      - 677,926 and 47 RAM macros
      - 96,742 um2
      - -124.7 ps
      - -1.4 ps
 
-The present RTL was synthesized on a merge whose RTL is that of 3a6705e and
-of the landed revision, in 68 minutes beside the CI runs and two unit
+3a6705e was synthesized on a merge whose RTL is that of 3a6705e and of
+the landed revision, in 68 minutes beside the CI runs and two unit
 layouts. Its worst paths are in rfa_dedupe: from the ingress head register,
 through ``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the
 late correction of the pool's free count, into ``late_read_reg`` (-124.7 ps)
@@ -421,9 +535,11 @@ and ``late_drop_reg`` (-120.0 ps). The dedupe restructure that added that
 correction had not been synthesized before, and its paths into the free
 count itself (``pool_free_reg``) have +80.0 ps. The next unit is rfa_cache
 with +225.6 ps, so the tag-stage changes since 453120f raised its margin
-from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps.
+from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps. The
+late frees now select their two entries before the compare (see Late
+frees), and the whole block has not been synthesized since.
 
-Per unit instance, on the present RTL:
+Per unit instance, on 3a6705e:
 
 .. list-table::
    :header-rows: 1
