@@ -1843,8 +1843,12 @@ after it is presented under the first rule. The rows below are its findings.
        other kind and is taken by p+34. The check counts the wait of each
        presented request.
      - ``a_blocked_fill_taken`` and ``a_blocked_rdo_taken``
-       (rfa_pseudo_wait_sva) in every top-level bench. No test builds the
-       cold-fill case.
+       (rfa_pseudo_wait_sva) in every top-level bench, and the three
+       cold-fill tests of ``top_bank_claim``, which pass. On the issue
+       logic before the change the checkers stop all three. Without the
+       checker the integer-stream test answers its snoops after 2,021 and
+       1,330 cycles against ``E + V`` = 487, and both FADD tests have
+       requests over ``B``
    * - BC2
      - ``E`` (64 cycles) covers the fill writes, held operations, read-out
        and answer of one ownership. Beside integer streams on banks 2 and 6
@@ -1864,7 +1868,10 @@ after it is presented under the first rule. The rows below are its findings.
        a choice six cycles later. The near reservation is still taken
        whenever it is free.
      - ``top_scrub`` and ``rfa_cache::scrub_wait_bounded_under_stream``
-       pass. No test runs the scrub beside FADD streams.
+       pass, and so does ``top_bank_claim::test_scrub_beside_fadd_streams``
+       (240 corrections within 2,067 cycles of the enable, bound 2,112).
+       On the issue logic before the change that test fails with
+       CORR_COUNT 0 after 4,224 cycles beside the streams
 
 With the change the benches below pass, and the two tests that the review
 of the bank hold left failing have left ``dv/known_failures.txt``, together
@@ -1921,4 +1928,6 @@ with it. There ``a_blocked_rdo_taken`` fires at 7,416 ns in
 before column comes from a second such copy without the new checker, where
 the four tests of fills and read-outs fail with the figures given (32, 2, 1
 and 10 requests over ``B``). No switch or parameter in the product selects
-either copy.
+either copy. The tests of ``top_bank_claim`` were run on two more copies
+with the issue logic before the change, one with the new checker and one
+without it. Their results are in the verification plan (Bench top_bank_claim).

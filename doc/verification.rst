@@ -448,6 +448,10 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
      - default
      - snoops, fills and victim read-outs beside FADD streams that write one
        bank in nearly every cycle
+   * - ``top_bank_claim``
+     - default
+     - snoops beside a run of victimless fills after reset, and the scrub,
+       each beside FADD or integer streams that write one bank
    * - ``top_victim``
      - default
      - misses swept across the quarantine scan visit of a marked line, random
@@ -895,6 +899,20 @@ a request only when the request is answered after the line's next GRANT.
      - the same with the ADDs on granule 0 of those lines only, so only bank 0
        is written
      - Scrub
+   * - test_cold_fills_snoop_fadd_streams,
+       test_cold_fills_snoop_fadd_streams_fast_home,
+       test_cold_fills_snoop_integer_streams
+     - after reset, 248 ADDs to new lines whose fills find an empty way,
+       beside streams on bank 6, with snoops on a hot line that has ADDs
+       queued and on an idle dirty line. Every snoop answered within
+       ``E + V`` of its snoop, every request within ``B`` (see Bench
+       top_bank_claim)
+     - Snoops, Response bound, BC1
+   * - test_scrub_beside_fadd_streams, test_scrub_beside_integer_streams
+     - the flips of test_scrub_idle_lines_no_stream placed on bank 6, then
+       the scrub enabled while streams write bank 6. CORR_COUNT must reach
+       240 within 2,112 cycles with the streams still running
+     - Scrub, BC3
 
 Each target test prints one line in the form
 ``TARGET <name>: measured <x> target <y> PASS|FAIL`` and fails when the target
@@ -1455,6 +1473,115 @@ model in every test. The figures come from
 ``python3 dv/run_tests.py --bench top_fadd_bank``, in which each test took
 22 to 39 s on one core. The granule tests were run alone with ``--test`` and
 took about 12 s each.
+
+Bench top_bank_claim
+~~~~~~~~~~~~~~~~~~~~
+
+This bench builds the two cases of the claim review (design review, BC1 and
+BC3) that top_fadd_bank does not reach. The FADD streams are those of
+top_fadd_bank with four requesters per word instead of six. The integer
+streams are sixteen requesters with windows of two sending 64-bit ADDs to
+offset 0 of bank 6 in the stream line of set 8. We keep them on one word
+because same-word forwarding completes one ADD per cycle there. A first
+version with ADDs on the four FADD words reached only 0.635 ADDs per cycle.
+
+The cold-fill tests start from reset with six lines resident: the four stream
+lines, a hot line in set 12 and an idle line in set 13, both made dirty on
+bank 6. Twelve requesters with windows of two then send one ADD (bank 1) to
+each of 248 new lines. Every new line finds an empty way in its set, so the
+fills are victimless and follow one another on bank 6. Two more requesters
+keep ADDs queued on bank 1 of the hot line while the misses last. The hot
+line is snooped 300 cycles into the streams and again each time it is held
+with work queued and has answered an ADD since its last GRANT, at least 200
+cycles after the previous snoop, in turns of CLEAN_INV and INV_RET_DIRTY. The
+idle line gets one INV_RET_DIRTY 1,000 cycles into the streams. Both answers
+carry data, so each needs a read-out through bank 6.
+
+The specification gives no separate bound for a snoop answer. The Response
+bound charges every ownership the line work ``E`` (64 cycles) and the
+read-out wait ``V`` of a snoop slot (``9T`` = 423 cycles), so each snoop sent
+while the streams run must be answered within ``E + V`` = 487 cycles of its
+flit on ``s_snp``. Every request must be answered within ``B``, every snoop
+answer and WRITEBACK must hold a prefix of its line's serial order as in
+top_fadd_bank, and the usual end checks run. The streams must keep 0.8
+completions per cycle, below the 0.9 of top_fadd_bank, because every fill
+beat 1 and read-out takes a slot of bank 6 through its claim. The
+fast-home test has the home queue each GRANT 18 cycles after its acquire
+(``L`` = 20, ``B`` = 2,830), so fills reach the unit closer together. There
+the 248 misses took 1,196 cycles, against 1,964 and 2,010 cycles in the other
+two tests, which queue each GRANT after 104 cycles (``L`` = 120, ``B`` =
+6,030).
+
+The scrub tests fill the cache with 256 idle lines as top_scrub does, with a
+home latency of 24, and set SCRUB_INTERVAL to 8. The streams start, a single
+data-bit flip goes into bank 6 of each of the 240 lines outside sets 8 to 11,
+and after 400 cycles of streams alone, which must reach 0.9 completions per
+cycle, CTRL.SCRUB_EN is set. CORR_COUNT must reach 240 within the bound of
+top_scrub (256 intervals plus 64 cycles, 2,112 cycles) while the streams
+still run. They run for two bounds after the enable. The count must then
+stay at 240 for another pass, UNCORR_COUNT must be zero, ERR_LOG and
+ERR_LOG_ROW must match a flipped row and IRQ_STATUS must hold CORR. A test
+that falls short polls on for two bounds after the streams stop and reports
+when the scrub caught up.
+
+.. list-table:: Tests of top_bank_claim
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Test
+     - Seen in the product
+     - Copy A, issue logic before the claim change
+     - Copy B, copy A without rfa_pseudo_wait_sva
+   * - test_cold_fills_snoop_fadd_streams
+     - passes, the last miss answered 2,164 cycles into the streams, 10
+       snoops within 80 cycles (2 over ``E``), worst request 258 cycles,
+       0.928 FADDs per cycle
+     - ``a_blocked_fill_taken`` stops the simulation at 9,896 ns
+     - fails: 28 requests over ``B`` (worst 10,122 cycles), 3 snoops over
+       ``E + V`` (worst 9,953 cycles), the last miss answered 11,998 cycles
+       into streams of 10,530 cycles
+   * - test_cold_fills_snoop_fadd_streams_fast_home
+     - passes, the last miss answered 1,396 cycles into the streams, 6 snoops
+       within 132 cycles (5 over ``E``), worst request 198 cycles, 0.919
+       FADDs per cycle
+     - ``a_blocked_rdo_taken`` stops the simulation at 7,506 ns
+     - fails: 4 hot-line ADDs over ``B`` (worst 6,014 cycles), every snoop
+       within 253 cycles
+   * - test_cold_fills_snoop_integer_streams
+     - passes, the last miss answered 2,210 cycles into the streams, 10
+       snoops within 57 cycles, worst request 254 cycles, 0.955 ADDs per
+       cycle
+     - ``a_blocked_rdo_taken`` stops the simulation at 8,296 ns
+     - fails: the hot-line snoop answered after 2,021 cycles and the
+       idle-line snoop after 1,330 cycles, against ``E + V`` = 487. Both
+       waited until the last miss was answered
+   * - test_scrub_beside_fadd_streams
+     - passes, 240 corrections 2,067 cycles after the enable, 1.000 FADDs per
+       cycle before the scrub and 0.589 beside it
+     - fails: CORR_COUNT 0 after 4,224 cycles of scrub beside the streams,
+       all 240 corrected 2,052 cycles after they stopped
+     - the same as copy A
+   * - test_scrub_beside_integer_streams
+     - passes, 240 corrections 2,064 cycles after the enable, 1.000 ADDs per
+       cycle before the scrub and 0.753 beside it
+     - passes, with the same figures
+     - passes, with the same figures
+
+Both copies are deliberate test bugs outside the product. Copy A takes
+``rfa_cache_issue.v`` from before the claim change and keeps every other
+file, the checkers included. Its blocked fills and read-outs claim slot 8
+(design review BH5), claims do not take turns, and the scrub makes no
+reservation while an FADD holds slot 8. A checker that fires stops the
+simulator, so each test was run alone with ``--test``. Copy B also leaves
+``rfa_pseudo_wait_sva.sv`` out of ``rtl/rfa_sva.f`` to show the checks of
+the tests themselves. No switch or parameter in the product selects either
+copy. The integer scrub test passes on both copies, so it does not depend on
+the change. It stays in the bench as the integer variant of BC3.
+
+In the product every snoop answer, WRITEBACK, serial replay and counter sum
+matched the model, and no WRITEBACK was sent while the misses ran. The
+figures come from ``python3 dv/run_tests.py --bench top_bank_claim``, which took
+78 s for the five tests.
 
 Bench top_readout
 ~~~~~~~~~~~~~~~~~
@@ -2624,7 +2751,8 @@ Trace
    * - One scrub read every SCRUB_INTERVAL cycles, none at 0, nothing on the
        ports
      - Scrub
-     - ``top_scrub`` (three tests), ``top_trace::test_scrub_interval_rate``,
+     - ``top_scrub`` (three tests), ``top_bank_claim`` (two scrub tests),
+       ``top_trace::test_scrub_interval_rate``,
        ``top_cases::test_dr8_scrub_under_traffic``
    * - Quiet outputs in reset, state after reset
      - Reset
