@@ -293,8 +293,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   9,536 and 22,528 cycles. The limit of 68 ways that `a_way_wait_bounded`
   allows to pass a waiting chain is reasoned, not proved. The line-work term
   `E` counts neither the issue wait of held operations (design review BH4)
-  nor the claim waits of fills and read-outs beside bank streams (BC2), and
-  in `top_fadd_bank` 9 snoop answers took longer than 64 cycles (worst 75).
+  nor the claim waits of fills and read-outs beside bank streams (BC2). In
+  `top_fadd_bank` 9 snoop answers took longer than 64 cycles (worst 75), and
+  in `top_bank_claim`, which holds them to `E + V` = 487, 7 did (worst 132).
   A head can miss every held pick when the completion-queue room comes and
   goes with the period of the holds (BH3). None of these is fixed, and no
   test targets BH3, BH4 or BC2.
@@ -303,10 +304,6 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   wait of the cache inside `T` is asserted in every bench. A request that
   joins a chain after its miss buffer timed out waits for the late grant, so
   a home that never grants leaves it waiting (design review CO4).
-- Claims of fills and read-outs take turns (design review BC1), and a scrub
-  due beside an FADD stream reserves its slots six cycles ahead (BC3). No
-  test builds the stream of cold fills of BC1 or runs the scrub beside FADD
-  streams.
 - The acquire order and the resend bound are proved by bounded runs only
   (depth 20 at 2 miss buffers, 16 at 4), and the held-snoop bound likewise
   (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop
