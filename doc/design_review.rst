@@ -1848,7 +1848,11 @@ after it is presented under the first rule. The rows below are its findings.
        logic before the change the checkers stop all three. Without the
        checker the integer-stream test answers its snoops after 2,021 and
        1,330 cycles against ``E + V`` = 487, and both FADD tests have
-       requests over ``B``
+       requests over ``B``. On a copy where only the turns are taken out
+       (a read-out claims only while no fill waits, and a ready read-out
+       never goes ahead of a fill in its claim's choice cycle), the
+       integer-stream test trips ``a_blocked_rdo_taken``, and without that
+       checker it passes, so the checker is what catches this fault
    * - BC2
      - ``E`` (64 cycles) covers the fill writes, held operations, read-out
        and answer of one ownership. Beside integer streams on banks 2 and 6
@@ -1871,7 +1875,8 @@ after it is presented under the first rule. The rows below are its findings.
        pass, and so does ``top_bank_claim::test_scrub_beside_fadd_streams``
        (240 corrections within 2,067 cycles of the enable, bound 2,112).
        On the issue logic before the change that test fails with
-       CORR_COUNT 0 after 4,224 cycles beside the streams
+       CORR_COUNT 0 after 4,224 cycles beside the streams, and so it does
+       on a copy where only the far reservation is taken out
 
 With the change the benches below pass, and the two tests that the review
 of the bank hold left failing have left ``dv/known_failures.txt``, together
@@ -1931,3 +1936,6 @@ and 10 requests over ``B``). No switch or parameter in the product selects
 either copy. The tests of ``top_bank_claim`` were run on two more copies
 with the issue logic before the change, one with the new checker and one
 without it. Their results are in the verification plan (Bench top_bank_claim).
+Two further copies take out one guard each: the turns of BC1 (with and
+without the checker) and the far reservation of BC3. These are deliberate
+test bugs outside the product.
