@@ -25,15 +25,20 @@ module rfa_alu #(
     input wire                               ax_opnd_dbe,
     input wire [                  TAG_W-1:0] ax_tag,
 
-    // RESULT TO THE CACHE PIPELINE
+    // WRITE TO THE CACHE PIPELINE (S10 INTEGER, S12 FADD)
     output wire                               xr_valid,
     output wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran,
     output wire [            NUM_OP_GRAN-1:0] xr_wr_en,
     output wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] xr_row,
     output wire [            NUM_OP_GRAN-1:0] xr_row_poison,
     output wire [          `RFA_STATUS_W-1:0] xr_status,
-    output wire [           `RFA_VALUE_W-1:0] xr_value,
-    output wire [                  TAG_W-1:0] xr_tag
+    output wire [                  TAG_W-1:0] xr_tag,
+
+    // COMPLETION TO THE CACHE PIPELINE (S10)
+    output wire                     xc_valid,
+    output wire [`RFA_STATUS_W-1:0] xc_status,
+    output wire [ `RFA_VALUE_W-1:0] xc_value,
+    output wire [        TAG_W-1:0] xc_tag
 );
 
   `include "rfa_defs.vh"
@@ -119,8 +124,12 @@ module rfa_alu #(
   reg [ROW_PAIR_W-1:0] xr_row_reg;
   reg [NUM_OP_GRAN-1:0] xr_poison_reg;
   reg [RFA_STATUS_W-1:0] xr_status_reg;
-  reg [RFA_VALUE_W-1:0] xr_value_reg;
   reg [TAG_W-1:0] xr_tag_reg;
+
+  reg xc_valid_reg;
+  reg [RFA_STATUS_W-1:0] xc_status_reg;
+  reg [RFA_VALUE_W-1:0] xc_value_reg;
+  reg [TAG_W-1:0] xc_tag_reg;
 
   // Older rows by slot, as the younger operation sees them
   wire [HALF_W-1:0] s9_fwd_lo0;
@@ -343,7 +352,6 @@ module rfa_alu #(
   wire                  fp_half = fp_meta[F_HALF];
 
   reg  [RFA_GRAN_W-1:0] fp_row;
-  reg  [RFA_GRAN_W-1:0] fp_value;
 
   always @(*) begin
     if (fp_noop) begin
@@ -355,18 +363,34 @@ module rfa_alu #(
     end else begin
       fp_row = {fp_old[HALF_W+:HALF_W], fp_sum[0+:HALF_W]};
     end
+  end
 
-    if (fp_noop) begin
-      fp_value = {RFA_GRAN_W{1'b0}};
-    end else if (fp_double) begin
-      fp_value = fp_old;
+  // COMPLETION REGISTER (S10)
+  // An FADD answers with its old value, which S9 has as for any other operation, so it
+  // completes here two cycles ahead of its write.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xc_valid_reg <= 1'b0;
     end else begin
-      fp_value = {{HALF_W{1'b0}}, fp_half ? fp_old[HALF_W+:HALF_W] : fp_old[0+:HALF_W]};
+      xc_valid_reg <= s9_valid_reg;
     end
   end
 
-  // RESULT REGISTER (S10 INTEGER, S12 FADD)
-  // The tracker's completion-slot rule keeps an integer result and an FADD result from
+  always @(posedge clk) begin
+    if (s9_valid_reg) begin
+      xc_status_reg <= s9_status;
+      xc_value_reg  <= s9_value;
+      xc_tag_reg    <= s9_tag_reg;
+    end
+  end
+
+  assign xc_valid  = xc_valid_reg;
+  assign xc_status = xc_status_reg;
+  assign xc_value  = xc_value_reg;
+  assign xc_tag    = xc_tag_reg;
+
+  // WRITE REGISTER (S10 INTEGER, S12 FADD)
+  // The tracker's result-slot rule keeps an integer result and an FADD result from
   // meeting here, so the integer result simply takes precedence.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -387,14 +411,12 @@ module rfa_alu #(
       xr_row_reg    <= {s9_new_row1, s9_new_hi0, s9_new_lo0};
       xr_poison_reg <= s9_poison_reg;
       xr_status_reg <= s9_status;
-      xr_value_reg  <= s9_value;
       xr_tag_reg    <= s9_tag_reg;
     end else if (fp_valid) begin
       xr_gran_reg   <= {{GRAN_ID_W{1'b0}}, fp_gran};
       xr_row_reg    <= {{RFA_GRAN_W{1'b0}}, fp_row};
       xr_poison_reg <= {1'b0, fp_poison};
       xr_status_reg <= fp_noop ? RFA_ST_POISONED : RFA_ST_OK;
-      xr_value_reg  <= {{(RFA_VALUE_W - RFA_GRAN_W) {1'b0}}, fp_value};
       xr_tag_reg    <= fp_tag;
     end
   end
@@ -405,7 +427,6 @@ module rfa_alu #(
   assign xr_row        = xr_row_reg;
   assign xr_row_poison = xr_poison_reg;
   assign xr_status     = xr_status_reg;
-  assign xr_value      = xr_value_reg;
   assign xr_tag        = xr_tag_reg;
 
   // CAS128 SECOND GRANULE

@@ -118,15 +118,18 @@ module rfa_cache #(
     output wire                      ax_opnd_dbe,
     output wire [    PASS_TAG_W-1:0] ax_tag,
 
-    // ALU RESULT (S10, S12)
+    // ALU WRITE (S10, S12) AND COMPLETION (S10)
     input wire                     xr_valid,
     input wire [  2*GRAN_ID_W-1:0] xr_gran,
     input wire [              1:0] xr_wr_en,
     input wire [2*`RFA_GRAN_W-1:0] xr_row,
     input wire [              1:0] xr_row_poison,
     input wire [`RFA_STATUS_W-1:0] xr_status,
-    input wire [ `RFA_VALUE_W-1:0] xr_value,
     input wire [   PASS_TAG_W-1:0] xr_tag,
+    input wire                     xc_valid,
+    input wire [`RFA_STATUS_W-1:0] xc_status,
+    input wire [ `RFA_VALUE_W-1:0] xc_value,
+    input wire [   PASS_TAG_W-1:0] xc_tag,
 
     // COMPLETION
     output wire                     cp_valid,
@@ -347,7 +350,7 @@ module rfa_cache #(
   wire [  VALUE_OFFSET_W-1:0] a7_offset_reg;
   wire [            ID_W-1:0] a7_id_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LATE_LAST:LATE_FIRST] late_valid_reg;  // only S11 is read here
+  wire [LATE_LAST:LATE_FIRST] late_valid_reg;  // S11 read here, the rest by the checker
   wire [LATE_LAST:LATE_FIRST] late_two_reg;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        rdo_way_atomic;
@@ -445,7 +448,7 @@ module rfa_cache #(
       .is_skip_read      (is_skip_read),
       .is_two            (is_two),
       .is_fp             (is_fp),
-      .xr_valid          (xr_valid),
+      .xc_valid          (xc_valid),
       .rs_cq_free        (rs_cq_free),
       .tr_claim_valid    (tr_claim_valid),
       .tr_claim_mask     (tr_claim_mask),
@@ -724,8 +727,11 @@ module rfa_cache #(
       .xr_index        (xr_index0),
       .xr_wr_en        (xr_wr_en),
       .xr_status       (xr_status),
-      .xr_value        (xr_value),
       .xr_tag          (xr_tag),
+      .xc_valid        (xc_valid),
+      .xc_status       (xc_status),
+      .xc_value        (xc_value),
+      .xc_tag          (xc_tag),
       .fadd_in_s11     (late_valid_reg[11]),
       .fill_done_valid (fill_done_valid),
       .fill_done_index (fill_done_index),

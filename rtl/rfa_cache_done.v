@@ -1,4 +1,4 @@
-// Write, completion and event outputs of the cache for the ALU result of S10 and S12.
+// Completion of S10, and write and event outputs of the ALU writes of S10 and S12.
 `include "rfa_widths.vh"
 
 module rfa_cache_done #(
@@ -11,14 +11,21 @@ module rfa_cache_done #(
     input wire clk,
     input wire rst_n,
 
-    // ALU RESULT
+    // ALU WRITE
     input wire                     xr_valid,
     input wire [      INDEX_W-1:0] xr_index,    // {set, way} of the first granule
     input wire [              1:0] xr_wr_en,
     input wire [`RFA_STATUS_W-1:0] xr_status,
-    input wire [ `RFA_VALUE_W-1:0] xr_value,
     input wire [   PASS_TAG_W-1:0] xr_tag,
     input wire                     fadd_in_s11,
+
+    // ALU COMPLETION
+    input wire                     xc_valid,
+    input wire [`RFA_STATUS_W-1:0] xc_status,
+    input wire [ `RFA_VALUE_W-1:0] xc_value,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   PASS_TAG_W-1:0] xc_tag,     // only the atomic id is read
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // PSEUDO-OPERATION RESULTS
     input wire                   fill_done_valid,
@@ -66,13 +73,13 @@ module rfa_cache_done #(
   localparam [READ_KIND_W-1:0] RK_YIELD = 2'd2;
 
   // COMPLETION
-  assign cp_valid  = xr_valid;
-  assign cp_pool   = xr_tag[TAG_ID_LSB+ID_POOL_LSB+:RFA_POOL_W];
-  assign cp_seq    = xr_tag[TAG_ID_LSB+ID_SEQ_LSB+:RFA_SEQ_W];
-  assign cp_rid    = xr_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
-  assign cp_entry  = xr_tag[TAG_ID_LSB+ID_ENTRY_LSB+:RFA_TRK_W];
-  assign cp_status = xr_status;
-  assign cp_value  = xr_value;
+  assign cp_valid  = xc_valid;
+  assign cp_pool   = xc_tag[TAG_ID_LSB+ID_POOL_LSB+:RFA_POOL_W];
+  assign cp_seq    = xc_tag[TAG_ID_LSB+ID_SEQ_LSB+:RFA_SEQ_W];
+  assign cp_rid    = xc_tag[TAG_ID_LSB+ID_RID_LSB+:RFA_RID_W];
+  assign cp_entry  = xc_tag[TAG_ID_LSB+ID_ENTRY_LSB+:RFA_TRK_W];
+  assign cp_status = xc_status;
+  assign cp_value  = xc_value;
 
   // EVENTS
   // An FADD in S11 was issued ahead of the MON_ARM in S10 but writes one cycle later. Hold

@@ -20,7 +20,7 @@ module rfa_cache_issue #(
     input wire [            1:0] is_skip_read,  // per granule of a CAS128
     input wire                   is_two,
     input wire                   is_fp,
-    input wire                   xr_valid,
+    input wire                   xc_valid,      // an atomic completes
     input wire [   `RFA_TRK_W:0] rs_cq_free,
 
     // OLDEST READY HEAD HELD BACK BY THE BANKS
@@ -96,8 +96,9 @@ module rfa_cache_issue #(
 
   // RESERVATION WINDOW
   // Slot k is the cycle k after the current one. An atomic picked now reads in slot 2 and
-  // writes in slot 7 (integer) or 9 (FADD). A pseudo-operation taken now reads or fills in
-  // slot 3 and a scrub rewrites in slot 6. One chosen now is taken in the next cycle.
+  // writes in slot 7 (integer) or 9 (FADD), its result slot, in which it also holds the ALU
+  // write register. A pseudo-operation taken now reads or fills in slot 3 and a scrub
+  // rewrites in slot 6. One chosen now is taken in the next cycle.
   localparam integer SLOTS = 10;
   localparam integer K_RD = 2;
   localparam integer K_WR_INT = 7;
@@ -138,7 +139,7 @@ module rfa_cache_issue #(
   // RESERVATION SHIFT REGISTER
   reg  [       RESV_W-1:0] resv_reg;  // bank slots taken
   reg  [       RESV_W-1:0] own_reg;  // slots held by a blocked fill or read-out
-  reg  [        SLOTS-1:0] cmp_reg;  // completion slots taken
+  reg  [        SLOTS-1:0] cmp_reg;  // result slots taken
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [       RESV_W-1:0] busy_now;  // slot 0 is kept so that the index is the distance
   /* verilator lint_on UNUSEDSIGNAL */
@@ -433,7 +434,7 @@ module rfa_cache_issue #(
       own_reg <= own_next;
       cmp_reg <= {1'b0, cmp_now[SLOTS-1:1]};
       inflight_reg <= inflight_reg + {{(COUNT_W - 1) {1'b0}}, is_valid}
-          - {{(COUNT_W - 1) {1'b0}}, xr_valid};
+          - {{(COUNT_W - 1) {1'b0}}, xc_valid};
     end
   end
 

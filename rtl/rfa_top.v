@@ -201,15 +201,18 @@ module rfa_top #(
   wire                               ax_opnd_dbe;
   wire [              ALU_TAG_W-1:0] ax_tag;
 
-  // ALU RESULTS (S10, S12)
+  // ALU WRITE (S10, S12) AND COMPLETION (S10)
   wire                               xr_valid;
   wire [  NUM_OP_GRAN*GRAN_ID_W-1:0] xr_gran;
   wire [            NUM_OP_GRAN-1:0] xr_wr_en;
   wire [ NUM_OP_GRAN*RFA_GRAN_W-1:0] xr_row;
   wire [            NUM_OP_GRAN-1:0] xr_row_poison;
   wire [           RFA_STATUS_W-1:0] xr_status;
-  wire [            RFA_VALUE_W-1:0] xr_value;
   wire [              ALU_TAG_W-1:0] xr_tag;
+  wire                               xc_valid;
+  wire [           RFA_STATUS_W-1:0] xc_status;
+  wire [            RFA_VALUE_W-1:0] xc_value;
+  wire [              ALU_TAG_W-1:0] xc_tag;
 
   // COMPLETION
   wire                               cp_valid;
@@ -684,8 +687,11 @@ module rfa_top #(
       .xr_row(xr_row),
       .xr_row_poison(xr_row_poison),
       .xr_status(xr_status),
-      .xr_value(xr_value),
       .xr_tag(xr_tag),
+      .xc_valid(xc_valid),
+      .xc_status(xc_status),
+      .xc_value(xc_value),
+      .xc_tag(xc_tag),
       .cp_valid(cp_valid),
       .cp_entry(cp_entry),
       .cp_rid(cp_rid),
@@ -753,8 +759,11 @@ module rfa_top #(
       .xr_row(xr_row),
       .xr_row_poison(xr_row_poison),
       .xr_status(xr_status),
-      .xr_value(xr_value),
-      .xr_tag(xr_tag)
+      .xr_tag(xr_tag),
+      .xc_valid(xc_valid),
+      .xc_status(xc_status),
+      .xc_value(xc_value),
+      .xc_tag(xc_tag)
   );
 
   // COHERENCE AGENT

@@ -19,7 +19,9 @@ module rfa_alu_sva #(
     input wire [NUM_OP_GRAN*`RFA_GRAN_W-1:0] xr_row,
     input wire [            NUM_OP_GRAN-1:0] xr_row_poison,
     input wire [          `RFA_STATUS_W-1:0] xr_status,
-    input wire [           `RFA_VALUE_W-1:0] xr_value,
+    input wire                               xc_valid,
+    input wire [          `RFA_STATUS_W-1:0] xc_status,
+    input wire [           `RFA_VALUE_W-1:0] xc_value,
     input wire                               s9_int_done,
     input wire                               s9_valid_reg,
     input wire                               s9_hi_fwd_reg,
@@ -175,27 +177,45 @@ module rfa_alu_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       xr_valid && xr_row_poison != '0 |-> xr_status == RFA_ST_POISONED);
 
+  a_completion_status_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xc_valid |-> xc_status == RFA_ST_OK || xc_status == RFA_ST_CMP_FAIL
+                || xc_status == RFA_ST_POISONED);
+
   a_poisoned_value_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      xr_valid && xr_status == RFA_ST_POISONED |-> xr_value == '0);
+      xc_valid && xc_status == RFA_ST_POISONED |-> xc_value == '0);
+
+  // COMPLETION AND WRITE TIMES
+  // Every operation completes two cycles after S8. An FADD writes two cycles after that.
+  a_completion_two_after :
+  assert property (@(posedge clk) disable iff (!rst_n) xc_valid == (hist_int[2] || hist_fadd[2]));
+
+  a_write_two_after_fadd_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) xr_valid == (hist_int[2] || hist_fadd[4]));
 
   // FORWARDING
-  // Every result leaves through xr in program order per granule, so the old value an
-  // operation reports must be the row of the latest earlier result on its granule
-  // whenever that result left at most four cycles earlier.
-  reg                   out_valid                                              [1:HIST];
-  reg  [ GRAN_ID_W-1:0] out_gran0                                              [1:HIST];
-  reg  [ GRAN_ID_W-1:0] out_gran1                                              [1:HIST];
-  reg                   out_second                                             [1:HIST];
-  reg  [ROW_PAIR_W-1:0] out_row                                                [1:HIST];
+  // Every write leaves through xr in program order per granule, and every operation
+  // completes after the writes of all earlier operations on its granule. The old value it
+  // reports must be the row of the latest earlier write on its granule whenever that write
+  // left at most four cycles earlier.
+  reg                   out_valid                                               [1:HIST];
+  reg  [ GRAN_ID_W-1:0] out_gran0                                               [1:HIST];
+  reg  [ GRAN_ID_W-1:0] out_gran1                                               [1:HIST];
+  reg                   out_second                                              [1:HIST];
+  reg  [ROW_PAIR_W-1:0] out_row                                                 [1:HIST];
 
-  // The operation now on xr, taken from its S8 entry two (integer) or four (FADD) cycles back
-  wire                  now_int = hist_int[2];
-  wire [ GRAN_ID_W-1:0] now_gran0 = now_int ? hist_gran0[2] : hist_gran0[4];
-  wire [ GRAN_ID_W-1:0] now_gran1 = now_int ? hist_gran1[2] : hist_gran1[4];
-  wire                  now_second = now_int && hist_second[2];
-  wire                  now_size64 = now_int ? hist_size64[2] : hist_size64[4];
-  wire                  now_half = now_int ? hist_half[2] : hist_half[4];
+  // The operation now writing on xr, from its S8 entry two (integer) or four (FADD) cycles
+  // back, and the one now completing on xc, from two cycles back
+  wire                  write_int = hist_int[2];
+  wire [ GRAN_ID_W-1:0] write_gran0 = write_int ? hist_gran0[2] : hist_gran0[4];
+  wire [ GRAN_ID_W-1:0] write_gran1 = write_int ? hist_gran1[2] : hist_gran1[4];
+  wire                  write_second = write_int && hist_second[2];
+  wire [ GRAN_ID_W-1:0] now_gran0 = hist_gran0[2];
+  wire [ GRAN_ID_W-1:0] now_gran1 = hist_gran1[2];
+  wire                  now_second = hist_second[2];
+  wire                  now_size64 = hist_size64[2];
+  wire                  now_half = hist_half[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,9 +231,9 @@ module rfa_alu_sva #(
   end
 
   always @(posedge clk) begin
-    out_gran0[1]  <= now_gran0;
-    out_gran1[1]  <= now_gran1;
-    out_second[1] <= now_second;
+    out_gran0[1]  <= write_gran0;
+    out_gran1[1]  <= write_gran1;
+    out_second[1] <= write_second;
     out_row[1]    <= xr_row;
     for (int k = 2; k <= HIST; k++) begin
       out_gran0[k]  <= out_gran0[k-1];
@@ -252,7 +272,7 @@ module rfa_alu_sva #(
     end
   end
 
-  wire check_now = xr_valid && (xr_status == RFA_ST_OK || xr_status == RFA_ST_CMP_FAIL);
+  wire check_now = xc_valid && (xc_status == RFA_ST_OK || xc_status == RFA_ST_CMP_FAIL);
   wire [RFA_GRAN_W-1:0] expect_half = {
     {HALF_W{1'b0}}, now_half ? fwd_row[0][HALF_W+:HALF_W] : fwd_row[0][0+:HALF_W]
   };
@@ -260,11 +280,11 @@ module rfa_alu_sva #(
   a_forward_granule0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_now && fwd_found[0] |->
-          xr_value[0+:RFA_GRAN_W] == ((now_size64 || now_second) ? fwd_row[0] : expect_half));
+          xc_value[0+:RFA_GRAN_W] == ((now_size64 || now_second) ? fwd_row[0] : expect_half));
 
   a_forward_granule1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_now && now_second && fwd_found[1] |-> xr_value[RFA_GRAN_W+:RFA_GRAN_W] == fwd_row[1]);
+      check_now && now_second && fwd_found[1] |-> xc_value[RFA_GRAN_W+:RFA_GRAN_W] == fwd_row[1]);
 
   // CORNERS
   c_one_behind :
@@ -311,7 +331,9 @@ bind rfa_alu rfa_alu_sva #(
     .xr_row        (xr_row),
     .xr_row_poison (xr_row_poison),
     .xr_status     (xr_status),
-    .xr_value      (xr_value),
+    .xc_valid      (xc_valid),
+    .xc_status     (xc_status),
+    .xc_value      (xc_value),
     .s9_int_done   (s9_int_done),
     .s9_valid_reg  (s9_valid_reg),
     .s9_hi_fwd_reg (s9_hi_fwd_reg),

@@ -30,6 +30,7 @@ module rfa_cache_sva (
     input wire [                          `RFA_BANK_W-1:0] a7_bank_reg,
     input wire                                             a7_two_reg,
     input wire [                                      9:8] late_valid_reg,
+    input wire [                                    12:11] fadd_valid_reg,
     input wire [                                      9:8] late_two_reg,
     input wire [                        `RFA_NUM_BANK-1:0] bank_en,
     input wire [                        `RFA_NUM_BANK-1:0] bank_we,
@@ -43,6 +44,7 @@ module rfa_cache_sva (
     input wire [                `RFA_SET_W+`RFA_WAY_W-1:0] scrub_ptr,
     input wire [                                      1:0] xr_need,
     input wire                                             xr_valid,
+    input wire                                             xc_valid,
     input wire [2*(`RFA_SET_W+`RFA_WAY_W+`RFA_BANK_W)-1:0] xr_gran,
     input wire [                                      1:0] xr_wr_en,
     input wire [                        `RFA_STATUS_W-1:0] xr_status,
@@ -193,14 +195,16 @@ module rfa_cache_sva (
     return v && (({index, bank} == gran) || (two && ({index, bank + 3'd1} == gran)));
   endfunction
 
-  // Index and bank of S8 and S9, kept here from S7
-  logic [   INDEX_W-1:0] late_index[8:9];
-  logic [RFA_BANK_W-1:0] late_bank [8:9];
+  // Index of S8 to S12 and bank of S8 and S9, kept here from S7
+  logic [   INDEX_W-1:0] late_index[8:12];
+  logic [RFA_BANK_W-1:0] late_bank [ 8:9];
   always_ff @(posedge clk) begin
     late_index[8] <= a7_index_reg;
     late_bank[8]  <= a7_bank_reg;
-    late_index[9] <= late_index[8];
     late_bank[9]  <= late_bank[8];
+    for (int stage = 9; stage <= 12; stage++) begin
+      late_index[stage] <= late_index[stage-1];
+    end
   end
 
   logic [GRAN_ID_W-1:0] is_gran0;
@@ -315,7 +319,7 @@ module rfa_cache_sva (
   assert property (@(posedge clk) disable iff (!rst_n) op_valid == a7_valid_reg);
 
   a_completion_was_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) xr_valid |-> (inflight != 7'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) xc_valid |-> (inflight != 7'd0));
 
   // UNIQUE HELD
   // An atomic reads and writes only a way that holds its line Unique. The read is checked
@@ -385,6 +389,15 @@ module rfa_cache_sva (
   // TAG-STAGE MEETINGS THAT THE OTHER UNITS RULE OUT
   // A chain end is picked only when no request joins the chain, so it never lands on the
   // pin of an allocated request in I3.
+  // An FADD is answered from S10 and writes in S12. Its entry is freed after the capture and
+  // the chain end follows the free through two tracker registers, so the end of its chain
+  // reaches the cache only after the write.
+  a_chain_end_after_fadd_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_chain_end_valid |->
+          !(fadd_valid_reg[11] && (late_index[11] == {tr_chain_end_set, tr_chain_end_way}))
+          && !(fadd_valid_reg[12] && (late_index[12] == {tr_chain_end_set, tr_chain_end_way})));
+
   a_chain_end_not_on_new_pin :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_chain_end_valid && lk_pin |-> ({tr_chain_end_set, tr_chain_end_way} != lk_pin_index));
@@ -625,6 +638,7 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .a7_bank_reg       (a7_bank_reg),
     .a7_two_reg        (a7_two_reg),
     .late_valid_reg    (late_valid_reg[9:8]),
+    .fadd_valid_reg    (late_valid_reg[12:11]),
     .late_two_reg      (late_two_reg[9:8]),
     .bank_en           (bank_en),
     .bank_we           (bank_we),
@@ -638,6 +652,7 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .scrub_ptr         (scrub_ptr),
     .xr_need           (xr_need),
     .xr_valid          (xr_valid),
+    .xc_valid          (xc_valid),
     .xr_gran           (xr_gran),
     .xr_wr_en          (xr_wr_en),
     .xr_status         (xr_status),

@@ -141,6 +141,7 @@ class CacheBench:
         self.is_next = None
         self.operands = {}
         self.results = {}
+        self.done = {}
         self.alu_recent = {}
         self.last_pick = {}
         self.last_fadd = {}
@@ -184,6 +185,7 @@ class CacheBench:
             self.set(name, 0)
         if not self.real_alu:
             self.set("xr_valid", 0)
+            self.set("xc_valid", 0)
 
     async def start(self):
         dut = self.dut
@@ -196,8 +198,8 @@ class CacheBench:
                      "tr_claim_valid", "tr_claim_mask", "tr_claim_fp"):
             self.set(name, 0)
         if not self.real_alu:
-            for name in ("xr_gran", "xr_wr_en", "xr_row", "xr_row_poison", "xr_status", "xr_value",
-                         "xr_tag"):
+            for name in ("xr_gran", "xr_wr_en", "xr_row", "xr_row_poison", "xr_status", "xr_tag",
+                         "xc_status", "xc_value", "xc_tag"):
                 self.set(name, 0)
         self.idle_inputs()
         self.set("rs_cq_free", 64)
@@ -311,13 +313,15 @@ class CacheBench:
         assert self.cycle + (4 if fadd else 2) not in self.results, "two results in one slot"
         self.results[self.cycle + (4 if fadd else 2)] = dict(
             gran=gran, wr_en=wr_en, row=new_rows[0] | (new_rows[1] << 64),
-            poison=poison[0] | (poison[1] << 1), status=status, value=value, tag=tag)
+            poison=poison[0] | (poison[1] << 1), status=status, tag=tag)
+        self.done[self.cycle + 2] = dict(status=status, value=value, tag=tag)
 
     # DRIVE
     def drive(self):
         self.idle_inputs()
         if self.real_alu:
             self.results.clear()
+            self.done.clear()
         result = self.results.pop(self.cycle, None)
         if result is not None:
             self.set("xr_valid", 1)
@@ -326,8 +330,13 @@ class CacheBench:
             self.set("xr_row", result["row"])
             self.set("xr_row_poison", result["poison"])
             self.set("xr_status", result["status"])
-            self.set("xr_value", result["value"])
             self.set("xr_tag", result["tag"])
+        done = self.done.pop(self.cycle, None)
+        if done is not None:
+            self.set("xc_valid", 1)
+            self.set("xc_status", done["status"])
+            self.set("xc_value", done["value"])
+            self.set("xc_tag", done["tag"])
         operand = self.operands.pop(self.cycle, None)
         if operand is not None:
             self.set("op_valid", 1)
@@ -549,7 +558,7 @@ class CacheBench:
 
     async def drain(self, limit=400):
         for _ in range(limit):
-            if not self.pending and not self.results and self.is_next is None \
+            if not self.pending and not self.results and not self.done and self.is_next is None \
                     and not self.operands and self.get_in_flight() == 0:
                 await self.cycles(3)
                 return
@@ -560,7 +569,7 @@ class CacheBench:
         return sum(1 for op in self.picked if "checked" not in op and op["pick"] + 10 > self.cycle)
 
     def check_completions(self):
-        """Every picked operation completes once, in its class's slot, with the model's answer."""
+        """Every picked operation completes once, in S10, with the model's answer."""
         ops = [op for op in self.picked if "checked" not in op]
         done = [c for c in self.completions if "checked" not in c]
         assert len(done) == len(ops), f"{len(done)} completions for {len(ops)} operations"
@@ -571,8 +580,7 @@ class CacheBench:
         for op in ops:
             comp = by_key[op["id"] & 0x7FFF]
             status, value = op["expected"]
-            latency = 9 if op["opc"] == OP["FADD"] else 7
-            assert comp["cycle"] == op["pick"] + latency, "completion not in S10 or S12"
+            assert comp["cycle"] == op["pick"] + 7, "completion not in S10"
             assert comp["status"] == status, \
                 f"op {op['id']} opc {op['opc']} gap {op['gap']}: status {comp['status']}, expected {status}"
             assert comp["value"] == value, \
@@ -594,6 +602,7 @@ class CacheBench:
         self.is_next = None
         self.operands.clear()
         self.results.clear()
+        self.done.clear()
         self.alu_recent.clear()
         self.fill_req = None
         self.rdo_req = None
@@ -604,6 +613,7 @@ class CacheBench:
         await self.cycles(cycles)
         self.pending.clear()
         self.results.clear()
+        self.done.clear()
         self.operands.clear()
         self.is_next = None
         self.picked = [op for op in self.picked if "checked" in op]
