@@ -6,7 +6,7 @@ from tb.defs import D
 from tb.flits import HGNT, SNP
 from tb.home import HomeLatency
 from tb.links import TestFailure
-from tb.model import LineImage, execute_memory_op, line_of
+from tb.model import LineImage, execute_memory_op, line_of, op_name
 from tb.scenarios import line_addr, make_env
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -721,3 +721,132 @@ async def test_new_lines_between_fadds(dut):
     require_home_within(home, HOME_LATENCY)
     require(streams.rate() >= STREAM_RATE_MIN, f"the streams reached {streams.rate():.3f} "
             f"FADDs per cycle, below {STREAM_RATE_MIN}, so the bank was not kept busy")
+
+
+# OPERATIONS CLOSE BEHIND A LONE FADD
+# Every case starts in an idle unit on resident lines of its own. An FADD arrives at
+# offset 0 and the other requests at the offsets given, each from a requester of its own.
+CLOSE_SETS = range(40, 56)
+CLOSE_RIDS = range(60, 66)
+CLOSE_SPACING = 48
+FADD_HIT_CYCLES = 13
+FP64_ONE = 0x3FF0000000000000
+FP32_HALF = 0x3F000000
+FADD_BANK_LOW = 0
+NEIGHBOUR_BANK = 3
+SECOND_FADD_BANK = 2
+ARM_BANK = 5
+WAKE_BANK = 6
+WAKE_LEAD = 40                                # cycles from the MON_ARM to the waking ADD
+
+
+class AluWatch:
+    """Cycle, opcode and first granule of every operation in S8."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seen = []
+        alu = env.dut.u_alu
+        env_step = env.step
+
+        def step():
+            env_step()
+            if int(alu.ax_valid.value):
+                self.seen.append((env.cycle, int(alu.ax_opc.value),
+                                  int(alu.ax_gran.value) & 0x7FF))
+
+        env.step = step
+
+    def s8_cycle(self, after, opc):
+        return next(cycle for cycle, seen_opc, _ in self.seen if cycle >= after and seen_opc == opc)
+
+
+def close_cases():
+    """(name, [(offset, opcode, size, bank, offset in the granule, operand)], snoop offset)
+    with every request on one line."""
+    cases = []
+    for gap in (1, 2, 3):
+        cases.append((f"ADD on another bank {gap} behind", [
+            (0, D.OP_FADD, D.SIZE_64, FADD_BANK_LOW, 0, FP64_ONE),
+            (gap, D.OP_ADD, D.SIZE_64, NEIGHBOUR_BANK, 0, 7)], None))
+        cases.append((f"FADD on another bank {gap} behind", [
+            (0, D.OP_FADD, D.SIZE_64, FADD_BANK_LOW, 0, FP64_ONE),
+            (gap, D.OP_FADD, D.SIZE_32, SECOND_FADD_BANK, 4, FP32_HALF)], None))
+    for gap in (1, 2, 3, 4, 5):
+        for opc, opnd in ((D.OP_ADD, 3), (D.OP_SWAP, 0x4000000000000000), (D.OP_LOAD, 0),
+                          (D.OP_FADD, FP64_ONE)):
+            cases.append((f"{op_name(opc)} on the word {gap} behind", [
+                (0, D.OP_FADD, D.SIZE_64, FADD_BANK_LOW, 0, FP64_ONE),
+                (gap, opc, D.SIZE_64, FADD_BANK_LOW, 0, opnd)], None))
+    for snoop in range(8, 18):
+        cases.append((f"snoop {snoop} behind", [
+            (0, D.OP_FADD, D.SIZE_64, FADD_BANK_LOW, 0, FP64_ONE)], snoop))
+    return cases
+
+
+@cocotb.test()
+async def test_fadd_completes_before_its_write(dut):
+    """A lone FADD hit is answered in cycle 13 from the integer completion slot and writes
+    two cycles after its completion. ADDs and FADDs on other banks of its line, every
+    opcode on its word and snoops on its line follow it as closely as the issue rules
+    allow, and an integer op that would write in the FADD's write cycle is picked later. Every answer, snoop answer and the final image must match the model."""
+    env = await make_env(dut, NAME, seed=606, options=OPTIONS)
+    times = PortTimes(env)
+    watch = AluWatch(env)
+    requesters = [env.requester(rid, timeout=NO_RESEND) for rid in CLOSE_RIDS]
+    cases = close_cases()
+    lines = [word(CLOSE_SETS[k % len(CLOSE_SETS)], 1 + k // len(CLOSE_SETS), 0)
+             for k in range(len(cases) + 1)]
+    await setup_lines(env, [(D.OP_SWAP, D.SIZE_64, line + 8 * bank, FP64_ONE)
+                            for line in lines for bank in range(D.NUM_BANK)])
+
+    # CASES
+    starts = []
+    for (name, requests, snoop), line in zip(cases, lines):
+        base = env.cycle + 2
+        starts.append(base)
+        for index, (offset, opc, size, bank, byte, opnd) in enumerate(requests):
+            requester = requesters[index]
+            env.at(base + offset, lambda r=requester, o=(opc, size, line + 8 * bank + byte, opnd):
+                   r.push(*o))
+        if snoop is not None:
+            env.at(base + snoop, lambda l=line_of(line): env.home.snoop(env.cycle, l,
+                                                                          D.SNP_INV_RET_DIRTY))
+        await env.run(cycles=CLOSE_SPACING)
+
+    # MON_ARM ONE BEHIND, THEN A WRITE THAT WAKES IT
+    arm_line = lines[-1]
+    base = env.cycle + 2
+    env.at(base, lambda: requesters[0].push(D.OP_FADD, D.SIZE_64, arm_line, FP64_ONE))
+    env.at(base + 1, lambda: requesters[1].push(D.OP_MON_ARM, D.SIZE_64,
+                                                arm_line + 8 * ARM_BANK))
+    env.at(base + WAKE_LEAD, lambda: requesters[2].push(D.OP_ADD, D.SIZE_64,
+                                                        arm_line + 8 * WAKE_BANK, 1))
+    await env.run(cycles=CLOSE_SPACING)
+
+    # FIGURES
+    lone = [r for r in env.finals if r.opc == D.OP_FADD and r.rid == CLOSE_RIDS[0]]
+    fadd_cycles = sorted({r.final[0] - r.deliveries[0][1] for r in lone})
+    held = []
+    for (name, requests, _), base in zip(cases, starts):
+        if name == "ADD on another bank 2 behind":
+            first = watch.s8_cycle(base, D.OP_FADD)
+            held.append(watch.s8_cycle(first + 1, D.OP_ADD) - first)
+
+    def wakes():
+        return [cycle for cycle, fields in env.events
+                if fields["kind"] == D.EVT_WAKE and fields["rid"] == CLOSE_RIDS[1]]
+
+    def figures():
+        return (f"{len(cases) + 1} cases, lone FADD answered after {fadd_cycles} cycles, "
+                f"ADD two behind an FADD reached S8 {held} cycles after it, "
+                f"WAKEs for the MON_ARM in cycles {wakes()}")
+
+    await finish(env, times, "operations close behind a lone FADD", figures)
+    require(fadd_cycles == [FADD_HIT_CYCLES], f"lone FADD hits answered after {fadd_cycles} "
+            f"cycles, {FADD_HIT_CYCLES} expected")
+    require(held and 2 not in held, f"an ADD sent two cycles behind an FADD on its line "
+            f"reached S8 {held} cycles after the FADD, in the FADD's result slot")
+    require(len(wakes()) == 1 and wakes()[0] > base + WAKE_LEAD,
+            f"WAKEs for the MON_ARM one behind an FADD in cycles {wakes()}, one after the "
+            f"ADD sent in cycle {base + WAKE_LEAD} expected")

@@ -114,6 +114,36 @@ async def test_snoop_on_clean_line_with_one_add(dut):
         raise TestFailure(f"no read-out was taken right behind a write, gaps {sorted(set(gaps))}")
 
 
+FADD_OPERANDS = ((D.SIZE_64, 0, 0x3FF8000000000000), (D.SIZE_32, 4, 0x3FC00000))
+
+
+@cocotb.test()
+async def test_snoop_on_clean_line_with_one_fadd(dut):
+    """The same with one FP64 or FP32 FADD as the line's first and only write. The FADD is
+    answered two cycles before its write and its chain ends soon after the answer, so the
+    read-out follows the write as closely as for an ADD. The sum must reach the home
+    image."""
+    env = await make_env(dut, NAME, seed=68, options=OPTIONS, home_latency=(30, 30))
+    env.add_requesters(2, timeout=4000)
+    gaps = []
+    cocotb.start_soon(watch_write_to_readout(dut, gaps))
+    for delay in range(32):
+        for index, (size, offset, operand) in enumerate(FADD_OPERANDS):
+            addr = line_addr(34 + (delay % 8), 40 + 2 * delay + index, offset)
+            line = line_of(addr)
+            env.requester(delay % 2).push(D.OP_FADD, size, addr, operand)
+            await env.run(until=lambda: line in env.home.owned, max_cycles=2000,
+                          what=f"grant of line {line:#x}")
+            await env.run(cycles=delay)
+            if not env.home.snoop(env.cycle, line, KINDS[(delay + index) % 2]):
+                raise TestFailure(f"snoop on line {line:#x} was not sent")
+            await env.run(until=lambda: not env.home.snoops, max_cycles=2000,
+                          what=f"answer to the snoop on line {line:#x}")
+    await env.finish()
+    if not gaps or min(gaps) > 2:
+        raise TestFailure(f"no read-out was taken right behind a write, gaps {sorted(set(gaps))}")
+
+
 async def watch_write_to_readout(dut, gaps):
     """Cycles from the last atomic write of a way to the take of its read-out."""
     cache = dut.u_cache

@@ -2,13 +2,14 @@ import collections
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb.defs import D
 from tb.errors import double_flip
 from tb.links import TestFailure
 from tb.model import line_of, status_name
-from tb.scenarios import (PARK_RESIDENT_TAG, line_addr, make_env, park_three_ways,
-                          quarantine_three_ways, random_int_op)
+from tb.scenarios import (PARK_EXTRA, PARK_RESIDENT_TAG, PARK_TAGS, line_addr, make_env,
+                          park_three_ways, quarantine_three_ways, random_int_op)
 from tb import spec
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
@@ -477,3 +478,73 @@ async def test_misses_to_set_with_one_usable_way(dut):
     require(held_peak[0] <= 1, f"{held_peak[0]} new lines of the set held at once with one "
                                f"usable way")
     await env.finish()
+
+
+# VICTIM TAKEN RIGHT AFTER AN FADD
+# A clean resident line gets one FADD while the three other ways of its set wait for
+# delayed fills. A miss to a fifth line of the set, sent a few cycles after the FADD, can
+# only take the FADD's way, and it does so as soon as the FADD's chain ends.
+FADD_VICTIM_SETS = range(34, 50)
+FADD_VICTIM_LAGS = range(1, 9)
+FADD_VICTIM_OPS = ((D.SIZE_64, 16, 0x3FF8000000000000), (D.SIZE_32, 20, 0x3FC00000))
+
+
+class WriteToVictim:
+    """Cycles from the last atomic write of a way to the victim pick that takes it."""
+
+    def __init__(self, dut):
+        self.gaps = []
+        cocotb.start_soon(self.watch(dut.u_cache))
+
+    async def watch(self, cache):
+        last_write = {}
+        cycle = 0
+        while True:
+            await RisingEdge(cache.clk)
+            cycle += 1
+            if int(cache.write_valid.value):
+                last_write[int(cache.write_index.value)] = cycle
+            if int(cache.u_tags.victim_take.value):
+                index = int(cache.u_tags.victim_index.value)
+                if index in last_write:
+                    self.gaps.append(cycle - last_write.pop(index))
+
+
+@cocotb.test()
+async def test_victim_takes_way_after_fadd(dut):
+    """An FADD, FP64 or FP32, is the only write of a clean line, and a miss waits for the
+    set's one usable way, which is the FADD's once its chain ends. The FADD is answered
+    two cycles before its write, so the victim pick follows the write closely. Every
+    resident line must be written back with the FADD's sum."""
+    env = await make_env(dut, NAME, seed=158, options=OPTIONS, home_latency=(SHORT_LATENCY,
+                                                                             SHORT_LATENCY))
+    watch = WriteToVictim(dut)
+    cases = [(lag, op) for lag in FADD_VICTIM_LAGS for op in FADD_VICTIM_OPS]
+    residents = []
+    for set_index, (lag, (size, offset, operand)) in zip(FADD_VICTIM_SETS, cases):
+        resident = line_addr(set_index, PARK_RESIDENT_TAG)
+        residents.append(line_of(resident))
+        await env.do(0, D.OP_LOAD, D.SIZE_64, resident)
+        start = len(env.home.acquire_log)
+        for index, tag in enumerate(PARK_TAGS):
+            addr = line_addr(set_index, tag)
+            env.home.delay_for_line[line_of(addr)] = PARK_EXTRA
+            env.requester(1 + index, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK).push(
+                D.OP_ADD, D.SIZE_64, addr, 1)
+        await env.run(until=lambda: len(env.home.acquire_log) - start == len(PARK_TAGS),
+                      max_cycles=200, what="three acquires parked")
+        await env.run(cycles=4)
+        base = env.cycle + 2
+        fadd = env.requester(10, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+        miss = env.requester(11, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+        env.at(base, lambda: fadd.push(D.OP_FADD, size, resident + offset, operand))
+        env.at(base + lag, lambda: miss.push(D.OP_ADD, D.SIZE_64,
+                                             line_addr(set_index, WAITING_TAG), 3))
+        await env.drain()
+    written = {line for _, line, *_ in env.home.writeback_log}
+    await env.finish()
+    env.log.info("FADD victim: %d cases, write to victim pick %s cycles", len(cases),
+                 sorted(set(watch.gaps)))
+    require(set(residents) <= written, f"lines {sorted(set(residents) - written)} were not "
+            f"written back, so the miss did not take the FADD's way")
+    require(watch.gaps and max(watch.gaps) > 0, "no victim pick followed an FADD write")
