@@ -1922,3 +1922,116 @@ before column comes from a second such copy without the new checker, where
 the four tests of fills and read-outs fail with the figures given (32, 2, 1
 and 10 requests over ``B``). No switch or parameter in the product selects
 either copy.
+
+Review of the FADD answer from S10
+----------------------------------
+
+An FADD hit was answered in cycle 15, because the FADD completed with its
+write in S12. It is now answered from S10 with its old value, which S9
+already has, and its write stays in S12 (microarchitecture note, Stage
+numbering, ALU and Completion). The ALU result register is split into a
+write group, which keeps the timing and the one-writer rule of the FADD
+result slot, and a completion group loaded from S9 for every operation. No
+bank, hold, claim or scrub slot moves.
+
+We measured the FP stages first. In ``make synth SYN_DESIGN=rfa_alu
+NUM_CORES=1`` of the earlier RTL, each of the three FP register stages
+arrived between 1,332 and 1,369 ps at the slow corner, so two of them in one
+stage would need about 2.6 ns against the 2.35 ns period, and an FADD in
+three ALU stages was not pursued.
+
+The change was written up with the cycle of every decision, the free path
+of the tracker entry and the slots, and one reviewer who had no part in it
+read that write-up, the requirements and the RTL, without building or
+running anything. The review confirmed that the S9 status and value equal
+the answer of the FP path, that the chain end of an FADD's line reaches the
+cache at the earliest two cycles after the FADD's write record, that the
+snoop hold counts picks and not completions, that read-outs and scrub refuse
+a way with an atomic in S4 to S12, and that the completion-queue room stays
+exact. It found no wrong value, hang or bound miss. Its findings are notes on
+the margin and on the checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 27 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FC1
+     - The runs planned left out the benches in which an FADD meets a chain
+       end, a snoop, a victim or an SRAM fault (top_sync, top_victim,
+       top_snoop, top_reach, top_cases, top_trace and the fault seeds).
+     - note
+     - They were added to the runs.
+     - the benches named, all pass (see below)
+   * - FC2
+     - The FADD's write now lands two cycles before its chain end (four
+       before the change). A clean line whose first and only write is an
+       FADD, snooped at the earliest chain end or taken at once by a waiting
+       miss, must still write back the sum. No test aimed at that case.
+     - note
+     - Two tests aim at it: a snoop at every delay around the FADD of a
+       clean line, and a miss that can take only the FADD's way.
+     - ``top_snoop::test_snoop_on_clean_line_with_one_fadd``,
+       ``top_victim::test_victim_takes_way_after_fadd`` (pass, victim pick 6
+       cycles after the write)
+   * - FC3
+     - A copy without the FADD result slot also breaks the RTL before the
+       change, so it does not show the new hazard, the answer and the entry
+       free running ahead of the write. Nothing showed that the new chain-end
+       check can fire.
+     - note
+     - A second copy takes the registers out of ``rs_free_valid`` and the
+       chain end.
+     - ``a_chain_end_after_fadd_write`` fires in the three new tests on that
+       copy (verification plan, Bench top_fadd_bank)
+   * - FC4
+     - The new check is bound in the rfa_cache unit bench, which drives chain
+       ends itself and could end a chain beside an FADD in S11 or S12.
+     - note
+     - None needed. No unit test does so.
+     - ``rfa_cache`` (42 tests pass)
+   * - FC5
+     - The mutant row of ``gen_fp`` was killed partly because an FADD never
+       completed without it. Now the FADD completes with its old value and
+       only the missing write shows the fault. The eqy run of row 25 reads
+       rfa_alu.
+     - note
+     - Rows 23 to 25 run with top_sync built.
+     - ``dv/mutants`` rows 23 to 25
+   * - FC6
+     - The unit-share table of the implementation note gave ``xr_*`` as the
+       source of ``cp_*``.
+     - note
+     - It now gives ``xc_*``. The ``cp_*`` shares are unchanged.
+     - not a run
+   * - FC7
+     - The completion group adds 172 flops and removes the 128 of the old
+       value, 44 more in all.
+     - note
+     - None needed.
+     - ``make synth SYN_DESIGN=rfa_alu``
+   * - FC8
+     - The pipeline model frees an entry in the cycle of its write, and the
+       RTL now frees an FADD's entry in that cycle at the earliest.
+     - note
+     - The model-checking note says so.
+     - not a run
+   * - FC9
+     - The ALU stand-in of the rfa_cache unit bench expected an FADD to
+       complete nine cycles after its pick.
+     - note
+     - It drives both groups and expects every completion seven cycles after
+       the pick. There is no ALU unit bench, and rfa_alu runs at the top
+       level.
+     - ``rfa_cache`` (42 tests pass)
+   * - FC10
+     - Requiring the ADD behind an FADD to be picked exactly one cycle late
+       would fail whenever a hold, a claim or the scrub delays it further.
+     - note
+     - The test only requires that it is not picked two cycles after the
+       FADD.
+     - ``top_fadd_bank::test_fadd_completes_before_its_write``

@@ -107,7 +107,7 @@ the wire. The others are named in the constraint file:
      - cache to resp
      - 600 ps
      - 1750 ps
-     - ``xr_*`` registers of rfa_alu passed through
+     - ``xc_*`` registers of rfa_alu passed through
    * - ``dd_rpl_*``
      - dedupe to resp
      - 550 ps

@@ -40,7 +40,7 @@ S6     cache      SRAM read in flight, operand read data
 S7     cache      SECDED correct, write-history forwarding, operands arrive
 S8     alu        integer stage one (low half), FP stage one
 S9     alu        integer stage two (high half)
-S10    cache      integer write, completion to rfa_resp
+S10    cache      integer write, completion of every atomic to rfa_resp
 S11    resp       pool capture, m_rsp flit registered out
 =====  =========  ===============================================================
 
@@ -48,7 +48,10 @@ The S stages keep the names they had when the request stage ended in I2, so
 for an uncontended hit stage Sn falls in cycle n + 1. The response flit is
 on ``m_rsp`` in cycle 13.
 
-FADD runs four ALU stages (S8 to S11), writes in S12 and completes in S12.
+FADD runs four ALU stages (S8 to S11) and writes in S12. It completes in S10
+like an integer operation, because its answer is the old value, which S9
+already has, so the FADD response is also on ``m_rsp`` in cycle 13.
+
 CAS128 is an integer-class operation on two granules (banks ``b`` and
 ``b+1``, ``b`` even).
 
@@ -134,8 +137,8 @@ rfa_cache_stages   atomic stage registers S5 to S12, in-flight way check for
                    read-outs, scrub and victim read-outs
 rfa_cache_port     bank port choice for the S5 read, fill, scrub rewrite and ALU
                    write, read tracking to S7
-rfa_cache_done     write event, completion and event outputs of S10 and S12, the
-                   MON_ARM hold
+rfa_cache_done     completion output of S10, write event and MON_ARM arm of S10
+                   and S12, the MON_ARM hold
 rfa_cache_tags     tags, way states, pins, next state, replacement tree, hold arm
 rfa_cache_update   update records of the tag stage, stale chain end drop
 rfa_cache_match    snoop match and its registered result
@@ -1650,15 +1653,16 @@ signal            width   meaning (cache to tracker)
 ca_rd_ok          8       bank ``b`` may be read in S5 by an op picked now
 ca_wr_ok_int      8       bank ``b`` may be written in S10 by an op picked now
 ca_wr_ok_fp       8       bank ``b`` may be written in S12 by an op picked now
-ca_cmp_ok_int     1       the S10 completion slot and the completion queue
-                          have room (comb)
-ca_cmp_ok_fp      1       the same for S12 (comb)
+ca_cmp_ok_int     1       the S10 result slot is free and the completion
+                          queue has room (comb)
+ca_cmp_ok_fp      1       the same for the S12 result slot (comb)
 ================  ======  ====================================================
 
 An entry is eligible when it is a ready chain head, its hold budget is not
 spent, and the limits allow it: the write slot of its class on its bank (both
-banks for CAS128), the read slot unless it skips the read, and the completion
-slot of its class. The tracker owns the same-granule rules, because
+banks for CAS128), the read slot unless it skips the read, and the result
+slot of its class, the cycle in which it holds the write group of the ALU
+result register (ALU). The tracker owns the same-granule rules, because
 same-granule operations are always on one chain:
 
 - An op picked at most five cycles after a same-granule op of its chain sets
@@ -1673,11 +1677,11 @@ same-granule operations are always on one chain:
 A one-word stream that forwards its reads writes its bank in every slot, so
 the limits alone would keep out a head that must read that bank for as long
 as the stream runs. The same happens to an integer head beside a run of
-FADDs on any bank, because an FADD picked two cycles earlier completes in
-the cycle the integer op would (S12 against S10), so every pick finds the
-integer completion slot taken. The tracker therefore reports the oldest
+FADDs on any bank, because an FADD picked two cycles earlier writes in the
+cycle the integer op would (S12 against S10), so every pick finds the
+integer result slot taken. The tracker therefore reports the oldest
 ready head, one that meets every rule above except the read, write and
-completion slots, whenever the limits hold it back. A head that waits only
+result slots, whenever the limits hold it back. A head that waits only
 for room in the completion queue is not ready and is not reported, because
 no atomic can issue until rfa_resp frees an entry. The report is registered,
 so it reaches the cache in the cycle after the pick that found the head held
@@ -1696,7 +1700,7 @@ When the head has been held back in four picks in a row, rfa_cache holds
 the head's banks in the next cycle for the pick eight cycles later. It does
 so whether or not the head is still held back in that cycle. The hold
 covers the read slot, the write slot of the
-head's class and its completion slot. It lies beyond every slot that an
+head's class and its result slot. It lies beyond every slot that an
 earlier pick or pseudo-operation can reach, so it is always free when it is
 made. Atomics, fills, read-outs and scrub all treat the held slots as taken,
 and the slots are opened only in the cycle the hold was made for. The head is
@@ -1708,7 +1712,7 @@ of fills and read-outs).
 
 A hold costs a stream that writes the held bank two picks, the one whose
 write meets the held read and the one whose write meets the held write. An
-integer hold also closes the FADD completion slot of the pick six cycles
+integer hold also closes the FADD result slot of the pick six cycles
 after it, on every bank. When the held head's run of claims is still counted
 in the held pick, the cache makes a second hold there from that head's last
 claim. The head has issued by then, so this hold costs one more pick and
@@ -1862,7 +1866,7 @@ Issue limits one cycle ahead
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Counted from the pick cycle, an atomic reads its banks in slot 2 and writes
-them in slot 7 (integer) or 9 (FADD), and it takes completion slot 7 or 9.
+them in slot 7 (integer) or 9 (FADD), and it takes result slot 7 or 9.
 Seen from the next pick, the op picked one cycle earlier sits in slots 1, 6
 and 8, which that pick never reads. The pick of a cycle therefore never
 changes the bank and completion limits of the pick after it, which is also
@@ -2171,6 +2175,12 @@ one and two cycles older, and an FADD four cycles older). rfa_cache forwards
 from its write history into ``ax_old_data`` (operations three to five cycles
 older). The most recent older write of a granule wins.
 
+The result register has two groups of fields. The write group carries the
+bank write and everything that follows it (write history, way records, WRITE
+event, MON_ARM arm) and is loaded at the end of S9 for an integer operation
+and at the end of S11 for an FADD. The completion group carries the answer
+and is loaded at the end of S9 for every operation.
+
 ==============  ======  =====================================================
 signal          width   meaning (alu to cache, S10 for integer, S12 for FADD)
 ==============  ======  =====================================================
@@ -2180,16 +2190,31 @@ xr_wr_en        2       write the row of each granule
 xr_row          128     new rows, the old rows where unchanged
 xr_row_poison   2
 xr_status       3       OK, CMP_FAIL or POISONED
-xr_value        128     old value, zero-extended
 xr_tag          40
 ==============  ======  =====================================================
+
+==============  ======  =====================================================
+signal          width   meaning (alu to cache, S10 for every operation)
+==============  ======  =====================================================
+xc_valid        1
+xc_status       3       OK, CMP_FAIL or POISONED
+xc_value        128     old value, zero-extended
+xc_tag          40
+==============  ======  =====================================================
+
+For an integer operation both groups hold the same operation in S10. An FADD
+picked in t is in the completion group in t+7 and in the write group in t+9,
+and in t+9 the completion group can hold an FADD picked in t+2. An integer
+operation picked in t+2 would need the write group in t+9 as well, and the
+FADD result slot keeps it out (Issue). The write group therefore has one
+operation per cycle, and the banks see at most one ALU write per cycle.
 
 rfa_cache also writes a corrected row back when the S7 check corrected a
 single-bit error, and writes the poison bit into a row whose read had an
 uncorrectable error.
 
-Completion (S10, S12)
----------------------
+Completion (S10)
+----------------
 
 ================  ======  ==================================================
 signal            width   meaning (cache to resp)
@@ -2204,10 +2229,33 @@ cp_value          128     (comb)
 rs_cq_free        7       resp to cache: free completion-queue entries
 ================  ======  ==================================================
 
-rfa_cache counts the atomics it has issued and not completed and issues one
+``cp_*`` are the completion group of the ALU result register. rfa_cache counts
+the atomics it has issued and not completed on ``xc_valid`` and issues one
 more only while ``rs_cq_free`` exceeds that count. Barrier operations complete
 from rfa_sync on ``sy_cp_*`` with their own valid and ready. rfa_resp frees a
 tracker entry after its capture with ``rs_free_valid`` and ``rs_free_entry``.
+
+An FADD is answered two cycles before its write, so its entry and its chain
+can end while the write is still to come. The distance is set by the
+registers on the way:
+
+=====  ==========================================================
+cycle  event
+=====  ==========================================================
+c      FADD in S10, ``cp_valid``
+c+1    capture into the pool
+c+2    ``rs_free_valid``, FADD write in S12
+c+3    write record applied (dirty bit), chain's live count zero
+c+4    ``tr_chain_end_valid``
+c+5    chain-end record applied, the way is unpinned
+=====  ==========================================================
+
+A victim pick can therefore take the way only after the write has landed,
+and ``a_chain_end_after_fadd_write`` (rfa_cache_sva) checks that no chain end
+names a way with an FADD in S11 or S12. Read-outs and scrub already wait for
+every atomic on their way up to S12 (in-flight check of rfa_cache_stages). A
+reused entry is picked at the earliest in c+4 and meets the FADD only through
+the usual forwarding.
 
 Misses
 ------
@@ -2839,7 +2887,7 @@ for every atomic on the line, fall on the right side without help. An FADD
 issued one cycle ahead of a MON_ARM on the same line writes in S12, one cycle
 after the MON_ARM completes, so rfa_cache holds the arm back one cycle whenever
 an FADD is in S11. No integer operation completes in that cycle, because the
-FADD holds the completion slot.
+FADD holds the result slot. An FADD can complete then, but it arms nothing.
 
 Snoops and holds
 ----------------

@@ -485,7 +485,9 @@ Left out
 - The pipeline depth. The model has three stages (read, execute, write) and
   a one-cycle SRAM read, where the RTL issues in S4, reads over S5 and S6 and
   writes in S10, or S12 for FADD. Forwarding and the read skip are checked
-  only at the model's distances.
+  only at the model's distances. An FADD is answered in S10, and its entry is
+  freed at the earliest in the cycle of its write, which is the model's own
+  order of write and free.
 - The home-node messages. The home never answers RETRY, and a read-out
   writes memory at once. A WRITEBACK waits for WB_ACK only in the runs with
   two miss buffers.

@@ -356,7 +356,7 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
    * - ``top_snoop``
      - default
      - snoops that find nothing in the unit, and a snoop at every cycle
-       around the write of the one ADD queued on a clean line
+       around the write of the one ADD or FADD queued on a clean line
    * - ``top_replay``
      - default
      - ACK flits and replays while m_rsp is stalled
@@ -1456,6 +1456,47 @@ model in every test. The figures come from
 22 to 39 s on one core. The granule tests were run alone with ``--test`` and
 took about 12 s each.
 
+test_fadd_completes_before_its_write runs without streams. An FADD is
+answered from S10 and writes in S12 (microarchitecture note, Completion), so
+this test puts requests close behind a lone FADD, where they meet its write
+after its answer. It makes 37 lines resident with every word at 1.0 and then
+runs one case every 48 cycles, each on a line of its own in an idle unit:
+
+* an ADD on bank 3 of the FADD's line, 1, 2 or 3 cycles behind it,
+* an FP32 FADD on bank 2 of the line, 1, 2 or 3 cycles behind,
+* an ADD, SWAP, LOAD or FADD on the FADD's word, 1 to 5 cycles behind,
+* a snoop (INV_RET_DIRTY) on the line 8 to 17 cycles behind a lone FADD,
+* a MON_ARM on bank 5 one cycle behind, and an ADD on bank 6 40 cycles
+  after the FADD.
+
+Every lone FADD must be answered in 13 cycles, the ADD sent two cycles
+behind must not reach S8 two cycles after the FADD (it would take the FADD's
+result slot), the MON_ARM must get exactly one WAKE, after the later ADD,
+and the end checks compare answers, snoop answers and the final image with
+the model. The run measured 13 cycles for every lone FADD and 3 cycles from
+the FADD to the ADD in S8.
+
+Two deliberate test bugs, copies of the RTL outside the product, show what
+the test and its neighbours catch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Copy
+     - Result
+   * - the FADD pick leaves its result slot free
+     - ``a_result_slot_input`` (rfa_alu_sva) fires at cycle 909. With the
+       checkers off, the ADD reaches S8 two cycles after the FADD, the
+       FADD's write is lost, and the end check finds 1.0 where the serial
+       replay gives 2.0. The RTL before the FADD answer moved fails the same
+       way, so this copy checks the result slot, not the early answer.
+   * - ``rs_free_valid`` and ``tr_chain_end_*`` without their registers
+     - the chain end of a lone FADD reaches the cache with the FADD in S12,
+       and ``a_chain_end_after_fadd_write`` (rfa_cache_sva) fires in this
+       test, in ``top_snoop::test_snoop_on_clean_line_with_one_fadd`` and in
+       ``top_victim::test_victim_takes_way_after_fadd``.
+
 Bench top_readout
 ~~~~~~~~~~~~~~~~~
 
@@ -1739,6 +1780,13 @@ specification.
        each to eight new lines of the set, with a snoop of a held new line
        every 20 to 60 cycles. QUARANTINE_COUNT must stay 3 and at most one of
        the new lines may be held at a time.
+   * - test_victim_takes_way_after_fadd
+     - In each of sets 34 to 49 a LOAD makes a clean resident line, three
+       ways wait for fills that the home delays by 150 cycles, and one FADD
+       (FP64 or FP32) on the resident line is followed 1 to 8 cycles later
+       by a miss to a fifth line. The miss can take only the FADD's way, once
+       the FADD's chain ends. Every resident line must be written back, and
+       the end checks compare the home image with the serial replay.
 
 The bench takes about 310 s on one core under a load of about 15. The counts
 below are from one run of the whole bench, and the split of
@@ -2542,6 +2590,7 @@ Trace
        ``top_cases::test_snoop_hits_outstanding_acquire``,
        ``top_cases::test_snoop_crosses_writeback``,
        ``top_snoop::test_snoop_on_clean_line_with_one_add``,
+       ``top_snoop::test_snoop_on_clean_line_with_one_fadd``,
        ``top_cases::test_snoop_hold_4_5_40_queued``
    * - A line answered to a snoop from the cache is never written back
        afterwards
