@@ -1335,8 +1335,8 @@ test_integer_head_on_fadd_bank passes against the issue bound, but a copy of
 the RTL without the bank hold passes with the same figures, so that stimulus
 never needs the hold. test_integer_head_beside_fadd_streams needs it. Four
 streams on one bank write its S12 slot in every cycle, and that is the S10
-write and completion slot of an integer atomic picked two cycles later. On
-the RTL before the bank hold counted the completion slot as a limit, 32 of
+write and result slot of an integer atomic picked two cycles later. On
+the RTL before the bank hold counted the result slot as a limit, 32 of
 the 128 ADDs went over their issue bound and 5 over ``B``, the worst
 answered 6,745 cycles after its request. On a copy without the bank hold
 the test trips ``a_blocked_head_issues``. With the change it passes, with

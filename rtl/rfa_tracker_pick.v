@@ -136,7 +136,7 @@ module rfa_tracker_pick #(
   end
 
   // ISSUE ELIGIBILITY
-  reg [    N-1:0] ready_request;  // eligible but for the bank and completion slots
+  reg [    N-1:0] ready_request;  // eligible but for the bank and result slots
   reg [    N-1:0] issue_request;
   reg [    N-1:0] miss_request;
   reg [    N-1:0] miss_other_request;
@@ -158,8 +158,8 @@ module rfa_tracker_pick #(
     integer e;
     integer k;
     // Both completion flags carry the completion-queue room, so either flag stands for
-    // it. A head kept back by its completion slot alone must still be reported, because
-    // an FADD run takes the integer slot in every pick.
+    // it. A head kept back by its result slot alone must still be reported, because an
+    // FADD run takes the integer slot in every pick.
     room_ok = ca_cmp_ok_int || ca_cmp_ok_fp;
     for (e = 0; e < N; e = e + 1) begin
       skip_lo[e]   = 1'b0;

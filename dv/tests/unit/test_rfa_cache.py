@@ -1876,7 +1876,7 @@ async def read_out_asked_in_s5(dut):
 @cocotb.test()
 async def limits_open_after_reset(dut):
     """In the first cycle after reset nothing is in flight, so every bank slot and both
-    completion slots are free, and an atomic picked then completes in S10."""
+    result slots are free, and an atomic picked then completes in S10."""
     bench = await new_bench(dut)
     index = await bench.acquire(line_of(46, 0x74))
     for k in range(6):
