@@ -1987,7 +1987,8 @@ the margin and on the checks:
      - A second copy takes the registers out of ``rs_free_valid`` and the
        chain end.
      - ``a_chain_end_after_fadd_write`` fires in the three new tests on that
-       copy (verification plan, Bench top_fadd_bank)
+       copy, which pass there with the checkers off (verification plan, Bench
+       top_fadd_bank)
    * - FC4
      - The new check is bound in the rfa_cache unit bench, which drives chain
        ends itself and could end a chain beside an FADD in S11 or S12.
@@ -2035,3 +2036,19 @@ the margin and on the checks:
      - The test only requires that it is not picked two cycles after the
        FADD.
      - ``top_fadd_bank::test_fadd_completes_before_its_write``
+
+With the change, ``make lint`` and ``make elab`` pass, and so do the benches
+rfa_cache, top_fadd_bank, top_snoop, top_victim, top_sync, top_targets,
+top_hazards, top_pipeline, top_basic, top_smoke, top_progress, top_scrub,
+top_starve, top_monitor, top_reach, top_cases, top_trace, top_faults_seed1
+and top_faults_seed2, 159 tests in all.
+``top_targets::test_target_distinct_miss`` fails as listed in
+``dv/known_failures.txt``. The proofs cache_tags_prove and cache_tags_cover
+pass. Of the mutant rows in rfa_alu and rfa_cache, rows 5, 6, 7, 9, 23, 24, 43 and 45
+are killed, rows 25 and 44 are proved equivalent by eqy, and row 8 is waived
+and not run. ``make perf-hit-latency`` measures 13 cycles for every opcode,
+FADD on 32 and 64 bits included, and ``make perf-contended-add`` 1.000 ADDs
+per cycle. ``make synth SYN_DESIGN=rfa_alu NUM_CORES=1`` gives a worst setup
+slack of +363.7 ps at the slow corner before placement (+363.3 ps before the
+change), on an output port, and +929.5 ps from register to register. The new
+completion registers are reached at 864 ps.

@@ -1495,7 +1495,10 @@ the test and its neighbours catch:
      - the chain end of a lone FADD reaches the cache with the FADD in S12,
        and ``a_chain_end_after_fadd_write`` (rfa_cache_sva) fires in this
        test, in ``top_snoop::test_snoop_on_clean_line_with_one_fadd`` and in
-       ``top_victim::test_victim_takes_way_after_fadd``.
+       ``top_victim::test_victim_takes_way_after_fadd``. With the checkers
+       off all three tests pass, because the pin is still cleared no earlier
+       than the FADD's write record is applied, so the assertion is the only
+       check that sees the lost margin.
 
 Bench top_readout
 ~~~~~~~~~~~~~~~~~
