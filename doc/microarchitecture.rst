@@ -2235,9 +2235,9 @@ more only while ``rs_cq_free`` exceeds that count. Barrier operations complete
 from rfa_sync on ``sy_cp_*`` with their own valid and ready. rfa_resp frees a
 tracker entry after its capture with ``rs_free_valid`` and ``rs_free_entry``.
 
-An FADD is answered two cycles before its write, so its entry and its chain
-can end while the write is still to come. The distance is set by the
-registers on the way:
+An FADD is answered two cycles before its write, so its entry is freed and
+its chain can end soon after the answer. The registers on the way keep both
+from running ahead of the write:
 
 =====  ==========================================================
 cycle  event
