@@ -43,19 +43,38 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|valid|ready|state|ok|hit|pin|head|tail|ptr|count|credit|busy|full|empty|grant|sel|en)\b|_valid|_ready|_ok|_en\b|state")
 
 
-def candidate_lines(path):
+# A wire declared with its assignment is faulted on the right-hand side only. An equals
+# sign inside a trailing comment is no assignment.
+WIRE_ASSIGN = re.compile(r"^(\s*wire\b(?:(?!//)[^=])*=)(?!=)(.*)$")
+
+
+def faultable(text, wires):
+    """The part of a line that operators may change, or None."""
+    stripped = text.strip()
+    if wires:
+        match = WIRE_ASSIGN.match(text)
+        if match:
+            return match.group(2)
+    if re.match(r"(module|input|output|localparam|parameter|wire|reg|integer|genvar|endmodule)\b", stripped):
+        return None
+    return text
+
+
+def candidate_lines(path, ranges=None, wires=False):
     out = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
+        if ranges and not any(first <= number <= last for first, last in ranges):
+            continue
         stripped = text.strip()
         if not stripped or stripped.startswith("//") or stripped.startswith("`"):
             continue
-        if re.match(r"(module|input|output|localparam|parameter|wire|reg|integer|genvar|endmodule)\b", stripped):
+        if faultable(text, wires) is None:
             continue
         # A fault in a loop header makes a loop that never ends, which hangs the
         # simulator at time zero (rows 8 and 14), so loop headers are not drawn.
         if re.match(r"for\s*\(", stripped):
             continue
-        code = stripped.split("//")[0]
+        code = faultable(text, wires).split("//")[0]
         for name, pattern, new in OPERATORS:
             if re.search(pattern, code):
                 out.append((number, text))
@@ -63,12 +82,23 @@ def candidate_lines(path):
     return out
 
 
-def mutate(text):
-    code, sep, comment = text.partition("//")
+def mutate(text, wires=False):
+    tail = faultable(text, wires)
+    head = text[: len(text) - len(tail)]
+    code, sep, comment = tail.partition("//")
     for name, pattern, new in OPERATORS:
         if re.search(pattern, code):
-            return name, re.sub(pattern, new, code, count=1) + sep + comment
+            return name, head + re.sub(pattern, new, code, count=1) + sep + comment
     return None, None
+
+
+def parse_file(item):
+    name, _, spans = item.partition(":")
+    ranges = []
+    for span in filter(None, spans.split(",")):
+        first, _, last = span.partition("-")
+        ranges.append((int(first), int(last or first)))
+    return name, ranges
 
 
 def shuf(items, count, seed):
@@ -100,11 +130,15 @@ def bench_of(unit, tests):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", help="unit of every file, default from each file name")
-    parser.add_argument("--files", nargs="+", required=True, help="RTL files to draw from")
+    parser.add_argument("--files", nargs="+", required=True,
+                        help="RTL files to draw from, each optionally with line ranges "
+                             "(rtl/rfa_dedupe.v:400-405,419-491)")
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
     parser.add_argument("--control-only", action="store_true", help="draw control lines only")
     parser.add_argument("--test", nargs="+", required=True,
                         help="bench or bench::test that must catch them, or unit=bench")
+    parser.add_argument("--wires", action="store_true",
+                        help="also draw wire declarations that carry an assignment")
     parser.add_argument("--seed", default="ribbonfish")
     args = parser.parse_args()
 
@@ -115,8 +149,9 @@ def main():
     drawn = {(row["file"], row["old"]) for row in rows}
 
     control, data = [], []
-    for name in args.files:
-        for number, text in candidate_lines(ROOT / name):
+    for item in args.files:
+        name, ranges = parse_file(item)
+        for number, text in candidate_lines(ROOT / name, ranges, args.wires):
             if (name, text.strip()) in drawn:
                 continue
             key = f"{name}:{number}"
@@ -133,7 +168,7 @@ def main():
         name, number = key.rsplit(":", 1)
         unit = args.unit or unit_of(name)
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
-        operator, new = mutate(text)
+        operator, new = mutate(text, args.wires)
         rows.append(dict(id=next_id, unit=unit, file=name, line=number, **{"class": kind},
                          operator=operator, old=text.strip(), new=new.strip(),
                          test=bench_of(unit, args.test), status="not run"))
