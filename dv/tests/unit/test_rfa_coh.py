@@ -21,6 +21,7 @@ BENCH = dict(
 
 SK = dict(MISS=0, IDLE=1, CHAIN=2, PEND=3, GONE=4)
 RESEND_BOUND = 16              # R of the interface specification
+WB_TURN_WAIT = 64              # writeback wait that ends the snoop read-outs' priority
 SNOOP_DEST = 1 << D.MB_W
 LINE_MASK = (1 << 512) - 1
 
@@ -593,4 +594,31 @@ async def writeback_readouts_in_request_order(dut):
         f" buffer 1, asked in cycle {first_ask}")
     await bench.until(lambda: len(bench.fills) == 6 and 1 in bench.answers, limit=300)
     assert bench.answers[1] == line_data(snoop_index)
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def writeback_turn_after_snoop_readouts(dut):
+    """A victim read-out that has waited 64 cycles behind a snoop read-out in the register
+    is loaded next, ahead of the three snoop slots that still ask."""
+    bench = await new_bench(dut)
+    bench.hold_readouts = True
+    for sid in range(4):
+        line = 0x6600 + sid
+        bench.snoop_kinds[line] = (SK["IDLE"], ((20 + sid) << 2) | sid)
+        bench.snoop(sid, line)
+    await bench.until(lambda: bench.get("co_rdo_valid") and bench.get("co_rdo_dest") & SNOOP_DEST)
+
+    victim_index = (30 << 2) | 1
+    bench.miss(0xF300, victim_index, victim=0xF900)
+    await bench.until(lambda: bench.allocs)
+    await bench.cycles(WB_TURN_WAIT + 8)
+    assert not bench.answers, "a snoop was answered while read-outs were held"
+    bench.hold_readouts = False
+    await bench.until(lambda: len(bench.rdo_taken) == 2, limit=100)
+    kinds = ["snoop" if dest & SNOOP_DEST else f"writeback {index:#x}"
+             for _, index, dest in bench.rdo_taken]
+    assert kinds == ["snoop", f"writeback {victim_index:#x}"], (
+        f"read-outs after the writeback wait were {kinds}")
+    await bench.until(lambda: len(bench.answers) == 4 and len(bench.fills) == 2, limit=600)
     assert not bench.home_errors
