@@ -2320,3 +2320,35 @@ async def quarantined_candidate_of_full_set(dut):
     for _ in range(4):
         ack = await bench.miss(miss_line)
         assert not ack["ca_miss_ack"], f"a miss took way {ack['ca_miss_way']} of a full set"
+
+
+@cocotb.test()
+async def free_fill_claims_no_slot(dut):
+    """A fill presented while its banks are free is chosen at once and claims nothing, so
+    the atomic limits close only for the fill slot of each beat, and no write limit
+    closes."""
+    bench = await new_bench(dut)
+    ack = await bench.miss(line_of(21, 0x6A))
+    assert ack["ca_miss_ack"]
+    index = (ack["ca_miss_set"] << 2) | ack["ca_miss_way"]
+    await bench.cycles(2)
+    limits = []
+    watching = True
+
+    async def watch():
+        while watching:
+            await Timer(2, unit="ns")
+            limits.append((bench.get("ca_rd_ok"), bench.get("ca_wr_ok_int"),
+                           bench.get("ca_wr_ok_fp")))
+            await FallingEdge(dut.clk)
+
+    cocotb.start_soon(watch())
+    await bench.fill_line(index, random.getrandbits(512))
+    await bench.cycles(16)
+    watching = False
+    closed_reads = [rd for rd, _, _ in limits if rd != 0xFF]
+    closed_writes = [(wr_int, wr_fp) for _, wr_int, wr_fp in limits
+                     if wr_int != 0xFF or wr_fp != 0xFF]
+    assert sorted(closed_reads) == [0x0F, 0xF0], f"read limits closed as {closed_reads}"
+    assert not closed_writes, f"write limits closed as {closed_writes}"
+    await bench.check_line(index)
