@@ -481,7 +481,9 @@ checkers. Benches named with a size run the same tests at each size.
      - with two miss buffers, snoop results back to back and in a mixed
        run, a snoop answered from a yield's writeback slot, the last buffer
        shared by a yield and an acknowledge, a miss on a line whose
-       writeback starts in the same cycle, and a read-out asked for once
+       writeback starts in the same cycle, a read-out asked for once,
+       writeback read-outs in request order, and a victim read-out loaded
+       ahead of waiting snoop read-outs after 64 cycles
    * - ``rfa_request``
      - rfa_ingress and rfa_dedupe together (tests below)
    * - ``credit_cnt_8``, ``credit_cnt_part``
@@ -1915,6 +1917,14 @@ layouts, rows 1 to 43 and 45 gave the results below in 719 s, and row 44
 was reported as a gone line, because its old text was not a whole line. It
 was then fixed and proved on its own (see below).
 
+Rows 46 to 55 took 120 s of wall-clock time with
+``run_mutants.py --ids 46,47,48,49,50,51,52,53,54,55 -j 2`` on the shared
+8-core machine, under a load average of 7 to 10. The four unchanged unit
+models and the nine tests that the rows name took 71 s, and each row 6 to
+12 s. In ``make mutants`` the ``rfa_cache`` and ``rfa_request`` models are
+already built for other rows, so the new cost there is the ``rfa_coh`` and
+``rfa_link_rx`` models and the ten rows.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 14 14 72
@@ -1974,6 +1984,33 @@ was then fixed and proved on its own (see below).
      - rfa_sync, rfa_err, rfa_regs
      - killed by ``top_edges`` (``test_err_log_every_ram`` for 27 and 28,
        ``test_home_channel_errors`` for 30)
+   * - 46, 47
+     - rfa_coh
+     - killed by the unit bench ``rfa_coh``. Row 46 queues a yield's slot
+       at every place but its own, and ``a_order_matches_requests`` fires
+       in ``snoop_in_yield_take_cycle``. Row 47 stops clearing the
+       writeback wait while the queue is empty, and ``a_wb_rdo_due`` fires
+       in ``snoop_stream_results``.
+   * - 48
+     - rfa_coh
+     - killed by ``rfa_coh::writeback_turn_after_snoop_readouts``, which
+       was added for it (below)
+   * - 49, 50
+     - rfa_ingress
+     - killed by ``rfa_link_rx::test_request_after_sync_that_fills``
+   * - 51, 53
+     - rfa_cache
+     - killed by the unit bench ``rfa_cache`` (``fill_under_stream`` and
+       ``scrub_wait_bounded_under_stream``)
+   * - 52
+     - rfa_cache
+     - killed by ``rfa_cache::free_fill_claims_no_slot``, which was added
+       for it (below)
+   * - 54, 55
+     - rfa_dedupe
+     - killed by the unit bench ``rfa_request``, where ``a_free_count``
+       fires (``random_few_requesters`` for 54,
+       ``ack_covers_sequence_ahead`` for 55)
 
 Rows 1 to 30 were drawn unit by unit, 12 of them in control logic. Rows 31 to
 36 were drawn across the units from control logic only. Rows 12 (rfa_ingress),
@@ -1995,10 +2032,45 @@ request register, the scan pointer on a marked candidate, the compare with
 ``co_snp_line`` and ``er_quarantine``), so those vetoes still have no mutant.
 The lookup, match and update modules were not in the draw.
 
-The table now holds 42 rows, 22 of them control and 20 data. A unit joins
+The read-out order of ``rfa_coh_rdo.v``, the SYNC hold of ``rfa_link_rx.v``,
+the claim block of ``rfa_cache_issue.v`` and the late free of ``rfa_dedupe.v``
+were changed after rows 1 to 45 were drawn, so rows 46 to 55 were drawn from
+those changes alone. Each file was drawn on its own with a line range, which
+``draw_mutants.py`` takes as ``path:first-last``, and with ``--wires``,
+because most of the changed logic sits in wire declarations with an
+assignment, which the drawer otherwise skips. The ranges, kept with each
+command in ``draws.txt``, cover the read-out queue and the writeback wait, the
+SYNC limits, the hold and the credit decision, the claim block with the far
+scrub reservation, and the count test of the pool release with the late free.
+Each draw names the cheapest bench that reaches its lines, and the
+ingress rows of ``rfa_link_rx.v`` name the bench of the s_req receiver. The
+drawer's rule gave six control rows and four data rows, and the table was
+committed with them before they ran.
+
+Two rows survived their benches at first:
+
+- Row 48 stops the writeback wait counter, so a victim read-out never gets
+  its turn and waits for as long as snoop read-outs keep coming.
+  ``a_wb_rdo_due`` reads that counter and so cannot see it.
+  ``writeback_turn_after_snoop_readouts`` holds a snoop read-out in the
+  register for more than 64 cycles while three more snoop slots and a
+  victim ask, and it expects the victim to be loaded next.
+- Row 52 lets a fill claim its banks whenever it is presented again, also
+  when it is chosen at once, and the wasted claim closes an atomic slot.
+  ``free_fill_claims_no_slot`` fills a line into an idle cache and expects
+  each beat to close the read limit of its four banks once, with no write
+  limit closed. With the fault the beat-0 banks close a second time.
+
+A fault that fires an assertion stops the simulator, and every later test
+of the bench then fails as well. The runner lists those tests among the
+killers. Each of rows 46 to 55 therefore names one test that fails on its
+own with the fault, and each was run again with that test alone.
+
+The table now holds 52 rows, 28 of them control and 24 data. A unit joins
 ``make mutants`` when every row of it is killed, proved or waived. All ten
-units are in, and in ``make mutants`` 38 of the 42 rows are killed, two are
-proved equivalent and two are waived, with no survivor.
+units are in. In the last ``make mutants``, which had rows 1 to 45, 38 of
+the 42 rows were killed, two were proved equivalent and two were waived,
+with no survivor. Rows 46 to 55 were run on their own and are all killed.
 
 Row 25 changes a constant of the build without CAS128. In that build the
 stage-9 CAS128 flag is tied to zero where it is used, so nothing reads
