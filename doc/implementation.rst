@@ -100,9 +100,10 @@ the wire. The others are named in the constraint file:
      - registered pseudo-operation choice against the registered request
    * - ``ca_cmp_ok_int``, ``ca_cmp_ok_fp``
      - cache to tracker
-     - 550 ps
-     - 1800 ps
-     - two room registers selected by ``is_valid``
+     - 650 ps
+     - 1700 ps
+     - two room registers selected by ``is_valid`` of the tracker, so a
+       feed-through of 180 ps in a unit run
    * - ``cp_*``
      - cache to resp
      - 600 ps

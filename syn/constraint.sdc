@@ -45,6 +45,10 @@ set link_output_min -20
 # signals take that default. The minimum delays are those of the link ports.
 # dq_rid, dq_seq and dq_ack leave a register next to the port and get 250 ps, to leave the
 # window check in rfa_dedupe more of the cycle.
+# ca_cmp_ok_int and ca_cmp_ok_fp are decoded from slot registers of rfa_cache and from
+# is_valid, which the tracker's issue register drives in the same cycle. A unit laid out
+# alone sees that decode as a path from an input to an output, so the two get 650 ps, which
+# leaves the feed-through 180 ps behind the 470 ps of is_valid.
 # Two signals of rfa_resp keep a larger share, as timing exceptions. rs_cap_* are read from the
 # 68-entry completion queue by the capture pointer (750 ps), and rs_rpl_ready follows
 # dd_cap_ready through the completion-first arbitration (1000 ps). rfa_dedupe only writes its
@@ -80,8 +84,8 @@ array set unit_share {
   sy_cp_status        550
   sy_cp_value         550
 
-  ca_cmp_ok_int       550
-  ca_cmp_ok_fp        550
+  ca_cmp_ok_int       650
+  ca_cmp_ok_fp        650
   cp_valid            600
   cp_entry            600
   cp_rid              600
