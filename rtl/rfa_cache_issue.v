@@ -321,11 +321,12 @@ module rfa_cache_issue #(
   end
 
   // CHOICE FOR THE NEXT CYCLE
-  // Priority is fill, read-out, then scrub. Atomics sit between read-outs and scrub
-  // because their slots were taken before this choice. A request not taken now is shown
-  // again. After beat 0, beat 1 of the same way is chosen before rfa_coh shows it, and so
-  // is the read-out of a victim whose buffer rfa_coh takes now while its read-out register
-  // is empty. A request chosen ahead that does not come leaves its slots unused.
+  // Priority is fill, read-out, then scrub, except where a read-out goes first (below).
+  // Atomics sit between read-outs and scrub because their slots were taken before this
+  // choice. A request not taken now is shown again. After beat 0, beat 1 of the same way
+  // is chosen before rfa_coh shows it, and so is the read-out of a victim whose buffer
+  // rfa_coh takes now while its read-out register is empty. A request chosen ahead that
+  // does not come leaves its slots unused.
   wire fill_again = co_fill_valid && !ca_fill_ready;
   wire fill_ahead = ca_fill_ready && !co_fill_beat;
   wire fill_next_beat = fill_again ? co_fill_beat : 1'b1;
@@ -360,9 +361,13 @@ module rfa_cache_issue #(
   reg own_rdo_reg;  // the pending claim was made for a read-out
   wire own_due = (own_reg[(K_PS+1)*NUM_BANK+:NUM_BANK] != NO_BANK);
   wire rdo_go = rdo_ready_but_slot && (ps_slot == NO_BANK) && !scrub_first;
-  wire rdo_first = own_due && own_rdo_reg && rdo_go;
+
+  // A read-out goes ahead of a fill in the choice of its own claim, and the victim
+  // read-out of a buffer taken now also outside the choice of any claim, because its
+  // writeback slot turn limits the rate of distinct misses.
+  wire rdo_over_fill = own_due ? own_rdo_reg : rdo_ahead;
   wire fill_go = fill_ready_but_slot && ((ps_slot & fill_mask) == NO_BANK) && !scrub_first
-                 && !rdo_first;
+                 && !(rdo_go && rdo_over_fill);
 
   reg [PSEUDO_KIND_W-1:0] sel_kind_next;
   always @(*) begin

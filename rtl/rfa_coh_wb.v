@@ -284,7 +284,8 @@ module rfa_coh_wb #(
   // Beats already started go first, then a waiting resend, then first acquires and
   // writeback starts in turn. No writeback starts while a resend waits, so a resend waits
   // for at most the beats of one writeback. A first acquire that passes a ready writeback
-  // leaves the next turn to writebacks, so neither kind can hold the other back.
+  // leaves the next turn to writebacks, and a direct writeback that passes a first acquire
+  // leaves it to the acquire, so neither kind can hold the other back.
   wire ram_beats_due = wb_beat1_reg || (p1_valid_reg && !p1_snoop_reg)
                     || (p2_valid_reg && !p2_snoop_reg) || (p3_valid_reg && !p3_snoop_reg);
   wire out_busy = (p3_valid_reg && !p3_snoop_reg) || wb_beat1_reg || direct_beat1_reg;
@@ -296,24 +297,32 @@ module rfa_coh_wb #(
   // none waits in the RAM.
   wire ready_empty;
   wire [MB_INDEX_W-1:0] ready_head;
-  wire ready_push = rdo_pop && !direct_beat1_reg;
+  reg head_sent_reg;  // the line at the read-out queue head has gone out direct
+  wire ready_push = rdo_pop && !head_sent_reg;
   wire wb_any_ready = !ready_empty;
   wire [MB_INDEX_W-1:0] wb_start_slot = ready_head;
-  wire direct_ready = !rdo_empty && (state_reg[rdo_head_slot] == WB_RDO);
-  wire wb_waiting = wb_any_ready || direct_ready;
+  wire [MB_INDEX_W-1:0] arrive_slot = ca_rdo_dest[MB_INDEX_W-1:0];
+  wire direct_ready = !rdo_empty && (state_reg[rdo_head_slot] == WB_RDO) && !head_sent_reg;
+  wire arrive_ready = rdo_push && rdo_empty && (state_reg[arrive_slot] == WB_RDO);
+  wire wb_waiting = wb_any_ready || direct_ready || arrive_ready;
   reg wb_owed_reg;
+  reg acq_owed_reg;
+  wire direct_want;
 
-  assign acq_commit = acq_valid && credit_ok && !out_busy
+  assign acq_commit = acq_valid && credit_ok && !out_busy && !(direct_want && !acq_owed_reg)
                    && (acq_credit_flag || !(wb_owed_reg && wb_waiting));
 
   // DIRECT WRITEBACK
-  // A victim line is sent straight from the read-out queue while it is written into the
-  // RAM, when the channel is quiet and two credits are there. This keeps the writeback
-  // slot, and with it the miss buffer of the same index, free for reuse about six cycles
-  // earlier. Otherwise the beats are read back from the RAM later.
-  wire direct_start = direct_ready && !rdo_beat_reg && !ram_beats_due && !direct_beat1_reg
-                   && ready_empty && !resend_wait && !acq_commit
-                   && (credit_count >= TWO_CREDITS);
+  // A victim line is sent straight from the cache's read-out data when the read-out queue
+  // is empty, or else from the queue head, while it is written into the RAM, when the
+  // channel is quiet and two credits are there. This keeps the writeback slot, and with it
+  // the miss buffer of the same index, free for reuse about six cycles earlier. Otherwise
+  // the beats are read back from the RAM later. A direct start goes ahead of a first
+  // acquire unless one is owed, because the slot turn limits the rate of distinct misses.
+  assign direct_want = (arrive_ready || (direct_ready && !rdo_beat_reg)) && !ram_beats_due
+                    && !direct_beat1_reg && ready_empty && !resend_wait
+                    && (credit_count >= TWO_CREDITS);
+  wire direct_start = direct_want && !acq_commit;
 
   wire wb_start = wb_any_ready && port_free && !resend_wait && !acq_commit && !direct_start
                 && !direct_beat1_reg && (credit_count >= TWO_CREDITS);
@@ -358,6 +367,16 @@ module rfa_coh_wb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      acq_owed_reg <= 1'b0;
+    end else if (acq_commit && !acq_credit_flag) begin
+      acq_owed_reg <= 1'b0;
+    end else if (direct_start && acq_valid && !acq_credit_flag) begin
+      acq_owed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       wb_owed_reg <= 1'b0;
     end else if (wb_start || direct_start) begin
       wb_owed_reg <= 1'b0;
@@ -385,7 +404,13 @@ module rfa_coh_wb #(
       wb_beat1_reg     <= 1'b0;
       snp_beat1_reg    <= 1'b0;
       direct_beat1_reg <= 1'b0;
+      head_sent_reg    <= 1'b0;
     end else begin
+      if (rdo_pop) begin
+        head_sent_reg <= 1'b0;
+      end else if (direct_start) begin
+        head_sent_reg <= 1'b1;
+      end
       wb_beat1_reg     <= wb_start;
       snp_beat1_reg    <= snp_rd_grant;
       direct_beat1_reg <= direct_start;
@@ -535,6 +560,23 @@ module rfa_coh_wb #(
   assign co_err_syndrome = p3_syndrome_reg;
   assign co_err_row      = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, p3_wb_reg, p3_beat_reg};
 
+  // DIRECT WRITEBACK SOURCE
+  // A line that arrives at an empty read-out queue starts from the cache's data register,
+  // and its beat 1 follows from the queue head while the RAM still takes beat 0.
+  wire [MB_INDEX_W-1:0] direct_slot = rdo_empty ? arrive_slot : rdo_head_slot;
+  wire direct_dirty = rdo_empty ? ca_rdo_dirty : rdo_head_dirty;
+  reg [RFA_WB_DATA_W-1:0] direct_word;
+
+  always @(*) begin
+    if (direct_beat1_reg) begin
+      direct_word = {rdo_head_poison[BEAT_GRAN+:BEAT_GRAN], rdo_head_data[RFA_BEAT_W+:RFA_BEAT_W]};
+    end else if (rdo_empty) begin
+      direct_word = {ca_rdo_poison[0+:BEAT_GRAN], ca_rdo_data[0+:RFA_BEAT_W]};
+    end else begin
+      direct_word = {rdo_head_poison[0+:BEAT_GRAN], rdo_head_data[0+:RFA_BEAT_W]};
+    end
+  end
+
   // M_HREQ FLIT
   wire                  wb_beat_out = p3_valid_reg && !p3_snoop_reg;
   reg  [RFA_HREQ_W-1:0] flit_next;
@@ -543,12 +585,12 @@ module rfa_coh_wb #(
     flit_next = {RFA_HREQ_W{1'b0}};
     if (direct_start || direct_beat1_reg) begin
       flit_next[RFA_HREQ_TYPE_LSB+:HREQ_TYPE_W] = RFA_HREQ_WRITEBACK;
-      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, rdo_head_slot};
-      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W]  = line_reg[rdo_head_slot];
-      flit_next[RFA_HREQ_DIRTY_LSB]             = rdo_head_dirty;
+      flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, direct_slot};
+      flit_next[RFA_HREQ_LINE_LSB+:RFA_LINE_W]  = line_reg[direct_slot];
+      flit_next[RFA_HREQ_DIRTY_LSB]             = direct_dirty;
       flit_next[RFA_HREQ_BEAT_LSB]              = direct_beat1_reg;
-      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W]  = wr_word[RFA_BEAT_W-1:0];
-      flit_next[RFA_HREQ_POISON_LSB+:BEAT_GRAN] = wr_word[RFA_BEAT_W+:BEAT_GRAN];
+      flit_next[RFA_HREQ_DATA_LSB+:RFA_BEAT_W]  = direct_word[RFA_BEAT_W-1:0];
+      flit_next[RFA_HREQ_POISON_LSB+:BEAT_GRAN] = direct_word[RFA_BEAT_W+:BEAT_GRAN];
     end else if (wb_beat_out) begin
       flit_next[RFA_HREQ_TYPE_LSB+:HREQ_TYPE_W] = RFA_HREQ_WRITEBACK;
       flit_next[RFA_HREQ_TAG_LSB+:RFA_MB_W]     = {{(RFA_MB_W - MB_INDEX_W) {1'b0}}, p3_wb_reg};
@@ -626,7 +668,7 @@ module rfa_coh_wb #(
           end
 
           if (rdo_pop && (rdo_head_slot == i[MB_INDEX_W-1:0])) begin
-            state_reg[i] <= direct_beat1_reg ? WB_SENT : WB_READY;
+            state_reg[i] <= head_sent_reg ? WB_SENT : WB_READY;
             dirty_reg[i] <= rdo_head_dirty;
           end else if (wb_start && (wb_start_slot == i[MB_INDEX_W-1:0])) begin
             state_reg[i] <= WB_SEND;

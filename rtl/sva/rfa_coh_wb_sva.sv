@@ -15,7 +15,7 @@ module rfa_coh_wb_sva #(
     input wire                  snp_beat1_reg,
     input wire                  acq_commit,
     input wire                  m_hreq_valid,
-    input wire [ `RFA_MB_W+2:0] m_hreq_head,     // {beat, tag, type}
+    input wire [ `RFA_MB_W+2:0] m_hreq_head,      // {beat, tag, type}
     input wire [    NUM_MB-1:0] wb_free,
     input wire                  wb_alloc,
     input wire [MB_INDEX_W-1:0] wb_alloc_slot,
@@ -24,6 +24,15 @@ module rfa_coh_wb_sva #(
     input wire [  UNSENT_W-1:0] unsent,
     input wire                  resend_wait,
     input wire                  direct_start,
+    input wire                  rdo_empty,
+    input wire                  rdo_beat_reg,
+    input wire                  rdo_pop,
+    input wire                  head_sent_reg,
+    input wire                  acq_valid,
+    input wire                  acq_credit_flag,
+    input wire                  acq_owed_reg,
+    input wire                  wb_owed_reg,
+    input wire [    NUM_MB-1:0] wb_sent,
     input wire                  rdo_slot_waits
 );
 
@@ -50,6 +59,33 @@ module rfa_coh_wb_sva #(
   // for one acknowledge and one yield take already decided.
   a_resend_before_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) resend_wait |-> !wb_start && !direct_start);
+
+  // An owed first acquire goes before the next writeback start, and only one kind is owed.
+  a_owed_acquire_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acq_owed_reg && acq_valid && !acq_credit_flag) |-> !direct_start && !wb_start);
+
+  a_owed_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_owed_reg && wb_owed_reg));
+
+  // DIRECT WRITEBACK
+  // A direct start takes a writeback line entering an empty read-out queue or the queue head
+  // in its beat-0 cycle, never snoop data, and the head is marked until its pop.
+  a_direct_start_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_start |-> (rdo_empty ? rdo_push : !rdo_beat_reg && !head_sent_reg));
+
+  a_head_sent_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) !(direct_start && rdo_pop));
+
+  // WB_ACK is taken only for a SENT slot, and the home can answer in the cycle after it
+  // has beat 1, so the slot must be SENT from then on.
+  a_sent_after_beat1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_hreq_valid && (m_hreq_head[1:0] == 2'd1) && m_hreq_head[`RFA_MB_W+2])
+      |=> wb_sent[$past(
+      m_hreq_head[MB_INDEX_W+1:2]
+  )]);
 
   a_backlog_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) unsent <= 6);
@@ -108,6 +144,15 @@ bind rfa_coh_wb rfa_coh_wb_sva #(
     .unsent(unsent_reg),
     .resend_wait(resend_wait),
     .direct_start(direct_start),
+    .rdo_empty(rdo_empty),
+    .rdo_beat_reg(rdo_beat_reg),
+    .rdo_pop(rdo_pop),
+    .head_sent_reg(head_sent_reg),
+    .acq_valid(acq_valid),
+    .acq_credit_flag(acq_credit_flag),
+    .acq_owed_reg(acq_owed_reg),
+    .wb_owed_reg(wb_owed_reg),
+    .wb_sent(sent_vec),
     .rdo_slot_waits((state_reg[ca_rdo_dest[MB_INDEX_W-1:0]] == WB_RDO)
                     && !rdo_pend_reg[ca_rdo_dest[MB_INDEX_W-1:0]])
 );
