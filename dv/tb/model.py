@@ -290,15 +290,29 @@ class Tolerance:
 def _step(image, execution, tolerance):
     """Execute one request on image; return an error string or None."""
     request = execution.request
+    before = bytes(image.data)
     status, value = execute_memory_op(image, request)
     if (execution.status, execution.value) == (status, value):
         return None
     if execution.status == D.ST_POISONED and tolerance and tolerance.poison_allowed(request):
-        # Where two flipped granules meet in one request, either may be the poisoned one
+        # A POISONED atomic writes nothing. Where two flipped granules meet in one request,
+        # either may be the poisoned one.
+        image.data[:] = before
         granules = tolerance.poisoned_granules(request)
         if len(granules) == 1:
             image.poison |= 1 << granules[0]
         return None
+    if execution.status == D.ST_OK and status == D.ST_POISONED and tolerance:
+        # A flipped granule of a clean line is poisoned in the cache only. Once a snoop or
+        # write-back has taken the line, the home's copy is valid again, so the last good
+        # value, and no other, may come back OK.
+        cleared = image.copy()
+        for granule in tolerance.poisoned_granules(request):
+            cleared.poison &= ~(1 << granule)
+        if execute_memory_op(cleared, request) == (execution.status, execution.value):
+            image.data[:] = cleared.data
+            image.poison = cleared.poison
+            return None
     return (f"{request.describe()}: response {status_name(execution.status)} "
             f"{execution.value:#x}, serial replay gives {status_name(status)} {value:#x}")
 

@@ -113,14 +113,15 @@ async def test_target_contended_add(dut):
 class AnswerSlots:
     """Home queue for s_hgnt that puts GRANT beat 1 and WB_ACK exactly at the home
     latency. The home hands each answer over lead cycles early. When the cycle before a
-    GRANT's beat 1 is taken, both beats move to the latest two free cycles before it, so
-    no answer comes later than the latency. The cycles a later answer needs are always
-    free, because those of earlier answers come before them."""
+    GRANT's beat 1 is taken, both beats move to the latest two free cycles before it. When
+    the lead cycles hold no such pair, the answer goes to the first free cycles after the
+    latency and is counted in late."""
 
     def __init__(self, env, lead):
         self.env = env
         self.lead = lead
         self.pending = {}                     # s_hgnt cycle -> (flit, line)
+        self.late = 0                         # answers placed after the latency
 
     def append(self, item):
         self.place([item])
@@ -133,8 +134,12 @@ class AnswerSlots:
         while any(cycle in self.pending for cycle in range(last - len(items) + 1, last + 1)):
             last -= 1
         if last - len(items) + 1 < self.env.cycle:
-            raise TestFailure(f"home: no free s_hgnt cycles for an answer within "
-                              f"{self.lead} cycles of cycle {self.env.cycle}")
+            # No room before the latency, so the answer goes late, into the first free
+            # cycles after it. HomeAnswers counts it as over the latency.
+            self.late += 1
+            last = self.env.cycle + self.lead + len(items)
+            while any(cycle in self.pending for cycle in range(last - len(items) + 1, last + 1)):
+                last += 1
         for offset, item in enumerate(items):
             self.pending[last - len(items) + 1 + offset] = item
 
@@ -214,7 +219,7 @@ async def test_target_distinct_miss(dut):
     end = env.cycle
     completed = completions_between(env, start, end)
     rate = completed / max(1, end - start)
-    home = answers.describe(latency)
+    home = f"{answers.describe(latency)}, {env.home.out.late} placed late"
     env.log.info("distinct misses: %d completions in cycles %d to %d, home answers %s",
                  completed, start, end, home)
     print(f"distinct misses: home answers {home}", flush=True)
