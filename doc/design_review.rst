@@ -1922,3 +1922,147 @@ before column comes from a second such copy without the new checker, where
 the four tests of fills and read-outs fail with the figures given (32, 2, 1
 and 10 requests over ``B``). No switch or parameter in the product selects
 either copy.
+
+Review of the writeback slot turn
+---------------------------------
+
+With WB_ACK 120 cycles after each WRITEBACK, distinct misses were limited by
+the writeback slot, held from the allocation of its miss buffer to its
+WB_ACK, to about 136 cycles a turn and 0.119 per cycle. Three changes cut the
+turn to 132 cycles (Microarchitecture, Writeback slot turn): the victim
+read-out chosen ahead goes before a fill, a direct writeback goes before a
+first acquire on a tie, and a direct writeback can start in the cycle the
+cache returns the line. Two structural routes were set aside. A buffer taken
+while its slot still waits saves one cycle and needs a second victim line per
+slot in the snoop match. A second RAM row pair per slot widens the snoop
+match, the RAM address and the error ROW field. More slots than buffers are
+not possible with the 4-bit WRITEBACK and WB_ACK tag. One reviewer who had no
+part in the change read the proposal with the present RTL, the Response
+bound, Requests on m_hreq and the claim rules, and reported the rows below.
+The proposal was fixed before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - ST1
+     - An early start keyed on ``ca_rdo_data_valid`` alone also fires on
+       snoop read-out data. With writeback slot 2 waiting for its victim and
+       snoop slot 2 reading out an idle line, the WRITEBACK of slot 2 would
+       carry the snoop line's data, and the victim would later be sent twice
+       or never.
+     - wrong value
+     - The early start needs a writeback destination (``rdo_push``) and an
+       empty read-out queue, and ``a_direct_start_at_head`` checks it.
+     - ``top_readout::test_direct_writeback_snooped_at_once``, with the
+       deliberate test bug below
+   * - ST2
+     - The fill wait ``F`` of 20 cycles predates the claim turns, which give
+       34. A fill can also lose more than one choice to victim read-outs,
+       every second cycle, so the proposed ``F`` of 21 was wrong.
+     - specification gap
+     - ``F`` is 34 from the claim bound, which the victim read-out never
+       moves because it never takes the choice of a fill claim. ``G``,
+       ``A`` and ``B`` are carried through (``G`` = 2,022, ``B`` = 102,574
+       without RETRY).
+     - derived, no test
+   * - ST3
+     - ``a_blocked_fill_taken`` counts the cycles a fill gives to a victim
+       read-out too.
+     - note
+     - The bound of 34 holds by ST2 and is unchanged.
+     - the checker in every top-level bench
+   * - ST4
+     - A fill that loses only to a victim read-out places a claim, which
+       then goes unused and costs atomics one pick on its banks.
+     - note
+     - Accepted and written into the claim rules.
+     - none
+   * - ST5
+     - The cache change adds logic in front of ``sel_kind_next`` in
+       rfa_cache_issue, which was not to be timed.
+     - timing
+     - ``fill_go`` passes ``rdo_go`` through one AND-OR. rfa_cache was not
+       synthesized.
+     - rfa_cache mutant row 7, bench ``rfa_cache``
+   * - ST6
+     - ``acq_owed_reg`` cleared by a resend let a first acquire lose to a
+       second direct writeback, and a line in its data cycle did not count
+       as a waiting writeback.
+     - note
+     - Only a first acquire clears it, and the data cycle counts as waiting.
+     - ``a_owed_acquire_first`` and ``a_owed_exclusive``
+   * - ST7
+     - The wait of a first acquire in the unit is in no term of ``B``.
+     - specification gap
+     - Stated in the Response bound as not counted, and its parts listed.
+     - derived, no test
+   * - ST8
+     - After an early start the slot is SENT only in the cycle after beat 1,
+       one cycle before a WB_ACK can be taken, against two cycles before.
+     - note
+     - ``a_sent_after_beat1``, and the test runs with WB_ACK right after
+       beat 1 and a clear HOME_ERR_LOG.
+     - ``top_readout::test_direct_writeback_snooped_at_once``
+   * - ST9
+     - The head-cycle start of a line already started in its data cycle was
+       kept off only by ``direct_beat1_reg``.
+     - note
+     - ``head_sent_reg`` blocks it, is reset, and is never set and cleared
+       in one cycle (``a_head_sent_not_popped``).
+     - the checkers in every top-level bench
+   * - ST10
+     - The beat-0 source of the m_hreq flit now comes from ``ca_rdo_data``
+       through the flit multiplexer and parity tree.
+     - timing
+     - ``make synth SYN_DESIGN=rfa_coh`` gives +337.4 ps at the slow
+       corner on an output port, and no path through the new source is
+       among the five worst.
+     - synthesis
+   * - ST11
+     - A test bug that drops ``head_sent_reg`` is caught by any bench, so it
+       would not show that the new test reaches something new.
+     - note
+     - The deliberate test bug is the missing ``rdo_push`` qualifier of ST1,
+       and the test counts the cycles in which it would fire.
+     - ``top_readout::test_direct_writeback_snooped_at_once``
+   * - ST12
+     - With the first two changes alone, 1,015 of 1,025 turns take exactly
+       133 cycles against a limit of 133.3, so the margin rests on the
+       start in the data cycle.
+     - note
+     - The start in the data cycle was kept. Figures with and without it
+       are below.
+     - ``make perf-distinct-miss``
+   * - ST13
+     - The choice priority comment of rfa_cache_issue and several sentences
+       of the microarchitecture note no longer held.
+     - note
+     - Rewritten.
+     - none
+
+With the change, ``make lint``, ``make elab``, the four proof tasks that
+build rfa_coh (``coh_bmc``, ``coh_bmc4``, ``coh_order_order2`` and
+``coh_order_order4``) and the rfa_coh and rfa_cache mutant rows (19 to 22
+and 7, all killed) pass. The benches rfa_coh, rfa_cache, top_smoke,
+top_targets, top_readout, top_bound, top_coh_hold, top_snoop,
+top_snoop_fair, top_resend, top_progress, top_faults_seed1,
+top_faults_seed2, top_fadd_bank, top_victim, top_scrub, top_hazards,
+top_faults and top_spec pass (108 tests), apart from the hit-latency test
+that was listed before. ``make perf-distinct-miss`` measures 0.122 per cycle,
+and the test has left ``dv/known_failures.txt``. On a copy outside the
+product without the start in the data cycle the same test measures 0.121.
+``make perf-contended-add`` measures 1.000 per cycle.
+
+The changed timing put a snoop of a clean line between a POISONED response
+on a flipped granule and a later re-acquire in
+``top_victim::test_victim_pick_under_pressure`` at seed 153. The unit
+answered the later requests OK with the home's valid copy, as the interface
+specification asks, and the serial replay of the testbench expected POISONED
+and kept the value of the failed atomic in its image. The replay was fixed
+(Verification plan, Checks), and the bench passes.

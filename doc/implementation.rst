@@ -259,8 +259,12 @@ became decodes of the registered pseudo-operation choice and before the
 keep flag of ``ca_yld_valid`` was registered.
 
 rfa_coh was run alone at full size (16 miss buffers, 4 snoop slots) on
-35ff9e7, whose rfa_coh RTL is that of this revision with the new acquire
-order. No unit run of rfa_tracker was made on the redesign, so the rule that
+35ff9e7, with the new acquire order, and again on 962982b, whose rfa_coh RTL
+is that of this revision with the direct writeback from the read-out data
+cycle. On 962982b the worst setup path is still an output port
+(``co_err_row``), and no path through the new beat-0 source of the m_hreq
+flit is among the five worst paths of either corner. rfa_cache was not
+synthesized after its victim read-out was put ahead of fills. No unit run of rfa_tracker was made on the redesign, so the rule that
 each unit alone meets its budgets is not shown for it.
 
 .. list-table::
@@ -276,6 +280,11 @@ each unit alone meets its budgets is not shown for it.
      - 56,568
      - +337.1 ps, +408.8 ps
      - +41.2 ps, +14.5 ps
+   * - ``make synth SYN_DESIGN=rfa_coh``
+     - 962982b, writeback slot turn
+     - 57,488
+     - +337.4 ps, +408.9 ps
+     - +49.5 ps, +14.5 ps
 
 Tag-stage timing
 ~~~~~~~~~~~~~~~~

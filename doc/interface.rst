@@ -1259,11 +1259,11 @@ its request flit on ``s_req``. The bound assumes:
    * - ``G``
      - grant credit wait, the cycles an answer of the home can wait for an
        ``s_hgnt`` credit, ``V + 28F + 75`` with ``V`` of a writeback slot
-       and a fill beat taken within ``F`` = 20 cycles (below)
-     - 1,630 cycles
+       and a fill beat taken within ``F`` = 34 cycles (below)
+     - 2,022 cycles
    * - ``A``
      - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
-     - 1,750 or 5,226 cycles at ``L = 120``, ``D = 80``
+     - 2,142 or 6,402 cycles at ``L = 120``, ``D = 80``
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
@@ -1314,17 +1314,17 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 90,030 cycles
+     - 102,574 cycles
      - 2,108 cycles (2%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 201,262 cycles
+     - 238,894 cycles
      - 4,946 cycles (2%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 359,694 cycles
-     - 9,536 cycles (3%), one usable way
+     - 409,870 cycles
+     - 9,536 cycles (2%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 804,622 cycles
-     - 22,528 cycles (3%), one usable way
+     - 955,150 cycles
+     - 22,528 cycles (2%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1390,6 +1390,12 @@ five for its own beats and one for each of up to six snoop reads of the RAM,
 ``W`` is 64 cycles. ``W`` is derived and not checked by a test, and ``W + L``
 is at most ``A + E`` because ``W`` is at most ``E``.
 
+A first ACQUIRE_UNIQUE at the head of its queue waits in the unit for the
+credited acquires that wait or become ready, the beats of a writeback already
+started, one writeback start (the one owed to writebacks, or a direct
+writeback that goes first on a tie) and a credit. ``L`` starts at the flit on
+``m_hreq``, and ``B`` does not count this wait. No test checks it.
+
 The read-out wait ``V`` runs from the cycle a read-out is asked for to the
 cycle the cache takes it. A writeback slot asks when its miss buffer is taken
 with a valid victim, or when the hold of its yield is done, and a snoop slot
@@ -1428,8 +1434,10 @@ arrives, and a GRANT beat once the victim of its miss buffer is read out and
 the fill register is free. Each victim is asked for before its ACQUIRE_UNIQUE
 leaves, so it is read out, and its line back, within ``V + 8`` cycles of
 every GRANT beat behind which it waits. After that the beats leave one fill at
-a time, each within ``F`` = 20 cycles, a message leaves within four cycles of
-its arrival, and a freed credit returns within three cycles. The home can have
+a time, each within ``F`` = 34 cycles, because a fill held back by bank slots
+gets a bank claim after at most one read-out claim, and no other choice,
+the victim read-out chosen ahead of a fill included, takes the choice of
+that claim. A message leaves within four cycles of its arrival, and a freed credit returns within three cycles. The home can have
 every answer ready at once, at most 32 GRANT beats and 16 other messages. An
 answer behind all of them waits for the victim, for 28 fills (four of the
 beats ahead hold the credits it waits for) and for the messages, so it gets

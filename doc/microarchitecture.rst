@@ -2397,10 +2397,21 @@ Requests on m_hreq
 The m_hreq sender in rfa_coh_wb loads at most one flit per cycle into its
 output register, and each flit takes one credit. It has three kinds of work:
 acquires, writebacks read back from the writeback RAM, and direct writebacks
-sent from the read-out data queue while the line is written into the RAM. A
-writeback needs two credits when it starts. A RAM writeback started in cycle
-t reads its second beat in t+1, which takes the second credit, and loads its
-beats in t+3 and t+4. A direct writeback loads its beats in t and t+1.
+sent while the line is written into the RAM. A writeback needs two credits
+when it starts. A RAM writeback started in cycle t reads its second beat in
+t+1, which takes the second credit, and loads its beats in t+3 and t+4. A
+direct writeback loads its beats in t and t+1.
+
+A direct writeback starts either in the cycle its line is on
+``ca_rdo_data_valid`` with a writeback-slot destination, when the read-out
+data queue is empty, or in the beat-0 cycle of its line at the queue head.
+The first takes beat 0 from ``ca_rdo_data`` and beat 1 from the queue head
+in the next cycle, while the RAM is written with beat 0. ``head_sent_reg``
+marks the head as sent until it leaves the queue, and the slot then becomes
+SENT and is not pushed into ``u_ready_fifo``. Snoop read-out data never
+starts a writeback (``a_direct_start_at_head``). The slot is SENT from the
+cycle after beat 1 is on ``m_hreq``, so a home that answers WB_ACK in the
+next cycle finds it SENT (``a_sent_after_beat1``).
 
 In each cycle the sender serves, in this order:
 
@@ -2411,10 +2422,21 @@ In each cycle the sender serves, in this order:
 #. a first acquire or a writeback start, in turn. A first acquire that leaves
    while a writeback is ready sets ``wb_owed_reg``. While it is set, a first
    acquire waits as long as a writeback is ready, and the register clears
-   when a writeback starts.
+   when a writeback starts. A direct writeback goes ahead of a first acquire
+   when neither is owed and sets ``acq_owed_reg``. While that is set, the
+   first acquire goes before any writeback start, and the register clears
+   when a first acquire leaves. ``a_owed_acquire_first`` and
+   ``a_owed_exclusive`` check both rules.
 
-A writeback is ready when its slot holds both beats in the RAM (READY) or its
-line is at the head of the read-out data queue. Writebacks start in the order
+The tie goes to the direct writeback because it is possible in two cycles
+only. A line that misses both goes the RAM way, which keeps its slot about
+five cycles longer, and the writeback slot turn limits distinct misses
+(Writeback slot turn). A first acquire loses at most the two beat cycles of
+one direct writeback to this rule.
+
+A writeback is ready when its slot holds both beats in the RAM (READY), its
+line is at the head of the read-out data queue, or its line is on
+``ca_rdo_data_valid`` with the queue empty. Writebacks start in the order
 their lines were read out. ``u_ready_fifo`` holds the READY slots in the order
 the read-out data queue wrote them into the RAM, and a RAM writeback starts
 from its head. A line at the head of the read-out data queue is younger than
@@ -2442,11 +2464,53 @@ after its flit:
   it, one first acquire for each writeback start ahead of it, and the
   resends that wait or arrive meanwhile. This gives the writeback wait ``W``
   of the interface specification (Response bound).
+* A first acquire at the head of its queue waits for the resends that wait
+  or arrive meanwhile, the beats of a writeback already started, one
+  writeback start when ``wb_owed_reg`` is set or one direct writeback on a
+  tie, and its credit. The Response bound does not count this wait, because
+  ``L`` starts at the ACQUIRE_UNIQUE on ``m_hreq``.
 
 ``W`` keeps the property that the writeback slots rest on. A miss buffer is
 taken only with a free writeback slot, and the slot frees on WB_ACK, so a
 writeback that could be passed without bound by acquires would hold back
 allocations, and with them the victim picks that eviction relies on.
+
+Writeback slot turn
+~~~~~~~~~~~~~~~~~~~
+
+With every miss evicting a valid line, a writeback slot is held from the
+allocation of its miss buffer to the WB_ACK of its WRITEBACK, and the buffer
+of the same index cannot be taken again before that. Sixteen slots at 0.12
+misses per cycle leave at most 133 cycles a turn. The shortest turn, with a
+home that answers WB_ACK 120 cycles after beat 1, counted from the cycle
+``ca_mb_alloc`` is high (a):
+
+=====================================================  ==========
+step                                                   cycle
+=====================================================  ==========
+buffer and slot taken, victim read-out chosen ahead    a
+victim read-out taken                                  a+1
+ACQUIRE_UNIQUE on ``m_hreq``                           a+1
+line on ``ca_rdo_data_valid``, direct writeback start  a+7
+WRITEBACK beat 1 on ``m_hreq``                         a+9
+WB_ACK on ``s_hgnt``                                   a+129
+WB_ACK taken, slot free in the next cycle              a+130
+``co_mb_ok`` high                                      a+131
+next ``ca_mb_alloc`` of the same buffer                a+132
+=====================================================  ==========
+
+The turn reaches 132 cycles only when the victim read-out is taken in a+1
+and the writeback goes direct. The victim read-out chosen ahead therefore
+goes before a fill (Pseudo-operation choice), and a direct writeback before
+a first acquire (above). The fill and the acquire of a miss buffer have
+slack, because the buffer frees at FILL_DONE, about 126 cycles after its
+allocation, and then waits for its slot.
+
+Without these two rules and the start in the data cycle, the read-out was
+taken in a+3 and one writeback in four went through the RAM, on average,
+and the mean turn was about 136 cycles. ``make perf-distinct-miss`` now
+measures 0.122 per cycle, a mean turn of about 132 cycles, against 0.119
+before.
 
 Grant queues
 ~~~~~~~~~~~~
@@ -2576,9 +2640,18 @@ The choice of t considers, in the priority fill, read-out, scrub:
   in t when its read-out register is free,
 * the scrub way, when a scrub is due.
 
+Two choices go before a fill. In the choice cycle of a read-out claim a
+ready read-out goes first (Claims of fills and read-outs). Outside the
+choice cycle of any claim, the victim read-out chosen ahead goes first,
+because the writeback slot turn limits distinct misses (Writeback slot
+turn). In the choice cycle of a fill claim the fill keeps its slot. A fill
+that loses a choice to the victim read-out is presented again and may place
+its claim in that cycle, and the claim then goes unused if the fill is taken
+in the next cycle.
+
 A choice made ahead that rfa_coh does not present in t+1 fails its compare.
 Nothing is taken, and the bank slots reserved for it stay unused for that
-cycle.
+cycle. A fill that gave way to such a choice has lost that cycle.
 
 A choice of t reads or fills its banks in slot 4 counted from t (slot 3 from
 the cycle it is taken), and a scrub rewrites in slot 7. The registered issue
@@ -2625,9 +2698,9 @@ it.
 When a fill and a read-out both wait for a claim, the claims take turns, and
 the one that did not get the last claim gets this one. In the choice cycle
 of a read-out claim a ready read-out goes ahead of a fill, and a fill uses
-the slot only when no read-out is ready. A fill claim needs no such rule,
-because fills go first in every choice. Without the turns a read-out could
-wait for as long as grants keep fills coming.
+the slot only when no read-out is ready. In the choice cycle of a fill claim
+the fill goes first, also before a victim read-out chosen ahead. Without the
+turns a read-out could wait for as long as grants keep fills coming.
 
 Slot 10 is the first slot that no atomic picked up to t can reach, so a
 stream that writes its bank in every pick cannot fill it before the claim is
@@ -2670,8 +2743,12 @@ bounded as follows:
   the banks are read or filled in p+37.
 
 ``a_blocked_fill_taken`` and ``a_blocked_rdo_taken`` (rfa_pseudo_wait_sva)
-count the cycles in a row in which a presented fill or read-out is held back
-by its bank slots alone, and fire above 34.
+count the cycles in a row in which a presented fill or read-out is not
+taken while ready but for its bank slots, and fire above 34. For a fill
+these cycles include the ones it gives to a victim read-out chosen ahead.
+Such a cycle can place the fill's claim like a cycle held back by slots,
+and it never takes the choice of a fill claim, so the bound above still
+holds.
 
 A stream that writes a claimed bank in every pick loses one pick for each
 claim, and two for a read-out claim when it also reads. The claim rule is
@@ -2758,8 +2835,8 @@ tracker, the bench top_targets measured 0.127 distinct-line misses per cycle
 (0.126 before), which puts the mean buffer turn at 16 / 0.127, about 126
 cycles. The turn was derived from the rate and not traced buffer by buffer.
 That home sent WB_ACK four cycles after the WRITEBACK. With WB_ACK 120 cycles
-after it, as the target now defines the home, a traced run gave a turn of
-about 136 cycles, set by the writeback slot, and 0.119 misses per cycle.
+after it, as the target now defines the home, the writeback slot sets the
+turn (Writeback slot turn).
 The same run measured a hit latency of 13 cycles and 1.000 contended ADDs per
 cycle.
 

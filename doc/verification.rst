@@ -248,9 +248,14 @@ cannot know. A directed test names the set and bank it has flipped. The random
 injection names the granule of every line the home node records as owned in
 that set when the row is flipped, because no other line can be in the row. For
 those granules a POISONED response is accepted in place of the replayed value,
-and a poisoned granule in the final image is accepted. The granule stays
-poisoned in the replay from then on, unless the request covered two such
-granules (CAS128), because then either one may be the poisoned one.
+the request writes nothing in the replay, and a poisoned granule in the final
+image is accepted. The granule stays poisoned in the replay from then on,
+unless the request covered two such granules (CAS128), because then either
+one may be the poisoned one. A clean line loses its flipped granule when a
+snoop or write-back takes it, because the home keeps its own valid copy. So
+where the replay holds such a granule poisoned, an OK response is accepted
+if it carries the last value the replay had before the flip, and the granule
+is then valid again in the replay.
 
 Tests
 -----
@@ -366,7 +371,7 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
    * - ``top_readout``
      - default
      - the response bound on random traffic to crowded sets with a home that
-       answers at once
+       answers at once, and direct writebacks snooped as they leave
    * - ``top_resend``
      - default
      - the resend term ``R`` and the acquire order on ``m_hreq`` under home
@@ -909,9 +914,10 @@ In the distinct-miss test the home takes the specification's ``L`` (Response
 bound) for every answer. GRANT beat 1 comes 120 cycles after its
 ACQUIRE_UNIQUE and WB_ACK 120 cycles after beat 1 of its WRITEBACK. Because
 ``s_hgnt`` carries one flit per cycle, a GRANT whose beat 0 would meet
-another answer moves both beats to the latest two free cycles before, so no
-answer is later than 120 cycles unless the unit holds its ``s_hgnt``
-credits. The test prints the range of home answer times seen at the ports.
+another answer moves both beats to the latest two free cycles before. When
+the 16 cycles before hold no two free cycles in a row, the answer goes to
+the first free cycles after 120, so an answer is later than 120 cycles only
+then or when the unit holds its ``s_hgnt`` credits. The test prints the range of home answer times seen at the ports.
 The rate is counted from the first WRITEBACK, once every miss evicts a line,
 to the cycle in which fewer than four requests per requester are left to
 send.
@@ -932,7 +938,7 @@ earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
 stricter check. The nominal values also leave out the read-out wait ``V``
 and the grant credit wait ``G`` of the specification, so they are about
-fifteen times below its present bound (6,030 against 90,030 cycles without
+seventeen times below its present bound (6,030 against 102,574 cycles without
 RETRY).
 
 .. list-table:: Response bound tests
@@ -1504,6 +1510,32 @@ chosen from a scan of this stimulus outside the suite: at 32 sets seeds 51,
 16 sets seeds 1 to 4 failed and seed 5 passed. The figures come from
 ``python3 dv/run_tests.py --bench top_readout``, which took 48 s for both
 tests.
+
+``test_direct_writeback_snooped_at_once`` covers the direct writeback that
+starts in the cycle the cache returns the victim line. Sixteen requesters
+send 60 random integer atomics and LOADs each over 40 lines in four sets, so
+most misses evict a dirty line that is asked for again soon. The home
+answers GRANT at once and WB_ACK in the cycle after it has beat 1, snoops
+the victim line when beat 0 of its WRITEBACK arrives, and snoops resident
+lines at random (5% of cycles). The test checks:
+
+* every snoop sent with beat 0 and answered with data carries the data and
+  poison of the WRITEBACK it met,
+* HOME_ERR_LOG is clear, so no WB_ACK found its slot not yet SENT,
+* the usual end checks, which include one WRITEBACK per eviction at the home,
+* at least 100 direct writebacks started in the data cycle, 50 answers of
+  the first kind and 5 cycles in which snoop read-out data returned to the
+  empty read-out queue while the writeback slot of the same number waited
+  for its line.
+
+A copy of the RTL outside the product that starts the early writeback on any
+``ca_rdo_data_valid``, snoop data included, fails the test. This is a
+deliberate test bug. With the checkers in place ``a_direct_start_at_head``
+fires at 1,076 ns. Without it ``a_sent_after_beat1`` fires at 1,106 ns, and
+without both the port checks stop the test in cycle 148, where the WRITEBACK
+of tag 0 is sent again before its WB_ACK. On the product the test passes
+with 167 direct writebacks started in the data cycle, 152 snoop answers
+against their WRITEBACK and 34 snoop lines returned beside a waiting slot.
 
 Bench top_pipeline
 ~~~~~~~~~~~~~~~~~~
@@ -2512,6 +2544,10 @@ Trace
        sets crowded
      - Response bound
      - ``top_readout`` (two tests)
+   * - A snoop of a line whose WRITEBACK left in the cycle its line was read
+       out is answered with that data, and WB_ACK right after beat 1 is taken
+     - Snoops; Messages
+     - ``top_readout::test_direct_writeback_snooped_at_once``
    * - Credited resends within ``R`` of their CREDIT_GRANT, in CREDIT_GRANT
        order and ahead of first acquires and writeback starts
      - Messages; Response bound
