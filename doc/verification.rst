@@ -454,6 +454,15 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
        misses beside scrub, snoops and quarantines, yields on chains that end
        near their read-out, and misses to a set with one usable way, each
        aimed at a veto of the victim pick
+   * - ``top_fadd_race``
+     - default
+     - operations, snoops, copies, set pressure and a monitor placed 0 to 20
+       cycles around a FADD on its granule, its line and its bank
+   * - ``top_wb_turn``
+     - default
+     - re-access and snoops of a victim from its pick to its WB_ACK, poisoned
+       victims, home RETRY and a low miss timeout, in a full cache with a
+       home that answers GRANT quickly and WB_ACK slowly, or the reverse
    * - ``top_trace``, ``top_trace_credits``
      - default, and small credit counts
      - specification rules that no other bench reached, with the link rules
@@ -1455,6 +1464,156 @@ model in every test. The figures come from
 ``python3 dv/run_tests.py --bench top_fadd_bank``, in which each test took
 22 to 39 s on one core. The granule tests were run alone with ``--test`` and
 took about 12 s each.
+
+Bench top_fadd_race
+~~~~~~~~~~~~~~~~~~~
+
+This bench places requests, snoops and copies at fixed cycles around a FADD,
+with the trials and the home latency of 24 cycles of ``top_pipeline``. Every
+trial takes lines that no earlier trial touched, and every word of them is
+set to 1.5 in the home image before the unit sees it, so each FADD (an
+addend of 2.25) changes its word. The FADD word is in granule 2. The other
+granule used is granule 5, and the other line of the same bank uses
+granule 2 too. A CAS or CAS128 compares with the value that arrival order
+leaves, so it passes only where it executes in that order. Responses are
+checked against serial execution in arrival order as each trial ends, and
+the usual end checks run at the end of each test.
+
+Every snoop answer and WRITEBACK is checked as it leaves, with the cycles of
+its first and last flit:
+
+* it holds the line after a prefix of the serial order
+* every operation answered on ``m_rsp`` before its first flit is in that
+  prefix, because the operation ran while the unit held the line, and the line
+  cannot come back before the answer is out (the home holds a new
+  ACQUIRE_UNIQUE until the snoop is answered, and the unit waits for the
+  WB_ACK of its WRITEBACK)
+* no operation that arrived after its last flit is in it
+* an answer without data stands for the clean line, so no write may be in
+  its prefix
+
+No requester sends an ACK flit of its own, so every planned flit leaves in
+its planned cycle, and a case fails when one does not.
+
+.. list-table:: Tests of top_fadd_race
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - test_fadd_then_op_hit, test_fadd_then_op_miss, test_fadd_then_op_fill
+     - a FADD, then 1 to 8 cycles later ADD, LOAD, CAS, SWAP, FADD, CAS128
+       (on the granule pair that holds the word) or MON_ARM from another
+       requester, on the same granule, the other granule of the line or the
+       same bank of another line, with the sizes alternating between 32 and
+       64 bits. The FADD hits, misses, or is sent two cycles after the first
+       GRANT beat of a LOAD miss of its line. A MON_ARM behind the FADD must
+       get no WAKE from it, and a later ADD must wake it exactly once.
+   * - test_fadd_then_snoop
+     - CLEAN_INV and INV_RET_DIRTY 0 to 12 cycles after a FADD hit (also with
+       a second FADD one cycle behind it), 1 to 5 cycles after its response,
+       and 0 to 12 cycles after the GRANT of a FADD miss. Exactly one answer,
+       checked as above, so it carries the sum whenever the FADD's response
+       left first.
+   * - test_fadd_duplicate
+     - a bit-exact copy 1 to 20 cycles after a FADD hit, at 1 to 40 cycles
+       after a FADD miss, and 1 to 5 cycles after the response, on 32 and 64
+       bits. A copy sent in or after the cycle of the response must be
+       replayed with the same response, one sent earlier may be merged or
+       replayed. A LOAD afterwards must see one add.
+   * - test_fadd_then_eviction
+     - a FADD on one line of a full set of clean lines, then misses of four
+       new lines of the set 1 to 8 cycles later (up to four more when the
+       line is still resident). The line's WRITEBACK must be dirty and carry
+       the sum.
+   * - test_arm_then_fadd
+     - MON_ARM, then 1 to 8 cycles later a FADD on the armed word or on the
+       other granule, on a held line, a missing line and a line just filled.
+       Exactly one WAKE, after the FADD's flit.
+
+The requester model drops a queued resend when the final answer comes in,
+and it does so ahead of the ``s_req`` arbiter in the same cycle. The test
+queues a copy planned for the cycle of the response once more behind the
+answer, so that cycle is reached as well.
+
+Bench top_wb_turn
+~~~~~~~~~~~~~~~~~
+
+This bench turns writeback slots over in a full cache. Every test first makes
+all 256 ways dirty with one ADD each, from eight requesters with windows of
+eight, so no request is answered RETRY and the fill is the same after every
+reset. The home runs one of two profiles:
+
+.. list-table:: Home profiles of top_wb_turn
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Profile
+     - GRANT beat 0 after the ACQUIRE_UNIQUE
+     - WB_ACK after the last WRITEBACK beat
+   * - fast GRANT, slow WB_ACK
+     - 8 cycles
+     - 300 cycles
+   * - slow GRANT, fast WB_ACK
+     - 160 cycles
+     - 1 cycle
+
+The sweep tests start each trial from reset. After the fill, eight misses go
+to eight other sets in consecutive cycles, so their writebacks wait, and then
+a miss goes to a fifth line of set 12. A calibration trial with nothing else
+placed gives the victim of that miss and the cycle of its WRITEBACK. Each
+trial then places one request or snoop on that victim, runs the end checks
+and logs the cycles at which the home saw the victim's flits, relative to the
+miss. Where the placed request pins the line before the victim pick, another
+line of the set becomes the victim, and the log names it.
+
+Every snoop answer and WRITEBACK of a test is checked against the serial
+order that the end checks found for its line, with the rules of Bench
+top_fadd_race. Both benches also check these rules of ``m_hreq``, which the
+home model and the port rules leave out:
+
+* no ACQUIRE_UNIQUE of a line while an earlier one is unanswered or parked
+  after RETRY, and none for a line the home records as owned unless a snoop
+  of it is open
+* no first ACQUIRE_UNIQUE on the tag of a miss buffer whose acquire is
+  unanswered or parked
+* no WRITEBACK of a line while its ACQUIRE_UNIQUE is open
+
+.. list-table:: Tests of top_wb_turn
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - test_victim_reaccess_fast_grant, test_victim_reaccess_slow_grant
+     - an ADD to the victim every second cycle from the miss to just past the
+       victim's WRITEBACK, and an ADD or a FADD 0 to 64 cycles after that
+       WRITEBACK. When the victim is written back, its new ACQUIRE_UNIQUE must
+       follow the WB_ACK of that WRITEBACK.
+   * - test_victim_snoop_fast_grant, test_victim_snoop_slow_grant
+     - a snoop of the victim every second cycle from the miss to just past
+       its WRITEBACK, and a snoop that the home sends as WRITEBACK beat 0
+       arrives (while it still owns the line) and holds on ``s_snp`` 0 to 64
+       cycles, both snoop types. Exactly one answer. When the victim is also
+       written back, the answer carries the WRITEBACK's data and dirty flag.
+   * - test_poisoned_victims_fast_grant, test_poisoned_victims_slow_grant
+     - home poison on one granule of two lines in each of 16 sets, double
+       flips in bank 3 of every way of two of those sets, then 768 ADDs and
+       FADDs from 32 requesters on eight lines in each of the 16 sets, with
+       snoops. UNCORR_COUNT must be non-zero.
+   * - test_home_retry_fast_grant, test_home_retry_slow_grant
+     - the same traffic with half of the first acquires answered RETRY and
+       credited 20 to 80 cycles later, checked against the bound with RETRY.
+       At least one credited resend must be seen.
+   * - test_miss_timeout_slow_wb_ack
+     - the same traffic with MISS_TIMEOUT at 100 cycles, GRANT after 40 to
+       160 cycles and WB_ACK after 400. A miss timeout must fire, and the
+       late GRANTs must log no home-channel error.
+
+The stream tests take ``L`` as the longest home answer seen at the ports,
+counted as the specification counts it, and not less than the profile's
+latencies. The response bound is not checked in test_miss_timeout_slow_wb_ack,
+because the home breaks the bound's timeout assumption there on purpose.
 
 Bench top_readout
 ~~~~~~~~~~~~~~~~~

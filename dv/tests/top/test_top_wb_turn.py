@@ -1,0 +1,481 @@
+import random
+
+import cocotb
+
+from tb.defs import D
+from tb.errors import double_flip
+from tb.home import HomeLatency
+from tb.model import line_of
+from tb.scenarios import line_addr, make_env
+from tb import spec
+
+from race_checks import HomeChannel, Verdicts, replay_leave_errors, require
+
+BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
+             parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
+             defines={}, sva=True, timeout_s=2400)
+NAME = "top_wb_turn"
+OPTIONS = BENCH["parameters"]
+
+# HOME PROFILES
+# (name, GRANT latency, WB_ACK delay after the last WRITEBACK beat)
+FAST_GRANT = ("GRANT after 8, WB_ACK after 300", (8, 8), (300, 300))
+SLOW_GRANT = ("GRANT after 160, WB_ACK after 1", (160, 160), (1, 1))
+MESH_CREDIT_DELAY = 1
+CREDIT_GRANT_DELAY = (20, 80)
+QUIET_TIMEOUT = 100000
+NO_ACK = 10 ** 6
+
+FILL_RIDS = range(0, 8)                 # 64 in flight, so the tracker never answers RETRY
+PRESSURE_RIDS = range(20, 28)
+MISS_RID = 30
+ACCESS_RID = 31
+PRESSURE_SETS = range(40, 48)
+TARGET_SET = 12
+NEW_TAG = 5                              # first tag past the four filled ones
+ONE_64 = 0x3FF0000000000000
+
+
+def bound_for(profile):
+    _, grant, wb_ack = profile
+    return spec.response_bound(max(grant[1], wb_ack[1]), MESH_CREDIT_DELAY)
+
+
+def set_profile(env, profile):
+    _, grant, wb_ack = profile
+    env.home.latency = grant
+    env.home.wb_ack_delay = wb_ack
+
+
+async def start(dut, seed, profile):
+    env = await make_env(dut, NAME, seed=seed, options=OPTIONS, home_latency=profile[1])
+    set_profile(env, profile)
+    channel = HomeChannel(env)
+    return env, channel
+
+
+async def fill_cache(env, opc=D.OP_ADD):
+    """Every way of every set dirty, so every later miss evicts a valid victim."""
+    requesters = [env.requester(rid, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+                  for rid in FILL_RIDS]
+    for set_index in range(D.NUM_SET):
+        for tag in range(1, D.NUM_WAY + 1):
+            requester = requesters[(set_index * D.NUM_WAY + tag) % len(requesters)]
+            requester.push(opc, D.SIZE_64, line_addr(set_index, tag),
+                           ONE_64 if opc == D.OP_FADD else 1)
+    await env.drain(max_cycles=40000)
+    await env.run(cycles=20)
+
+
+# ONE EVICTION, SWEPT
+
+class Turn:
+    """One trial from reset: a full cache, eight misses in other sets whose writebacks
+    wait for WB_ACK, then a miss of a fifth line of TARGET_SET. The victim it evicts is
+    read back from the calibration trial, which is the same stimulus with nothing else
+    placed, so every trial of a sweep meets the same victim at the same cycles."""
+
+    def __init__(self, env, channel):
+        self.env = env
+        self.channel = channel
+        self.writebacks = {}              # line -> cycle of WRITEBACK beat 0
+        self.on_writeback = None
+        env.home.writeback_hooks.append(self.seen_writeback)
+
+    def seen_writeback(self, cycle, line):
+        self.writebacks.setdefault(line, cycle)
+        if self.on_writeback is not None:
+            self.on_writeback(cycle, line)
+
+    async def run(self, profile):
+        env = self.env
+        await env.reset()
+        set_profile(env, profile)
+        self.writebacks = {}
+        self.on_writeback = None
+        self.sweep_at = float("inf")
+        await fill_cache(env)
+        self.base = env.cycle + 4
+        for index, (rid, set_index) in enumerate(zip(PRESSURE_RIDS, PRESSURE_SETS)):
+            requester = env.requester(rid, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+            env.at(self.base + index, lambda r=requester, s=set_index: r.push(
+                D.OP_ADD, D.SIZE_64, line_addr(s, NEW_TAG), 1))
+        self.miss_at = self.base + len(PRESSURE_RIDS)
+        requester = env.requester(MISS_RID, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+        env.at(self.miss_at, lambda: requester.push(D.OP_ADD, D.SIZE_64,
+                                                    line_addr(TARGET_SET, NEW_TAG), 1))
+
+    def victim(self):
+        lines = [line for line in self.writebacks
+                 if line & (D.NUM_SET - 1) == TARGET_SET and line != line_of(
+                     line_addr(TARGET_SET, NEW_TAG))]
+        return lines[0] if lines else None
+
+    def home_order(self, line):
+        """Cycles at which the home saw the line's flits, as text, for the case notes."""
+        events = []
+        for leave in self.channel.of_line(line, self.base):
+            events.append((leave.first, leave.what))
+        for cycle, acquired, _, _ in self.channel.acquires:
+            if acquired == line and cycle >= self.base:
+                events.append((cycle, "ACQUIRE_UNIQUE"))
+        for cycle, granted in self.env.home.grant_log:
+            if granted == line and cycle >= self.base:
+                events.append((cycle, "GRANT"))
+        return ", ".join(f"{what} {cycle - self.miss_at:+d}" for cycle, what in sorted(events)
+                         if cycle < self.sweep_at)
+
+
+async def placed(env, turn):
+    """Wait until the miss has written back its victim and every placed flit and snoop
+    has gone out, which a WRITEBACK-anchored one does up to 64 cycles after it."""
+    await env.run(until=lambda: turn.victim() is not None, max_cycles=6000,
+                  what="victim WRITEBACK")
+    await env.run(cycles=max(FROM_WRITEBACK) + 2)
+    await env.run(until=lambda: not env.hooks, max_cycles=400, what="placed flits")
+    await env.drain()
+    turn.sweep_at = env.cycle
+
+
+async def calibrate(env, channel, turn, profile, bound):
+    await turn.run(profile)
+    await placed(env, turn)
+    victim = turn.victim()
+    order = turn.home_order(victim)
+    written = turn.writebacks[victim] - turn.miss_at
+    result = await env.finish(bound=bound)
+    errors = replay_leave_errors(env, result, channel.leaves)
+    require(not errors, f"calibration: {errors[:1]}")
+    env.log.info("RACE calibration %s: victim line %#x, %s", profile[0], victim, order)
+    return victim, written
+
+
+FROM_WRITEBACK = (0, 1, 2, 4, 8, 16, 32, 64)
+
+
+async def turn_case(env, channel, verdicts, turn, profile, bound, victim, label, place):
+    """Run one trial, with place(turn) putting the stimulus on the victim, then check the
+    trial's answers, its lines leaving and the order of the victim's flits at the home."""
+    await turn.run(profile)
+    check = place(turn)
+    await placed(env, turn)
+    note = ""
+    if turn.victim() != victim:
+        note = f"victim line {turn.victim():#x} {turn.home_order(turn.victim())}, line {victim:#x} "
+    result = await env.finish(bound=bound)
+    errors = replay_leave_errors(env, result, channel.leaves) + check()
+    verdicts.case(label, errors, note + turn.home_order(victim))
+
+
+def access(env, victim, at=None, opc=D.OP_ADD):
+    """Re-access of the victim's word 0, at a cycle or when called."""
+    requester = env.requester(ACCESS_RID, timeout=QUIET_TIMEOUT, ack_idle=NO_ACK)
+    operand = ONE_64 if opc == D.OP_FADD else 7
+
+    def send():
+        requester.push(opc, D.SIZE_64, victim * D.LINE_BYTES, operand)
+    if at is None:
+        send()
+    else:
+        env.at(at, send)
+
+
+def reaccess_checks(env, channel, turn, victim):
+    """The home must see the victim's WRITEBACK, then its WB_ACK, then the new
+    ACQUIRE_UNIQUE, or the re-access joins the line before the victim pick takes it and
+    no WRITEBACK is sent (Home-node protocol, Messages)."""
+    def check():
+        errors = []
+        leaves = [leave for leave in channel.of_line(victim, turn.base)
+                  if leave.what == "WRITEBACK"]
+        written = leaves[0].first if leaves else None
+        acquires = [cycle for cycle, line, _, _ in channel.acquires
+                    if line == victim and cycle >= turn.base]
+        if written is None:
+            if acquires:
+                errors.append(f"ACQUIRE_UNIQUE of the victim at {acquires} with no "
+                              f"WRITEBACK before it")
+            return errors
+        acks = [cycle for cycle, tag in channel.wb_acks
+                if cycle > written and tag == leaves[0].tag]
+        late = [cycle for cycle in acquires if cycle > written]
+        if late and (not acks or late[0] <= acks[0]):
+            errors.append(f"ACQUIRE_UNIQUE of the victim at {late[0]} before the WB_ACK of "
+                          f"its WRITEBACK")
+        return errors
+    return check
+
+
+@cocotb.test()
+async def test_victim_reaccess_fast_grant(dut):
+    """A full cache with GRANT after 8 cycles and WB_ACK after 300. An ADD to the victim
+    of a miss every second cycle from the miss to just past the victim's WRITEBACK, and
+    ADD or FADD 0 to 64 cycles after that WRITEBACK, so it meets the victim pick, the
+    read-out and the slot waiting for WB_ACK."""
+    await reaccess_sweep(dut, 901, FAST_GRANT)
+
+
+@cocotb.test()
+async def test_victim_reaccess_slow_grant(dut):
+    """The same with GRANT after 160 cycles and WB_ACK after 1."""
+    await reaccess_sweep(dut, 902, SLOW_GRANT)
+
+
+async def reaccess_sweep(dut, seed, profile):
+    env, channel = await start(dut, seed, profile)
+    turn = Turn(env, channel)
+    bound = bound_for(profile)
+    victim, written = await calibrate(env, channel, turn, profile, bound)
+    verdicts = Verdicts(env, f"victim re-access, {profile[0]}")
+
+    for offset in range(0, written + 4, 2):
+        label = f"ADD {offset:+d} from the miss"
+
+        def place(turn, offset=offset):
+            access(env, victim, turn.miss_at + offset)
+            return reaccess_checks(env, channel, turn, victim)
+        await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile, bound,
+                                              victim, label, place))
+
+    for opc, name in ((D.OP_ADD, "ADD"), (D.OP_FADD, "FADD")):
+        for offset in FROM_WRITEBACK:
+            label = f"{name} {offset:+d} from the victim's WRITEBACK"
+
+            def place(turn, offset=offset, opc=opc):
+                def seen(cycle, line):
+                    if line == victim:
+                        env.at(cycle + offset, lambda: access(env, victim, opc=opc))
+                turn.on_writeback = seen
+                return reaccess_checks(env, channel, turn, victim)
+            await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
+                                                  bound, victim, label, place))
+    verdicts.close()
+
+
+# SNOOP OF THE VICTIM
+
+KINDS = (D.SNP_INV_RET_DIRTY, D.SNP_CLEAN_INV)
+KIND_NAMES = {D.SNP_CLEAN_INV: "CLEAN_INV", D.SNP_INV_RET_DIRTY: "INV_RET_DIRTY"}
+
+
+def snoop_checks(env, channel, turn, victim, sent):
+    """One answer for the snoop. When the victim was written back, the answer from the
+    writeback slot carries the WRITEBACK's data and dirty flag (Snoops)."""
+    def check():
+        errors = []
+        if not sent:
+            return ["the snoop was not sent, the home did not record the victim as owned"]
+        answers = [leave for leave in channel.of_line(victim, turn.base)
+                   if leave.what == "snoop answer"]
+        writebacks = [leave for leave in channel.of_line(victim, turn.base)
+                      if leave.what == "WRITEBACK"]
+        if len(answers) != 1:
+            return [f"{len(answers)} snoop answers for the victim, one expected"]
+        answer = answers[0]
+        if writebacks and answer.image is not None:
+            written = writebacks[0]
+            if answer.image != written.image or answer.dirty != written.dirty:
+                errors.append(f"snoop answer at {answer.first} and WRITEBACK at "
+                              f"{written.first} of the victim differ in data or dirty flag")
+        return errors
+    return check
+
+
+@cocotb.test()
+async def test_victim_snoop_fast_grant(dut):
+    """A full cache with GRANT after 8 cycles and WB_ACK after 300. A snoop of the victim
+    every second cycle from the miss to just past the victim's WRITEBACK (read-out
+    pending), and a snoop the home sends as the WRITEBACK leaves, held on s_snp 0 to 64
+    cycles, so it meets the slot waiting for WB_ACK."""
+    await snoop_sweep(dut, 903, FAST_GRANT)
+
+
+@cocotb.test()
+async def test_victim_snoop_slow_grant(dut):
+    """The same with GRANT after 160 cycles and WB_ACK after 1."""
+    await snoop_sweep(dut, 904, SLOW_GRANT)
+
+
+async def snoop_sweep(dut, seed, profile):
+    env, channel = await start(dut, seed, profile)
+    turn = Turn(env, channel)
+    bound = bound_for(profile)
+    victim, written = await calibrate(env, channel, turn, profile, bound)
+    verdicts = Verdicts(env, f"victim snoop, {profile[0]}")
+    serial = 0
+
+    for offset in range(0, written + 4, 2):
+        kind = KINDS[serial % 2]
+        serial += 1
+        label = f"{KIND_NAMES[kind]} {offset:+d} from the miss"
+
+        def place(turn, offset=offset, kind=kind):
+            sent = []
+
+            def snoop():
+                if env.home.snoop(env.cycle, victim, kind):
+                    sent.append(env.cycle)
+            env.at(turn.miss_at + offset, snoop)
+            return snoop_checks(env, channel, turn, victim, sent)
+        await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile, bound,
+                                              victim, label, place))
+
+    for kind in KINDS:
+        for hold in FROM_WRITEBACK:
+            label = f"{KIND_NAMES[kind]} sent at the victim's WRITEBACK, held {hold} cycles"
+
+            def place(turn, hold=hold, kind=kind):
+                sent = []
+
+                def seen(cycle, line):
+                    # The home still owns the line while beat 0 is in, so the snoop is
+                    # legal. Holding its flit models a slow s_snp, and the home then
+                    # withholds WB_ACK until it is answered.
+                    if line != victim or not env.home.snoop(cycle, victim, kind):
+                        return
+                    sent.append(cycle)
+                    if hold:
+                        flit = env.home.snoop_out.pop()
+                        env.at(cycle + hold, lambda: env.home.snoop_out.append(flit))
+                turn.on_writeback = seen
+                return snoop_checks(env, channel, turn, victim, sent)
+            await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
+                                                  bound, victim, label, place))
+    verdicts.close()
+
+
+# STREAMS IN A FULL CACHE
+
+STREAM_REQUESTERS = 32
+STREAM_OPS = 24
+STREAM_SETS = range(0, D.NUM_SET, 4)     # 16 sets
+STREAM_TAGS = range(1, 9)                # eight lines a set, twice the ways
+
+
+def stream_ops(rng, requesters, fadd_share=0.25):
+    lines = [line_addr(set_index, tag) for set_index in STREAM_SETS for tag in STREAM_TAGS]
+    for requester in requesters:
+        for _ in range(STREAM_OPS):
+            addr = rng.choice(lines) + 8 * rng.randrange(8)
+            if rng.random() < fadd_share:
+                requester.push(D.OP_FADD, D.SIZE_64, addr, ONE_64)
+            else:
+                requester.push(D.OP_ADD, D.SIZE_64, addr, rng.randrange(1, 1 << 12))
+
+
+async def stream_end(env, channel, latency, profile, what, retry=False):
+    """End checks with the bound taken at the longest home answer seen (L), or none."""
+    await env.drain(max_cycles=400000)
+    await env.sweep()
+    bound = float("inf")
+    if latency is not None:
+        _, grant, wb_ack = profile
+        longest = max(latency.latency(), grant[1], wb_ack[1])
+        bound = spec.response_bound(longest, MESH_CREDIT_DELAY,
+                                    CREDIT_GRANT_DELAY[1] if retry else None)
+        env.log.info("RACE %s: bound %d cycles from L = %d", what, bound, longest)
+    result = env.check(bound)
+    errors = replay_leave_errors(env, result, channel.leaves)
+    writebacks = sum(1 for leave in channel.leaves if leave.what == "WRITEBACK")
+    answers = len(channel.leaves) - writebacks
+    text = (f"RACE {what}: {len(env.finals)} executed, {writebacks} WRITEBACKs and "
+            f"{answers} snoop answers against the serial order, {env.stats['retries']} "
+            f"RETRY answers, {env.home.discarded_writebacks} WRITEBACKs discarded")
+    env.log.info("%s", text)
+    print(text, flush=True)
+    require(not errors, f"{len(errors)} lines left the unit off their serial order, first: "
+                        f"{errors[0] if errors else ''}")
+
+
+async def poisoned_stream(dut, seed, profile):
+    env, channel = await start(dut, seed, profile)
+    latency = HomeLatency(env)
+    rng = random.Random(seed)
+
+    # Home poison on some lines before the unit sees them
+    poisoned = [line_addr(set_index, tag, 8 * rng.randrange(8))
+                for set_index in STREAM_SETS for tag in (1, 6)]
+    for addr in poisoned:
+        env.poison(addr)
+    await fill_cache(env)
+
+    # Double flips in bank 3 of every way of two stream sets, so the victims they give
+    # are uncorrectable in that granule
+    mask, _ = double_flip("cache_data")
+    for set_index in STREAM_SETS[:2]:
+        env.tolerance.cache_dbe_sets.add((set_index, 3))
+        for way in range(D.NUM_WAY):
+            env.inject("cache_data", 3, spec.cache_row(set_index, way), mask)
+    env.home.snoop_rate = 0.02
+    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
+    await stream_end(env, channel, latency, profile, f"poisoned victims, {profile[0]}")
+    uncorrectable = await env.read_reg("UNCORR_COUNT")
+    require(uncorrectable > 0, "no double flip was read")
+
+
+@cocotb.test()
+async def test_poisoned_victims_fast_grant(dut):
+    """A full cache with home poison on some lines and double flips in two sets, then
+    ADD and FADD traffic on twice as many lines as ways in 16 sets, with snoops, under
+    GRANT after 8 and WB_ACK after 300. Every WRITEBACK and snoop answer must carry the
+    poison and the serial-order data."""
+    await poisoned_stream(dut, 905, FAST_GRANT)
+
+
+@cocotb.test()
+async def test_poisoned_victims_slow_grant(dut):
+    """The same under GRANT after 160 and WB_ACK after 1."""
+    await poisoned_stream(dut, 906, SLOW_GRANT)
+
+
+async def retry_stream(dut, seed, profile):
+    env, channel = await start(dut, seed, profile)
+    rng = random.Random(seed)
+    latency = HomeLatency(env)
+    await fill_cache(env)
+    env.home.retry_rate = 0.5
+    env.home.credit_delay = CREDIT_GRANT_DELAY
+    env.home.snoop_rate = 0.01
+    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
+    await stream_end(env, channel, latency, profile, f"home RETRY, {profile[0]}", retry=True)
+    resent = sum(1 for _, _, _, credit in channel.acquires if credit)
+    require(resent, "no ACQUIRE_UNIQUE was resent after CREDIT_GRANT")
+
+
+@cocotb.test()
+async def test_home_retry_fast_grant(dut):
+    """Half of the first acquires answered RETRY and credited 20 to 80 cycles later,
+    while WRITEBACKs wait 300 cycles for WB_ACK, in a full cache under ADD and FADD
+    traffic. Checked against the bound with RETRY."""
+    await retry_stream(dut, 907, FAST_GRANT)
+
+
+@cocotb.test()
+async def test_home_retry_slow_grant(dut):
+    """The same with GRANT after 160 and WB_ACK after 1."""
+    await retry_stream(dut, 908, SLOW_GRANT)
+
+
+TIMEOUT_PROFILE = ("GRANT after 40 to 160, WB_ACK after 400", (40, 160), (400, 400))
+MISS_TIMEOUT = 100
+
+
+@cocotb.test()
+async def test_miss_timeout_slow_wb_ack(dut):
+    """MISS_TIMEOUT of 100 cycles with GRANT after 40 to 160 cycles and WB_ACK after 400,
+    in a full cache under ADD and FADD traffic. Timed-out entries are answered RETRY and
+    sent again, the late GRANTs are no home-channel error, and no update is lost or
+    doubled. The response bound does not apply, because the home breaks the timeout's
+    assumption on purpose."""
+    env, channel = await start(dut, 909, TIMEOUT_PROFILE)
+    rng = random.Random(909)
+    await fill_cache(env)
+    slverr = await env.apb_write(spec.REG["MISS_TIMEOUT"], MISS_TIMEOUT)
+    require(not slverr, "MISS_TIMEOUT write answered PSLVERR")
+    env.home.snoop_rate = 0.01
+    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
+    await stream_end(env, channel, None, TIMEOUT_PROFILE, f"miss timeout, {TIMEOUT_PROFILE[0]}")
+    status = await env.read_reg("IRQ_STATUS")
+    home_error = await env.read_reg("HOME_ERR_LOG")
+    require(status >> spec.IRQ["MISS_TIMEOUT"] & 1, "no miss timeout fired")
+    require(not home_error & 1, f"HOME_ERR_LOG {home_error:#x} after late GRANTs")
