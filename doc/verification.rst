@@ -1530,6 +1530,12 @@ its planned cycle, and a case fails when one does not.
      - MON_ARM, then 1 to 8 cycles later a FADD on the armed word or on the
        other granule, on a held line, a missing line and a line just filled.
        Exactly one WAKE, after the FADD's flit.
+   * - test_fadd_beside_scrub
+     - the only resident line of the cache, scrubbed with SCRUB_INTERVAL 1
+       and 4, gets a FADD while single flips go into every row of its set 0
+       to 18 cycles after the FADD's flit. A LOAD afterwards must see the
+       sum, because a scrub read between the response and the write would
+       write the corrected old value back over it.
 
 The requester model drops a queued resend when the final answer comes in,
 and it does so ahead of the ``s_req`` arbiter in the same cycle. The test
@@ -1591,11 +1597,16 @@ home model and the port rules leave out:
        WRITEBACK. When the victim is written back, its new ACQUIRE_UNIQUE must
        follow the WB_ACK of that WRITEBACK.
    * - test_victim_snoop_fast_grant, test_victim_snoop_slow_grant
-     - a snoop of the victim every second cycle from the miss to just past
-       its WRITEBACK, and a snoop that the home sends as WRITEBACK beat 0
-       arrives (while it still owns the line) and holds on ``s_snp`` 0 to 64
-       cycles, both snoop types. Exactly one answer. When the victim is also
-       written back, the answer carries the WRITEBACK's data and dirty flag.
+     - a snoop of the victim every second cycle from the miss to the last
+       cycle in which the home still owns it, and a snoop that the home sends
+       as WRITEBACK beat 0 arrives and holds on ``s_snp`` 0 to 64 cycles, both
+       snoop types. Exactly one answer. When the victim is also written back,
+       the answer carries the WRITEBACK's data and dirty flag.
+   * - test_victim_snoop_slot_turnover
+     - the held snoop of the row above, held 16 to 250 cycles, while misses
+       of 16 other sets start one a cycle after the WRITEBACK, so miss
+       buffers and writeback slots turn over while the victim's slot waits
+       for its WB_ACK, under both profiles. Checked as the row above.
    * - test_poisoned_victims_fast_grant, test_poisoned_victims_slow_grant
      - home poison on one granule of two lines in each of 16 sets, double
        flips in bank 3 of every way of two of those sets, then 768 ADDs and

@@ -131,9 +131,9 @@ def seed_line(env, addr, nbytes, value):
 # LINES LEAVING THE UNIT
 
 class Leave:
-    __slots__ = ("what", "first", "last", "line", "image", "dirty", "tag")
+    __slots__ = ("what", "first", "last", "line", "image", "dirty", "tag", "clean")
 
-    def __init__(self, what, first, last, line, image, dirty, tag=None):
+    def __init__(self, what, first, last, line, image, dirty, tag=None, clean=None):
         self.what = what
         self.first = first                # cycle of the first flit
         self.last = last                  # cycle of the last flit
@@ -141,6 +141,7 @@ class Leave:
         self.image = image                # None for INV without data
         self.dirty = dirty
         self.tag = tag                    # writeback slot of a WRITEBACK
+        self.clean = clean                # home image when answered without data
 
 
 def leave_errors(leave, image, ordered, accepted=arrival, tolerance=None):
@@ -151,7 +152,7 @@ def leave_errors(leave, image, ordered, accepted=arrival, tolerance=None):
     ACQUIRE_UNIQUE until the snoop is answered and the unit waits for the WB_ACK of its
     WRITEBACK (Home-node protocol, Messages and Crossing cases). An operation accepted
     after the last flit is not in it. An answer without data stands for the clean line,
-    so no write may be in its prefix."""
+    which is the home image when the answer arrives."""
     states = [image.copy()]
     scratch = image.copy()
     for request in ordered:
@@ -161,7 +162,7 @@ def leave_errors(leave, image, ordered, accepted=arrival, tolerance=None):
                if request.final is not None and request.final[0] < leave.first), default=0)
     high = sum(1 for request in ordered if accepted(request) < leave.last)
     high = max(high, low)
-    target = leave.image if leave.image is not None else image
+    target = leave.image if leave.image is not None else leave.clean
     found = [count for count in range(low, high + 1)
              if same_image(states[count], target, leave.line, tolerance)]
     if found:
@@ -229,12 +230,14 @@ class HomeChannel:
             last = not fields["data_flag"] or fields["beat"] == 1
             if snoop is not None and (not fields["data_flag"] or fields["beat"] == 0):
                 self.answer_first[sid] = cycle
+            clean = home.memory.line(snoop[0]).copy() if snoop is not None else None
             on_snprsp(cycle, fields)
             if snoop is not None and last:
                 _, line, _, image = home.snoop_log[-1]
                 first = self.answer_first.pop(sid, cycle)
                 dirty = bool(fields["dirty"] or self.answer_dirty.pop(sid, 0))
-                self.leaves.append(Leave("snoop answer", first, cycle, line, image, dirty))
+                self.leaves.append(Leave("snoop answer", first, cycle, line, image, dirty,
+                                         clean=clean))
             elif fields["data_flag"]:
                 self.answer_dirty[sid] = fields["dirty"]
 

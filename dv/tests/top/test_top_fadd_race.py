@@ -1,8 +1,10 @@
 import cocotb
 
 from tb.defs import D
-from tb.model import line_of
+from tb.errors import single_flip
+from tb.model import fadd, line_of
 from tb.scenarios import line_addr, make_env
+from tb import spec
 
 from race_checks import (CURRENT, HomeChannel, Verdicts, arrival, leave_errors, require,
                          resolve, seed_line, serial_errors, serial_states)
@@ -488,5 +490,68 @@ async def test_arm_then_fadd(dut):
                 label = f"{placement} {target} gap {gap}"
                 await verdicts.guard(label, arm_trial(env, verdicts, lines, placement, first,
                                                       target, gap))
+    await verdicts.guard("end checks", env.finish())
+    verdicts.close()
+
+
+# FADD BESIDE THE SCRUB
+
+SCRUB_SET = 0
+SCRUB_INTERVALS = (1, 4)
+FLIP_OFFSETS = range(0, 19)
+
+
+async def scrub_trial(env, verdicts, line, interval, delay):
+    label = f"SCRUB_INTERVAL {interval}, single flips {delay:+d} from the FADD"
+    addr = line + FADD_OFFSET
+    before = await env.do(CHECK_RID, D.OP_LOAD, D.SIZE_64, addr)
+    mask, _ = single_flip("cache_data")
+
+    def flip():
+        for bank in range(D.NUM_BANK):
+            for way in range(D.NUM_WAY):
+                env.inject("cache_data", bank, spec.cache_row(SCRUB_SET, way), mask)
+
+    trial = Trial(env, label)
+    tag = trial.request(0, FADD_RID, D.OP_FADD, D.SIZE_64, addr, ADDEND[D.SIZE_64])
+    env.at(trial.base + delay, flip)
+    await trial.settle(extra=2 * D.NUM_WAY + 4 * interval)
+    after = await env.do(CHECK_RID, D.OP_LOAD, D.SIZE_64, addr)
+
+    errors = trial.timing_errors()
+    old = before.final[2]
+    expected = fadd(old, ADDEND[D.SIZE_64], 8)
+    request = trial.find(tag)
+    if request.final[1:] != (D.ST_OK, old):
+        errors.append(f"FADD answered {request.final[1:]}, the word held {old:#x}")
+    if after.final[1:] != (D.ST_OK, expected):
+        errors.append(f"LOAD after the scrub found {after.final[2]:#x}, the FADD wrote "
+                      f"{expected:#x}")
+    verdicts.case(label, errors)
+
+
+@cocotb.test()
+async def test_fadd_beside_scrub(dut):
+    """The only resident line of the cache, scrubbed every cycle or every fourth cycle,
+    gets a FADD while single flips are injected into every row of its set 0 to 18 cycles
+    after the FADD's flit. The scrub reads a line only when nothing is in flight on it,
+    and it writes back the granules it corrects, so a FADD that frees its line before
+    its write lands would be overwritten by the old value."""
+    env, _ = await start(dut, 808)
+    verdicts = Verdicts(env, "FADD beside the scrub")
+    line = line_addr(SCRUB_SET, 1)
+    seed_line(env, line, 8, START[D.SIZE_64])
+    await warm(env, line)
+    require(await env.apb_write(spec.REG["CTRL"], 1) == 0, "CTRL write answered PSLVERR")
+    for interval in SCRUB_INTERVALS:
+        require(await env.apb_write(spec.REG["SCRUB_INTERVAL"], interval) == 0,
+                "SCRUB_INTERVAL write answered PSLVERR")
+        for delay in FLIP_OFFSETS:
+            label = f"interval {interval} delay {delay}"
+            await verdicts.guard(label, scrub_trial(env, verdicts, line, interval, delay))
+    corrected = await env.read_reg("CORR_COUNT")
+    verdicts.case("CORR_COUNT after all trials", [] if corrected else
+                  ["no flip was corrected"], f"{corrected} corrected")
+    await env.apb_write(spec.REG["CTRL"], 0)
     await verdicts.guard("end checks", env.finish())
     verdicts.close()

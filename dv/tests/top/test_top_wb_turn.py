@@ -127,11 +127,16 @@ class Turn:
 
 
 async def placed(env, turn):
-    """Wait until the miss has written back its victim and every placed flit and snoop
-    has gone out, which a WRITEBACK-anchored one does up to 64 cycles after it."""
-    await env.run(until=lambda: turn.victim() is not None, max_cycles=6000,
-                  what="victim WRITEBACK")
-    await env.run(cycles=max(FROM_WRITEBACK) + 2)
+    """Wait until the miss has written back its victim, or has been answered without one
+    because a snoop freed a way first, and every placed flit and snoop has gone out,
+    which a WRITEBACK-anchored one does up to 64 cycles after it."""
+    miss = env.requesters[MISS_RID]
+
+    def done():
+        answered = bool(miss.all) and miss.all[-1].final is not None
+        return turn.victim() is not None or (answered and not env.home.snoops)
+    await env.run(until=done, max_cycles=6000, what="victim WRITEBACK")
+    await env.run(cycles=max(FROM_WRITEBACK + TURNOVER_HOLDS) + 2)
     await env.run(until=lambda: not env.hooks, max_cycles=400, what="placed flits")
     await env.drain()
     turn.sweep_at = env.cycle
@@ -160,7 +165,9 @@ async def turn_case(env, channel, verdicts, turn, profile, bound, victim, label,
     check = place(turn)
     await placed(env, turn)
     note = ""
-    if turn.victim() != victim:
+    if turn.victim() is None:
+        note = "no victim written back, "
+    elif turn.victim() != victim:
         note = f"victim line {turn.victim():#x} {turn.home_order(turn.victim())}, line {victim:#x} "
     result = await env.finish(bound=bound)
     errors = replay_leave_errors(env, result, channel.leaves) + check()
@@ -304,7 +311,9 @@ async def snoop_sweep(dut, seed, profile):
     verdicts = Verdicts(env, f"victim snoop, {profile[0]}")
     serial = 0
 
-    for offset in range(0, written + 4, 2):
+    # The home stops owning the victim when the WRITEBACK's last beat is in, one cycle
+    # after beat 0, so the sweep ends there
+    for offset in range(0, written + 2, 2):
         kind = KINDS[serial % 2]
         serial += 1
         label = f"{KIND_NAMES[kind]} {offset:+d} from the miss"
@@ -341,6 +350,51 @@ async def snoop_sweep(dut, seed, profile):
                 return snoop_checks(env, channel, turn, victim, sent)
             await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
                                                   bound, victim, label, place))
+    verdicts.close()
+
+
+TURNOVER_SETS = range(48, 64)
+TURNOVER_RIDS = range(64, 80)
+TURNOVER_HOLDS = (16, 64, 128, 250)
+
+
+@cocotb.test()
+async def test_victim_snoop_slot_turnover(dut):
+    """The snoop of the victim sent as its WRITEBACK arrives and held on s_snp 16 to 250
+    cycles, while misses of 16 other sets start in the cycles after the WRITEBACK, so
+    miss buffers and writeback slots turn over with the victim's slot still waiting for
+    its WB_ACK. The answer must carry the victim's WRITEBACK data and dirty flag, and no
+    slot may send a WRITEBACK again before its WB_ACK (port rules), under both home
+    profiles."""
+    env, channel = await start(dut, 910, FAST_GRANT)
+    turn = Turn(env, channel)
+    verdicts = Verdicts(env, "victim snoop and slot turnover")
+    for profile in (FAST_GRANT, SLOW_GRANT):
+        bound = bound_for(profile)
+        victim, _ = await calibrate(env, channel, turn, profile, bound)
+        for kind in KINDS:
+            for hold in TURNOVER_HOLDS:
+                label = f"{profile[0]}, {KIND_NAMES[kind]} held {hold} cycles"
+
+                def place(turn, hold=hold, kind=kind):
+                    sent = []
+
+                    def seen(cycle, line):
+                        if line != victim or not env.home.snoop(cycle, victim, kind):
+                            return
+                        sent.append(cycle)
+                        flit = env.home.snoop_out.pop()
+                        env.at(cycle + hold, lambda: env.home.snoop_out.append(flit))
+                        for index, (rid, set_index) in enumerate(zip(TURNOVER_RIDS,
+                                                                     TURNOVER_SETS)):
+                            requester = env.requester(rid, timeout=QUIET_TIMEOUT,
+                                                      ack_idle=NO_ACK)
+                            env.at(cycle + 1 + index, lambda r=requester, s=set_index: r.push(
+                                D.OP_ADD, D.SIZE_64, line_addr(s, NEW_TAG), 1))
+                    turn.on_writeback = seen
+                    return snoop_checks(env, channel, turn, victim, sent)
+                await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
+                                                      bound, victim, label, place))
     verdicts.close()
 
 
