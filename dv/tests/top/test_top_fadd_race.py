@@ -111,12 +111,12 @@ def fill_load(placement, line):
     return [(0, LOAD_RID, D.OP_LOAD, D.SIZE_64, line + FILL_LOAD_OFFSET, 0)]
 
 
-def fill_note(env, trial, addr, fadd):
+def fill_note(env, trial, addr, request):
     granted = [cycle for cycle, line in env.home.grant_log
                if line == line_of(addr) and cycle >= trial.base]
-    if not granted or fadd is None or not fadd.deliveries:
+    if not granted or request is None or not request.deliveries:
         return ""
-    return f"FADD at {arrival(fadd) - granted[0]:+d} from the GRANT"
+    return f"FADD at {arrival(request) - granted[0]:+d} from the GRANT"
 
 
 # FADD THEN ANOTHER OPERATION
@@ -223,7 +223,7 @@ async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, 
         await warm(env, line)
     image = env.home.memory.line(line_of(line)).copy()
     trial = Trial(env, label)
-    fadd = trial.request(0, FADD_RID, D.OP_FADD, D.SIZE_64, line + FADD_OFFSET,
+    fadd_tag = trial.request(0, FADD_RID, D.OP_FADD, D.SIZE_64, line + FADD_OFFSET,
                          ADDEND[D.SIZE_64])
     if chain:
         trial.request(1, FOLLOW_RID, D.OP_FADD, D.SIZE_64, line + FADD_OFFSET,
@@ -239,8 +239,8 @@ async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, 
     elif anchor == "GRANT":
         env.home.snoop_next_grant[line_of(line)] = (kind, offset)
     else:
-        await env.run(until=lambda: trial.find(fadd) is not None
-                      and trial.find(fadd).final is not None,
+        await env.run(until=lambda: trial.find(fadd_tag) is not None
+                      and trial.find(fadd_tag).final is not None,
                       max_cycles=2000, what=f"{label}: FADD response")
         env.at(env.cycle + offset, snoop)
     await trial.settle()
@@ -258,7 +258,7 @@ async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, 
         more, count = leave_errors(answers[0], image, ordered)
         errors += more
         if count is not None:
-            response = trial.find(fadd).final[0]
+            response = trial.find(fadd_tag).final[0]
             note = (f"answer holds {count} of {len(ordered)}, FADD response "
                     f"{response - answers[0].first:+d} from its first flit")
     verdicts.case(label, errors, note)
@@ -332,21 +332,21 @@ async def duplicate_trial(env, verdicts, lines, placement, anchor, offset, size)
         await warm(env, line)
     image = env.home.memory.line(line_of(line)).copy()
     trial = Trial(env, label)
-    fadd = trial.request(0, FADD_RID, D.OP_FADD, size, addr, ADDEND[size])
+    fadd_tag = trial.request(0, FADD_RID, D.OP_FADD, size, addr, ADDEND[size])
     if anchor == "request":
-        send_copy(env, trial, fadd, offset)
+        send_copy(env, trial, fadd_tag, offset)
     else:
-        await env.run(until=lambda: trial.find(fadd) is not None
-                      and trial.find(fadd).final is not None,
+        await env.run(until=lambda: trial.find(fadd_tag) is not None
+                      and trial.find(fadd_tag).final is not None,
                       max_cycles=2000, what=f"{label}: FADD response")
-        request = trial.find(fadd)
+        request = trial.find(fadd_tag)
         due = env.cycle + offset         # the response was seen in this cycle
         env.at(due, lambda: env.requesters[FADD_RID].send_queue.append((request, "resend")))
-        trial.copies.append((due - trial.base, fadd))
+        trial.copies.append((due - trial.base, fadd_tag))
     await trial.settle()
     env.requesters[FADD_RID].__dict__.pop("on_response", None)
 
-    request = trial.find(fadd)
+    request = trial.find(fadd_tag)
     errors = trial.timing_errors() + serial_errors(image, [request])
     answers = len(request.responses)
     copy = request.sends[-1] if len(request.sends) > 1 else None
@@ -457,7 +457,7 @@ async def arm_trial(env, verdicts, lines, placement, first, target, gap):
         trial.request(offset, rid, opc, size, addr, operand)
     fadd_addr = line + (FADD_OFFSET if target == "same word" else OTHER_OFFSET)
     trial.request(at, ARM_RID, D.OP_MON_ARM, D.SIZE_64, line + FADD_OFFSET, 0)
-    fadd = trial.request(at + gap, FADD_RID, D.OP_FADD, D.SIZE_64, fadd_addr,
+    fadd_tag = trial.request(at + gap, FADD_RID, D.OP_FADD, D.SIZE_64, fadd_addr,
                          ADDEND[D.SIZE_64])
     await trial.settle()
     await env.run(until=lambda: wakes(env, ARM_RID, trial.base), max_cycles=WAKE_WAIT,
@@ -466,7 +466,7 @@ async def arm_trial(env, verdicts, lines, placement, first, target, gap):
 
     errors = trial.timing_errors() + serial_errors(image, trial.requests())
     seen = wakes(env, ARM_RID, trial.base)
-    write = arrival(trial.find(fadd))
+    write = arrival(trial.find(fadd_tag))
     if len(seen) != 1:
         errors.append(f"{len(seen)} WAKEs, the FADD must wake the monitor once")
     elif seen[0] <= write:

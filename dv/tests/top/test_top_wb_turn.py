@@ -116,6 +116,10 @@ class Turn:
         events = []
         for leave in self.channel.of_line(line, self.base):
             events.append((leave.first, leave.what))
+            acks = [cycle for cycle, tag in self.channel.wb_acks
+                    if tag == leave.tag and cycle > leave.last]
+            if leave.what == "WRITEBACK" and acks:
+                events.append((acks[0], "WB_ACK"))
         for cycle, acquired, _, _ in self.channel.acquires:
             if acquired == line and cycle >= self.base:
                 events.append((cycle, "ACQUIRE_UNIQUE"))
@@ -129,7 +133,7 @@ class Turn:
 async def placed(env, turn):
     """Wait until the miss has written back its victim, or has been answered without one
     because a snoop freed a way first, and every placed flit and snoop has gone out,
-    which a WRITEBACK-anchored one does up to 64 cycles after it."""
+    which a WRITEBACK-anchored one does up to 250 cycles after it."""
     miss = env.requesters[MISS_RID]
 
     def done():
