@@ -458,7 +458,7 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
      - default
      - operations, snoops, copies, set pressure and a monitor placed 0 to 20
        cycles around a FADD on its granule, its line and its bank
-   * - ``top_wb_turn``
+   * - ``top_wb_turn``, ``top_wb_snoop``, ``top_wb_stream``
      - default
      - re-access and snoops of a victim from its pick to its WB_ACK, poisoned
        victims, home RETRY and a low miss timeout, in a full cache with a
@@ -1542,15 +1542,18 @@ and it does so ahead of the ``s_req`` arbiter in the same cycle. The test
 queues a copy planned for the cycle of the response once more behind the
 answer, so that cycle is reached as well.
 
-Bench top_wb_turn
-~~~~~~~~~~~~~~~~~
+Benches top_wb_turn, top_wb_snoop and top_wb_stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This bench turns writeback slots over in a full cache. Every test first makes
-all 256 ways dirty with one ADD each, from eight requesters with windows of
-eight, so no request is answered RETRY and the fill is the same after every
-reset. The home runs one of two profiles:
+These benches turn writeback slots over in a full cache. ``top_wb_turn``
+re-accesses a victim, ``top_wb_snoop`` snoops it, and ``top_wb_stream`` runs
+random traffic. They are three benches so that ``dv/run_tests.py`` runs them
+side by side on one model. Every test first makes all 256 ways dirty with one
+ADD each, from eight requesters with windows of eight, so no request is
+answered RETRY and the fill is the same after every reset. The home runs one
+of two profiles:
 
-.. list-table:: Home profiles of top_wb_turn
+.. list-table:: Home profiles
    :header-rows: 1
    :widths: 40 30 30
 
@@ -1575,8 +1578,8 @@ line of the set becomes the victim, and the log names it.
 
 Every snoop answer and WRITEBACK of a test is checked against the serial
 order that the end checks found for its line, with the rules of Bench
-top_fadd_race. Both benches also check these rules of ``m_hreq``, which the
-home model and the port rules leave out:
+top_fadd_race. All four benches also check these rules of ``m_hreq``, which
+the home model and the port rules leave out:
 
 * no ACQUIRE_UNIQUE of a line while an earlier one is unanswered or parked
   after RETRY, and none for a line the home records as owned unless a snoop
@@ -1585,38 +1588,42 @@ home model and the port rules leave out:
   unanswered or parked
 * no WRITEBACK of a line while its ACQUIRE_UNIQUE is open
 
-.. list-table:: Tests of top_wb_turn
+.. list-table:: Tests of top_wb_turn, top_wb_snoop and top_wb_stream
    :header-rows: 1
    :widths: 30 70
 
    * - Test
      - Stimulus and check
-   * - test_victim_reaccess_fast_grant, test_victim_reaccess_slow_grant
+   * - ``top_wb_turn``: test_victim_reaccess_fast_grant,
+       test_victim_reaccess_slow_grant
      - an ADD to the victim every second cycle from the miss to just past the
        victim's WRITEBACK, and an ADD or a FADD 0 to 64 cycles after that
        WRITEBACK. When the victim is written back, its new ACQUIRE_UNIQUE must
        follow the WB_ACK of that WRITEBACK.
-   * - test_victim_snoop_fast_grant, test_victim_snoop_slow_grant
+   * - ``top_wb_snoop``: test_victim_snoop_fast_grant,
+       test_victim_snoop_slow_grant
      - a snoop of the victim every second cycle from the miss to the last
        cycle in which the home still owns it, and a snoop that the home sends
        as WRITEBACK beat 0 arrives and holds on ``s_snp`` 0 to 64 cycles, both
        snoop types. Exactly one answer. When the victim is also written back,
        the answer carries the WRITEBACK's data and dirty flag.
-   * - test_victim_snoop_slot_turnover
+   * - ``top_wb_snoop``: test_victim_snoop_slot_turnover
      - the held snoop of the row above, held 16 to 250 cycles, while misses
        of 16 other sets start one a cycle after the WRITEBACK, so miss
        buffers and writeback slots turn over while the victim's slot waits
        for its WB_ACK, under both profiles. Checked as the row above.
-   * - test_poisoned_victims_fast_grant, test_poisoned_victims_slow_grant
+   * - ``top_wb_stream``: test_poisoned_victims_fast_grant,
+       test_poisoned_victims_slow_grant
      - home poison on one granule of two lines in each of 16 sets, double
        flips in bank 3 of every way of two of those sets, then 768 ADDs and
        FADDs from 32 requesters on eight lines in each of the 16 sets, with
        snoops. UNCORR_COUNT must be non-zero.
-   * - test_home_retry_fast_grant, test_home_retry_slow_grant
+   * - ``top_wb_stream``: test_home_retry_fast_grant,
+       test_home_retry_slow_grant
      - the same traffic with half of the first acquires answered RETRY and
        credited 20 to 80 cycles later, checked against the bound with RETRY.
        At least one credited resend must be seen.
-   * - test_miss_timeout_slow_wb_ack
+   * - ``top_wb_stream``: test_miss_timeout_slow_wb_ack
      - the same traffic with MISS_TIMEOUT at 100 cycles, GRANT after 40 to
        160 cycles and WB_ACK after 400. A miss timeout must fire, and the
        late GRANTs must log no home-channel error.

@@ -1,10 +1,6 @@
-import random
-
 import cocotb
 
 from tb.defs import D
-from tb.errors import double_flip
-from tb.home import HomeLatency
 from tb.model import line_of
 from tb.scenarios import line_addr, make_env
 from tb import spec
@@ -13,7 +9,7 @@ from race_checks import HomeChannel, Verdicts, replay_leave_errors, require
 
 BENCH = dict(toplevel="rfa_top", sources=["rtl/rfa.f"],
              parameters={"ENABLE_FP": 1, "ENABLE_CAS128": 1, "ENABLE_SYNC": 1},
-             defines={}, sva=True, timeout_s=2400)
+             defines={}, sva=True, timeout_s=1800)
 NAME = "top_wb_turn"
 OPTIONS = BENCH["parameters"]
 
@@ -47,8 +43,8 @@ def set_profile(env, profile):
     env.home.wb_ack_delay = wb_ack
 
 
-async def start(dut, seed, profile):
-    env = await make_env(dut, NAME, seed=seed, options=OPTIONS, home_latency=profile[1])
+async def start(dut, seed, profile, name=NAME):
+    env = await make_env(dut, name, seed=seed, options=OPTIONS, home_latency=profile[1])
     set_profile(env, profile)
     channel = HomeChannel(env)
     return env, channel
@@ -160,6 +156,7 @@ async def calibrate(env, channel, turn, profile, bound):
 
 
 FROM_WRITEBACK = (0, 1, 2, 4, 8, 16, 32, 64)
+TURNOVER_HOLDS = (16, 64, 128, 250)      # snoop holds of top_wb_snoop
 
 
 async def turn_case(env, channel, verdicts, turn, profile, bound, victim, label, place):
@@ -261,279 +258,3 @@ async def reaccess_sweep(dut, seed, profile):
             await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
                                                   bound, victim, label, place))
     verdicts.close()
-
-
-# SNOOP OF THE VICTIM
-
-KINDS = (D.SNP_INV_RET_DIRTY, D.SNP_CLEAN_INV)
-KIND_NAMES = {D.SNP_CLEAN_INV: "CLEAN_INV", D.SNP_INV_RET_DIRTY: "INV_RET_DIRTY"}
-
-
-def snoop_checks(env, channel, turn, victim, sent):
-    """One answer for the snoop. When the victim was written back, the answer from the
-    writeback slot carries the WRITEBACK's data and dirty flag (Snoops)."""
-    def check():
-        errors = []
-        if not sent:
-            return ["the snoop was not sent, the home did not record the victim as owned"]
-        answers = [leave for leave in channel.of_line(victim, turn.base)
-                   if leave.what == "snoop answer"]
-        writebacks = [leave for leave in channel.of_line(victim, turn.base)
-                      if leave.what == "WRITEBACK"]
-        if len(answers) != 1:
-            return [f"{len(answers)} snoop answers for the victim, one expected"]
-        answer = answers[0]
-        if writebacks and answer.image is not None:
-            written = writebacks[0]
-            if answer.image != written.image or answer.dirty != written.dirty:
-                errors.append(f"snoop answer at {answer.first} and WRITEBACK at "
-                              f"{written.first} of the victim differ in data or dirty flag")
-        return errors
-    return check
-
-
-@cocotb.test()
-async def test_victim_snoop_fast_grant(dut):
-    """A full cache with GRANT after 8 cycles and WB_ACK after 300. A snoop of the victim
-    every second cycle from the miss to just past the victim's WRITEBACK (read-out
-    pending), and a snoop the home sends as the WRITEBACK leaves, held on s_snp 0 to 64
-    cycles, so it meets the slot waiting for WB_ACK."""
-    await snoop_sweep(dut, 903, FAST_GRANT)
-
-
-@cocotb.test()
-async def test_victim_snoop_slow_grant(dut):
-    """The same with GRANT after 160 cycles and WB_ACK after 1."""
-    await snoop_sweep(dut, 904, SLOW_GRANT)
-
-
-async def snoop_sweep(dut, seed, profile):
-    env, channel = await start(dut, seed, profile)
-    turn = Turn(env, channel)
-    bound = bound_for(profile)
-    victim, written = await calibrate(env, channel, turn, profile, bound)
-    verdicts = Verdicts(env, f"victim snoop, {profile[0]}")
-    serial = 0
-
-    # The home stops owning the victim when the WRITEBACK's last beat is in, one cycle
-    # after beat 0, so the sweep ends there
-    for offset in range(0, written + 2, 2):
-        kind = KINDS[serial % 2]
-        serial += 1
-        label = f"{KIND_NAMES[kind]} {offset:+d} from the miss"
-
-        def place(turn, offset=offset, kind=kind):
-            sent = []
-
-            def snoop():
-                if env.home.snoop(env.cycle, victim, kind):
-                    sent.append(env.cycle)
-            env.at(turn.miss_at + offset, snoop)
-            return snoop_checks(env, channel, turn, victim, sent)
-        await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile, bound,
-                                              victim, label, place))
-
-    for kind in KINDS:
-        for hold in FROM_WRITEBACK:
-            label = f"{KIND_NAMES[kind]} sent at the victim's WRITEBACK, held {hold} cycles"
-
-            def place(turn, hold=hold, kind=kind):
-                sent = []
-
-                def seen(cycle, line):
-                    # The home still owns the line while beat 0 is in, so the snoop is
-                    # legal. Holding its flit models a slow s_snp, and the home then
-                    # withholds WB_ACK until it is answered.
-                    if line != victim or not env.home.snoop(cycle, victim, kind):
-                        return
-                    sent.append(cycle)
-                    if hold:
-                        flit = env.home.snoop_out.pop()
-                        env.at(cycle + hold, lambda: env.home.snoop_out.append(flit))
-                turn.on_writeback = seen
-                return snoop_checks(env, channel, turn, victim, sent)
-            await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
-                                                  bound, victim, label, place))
-    verdicts.close()
-
-
-TURNOVER_SETS = range(48, 64)
-TURNOVER_RIDS = range(64, 80)
-TURNOVER_HOLDS = (16, 64, 128, 250)
-
-
-@cocotb.test()
-async def test_victim_snoop_slot_turnover(dut):
-    """The snoop of the victim sent as its WRITEBACK arrives and held on s_snp 16 to 250
-    cycles, while misses of 16 other sets start in the cycles after the WRITEBACK, so
-    miss buffers and writeback slots turn over with the victim's slot still waiting for
-    its WB_ACK. The answer must carry the victim's WRITEBACK data and dirty flag, and no
-    slot may send a WRITEBACK again before its WB_ACK (port rules), under both home
-    profiles."""
-    env, channel = await start(dut, 910, FAST_GRANT)
-    turn = Turn(env, channel)
-    verdicts = Verdicts(env, "victim snoop and slot turnover")
-    for profile in (FAST_GRANT, SLOW_GRANT):
-        bound = bound_for(profile)
-        victim, _ = await calibrate(env, channel, turn, profile, bound)
-        for kind in KINDS:
-            for hold in TURNOVER_HOLDS:
-                label = f"{profile[0]}, {KIND_NAMES[kind]} held {hold} cycles"
-
-                def place(turn, hold=hold, kind=kind):
-                    sent = []
-
-                    def seen(cycle, line):
-                        if line != victim or not env.home.snoop(cycle, victim, kind):
-                            return
-                        sent.append(cycle)
-                        flit = env.home.snoop_out.pop()
-                        env.at(cycle + hold, lambda: env.home.snoop_out.append(flit))
-                        for index, (rid, set_index) in enumerate(zip(TURNOVER_RIDS,
-                                                                     TURNOVER_SETS)):
-                            requester = env.requester(rid, timeout=QUIET_TIMEOUT,
-                                                      ack_idle=NO_ACK)
-                            env.at(cycle + 1 + index, lambda r=requester, s=set_index: r.push(
-                                D.OP_ADD, D.SIZE_64, line_addr(s, NEW_TAG), 1))
-                    turn.on_writeback = seen
-                    return snoop_checks(env, channel, turn, victim, sent)
-                await verdicts.guard(label, turn_case(env, channel, verdicts, turn, profile,
-                                                      bound, victim, label, place))
-    verdicts.close()
-
-
-# STREAMS IN A FULL CACHE
-
-STREAM_REQUESTERS = 32
-STREAM_OPS = 24
-STREAM_SETS = range(0, D.NUM_SET, 4)     # 16 sets
-STREAM_TAGS = range(1, 9)                # eight lines a set, twice the ways
-
-
-def stream_ops(rng, requesters, fadd_share=0.25):
-    lines = [line_addr(set_index, tag) for set_index in STREAM_SETS for tag in STREAM_TAGS]
-    for requester in requesters:
-        for _ in range(STREAM_OPS):
-            addr = rng.choice(lines) + 8 * rng.randrange(8)
-            if rng.random() < fadd_share:
-                requester.push(D.OP_FADD, D.SIZE_64, addr, ONE_64)
-            else:
-                requester.push(D.OP_ADD, D.SIZE_64, addr, rng.randrange(1, 1 << 12))
-
-
-async def stream_end(env, channel, latency, profile, what, retry=False):
-    """End checks with the bound taken at the longest home answer seen (L), or none."""
-    await env.drain(max_cycles=400000)
-    await env.sweep()
-    bound = float("inf")
-    if latency is not None:
-        _, grant, wb_ack = profile
-        longest = max(latency.latency(), grant[1], wb_ack[1])
-        bound = spec.response_bound(longest, MESH_CREDIT_DELAY,
-                                    CREDIT_GRANT_DELAY[1] if retry else None)
-        env.log.info("RACE %s: bound %d cycles from L = %d", what, bound, longest)
-    result = env.check(bound)
-    errors = replay_leave_errors(env, result, channel.leaves)
-    writebacks = sum(1 for leave in channel.leaves if leave.what == "WRITEBACK")
-    answers = len(channel.leaves) - writebacks
-    text = (f"RACE {what}: {len(env.finals)} executed, {writebacks} WRITEBACKs and "
-            f"{answers} snoop answers against the serial order, {env.stats['retries']} "
-            f"RETRY answers, {env.home.discarded_writebacks} WRITEBACKs discarded")
-    env.log.info("%s", text)
-    print(text, flush=True)
-    require(not errors, f"{len(errors)} lines left the unit off their serial order, first: "
-                        f"{errors[0] if errors else ''}")
-
-
-async def poisoned_stream(dut, seed, profile):
-    env, channel = await start(dut, seed, profile)
-    latency = HomeLatency(env)
-    rng = random.Random(seed)
-
-    # Home poison on some lines before the unit sees them
-    poisoned = [line_addr(set_index, tag, 8 * rng.randrange(8))
-                for set_index in STREAM_SETS for tag in (1, 6)]
-    for addr in poisoned:
-        env.poison(addr)
-    await fill_cache(env)
-
-    # Double flips in bank 3 of every way of two stream sets, so the victims they give
-    # are uncorrectable in that granule
-    mask, _ = double_flip("cache_data")
-    for set_index in STREAM_SETS[:2]:
-        env.tolerance.cache_dbe_sets.add((set_index, 3))
-        for way in range(D.NUM_WAY):
-            env.inject("cache_data", 3, spec.cache_row(set_index, way), mask)
-    env.home.snoop_rate = 0.02
-    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
-    await stream_end(env, channel, latency, profile, f"poisoned victims, {profile[0]}")
-    uncorrectable = await env.read_reg("UNCORR_COUNT")
-    require(uncorrectable > 0, "no double flip was read")
-
-
-@cocotb.test()
-async def test_poisoned_victims_fast_grant(dut):
-    """A full cache with home poison on some lines and double flips in two sets, then
-    ADD and FADD traffic on twice as many lines as ways in 16 sets, with snoops, under
-    GRANT after 8 and WB_ACK after 300. Every WRITEBACK and snoop answer must carry the
-    poison and the serial-order data."""
-    await poisoned_stream(dut, 905, FAST_GRANT)
-
-
-@cocotb.test()
-async def test_poisoned_victims_slow_grant(dut):
-    """The same under GRANT after 160 and WB_ACK after 1."""
-    await poisoned_stream(dut, 906, SLOW_GRANT)
-
-
-async def retry_stream(dut, seed, profile):
-    env, channel = await start(dut, seed, profile)
-    rng = random.Random(seed)
-    latency = HomeLatency(env)
-    await fill_cache(env)
-    env.home.retry_rate = 0.5
-    env.home.credit_delay = CREDIT_GRANT_DELAY
-    env.home.snoop_rate = 0.01
-    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
-    await stream_end(env, channel, latency, profile, f"home RETRY, {profile[0]}", retry=True)
-    resent = sum(1 for _, _, _, credit in channel.acquires if credit)
-    require(resent, "no ACQUIRE_UNIQUE was resent after CREDIT_GRANT")
-
-
-@cocotb.test()
-async def test_home_retry_fast_grant(dut):
-    """Half of the first acquires answered RETRY and credited 20 to 80 cycles later,
-    while WRITEBACKs wait 300 cycles for WB_ACK, in a full cache under ADD and FADD
-    traffic. Checked against the bound with RETRY."""
-    await retry_stream(dut, 907, FAST_GRANT)
-
-
-@cocotb.test()
-async def test_home_retry_slow_grant(dut):
-    """The same with GRANT after 160 and WB_ACK after 1."""
-    await retry_stream(dut, 908, SLOW_GRANT)
-
-
-TIMEOUT_PROFILE = ("GRANT after 40 to 160, WB_ACK after 400", (40, 160), (400, 400))
-MISS_TIMEOUT = 100
-
-
-@cocotb.test()
-async def test_miss_timeout_slow_wb_ack(dut):
-    """MISS_TIMEOUT of 100 cycles with GRANT after 40 to 160 cycles and WB_ACK after 400,
-    in a full cache under ADD and FADD traffic. Timed-out entries are answered RETRY and
-    sent again, the late GRANTs are no home-channel error, and no update is lost or
-    doubled. The response bound does not apply, because the home breaks the timeout's
-    assumption on purpose."""
-    env, channel = await start(dut, 909, TIMEOUT_PROFILE)
-    rng = random.Random(909)
-    await fill_cache(env)
-    slverr = await env.apb_write(spec.REG["MISS_TIMEOUT"], MISS_TIMEOUT)
-    require(not slverr, "MISS_TIMEOUT write answered PSLVERR")
-    env.home.snoop_rate = 0.01
-    stream_ops(rng, env.add_requesters(STREAM_REQUESTERS, first=32, timeout=20000))
-    await stream_end(env, channel, None, TIMEOUT_PROFILE, f"miss timeout, {TIMEOUT_PROFILE[0]}")
-    status = await env.read_reg("IRQ_STATUS")
-    home_error = await env.read_reg("HOME_ERR_LOG")
-    require(status >> spec.IRQ["MISS_TIMEOUT"] & 1, "no miss timeout fired")
-    require(not home_error & 1, f"HOME_ERR_LOG {home_error:#x} after late GRANTs")
