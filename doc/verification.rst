@@ -1542,6 +1542,13 @@ and it does so ahead of the ``s_req`` arbiter in the same cycle. The test
 queues a copy planned for the cycle of the response once more behind the
 answer, so that cycle is reached as well.
 
+On this RTL all 771 cases of the eight tests pass
+(``python3 dv/run_tests.py --bench top_fadd_race``, 136 s on one core). A
+FADD hit is answered in cycle 15, and a copy sent one cycle before that was
+already replayed. A snoop sent in the cycle of the FADD's flit was answered
+before the FADD, which then acquired the line again, and a snoop one cycle
+later was answered with the sum.
+
 Benches top_wb_turn, top_wb_snoop and top_wb_stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1632,6 +1639,19 @@ The stream tests take ``L`` as the longest home answer seen at the ports,
 counted as the specification counts it, and not less than the profile's
 latencies. The response bound is not checked in test_miss_timeout_slow_wb_ack,
 because the home breaks the bound's timeout assumption there on purpose.
+
+On this RTL all ten tests pass (``python3 dv/run_tests.py -j 2 --bench
+top_wb_turn,top_wb_snoop,top_wb_stream``). The benches took 551 s, 620 s and
+84 s on one core each, beside other runs. In the calibration trials the
+victim's WRITEBACK left 57 cycles after the miss with the fast GRANT and 52
+cycles after it with the slow one. An ADD or a snoop of that line sent up to
+30 cycles (fast GRANT) or 28 cycles (slow GRANT) after the miss reached it
+before the victim pick, and another line of the set was written back. From
+there on the ADD waited, the new ACQUIRE_UNIQUE left 5 cycles after the
+WB_ACK, and a snoop was answered from the writeback slot after the
+WRITEBACK, with the WB_ACK held until the answer. No test reached a WRITEBACK
+that the home discarded, which the bench ``top_model_cases`` reaches in
+test_mc1_wb_discard.
 
 Bench top_readout
 ~~~~~~~~~~~~~~~~~
