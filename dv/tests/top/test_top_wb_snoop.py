@@ -46,9 +46,10 @@ def snoop_checks(env, channel, turn, victim, sent):
 @cocotb.test()
 async def test_victim_snoop_fast_grant(dut):
     """A full cache with GRANT after 8 cycles and WB_ACK after 300. A snoop of the victim
-    every second cycle from the miss to just past the victim's WRITEBACK (read-out
-    pending), and a snoop the home sends as the WRITEBACK leaves, held on s_snp 0 to 64
-    cycles, so it meets the slot waiting for WB_ACK."""
+    every second cycle from the miss to the last cycle in which the home owns it (so it
+    meets the pick and the pending read-out), and a snoop the home sends as the
+    WRITEBACK arrives, held on s_snp 0 to 64 cycles, so it meets the slot waiting for
+    WB_ACK."""
     await snoop_sweep(dut, 903, FAST_GRANT)
 
 
