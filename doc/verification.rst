@@ -1510,9 +1510,10 @@ its planned cycle, and a case fails when one does not.
        GRANT beat of a LOAD miss of its line. A MON_ARM behind the FADD must
        get no WAKE from it, and a later ADD must wake it exactly once.
    * - test_fadd_then_snoop
-     - CLEAN_INV and INV_RET_DIRTY 0 to 12 cycles after a FADD hit (also with
-       a second FADD one cycle behind it), 1 to 5 cycles after its response,
-       and 0 to 12 cycles after the GRANT of a FADD miss. Exactly one answer,
+     - CLEAN_INV and INV_RET_DIRTY 0 to 16 cycles after a FADD hit (also with
+       a second FADD one cycle behind it), so also in the cycle of its
+       response, 1 to 5 cycles after that response, and 0 to 16 cycles after
+       the GRANT of a FADD miss. Exactly one answer,
        checked as above, so it carries the sum whenever the FADD's response
        left first.
    * - test_fadd_duplicate

@@ -211,8 +211,8 @@ async def test_fadd_then_op_fill(dut):
 
 # FADD AND A SNOOP
 
-SNOOP_OFFSETS = range(0, 13)
-RESPONSE_OFFSETS = range(0, 5)
+SNOOP_OFFSETS = range(0, 17)             # through the response cycle of a hit and past it
+RESPONSE_OFFSETS = range(1, 6)
 
 
 async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, kind, chain):
@@ -242,7 +242,7 @@ async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, 
         await env.run(until=lambda: trial.find(fadd_tag) is not None
                       and trial.find(fadd_tag).final is not None,
                       max_cycles=2000, what=f"{label}: FADD response")
-        env.at(env.cycle + offset, snoop)
+        env.at(env.cycle + offset, snoop)  # the response was seen in this cycle
     await trial.settle()
 
     errors = trial.timing_errors() + serial_errors(image, trial.requests())
@@ -266,9 +266,9 @@ async def snoop_trial(env, verdicts, lines, channel, placement, anchor, offset, 
 
 @cocotb.test()
 async def test_fadd_then_snoop(dut):
-    """CLEAN_INV and INV_RET_DIRTY of the FADD's line 0 to 12 cycles after a FADD hit
-    (also with a second FADD one cycle behind it), 0 to 4 cycles after the FADD's
-    response, and 0 to 12 cycles after the GRANT of a FADD miss. Whenever the FADD's
+    """CLEAN_INV and INV_RET_DIRTY of the FADD's line 0 to 16 cycles after a FADD hit
+    (also with a second FADD one cycle behind it), 1 to 5 cycles after the FADD's
+    response, and 0 to 16 cycles after the GRANT of a FADD miss. Whenever the FADD's
     response leaves before the first flit of the answer, the answer must carry the sum."""
     env, channel = await start(dut, 804)
     verdicts = Verdicts(env, "FADD and a snoop")
