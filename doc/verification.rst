@@ -1543,8 +1543,8 @@ and it does so ahead of the ``s_req`` arbiter in the same cycle. The test
 queues a copy planned for the cycle of the response once more behind the
 answer, so that cycle is reached as well.
 
-On this RTL all 771 cases of the eight tests pass
-(``python3 dv/run_tests.py --bench top_fadd_race``, 136 s on one core). A
+On this RTL all 795 cases of the eight tests pass
+(``python3 dv/run_tests.py --bench top_fadd_race``, 95 s on one core). A
 FADD hit is answered in cycle 15, and a copy sent one cycle before that was
 already replayed. A snoop sent in the cycle of the FADD's flit was answered
 before the FADD, which then acquired the line again, and a snoop one cycle
