@@ -2314,6 +2314,13 @@ Not covered yet
   WRITEBACK.
 * The tracker limit is not combined with the pool limits, and no barrier
   operation is sent at a pool limit.
+* ``top_fadd_race::test_fadd_beside_scrub`` cannot show at the ports that a
+  scrub read fell between a FADD's response and its write. It only sweeps the
+  flips across that window and checks the sum afterwards.
+* The victim sweeps of ``top_wb_turn`` and ``top_wb_snoop`` place their
+  stimulus by the cycles of one calibration trial, for one victim in one set.
+  The victim pick itself is not seen at the ports, so its cycle is taken as
+  the first offset at which the placed request no longer changes the victim.
 * In ``test_mc20_snoop_veto`` the snoop read-out and a victim read-out of
   the clean line carry the same data, so the ports cannot count the
   read-outs. The test checks one snoop answer and at most one WRITEBACK with
