@@ -1825,8 +1825,9 @@ All ten tests pass on this RTL and on the RTL before the cuts of the
 writeback slot turn (``python3 dv/run_tests.py -j 2 --bench
 top_wb_turn,top_wb_snoop,top_wb_stream``). The benches took 551 s, 620 s and
 84 s on one core each, beside other runs. The figures below are from the RTL
-before the cuts, where the victim's WRITEBACK left 3 cycles later with the
-fast GRANT than it does now (60 cycles against 57). In the calibration trials the
+before the cuts. With the cuts the calibration WRITEBACK leaves 60 cycles
+after the miss with the fast GRANT and 51 with the slow one. In the
+calibration trials the
 victim's WRITEBACK left 57 cycles after the miss with the fast GRANT and 52
 cycles after it with the slow one. An ADD or a snoop of that line sent up to
 30 cycles (fast GRANT) or 28 cycles (slow GRANT) after the miss reached it
