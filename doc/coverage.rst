@@ -179,8 +179,8 @@ and removed from the victim pick, and their nine covers went with them (the
 four that were hit always beside a low ``ca_set_usable``, and the five
 misses). The checkers now have 88 cover properties, with
 ``c_hold_after_issue`` restored, and ``dv/coverage/known_misses.txt`` lists
-none. The ``make coverage`` of the ``.ci/run`` of 3a6705e hit all 88, with
-99.9% of lines (3,224 of 3,227) and 99.7% of branches (1,214 of 1,218).
+none. The ``make coverage`` of the ``.ci/run`` of 9312687 hit all 88, with
+99.9% of lines (3,280 of 3,284) and 99.4% of branches (1,234 of 1,241).
 
 The cover ``c_hold_after_issue`` of rfa_bank_claim_sva marks a bank hold
 whose head issues in the hold cycle. A run of the benches ``top_targets``,

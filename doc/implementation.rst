@@ -535,21 +535,28 @@ runs.
      - 96,742 um2
      - -124.7 ps
      - -1.4 ps
+   * - late frees from the two entries selected first (d263a3f)
+     - 679,955 and 47 RAM macros
+     - 96,997 um2
+     - +244.2 ps
+     - -1.4 ps
+   * - FADD answer from S10 and writeback slot turn cuts (e10ba24)
+     - 679,947 and 47 RAM macros
+     - 96,892 um2
+     - +244.2 ps
+     - -1.4 ps
 
-3a6705e was synthesized on a merge whose RTL is that of 3a6705e and of
-the landed revision, in 68 minutes beside the CI runs and two unit
-layouts. Its worst paths are in rfa_dedupe: from the ingress head register,
-through ``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the
-late correction of the pool's free count, into ``late_read_reg`` (-124.7 ps)
-and ``late_drop_reg`` (-120.0 ps). The dedupe restructure that added that
-correction had not been synthesized before, and its paths into the free
-count itself (``pool_free_reg``) have +80.0 ps. The next unit is rfa_cache
-with +225.6 ps, so the tag-stage changes since 453120f raised its margin
-from +5.0 ps. At the fast corner the worst setup slack is +1,175.7 ps. The
-late frees now select their two entries before the compare (see Late
-frees), and the whole block has not been synthesized since.
+On 3a6705e the worst paths ran from the ingress head register, through
+``dq_rid`` (which arrives at 140.8 ps of its 250 ps share) and the late
+correction of the pool's free count, into ``late_read_reg`` (-124.7 ps) and
+``late_drop_reg``. With the two late-free entries selected before the
+compare (see Late frees) the worst path of the block, on d263a3f and on
+e10ba24, whose RTL is that of the present revision, runs from the same
+register into the hold counts of rfa_dedupe (``hold_count_reg``,
++244.2 ps). Each run took 37 to 51 minutes in Yosys beside the test runs
+and unit layouts. At the fast corner the worst setup slack is +1,216.4 ps.
 
-Per unit instance, on 3a6705e:
+Per unit instance, on e10ba24:
 
 .. list-table::
    :header-rows: 1
@@ -559,32 +566,32 @@ Per unit instance, on 3a6705e:
      - worst setup slack WC
      - worst hold slack BC
    * - ``u_dedupe``
-     - 75,314
-     - -124.7 ps
+     - 77,359
+     - +244.2 ps
      - +36.7 ps
-   * - ``u_cache``
-     - 239,478
-     - +225.6 ps
-     - +23.5 ps
    * - ``u_tracker``
      - 169,469
      - +373.1 ps
      - -1.4 ps
+   * - ``u_cache``
+     - 239,542
+     - +389.3 ps
+     - +23.7 ps
    * - ``u_ingress``
      - 20,456
      - +731.3 ps
      - +43.1 ps
-   * - ``u_alu``
-     - 12,311
-     - +759.5 ps
-     - +49.9 ps
    * - ``u_coh`` (worst of its parts, ``u_wb``)
-     - 59,738 in its listed parts
-     - +793.8 ps
-     - +36.7 ps
+     - 59,804 in its listed parts
+     - +734.2 ps
+     - +34.7 ps
+   * - ``u_alu``
+     - 12,157
+     - +778.1 ps
+     - +49.6 ps
    * - ``u_resp``
      - 81,933
-     - +1,242.4 ps
+     - +1,183.3 ps
      - +50.5 ps
    * - ``gen_sync.u_sync``
      - 15,068
@@ -596,7 +603,7 @@ Per unit instance, on 3a6705e:
      - +45.3 ps
    * - ``u_err``
      - 3,044
-     - +1,610.6 ps
+     - +1,617.3 ps
      - +49.7 ps
 
 The worst paths of 453120f all start at the update records of the tag stage
@@ -723,12 +730,26 @@ netlist showed its constant, unread and untimed bits apart.
      - 667.4 ps
      - 513.1 ps (``ca_rdo_ready``, cache to coh)
      - 123 s
-   * - present RTL (3a6705e)
+   * - 3a6705e
      - 267
      - none
      - 687.0 ps (``rs_cap_value``)
      - 571.3 ps
      - 392.9 ps (``ca_rdo_ready``, cache to coh)
+     - under 1 minute
+   * - d263a3f
+     - 267
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 630.4 ps
+     - 430.2 ps (``dd_cap_ready``, dedupe to resp)
+     - under 1 minute
+   * - present RTL (e10ba24)
+     - 270
+     - none
+     - 687.0 ps (``rs_cap_value``)
+     - 630.4 ps
+     - 430.2 ps (``dd_cap_ready``, dedupe to resp)
      - under 1 minute
 
 The rows are ``make boundary-check NETLIST=<file>`` on the netlist of
@@ -949,6 +970,31 @@ rfa_coh was also stopped for memory, by hand, at the start of detailed
 routing, and its second run resumed from global routing with three flow
 cores. Its detailed routing peaked at 13 GB. An earlier attempt at all ten
 units, on 48d8f22, ended with no results.
+
+Two large units were laid out again for the present revision, one at a time
+with no other layout beside them, and neither finished:
+
+* rfa_cache at 8 sets, on a copy of 77a43be (before the FADD answer from S10
+  and the victim read-out change), with four flow cores. Synthesis gave
+  144,090 cells. After global routing the worst setup slack at WC was
+  -67.6 ps, on the path from the input ``is_valid`` to the output
+  ``ca_cmp_ok_fp`` under the 550 ps share that the two outputs then had.
+  An OpenROAD timing of the database after global routing, with parasitics
+  estimated from placement and the 650 ps share, gives +2.5 ps, at the
+  output ``ca_fill_ready``. Detailed routing was killed by the kernel for
+  memory at 23.6 GB of its own, 10% into its first iteration, beside the
+  whole-block synthesis, the first stages of the rfa_dedupe layout and test
+  runs.
+* rfa_dedupe at 32 requesters, on a copy of dd36aa2 (dedupe RTL of the
+  present revision), with two flow cores. After global routing the worst
+  setup slack at WC was +37.0 ps (-6.33 ps on the RTL before the late-free
+  change). Detailed routing was killed by the kernel for memory at 17.6 GB,
+  halfway through its first iteration with 9,549 violations, beside the
+  gate-level smoke test of ``make netlist-check`` (4.2 GB).
+
+Detailed routing of these two units needs more memory than the 23 GB of this
+machine gives a single run, with four threads for rfa_cache and with two for
+rfa_dedupe.
 
 Every unit that finished has positive slack at both corners after routing.
 The smallest margin is that of rfa_resp at 16 entries (+40.8 ps at WC).

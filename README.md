@@ -20,10 +20,9 @@ value.
 ```
 
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
-place, but two cycle targets are missed (an FADD hit takes 15 cycles, and
-distinct misses reach 0.119 per cycle when the home also takes 120 cycles
-for WB_ACK), the whole block misses 425 MHz in synthesis by 124.7 ps inside
-rfa_dedupe, and rfa_cache, rfa_coh and rfa_dedupe have no passing layout on
+place, the three cycle targets are met in the benches, and the whole block
+meets 425 MHz in synthesis with 244.2 ps to spare at the slow corner. The
+units rfa_cache, rfa_dedupe, rfa_coh and rfa_alu have no passing layout of
 this RTL (see the known issues).
 
 ## Features
@@ -129,23 +128,23 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-de6be42 (see What was run for this release).
+9312687 (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| uncontended hit latency, s_req flit to m_rsp flit, every opcode that can hit | at most 14 cycles | 15 cycles for FADD on 32 and 64 bits, 13 for every other opcode (missed, see the known issues) | `make perf-hit-latency` |
+| uncontended hit latency, s_req flit to m_rsp flit, every opcode that can hit | at most 14 cycles | 13 cycles for every opcode, FADD included | `make perf-hit-latency` |
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
-| ADDs to distinct missing lines in a full cache, home latency 120 cycles to GRANT beat 1 and to WB_ACK | at least 0.12 per cycle | 0.119 per cycle (missed, see the known issues) | `make perf-distinct-miss` |
+| ADDs to distinct missing lines in a full cache, home latency 120 cycles to GRANT beat 1 and to WB_ACK | at least 0.12 per cycle | 0.122 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 343: 341 pass, and the two target tests above fail and are listed as known failures | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,224 of 3,227) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.7% (1,214 of 1,218) | `make coverage` |
+| tests | all pass | 372, all pass, none listed as a known failure | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,280 of 3,284) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.4% (1,234 of 1,241) | `make coverage` |
 | SystemVerilog cover properties | every one | 88 of 88, with no known miss | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70, both with the writeback read-out turn after 4 cycles in place of 64), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
-| mutants, 42 rows (22 control, 20 data) in all ten units | every row killed or proved, at most two waived | 38 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
+| mutants, 52 rows (28 control, 24 data) in all ten units | every row killed or proved, at most two waived | 48 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,047 s (17 minutes) for `.ci/run` of de6be42 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,197 s (20 minutes) for `.ci/run` of 9312687 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -153,144 +152,147 @@ delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (this RTL, that of 3a6705e) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps (missed, see the known issues) | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (this RTL, that of e10ba24) | 679,947 and 47 RAM macros | 96,892 um2 | +244.2 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (3a6705e, before the late-free change of rfa_dedupe) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (453120f) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
-| rfa_coh alone, full size (35ff9e7, the rfa_coh RTL of this revision) | 56,568 and 6 RAM macros | 8,347 um2 | +337.1 ps | +14.5 ps | `make synth SYN_DESIGN=rfa_coh` |
+| rfa_coh alone, full size (this RTL) | 57,488 and 6 RAM macros | not read | +337.4 ps | not read | `make synth SYN_DESIGN=rfa_coh` |
+| rfa_alu alone (this RTL) | 11,748 | not read | +363.7 ps | not read | `make synth SYN_DESIGN=rfa_alu` |
 
-On the netlist of this RTL, `make boundary-check` passes: every signal
-between two units arrives by 700 ps at the slow corner, the latest being
-`rs_cap_value` at 687.0 ps of its 750 ps share, and `make netlist-check`
+The worst path of the whole block runs from the ingress head register into
+the hold counts of rfa_dedupe (+244.2 ps). On the netlist of this RTL,
+`make boundary-check` passes: every signal between two units arrives by
+700 ps at the slow corner, the latest being `rs_cap_value` at 687.0 ps of its
+750 ps share and `rs_rpl_ready` at 630.4 ps of 1,000 ps. `make netlist-check`
 passes the reset check from X and the smoke test, which sees a hit answered
 in 13 cycles and a miss in 146.
 
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
 the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
-The layouts of rfa_regs, rfa_err, rfa_alu, rfa_sync, rfa_resp and rfa_coh
-below were made on a copy of 453120f. The RTL of the first five is unchanged
-since, and rfa_coh has the acquire order and the read-out order since.
-rfa_tracker was laid out on a copy of 743ac78 and rfa_ingress on a copy of
-540df39, whose RTL of those units is that of this revision.
+The layouts of rfa_regs, rfa_err, rfa_sync and rfa_resp below were made on a
+copy of 453120f, and their RTL is unchanged since. rfa_tracker was laid out
+on a copy of 743ac78 and rfa_ingress on a copy of 540df39, whose RTL of those
+units is that of this revision. The rows of rfa_alu and rfa_coh are layouts
+of 453120f. Both units have changed since (the FADD answer from S10 in
+rfa_alu, and the acquire order, the read-out order and the cuts of the
+writeback slot turn in rfa_coh), so they are not layouts of this RTL.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
 | rfa_ingress | full | 20,491 | 2,972 um2 | +54.8 ps, +149.6 ps | +40.4 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_ingress` |
 | rfa_regs | full | 1,378 | 160 um2 | +220.2 ps, +404.8 ps | +54.1 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_regs` |
 | rfa_err | full | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
-| rfa_alu | full | 11,424 | 1,496 um2 | +298.5 ps, +390.6 ps | +72.2 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_alu` |
+| rfa_alu (453120f) | full | 11,424 | 1,496 um2 | +298.5 ps, +390.6 ps | +72.2 ps, +37.2 ps | `make pnr SYN_DESIGN=rfa_alu` |
 | rfa_sync | full | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
-| rfa_coh | 4 miss buffers, 2 snoop slots | 42,890 | 6,422 um2 | +284.9 ps, +385.8 ps | +60.2 ps, +33.5 ps | `make pnr SYN_DESIGN=rfa_coh` |
+| rfa_coh (453120f) | 4 miss buffers, 2 snoop slots | 42,890 | 6,422 um2 | +284.9 ps, +385.8 ps | +60.2 ps, +33.5 ps | `make pnr SYN_DESIGN=rfa_coh` |
 | rfa_resp | 16 entries | 25,177 | 3,358 um2 | +40.8 ps, +294.3 ps | +64.3 ps, +35.7 ps | `make pnr SYN_DESIGN=rfa_resp` |
 | rfa_tracker | 16 entries | 31,712 | 4,838 um2 | +91.3 ps, +339.9 ps | +33.0 ps, +9.4 ps | `make pnr SYN_DESIGN=rfa_tracker` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset
 check on the routed netlist of each of these eight units.
 
+The shares of `ca_cmp_ok_int` and `ca_cmp_ok_fp` were raised from 550 to
+650 ps after these layouts, because the two carry `is_valid` of the tracker
+through a decode in rfa_cache (reason in `syn/constraint.sdc`). The routed
+rfa_tracker of 743ac78 was timed again with the new shares by the check that
+`make pnr` runs after routing (`syn/pnr_check.tcl`, on its final database,
+parasitics and a copy of its constraints with the two shares changed), and
+its figures above are unchanged.
+
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit de6be42 on eight
-  cores beside the whole-block synthesis and two unit layouts, in 1,047 s:
-  `make lint`, `make elab`, `make test` (341 pass, 2 listed known failures,
-  the two missed targets), `make coverage`, `make formal` (15 of 15) and
-  `make mutants` (38 killed, 2 proved equivalent, 2 waived) pass. Later
-  commits change documents and the message of one known failure.
-- `.ci/run` of 3a6705e the same way, in 1,037 s: pass, with 340 tests
-  passing and three listed, the third being
-  `top_bound::test_resend_under_load_highest_first`, whose seed 88 no longer
-  parked the eight high miss buffers together under the read-out order. Seed
-  90 reaches that case again, and the test passes in the run above.
-- The new tests on the RTL before each mend, as deliberate test bugs on
-  copies outside the product: `top_readout` (2 tests), the four fill and
-  granule tests of `top_fadd_bank` and the SYNC test of `top_credit_sync`
-  fail there, and pass on this RTL. The figures are in the design review
-  and the verification plan.
-- `make synth` of the whole block on a merge whose RTL is that of 3a6705e
-  and of this revision (68 minutes), then `make boundary-check` (pass) and
-  `make netlist-check` (pass: reset from X, smoke test with a 13-cycle hit
-  and a 146-cycle miss) on its netlist.
-- `make pnr SYN_DESIGN=rfa_tracker` on 743ac78, whose tracker RTL is that of
-  this revision: pass, and `make netlist-check SYN_DESIGN=rfa_tracker
-  SYN_VARIANT=pnr` passes the reset check.
-- `make pnr SYN_DESIGN=rfa_dedupe` on 8fa25f2 (dedupe RTL as this
-  revision), stopped in detailed routing (see the known issues).
-- `make pnr SYN_DESIGN=rfa_ingress NUM_CORES=2` on 540df39, whose RTL is
-  that of this revision: pass, and its routed netlist passes the reset
-  check.
-- `make pnr` of rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp was last
-  run on 453120f, whose RTL of those units is that of this revision.
-- Not run for this release: layouts of rfa_coh and rfa_cache, `make model`
-  (last run on 367d2dc, all 30 runs as expected; neither model covers the
-  changes of this revision), fault seeds 9 to 40 (last run on 453120f), and a
-  unit synthesis of any unit.
-- No release tag was made, because two cycle targets and the clock are
-  missed in synthesis and four units have no passing layout on this RTL.
+- `.ci/run` on a clean clone with an empty HOME, of commit 9312687 on eight
+  cores beside the whole-block synthesis and two unit layouts, in 1,197 s:
+  `make lint`, `make elab`, `make test` (372 pass, no listed known failure),
+  `make coverage`, `make formal` (15 of 15) and `make mutants` (48 killed, 2
+  proved equivalent, 2 waived) pass. Later commits change documents only.
+- The new tests on copies of the RTL without their guard, as deliberate test
+  bugs outside the product: the FADD tests of `top_fadd_bank`, `top_snoop`
+  and `top_victim` (a copy without the FADD mark in the result slot, and a
+  copy whose free path and chain end are two cycles shorter), the direct
+  writeback test of `top_readout` (a copy whose early direct start also
+  fires on snoop read-out data), and `top_bank_claim` (copies without the
+  claim turns and without the far scrub reservation). The results are in the
+  design review. The benches `top_fadd_race`, `top_wb_turn`, `top_wb_snoop`
+  and `top_wb_stream` pass on this RTL and on the RTL before the FADD answer
+  and the slot turn cuts, and were not run on a copy without a guard.
+- The late-free change of rfa_dedupe was checked by a Yosys equivalence of
+  the unit before and after at two small sizes, and by the dedupe proof
+  (implementation note, Late frees).
+- `make synth` of the whole block on e10ba24, whose RTL and constraints are
+  those of this revision (37 minutes in Yosys), then `make boundary-check`
+  (pass) and `make netlist-check` (pass, 508 s) on its netlist. The same
+  synthesis on d263a3f, with the late-free change alone, also gave +244.2 ps.
+- `make synth SYN_DESIGN=rfa_alu` and `make synth SYN_DESIGN=rfa_coh` on the
+  RTL of those units in this revision, and `make synth SYN_DESIGN=rfa_dedupe`
+  at full size and at the layout size, before and after the late-free
+  change, read on the paths from `dq_*` only.
+- `make pnr SYN_DESIGN=rfa_cache` on a copy of 77a43be (rfa_cache before the
+  FADD answer and the victim read-out change), stopped by the kernel for
+  memory in detailed routing (see the known issues).
+- `make pnr SYN_DESIGN=rfa_dedupe` on a copy of dd36aa2, whose dedupe RTL is
+  that of this revision, with two flow cores: +37.0 ps of setup slack after
+  global routing, then killed by the kernel for memory in detailed routing
+  (see the known issues).
+- `make pnr` of rfa_regs, rfa_err, rfa_sync and rfa_resp was last run on
+  453120f, rfa_tracker on 743ac78 and rfa_ingress on 540df39, whose RTL of
+  those units is that of this revision.
+- Not run for this release: layouts of rfa_alu and rfa_coh (a run of rfa_coh
+  was started and stopped before placement to keep memory for the rfa_dedupe
+  routing), `make model` (last run on 367d2dc, all 30 runs as expected;
+  neither model covers the changes of this revision), and fault seeds 9 to
+  40 (last run on 453120f).
+- No release tag was made, because four units have no passing layout of
+  this RTL.
 
 ## Known issues
 
 Each line is a miss, a weakness or a check not yet run, with its reason.
 
-- An FADD hit on 32 or 64 bits is answered in cycle 15, one past the
-  hit-latency target of 14 cycles (`make perf-hit-latency`). Every other
-  opcode that can hit, CAS128 and MON_ARM included, is answered in cycle 13.
-  FADD runs four ALU stages and completes in S12, two stages after the
-  integer completion. A response sent from S10 with the old value, while
-  the FP write stays in S12, would give 13 cycles, but it splits the result
-  bus and takes FADD out of its completion slot, on which the bank hold and
-  its bounds rest, and the tracker entry would be freed before the write.
-  It was not attempted. `top_targets::test_target_hit_latency` fails and is
-  listed in `dv/known_failures.txt`.
-- ADDs to distinct missing lines in a full cache complete at 0.119 per
-  cycle against at least 0.12 when the home answers GRANT beat 1 and WB_ACK
-  each 120 cycles after the request (`make perf-distinct-miss`). A miss
-  buffer is taken only with its writeback slot free, and the slot is held
-  from its allocation through the victim read-out and the WRITEBACK to its
-  WB_ACK, about 136 cycles a turn for 16 slots. With WB_ACK after one cycle
-  the rate is 0.126. A buffer taken while its slot still waits would give
-  about 132 cycles, too close to the 133 allowed, and a second RAM row pair
-  per slot (about 129 cycles) changes the snoop and error paths and the
-  writeback order. Neither was made. `top_targets::test_target_distinct_miss`
-  fails and is listed.
-- The whole block misses 425 MHz in synthesis by -124.7 ps at the slow
-  corner (`make synth`, before placement). The worst paths run inside
-  rfa_dedupe, from `dq_rid` (which leaves the ingress head register and
-  arrives at 140.8 ps) through the late correction of the pool's free
-  count into `late_read_reg` and `late_drop_reg`. That correction came with
-  the dedupe restructure of the previous revision, which had not been
-  synthesized. Every other unit has at least +225.6 ps (rfa_cache), so the
-  tag-stage changes since 453120f raised its margin from +5.0 ps. No fix
-  was made.
-- On an earlier revision, rfa_dedupe alone at full size missed its budgets
-  by -224.3 ps into the pool's free count (`make synth SYN_DESIGN=rfa_dedupe`),
-  against +49.4 ps on the same endpoint in the whole block. About 160 ps of
-  the difference is the 250 ps input share of `dq_rid`, `dq_seq` and
-  `dq_ack`, which leave an ingress register about 90 ps after the clock in
-  the whole block. The share was kept, so the shares still add to the
-  period.
-- rfa_cache, rfa_coh and rfa_dedupe have no passing layout on this RTL. rfa_dedupe (32 requesters, 58,062 cells, RTL unchanged since
-  the previous revision) reached -6.33 ps of setup slack after global
-  routing on the path from `dq_rid` into `late_read_reg`, and it was
-  stopped in its first detailed-routing iteration (4,661 violations at 30%,
-  14.6 GB) to keep memory for the rfa_ingress layout and the whole-block
-  synthesis. rfa_coh and rfa_cache changed in this
-  revision and were not laid out, and rfa_cache (8 sets) has never finished
-  a layout. Layouts run one large unit at a time on this machine, and
-  rfa_tracker alone took 63 minutes at a peak of 11.3 GB.
+- rfa_dedupe alone was synthesized on this RTL at full size and at the layout
+  size, and only its paths from `dq_rid`, `dq_seq`, `dq_ack` and `dq_valid`
+  were read (implementation note, Late frees). At full size the worst of them
+  ends at the output `dd_cap_ready` (+150.8 ps) and the worst into a register
+  at `hold_count_reg` (+478.2 ps). The other paths of the unit run were not
+  read.
+- rfa_cache, rfa_dedupe, rfa_coh and rfa_alu have no passing layout of this
+  RTL. rfa_cache at 8 sets (144,090 cells after synthesis, its data banks
+  built from flops) was laid out on a copy of 77a43be, before the FADD
+  answer and the victim read-out change of this revision. After global
+  routing it had -67.6 ps of setup slack at the slow corner, on the path
+  from `is_valid` to `ca_cmp_ok_fp`. Timed again with the 650 ps share of
+  `ca_cmp_ok_*` (an OpenROAD run on the database after global routing, with
+  parasitics estimated from placement), its worst slack is +2.5 ps, at the
+  output `ca_fill_ready`. Detailed routing was killed by the kernel for
+  memory at 23.6 GB, 10% into its first iteration with four threads. This
+  is the second layout of rfa_cache that ended short of routing (the first
+  stopped in clock tree synthesis), so this machine cannot route it at that
+  size. rfa_dedupe at 32 requesters (dedupe RTL of this revision) had +37.0 ps
+  of setup slack at the slow corner after global routing, where the RTL
+  before the late-free change had -6.33 ps, and its detailed routing was
+  killed by the kernel for memory at 17.6 GB, halfway through its first
+  iteration with 9,549 violations, beside the gate-level smoke test of
+  `make netlist-check` (4.2 GB). This is the second layout of rfa_dedupe
+  that ended in detailed routing. rfa_coh and rfa_alu
+  changed in this revision and were not laid out. Layouts run one large
+  unit at a time on this machine, and rfa_tracker alone took 63 minutes at
+  a peak of 11.3 GB.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
   (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
   note, Unit budgets). `make boundary-check` measured them on the
-  whole-block netlist of this RTL at 687.0 ps (`rs_cap_value`) and 571.3 ps,
+  whole-block netlist of this RTL at 687.0 ps (`rs_cap_value`) and 630.4 ps,
   so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
   the units laid out.
 - The response bound of the specification is derived, not proved. Counting
-  the read-out wait `V` and the home's wait for an `s_hgnt` credit `G`
-  raised it at the shipped sizes to 90,030 cycles without RETRY, 201,262
-  with it, 359,694 in a set with quarantined ways and 804,622 there with
-  RETRY. The benches check every request against the earlier figures
+  the read-out wait `V`, the home's wait for an `s_hgnt` credit `G` and the
+  fill wait `F` of the claim bound (34 cycles) raised it at the shipped sizes
+  to 102,574 cycles without RETRY, 238,894 with it, 409,870 in a set with
+  quarantined ways and 955,150 there with RETRY. The benches check every request against the earlier figures
   without `V` and `G` (6,030, 12,942, 23,694 and 51,342), which is the
-  stricter check. The worst-case bench `top_bound` reaches 2,105, 4,942,
-  9,536 and 22,528 cycles. The limit of 68 ways that `a_way_wait_bounded`
+  stricter check. The worst-case bench `top_bound` reaches 2,111, 4,951,
+  9,472 and 22,464 cycles. The limit of 68 ways that `a_way_wait_bounded`
   allows to pass a waiting chain is reasoned, not proved. The line-work term
   `E` counts neither the issue wait of held operations (design review BH4)
   nor the claim waits of fills and read-outs beside bank streams (BC2). In
@@ -368,7 +370,8 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   with three requests and no miss timeout. The message model has one miss
   buffer, so it has no acquire order, no read-out order and no split grant
   queue. Neither model was changed or run for the read-out order, the claim
-  in slot 10 or the SYNC credit hold.
+  in slot 10, the SYNC credit hold, the FADD answer from S10 or the cuts of
+  the writeback slot turn.
 - A scrub visit that has been owed for two cycles reserves two slots on
   every bank, so an integer stream gives up to four picks to each visit. In
   `top_scrub::test_scrub_idle_lines_dense_stream` (`make test`), at
@@ -406,10 +409,29 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   defaults (way-state, snoop-kind, read-kind and pseudo-kind widths, the
   event and hold channel counts) instead of taking shared macros.
 - No mutant row falls on the victim pick's remaining registered vetoes, the
-  writeback read-out queue of rfa_coh_rdo or the claim turns of
-  rfa_cache_issue. The rows are drawn at random and no new draw was made.
-  The vetoes, the queue and the claim are checked by the guard-removal runs
-  of the design review instead.
+  FADD answer from S10 or the cuts of the writeback slot turn, which are
+  checked by the guard-removal runs of the design review instead. Rows 46 to
+  55 were drawn on the read-out order, the SYNC credit hold, the claim block
+  and the late frees. When a fault stops the simulator, every later test of
+  its bench fails and the runner names them all as killers, so the killing
+  test recorded for some older rows may be one that only failed after the
+  stop. Rows 46 to 55 name a test that fails alone, and the older rows were
+  not checked.
+- The FADD answer from S10 frees the tracker entry two cycles before the
+  FADD's write, and the chain end of its line reaches the cache two cycles
+  after the write. That margin comes from the register depth of the free
+  path of rfa_resp and the tracker, not from a guard of its own. The
+  assertion `a_chain_end_after_fadd_write` checks it in every bench. On a
+  copy whose free path is two cycles shorter it fires, and the new FADD
+  tests pass there with the checkers off, so no port-level check sees the
+  lost margin.
+- Distinct misses meet their target with little room: 0.122 per cycle
+  against 0.12, with a fixed writeback slot turn of 132 cycles against the
+  133 that 16 slots allow under a 120-cycle home. A lock of the read-out
+  choice in a worse phase, as seen during the design, can take part of it
+  back.
+- The benches `top_wb_snoop` and `top_wb_turn` take 620 s and 551 s on one
+  core, the longest single benches of `make test`.
 - `make model` ran beside the CI runs with `MODEL_TIME_LIMIT=1800`,
   because its longest run (`msg`) took 531 s there, past the default limit
   of 300 s. An idle machine was not timed.
