@@ -432,6 +432,12 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   back.
 - The benches `top_wb_snoop` and `top_wb_turn` take 620 s and 551 s on one
   core, the longest single benches of `make test`.
+- Branch coverage fell from 99.7% to 99.4% in this revision (7 arms unhit,
+  against 4). One of the new arms is the count test in rfa_dedupe for a
+  REPLAY whose owner lookup found nothing while entry 0 retires, which the
+  late-free change keeps so that the unit stays cycle-equivalent. No bench
+  reaches it, and whether it is reachable was not shown. The other unhit
+  arms were not examined.
 - `make model` ran beside the CI runs with `MODEL_TIME_LIMIT=1800`,
   because its longest run (`msg`) took 531 s there, past the default limit
   of 300 s. An idle machine was not timed.
