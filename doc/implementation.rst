@@ -867,8 +867,9 @@ Results
 The runs below use the unit budgets and the reference register, with ABC's
 delay target. All but the rfa_tracker and rfa_ingress rows ran with two flow cores each
 (three for the second rfa_coh run) on a copy of commit 453120f. The RTL of
-rfa_regs, rfa_err, rfa_alu, rfa_sync and rfa_resp is unchanged since, so
-their rows hold for the present RTL. The rfa_coh row is of the RTL before
+rfa_regs, rfa_err, rfa_sync and rfa_resp is unchanged since, so their rows
+hold for the present RTL. The rfa_alu row ran with four flow cores on a copy
+of 9312687, whose RTL is that of the present revision (15 minutes). The rfa_coh row is of the RTL before
 the acquire order and the read-out order. The rfa_tracker row ran with four
 flow cores on a copy of 743ac78, whose tracker RTL is that of the present
 revision, beside the test runs and no other layout (peak memory 11.3 GB,
@@ -908,10 +909,10 @@ revision, beside the test runs and no other layout (peak memory 11.3 GB,
      - pass
    * - ``make pnr SYN_DESIGN=rfa_alu``
      - full
-     - 11,424
-     - 1,496 um2
-     - +298.5 ps, +390.6 ps
-     - +72.2 ps, +37.2 ps
+     - 11,780
+     - 1,536 um2
+     - +308.0 ps, +395.7 ps
+     - +74.4 ps, +35.1 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_sync``
      - full
