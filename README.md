@@ -242,7 +242,10 @@ its figures above are unchanged.
 - `make pnr` of rfa_regs, rfa_err, rfa_sync and rfa_resp was last run on
   453120f, rfa_tracker on 743ac78 and rfa_ingress on 540df39, whose RTL of
   those units is that of this revision.
-- COHRUN
+- `make pnr SYN_DESIGN=rfa_coh` on a copy of 9312687: +292.2 ps after
+  global routing, not finished when this revision was made (see the known
+  issues). An earlier run of it was stopped before placement to keep memory
+  for the rfa_dedupe routing.
 - Not run for this release: `make model` (last run on 367d2dc, all 30 runs as expected;
   neither model covers the changes of this revision), and fault seeds 9 to
   40 (last run on 453120f).
@@ -276,8 +279,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   killed by the kernel for memory at 17.6 GB, halfway through its first
   iteration with 9,549 violations, beside the gate-level smoke test of
   `make netlist-check` (4.2 GB). This is the second layout of rfa_dedupe
-  that ended in detailed routing. rfa_coh changed in this revision, and its
-  layout of this RTL COHSTATUS Layouts run one large
+  that ended in detailed routing. rfa_coh changed in this revision. Its
+  layout of this RTL (on a copy of 9312687, four flow cores) had +292.2 ps of
+  setup slack at the slow corner after global routing and was still in
+  detailed routing (second iteration, 13.5 GB) when this revision was made.
+  Layouts run one large
   unit at a time on this machine, and rfa_tracker alone took 63 minutes at
   a peak of 11.3 GB.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
