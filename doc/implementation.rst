@@ -865,12 +865,11 @@ Results
 ~~~~~~~
 
 The runs below use the unit budgets and the reference register, with ABC's
-delay target. All but the rfa_tracker and rfa_ingress rows ran with two flow cores each
-(three for the second rfa_coh run) on a copy of commit 453120f. The RTL of
-rfa_regs, rfa_err, rfa_sync and rfa_resp is unchanged since, so their rows
-hold for the present RTL. The rfa_alu row ran with four flow cores on a copy
-of 9312687, whose RTL is that of the present revision (15 minutes). The rfa_coh row is of the RTL before
-the acquire order and the read-out order. The rfa_tracker row ran with four
+delay target. The rows of rfa_regs, rfa_err, rfa_sync and rfa_resp ran with
+two flow cores each on a copy of commit 453120f, and the RTL of those units is
+unchanged since, so their rows hold for the present RTL. The rfa_alu and
+rfa_coh rows ran with four flow cores on a copy of 9312687, whose RTL is that
+of the present revision (15 and 51 minutes). The rfa_tracker row ran with four
 flow cores on a copy of 743ac78, whose tracker RTL is that of the present
 revision, beside the test runs and no other layout (peak memory 11.3 GB,
 63 minutes). The rfa_ingress row ran with two flow cores on a copy of
@@ -923,10 +922,10 @@ revision, beside the test runs and no other layout (peak memory 11.3 GB,
      - pass
    * - ``make pnr SYN_DESIGN=rfa_coh``
      - 4 miss buffers, 2 snoop slots
-     - 42,890
-     - 6,422 um2
-     - +284.9 ps, +385.8 ps
-     - +60.2 ps, +33.5 ps
+     - 42,661
+     - 6,473 um2
+     - +294.2 ps, +387.5 ps
+     - +37.3 ps, +30.3 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_resp``
      - 16 entries

@@ -22,8 +22,9 @@ value.
 This is not release 1.0. The RTL, the testbench and the checks in CI are in
 place, the three cycle targets are met in the benches, and the whole block
 meets 425 MHz in synthesis with 244.2 ps to spare at the slow corner. The
-units rfa_cache, rfa_dedupe and rfa_coh have no passing layout of this RTL
-(see the known issues).
+units rfa_cache and rfa_dedupe have no passing layout of this RTL, because
+their detailed routing needs more memory than this machine has (see the
+known issues).
 
 ## Features
 
@@ -173,11 +174,9 @@ the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
 The layouts of rfa_regs, rfa_err, rfa_sync and rfa_resp below were made on a
 copy of 453120f, and their RTL is unchanged since. rfa_tracker was laid out
-on a copy of 743ac78, rfa_ingress on a copy of 540df39 and rfa_alu on a copy
-of 9312687, whose RTL of those units is that of this revision. The row of
-rfa_coh is a layout of 453120f. The unit has changed since (the acquire
-order, the read-out order and the cuts of the writeback slot turn), so it is
-not a layout of this RTL.
+on a copy of 743ac78, rfa_ingress on a copy of 540df39, and rfa_alu and
+rfa_coh on a copy of 9312687, whose RTL of those units is that of this
+revision.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
@@ -186,7 +185,7 @@ not a layout of this RTL.
 | rfa_err | full | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
 | rfa_alu | full | 11,780 | 1,536 um2 | +308.0 ps, +395.7 ps | +74.4 ps, +35.1 ps | `make pnr SYN_DESIGN=rfa_alu` |
 | rfa_sync | full | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
-| rfa_coh (453120f) | 4 miss buffers, 2 snoop slots | 42,890 | 6,422 um2 | +284.9 ps, +385.8 ps | +60.2 ps, +33.5 ps | `make pnr SYN_DESIGN=rfa_coh` |
+| rfa_coh | 4 miss buffers, 2 snoop slots | 42,661 | 6,473 um2 | +294.2 ps, +387.5 ps | +37.3 ps, +30.3 ps | `make pnr SYN_DESIGN=rfa_coh` |
 | rfa_resp | 16 entries | 25,177 | 3,358 um2 | +40.8 ps, +294.3 ps | +64.3 ps, +35.7 ps | `make pnr SYN_DESIGN=rfa_resp` |
 | rfa_tracker | 16 entries | 31,712 | 4,838 um2 | +91.3 ps, +339.9 ps | +33.0 ps, +9.4 ps | `make pnr SYN_DESIGN=rfa_tracker` |
 
@@ -242,14 +241,15 @@ its figures above are unchanged.
 - `make pnr` of rfa_regs, rfa_err, rfa_sync and rfa_resp was last run on
   453120f, rfa_tracker on 743ac78 and rfa_ingress on 540df39, whose RTL of
   those units is that of this revision.
-- `make pnr SYN_DESIGN=rfa_coh` on a copy of 9312687: +292.2 ps after
-  global routing, not finished when this revision was made (see the known
-  issues). An earlier run of it was stopped before placement to keep memory
-  for the rfa_dedupe routing.
+- `make pnr SYN_DESIGN=rfa_coh` on a copy of 9312687: pass in 51 minutes
+  with four flow cores, at a peak of about 14 GB in detailed routing, and
+  its routed netlist passes the reset check of `make netlist-check`. An
+  earlier run of it was stopped before placement to keep memory for the
+  rfa_dedupe routing.
 - Not run for this release: `make model` (last run on 367d2dc, all 30 runs as expected;
   neither model covers the changes of this revision), and fault seeds 9 to
   40 (last run on 453120f).
-- No release tag was made, because four units have no passing layout of
+- No release tag was made, because two units have no passing layout of
   this RTL.
 
 ## Known issues
@@ -262,7 +262,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   ends at the output `dd_cap_ready` (+150.8 ps) and the worst into a register
   at `hold_count_reg` (+478.2 ps). The other paths of the unit run were not
   read.
-- rfa_cache, rfa_dedupe and rfa_coh have no passing layout of this RTL. rfa_cache at 8 sets (144,090 cells after synthesis, its data banks
+- rfa_cache and rfa_dedupe have no passing layout of this RTL. rfa_cache at 8 sets (144,090 cells after synthesis, its data banks
   built from flops) was laid out on a copy of 77a43be, before the FADD
   answer and the victim read-out change of this revision. After global
   routing it had -67.6 ps of setup slack at the slow corner, on the path
@@ -279,11 +279,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   killed by the kernel for memory at 17.6 GB, halfway through its first
   iteration with 9,549 violations, beside the gate-level smoke test of
   `make netlist-check` (4.2 GB). This is the second layout of rfa_dedupe
-  that ended in detailed routing. rfa_coh changed in this revision. Its
-  layout of this RTL (on a copy of 9312687, four flow cores) had +292.2 ps of
-  setup slack at the slow corner after global routing and was still in
-  detailed routing (second iteration, 13.5 GB) when this revision was made.
-  Layouts run one large
+  that ended in detailed routing. Layouts run one large
   unit at a time on this machine, and rfa_tracker alone took 63 minutes at
   a peak of 11.3 GB.
 - Two ports of rfa_resp keep shares above 700 ps as timing exceptions
