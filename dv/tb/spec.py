@@ -30,7 +30,7 @@ MISS_HOME_LATENCY = 120
 
 BOUND_OWNERSHIPS = 16            # ceil(N / H), every way of the set usable
 BOUND_OWNERSHIPS_QUARANTINE = D.NUM_TRK
-BOUND_LINE_WORK = 64
+BOUND_LINE_WORK = 64             # line work of the benches, stricter than E
 BOUND_RESEND = 16
 BOUND_READOUT_TURN = 47          # T
 BOUND_SNOOP_READOUT_WAIT = 9 * BOUND_READOUT_TURN   # V of a snoop slot

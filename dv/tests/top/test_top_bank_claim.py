@@ -31,7 +31,7 @@ MESH_CREDIT_DELAY = 1
 BOUND = spec.response_bound(HOME_LATENCY, MESH_CREDIT_DELAY)
 NO_RESEND = 10 ** 6
 
-# A snoop answer is the line work E plus the read-out wait V of a snoop slot.
+# A snoop answer gets the benches' line work and the read-out wait V of a snoop slot.
 SNOOP_BOUND = spec.BOUND_LINE_WORK + spec.BOUND_SNOOP_READOUT_WAIT
 
 # Every fill beat 1 and read-out takes one slot of the stream bank through its claim, so
@@ -107,7 +107,7 @@ async def claims_finish(env, times, title, figures, streams_end, bound=BOUND):
         for sent, answered, line, _, _ in times.snoops:
             if sent < streams_end and answered - sent > SNOOP_BOUND:
                 errors.append(f"snoop answer of line {line:#x} {answered - sent} cycles "
-                              f"after its snoop in cycle {sent}, more than E + V = "
+                              f"after its snoop in cycle {sent}, more than "
                               f"{SNOOP_BOUND}")
         events = snoop_events(times) + writeback_events(env)
         errors += image_errors(env, result, events)
@@ -255,8 +255,8 @@ async def cold_fill_run(dut, seed, kind, home_latency=HOME_LATENCY):
                 f"{last_miss - streams.start_cycle} cycles into the streams, {victims} "
                 f"WRITEBACKs meanwhile, {len(waits)} snoops answered within "
                 f"{max((w for w, _ in waits), default=0)} cycles "
-                f"({sum(1 for w, _ in waits if w > spec.BOUND_LINE_WORK)} over E = "
-                f"{spec.BOUND_LINE_WORK}, bound E + V = {SNOOP_BOUND}), "
+                f"({sum(1 for w, _ in waits if w > spec.BOUND_LINE_WORK)} over "
+                f"{spec.BOUND_LINE_WORK}, bound {SNOOP_BOUND}), "
                 f"{len(hot_answered)} hot-line ADDs within {worst_latency(hot_answered)} "
                 f"cycles, worst request {worst_latency(env.finals)} cycles, {streams.rate():.3f} "
                 f"stream completions per cycle")
@@ -275,7 +275,7 @@ async def cold_fill_run(dut, seed, kind, home_latency=HOME_LATENCY):
 async def test_cold_fills_snoop_fadd_streams(dut):
     """After reset, 248 ADDs to new lines whose fills find an empty way, beside four FADD
     streams on bank 6, and snoops on a hot line with queued ADDs and on an idle dirty
-    line. Every snoop answer must leave within E + V of its snoop."""
+    line. Every snoop answer must leave within SNOOP_BOUND cycles of its snoop."""
     await cold_fill_run(dut, 701, "FADD")
 
 

@@ -477,7 +477,7 @@ async def test_snoop_on_fadd_bank(dut):
         return (f"{len(idle_waits)} idle-line snoops answered within "
                 f"{max(idle_waits, default=0)} cycles, {len(queued_waits)} snoops on lines "
                 f"with queued ADDs within {max(queued_waits, default=0)} cycles, {over} over "
-                f"E = {spec.BOUND_LINE_WORK}, {late} answered only after the streams ended, "
+                f"{spec.BOUND_LINE_WORK}, {late} answered only after the streams ended, "
                 f"a snoop waited up to {times.credit_wait} cycles for an s_snp credit, "
                 f"worst request {worst_latency(env.finals)} cycles, {streams.rate():.3f} FADDs "
                 f"per cycle over {STREAM_CYCLES} cycles")

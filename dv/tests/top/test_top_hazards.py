@@ -23,7 +23,7 @@ KINDS = (D.SNP_INV_RET_DIRTY, D.SNP_CLEAN_INV)
 
 # FIGURES OF THE SPECIFICATION
 HIT_PATH = spec.HIT_LATENCY_TARGET       # s_req flit to m_rsp flit of a hit
-LINE_WORK = spec.BOUND_LINE_WORK         # E, the work of one ownership of a line
+LINE_WORK = spec.BOUND_LINE_WORK         # line work of one ownership, stricter than E
 HOLD = D.HOLD_OPS                        # H, operations a held or yielding chain completes
 
 # Every stage of a request, from its lookup to its write, lies between its s_req cycle and

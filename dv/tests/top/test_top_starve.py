@@ -78,7 +78,8 @@ async def test_held_snoops_beside_bank_stream(dut):
     times.collect()
 
     # HELD SNOOP ANSWERS
-    # A snoop on a line still being acquired waits for its fill, so the bound is L plus E.
+    # A snoop on a line still being acquired waits for its fill, so the bound is L plus the
+    # line work of the benches.
     bound = env.home.latency[1] + spec.BOUND_LINE_WORK
     worst, line = max(times.waits, default=(0, None))
     env.log.info("%d snoops answered, worst after %d cycles (line %s), stream of %d cycles",
