@@ -1554,18 +1554,19 @@ copy of the RTL without the change, as a deliberate test bug.
      - open
      - Room-less picks keep the claim, and both checks stand still in
        them, so a head that misses every held pick makes them fire. The
-       queue is not resized and a hold still keeps no entry, so a head
-       can still miss every held pick when room comes and goes with the
-       period of the holds.
+       queue is not resized and a hold still keeps no entry. The queue
+       does not free every other cycle while the mesh returns credits
+       promptly, and a head misses at most six held picks in a row then
+       (RB8 below). With a slower mesh it can miss every one.
      - no test targets this case
    * - BH4
      - A snoop hits a line whose chain holds four queued integer ADDs
        beside four FADD streams. Each ADD needs its own hold, and the line
        leaves 66 cycles after the first held pick, against the E = 64 of
        the response bound.
-     - open
-     - Not changed here. The derivation of E and B in the interface
-       specification does not count the issue wait of held operations.
+     - specification gap
+     - ``E`` now counts the issue wait of held operations, behind the
+       bank hold and behind older ready heads (RB7 and RB8 below).
      - no test targets this case
    * - BH5
      - Four FADD streams write bank 3 in every slot. A fill or read-out
@@ -1859,9 +1860,9 @@ after it is presented under the first rule. The rows below are its findings.
        both fill beats and the read-out wait for claims, about 64 cycles
        before any held operation.
      - bound miss in the derivation
-     - Open. ``E`` and ``B`` of the interface specification are not changed
-       here, as for BH4. The waits seen in the benches are far inside
-       ``B``.
+     - ``E`` now counts the claim waits of the fill beats, and those of
+       the beats ahead of them (RB6 below). The read-out's claim wait is
+       in ``T``.
      - no test targets this case
    * - BC3
      - The scrub reservation needs slot 8 free of the FADD of the pick
@@ -2147,7 +2148,8 @@ The proposal was fixed before the RTL was written.
    * - ST7
      - The wait of a first acquire in the unit is in no term of ``B``.
      - specification gap
-     - Stated in the Response bound as not counted, and its parts listed.
+     - Stated in the Response bound as not counted, and its parts listed
+       (RB13 below).
      - derived, no test
    * - ST8
      - After an early start the slot is SENT only in the cycle after beat 1,
@@ -2213,3 +2215,151 @@ answered the later requests OK with the home's valid copy, as the interface
 specification asks, and the serial replay of the testbench expected POISONED
 and kept the value of the failed atomic in its image. The replay was fixed
 (Verification plan, Checks), and the bench passes.
+
+Review of the response bound waits
+----------------------------------
+
+The rule of the interface specification for when a tracker entry is free
+again, and the Response bound, left out waits that the README listed as
+known issues: the chain slot, the first acquire's wait in the unit, the
+issue wait of held operations and the claim waits beside bank streams. The
+specification text was rewritten from analyses of the RTL. Scratch
+top-level runs of the benches named below, with monitors bound in a copy
+outside the product, measured the chain slot and took apart the slowest
+snoop answers. One reviewer who had no part in the text then read it with
+the RTL and ran scratch benches of rfa_tracker alone. The rows are the
+findings of the analyses and of that review. No RTL or checker was
+changed, the benches changed only in comments and log texts, and no test
+was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - RB1
+     - A chain whose last entry frees in the cycle a snoop hold request
+       matches it ends only after its hold done, and up to four other hold
+       dones (three snoop slots and the yield) go first. Its slot is free
+       for a flit 6 cycles after the response, against the 0 of the rule.
+     - specification gap
+     - The rule gives 6 cycles for the chain slot. The entry rule holds
+       with a cycle to spare.
+     - derived. In scratch runs of top_pipeline, top_hazards, top_bound,
+       top_hold, top_fadd_bank and top_edges no tracker RETRY broke the
+       rule, and in scratch tests with pending holds every RETRY arrived
+       within a cycle of the response
+   * - RB2
+     - The tracker ends one chain per cycle, the lowest-numbered. An empty
+       chain is passed over while other chains end in every cycle, and a
+       later snoop hold blocks it in a cycle with no other end. A scratch
+       bench of rfa_tracker alone refused two flits about 200 cycles after
+       the response, with entries free and no timeout.
+     - no bound
+     - Open. Step 3 states it. An end pick by age, or a hold on an empty
+       chain that does not block its end, would remove it, and neither was
+       made.
+     - no test in the product
+   * - RB3
+     - The same pass-over keeps the chain's way pinned, and the
+       set-pressure yield never names a chain with no operation. A miss
+       to a set whose usable ways are all kept so waits for as long as the
+       other chains keep ending, for example in a set with three
+       quarantined ways.
+     - no bound
+     - Open. The Response bound states that ``B`` does not hold for such
+       a miss.
+     - tracker side seen on a scratch bench of rfa_tracker alone, no test
+       in the product
+   * - RB4
+     - The room flags need two free chain slots when an atomic is admitted
+       one stage ahead, also when that atomic joins a chain.
+     - specification gap
+     - Step 3 says that the atomic just ahead counts as taking a slot.
+     - reasoned, not run
+   * - RB5
+     - The late GRANT of a chain that a miss timeout emptied is not seen
+       at the ports as "written".
+     - unclear text
+     - Step 3 bounds it by the fills of ``E``.
+     - none
+   * - RB6
+     - Up to four GRANT beats are ahead of an ownership's last beat, and
+       they wait for the read-outs of their victims before their claims
+       (BC2).
+     - bound miss in the derivation
+     - The fills of ``E`` are ``V + 8 + 4(F + 1) + 5`` = 1,148 cycles.
+     - derived. In the scratch runs of top_fadd_bank and top_bank_claim
+       fill beats waited at most 11 cycles for a claim and read-outs 17
+   * - RB7
+     - The 16 picks of the bank hold bound only the oldest ready head. A
+       held operation waits behind older ready heads on other lines
+       first. In the scratch runs of top_fadd_bank and top_bank_claim this
+       was most of every slow snoop answer, 14 to 45 older operations.
+     - bound miss in the derivation
+     - ``E`` counts 64 cycles for each of up to ``N - H`` older entries.
+     - derived, no test
+   * - RB8
+     - BH3 took the queue to free an entry every other cycle. rfa_resp
+       sends one response per cycle while it has a credit, and a pick lacks
+       room only after a cycle without a credit, an aged immediate response
+       or a barrier response ahead of a full queue.
+     - specification gap
+     - With ``Cr`` at most ``RSP_CREDITS - 2`` and no lost ``m_rsp`` flit,
+       at most six held picks in a row lack room and a held head issues
+       within 64 cycles. The Response bound assumes it. With credits back
+       within about 10 cycles, a schedule of six FADD streams worked
+       through the RTL keeps a held ADD waiting for as long as the streams
+       last. That schedule was not run.
+     - reasoned. A scratch run with a credit-withholding mesh made one
+       held pick room-less, and the head issued four picks later
+   * - RB9
+     - ``a_blocked_head_issues`` and ``a_oldest_head_issues`` count 16
+       picks with room, so a held pick without room, which RB8 allows,
+       makes them fire.
+     - checker
+     - Open. The microarchitecture note says that the checks assume every
+       held pick has room. They have not fired in any bench.
+     - none
+   * - RB10
+     - The hold request of a snoop can reach the tracker up to six cycles
+       after the arm, after the last held operation has issued.
+     - note
+     - The read-out is asked within 13 cycles of the last issue in ``E``.
+     - derived
+   * - RB11
+     - The snoop answer needs ``m_snprsp`` credits, and the Home-node
+       protocol lets the home return them within ``L``.
+     - specification gap
+     - The Response bound assumes each ``m_snprsp`` credit is back in the
+       cycle after its flit, as for ``m_hreq``.
+     - none
+   * - RB12
+     - A lost ``m_rsp`` flit returns its credit only at a SYNC, which a
+       busy channel does not send.
+     - specification gap
+     - The ``Cr`` assumption says that no ``m_rsp`` flit is lost.
+     - none
+   * - RB13
+     - A first acquire at the head of its queue waits in the unit for
+       credited acquires, the beats of a started writeback, one writeback
+       start and a credit, and behind other first acquires before that.
+       ``B`` counts neither wait (ST7).
+     - specification gap
+     - Open. Bounded runs of the m_hreq sender of rfa_coh in a scratch
+       harness found waits at the head of up to 39 cycles with 15 resends
+       and 30 snoop reads of the writeback RAM, and about five cycles more
+       for each first acquire ahead, but no bound was derived.
+     - none
+   * - RB14
+     - The snoop answer figures of the README predate the FADD answer from
+       S10 and the writeback slot turn.
+     - note
+     - On this RTL the benches give 11 answers over 64 cycles in
+       top_fadd_bank (worst 84), and 2 (worst 87) and 5 (worst 124) in the
+       two FADD tests of top_bank_claim. The verification plan has them.
+     - ``make test``

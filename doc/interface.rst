@@ -945,7 +945,19 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    answered RETRY when the tracker is full, when the pool is full, or when its
    sequence is not ``base`` and 64 or fewer pool entries are free (the pool
    reserve). A tracker entry is free again for a request whose flit
-   arrives in the cycle the entry's response is on ``m_rsp``, or later.
+   arrives in the cycle the entry's response is on ``m_rsp``, or later. The
+   chain slot of a line is free again for a request whose flit arrives 6
+   cycles after the last response of the line is on ``m_rsp``, or later,
+   unless other chains end in every cycle after that response. The tracker
+   ends one chain per cycle, so the slot then stays taken while that lasts,
+   and a snoop of the line can hold it for a few cycles more. A chain that a
+   miss timeout emptied keeps its slot until the late GRANT of its line is
+   written, within the fills of the line work ``E`` (Response bound), and
+   is then free again as after a last response. The tracker has one chain
+   slot per entry. A request that finds every chain slot taken is answered
+   RETRY as for a full tracker, even when its line has a chain, and an
+   atomic admitted just ahead of it counts as taking a chain slot even when
+   it joins a chain.
    A barrier operation is also answered RETRY while the barrier
    table is being cleared after reset or its queue is nearly full (see Barrier
    operations). Otherwise it is admitted and its slot becomes IN_FLIGHT. Free
@@ -1213,8 +1225,10 @@ its request flit on ``s_req``. The bound assumes:
   credit
 * ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
   credited acquire is granted within ``L``, counted in the same way
-* ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles
-* the home node returns every ``m_hreq`` credit in the cycle after its flit
+* ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles,
+  ``Cr`` is at most ``RSP_CREDITS - 2``, and no ``m_rsp`` flit is lost
+* the home node returns every ``m_hreq`` and ``m_snprsp`` credit in the cycle
+  after its flit
 * the home node sends at most one snoop per line per GRANT, as required
   under Home-node protocol
 * ``MISS_TIMEOUT`` is zero or larger than ``L + D + R``, so no miss timeout
@@ -1239,9 +1253,10 @@ its request flit on ``s_req``. The bound assumes:
        ``N`` when a way of the set is quarantined
      - 16 or 64
    * - ``E``
-     - work on one ownership of a line: fill writes, the ``H`` held
-       operations, pipeline, read-out and snoop answer
-     - 64 cycles
+     - line work of one ownership: the fills, the operations of the
+       ownership and the older ones that issue ahead of them, the hold done
+       and the snoop answer (below)
+     - 5,288 cycles
    * - ``R``
      - resend: the unit sends each credited ACQUIRE_UNIQUE on ``m_hreq``
        within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``, when the home
@@ -1314,17 +1329,17 @@ cycles, plus the 14 cycles of the hit path::
      - ``B``
      - Worst seen (bench ``top_bound``)
    * - every way usable, no home RETRY
-     - 102,574 cycles
-     - 2,108 cycles (2%), deep chain
+     - 269,742 cycles
+     - 2,108 cycles (0.8%), deep chain
    * - every way usable, every first acquire answered RETRY
-     - 238,894 cycles
-     - 4,946 cycles (2%), deep chain
+     - 406,062 cycles
+     - 4,946 cycles (1.2%), deep chain
    * - a way of the set quarantined, no home RETRY
-     - 409,870 cycles
-     - 9,536 cycles (2%), one usable way
+     - 1,078,542 cycles
+     - 9,536 cycles (0.9%), one usable way
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 955,150 cycles
-     - 22,528 cycles (2%), one usable way
+     - 1,623,822 cycles
+     - 22,528 cycles (1.4%), one usable way
 
 The deep-chain figures come from a 56-deep chain on one line, snooped after
 every GRANT, with four more hot lines in its set that yield to each other and
@@ -1427,6 +1442,40 @@ bench. The order and the counts of read-outs loaded ahead are
 checked by ``a_wb_rdo_due``, ``a_wb_rdo_ahead`` and ``a_snp_rdo_ahead`` in
 every bench.
 
+The line work ``E`` runs from the cycle the second GRANT beat of the
+ownership is on ``s_hgnt`` to the cycle the read-out that ends it is asked
+for, and again from the cycle the cache takes that read-out to the last flit
+of the snoop answer. ``V`` lies between the two, and ``T`` holds the wait of
+the read-out for atomics in flight and for a bank claim. ``E`` has four
+parts:
+
+* The fills take at most ``V + 8 + 4(F + 1) + 5`` = 1,148 cycles. At most
+  four beats are ahead of the last beat of the ownership, three in the grant
+  queue and one in the fill register. The victims of their miss buffers are
+  back within ``V + 8`` cycles (below). Each beat is presented in the cycle
+  after the one ahead of it is taken and is taken within ``F``, and the chain
+  can issue five cycles after its last beat is taken.
+* The operations issue within ``64(N - H) + 68H`` = 4,112 cycles. The oldest
+  ready head issues within 64 cycles of the first pick in which the issue
+  limits hold it back, and while older heads are ready, one of them issues
+  within every 64 cycles. At most ``N - H`` entries are older than the
+  operations of the ownership, and the next operation of the chain is ready
+  at most four cycles after one issues.
+* The read-out is asked for within 13 cycles of the last issue. The hold
+  request of the snoop reaches the tracker up to six cycles after the snoop
+  arms the hold, the read-out is asked for three cycles after the later of
+  the two, and the holds of the other three snoop slots and of the yield can
+  end first.
+* The last flit of the snoop answer is on ``m_snprsp`` within 15 cycles of
+  the take, nine cycles when the answers of the other three snoop slots do
+  not go first.
+
+This gives ``E = 1,148 + 4,112 + 13 + 15`` = 5,288 cycles. The 64 cycles of
+a held head rest on ``Cr`` being at most ``RSP_CREDITS - 2`` (microarchitecture
+note, Issue). With a slower mesh a held head can wait for as long as other
+atomics keep it from issuing, and ``B`` does not hold. ``E`` is derived and
+not checked by a test.
+
 The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit, and the
 unit can hold all four of them with GRANT beats whose victims are not yet read
 out. The unit takes a RETRY, CREDIT_GRANT or WB_ACK in the cycle after it
@@ -1444,6 +1493,12 @@ beats ahead hold the credits it waits for) and for the messages, so it gets
 its credit within ``G = V + 8 + 28F + 16 * 4 + 3`` cycles. A home that waits
 for a credit therefore answers at most ``G`` cycles later than ``L`` and ``D``
 allow, and ``A`` counts that wait on every answer of the home.
+
+The tracker ends one chain per cycle (Sequence window and duplicates). An
+empty chain that it passes over keeps its way from the victim pick, and no
+yield can take that way, because the chain has no operation. A miss to a
+set whose usable ways are all kept so waits for as long as other chains end
+in every cycle, and ``B`` does not hold for it.
 
 If the home node breaks ``L``, the miss timeout still answers every entry of
 the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its

@@ -1748,9 +1748,10 @@ broken there. While the queue stays short, the cache goes on making holds
 from the kept claim, and their slots open unused until room returns.
 
 The oldest ready head issues at most 16 picks after the first pick in which
-the limits held it back, counting only picks with room. With no other hold
-pending it takes 12: four picks held back, the hold in the next cycle and
-eight cycles to the held pick. A hold pending for another head was made in
+the limits held it back, counting only picks with room, when its held pick
+has room (otherwise see below). With no other hold pending it takes 12:
+four picks held back, the hold in the next cycle and eight cycles to the
+held pick. A hold pending for another head was made in
 that first pick at the latest and opens eight cycles later, and the next
 hold is made in that cycle from the claims counted meanwhile. A hold whose
 read would land on a reserved scrub slot is made a cycle later, but that
@@ -1768,9 +1769,25 @@ the bound twice:
 Both counts stand still in a pick without room in the completion queue
 (``cq_room`` in rfa_cache_issue), so such a pick neither adds to a wait nor
 ends it. The queue is not sized so that a ready head always has room, and a
-hold keeps no queue entry for its pick. If room comes and goes with the
-period of the holds, a head can miss every held pick, and both checks then
-fire (design review, BH3).
+hold keeps no queue entry for its pick. A held pick without room keeps the
+claim, and the next hold is made in that pick for the pick eight cycles
+later. One such pick costs the head eight cycles, and both checks, which
+assume that every held pick has room, then fire. They have not fired in
+any bench of ``make test``.
+
+rfa_resp sends one response per cycle while it holds an ``m_rsp`` credit. A
+pick can lack room only when, two cycles earlier, a captured atomic response
+was ready and none was sent. That needs a cycle without a credit, a cycle in
+which an immediate response that has waited 32 cycles goes first (at most
+one in 33), or one in which a barrier response goes first while 56 or more
+atomic responses wait (at most four in 57, because the queue holds at most
+four barrier responses and a later one waits behind those 56). While the
+mesh returns each credit within ``RSP_CREDITS - 2`` cycles and loses none,
+the unit never runs out of credits. Seven held picks in a row without room
+would need seven such cycles eight apart, and at most six fit, so the head
+issues within ``16 + 6 * 8`` = 64 cycles of the first pick that held it
+back. With a slower mesh the credit returns can keep every held pick
+without room (design review, BH3).
 
 Issue register, tracker to cache, valid in S4:
 

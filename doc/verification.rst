@@ -920,8 +920,8 @@ a request only when the request is answered after the line's next GRANT.
        test_cold_fills_snoop_integer_streams
      - after reset, 248 ADDs to new lines whose fills find an empty way,
        beside streams on bank 6, with snoops on a hot line that has ADDs
-       queued and on an idle dirty line. Every snoop answered within
-       ``E + V`` of its snoop, every request within ``B`` (see Bench
+       queued and on an idle dirty line. Every snoop answered within 487
+       cycles of its snoop, every request within ``B`` (see Bench
        top_bank_claim)
      - Snoops, Response bound, BC1
    * - test_scrub_beside_fadd_streams, test_scrub_beside_integer_streams
@@ -965,9 +965,9 @@ values. A test with home RETRY fails when a resend took longer than ``R``.
 The home model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE at the
 earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
-stricter check. The nominal values also leave out the read-out wait ``V``
-and the grant credit wait ``G`` of the specification, so they are about
-seventeen times below its present bound (6,030 against 102,574 cycles without
+stricter check. The nominal values also leave out the read-out wait ``V``,
+the grant credit wait ``G`` and the waits inside the line work ``E`` of the
+specification, so they are about 45 times below its present bound (6,030 against 269,742 cycles without
 RETRY).
 
 .. list-table:: Response bound tests
@@ -1396,7 +1396,7 @@ test_integer_head_beside_fadd_streams in ``top_progress``.
 
 The specification gives no cycle bound for a snoop answer. We therefore hold
 each snoop to ``B``, from its flit on ``s_snp`` to the last flit of its answer,
-and report how many answers took longer than ``E`` = 64 cycles. Every snoop
+and report how many answers took longer than 64 cycles. Every snoop
 answer and every WRITEBACK must hold its line after a prefix of the line's
 serial order. The prefix contains every request answered before the snoop flit
 (or the WRITEBACK) and no request that reached the unit after the answer. The
@@ -1485,6 +1485,10 @@ per cycle every snoop was answered within 63 cycles, every miss ADD within
 copies fail only their check of the stream rate, so the late answers need
 the bank written in every cycle.
 
+On the present RTL, test_snoop_on_fadd_bank answers 11 of its snoops after
+more than 64 cycles, the worst after 84 cycles, and every request within 327
+cycles.
+
 Snoop data, WRITEBACK data, the serial replay and the counter sums matched the
 model in every test. The figures come from
 ``python3 dv/run_tests.py --bench top_fadd_bank``, in which each test took
@@ -1558,11 +1562,12 @@ cycles after the previous snoop, in turns of CLEAN_INV and INV_RET_DIRTY. The
 idle line gets one INV_RET_DIRTY 1,000 cycles into the streams. Both answers
 carry data, so each needs a read-out through bank 6.
 
-The specification gives no separate bound for a snoop answer. The Response
-bound charges every ownership the line work ``E`` (64 cycles) and the
-read-out wait ``V`` of a snoop slot (``9T`` = 423 cycles), so each snoop sent
-while the streams run must be answered within ``E + V`` = 487 cycles of its
-flit on ``s_snp``. Every request must be answered within ``B``, every snoop
+The specification gives no separate bound for a snoop answer. Each snoop
+sent while the streams run must be answered within 487 cycles of its flit on
+``s_snp``, the read-out wait ``V`` of a snoop slot (``9T`` = 423 cycles) and
+64 cycles for the rest of its line work. That is far inside the ``E + V``
+of the Response bound (4,736 cycles) and is the stricter check. Every
+request must be answered within ``B``, every snoop
 answer and WRITEBACK must hold a prefix of its line's serial order as in
 top_fadd_bank, and the usual end checks run. The streams must keep 0.8
 completions per cycle, below the 0.9 of top_fadd_bank, because every fill
@@ -1594,16 +1599,16 @@ when the scrub caught up.
      - Copy A, issue logic before the claim change
      - Copy B, copy A without rfa_pseudo_wait_sva
    * - test_cold_fills_snoop_fadd_streams
-     - passes, the last miss answered 2,164 cycles into the streams, 10
-       snoops within 80 cycles (2 over ``E``), worst request 258 cycles,
+     - passes, the last miss answered 2,161 cycles into the streams, 10
+       snoops within 87 cycles (2 over 64), worst request 253 cycles,
        0.928 FADDs per cycle
      - ``a_blocked_fill_taken`` stops the simulation at 9,896 ns
      - fails: 28 requests over ``B`` (worst 10,122 cycles), 3 snoops over
-       ``E + V`` (worst 9,953 cycles), the last miss answered 11,998 cycles
+       487 (worst 9,953 cycles), the last miss answered 11,998 cycles
        into streams of 10,530 cycles
    * - test_cold_fills_snoop_fadd_streams_fast_home
-     - passes, the last miss answered 1,396 cycles into the streams, 6 snoops
-       within 132 cycles (5 over ``E``), worst request 198 cycles, 0.919
+     - passes, the last miss answered 1,375 cycles into the streams, 6 snoops
+       within 124 cycles (5 over 64), worst request 175 cycles, 0.920
        FADDs per cycle
      - ``a_blocked_rdo_taken`` stops the simulation at 7,506 ns
      - fails: 4 hot-line ADDs over ``B`` (worst 6,014 cycles), every snoop
@@ -1614,11 +1619,11 @@ when the scrub caught up.
        cycle
      - ``a_blocked_rdo_taken`` stops the simulation at 8,296 ns
      - fails: the hot-line snoop answered after 2,021 cycles and the
-       idle-line snoop after 1,330 cycles, against ``E + V`` = 487. Both
+       idle-line snoop after 1,330 cycles, against 487. Both
        waited until the last miss was answered
    * - test_scrub_beside_fadd_streams
-     - passes, 240 corrections 2,067 cycles after the enable, 1.000 FADDs per
-       cycle before the scrub and 0.589 beside it
+     - passes, 240 corrections 2,109 cycles after the enable, 3 inside the
+       bound, 1.000 FADDs per cycle before the scrub and 0.533 beside it
      - fails: CORR_COUNT 0 after 4,224 cycles of scrub beside the streams,
        all 240 corrected 2,052 cycles after they stopped
      - the same as copy A

@@ -288,22 +288,29 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   whole-block netlist of this RTL at 687.0 ps (`rs_cap_value`) and 630.4 ps,
   so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
   the units laid out.
-- The response bound of the specification is derived, not proved. Counting
-  the read-out wait `V`, the home's wait for an `s_hgnt` credit `G` and the
-  fill wait `F` of the claim bound (34 cycles) raised it at the shipped sizes
-  to 102,574 cycles without RETRY, 238,894 with it, 409,870 in a set with
-  quarantined ways and 955,150 there with RETRY. The benches check every request against the earlier figures
-  without `V` and `G` (6,030, 12,942, 23,694 and 51,342), which is the
-  stricter check. The worst-case bench `top_bound` reaches 2,111, 4,951,
-  9,472 and 22,464 cycles. The limit of 68 ways that `a_way_wait_bounded`
-  allows to pass a waiting chain is reasoned, not proved. The line-work term
-  `E` counts neither the issue wait of held operations (design review BH4)
-  nor the claim waits of fills and read-outs beside bank streams (BC2). In
-  `top_fadd_bank` 9 snoop answers took longer than 64 cycles (worst 75), and
-  in `top_bank_claim`, which holds them to `E + V` = 487, 7 did (worst 132).
-  A head can miss every held pick when the completion-queue room comes and
-  goes with the period of the holds (BH3). None of these is fixed, and no
-  test targets BH3, BH4 or BC2.
+- The response bound of the specification is derived, not proved. At the
+  shipped sizes it is 269,742 cycles without RETRY, 406,062 with it,
+  1,078,542 in a set with quarantined ways and 1,623,822 there with RETRY.
+  The benches check every request against earlier figures that leave out
+  the read-out wait
+  `V`, the grant credit wait `G`, the wait of a first acquire in the unit
+  and the waits inside the line work `E` (6,030, 12,942, 23,694 and 51,342),
+  which is the stricter check. The worst-case bench `top_bound` reaches
+  2,111, 4,951, 9,472 and 22,464 cycles. The limit of 68 ways that
+  `a_way_wait_bounded` allows to pass a waiting chain is reasoned, not
+  proved. The wait of a held operation in `E` holds only while the mesh
+  returns each `m_rsp` credit within `RSP_CREDITS - 2` cycles. With a
+  slower mesh, a case worked through the RTL but not run (six FADD streams
+  and credits back within 10 cycles) keeps a held integer ADD from issuing
+  for as long as the streams last (design review BH3). The checks
+  `a_blocked_head_issues` and `a_oldest_head_issues` count 16 picks with
+  room, so they fire on a held pick without room, which the bound allows at
+  up to six in a row. No bench has made them fire, and no test targets
+  BH3, BH4 or BC2.
+- The response bound does not count the wait of a first ACQUIRE_UNIQUE in
+  the unit before it is sent (design review RB13). Scratch bounded runs of
+  the m_hreq sender found up to 39 cycles at the head of its queue and
+  about five more for each first acquire ahead, but no bound was derived.
 - The writeback wait `W` (64 cycles) and the read-out turn `T` (47 cycles)
   of the response bound are derived and not checked by a test. The 34-cycle
   wait of the cache inside `T` is asserted in every bench. A request that
@@ -317,12 +324,20 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   beyond their depth. The proofs of the victim pick without its removed
   vetoes assume three rules of rfa_err, rfa_cache_issue and the tracker,
   which only the top-level benches assert.
-- A tracker entry is free again, in the specification's sequence window
-  rule, by the cycle its response is on `m_rsp`. A chain that a miss timeout
-  emptied keeps its chain slot until the late fill, and a pending hold done
-  or two chains ending in one cycle can delay a chain slot by a cycle or
-  two, so the tracker can answer RETRY a little earlier than that rule
-  lets a test predict. Nothing was run on these cases.
+- The tracker ends one chain per cycle, the lowest-numbered one, so an
+  empty chain can be passed over for as long as lower-numbered chains end
+  in every cycle, and its line keeps its way pinned meanwhile (design
+  review RB2 and RB3). A snoop hold that then blocks the chain in a cycle
+  with no other end makes the room flags drop: on a scratch bench of
+  rfa_tracker alone (not in the repository) two flits were answered RETRY
+  about 200 cycles after the chain's last response, with entries free. In a
+  scratch top-level test a chain slot came free 18 cycles after its
+  response. A set whose usable ways are all pinned so, for example one
+  usable way beside three quarantined ones, holds a miss to that set for as
+  long as the other chains keep ending, and the response bound does not
+  hold then. That case was seen only on the tracker side and not run at the
+  top level. The specification states both. Its 6-cycle rule for chain
+  slots is derived and was checked only in scratch runs.
 - A credited flit that two flips in the first slice turn into a SYNC can
   return up to `8 - O` credits that the mesh did not lose (design review
   SW3). The overfill drop keeps the input buffer safe, and no test reaches
@@ -383,6 +398,10 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   2,067 cycles against a bound of 2,112. At the reset value of
   SCRUB_INTERVAL (1,024) the cost is at most four picks per 1,024 cycles,
   and the performance targets are measured with the scrub off.
+- `top_bank_claim::test_scrub_beside_fadd_streams` (`make test`) corrects
+  its 240 lines 2,109 cycles after the scrub enable, 3 cycles inside its
+  bound of 2,112, with 0.533 FADDs per cycle beside the scrub. The margin
+  was 45 cycles when the bench was written, and no change was made for it.
 - An `s_req` SYNC with two flips in one parity slice that make it read as a
   request, while fewer than 8 credits are owed, is executed as a request of
   requester 0 with the SYNC count as its sequence. Parity cannot see it, and
