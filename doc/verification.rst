@@ -967,8 +967,8 @@ earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
 stricter check. The nominal values also leave out the read-out wait ``V``,
 the grant credit wait ``G`` and the waits inside the line work ``E`` of the
-specification, so they are about 45 times below its present bound (6,030 against 269,742 cycles without
-RETRY).
+specification, so they are about 45 times below its present bound (6,030
+against 269,742 cycles without RETRY).
 
 .. list-table:: Response bound tests
    :header-rows: 1
@@ -1566,7 +1566,7 @@ The specification gives no separate bound for a snoop answer. Each snoop
 sent while the streams run must be answered within 487 cycles of its flit on
 ``s_snp``, the read-out wait ``V`` of a snoop slot (``9T`` = 423 cycles) and
 64 cycles for the rest of its line work. That is far inside the ``E + V``
-of the Response bound (4,736 cycles) and is the stricter check. Every
+of the Response bound (5,711 cycles) and is the stricter check. Every
 request must be answered within ``B``, every snoop
 answer and WRITEBACK must hold a prefix of its line's serial order as in
 top_fadd_bank, and the usual end checks run. The streams must keep 0.8
