@@ -232,11 +232,20 @@ module rfa_cache_issue #(
   reg [BLOCKED_W-1:0] blocked_reg;
   reg [HOLD_W-1:0] hold_next;
   reg [HOLD_SLOTS-1:0] hold_cmp_next;
+  reg hold_room_one_reg;  // completion-queue room for a hold, chosen like the pick's room
+  reg hold_room_two_reg;
+  wire [BLOCKED_W-1:0] blocked_next = !tr_claim_valid ? {BLOCKED_W{1'b0}}
+      : (blocked_reg == CLAIM_AFTER[BLOCKED_W-1:0]) ? blocked_reg
+      : blocked_reg + {{(BLOCKED_W - 1) {1'b0}}, 1'b1};
+
   // The held read can land on a reserved scrub slot, and waits a cycle then. The held writes
-  // lie past every reserved slot.
+  // lie past every reserved slot. A hold also keeps a completion-queue entry for its pick,
+  // so it is made only where one is left beside the pick of its own cycle, and waits for
+  // rfa_resp to free one otherwise.
+  wire hold_room = is_valid ? hold_room_two_reg : hold_room_one_reg;
   wire hold_claim = tr_claim_valid && (blocked_reg == CLAIM_AFTER[BLOCKED_W-1:0])
                     && (hold_due || (hold_reg == {HOLD_W{1'b0}}))
-                    && !scrub_resv_shift[K_HOLD+K_RD-1];
+                    && !scrub_resv_shift[K_HOLD+K_RD-1] && hold_room;
 
   always @(*) begin
     hold_next = hold_due ? {HOLD_W{1'b0}} : {NO_BANK, hold_reg[HOLD_W-1:NUM_BANK]};
@@ -259,11 +268,7 @@ module rfa_cache_issue #(
       hold_reg     <= {HOLD_W{1'b0}};
       hold_cmp_reg <= {HOLD_SLOTS{1'b0}};
     end else begin
-      if (!tr_claim_valid) begin
-        blocked_reg <= {BLOCKED_W{1'b0}};
-      end else if (blocked_reg != CLAIM_AFTER[BLOCKED_W-1:0]) begin
-        blocked_reg <= blocked_reg + {{(BLOCKED_W - 1) {1'b0}}, 1'b1};
-      end
+      blocked_reg  <= blocked_next;
       hold_reg     <= hold_next;
       hold_cmp_reg <= hold_cmp_next;
     end
@@ -474,31 +479,45 @@ module rfa_cache_issue #(
     end
   end
 
-  // Completion-queue room is kept for one and for two more atomics, and the pick of this
-  // cycle, seen as is_valid in the next, chooses. A completion of this cycle leaves the
-  // in-flight count and enters the queue, so the sum is compared as it stands now. An entry
-  // that rfa_resp frees in this cycle is seen a cycle late, which only makes the check
-  // stricter.
-  wire [   COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
-  wire [   COUNT_W:0] inflight_more = inflight_now + {{COUNT_W{1'b0}}, 1'b1};
+  // COMPLETION-QUEUE ROOM
+  // Room is kept for one and for two more atomics, and the pick of this cycle, seen as
+  // is_valid in the next, chooses. A completion of this cycle leaves the in-flight count and
+  // enters the queue, so the sum is compared as it stands now. An entry that rfa_resp frees
+  // in this cycle is seen a cycle late, which only makes the check stricter.
+  wire [COUNT_W:0] inflight_now = {1'b0, inflight_reg} + {{COUNT_W{1'b0}}, is_valid};
+  wire [COUNT_W:0] inflight_more = inflight_now + {{COUNT_W{1'b0}}, 1'b1};
+  wire [COUNT_W:0] inflight_most = inflight_now + {{(COUNT_W - 1) {1'b0}}, 2'd2};
+  wire room_over_now = {1'b0, rs_cq_free} > inflight_now;
+  wire room_over_more = {1'b0, rs_cq_free} > inflight_more;
+  wire room_over_most = {1'b0, rs_cq_free} > inflight_most;
 
-  reg  [NUM_BANK-1:0] rd_ok_reg;
-  reg  [NUM_BANK-1:0] wr_ok_int_reg;
-  reg  [NUM_BANK-1:0] wr_ok_fp_reg;
-  reg                 cmp_slot_int_reg;
-  reg                 cmp_slot_fp_reg;
-  reg                 room_one_reg;
-  reg                 room_two_reg;
+  // The next pick leaves one entry while a hold is pending past it or a full claim run waits
+  // for its hold, so that the held pick finds its entry. The held pick sees that entry. A
+  // hold made now comes from a full claim run, so the term needs no hold_claim and stays off
+  // its path.
+  wire hold_pending = !hold_due && (hold_cmp_reg[HOLD_SLOTS-1:1] != {(HOLD_SLOTS - 1) {1'b0}});
+  wire claim_run_full = (blocked_next == CLAIM_AFTER[BLOCKED_W-1:0]);
+  wire keep_entry = !hold_due_after && (hold_pending || claim_run_full);
+
+  reg [NUM_BANK-1:0] rd_ok_reg;
+  reg [NUM_BANK-1:0] wr_ok_int_reg;
+  reg [NUM_BANK-1:0] wr_ok_fp_reg;
+  reg cmp_slot_int_reg;
+  reg cmp_slot_fp_reg;
+  reg room_one_reg;
+  reg room_two_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ok_reg        <= ALL_BANKS;
-      wr_ok_int_reg    <= ALL_BANKS;
-      wr_ok_fp_reg     <= ALL_BANKS;
-      cmp_slot_int_reg <= 1'b1;
-      cmp_slot_fp_reg  <= 1'b1;
-      room_one_reg     <= 1'b1;
-      room_two_reg     <= 1'b1;
+      rd_ok_reg         <= ALL_BANKS;
+      wr_ok_int_reg     <= ALL_BANKS;
+      wr_ok_fp_reg      <= ALL_BANKS;
+      cmp_slot_int_reg  <= 1'b1;
+      cmp_slot_fp_reg   <= 1'b1;
+      room_one_reg      <= 1'b1;
+      room_two_reg      <= 1'b1;
+      hold_room_one_reg <= 1'b1;
+      hold_room_two_reg <= 1'b1;
     end else begin
       rd_ok_reg <= ~(busy_after[K_RD*NUM_BANK+:NUM_BANK] | kept_after[K_RD*NUM_BANK+:NUM_BANK]
           | {NUM_BANK{scrub_resv_after[K_RD]}});
@@ -508,8 +527,10 @@ module rfa_cache_issue #(
           | kept_after[K_WR_FP*NUM_BANK+:NUM_BANK] | {NUM_BANK{scrub_resv_after[K_WR_FP]}});
       cmp_slot_int_reg <= !cmp_after[K_WR_INT] && !hold_cmp_after[K_WR_INT];
       cmp_slot_fp_reg <= !cmp_after[K_WR_FP] && !hold_cmp_after[K_WR_FP];
-      room_one_reg <= {1'b0, rs_cq_free} > inflight_now;
-      room_two_reg <= {1'b0, rs_cq_free} > inflight_more;
+      room_one_reg <= keep_entry ? room_over_more : room_over_now;
+      room_two_reg <= keep_entry ? room_over_most : room_over_more;
+      hold_room_one_reg <= keep_entry ? room_over_now : room_over_more;
+      hold_room_two_reg <= keep_entry ? room_over_more : room_over_most;
     end
   end
 

@@ -1,7 +1,7 @@
 // Issue progress of the oldest ready head while the banks hold it back.
 `include "rfa_widths.vh"
 module rfa_bank_claim_sva #(
-    parameter integer BLOCKED_BOUND = 16,
+    parameter integer BLOCKED_BOUND = 18,
     parameter integer NUM_ENTRY = `RFA_NUM_TRK,
     parameter integer ENTRY_W = $clog2(NUM_ENTRY)
 ) (
@@ -26,7 +26,10 @@ module rfa_bank_claim_sva #(
 
   // CYCLES THE SAME HEAD HAS WAITED
   // A claim kept through a pick without completion-queue room is neither counted nor
-  // taken as a break, and the same holds for the count of the oldest head below.
+  // taken as a break, and the same holds for the count of the oldest head below. The bound
+  // is two picks above the 16 of a hold made on time, because a hold that waits for room
+  // can also pass the held pick of the hold before it and one pick beside a scrub
+  // reservation.
   reg [COUNT_W-1:0] blocked_reg;
   reg [`RFA_TRK_W-1:0] entry_reg;
   reg claim_reg;

@@ -73,6 +73,10 @@ module rfa_cache_sva (
     input wire                                             hold_due,
     input wire [                                     17:0] hold_cmp_reg,
     input wire [                             `RFA_TRK_W:0] rs_cq_free,
+    input wire                                             cq_room,
+    input wire                                             tr_claim_valid,
+    input wire [                                      1:0] blocked_reg,
+    input wire                                             hold_room,
     input wire                                             tr_chain_end_valid,
     input wire [                           `RFA_SET_W-1:0] tr_chain_end_set,
     input wire [                           `RFA_WAY_W-1:0] tr_chain_end_way,
@@ -315,6 +319,15 @@ module rfa_cache_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ({1'b0, inflight} + {7'd0, is_valid}) <= {1'b0, rs_cq_free});
 
+  // ENTRY KEPT FOR A HOLD
+  // From the cycle after a hold is made to its held pick, the picks leave one entry free,
+  // and the held pick is given it.
+  a_hold_keeps_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_cmp_reg != 18'd0) |-> cq_room_now);
+
+  a_held_pick_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_due |-> cq_room);
+
   a_operands_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid == a7_valid_reg);
 
@@ -459,6 +472,12 @@ module rfa_cache_sva (
   cover property (@(posedge clk) ca_yld_valid && co_yld_ready);
   c_fill_blocked :
   cover property (@(posedge clk) co_fill_valid && !ca_fill_ready);
+  c_hold_waits_for_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tr_claim_valid && (blocked_reg == 2'd3) && (hold_due || (hold_cmp_reg == 18'd0))
+      && !hold_room);
+  c_held_pick_after_refused_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) !cq_room ##1 (hold_due && cq_room));
 
   // RESERVED SCRUB
   // A scrub in the cycle it reserved finds both slots free and no integer pick beside it
@@ -679,6 +698,10 @@ bind rfa_cache rfa_cache_sva u_rfa_cache_sva (
     .hold_due          (u_issue.hold_due),
     .hold_cmp_reg      (u_issue.hold_cmp_reg),
     .rs_cq_free        (rs_cq_free),
+    .cq_room           (u_issue.cq_room),
+    .tr_claim_valid    (tr_claim_valid),
+    .blocked_reg       (u_issue.blocked_reg),
+    .hold_room         (u_issue.hold_room),
     .tr_chain_end_valid(tr_chain_end_valid),
     .tr_chain_end_set  (tr_chain_end_set),
     .tr_chain_end_way  (tr_chain_end_way),

@@ -2362,3 +2362,69 @@ async def free_fill_claims_no_slot(dut):
     assert sorted(closed_reads) == [0x0F, 0xF0], f"read limits closed as {closed_reads}"
     assert not closed_writes, f"write limits closed as {closed_writes}"
     await bench.check_line(index)
+
+
+@cocotb.test()
+async def held_pick_keeps_room(dut):
+    """An integer stream on bank 5 fills the completion queue, and a slow response link then
+    frees one entry every third cycle. The tracker claims bank 2 for a held head in every
+    pick while the stream takes each freed entry it is allowed. Every held pick must still
+    find room for the held head, and no freed entry may be left unused. The bench picks the
+    stream in the held picks too, where the tracker would pick the held head."""
+    bench = await new_bench(dut)
+    hot = await bench.acquire(line_of(12, 0x3C))
+    issue = bench.cache.u_issue
+    held_bank, stream_bank = 2, 5
+
+    # rfa_resp stand-in, which sends nothing until the queue is full
+    queue = dict(count=0, sends=0, every=0)
+    held_picks = []
+    pick = bench.pick
+
+    def pick_beside_queue():
+        if bench.get("cp_valid"):
+            queue["count"] += 1
+        if queue["every"] and queue["count"] and bench.cycle % queue["every"] == 0:
+            queue["count"] -= 1
+            queue["sends"] += 1
+        bench.cq_free = 64 - queue["count"]
+        if int(issue.hold_due.value):
+            held_picks.append((bench.cycle, bench.get("ca_cmp_ok_int"),
+                               (bench.get("ca_rd_ok") >> held_bank) & 1,
+                               (bench.get("ca_wr_ok_int") >> held_bank) & 1))
+        pick()
+
+    bench.pick = pick_beside_queue
+    for _ in range(400):
+        bench.atomic(hot, stream_bank, OP["ADD"], opnd=random.getrandbits(64), gap=1)
+    for _ in range(200):
+        await bench.cycles(1)
+        if queue["count"] == 64:
+            break
+    assert queue["count"] == 64, f"the queue holds {queue['count']} responses"
+
+    queue["every"] = 3
+    bench.held.update(tr_claim_valid=1, tr_claim_mask=1 << held_bank, tr_claim_fp=0)
+    first = len(bench.picked)
+    await bench.cycles(240)
+    bench.held.update(tr_claim_valid=0, tr_claim_mask=0)
+    stream_picks = len(bench.picked) - first
+    sends = queue["sends"]
+
+    # empty the queue and check the stream
+    bench.pending.clear()
+    queue["every"] = 1
+    await bench.drain()
+    await bench.cycles(70)
+    bench.pick = pick
+    bench.check_completions()
+
+    dut._log.info(f"{sends} entries freed, {len(held_picks)} held picks, "
+                  f"{stream_picks} stream picks")
+    assert len(held_picks) >= 20, f"only {len(held_picks)} held picks in 240 cycles"
+    lacking = [cycle for cycle, room, _, _ in held_picks if not room]
+    assert not lacking, \
+        f"held picks without completion-queue room in cycles {lacking} of {held_picks}"
+    assert all(rd_ok and wr_ok for _, _, rd_ok, wr_ok in held_picks), \
+        f"held slots not open in a held pick: {held_picks}"
+    assert stream_picks >= sends - 2, f"{sends} entries freed and {stream_picks} taken"
