@@ -283,9 +283,10 @@ module rfa_coh_wb #(
   // M_HREQ ARBITRATION
   // Beats already started go first, then a waiting resend, then first acquires and
   // writeback starts in turn. No writeback starts while a resend waits, so a resend waits
-  // for at most the beats of one writeback. A first acquire that passes a ready writeback
-  // leaves the next turn to writebacks, and a direct writeback that passes a first acquire
-  // leaves it to the acquire, so neither kind can hold the other back.
+  // for at most the beats of one writeback. A first acquire that leaves while a writeback
+  // waits gives the next turn to writebacks, and any writeback start, direct or from the
+  // RAM, taken while a first acquire waits gives it to that acquire. The acquire keeps its
+  // turn while beats or credits hold it off, so at most one start passes it.
   wire ram_beats_due = wb_beat1_reg || (p1_valid_reg && !p1_snoop_reg)
                     || (p2_valid_reg && !p2_snoop_reg) || (p3_valid_reg && !p3_snoop_reg);
   wire out_busy = (p3_valid_reg && !p3_snoop_reg) || wb_beat1_reg || direct_beat1_reg;
@@ -305,11 +306,12 @@ module rfa_coh_wb #(
   wire direct_ready = !rdo_empty && (state_reg[rdo_head_slot] == WB_RDO) && !head_sent_reg;
   wire arrive_ready = rdo_push && rdo_empty && (state_reg[arrive_slot] == WB_RDO);
   wire wb_waiting = wb_any_ready || direct_ready || arrive_ready;
+  wire first_wait = acq_valid && !acq_credit_flag;
   reg wb_owed_reg;
-  reg acq_owed_reg;
+  reg acq_owed_reg;  // a first acquire waits and has the next turn
   wire direct_want;
 
-  assign acq_commit = acq_valid && credit_ok && !out_busy && !(direct_want && !acq_owed_reg)
+  assign acq_commit = acq_valid && credit_ok && !out_busy && !direct_want
                    && (acq_credit_flag || !(wb_owed_reg && wb_waiting));
 
   // DIRECT WRITEBACK
@@ -320,12 +322,12 @@ module rfa_coh_wb #(
   // the beats are read back from the RAM later. A direct start goes ahead of a first
   // acquire unless one is owed, because the slot turn limits the rate of distinct misses.
   assign direct_want = (arrive_ready || (direct_ready && !rdo_beat_reg)) && !ram_beats_due
-                    && !direct_beat1_reg && ready_empty && !resend_wait
+                    && !direct_beat1_reg && ready_empty && !resend_wait && !acq_owed_reg
                     && (credit_count >= TWO_CREDITS);
   wire direct_start = direct_want && !acq_commit;
 
-  wire wb_start = wb_any_ready && port_free && !resend_wait && !acq_commit && !direct_start
-                && !direct_beat1_reg && (credit_count >= TWO_CREDITS);
+  wire wb_start = wb_any_ready && port_free && !resend_wait && !acq_owed_reg && !acq_commit
+                && !direct_start && !direct_beat1_reg && (credit_count >= TWO_CREDITS);
   assign snp_rd_grant = snp_rd_req && port_free && !wb_start;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -370,7 +372,7 @@ module rfa_coh_wb #(
       acq_owed_reg <= 1'b0;
     end else if (acq_commit && !acq_credit_flag) begin
       acq_owed_reg <= 1'b0;
-    end else if (direct_start && acq_valid && !acq_credit_flag) begin
+    end else if ((wb_start || direct_start) && first_wait) begin
       acq_owed_reg <= 1'b1;
     end
   end

@@ -351,6 +351,25 @@ module rfa_coh_order_formal #(
     end
   end
 
+  // FIRST ACQUIRE TURN
+  // A first acquire seen at the head of its queue stays there, behind any resends, until a
+  // first acquire commits, and at most one writeback start passes it.
+  wire first_wait = u_dut.u_wb.acq_valid && !acq_resend;
+  wire first_commit = acq_commit && !acq_resend;
+  wire any_start = u_dut.u_wb.wb_start || u_dut.u_wb.direct_start;
+  reg head_seen_reg;
+  reg passed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || first_commit) begin
+      head_seen_reg <= 1'b0;
+      passed_reg    <= 1'b0;
+    end else if (first_wait || head_seen_reg) begin
+      head_seen_reg <= 1'b1;
+      if (any_start) passed_reg <= 1'b1;
+    end
+  end
+
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
@@ -364,6 +383,7 @@ module rfa_coh_order_formal #(
       assert (!(u_dut.u_grant.beat_pop && u_dut.u_grant.msg_pop
                 && (u_dut.u_grant.free_owed_reg == 2'd3)));
       a_resend_within_bound : assert (!resend_late);
+      a_first_passed_once : assert (!((first_wait || head_seen_reg) && any_start && passed_reg));
     end
   end
 

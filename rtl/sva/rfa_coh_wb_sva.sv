@@ -1,9 +1,11 @@
 // Assertions for rfa_coh_wb.
 `include "rfa_widths.vh"
 module rfa_coh_wb_sva #(
-    parameter integer NUM_MB     = 16,
-    parameter integer MB_INDEX_W = 4,
-    parameter integer UNSENT_W   = 5
+    parameter integer NUM_MB       = 16,
+    parameter integer MB_INDEX_W   = 4,
+    parameter integer UNSENT_W     = 5,
+    parameter integer HREQ_CREDITS = 4,
+    parameter integer HREQ_CNT_W   = 3
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -33,8 +35,17 @@ module rfa_coh_wb_sva #(
     input wire                  acq_owed_reg,
     input wire                  wb_owed_reg,
     input wire [    NUM_MB-1:0] wb_sent,
-    input wire                  rdo_slot_waits
+    input wire                  rdo_slot_waits,
+    input wire                  credit_send,
+    input wire [HREQ_CNT_W-1:0] credit_count
 );
+
+  localparam integer WAIT_W = 8;
+  localparam integer RESEND_W = 5;
+  localparam integer CALM_W = 4;
+  localparam [CALM_W-1:0] CALM_CYCLES = 8;
+  localparam [WAIT_W-1:0] HEAD_WAIT = 6;  // at the head with no resend sent meanwhile
+  localparam [WAIT_W-1:0] RESEND_WAIT = (HREQ_CREDITS >= 4) ? 2 : 3;  // per resend sent
 
   // READ-OUT QUEUE
   a_rdo_room :
@@ -67,6 +78,69 @@ module rfa_coh_wb_sva #(
 
   a_owed_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_owed_reg && wb_owed_reg));
+
+  // The first queue pops only on a first acquire's commit, which clears the turn.
+  a_owed_head :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_owed_reg |-> acq_valid);
+
+  // FIRST ACQUIRE AT THE HEAD
+  // A first acquire seen at the head of its queue stays there, behind any resends, until
+  // a first acquire commits. The wait bound holds only with every m_hreq credit back in
+  // the cycle after its flit, so it is armed when the credit count has matched that of
+  // such a home for CALM_CYCLES before the head and matches it all through the wait.
+  wire first_wait = acq_valid && !acq_credit_flag;
+  wire first_commit = acq_commit && !acq_credit_flag;
+  wire resend_commit = acq_commit && acq_credit_flag;
+  wire any_start = wb_start || direct_start;
+  reg head_seen_reg;
+  wire head_waits = first_wait || head_seen_reg;
+  wire head_begins = head_waits && !head_seen_reg;
+  reg [1:0] passes_reg;
+  reg [WAIT_W-1:0] wait_reg;
+  reg [RESEND_W-1:0] resends_reg;
+  reg [HREQ_CNT_W-1:0] prompt_count_reg;
+  reg hreq_valid_reg;
+  reg [CALM_W-1:0] calm_reg;
+  reg armed_reg;
+  wire on_time = (credit_count == prompt_count_reg);
+  wire armed_now = on_time && (head_begins ? (calm_reg >= CALM_CYCLES) : armed_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hreq_valid_reg   <= 1'b0;
+      prompt_count_reg <= HREQ_CREDITS[HREQ_CNT_W-1:0];
+      calm_reg         <= '0;
+    end else begin
+      hreq_valid_reg <= m_hreq_valid;
+      prompt_count_reg <= prompt_count_reg - HREQ_CNT_W'(credit_send) + HREQ_CNT_W'(hreq_valid_reg);
+      if (!on_time) calm_reg <= '0;
+      else if (calm_reg < CALM_CYCLES) calm_reg <= calm_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || first_commit) begin
+      head_seen_reg <= 1'b0;
+      passes_reg    <= '0;
+      wait_reg      <= '0;
+      resends_reg   <= '0;
+      armed_reg     <= 1'b0;
+    end else if (head_waits) begin
+      head_seen_reg <= 1'b1;
+      armed_reg     <= armed_now;
+      if (any_start && (passes_reg != '1)) passes_reg <= passes_reg + 1'b1;
+      if (wait_reg != '1) wait_reg <= wait_reg + 1'b1;
+      if (resend_commit && (resends_reg != '1)) resends_reg <= resends_reg + 1'b1;
+    end
+  end
+
+  a_first_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_waits && any_start) |-> (passes_reg == '0));
+
+  a_first_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_waits && armed_now) |-> (wait_reg <= HEAD_WAIT + RESEND_WAIT * WAIT_W'(resends_reg)));
 
   // DIRECT WRITEBACK
   // A direct start takes a writeback line entering an empty read-out queue or the queue head
@@ -118,12 +192,20 @@ module rfa_coh_wb_sva #(
   c_snoop_read :
   cover property (@(posedge clk) disable iff (!rst_n) snp_rd_grant);
 
+  c_first_wait_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) first_commit && armed_now && (wait_reg > 0));
+
+  c_first_passed :
+  cover property (@(posedge clk) disable iff (!rst_n) first_commit && (passes_reg == 2'd1));
+
 endmodule
 
 bind rfa_coh_wb rfa_coh_wb_sva #(
-    .NUM_MB    (NUM_MB),
-    .MB_INDEX_W(MB_INDEX_W),
-    .UNSENT_W  (UNSENT_W)
+    .NUM_MB      (NUM_MB),
+    .MB_INDEX_W  (MB_INDEX_W),
+    .UNSENT_W    (UNSENT_W),
+    .HREQ_CREDITS(HREQ_CREDITS),
+    .HREQ_CNT_W  (HREQ_CNT_W)
 ) u_rfa_coh_wb_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -154,5 +236,7 @@ bind rfa_coh_wb rfa_coh_wb_sva #(
     .wb_owed_reg(wb_owed_reg),
     .wb_sent(sent_vec),
     .rdo_slot_waits((state_reg[ca_rdo_dest[MB_INDEX_W-1:0]] == WB_RDO)
-                    && !rdo_pend_reg[ca_rdo_dest[MB_INDEX_W-1:0]])
+                    && !rdo_pend_reg[ca_rdo_dest[MB_INDEX_W-1:0]]),
+    .credit_send(credit_send),
+    .credit_count(credit_count)
 );

@@ -49,6 +49,9 @@ class CohBench:
         self.hgnt_credits = D.HGNT_CREDITS
         self.due = defaultdict(list)
         self.hreq_credit_due = []
+        self.hreq_credit_delay = 3      # None keeps the credits until release_hreq_credits
+        self.hreq_credits_held = 0
+        self.hreq_credit_script = []
         self.snprsp_credit_due = []
         self.answers = {}
         self.answer_beats = defaultdict(list)
@@ -85,6 +88,8 @@ class CohBench:
         self.credit_delay = 2
         self.credit_driven = {}
         self.resends = []
+        self.retry_rate = 0.0
+        self.random = random.Random(1)
 
     # LOW-LEVEL DRIVE
     def set(self, name, value):
@@ -145,7 +150,11 @@ class CohBench:
             if fields["type"] == D.HGNT_CREDIT:
                 self.credit_driven[fields["tag"]] = self.cycle
 
-        self.set("m_hreq_credit", int(self.pop_credit(self.hreq_credit_due)))
+        scripted = self.hreq_credit_script.pop(0) if self.hreq_credit_script else False
+        if scripted:
+            assert self.hreq_credits_held > 0, "the script returns an m_hreq credit not held"
+            self.hreq_credits_held -= 1
+        self.set("m_hreq_credit", int(scripted or self.pop_credit(self.hreq_credit_due)))
         self.set("m_snprsp_credit", int(self.pop_credit(self.snprsp_credit_due)))
 
         # Snoop result of the cycle before
@@ -292,13 +301,18 @@ class CohBench:
 
     # HOME NODE
     def on_hreq(self, fields):
-        self.hreq_credit_due.append(self.cycle + 3)
+        if self.hreq_credit_delay is None:
+            self.hreq_credits_held += 1
+        else:
+            self.hreq_credit_due.append(self.cycle + self.hreq_credit_delay)
         if fields["type"] == D.HREQ_ACQUIRE:
             tag = fields["tag"]
             self.acquires.append((self.cycle, tag, fields["line"]))
             if fields["credit"]:
                 self.resends.append((self.cycle, tag, self.cycle - self.credit_driven.pop(tag)))
-            if tag in self.retry_tags and not fields["credit"]:
+            retry = tag in self.retry_tags or (self.retry_rate
+                                               and self.random.random() < self.retry_rate)
+            if retry and not fields["credit"]:
                 self.at(self.grant_latency, lambda t=tag: self.send_retry(t, credit=True))
             elif self.retry_credited and fields["credit"]:
                 self.at(self.grant_latency, lambda t=tag: self.send_retry(t, credit=False))
@@ -339,6 +353,16 @@ class CohBench:
             self.send_wb_ack(tag)
         self.held_wb_acks = []
         self.hold_wb_ack = False
+
+    def release_hreq_credits(self, offsets):
+        """Return held m_hreq credits, one in each of the given cycles counted from the next
+        drive, while the credits of later flits are held too."""
+        self.hreq_credit_script = [step in offsets for step in range(max(offsets) + 1)]
+
+    def return_hreq_credits(self):
+        self.hreq_credit_due += [self.cycle + 1 + k for k in range(self.hreq_credits_held)]
+        self.hreq_credits_held = 0
+        self.hreq_credit_delay = 1
 
     def on_snprsp(self, fields):
         self.snprsp_credit_due.append(self.cycle + 2)
@@ -621,4 +645,128 @@ async def writeback_turn_after_snoop_readouts(dut):
     assert kinds == ["snoop", f"writeback {victim_index:#x}"], (
         f"read-outs after the writeback wait were {kinds}")
     await bench.until(lambda: len(bench.answers) == 4 and len(bench.fills) == 2, limit=600)
+    assert not bench.home_errors
+
+
+class TurnWatch:
+    """Counts the writeback starts that pass each first acquire at the head of its queue.
+
+    A first acquire seen at the head stays there until a first acquire commits, also while
+    resends go ahead of it.
+    """
+
+    def __init__(self, bench):
+        self.wb = bench.dut.u_wb
+        self.waiting = False
+        self.passes = 0
+        self.wait = 0
+        self.resends = 0
+        self.heads = []             # (commit cycle, starts passed, cycles waited, resends)
+        cocotb.start_soon(self.run(bench))
+
+    async def run(self, bench):
+        while True:
+            await FallingEdge(bench.dut.clk)
+            await Timer(2, unit="ns")
+            if not int(bench.dut.rst_n.value):
+                continue
+            get = lambda name: int(getattr(self.wb, name).value)
+            first = get("acq_valid") and not get("acq_credit_flag")
+            commit = get("acq_commit")
+            if first or self.waiting:
+                self.passes += get("wb_start") or get("direct_start")
+                self.resends += commit and get("acq_credit_flag")
+                self.waiting = True
+            if commit and first:
+                self.heads.append((bench.cycle, self.passes, self.wait, self.resends))
+                self.waiting, self.passes, self.wait, self.resends = False, 0, 0, 0
+            elif self.waiting:
+                self.wait += 1
+
+    def most_passed(self):
+        return max(self.heads, key=lambda head: head[1])
+
+
+async def turn_traffic(bench, rng, cycles, base):
+    """Misses with victims, yields, snoops of writeback lines and home RETRYs, at a rate
+    that keeps both miss buffers and writeback slots busy. The home returns m_hreq credits
+    in the cycle after the flit for most of the run and later in some spells."""
+    for step in range(cycles):
+        number = base + step
+        if rng.random() < 0.05:
+            bench.hold_readouts = not bench.hold_readouts
+        if rng.random() < 0.02:
+            bench.hreq_credit_delay = rng.choice((1, 1, 1, 1, 2, 3, 6, 12))
+        if len(bench.misses) < 2 and rng.random() < 0.5:
+            victim = 0x40000 + number if rng.random() < 0.9 else None
+            bench.miss(0x10000 + number, number & 0x7F, victim=victim)
+        if bench.yield_next is None and rng.random() < 0.1:
+            bench.raise_yield(0x80000 + number, 0x80 | (number & 0x7F))
+        victims = [alloc["victim"] for cycle, alloc in bench.allocs[-4:]
+                   if alloc["victim"] is not None and cycle < bench.cycle - 2]
+        if victims and len(bench.snp_out) < 2 and rng.random() < 0.2:
+            bench.snoop(number & 0x3F, rng.choice(victims))
+        await bench.cycles(1)
+
+
+@cocotb.test()
+async def first_acquire_passed_once(dut):
+    """Random traffic around the first acquires: writebacks from the RAM and direct, snoop
+    reads of the RAM and resends. Every first acquire is passed by at most one writeback
+    start, and the checker bounds its wait at the head while credits come back on time."""
+    bench = await new_bench(dut)
+    bench.hreq_credit_delay = 1
+    bench.retry_rate = 0.2
+    watch = TurnWatch(bench)
+    for seed in range(20):
+        await turn_traffic(bench, random.Random(seed), 1500, seed << 12)
+    await bench.cycles(200)
+    cycle, passes, wait, resends = watch.most_passed()
+    assert passes <= 1, (
+        f"the first acquire sent in cycle {cycle} was passed by {passes} writeback starts"
+        f" in {wait} cycles at the head, with {resends} resends")
+    assert len(watch.heads) > 500, f"only {len(watch.heads)} first acquires were sent"
+    assert not bench.home_errors
+
+
+@cocotb.test()
+async def first_acquire_between_writeback_starts(dut):
+    """Two first acquires and two READY writebacks wait for m_hreq credits, which the home
+    then returns one by one. The first acquire leaves, a writeback is owed and starts, and
+    the second acquire must leave before the other writeback starts, also when the credits
+    come back only while the beats of the owed writeback hold the channel."""
+    bench = await new_bench(dut)
+    watch = TurnWatch(bench)
+
+    # Four acquires without victims take every m_hreq credit, and the home keeps them.
+    bench.hreq_credit_delay = None
+    for number in range(4):
+        bench.miss(0x2100 + number, (40 + number) << 2)
+        await bench.until(lambda: len(bench.fills) == 2 * (number + 1))
+    await bench.cycles(10)
+
+    # Both buffers take a victim, and the victims are written into the RAM.
+    first_line, second_line = 0x2200, 0x2300
+    bench.miss(first_line, 50 << 2, victim=0x2A00)
+    bench.miss(second_line, 51 << 2, victim=0x2B00)
+    await bench.until(lambda: len(bench.allocs) == 6)
+    await bench.cycles(30)
+    assert len(bench.acquires) == 4 and not bench.wb_done
+
+    # One credit for the first acquire, two for the owed writeback start, none in the two
+    # cycles after it, then two while its beats keep the second acquire off the channel.
+    bench.release_hreq_credits([0, 1, 2, 5, 6])
+    await bench.cycles(20)
+    bench.return_hreq_credits()
+    await bench.until(lambda: len(bench.acquires) == 6 and len(bench.wb_done) == 2, limit=200)
+    order = []
+    for cycle, _, line in bench.acquires[4:]:
+        order.append((cycle, f"acquire {line:#x}"))
+    for cycle, _, line, _ in bench.wb_done:
+        order.append((cycle - 1, f"writeback {line:#x}"))
+    order = [name for _, name in sorted(order)]
+    assert order == [f"acquire {first_line:#x}", "writeback 0x2a00", f"acquire {second_line:#x}",
+                     "writeback 0x2b00"], f"m_hreq order was {order}"
+    _, passes, wait, _ = watch.most_passed()
+    assert passes <= 1, f"a first acquire was passed by {passes} writeback starts in {wait} cycles"
     assert not bench.home_errors
