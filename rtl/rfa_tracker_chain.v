@@ -258,6 +258,7 @@ module rfa_tracker_chain #(
   wire [N-1:0] hold_hit;
   wire [N-1:0] arm_hit;
   wire [N-1:0] tmo_hit;
+  wire [N-1:0] hold_direct;
   wire         done_load;
   wire [N-1:0] done_pick_onehot;
 
@@ -284,6 +285,7 @@ module rfa_tracker_chain #(
       .ch_fill_wait      (ch_fill_wait),
       .ch_live_reg       (ch_live_reg),
       .ch_done_req_reg   (ch_done_req_reg),
+      .ch_hold_ack_reg   (ch_hold_ack_reg),
       .alloc_valid       (alloc_valid),
       .i3_start_reg      (i3_start_reg),
       .i3_chain          (i3_chain),
@@ -306,6 +308,7 @@ module rfa_tracker_chain #(
       .tmo_any           (tmo_any),
       .tmo_chain         (tmo_chain),
       .end_pick_onehot   (end_pick_onehot),
+      .hold_direct       (hold_direct),
       .done_load         (done_load),
       .done_pick_onehot  (done_pick_onehot),
       .tr_chain_end_valid(tr_chain_end_valid),
@@ -550,7 +553,8 @@ module rfa_tracker_chain #(
       ch_live_next[c*COUNT_W+:COUNT_W] = cur_live + (link_here ? COUNT_ONE : {COUNT_W{1'b0}})
           - (freed_here ? COUNT_ONE : {COUNT_W{1'b0}})
           - (retried_here ? COUNT_ONE : {COUNT_W{1'b0}});
-      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c])) || done_set;
+      ch_done_req_next[c] = (ch_done_req_reg[c] && !(done_load && done_pick_onehot[c]))
+          || (done_set && !hold_direct[c]);
       if (end_pick_onehot[c]) begin
         ch_valid_next[c] = 1'b0;
       end

@@ -19,6 +19,7 @@ module rfa_tracker_end #(
     input wire [           NUM_ENTRY-1:0] ch_fill_wait,     // waits for FILL_DONE
     input wire [   NUM_ENTRY*COUNT_W-1:0] ch_live_reg,
     input wire [           NUM_ENTRY-1:0] ch_done_req_reg,
+    input wire [           NUM_ENTRY-1:0] ch_hold_ack_reg,
 
     // I3 ALLOCATION AND THE I2 LOOKUP THAT HOLDS A CHAIN
     input wire                  alloc_valid,
@@ -47,6 +48,7 @@ module rfa_tracker_end #(
     output wire                 tmo_any,          // a timeout removes the queued entries
     output wire [  ENTRY_W-1:0] tmo_chain,        // of this chain
     output wire [NUM_ENTRY-1:0] end_pick_onehot,
+    output wire [NUM_ENTRY-1:0] hold_direct,      // hold on an empty chain, done sent at once
     output wire                 done_load,
     output wire [NUM_ENTRY-1:0] done_pick_onehot,
 
@@ -88,6 +90,7 @@ module rfa_tracker_end #(
 
   // CHAIN MATCHES
   // A chain started in I3 is matched with its lookup record.
+  reg [    N-1:0] chain_empty;  // from registers, no done owed
   reg [    N-1:0] end_candidate;
   reg             match_start;
   reg             match_valid;
@@ -126,18 +129,44 @@ module rfa_tracker_end #(
       // a chain with no entries left is released unless an admitted request joins it
       // A chain emptied by a miss timeout is kept until its fill. A snoop on the PEND way
       // then always finds it and counts the resends that link behind it at FILL_DONE,
-      // which a chain started later from the lookup record could not do.
-      end_candidate[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
-          && !ch_done_req_reg[c] && !(alloc_valid && (i3_chain == c[ENTRY_W-1:0]))
-          && !i2_hold_chain[c] && !hold_hit[c] && !ch_fill_wait[c];
+      // which a chain started later from the lookup record could not do. A hold request
+      // does not keep an empty chain, because its done is sent at once.
+      chain_empty[c] = ch_valid_reg[c] && (ch_live_reg[c*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}})
+          && !ch_done_req_reg[c] && !ch_fill_wait[c];
+      end_candidate[c] = chain_empty[c] && !(alloc_valid && (i3_chain == c[ENTRY_W-1:0]))
+          && !i2_hold_chain[c];
     end
   end
 
-  // RELEASE AND DONE PICKS
-  wire orphan_done = co_hold_valid && !(|hold_hit);
+  // ROTATING END PICK
+  // The first candidate after the last ended chain ends, or the lowest one when none is
+  // above it. Each chain passed over lies between the last end and the waiting chain, so a
+  // candidate ends within NUM_ENTRY - 1 passes.
+  reg [ENTRY_W-1:0] end_last_reg;
+  reg [      N-1:0] after_last;
 
-  assign end_pick_onehot = end_candidate & (~end_candidate + ONE_CHAIN);
-  assign done_load = !orphan_done && (|ch_done_req_reg);
+  always @(*) begin : after_last_decode
+    integer c;
+    for (c = 0; c < N; c = c + 1) begin
+      after_last[c] = c[ENTRY_W-1:0] > end_last_reg;
+    end
+  end
+
+  wire [N-1:0] end_above = end_candidate & after_last;
+  wire [N-1:0] above_onehot = end_above & (~end_above + ONE_CHAIN);
+  wire [N-1:0] lowest_onehot = end_candidate & (~end_candidate + ONE_CHAIN);
+  wire         end_any = |end_candidate;
+
+  assign end_pick_onehot = (|end_above) ? above_onehot : lowest_onehot;
+
+  // RELEASE AND DONE PICKS
+  // The done of a hold on no chain or on an empty one goes back in the next cycle, ahead of
+  // the done requests, also when a request joins the chain in that cycle. The hold state of
+  // an empty chain always turns DONE, and a chain that had a hold before owes no done.
+  assign hold_direct = hold_hit & chain_empty & ~ch_hold_ack_reg;
+  wire done_now = co_hold_valid && !(|(hold_hit & ~hold_direct));
+
+  assign done_load = !done_now && (|ch_done_req_reg);
   assign done_pick_onehot = ch_done_req_reg & (~ch_done_req_reg + ONE_CHAIN);
   assign tmo_any = |tmo_hit;
   assign tmo_chain = encode(tmo_hit & (~tmo_hit + ONE_CHAIN));
@@ -177,17 +206,21 @@ module rfa_tracker_end #(
     if (!rst_n) begin
       end_valid_reg  <= 1'b0;
       done_valid_reg <= 1'b0;
+      end_last_reg   <= {ENTRY_W{1'b0}};
     end else begin
       // no chain end for a way that a yield read-out took from the chain this cycle
       end_valid_reg  <= end_keeps_way;
-      done_valid_reg <= orphan_done || done_load;
+      done_valid_reg <= done_now || done_load;
+      if (end_any) begin
+        end_last_reg <= encode(end_pick_onehot);
+      end
     end
   end
 
   always @(posedge clk) begin
     end_set_reg <= end_pick_set;
     end_way_reg <= end_pick_way;
-    if (orphan_done) begin
+    if (done_now) begin
       done_set_reg <= co_hold_set;
       done_way_reg <= co_hold_way;
     end else begin

@@ -685,9 +685,57 @@ module rfa_tracker_formal #(
     if (al_valid && i3_start && ca_lk_hit && ca_lk_pend) pend_start_ok = 1'b0;
   end
 
+  // CHAIN END WAIT
+  // A chain passed over p cycles in a row lies d slots after the last ended one, counted
+  // upwards with wrap, and p + d never exceeds N - 1. Every pass moves the last end towards
+  // the chain, so the bound of p holds by induction.
+  wire [N-1:0] end_candidate = u_dut.u_chain.u_end.end_candidate;
+  wire [IW-1:0] end_last = u_dut.u_chain.u_end.end_last_reg;
+  reg [N*IW-1:0] passed_reg;
+
+  always @(posedge clk) begin : end_wait_count
+    integer chain;
+    for (chain = 0; chain < N; chain = chain + 1) begin
+      if (!rst_n || !end_candidate[chain] || end_pick[chain]) begin
+        passed_reg[chain*IW+:IW] <= {IW{1'b0}};
+      end else begin
+        passed_reg[chain*IW+:IW] <= passed_reg[chain*IW+:IW] + 1'b1;
+      end
+    end
+  end
+
+  reg end_wait_ok;
+  reg end_order_ok;
+  reg end_wrap;
+  reg [IW-1:0] end_distance;
+
+  always @(*) begin : end_wait_check
+    integer chain;
+    end_wait_ok   = 1'b1;
+    end_order_ok  = 1'b1;
+    end_wrap      = 1'b0;
+    end_distance  = {IW{1'b0}};
+    for (chain = 0; chain < N; chain = chain + 1) begin
+      end_distance = chain[IW-1:0] - end_last - 1'b1;
+      if ((passed_reg[chain*IW+:IW] != {IW{1'b0}})
+          && ({1'b0, passed_reg[chain*IW+:IW]} + {1'b0, end_distance} > N - 1)) begin
+        end_order_ok = 1'b0;
+      end
+      if (end_candidate[chain] && !end_pick[chain] && (passed_reg[chain*IW+:IW] >= N - 1)) begin
+        end_wait_ok = 1'b0;
+      end
+      if (end_pick[chain] && (chain[IW-1:0] <= end_last)
+          && ((end_candidate & ~end_pick) != {N{1'b0}})) begin
+        end_wrap = 1'b1;
+      end
+    end
+  end
+
   // PROPERTIES
   always @(*) begin
     if (started && rst_n) begin
+      a_end_wait_order : assert (end_order_ok);
+      a_end_wait_bounded : assert (end_wait_ok);
       a_line_order : assert (order_ok);
       a_head_issue : assert (pick_ok);
       a_release_once : assert (release_ok);
@@ -714,7 +762,8 @@ module rfa_tracker_formal #(
   // REACHABILITY
   // A request that joins the chain started by the request one cycle ahead, an acknowledged
   // miss, an issue with a younger entry of its line waiting behind it, a timeout that
-  // removes a waiting entry, and a request that joins on a PEND way.
+  // removes a waiting entry, a request that joins on a PEND way, and an end pick that wraps
+  // past the last ended chain while another chain waits.
   reg start_before_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -743,6 +792,7 @@ module rfa_tracker_formal #(
       c_miss_acknowledged : cover (ca_miss_ack);
       c_join_behind_start : cover (al_valid && !i3_start && start_before_reg);
       c_join_on_pend_way : cover (al_valid && !i3_start && ca_lk_hit && ca_lk_pend);
+      c_end_wrap : cover (end_wrap);
     end
   end
 

@@ -9,7 +9,7 @@ prove: depth 1
 bmc: mode bmc
 bmc: depth 8
 cover: mode cover
-cover: depth 8
+cover: depth 14
 timeout 900
 
 [engines]

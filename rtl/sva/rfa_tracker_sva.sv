@@ -49,6 +49,13 @@ module rfa_tracker_sva #(
     input wire tr_chain_end_valid,
     input wire [`RFA_SET_W+`RFA_WAY_W-1:0] chain_end_index,
     input wire [NUM_ENTRY-1:0] end_pick,
+    input wire [NUM_ENTRY-1:0] end_candidate,
+    input wire [ENTRY_W-1:0] end_last,
+    input wire [NUM_ENTRY-1:0] ch_done_req,
+    input wire [NUM_ENTRY-1:0] hold_direct,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] co_hold_index,
+    input wire tr_hold_done_valid,
+    input wire [`RFA_SET_W+`RFA_WAY_W-1:0] hold_done_index,
     input wire tr_press_valid,
     input wire [NUM_ENTRY-1:0] ch_valid,
     input wire [NUM_ENTRY-1:0] ch_has_way,
@@ -279,6 +286,88 @@ module rfa_tracker_sva #(
 
   a_fill_chain_kept :
   assert property (@(posedge clk) disable iff (!rst_n) (end_pick & fill_wait) == '0);
+
+  // CHAIN END WAIT
+  // One chain ends per cycle, so an empty chain can be passed over, at most NUM_ENTRY - 1
+  // times in a row. The wait of an empty chain counts from its last free to its end and
+  // leaves out only the cycles in which it owes a hold done, so a hold or any other cause
+  // that takes it out of the candidates for a cycle shows up here.
+  localparam integer LIVE_W = $clog2(NUM_ENTRY + 1);
+
+  wire [NUM_ENTRY-1:0] chain_empty;
+
+  for (c = 0; c < NUM_ENTRY; c = c + 1) begin : gen_end_wait
+    reg [ENTRY_W-1:0] passed_reg;
+    reg [  ENTRY_W:0] empty_wait_reg;
+
+    assign chain_empty[c] = ch_valid[c] && !fill_wait[c] && (ch_live[c*LIVE_W+:LIVE_W] == '0);
+
+    always @(posedge clk) begin
+      if (!rst_n || !end_candidate[c] || end_pick[c]) begin
+        passed_reg <= '0;
+      end else begin
+        passed_reg <= passed_reg + 1'b1;
+      end
+      if (!rst_n || !chain_empty[c] || end_pick[c]) begin
+        empty_wait_reg <= '0;
+      end else if (!ch_done_req[c]) begin
+        empty_wait_reg <= empty_wait_reg + 1'b1;
+      end
+    end
+
+    a_end_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        end_candidate[c] && !end_pick[c] |-> passed_reg < ENTRY_W'(NUM_ENTRY - 1));
+
+    a_empty_chain_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        end_candidate[c] && !end_pick[c] |-> empty_wait_reg < (ENTRY_W + 1)'(NUM_ENTRY - 1));
+
+    // a hold done is owed only by a chain that had work when its hold came
+    a_no_done_owed_when_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_empty[c] && !ch_done_req[c] |=> !ch_done_req[c]);
+
+    a_no_done_owed_after_end :
+    assert property (@(posedge clk) disable iff (!rst_n) !ch_valid[c] |-> !ch_done_req[c]);
+  end
+
+  // HOLD DONES
+  // A done owed by a chain leaves behind other dones only, one per cycle, and the done of a
+  // hold on an empty chain leaves in the next cycle.
+  a_done_owed_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) (ch_done_req != '0) |=> tr_hold_done_valid);
+
+  reg [`RFA_SET_W+`RFA_WAY_W-1:0] co_hold_index_reg;
+
+  always @(posedge clk) begin
+    co_hold_index_reg <= co_hold_index;
+  end
+
+  a_direct_done_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hold_direct != '0) |=> tr_hold_done_valid && (hold_done_index == co_hold_index_reg));
+
+  a_direct_done_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_direct));
+
+  // the rotating pick wraps past the last ended chain while another chain waits
+  reg wrap_pick;
+
+  always @(*) begin : wrap_check
+    integer chain;
+    wrap_pick = 1'b0;
+    for (chain = 0; chain < NUM_ENTRY; chain = chain + 1) begin
+      if (end_pick[chain] && (chain[ENTRY_W-1:0] <= end_last)) wrap_pick = 1'b1;
+    end
+  end
+
+  c_end_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wrap_pick && ((end_candidate & ~end_pick) != '0));
+
+  c_hold_direct :
+  cover property (@(posedge clk) disable iff (!rst_n) (hold_direct & ~end_pick) != '0);
 
   // SET PRESSURE
   // A yield read-out takes the way from its chain, so no chain end may clear that way's
@@ -593,6 +682,13 @@ bind rfa_tracker rfa_tracker_sva #(
     .tr_chain_end_valid(tr_chain_end_valid),
     .chain_end_index   ({tr_chain_end_set, tr_chain_end_way}),
     .end_pick          (u_chain.end_pick_onehot),
+    .end_candidate     (u_chain.u_end.end_candidate),
+    .end_last          (u_chain.u_end.end_last_reg),
+    .ch_done_req       (u_chain.ch_done_req_reg),
+    .hold_direct       (u_chain.hold_direct),
+    .co_hold_index     ({co_hold_set, co_hold_way}),
+    .tr_hold_done_valid(tr_hold_done_valid),
+    .hold_done_index   ({tr_hold_done_set, tr_hold_done_way}),
     .tr_press_valid    (tr_press_valid),
     .ch_valid          (u_chain.ch_valid_reg),
     .ch_has_way        (u_chain.ch_has_way_reg),

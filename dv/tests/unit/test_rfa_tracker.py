@@ -27,6 +27,9 @@ MINMAX = {D.OP_SMIN, D.OP_SMAX, D.OP_UMIN, D.OP_UMAX}
 
 # line index -> (set, way); three lines share set 5 and two share set 9
 LINE_PLACES = [(5, 0), (5, 1), (5, 2), (9, 0), (9, 3), (33, 1)]
+# lines from MANY_FIRST on, one per way of sets 16 to 31, for cases that need many chains
+MANY_FIRST = len(LINE_PLACES)
+LINE_PLACES += [(16 + index // 4, index % 4) for index in range(64)]
 
 
 def line_address(index):
@@ -1083,3 +1086,122 @@ async def lost_in_i3_takes_the_way_of_a_new_chain(dut):
     early = [item for item in bench.shown if item[0] <= 30]
     assert not early, f"miss shown while set {set_index} had no usable way: {early[:3]}"
     assert any(shown == line for _, shown, _ in bench.shown), "miss never shown"
+
+
+@cocotb.test()
+async def empty_chain_ends_beside_a_stream_of_chains(dut):
+    """Chain X sits in slot 20 while a stream of one-entry chains, one new line per cycle
+    freed 10 cycles after its lookup, runs on the low slots. A hold request in the cycle one
+    stream chain frees delays its end, so from then on two chains are empty in every cycle.
+    X must still end within NUM_ENTRIES - 1 passed picks of its free, and a hold on an empty
+    chain must give exactly one hold done and not keep the chain."""
+    bench = Directed(dut)
+    first_slots = 21
+    setup = [bench.request(2 + index, MANY_FIRST + index, TAG_VALID)
+             for index in range(first_slots)]
+    for index, request in enumerate(setup[:-1]):
+        bench.free(40 + index, request)
+    chain_x = setup[-1]
+    place_x = LINE_PLACES[chain_x.line]
+
+    # stream over 30 lines, each requested again only after its chain has ended, with no
+    # stream free in the cycle X is freed
+    stream_start, stream_end = 70, 370
+    free_x = 120
+    stream_lines = [MANY_FIRST + first_slots + index for index in range(30)]
+    stream = {}
+    for cycle in range(stream_start, stream_end):
+        if cycle + 10 == free_x:
+            continue
+        line = stream_lines[(cycle - stream_start) % len(stream_lines)]
+        request = bench.request(cycle, line, TAG_VALID)
+        bench.free(cycle + 10, request)
+        stream[cycle] = request
+
+    # hold request on a stream chain in the cycle of its free, and on X once it is empty
+    held_line = stream[100].line
+    held_place = LINE_PLACES[held_line]
+    bench.at(110, co_hold_valid=1, co_hold_set=held_place[0], co_hold_way=held_place[1])
+    bench.free(free_x, chain_x)
+    bench.at(free_x + 1, co_hold_valid=1, co_hold_set=place_x[0], co_hold_way=place_x[1])
+
+    await bench.run(stream_end + 30)
+    ends_x = [cycle for cycle, *where in bench.ends
+              if tuple(where) == place_x and cycle > free_x]
+    limit = free_x + 2 + (NUM_ENTRIES - 1)
+    assert ends_x and ends_x[0] <= limit, \
+        f"chain X freed in {free_x} ended in {ends_x[:1] or 'no cycle'}, limit {limit}"
+    dones_x = [cycle for cycle, *where in bench.dones if tuple(where) == place_x]
+    assert len(dones_x) == 1, f"hold dones for X in {dones_x}"
+    dones_held = [cycle for cycle, *where in bench.dones if tuple(where) == held_place]
+    assert len(dones_held) == 1, f"hold dones for the held stream chain in {dones_held}"
+    issued = {tag for _, tag, *_ in bench.issues}
+    assert all(request.tag in issued for request in stream.values()), "a stream entry never issued"
+
+
+
+@cocotb.test()
+async def hold_requests_on_empty_chains(dut):
+    """Hold requests from rfa_coh on chains with no entry left, or losing their last entry.
+    Every hold gives exactly one hold done, in the cycle after it when the chain is empty,
+    and a chain that already had a hold gives none. Slot 0 keeps a chain throughout, so the
+    rotating end pick starts above it."""
+
+    def hold(bench, cycle, line):
+        place = LINE_PLACES[line]
+        bench.at(cycle, co_hold_valid=1, co_hold_set=place[0], co_hold_way=place[1])
+
+    def cycles_at(items, line):
+        return [cycle for cycle, *where in items if tuple(where) == LINE_PLACES[line]]
+
+    first_run = True
+    for case in ("picked", "other_picked", "second_hold", "last_free", "joined"):
+        bench = Directed(dut)
+        bench.request(2, 3, TAG_VALID)  # slot 0, never freed
+        joined = None
+        if case == "picked":
+            # the only candidate ends in the cycle of its hold
+            chain = bench.request(3, 0, TAG_VALID)
+            bench.free(12, chain)
+            hold(bench, 13, 0)
+            expected = {0: ([14], [14])}
+        elif case in ("other_picked", "second_hold"):
+            # line 0 waits for the done of a hold that came with its last free, line 1 frees
+            # a cycle later, and both are candidates in cycle 16
+            order = (0, 1) if case == "other_picked" else (1, 0)
+            chains = {line: bench.request(3 + index, line, TAG_VALID)
+                      for index, line in enumerate(order)}
+            bench.free(14, chains[0])
+            hold(bench, 14, 0)
+            bench.free(15, chains[1])
+            if case == "other_picked":
+                # line 0 sits in slot 1 and ends first, the hold on line 1 does not keep it
+                hold(bench, 16, 1)
+                expected = {0: ([16], [17]), 1: ([17], [18])}
+            else:
+                # line 1 sits in slot 1 and ends first, the second hold on line 0 gives no done
+                hold(bench, 16, 0)
+                expected = {0: ([16], [18]), 1: ([], [17])}
+        elif case == "last_free":
+            # the hold meets the last free, so the done is owed before the chain ends
+            chain = bench.request(3, 0, TAG_VALID)
+            bench.free(12, chain)
+            hold(bench, 12, 0)
+            expected = {0: ([14], [15])}
+        else:
+            # a request joins the empty chain in the cycle of the hold and must wait
+            chain = bench.request(3, 0, TAG_VALID)
+            bench.free(12, chain)
+            joined = bench.request(11, 0, TAG_VALID)
+            hold(bench, 13, 0)
+            expected = {0: ([14], [])}
+        await bench.run(40, start_clock=first_run)
+        first_run = False
+        for line, (dones, ends) in expected.items():
+            assert cycles_at(bench.dones, line) == dones, \
+                f"{case}: line {line} hold dones in {cycles_at(bench.dones, line)}, expected {dones}"
+            assert cycles_at(bench.ends, line) == ends, \
+                f"{case}: line {line} chain ends in {cycles_at(bench.ends, line)}, expected {ends}"
+        if joined is not None:
+            assert not [item for item in bench.issues if item[1] == joined.tag], \
+                f"{case}: the joined request issued under the hold"
