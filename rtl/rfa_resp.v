@@ -243,11 +243,15 @@ module rfa_resp #(
   // Completions, then timeout retries, then replays, then immediate responses, then SYNC.
   // An immediate response that has waited IMM_WAIT cycles goes first. A stream that completes
   // in every cycle would otherwise hold back a RETRY for as long as it runs.
+  // The credited send after a forced one takes the normal order, so a waiting completion
+  // goes next. The wait counts cycles, and credits that come back more than IMM_WAIT cycles
+  // apart would otherwise all go to aged immediate responses.
   localparam integer IMM_WAIT = 32;
   localparam integer IMM_WAIT_W = $clog2(IMM_WAIT + 1);
   wire has_credit;
   reg [IMM_WAIT_W-1:0] imm_wait_reg;
-  wire imm_first = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]);
+  reg cq_turn_reg;  // a forced immediate response went last
+  wire imm_first = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]) && !cq_turn_reg;
   wire cq_grant = has_credit && cq_ready && !imm_first;
   assign tret_grant   = has_credit && !cq_ready && !imm_first && tret_ready;
   assign rs_rpl_ready = has_credit && !cq_ready && !imm_first && !tret_ready;
@@ -263,6 +267,14 @@ module rfa_resp #(
       imm_wait_reg <= {IMM_WAIT_W{1'b0}};
     end else if (imm_wait_reg != IMM_WAIT[IMM_WAIT_W-1:0]) begin
       imm_wait_reg <= imm_wait_reg + {{(IMM_WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_turn_reg <= 1'b0;
+    end else if (credited_send) begin
+      cq_turn_reg <= imm_grant && imm_first;
     end
   end
 
