@@ -177,6 +177,7 @@ module rfa_resp #(
   // write lands at the same edge that registers the flit.
   wire [CQ_W-1:0] snd_entry = cq_mem[snd_ptr_reg];
   wire cq_ready = (capd_count_reg != {CQ_CNT_W{1'b0}}) || cap_fire;
+  wire cq_empty = (capd_count_reg == {CQ_CNT_W{1'b0}}) && !rs_cap_valid;
 
   // TIMEOUT RETRY QUEUE
   // Each entry is cancelled in dedupe first and answered RETRY afterwards, so a resend never
@@ -252,12 +253,15 @@ module rfa_resp #(
   reg [IMM_WAIT_W-1:0] imm_wait_reg;
   reg cq_turn_reg;  // a forced immediate response went last
   wire imm_first = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]) && !cq_turn_reg;
+  // The other sends wait for an empty queue, not for a ready one. A replay read holds back a
+  // capture, and a replay sent then would make room for the next read, so a stream of copies
+  // of completed requests could keep a completion from capture for as long as it lasts.
   wire cq_grant = has_credit && cq_ready && !imm_first;
-  assign tret_grant   = has_credit && !cq_ready && !imm_first && tret_ready;
-  assign rs_rpl_ready = has_credit && !cq_ready && !imm_first && !tret_ready;
+  assign tret_grant   = has_credit && cq_empty && !imm_first && tret_ready;
+  assign rs_rpl_ready = has_credit && cq_empty && !imm_first && !tret_ready;
   wire rpl_grant = rs_rpl_ready && dd_rpl_valid;
   assign imm_grant = has_credit && !imm_empty
-      && (imm_first || (!cq_ready && !tret_ready && !dd_rpl_valid));
+      && (imm_first || (cq_empty && !tret_ready && !dd_rpl_valid));
   wire credited_send = cq_grant || tret_grant || rpl_grant || imm_grant;
 
   always @(posedge clk) begin

@@ -16,7 +16,6 @@ module rfa_resp_sva #(
     input wire [   CQ_CNT_W-1:0] rs_cq_free,
     input wire                   cap_fire,
     input wire                   cap_is_bar,
-    input wire                   cq_ready,
     input wire                   cq_grant,
     input wire                   snd_is_bar,
     input wire                   imm_grant,
@@ -85,8 +84,8 @@ module rfa_resp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rs_rpl_ready && dd_rpl_valid |-> credited_send);
 
   // SEND TURNS
-  // Credited sends that went past a waiting completion, a waiting captured atomic response or
-  // an aged immediate response, counted from the first cycle it waits.
+  // Credited sends that went past a completion in the queue, a waiting captured atomic response
+  // or an aged immediate response, counted from the first cycle it waits.
   localparam integer PASS_W = 4;
   localparam [PASS_W-1:0] PASS_MAX = {PASS_W{1'b1}};
   localparam integer ATOMIC_PASSES = 2 * BAR_SLOTS + 1;  // barriers and a forced RETRY each
@@ -99,6 +98,7 @@ module rfa_resp_sva #(
   wire imm_aged = !imm_empty && (imm_wait_reg == IMM_WAIT[IMM_WAIT_W-1:0]);
   wire atomic_send = cq_grant && !snd_is_bar;
   wire atomic_waits = (capd_count_reg != capd_bar_reg);
+  wire queue_busy = (uncap_count_reg != '0) || (capd_count_reg != '0);
 
   function automatic [PASS_W-1:0] passed_next(input reset_count, input [PASS_W-1:0] count,
                                               input send);
@@ -116,7 +116,7 @@ module rfa_resp_sva #(
     end else begin
       capd_bar_reg <= capd_bar_reg + CQ_CNT_W'(cap_fire && cap_is_bar)
                                    - CQ_CNT_W'(cq_grant && snd_is_bar);
-      cq_passed_reg <= passed_next(!cq_ready || cq_grant, cq_passed_reg, credited_send);
+      cq_passed_reg <= passed_next(!queue_busy || cq_grant, cq_passed_reg, credited_send);
       atomic_passed_reg <= passed_next(
           !atomic_waits || atomic_send, atomic_passed_reg, credited_send
       );
@@ -126,7 +126,7 @@ module rfa_resp_sva #(
 
   a_completion_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_ready && credited_send && !cq_grant |-> cq_passed_reg == '0);
+      queue_busy && credited_send && !cq_grant |-> cq_passed_reg == '0);
 
   a_atomic_send_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,7 +171,6 @@ bind rfa_resp rfa_resp_sva #(
     .rs_cq_free     (rs_cq_free),
     .cap_fire       (cap_fire),
     .cap_is_bar     (cap_entry[F_BAR]),
-    .cq_ready       (cq_ready),
     .cq_grant       (cq_grant),
     .snd_is_bar     (snd_is_bar),
     .imm_grant      (imm_grant),

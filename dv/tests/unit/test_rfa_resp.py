@@ -18,6 +18,8 @@ RID_W, SEQ_W, STATUS_W, VALUE_W = 7, 8, 3, 128
 NUM_ENTRY = 64
 BAR_SLOTS = 4
 IMM_WAIT = 32
+REPLAY_DEPTH = 8
+REPLAY_OUT_DEPTH = 4  # replay reads in flight or waiting for rfa_resp in rfa_dedupe
 
 
 # BOUNDS OF THE RESPONSE PATH
@@ -41,10 +43,15 @@ def largest_forced(queue_sends, limit, credits, credit_delay):
 
 
 def completion_bound(credits, credit_delay):
-    """Cycles from cp_valid to the flit, behind 63 atomic and 4 barrier entries."""
+    """Cycles from cp_valid to the flit, behind 63 atomic and 4 barrier entries. Replay
+    reads can hold back a capture in at most REPLAY_OUT_DEPTH cycles of that wait."""
     queue_sends = NUM_ENTRY + BAR_SLOTS
-    forced = largest_forced(queue_sends, queue_sends, credits, credit_delay)
-    return 2 + send_span(queue_sends + forced, credits, credit_delay)
+    best = 1
+    for forced in range(1, queue_sends + 1):
+        span = send_span(queue_sends + forced, credits, credit_delay) + REPLAY_OUT_DEPTH
+        if forced <= 1 + span // (IMM_WAIT + 1):
+            best = forced
+    return 2 + send_span(queue_sends + best, credits, credit_delay) + REPLAY_OUT_DEPTH
 
 
 def atomic_send_bound(credits, credit_delay):
@@ -55,8 +62,10 @@ def atomic_send_bound(credits, credit_delay):
 
 
 def immediate_step(credits, credit_delay):
-    """D: the head is sent within D cycles of the cycle before its counter starts."""
-    return IMM_WAIT + 2 + math.ceil(2 / credits) * max(0, credit_delay + 2 - credits)
+    """D: the head is sent within D cycles of the cycle before its counter starts, with up
+    to REPLAY_OUT_DEPTH cycles in which a replay read holds back the completion owed."""
+    return IMM_WAIT + 2 + REPLAY_OUT_DEPTH \
+        + math.ceil(2 / credits) * max(0, credit_delay + 2 - credits)
 
 
 def immediate_bound(credits, credit_delay):
@@ -127,7 +136,9 @@ class RespBench:
         self.tags = {}
         self.cq = deque()          # completion queue in write order: [item, captured]
         self.barrier_hold = None
-        self.replay = None
+        self.replay_queue = deque()
+        self.replay_reads = [None, None]
+        self.replay_out = deque()
         self.immediate = None
         self.imm_fifo = deque()
         self.returns = deque()
@@ -204,14 +215,21 @@ class RespBench:
             dut.tr_tret_pool.value = rng.getrandbits(8)
         dut.tr_tret_valid.value = int(timeout is not None)
 
-        if self.replay is None and feed and rng.random() < traffic.replay:
+        # Replay reads of rfa_dedupe: a read takes the pool port from a capture, and reads
+        # stop while four are in the read pipe or waiting in the output queue.
+        commit = None
+        if feed and rng.random() < traffic.replay and len(self.replay_queue) < REPLAY_DEPTH:
             status = rng.choice((ST_OK, ST_CMP_FAIL, ST_POISONED))
-            self.replay = self.new_item("replay", status, self.random_value())
-            dut.dd_rpl_rid.value = self.replay.rid
-            dut.dd_rpl_seq.value = self.replay.seq
-            dut.dd_rpl_status.value = self.replay.status
-            dut.dd_rpl_value.value = self.replay.value
-        dut.dd_rpl_valid.value = int(self.replay is not None)
+            commit = self.new_item("replay", status, self.random_value())
+        in_flight = len(self.replay_out) + sum(r is not None for r in self.replay_reads)
+        replay_read = bool(self.replay_queue) and in_flight < REPLAY_OUT_DEPTH
+        replay = self.replay_out[0] if self.replay_out else None
+        if replay is not None:
+            dut.dd_rpl_rid.value = replay.rid
+            dut.dd_rpl_seq.value = replay.seq
+            dut.dd_rpl_status.value = replay.status
+            dut.dd_rpl_value.value = replay.value
+        dut.dd_rpl_valid.value = int(replay is not None)
 
         if self.immediate is None and feed and rng.random() < traffic.immediate:
             status = rng.choice((ST_RETRY, ST_PROT_ERR))
@@ -221,7 +239,7 @@ class RespBench:
             dut.ig_imm_status.value = self.immediate.status
         dut.ig_imm_valid.value = int(self.immediate is not None)
 
-        dut.dd_cap_ready.value = int(rng.random() >= traffic.capture_stall)
+        dut.dd_cap_ready.value = int(not replay_read and rng.random() >= traffic.capture_stall)
 
         # Decision of this cycle
         await ReadOnly()
@@ -238,10 +256,15 @@ class RespBench:
             del self.tags[(barrier.rid << SEQ_W) | barrier.seq]
         if timeout is not None and not int(dut.rs_tret_ready.value):
             del self.tags[(timeout.rid << SEQ_W) | timeout.seq]
-        if self.replay is not None and int(dut.rs_rpl_ready.value):
-            self.replay.entered = self.cycle
-            self.sent.append(self.replay)
-            self.replay = None
+        if replay is not None and int(dut.rs_rpl_ready.value):
+            replay.entered = self.cycle
+            self.sent.append(self.replay_out.popleft())
+        if self.replay_reads[1] is not None:
+            self.replay_out.append(self.replay_reads[1])
+        self.replay_reads = [self.replay_queue.popleft() if replay_read else None,
+                             self.replay_reads[0]]
+        if commit is not None:
+            self.replay_queue.append(commit)
         if self.immediate is not None and int(dut.rs_imm_ready.value):
             self.immediate.entered = self.cycle
             self.imm_fifo.append(self.immediate)
@@ -405,6 +428,34 @@ async def slow_credits_keep_completions(dut):
         f"completions written in cycles {unsent} not sent by cycle {bench.cycle}; "
         f"{len(bench.errors)} turn errors, first {bench.errors[:3]}; late {late[:3]}")
     assert len(unsent) <= 1
+
+
+@cocotb.test()
+async def replay_reads_keep_captures(dut):
+    """A copy of a completed request is committed in every cycle, so rfa_dedupe reads the
+    pool for a replay whenever its output queue has room, and credits come back at once."""
+    bench = RespBench(dut)
+    await bench.start()
+    traffic = Traffic(replay=1.0, credit_delay=max(0, bench.credits - 2))
+    await bench.reset(traffic)
+
+    written = []
+    for _ in range(2000):
+        traffic.completion = 1.0 if bench.cycle % 50 == 25 and bench.cycle < 1500 else 0.0
+        completion = await bench.step()
+        if completion is not None:
+            written.append(completion)
+
+    unsent = [item.entered for item in written if item.flit_cycle is None]
+    replays = sum(1 for item in bench.sent if item.kind == "replay")
+    dut._log.info("%d replays sent, %d of %d completions unsent, completion wait %d (bound %d)",
+                  replays, len(unsent), len(written), bench.longest("atomic"),
+                  completion_bound(bench.credits, bench.largest_delay))
+    late = bench.check_bounds(capture_stalls=False)
+    assert not bench.errors and not late, (
+        f"completions written in cycles {unsent} not sent by cycle {bench.cycle}; "
+        f"errors {bench.errors[:3]}; late {late[:3]}")
+    assert replays > 1000, f"only {replays} replays sent"
 
 
 @cocotb.test()
