@@ -478,6 +478,8 @@ async def random_credit_timing(dut):
                 credit_delay=1, credit_gap=36),
         Traffic(completion=0.1, timeout=0.01, replay=0.02, immediate=1.0,
                 credit_delay=33 * credits, credit_spread=40),
+        Traffic(completion=0.005, timeout=0.03, replay=0.03, immediate=1.0, credit_delay=1,
+                credit_gap=40),
     ]
     for number, traffic in enumerate(phases):
         await bench.reset(traffic)
