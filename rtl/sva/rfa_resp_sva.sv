@@ -88,7 +88,7 @@ module rfa_resp_sva #(
   // or an aged immediate response, counted from the first cycle it waits.
   localparam integer PASS_W = 4;
   localparam [PASS_W-1:0] PASS_MAX = {PASS_W{1'b1}};
-  localparam integer ATOMIC_PASSES = 2 * BAR_SLOTS + 1;  // barriers and a forced RETRY each
+  localparam integer ATOMIC_PASSES = 2 * BAR_SLOTS + 1;  // barriers, a forced RETRY before each
 
   reg [CQ_CNT_W-1:0] capd_bar_reg;  // captured barrier entries
   reg [PASS_W-1:0] cq_passed_reg;
