@@ -49,10 +49,11 @@ set link_output_min -20
 # is_valid, which the tracker's issue register drives in the same cycle. A unit laid out
 # alone sees that decode as a path from an input to an output, so the two get 650 ps, which
 # leaves the feed-through 180 ps behind the 470 ps of is_valid.
-# Two signals of rfa_resp keep a larger share, as timing exceptions. rs_cap_* are read from the
-# 68-entry completion queue by the capture pointer (750 ps), and rs_rpl_ready follows
-# dd_cap_ready through the completion-first arbitration (1000 ps). rfa_dedupe only writes its
-# pool RAM and its replay register with them, and the whole-block run measures both arrivals.
+# rs_cap_* of rfa_resp keep a larger share, as a timing exception. They are read from the
+# 68-entry completion queue by the capture pointer (750 ps). rfa_dedupe only writes its pool
+# RAM with them, and the whole-block run measures their arrival. rs_rpl_ready waits for an
+# empty completion queue, a decode of the captured count and rs_cap_valid, and no longer
+# follows dd_cap_ready, so it takes the 700 ps of a decode.
 set unit_default_share 470
 array set unit_share {
   dq_rid              250
@@ -67,7 +68,7 @@ array set unit_share {
   dd_rpl_status       550
   dd_rpl_value        550
   dd_cap_ready        600
-  rs_rpl_ready        1000
+  rs_rpl_ready        700
   rs_cap_valid        750
   rs_cap_rid          750
   rs_cap_seq          750
