@@ -1,3 +1,4 @@
+import collections
 import random
 
 from .defs import D
@@ -159,6 +160,9 @@ class OutLink:
         self.random = random.Random(seed)
         self.withhold_rate = 0.0
         self.max_hold = 16
+        self.return_delay = None          # (fewest, most) cycles from a flit to its credit
+        self.return_spacing = 1           # fewest cycles between two delayed credits
+        self.return_phases = None         # (period, cycles of the period open to credits)
         self.reset()
 
     def reset(self):
@@ -171,6 +175,11 @@ class OutLink:
         self.syncs = 0
         self.parity_errors = 0
         self.lost = None                  # fields of a credited flit the fabric lost this cycle
+        self.now = 0                      # cycles sampled since reset
+        self.returns_due = collections.deque()   # (due cycle, flit cycle) of delayed credits
+        self.returning = collections.deque()     # flit cycles of delayed credits now due
+        self.last_due = 0
+        self.longest_return = 0
         self.credit.set(0)
 
     def quiet(self):
@@ -179,6 +188,7 @@ class OutLink:
     def sample(self):
         """Return the decoded fields of a good credited flit this cycle, or None."""
         self.lost = None
+        self.now += 1
         if not read_int(self.valid_in):
             return None
         flit = self.flit_in.value.to_unsigned()
@@ -217,10 +227,28 @@ class OutLink:
         return self.layout.unpack(flit)
 
     def release(self, count=1):
-        """The consumer freed count buffers. Their credits go back from the next cycle."""
-        self.fresh_returns += count
+        """The consumer freed count buffers. Their credits go back from the next cycle, or
+        when return_delay is set, after a delay drawn from it and no sooner than the
+        spacing and the open phases allow."""
+        if self.return_delay is None:
+            self.fresh_returns += count
+            return
+        for _ in range(count):
+            # Credits fall due in order and at most one per cycle, so at a spacing of one a
+            # credit pushed past its own draw is still back within the longest delay.
+            due = max(self.last_due + self.return_spacing,
+                      self.now + self.random.randint(*self.return_delay))
+            if self.return_phases is not None:
+                period, open_phases = self.return_phases
+                while due % period not in open_phases:
+                    due += 1
+            self.last_due = due
+            self.returns_due.append((due, self.now))
 
     def drive_credit(self):
+        while self.returns_due and self.returns_due[0][0] <= self.now:
+            self.pending_returns += 1
+            self.returning.append(self.returns_due.popleft()[1])
         withhold = (self.withhold_rate and self.held < self.max_hold
                     and self.random.random() < self.withhold_rate)
         if self.pending_returns and not withhold:
@@ -228,6 +256,9 @@ class OutLink:
             self.unit_credits += 1
             self.held = 0
             self.credit.set(1)
+            if self.returning:
+                self.longest_return = max(self.longest_return,
+                                          self.now - self.returning.popleft())
         else:
             if self.pending_returns:
                 self.held += 1

@@ -37,15 +37,15 @@ BOUND_SNOOP_READOUT_WAIT = 9 * BOUND_READOUT_TURN   # V of a snoop slot
 
 
 def response_bound(home_latency, mesh_credit_delay, credit_grant_delay=None,
-                   quarantined=False):
+                   quarantined=False, line_work=BOUND_LINE_WORK):
     """B = K * (2A + 2E) + 64 * (Cr + 1) + 14 (Response bound), where the acquire A is L,
-    or 2L + D + R when every first acquire is answered RETRY, and K is N when a way of
-    the request's set is quarantined."""
+    or 2L + D + R when every first acquire is answered RETRY, K is N when a way of the
+    request's set is quarantined, and E is the benches' line work unless given."""
     acquire = home_latency
     if credit_grant_delay is not None:
         acquire = 2 * home_latency + credit_grant_delay + BOUND_RESEND
     ownerships = BOUND_OWNERSHIPS_QUARANTINE if quarantined else BOUND_OWNERSHIPS
-    ownership = 2 * (acquire + BOUND_LINE_WORK)
+    ownership = 2 * (acquire + line_work)
     return ownerships * ownership + 64 * (mesh_credit_delay + 1) + 14
 
 
