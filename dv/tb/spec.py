@@ -36,17 +36,25 @@ BOUND_READOUT_TURN = 47          # T
 BOUND_SNOOP_READOUT_WAIT = 9 * BOUND_READOUT_TURN   # V of a snoop slot
 
 
+def output_wait(mesh_credit_delay, credits=RSP_CREDITS):
+    """O (Response bound): from the write of a response into the completion queue to its
+    flit on m_rsp."""
+    entries = 2 * D.NUM_TRK
+    shortfall = max(0, mesh_credit_delay + 2 - credits)
+    return entries + 13 + -(-(entries + 8) // credits) * shortfall
+
+
 def response_bound(home_latency, mesh_credit_delay, credit_grant_delay=None,
                    quarantined=False, line_work=BOUND_LINE_WORK):
-    """B = K * (2A + 2E) + 64 * (Cr + 1) + 14 (Response bound), where the acquire A is L,
-    or 2L + D + R when every first acquire is answered RETRY, K is N when a way of the
+    """B = K * (2A + 2E) + O + 14 (Response bound), where the acquire A is L, or
+    2L + D + R when every first acquire is answered RETRY, K is N when a way of the
     request's set is quarantined, and E is the benches' line work unless given."""
     acquire = home_latency
     if credit_grant_delay is not None:
         acquire = 2 * home_latency + credit_grant_delay + BOUND_RESEND
     ownerships = BOUND_OWNERSHIPS_QUARANTINE if quarantined else BOUND_OWNERSHIPS
     ownership = 2 * (acquire + line_work)
-    return ownerships * ownership + 64 * (mesh_credit_delay + 1) + 14
+    return ownerships * ownership + output_wait(mesh_credit_delay) + 14
 
 
 # BARRIERS
