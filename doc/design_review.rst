@@ -1551,14 +1551,11 @@ copy of the RTL without the change, as a deliberate test bug.
      - The completion queue frees one entry every other cycle, so room is
        present in even picks only. Room-less picks broke the claim run,
        and a hold keeps no queue entry for its pick.
-     - open
+     - no bound
      - Room-less picks keep the claim, and both checks stand still in
-       them, so a head that misses every held pick makes them fire. The
-       queue is not resized and a hold still keeps no entry. The queue
-       does not free every other cycle while the mesh returns credits
-       promptly, and a head misses at most six held picks in a row then
-       (RB8 below). With a slower mesh it can miss every one.
-     - no test targets this case
+       them. A hold now keeps a completion-queue entry for its held pick
+       (BM1 below), so the held pick always has room.
+     - ``rfa_cache::held_pick_keeps_room``, ``top_held_room``
    * - BH4
      - A snoop hits a line whose chain holds four queued integer ADDs
        beside four FADD streams. Each ADD needs its own hold, and the line
@@ -2148,9 +2145,8 @@ The proposal was fixed before the RTL was written.
    * - ST7
      - The wait of a first acquire in the unit is in no term of ``B``.
      - specification gap
-     - Stated in the Response bound as not counted, and its parts listed
-       (RB13 below).
-     - derived, no test
+     - Counted as ``Q`` in ``A``, after the strict turns of BM5 below.
+     - ``rfa_coh::first_acquire_between_writeback_starts``
    * - ST8
      - After an early start the slot is SENT only in the cycle after beat 1,
        one cycle before a WB_ACK can be taken, against two cycles before.
@@ -2260,10 +2256,9 @@ was added.
        bench of rfa_tracker alone refused two flits about 200 cycles after
        the response, with entries free and no timeout.
      - no bound
-     - Open. Step 3 states it. An end pick by age, or a hold on an empty
-       chain that does not block its end, would remove it, and neither was
-       made.
-     - no test in the product
+     - Fixed by the rotating end pick and the direct done of a hold on an
+       empty chain (BM7 below).
+     - ``rfa_tracker::empty_chain_ends_beside_a_stream_of_chains``
    * - RB3
      - The same pass-over keeps the chain's way pinned, and the
        set-pressure yield never names a chain with no operation. A miss
@@ -2271,10 +2266,9 @@ was added.
        other chains keep ending, for example in a set with three
        quarantined ways.
      - no bound
-     - Open. The Response bound states that ``B`` does not hold for such
-       a miss.
-     - tracker side seen on a scratch bench of rfa_tracker alone, no test
-       in the product
+     - Fixed with RB2. The way is back for the victim pick 71 cycles after
+       the last entry is freed (BM7 below).
+     - ``rfa_tracker::empty_chain_ends_beside_a_stream_of_chains``
    * - RB4
      - The room flags need two free chain slots when an atomic is admitted
        one stage ahead, also when that atomic joins a chain.
@@ -2309,22 +2303,17 @@ was added.
        room only after a cycle without a credit, an aged immediate response
        or a barrier response ahead of a full queue.
      - specification gap
-     - With ``Cr`` at most ``RSP_CREDITS - 2`` and no lost ``m_rsp`` flit,
-       at most six held picks in a row lack room and a held head issues
-       within 64 cycles. The Response bound assumes it. With credits back
-       within about 10 cycles, a schedule of six FADD streams worked
-       through the RTL keeps a held ADD waiting for as long as the streams
-       last. That schedule was not run.
-     - reasoned. A scratch run with a credit-withholding mesh made one
-       held pick room-less, and the head issued four picks later
+     - Fixed by the kept entry of BM1 below, for any ``Cr``.
+     - ``top_held_room`` reaches held picks that lack room on the RTL
+       without BM1
    * - RB9
      - ``a_blocked_head_issues`` and ``a_oldest_head_issues`` count 16
        picks with room, so a held pick without room, which RB8 allows,
        makes them fire.
      - checker
-     - Open. The microarchitecture note says that the checks assume every
-       held pick has room. They have not fired in any bench.
-     - none
+     - Fixed with BM1 and BM4 below. A held pick always has room, and the
+       checks count 18 picks.
+     - every bench
    * - RB10
      - The hold request of a snoop can reach the tracker up to six cycles
        after the arm, after the last held operation has issued.
@@ -2335,9 +2324,9 @@ was added.
      - The snoop answer needs ``m_snprsp`` credits, and the Home-node
        protocol lets the home return them within ``L``.
      - specification gap
-     - The Response bound assumes each ``m_snprsp`` credit is back in the
-       cycle after its flit, as for ``m_hreq``.
-     - none
+     - ``P`` counts the wait for late credits (BM9 below), and the
+       assumption is gone.
+     - ``top_slow_mesh``
    * - RB12
      - A lost ``m_rsp`` flit returns its credit only at a SYNC, which a
        busy channel does not send.
@@ -2350,11 +2339,9 @@ was added.
        start and a credit, and behind other first acquires before that.
        ``B`` counts neither wait (ST7).
      - specification gap
-     - Open. Bounded runs of the m_hreq sender of rfa_coh in a scratch
-       harness found waits at the head of up to 39 cycles with 15 resends
-       and 30 snoop reads of the writeback RAM, and about five cycles more
-       for each first acquire ahead, but no bound was derived.
-     - none
+     - Fixed by the strict turns of BM5 below. ``Q`` counts the wait in
+       ``A``.
+     - ``rfa_coh::first_acquire_between_writeback_starts``
    * - RB14
      - The snoop answer figures of the README predate the FADD answer from
        S10 and the writeback slot turn.
@@ -2363,3 +2350,171 @@ was added.
        top_fadd_bank (worst 84), and 2 (worst 87) and 5 (worst 124) in the
        two FADD tests of top_bank_claim. The verification plan has them.
      - ``make test``
+
+Review of the bound mends
+-------------------------
+
+The Response bound of the interface specification left one wait uncounted,
+assumed prompt ``m_snprsp`` credits and an ``m_rsp`` credit loop of at most
+``RSP_CREDITS - 2`` cycles, and named two cases in which ``B`` did not hold.
+Four RTL changes remove the causes, and the bound now counts every wait for
+any ``Cr``. Each change that alters what one cycle decides was written up
+before its RTL and read by one reviewer who had no part in it. The rows
+below are the faults behind the changes and the review findings. Every test
+named here was run on a copy of the RTL without its change, as a deliberate
+test bug outside the product, and the failure seen there is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - BM1
+     - A bank hold kept bank slots and a result slot for its held pick but
+       no completion-queue entry. With ``m_rsp`` credits back later than
+       ``RSP_CREDITS - 2`` cycles, the other picks took every entry that
+       rfa_resp freed and the held pick found no room, for as long as the
+       other atomics lasted (BH3, RB8).
+     - no bound
+     - From the cycle after a hold, and while a full claim run waits for
+       its hold, every other pick leaves one entry, and the hold is made
+       only where that entry is left. The held pick always has room, and
+       the head issues within ``19 + S`` cycles of the first pick that held
+       it back.
+     - ``rfa_cache::held_pick_keeps_room`` fails on the copy (19 of 30 held
+       picks without room, and ``a_hold_keeps_entry`` fires first).
+       ``top_held_room`` fails on the copy (8 of 132 held picks without
+       room)
+   * - BM2
+     - Review of BM1: an immediate response that has waited 32 cycles goes
+       first, and the wait counts cycles. With credits more than 33 cycles
+       apart every credit went to an aged RETRY while RETRYs kept coming,
+       and no completion was sent.
+     - no bound
+     - A forced immediate send gives the next credited send to the normal
+       order, so a waiting completion goes next (``cq_turn_reg``).
+     - ``rfa_resp::slow_credits_keep_completions`` fails on the copy
+       (twenty completions written after the credits ran out are not sent
+       in 7,000 cycles, and ``a_completion_turn`` fires at cycle 246)
+   * - BM3
+     - Review of BM2: a replay read of the response pool holds back a
+       capture, and a replay sent while only uncaptured entries waited made
+       room for the next read. A copy of a completed request committed in
+       every cycle kept a completion from capture for as long as the copies
+       came.
+     - no bound
+     - Timeout RETRYs, replays and unforced immediate responses go only
+       from an empty completion queue, so at most four replay reads hold
+       back the captures of one busy period.
+     - ``rfa_resp::replay_reads_keep_captures`` fails on the copy and on
+       the RTL with BM2 alone (thirty completions not sent by cycle 2,000
+       against a bound of 76 cycles)
+   * - BM4
+     - Review of BM1: the bank-claim checks counted 16 picks with room.
+       A hold that waits for room can also pass the held pick of the hold
+       before it and one pick beside a scrub reservation.
+     - checker
+     - ``a_blocked_head_issues`` and ``a_oldest_head_issues`` count 18
+       picks with room and no longer assume that a held pick has room
+       (RB9).
+     - every bench
+   * - BM5
+     - A RAM writeback start never looked at a waiting first acquire. While
+       the beats of a writeback kept the acquire off ``m_hreq`` further
+       writebacks could start, and at seven or more ``m_hreq`` credits
+       they could start every second cycle (ST7, RB13).
+     - no bound
+     - Any writeback start, direct or from the RAM, taken while a first
+       acquire waits sets ``acq_owed_reg``, and no writeback starts while it
+       is set. A first acquire is passed by at most one writeback start, and
+       ``Q`` counts its wait in ``A``.
+     - ``rfa_coh::first_acquire_between_writeback_starts`` fails on the
+       copy (``m_hreq`` order acquire, writeback, writeback, acquire).
+       ``coh_order`` finds ``a_first_passed_once`` false on the copy at
+       step 16 (two miss buffers) and 15 (four)
+   * - BM6
+     - Review of BM5: the proposal had no test that could fail on the old
+       RTL, its wait per later first acquire was too small, ``W`` had to
+       be counted in cycles because the sender no longer uses every free
+       cycle, and the resends had no stated limit.
+     - bound miss in the derivation
+     - The test above, 7 cycles per later first acquire, ``W`` of 76
+       cycles and at most ``NUM_MB - 1`` resends in ``Q``. The bounded runs
+       of the sender at 3 and 8 credits are scratch runs outside the
+       repository and are not part of ``make formal``.
+     - ``a_first_passed_once``, ``a_first_wait_bounded``
+   * - BM7
+     - The tracker ended the lowest-numbered empty chain. An empty chain
+       was passed over while lower chains ended in every cycle, and a hold
+       request took it out of the candidates, so its slot stayed taken and
+       its way pinned (RB2, RB3).
+     - no bound
+     - The end pick starts after the last ended chain and wraps, so an
+       empty chain is passed over at most 63 times. A hold on an empty
+       chain with no done owed and no earlier hold sends its done in the
+       next cycle and does not keep the chain. The chain slot is free again
+       68 cycles after the last response, and the way 71 cycles after the
+       last entry is freed.
+     - ``rfa_tracker::empty_chain_ends_beside_a_stream_of_chains`` fails
+       on the copy (a chain freed in cycle 120 ends in 382, against a limit
+       of 185). The tracker proof fails its induction on
+       ``a_end_wait_order`` with the lowest-first pick
+   * - BM8
+     - Review of BM7: the first end-wait check reset whenever the chain left
+       the candidates, so a hold that blocked an empty chain again would not
+       be seen, and the direct done had no test.
+     - checker
+     - ``a_end_wait_bounded`` counts from the last free, and
+       ``a_empty_chain_ends``, ``a_no_done_owed_when_empty`` and the
+       direct-done checks were added, with five cycle orders of hold
+       requests on empty chains.
+     - ``rfa_tracker::hold_requests_on_empty_chains``. On the copy it
+       fails only because the done comes a cycle later there, which shows
+       the new path and no hazard
+   * - BM9
+     - The home may return ``m_snprsp`` credits within ``L``, and the
+       bound assumed them back in the cycle after each flit (RB11).
+     - specification gap
+     - ``P`` counts the snoop answer with late credits in ``E``, ``2L + 28``
+       at four credits of each kind.
+     - derived. Scratch simulations of the snoop sender alone and of the
+       writeback RAM port reached the derived steps. ``top_slow_mesh`` runs
+       the home with credits back after ``L``
+   * - BM10
+     - With late ``m_snprsp`` credits a home that keeps the Home-node
+       protocol cannot answer within ``L``, because it holds an acquire of
+       a snooped line, the requests behind it and a WB_ACK until the unit's
+       snoop answer. ``top_slow_mesh`` saw a WB_ACK 371 cycles after its
+       WRITEBACK at ``L = 120``.
+     - specification gap
+     - ``L`` leaves out the cycles in which the home waits for a snoop
+       answer of the unit, and ``A`` and the wait for a way count them as
+       ``P``. A snoop answered from a writeback slot waits for the RAM port,
+       which is derived at three and four ``m_hreq`` credits only.
+     - ``top_slow_mesh::test_home_credits_latest``
+   * - BM11
+     - ``64 * (Cr + 1)`` was short of the output wait at ``Cr = 0``, at
+       one ``m_rsp`` credit, and for long credit loops.
+     - bound miss in the derivation
+     - ``O`` counts the queue, the forced immediate responses and the
+       replay reads for any ``Cr`` and ``RSP_CREDITS``.
+     - derived, and checked in sends by ``a_completion_turn`` and in
+       cycles by the unit bench ``rfa_resp``
+   * - BM12
+     - ``MISS_TIMEOUT`` larger than ``L + D + R`` left out the ``s_hgnt``
+       credit waits and the snoop answer waits that the buffer's count
+       also runs through.
+     - specification gap
+     - The assumption is ``L + D + R + 2G + 2P``, below the reset value.
+     - reasoned, not run
+   * - BM13
+     - ``rs_rpl_ready`` followed ``dd_cap_ready`` and kept a 1000 ps timing
+       exception.
+     - note
+     - With BM3 it is a decode of registers of rfa_resp, and its share is
+       700 ps.
+     - ``make boundary-check``

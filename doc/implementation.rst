@@ -140,7 +140,8 @@ the wire. The others are named in the constraint file:
      - 1800 ps
      - counter select
 
-Two signals of rfa_resp keep a larger share. They are timing exceptions:
+The capture signals of rfa_resp keep a larger share. They are a timing
+exception:
 
 .. list-table::
    :header-rows: 1
@@ -152,16 +153,10 @@ Two signals of rfa_resp keep a larger share. They are timing exceptions:
      - 750 ps
      - read of the 68-entry completion queue by the capture pointer. rfa_dedupe
        only writes its pool RAM with them.
-   * - ``rs_rpl_ready``
-     - 1000 ps
-     - follows ``dd_cap_ready`` through the completion-first arbitration of
-       m_rsp, so a ready comes back across a second boundary. rfa_dedupe only
-       moves its replay register with it.
 
-Both are unchanged by the redesign. The boundary check below measures both
-arrivals on the whole-block netlist. Removing the capture term from
-``rs_rpl_ready`` would cost a cycle of hit latency, which has one cycle to
-spare.
+The boundary check below measures their arrival on the whole-block netlist.
+``rs_rpl_ready`` waits for an empty completion queue, a decode of the
+captured count and ``rs_cap_valid``, and takes the 700 ps of a decode.
 
 The shares before the redesign ran up to 2,000 ps (``ca_lk_state``), because
 the lookup, the dedupe class, the admission, the miss acknowledge and the
@@ -667,8 +662,8 @@ flattened, because a top-level cell could then belong to either.
 
 The check fails on any of these:
 
-* an arrival later than 700 ps, or for ``rs_cap_*`` and ``rs_rpl_ready``
-  later than their larger shares
+* an arrival later than 700 ps, or for ``rs_cap_*`` later than their
+  larger share
 * a signal with a share of its own in the constraint file but no timed pin
 * a bit without an arrival that is neither unread nor constant
 * a missing unit instance, a unit that sends or receives no signal, a net

@@ -946,14 +946,17 @@ Each good ``s_req`` flit other than SYNC is handled in this order.
    sequence is not ``base`` and 64 or fewer pool entries are free (the pool
    reserve). A tracker entry is free again for a request whose flit
    arrives in the cycle the entry's response is on ``m_rsp``, or later. The
-   chain slot of a line is free again for a request whose flit arrives 6
+   chain slot of a line is free again for a request whose flit arrives 68
    cycles after the last response of the line is on ``m_rsp``, or later,
-   unless other chains end in every cycle after that response. The tracker
-   ends one chain per cycle, so the slot then stays taken while that lasts,
-   and a snoop of the line can hold it for a few cycles more. A chain that a
-   miss timeout emptied keeps its slot until the late GRANT of its line is
-   written, within the fills of the line work ``E`` (Response bound), and
-   is then free again as after a last response. The tracker has one chain
+   when no request of the line was admitted after that response. The
+   tracker ends one empty chain per cycle and passes over an empty chain at
+   most 63 times. A snoop or set-pressure hold on an empty chain does not
+   keep its slot, and a hold that arrives with the last response owes a
+   hold done that waits for at most four others. Both waits are inside the
+   68 cycles. A chain that a miss timeout emptied keeps its slot until the
+   late GRANT of its line is written, within the fills of the line work
+   ``E`` (Response bound), and its slot is free again for a flit that
+   arrives 68 cycles after that write, or later. The tracker has one chain
    slot per entry. A request that finds every chain slot taken is answered
    RETRY as for a full tracker, even when its line has a chain, and an
    atomic admitted just ahead of it counts as taking a chain slot even when
@@ -1222,17 +1225,19 @@ its request flit on ``s_req``. The bound assumes:
 * ``L``: every ACQUIRE_UNIQUE is answered by its second GRANT beat, or by
   RETRY, within ``L`` cycles, and every WRITEBACK by its WB_ACK within ``L``
   cycles, not counting the cycles in which the home waits for an ``s_hgnt``
-  credit
+  credit or for the unit's answer to a snoop (Home-node protocol)
 * ``D``: a CREDIT_GRANT follows its RETRY within ``D`` cycles, and the
   credited acquire is granted within ``L``, counted in the same way
-* ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles,
-  ``Cr`` is at most ``RSP_CREDITS - 2``, and no ``m_rsp`` flit is lost
-* the home node returns every ``m_hreq`` and ``m_snprsp`` credit in the cycle
-  after its flit
+* ``Cr``: the mesh returns every ``m_rsp`` credit within ``Cr`` cycles of its
+  flit, and no ``m_rsp`` flit is lost
+* the home node returns every ``m_hreq`` credit in the cycle after its flit
 * the home node sends at most one snoop per line per GRANT, as required
   under Home-node protocol
-* ``MISS_TIMEOUT`` is zero or larger than ``L + D + R``, so no miss timeout
-  fires, and there is no home-channel error
+* ``MISS_TIMEOUT`` is zero or larger than ``L + D + R + 2G + 2P``, so no miss
+  timeout fires, and there is no home-channel error
+
+The home may return ``m_snprsp`` credits as late as the Home-node protocol
+allows, and ``P`` counts that wait.
 
 .. list-table:: Terms of the bound
    :header-rows: 1
@@ -1252,15 +1257,40 @@ its request flit on ``s_req``. The bound assumes:
        ``ceil(N / H)`` when every way of the request's set is usable and
        ``N`` when a way of the set is quarantined
      - 16 or 64
+   * - ``g``
+     - credit shortfall of ``m_rsp``, ``max(0, Cr + 2 - RSP_CREDITS)``
+     - 0 for ``Cr`` up to 6
+   * - ``S``
+     - send wait, the cycles within which a waiting atomic response is
+       chosen for ``m_rsp``, ``9 + ceil(10 / RSP_CREDITS) * g`` (below)
+     - 9 cycles
+   * - ``O``
+     - output wait, from the write of a response into the completion queue
+       to its flit on ``m_rsp``,
+       ``2N + 13 + ceil((2N + 8) / RSP_CREDITS) * g`` (below)
+     - 141 cycles
+   * - ``P``
+     - snoop answer wait, to the last flit of a snoop answer on ``m_snprsp``
+       from the cycle the cache takes its read-out, or, for a snoop answered
+       from a writeback slot, from the later of its arrival and the second
+       beat of the WRITEBACK,
+       ``10 + Wp + ceil(8 / SNPRSP_CREDITS) * max(L + 2, SNPRSP_CREDITS)``
+       with the RAM port wait ``Wp`` of 14 cycles at four ``m_hreq`` credits
+       and 10 at three (below)
+     - 268 cycles
    * - ``E``
      - line work of one ownership: the fills, the operations of the
        ownership and the older ones that issue ahead of them, the hold done
        and the snoop answer (below)
-     - 5,288 cycles
+     - 3,941 cycles
+   * - ``Q``
+     - first-acquire wait, from the cycle a miss buffer is taken to its
+       ACQUIRE_UNIQUE on ``m_hreq``, ``7 * NUM_MB + k(NUM_MB - 1)`` with
+       ``k`` of 2 at four or more ``m_hreq`` credits and 3 at three (below)
+     - 142 cycles
    * - ``R``
      - resend: the unit sends each credited ACQUIRE_UNIQUE on ``m_hreq``
-       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``, when the home
-       returns each ``m_hreq`` credit in the cycle after its flit
+       within ``R`` cycles of its CREDIT_GRANT on ``s_hgnt``
      - 16 cycles
    * - ``T``
      - read-out turn, the cycles one read-out holds the unit's read-out
@@ -1277,8 +1307,13 @@ its request flit on ``s_req``. The bound assumes:
        and a fill beat taken within ``F`` = 34 cycles (below)
      - 2,022 cycles
    * - ``A``
-     - acquire, ``L + G`` without RETRY and ``2(L + G) + D + G + R`` with it
-     - 2,142 or 6,402 cycles at ``L = 120``, ``D = 80``
+     - acquire, ``Q + L + G + P`` without RETRY and
+       ``Q + 2(L + G + P) + D + G + R`` with it
+     - 2,552 or 7,080 cycles at ``L = 120``, ``D = 80``
+
+The shipped values of ``S``, ``O`` and ``E`` hold for ``Cr`` up to 6, where
+``g`` is 0 at the shipped ``RSP_CREDITS`` of 8. ``P``, ``E`` and ``A`` are
+given at ``L = 120``.
 
 A line is taken from its chain after every ``H`` operations at worst, by a
 snoop (at most one per GRANT) or by a set-pressure yield. Each ownership then
@@ -1290,10 +1325,15 @@ costs the wait for a way, the acquire and the line work:
   ``A`` for its own fill, because its acquire can be answered RETRY too, and
   then runs its own hold, waits up to ``V`` for its read-out and is read
   out. The chain's own WRITEBACK leaves within ``W`` of its read-out (below)
-  and its WB_ACK within ``L + G`` after that, a free miss buffer comes
-  within ``L + G`` (within ``D + R + L + 2G`` when every buffer is parked
-  after RETRY), and these are waited for at the same time. ``W + L + G`` and
-  ``D + R + L + 2G`` are at most ``A + E + V``.
+  and its WB_ACK within ``L + G + P`` after that, a free miss buffer comes
+  within ``L + G + P`` (within ``D + R + L + 2G + 2P`` when every buffer is
+  parked after RETRY), and these are waited for at the same time.
+  ``W + L + G + P`` and ``D + R + L + 2G + 2P`` are at most ``A + E + V``.
+* A holder with no operation left cannot be named by the yield, but its
+  chain ends, and its way is back for the victim pick at most 71 cycles
+  after its last entry is freed (Sequence window and duplicates). That
+  entry is one of the operations of the holder's line work, and 71 cycles
+  are far below ``A + E + V``.
 * The acquire takes ``A``. The fill also waits for the read-out of the
   victim, which is asked for when the miss buffer is taken and is taken
   within ``V``, and ``V`` is less than ``G``.
@@ -1316,48 +1356,51 @@ side, and we take the count to stay at ``ceil(N / H)``. Once a way of the set
 is quarantined, at most three run side by side, so we count one ownership
 per tracker entry. We have reasoned both counts through but not proved them.
 
-The responses of a full window then leave in at most ``64 * (Cr + 1)``
-cycles, plus the 14 cycles of the hit path::
+The response of the last operation is written into the completion queue
+behind at most ``N - 1`` atomic and four barrier responses. Before each of
+those sends, at most one immediate response that has waited 32 cycles goes
+first, and at most four replay reads of the response pool hold back its
+capture. One ``m_rsp`` credit carries a flit every ``Cr + 2`` cycles, so the
+response is on ``m_rsp`` within ``O`` cycles of its write, plus the 14 cycles
+of the hit path::
 
-    B = K * (2A + 2E + 2V) + 64 * (Cr + 1) + 14
+    B = K * (2A + 2E + 2V) + O + 14
 
-.. list-table:: Bound at the shipped sizes, ``L = 120``, ``D = 80``, ``Cr = 1``
+.. list-table:: Bound at the shipped sizes, ``L = 120``, ``D = 80``
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 46 24 30
 
    * - Case
-     - ``B``
-     - Worst seen (bench ``top_bound``)
+     - ``B``, ``Cr`` up to 6
+     - ``B``, ``Cr`` of 6 or more
    * - every way usable, no home RETRY
-     - 269,742 cycles
-     - 2,108 cycles (0.8%), deep chain
+     - 239,771 cycles
+     - 190,517 + 8,209 ``Cr`` cycles
    * - every way usable, every first acquire answered RETRY
-     - 406,062 cycles
-     - 4,946 cycles (1.2%), deep chain
+     - 384,667 cycles
+     - 335,413 + 8,209 ``Cr`` cycles
    * - a way of the set quarantined, no home RETRY
-     - 1,078,542 cycles
-     - 9,536 cycles (0.9%), one usable way
+     - 958,619 cycles
+     - 761,909 + 32,785 ``Cr`` cycles
    * - a way of the set quarantined, every first acquire answered RETRY
-     - 1,623,822 cycles
-     - 22,528 cycles (1.4%), one usable way
+     - 1,538,203 cycles
+     - 1,341,493 + 32,785 ``Cr`` cycles
 
-The deep-chain figures come from a 56-deep chain on one line, snooped after
-every GRANT, with four more hot lines in its set that yield to each other and
-WB_ACKs as late as ``L`` allows. The deep chain gives up its way only when
-another chain of the set waits at its snoop read-out, and the set-pressure
-yield picks the holder with the oldest unissued operation, which is seldom a
-chain that is making progress. The test therefore does not pay the wait term
-on every ownership, and we know of no stimulus that does. The one-usable-way
-figure comes from a set with three ways quarantined and every tracker entry
-on a line of its own in that set, so each ownership completes one operation.
-The other stimuli measured against the bound are given in the verification
-plan (Bench top_bound).
+The bench ``top_bound`` runs the worst stimuli we know for these four cases
+at ``Cr = 1``, and its slowest request waits at most 1.5% of ``B``
+(verification plan, Bench top_bound). Its deep chain gives up its way only
+when another chain of the set waits at its snoop read-out, and the
+set-pressure yield picks the holder with the oldest unissued operation,
+which is seldom a chain that is making progress. The test therefore does not
+pay the wait term on every ownership, and we know of no stimulus that does.
+The bench ``top_slow_mesh`` runs the unit with ``m_rsp`` credits back as late
+as 100 cycles and home credits as late as ``L`` (verification plan, Bench
+top_slow_mesh).
 
 The resend term ``R`` is a limit on the unit, counted from the cycle the
 CREDIT_GRANT is on ``s_hgnt``. Its worst case has every miss buffer parked
 after RETRY, the home sending the CREDIT_GRANTs back to back, and writebacks
-and snoop read-outs waiting, with ``m_hreq`` credits returned in the cycle
-after each flit and ``HREQ_CREDITS`` at least 3:
+and snoop read-outs waiting, with ``HREQ_CREDITS`` at least 3:
 
 * A CREDIT_GRANT on ``s_hgnt`` in cycle ``c`` with nothing else to send gives
   the credited ACQUIRE_UNIQUE on ``m_hreq`` in cycle ``c + 3``.
@@ -1387,10 +1430,14 @@ covers. The number of miss buffers does not enter it.
 
 The writeback wait ``W`` runs from the cycle the line of a WRITEBACK is read
 out of the cache to the cycle its second beat is on ``m_hreq``. The unit
-starts writebacks in the order their lines were read out, takes first
-acquires and writebacks in turn, and takes no miss buffer and no yield while
-four or more writebacks wait to start, so at most five writebacks are read out
-before it and not yet started. Ahead of it go those five writebacks, one first
+starts writebacks in the order their lines were read out, and takes first
+acquires and writeback starts in turn while both wait. A first acquire that
+leaves while a writeback waits is followed by a writeback start before the
+next first acquire, and a writeback start, direct or from the RAM, taken
+while a first acquire waits is followed by that acquire before the next
+writeback start. The unit takes no miss buffer and no yield while four or
+more writebacks wait to start, so at most five writebacks are read out before
+it and not yet started. Ahead of it go those five writebacks, one first
 acquire for each writeback start, and every credited acquire that waits or
 becomes ready meanwhile. At most ``NUM_MB + 6`` of those can pass it, because
 only a first acquire sent in the meantime can lead to a second resend of the
@@ -1399,17 +1446,46 @@ cycles each, an acquire holds its credit for three, and the two beats of a
 writeback from the RAM can keep an acquire from one free credit for two
 cycles. This work therefore needs at most
 ``6 * 12 + 6 * 3 + (NUM_MB + 6) * 3 + 6 * 2`` credit-cycles, which four
-credits serve in 42 cycles at 16 miss buffers. With up to seven cycles for
-the credits held when the line is read out, four for its write into the RAM,
-five for its own beats and one for each of up to six snoop reads of the RAM,
-``W`` is 64 cycles. ``W`` is derived and not checked by a test, and ``W + L``
-is at most ``A + E`` because ``W`` is at most ``E``.
+credits serve in 42 cycles at 16 miss buffers. A first acquire that a
+writeback start has passed holds the next writeback start until it leaves,
+and it can wait through the two beat cycles of that writeback while credits
+lie unused, which adds up to two cycles for each of the six writeback
+starts. With up to seven cycles for the credits held when the line is read
+out, four for its write into the RAM, five for its own beats and one for each
+of up to six snoop reads of the RAM, ``W`` is 76 cycles. ``W`` is derived and
+not checked by a test, and ``W + L`` is at most ``A + E`` because ``W`` is at
+most ``E``.
 
 A first ACQUIRE_UNIQUE at the head of its queue waits in the unit for the
-credited acquires that wait or become ready, the beats of a writeback already
-started, one writeback start (the one owed to writebacks, or a direct
-writeback that goes first on a tie) and a credit. ``L`` starts at the flit on
-``m_hreq``, and ``B`` does not count this wait. No test checks it.
+credited acquires sent meanwhile, the beats of writebacks already started, at
+most one writeback start and a credit. It leaves within ``6 + k * r`` cycles
+of reaching the head, where ``r`` is the number of resends sent meanwhile and
+``k`` is 2 with four or more ``m_hreq`` credits and 3 with three. Each first
+acquire ahead of a newly taken miss buffer adds at most 7 cycles. At most
+``NUM_MB - 1`` resends are sent in that time, because a credited acquire is
+not answered RETRY and a buffer taken again queues behind. The
+ACQUIRE_UNIQUE is therefore on ``m_hreq`` within ``Q`` cycles of the cycle
+its miss buffer was taken, and ``A`` counts it. ``Q`` holds for every
+``HREQ_CREDITS`` of at least 3. At most one writeback start passing a first
+acquire is checked in every bench, and the wait at the head in every bench
+while the credits come back in the cycle after their flits. The figures of
+the wait at the head come from bounded runs of the ``m_hreq`` sender alone at
+3, 4 and 8 credits, and the sum over the queue is derived.
+
+The home holds an ACQUIRE_UNIQUE of a line with a snoop outstanding, and the
+requests behind it, until the unit has answered that snoop. The unit asks
+for a line again only after the read-out of its snoop has been taken, so
+that hold ends within ``P`` of the flit. The home also holds a WB_ACK until
+every snoop of the line sent before the WRITEBACK arrived is answered. Such
+a snoop can find the line in the writeback slot. It is then answered from
+the slot's RAM, and its read waits for the RAM port behind at most three
+other snoop reads and the writeback starts that the ``m_hreq`` credits
+allow, which gives ``Wp``. Its answer ends within ``P`` of the later of its
+arrival and the second beat of the WRITEBACK. ``A`` counts ``P`` on every
+answer of the home to an acquire, in case the requests behind a WRITEBACK
+wait for its WB_ACK, and the wait for a way counts it on the WB_ACK. At five
+or more ``m_hreq`` credits the writeback starts are not limited by the
+credits, and ``Wp`` is not derived.
 
 The read-out wait ``V`` runs from the cycle a read-out is asked for to the
 cycle the cache takes it. A writeback slot asks when its miss buffer is taken
@@ -1455,26 +1531,42 @@ parts:
   back within ``V + 8`` cycles (below). Each beat is presented in the cycle
   after the one ahead of it is taken and is taken within ``F``, and the chain
   can issue five cycles after its last beat is taken.
-* The operations issue within ``64(N - H) + 68H`` = 4,112 cycles. The oldest
-  ready head issues within 64 cycles of the first pick in which the issue
-  limits hold it back, and while older heads are ready, one of them issues
-  within every 64 cycles. At most ``N - H`` entries are older than the
-  operations of the ownership, and the next operation of the chain is ready
-  at most four cycles after one issues.
+* The operations issue within ``(N - H)(21 + 2S) + H(25 + 2S)`` = 2,512
+  cycles. A bank hold keeps a completion-queue entry for its held pick
+  (microarchitecture note, Issue), so the oldest ready head issues within
+  ``19 + S`` cycles of the first pick in which the issue limits hold it back.
+  A head that waits only for room in the completion queue is not ready, and
+  a pick has room again within ``S + 2`` cycles. While older heads are ready,
+  one of them therefore issues within every ``21 + 2S`` cycles. At most
+  ``N - H`` entries are older than the operations of the ownership, and the
+  next operation of the chain is ready at most four cycles after one issues.
 * The read-out is asked for within 13 cycles of the last issue. The hold
   request of the snoop reaches the tracker up to six cycles after the snoop
   arms the hold, the read-out is asked for three cycles after the later of
   the two, and the holds of the other three snoop slots and of the yield can
   end first.
-* The last flit of the snoop answer is on ``m_snprsp`` within 15 cycles of
-  the take, nine cycles when the answers of the other three snoop slots do
-  not go first.
+* The snoop answer takes ``P``. From a read-out of the cache it is ready
+  seven cycles after the take, and the four snoop slots send their answers
+  round-robin, one flit per cycle while an ``m_snprsp`` credit is held, so at
+  most three answers of two flits go first. A credit is back for use within
+  ``L + 2`` cycles of the cycle it is spent. That gives
+  ``7 + ceil(8 / SNPRSP_CREDITS) * max(L + 2, SNPRSP_CREDITS)`` = 251 cycles,
+  which ``P`` covers.
 
-This gives ``E = 1,148 + 4,112 + 13 + 15`` = 5,288 cycles. The 64 cycles of
-a held head rest on ``Cr`` being at most ``RSP_CREDITS - 2`` (microarchitecture
-note, Issue). With a slower mesh a held head can wait for as long as other
-atomics keep it from issuing, and ``B`` does not hold. ``E`` is derived and
-not checked by a test.
+This gives ``E = 1,148 + 2,512 + 13 + 268`` = 3,941 cycles. ``E`` is derived
+and not checked by a test. The kept entry of the held pick is checked in
+every bench (``a_hold_keeps_entry``, ``a_held_pick_has_room``), and so is the
+order of the sends behind ``S`` and ``O``, counted in sends
+(``a_completion_turn``, ``a_atomic_send_wait``).
+
+The send wait ``S`` and the output wait ``O`` come from the send order of the
+unit. It sends one response per cycle while it holds an ``m_rsp`` credit, and
+a credit spent in cycle ``t`` is back for use in ``t + Cr + 2`` at the
+latest, so the ``j``-th send from any cycle comes within
+``(j - 1) + ceil(j / RSP_CREDITS) * g`` cycles. Ahead of the first atomic
+response go at most four barrier responses and, before each send, at most one
+immediate response that has waited 32 cycles. Timeout RETRYs, replays and
+other immediate responses wait for an empty completion queue.
 
 The home can send a CREDIT_GRANT only with an ``s_hgnt`` credit, and the
 unit can hold all four of them with GRANT beats whose victims are not yet read
@@ -1493,12 +1585,6 @@ beats ahead hold the credits it waits for) and for the messages, so it gets
 its credit within ``G = V + 8 + 28F + 16 * 4 + 3`` cycles. A home that waits
 for a credit therefore answers at most ``G`` cycles later than ``L`` and ``D``
 allow, and ``A`` counts that wait on every answer of the home.
-
-The tracker ends one chain per cycle (Sequence window and duplicates). An
-empty chain that it passes over keeps its way from the victim pick, and no
-yield can take that way, because the chain has no operation. A miss to a
-set whose usable ways are all kept so waits for as long as other chains end
-in every cycle, and ``B`` does not hold for it.
 
 If the home node breaks ``L``, the miss timeout still answers every entry of
 the line that waits when it fires RETRY ``MISS_TIMEOUT`` cycles after its
