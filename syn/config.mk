@@ -70,6 +70,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# HOLD REPAIR
+# Timing repair after clock tree synthesis and global routing keeps a hold margin of
+# 20 ps for rfa_tracker. Its path from the input port al_opnd into the operand RAM
+# macro (40 ps input delay, 50 ps macro hold) ended 1.3 ps short at the BC corner after
+# detailed routing without one. The other units are repaired to zero slack.
+HOLD_SLACK_MARGIN_rfa_tracker = 20
+export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(SYN_DESIGN))
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

@@ -282,40 +282,46 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   that ended in detailed routing. Layouts run one large
   unit at a time on this machine, and rfa_tracker alone took 63 minutes at
   a peak of 11.3 GB.
-- Two ports of rfa_resp keep shares above 700 ps as timing exceptions
-  (`rs_cap_*` at 750 ps and `rs_rpl_ready` at 1,000 ps, implementation
-  note, Unit budgets). `make boundary-check` measured them on the
-  whole-block netlist of this RTL at 687.0 ps (`rs_cap_value`) and 630.4 ps,
-  so `rs_cap_value` is only 13 ps inside 700 ps. They were not measured with
-  the units laid out.
+- The signals `rs_cap_*` of rfa_resp keep a share of 750 ps as a timing
+  exception (implementation note, Unit budgets). BOUNDARY_FIGURES
 - The response bound of the specification is derived, not proved. At the
-  shipped sizes it is 269,742 cycles without RETRY, 406,062 with it,
-  1,078,542 in a set with quarantined ways and 1,623,822 there with RETRY.
-  The benches check every request against earlier figures that leave out
-  the read-out wait
-  `V`, the grant credit wait `G`, the wait of a first acquire in the unit
-  and the waits inside the line work `E` (6,030, 12,942, 23,694 and 51,342),
-  which is the stricter check. The worst-case bench `top_bound` reaches
-  2,111, 4,951, 9,472 and 22,464 cycles. The limit of 68 ways that
-  `a_way_wait_bounded` allows to pass a waiting chain is reasoned, not
-  proved. The wait of a held operation in `E` holds only while the mesh
-  returns each `m_rsp` credit within `RSP_CREDITS - 2` cycles. With a
-  slower mesh, a case worked through the RTL but not run (six FADD streams
-  and credits back within 10 cycles) keeps a held integer ADD from issuing
-  for as long as the streams last (design review BH3). The checks
-  `a_blocked_head_issues` and `a_oldest_head_issues` count 16 picks with
-  room, so they fire on a held pick without room, which the bound allows at
-  up to six in a row. No bench has made them fire, and no test targets
-  BH3, BH4 or BC2.
-- The response bound does not count the wait of a first ACQUIRE_UNIQUE in
-  the unit before it is sent (design review RB13). Scratch bounded runs of
-  the m_hreq sender found up to 39 cycles at the head of its queue and
-  about five more for each first acquire ahead, but no bound was derived.
-- The writeback wait `W` (64 cycles) and the read-out turn `T` (47 cycles)
+  shipped sizes, `L` = 120 and `Cr` up to 6 it is 239,771 cycles without
+  RETRY, 384,667 with it, 958,619 in a set with a quarantined way and
+  1,538,203 there with RETRY, and it grows by 8,209 or 32,785 cycles for
+  each cycle of `Cr` past 6. The benches check every request against
+  figures that leave out the read-out wait `V`, the grant credit wait `G`,
+  the first-acquire wait `Q`, the snoop answer wait `P` and the waits
+  inside the line work `E` (6,043, 12,955, 23,707 and 51,355 cycles at
+  `Cr` = 1), which is the stricter check. The worst cases of the bench
+  `top_bound` are given beside `B` in the interface specification
+  (Response bound). The limit of 68 ways that `a_way_wait_bounded` allows
+  to pass a waiting chain is reasoned, not proved. The send wait `S` and the output wait `O` are checked in sends
+  by the checkers of rfa_resp and in cycles only by its unit benches, and
+  no test targets BH4 or BC2.
+- The snoop answer wait `P` rests on a derivation and on scratch
+  simulations of the snoop sender and of the writeback RAM port, outside
+  the repository, not on a test of the product. Its RAM port wait `Wp`, for
+  a snoop answered from a writeback slot, is derived at three and four
+  `m_hreq` credits only. At five or more credits the writeback starts are
+  not limited by the credits, and neither `Wp` nor `B` is derived there.
+- The writeback wait `W` (76 cycles) and the read-out turn `T` (47 cycles)
   of the response bound are derived and not checked by a test. The 34-cycle
   wait of the cache inside `T` is asserted in every bench. A request that
   joins a chain after its miss buffer timed out waits for the late grant, so
   a home that never grants leaves it waiting (design review CO4).
+- The first-acquire wait `Q` adds the waits of up to 16 first acquires,
+  each taken from bounded runs of the `m_hreq` sender alone at 3, 4 and 8
+  credits with at most four resends, in a scratch harness outside the
+  repository. `make formal` checks only that a writeback start passes a
+  first acquire at most once (`coh_order`, at 4 credits). The checker
+  `a_first_wait_bounded` checks the wait at the head in every bench, but
+  only while the home returns every `m_hreq` credit in the cycle after its
+  flit.
+- Timeout RETRYs and replays are sent only from an empty completion queue,
+  so beside a stream of completions they wait for as long as it lasts.
+  Neither answers an admitted request within the assumptions of the
+  response bound (a miss timeout is outside them, and a replay answers a
+  copy), so `B` does not cover them.
 - The acquire order and the resend bound are proved by bounded runs only
   (depth 20 at 2 miss buffers, 16 at 4), and the held-snoop bound likewise
   (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop
@@ -324,20 +330,12 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   beyond their depth. The proofs of the victim pick without its removed
   vetoes assume three rules of rfa_err, rfa_cache_issue and the tracker,
   which only the top-level benches assert.
-- The tracker ends one chain per cycle, the lowest-numbered one, so an
-  empty chain can be passed over for as long as lower-numbered chains end
-  in every cycle, and its line keeps its way pinned meanwhile (design
-  review RB2 and RB3). A snoop hold that then blocks the chain in a cycle
-  with no other end makes the room flags drop: on a scratch bench of
-  rfa_tracker alone (not in the repository) two flits were answered RETRY
-  about 200 cycles after the chain's last response, with entries free. In a
-  scratch top-level test a chain slot came free 18 cycles after its
-  response. A set whose usable ways are all pinned so, for example one
-  usable way beside three quarantined ones, holds a miss to that set for as
-  long as the other chains keep ending, and the response bound does not
-  hold then. That case was seen only on the tracker side and not run at the
-  top level. The specification states both. Its 6-cycle rule for chain
-  slots is derived and was checked only in scratch runs.
+- The rule of the specification that a chain slot is free again 68 cycles
+  after the last response of its line, and that the way of an empty chain
+  is back for the victim pick 71 cycles after its last entry is freed, is
+  derived. The tracker checkers assert the end wait of every empty chain in
+  every bench, but no top-level test checks a RETRY against the rule, and
+  no stimulus is known that passes an empty chain over 63 times.
 - A credited flit that two flips in the first slice turn into a SYNC can
   return up to `8 - O` credits that the mesh did not lose (design review
   SW3). The overfill drop keeps the input buffer safe, and no test reaches
@@ -376,7 +374,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the change). The single-stream test `test_integer_head_on_fadd_bank`
   passes on a copy without the bank hold with the same figures, so that
   stimulus never needs the hold. The test allows 15 cycles of hold wait,
-  one less than the 16 picks the microarchitecture note now gives.
+  fewer than the 18 picks that the microarchitecture note gives.
 - The Murphi pipeline model leaves out yields, scrub, quarantine, the write
   record, the dirty bit, pool and replay. Its victim pick therefore has no
   quarantine, scrub, yield or read-out-accept veto, and the veto on a low
