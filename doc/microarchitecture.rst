@@ -337,6 +337,13 @@ every update and decision that can name one way in one cycle, the outcome is:
        empty chain (TR1). Before, the match saw the end and took the way as
        IDLE.
      - ``a_snoop_arm_way``
+   * - chain end and hold done
+     - An end picked in t and the direct done of a hold on that chain can
+       both reach their ports in t+1. rfa_coh matches the done by set and
+       way and the read-out is loaded one cycle after the done at the
+       earliest, while the end record is applied in t+2, so the read-out
+       finds the pin cleared, as after a hold on no chain.
+     - none needed
    * - chain end and lookup pin in I3
      - Cannot happen. The chain end of t was picked in t-1, when a request
        in I3 in t was in I2 and had found the chain in its CAM lookup, and
@@ -1482,8 +1489,8 @@ Chain end and joining requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A chain is released on ``tr_chain_end`` when its live count is zero, it does
-not wait for its fill, no hold done is owed and no hold request matches it.
-It is now also released only when no admitted request names it:
+not wait for its fill and no hold done is owed. It is also released only
+when no admitted request names it:
 
 * in I2, the registered result of a lookup that hit it, with ``lk_admit``,
 * in I3, the allocation that joins it.
@@ -1500,6 +1507,47 @@ Requests answered RETRY or merged never hold a chain, so a stream of them
 cannot keep an empty chain and the pin of its way (design review TP2). An
 empty chain has no head and is never named by the set-pressure yield, and
 with this rule it never needs to be.
+
+The tracker ends one chain per cycle. The end pick takes the first
+candidate above the last ended chain (``end_last_reg``), or the lowest
+candidate when none is above it. Every chain passed over lies between the
+last end and the waiting chain, so a candidate is passed over at most
+``NUM_ENTRY - 1`` times in a row, 63 times at the shipped size.
+
+A hold request that meets a chain with no entry, no done owed and no
+earlier hold (``hold_direct``) is answered in the next cycle, as a hold on
+no chain is, ahead of the done requests, and the chain owes no done. For
+such a chain the hold state always turns DONE, because RUN needs queued
+entries and PEND a fill, so this is the done that the chain would otherwise
+have raised a cycle later. The chain still takes the hold, so a request
+that joins it waits for the read-out, and a second hold request on it gives
+no done. The hold does not keep the chain from ending. The decision reads
+chain registers and the compare of ``co_hold_*`` only.
+
+An empty chain therefore leaves the candidates only when a request joins
+it, or while it owes a done for a hold that met it before its last entry
+was freed. That done is requested in the cycle after the last free. Dones
+leave one per cycle, and at most four others go first, one for each of the
+other hold sources of rfa_coh (the four snoop slots and the yield). That
+count is derived from rfa_coh and not asserted. The chain is a candidate
+again six cycles after its last free at the latest. The interface specification gives
+the resulting rule for the chain slot (Sequence window and duplicates).
+
+rfa_tracker_sva checks the end and the dones:
+
+- ``a_end_wait_bounded``: a candidate is passed over at most
+  ``NUM_ENTRY - 1`` times in a row.
+- ``a_empty_chain_ends``: an empty chain ends within ``NUM_ENTRY - 1``
+  cycles of becoming empty, leaving out only the cycles in which it owes a
+  done, so a hold or any other cause that takes it out of the candidates
+  shows up.
+- ``a_no_done_owed_when_empty`` and ``a_no_done_owed_after_end``: an empty
+  chain never comes to owe a done, and an ended chain owes none.
+- ``a_done_owed_leaves``: while a done is owed, a done leaves in the next
+  cycle, so an owed done waits only behind other dones.
+- ``a_direct_done_next`` and ``a_direct_done_onehot``: the done of a hold on
+  an empty chain leaves in the next cycle with its set and way, for one
+  chain at a time.
 
 The chain leaves the CAM at the edge that registers its end, so a lookup in
 the next cycle starts a new chain, whose pin is set at the end of its I3,
@@ -1653,10 +1701,11 @@ their order does not matter.
 Replays, from rfa_dedupe to rfa_resp, valid and ready: ``dd_rpl_valid``,
 ``dd_rpl_rid``, ``dd_rpl_seq``, ``dd_rpl_status``, ``dd_rpl_value``,
 ``rs_rpl_ready``. Every queued replay is read and sent, from the entry it
-holds (see Replay holds). Replay reads take the pool port ahead of captures.
-Both
-pool copies are written by every capture. A replay uses copy 0 unless it has
-an uncorrectable error, then copy 1, and answers POISONED only if both fail.
+holds (see Replay holds). Replay reads take the pool port ahead of captures,
+and rfa_resp sends a replay only while its completion queue is empty
+(Immediate responses). Both pool copies are written by every capture. A
+replay uses copy 0 unless it has an uncorrectable error, then copy 1, and
+answers POISONED only if both fail.
 
 Issue (S3 to S7)
 ----------------
@@ -1718,9 +1767,9 @@ tr_claim_fp     1       it is an FADD
 
 When the head has been held back in four picks in a row, rfa_cache holds
 the head's banks in the next cycle for the pick eight cycles later. It does
-so whether or not the head is still held back in that cycle. The hold
-covers the read slot, the write slot of the
-head's class and its result slot. It lies beyond every slot that an
+so whether or not the head is still held back in that cycle. The hold waits
+while the completion queue lacks the entry that it keeps (below). It covers
+the read slot, the write slot of the head's class and its result slot. It lies beyond every slot that an
 earlier pick or pseudo-operation can reach, so it is always free when it is
 made. Atomics, fills, read-outs and scrub all treat the held slots as taken,
 and the slots are opened only in the cycle the hold was made for. The head is
@@ -1744,20 +1793,47 @@ Both flags are low when the queue is short of room, and also in the pick six
 cycles after an integer hold if the FADD of two picks earlier took the
 integer slot. The tracker keeps its last claim through every pick with both
 flags low, so the run of an oldest head that is not the held one is not
-broken there. While the queue stays short, the cache goes on making holds
-from the kept claim, and their slots open unused until room returns.
+broken there.
+
+A hold keeps one completion-queue entry for its held pick. From the cycle
+after the hold to the pick before the held one, and while a full run of
+claims waits for its hold, every pick needs room for itself and one more
+entry. The held pick needs room for itself only. A hold is made only where
+that entry is left beside the pick of its own cycle. Otherwise it waits,
+with its claim run kept, until rfa_resp frees an entry. The held pick
+therefore always has room, whatever the credit timing of ``m_rsp``.
+
+rfa_cache_issue decides at the end of each cycle, from registers, whether
+the next pick keeps an entry (``keep_entry``). It does when a hold is
+pending past that pick or the claim run is full in it. The term does not
+depend on ``hold_claim``, because a hold made in a cycle always comes from a
+full claim run. The two room flags take the kept entry through a 2:1 select in front of
+their registers, and ``hold_room_one_reg`` and ``hold_room_two_reg`` give
+the room of a hold, chosen by ``is_valid`` as for the pick.
 
 The oldest ready head issues at most 16 picks after the first pick in which
-the limits held it back, counting only picks with room, when its held pick
-has room (otherwise see below). With no other hold pending it takes 12:
-four picks held back, the hold in the next cycle and eight cycles to the
-held pick. A hold pending for another head was made in
+the limits held it back when its hold is made on time. With no other hold
+pending it takes 12: four picks held back, the hold in the next cycle and
+eight cycles to the held pick. A hold pending for another head was made in
 that first pick at the latest and opens eight cycles later, and the next
 hold is made in that cycle from the claims counted meanwhile. A hold whose
 read would land on a reserved scrub slot is made a cycle later, but that
 cannot happen to the hold made when a pending one opens, because the
-reservation would meet the pending hold's write. rfa_bank_claim_sva checks
-the bound twice:
+reservation would meet the pending hold's write.
+
+When the queue is short, the hold waits for one completion to leave. In
+that wait at least one captured atomic response is in the queue, because
+the held head keeps a tracker entry, so atomics in flight and uncaptured
+responses fill at most 63 of the 64 entries. Ahead of that response
+rfa_resp sends at most four barrier responses and, before each send, at
+most one immediate response that has waited 32 cycles (Immediate
+responses). The head issues within ``19 + S`` cycles of the first pick that
+held it back, where ``S`` is the send wait of the interface specification
+(Response bound). Counting only picks with room, it issues within 18 picks.
+The two picks beyond the 16 of a hold made on time come from a hold that
+waits for room, because it can also pass the held pick of the hold before
+it and one pick beside a scrub reservation. rfa_bank_claim_sva checks the 18
+picks twice:
 
 - ``a_blocked_head_issues`` counts the registered claims of one entry in a
   row.
@@ -1768,26 +1844,11 @@ the bound twice:
 
 Both counts stand still in a pick without room in the completion queue
 (``cq_room`` in rfa_cache_issue), so such a pick neither adds to a wait nor
-ends it. The queue is not sized so that a ready head always has room, and a
-hold keeps no queue entry for its pick. A held pick without room keeps the
-claim, and the next hold is made in that pick for the pick eight cycles
-later. One such pick costs the head eight cycles, and both checks, which
-assume that every held pick has room, then fire. They have not fired in
-any bench of ``make test``.
-
-rfa_resp sends one response per cycle while it holds an ``m_rsp`` credit. A
-pick can lack room only when, two cycles earlier, a captured atomic response
-was ready and none was sent. That needs a cycle without a credit, a cycle in
-which an immediate response that has waited 32 cycles goes first (at most
-one in 33), or one in which a barrier response goes first while 56 or more
-atomic responses wait (at most four in 57, because the queue holds at most
-four barrier responses and a later one waits behind those 56). While the
-mesh returns each credit within ``RSP_CREDITS - 2`` cycles and loses none,
-the unit never runs out of credits. Seven held picks in a row without room
-would need seven such cycles eight apart, and at most six fit, so the head
-issues within ``16 + 6 * 8`` = 64 cycles of the first pick that held it
-back. With a slower mesh the credit returns can keep every held pick
-without room (design review, BH3).
+ends it. rfa_cache_sva checks that the kept entry is free from the cycle
+after the hold to the held pick (``a_hold_keeps_entry``) and that the held
+pick has room (``a_held_pick_has_room``). The ``19 + S`` cycles are derived
+and not checked by an assertion. The bench ``top_held_room`` checks them in
+cycles for its own credit timing.
 
 Issue register, tracker to cache, valid in S4:
 
@@ -1928,7 +1989,9 @@ tracker register) selects between them in cycle t+1. Both flags compare
 the issue register included. A completion of cycle t leaves the count and
 enters the queue, so it changes neither side of the compare. An entry that
 rfa_resp frees in cycle t is seen one cycle late, so the room check can be
-one entry short for a cycle. It is never generous.
+one entry short for a cycle. It is never generous. While a hold keeps an
+entry for its held pick (Issue), both flags ask for one entry more, and the
+held pick is given that entry.
 
 Bank claim one cycle late
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2099,7 +2162,9 @@ We worked the following cases through the new pipeline:
   the rest wait for the line to be acquired again.
 - TR1, a chain that ends while its way is HELD. A HELD way is no victim
   candidate. A request that starts a new chain on the line reads HELD in
-  its record and waits for LOST with no budget.
+  its record and waits for LOST with no budget. A hold on an empty chain is
+  answered in the next cycle and does not keep the chain, so every empty
+  chain that a snoop or yield holds can end this way.
 - TR2, the miss path. ``tr_miss_line`` and ``tr_miss_new`` leave tracker
   registers, the cache decides against its registered candidate and
   registers the acknowledge, and in the tracker ``ca_miss_ack`` only
@@ -2507,11 +2572,12 @@ In each cycle the sender serves, in this order:
 #. a first acquire or a writeback start, in turn. A first acquire that leaves
    while a writeback is ready sets ``wb_owed_reg``. While it is set, a first
    acquire waits as long as a writeback is ready, and the register clears
-   when a writeback starts. A direct writeback goes ahead of a first acquire
-   when neither is owed and sets ``acq_owed_reg``. While that is set, the
-   first acquire goes before any writeback start, and the register clears
-   when a first acquire leaves. ``a_owed_acquire_first`` and
-   ``a_owed_exclusive`` check both rules.
+   when a writeback starts. A writeback start, direct or from the RAM, taken
+   while a first acquire waits sets ``acq_owed_reg``. While that is set, no
+   writeback starts, and the register clears when a first acquire leaves. A
+   direct writeback goes ahead of a first acquire on a tie when neither is
+   owed. ``a_owed_acquire_first``, ``a_owed_exclusive``, ``a_owed_head`` and
+   ``a_first_passed_once`` check these rules.
 
 The tie goes to the direct writeback because it is possible in two cycles
 only. A line that misses both goes the RAM way, which keeps its slot about
@@ -2539,8 +2605,8 @@ target alone, since there a writeback starts a few cycles after its
 read-out. ``unsent_reg`` can reach six, with one acknowledge and one yield
 take already decided when it reaches four.
 
-Two bounds follow, with the home returning each m_hreq credit in the cycle
-after its flit:
+Three bounds follow, with the home returning each m_hreq credit in the
+cycle after its flit:
 
 * A resend waits for at most the writeback started before the resend queue
   became non-empty. The derivation of the resend term is in the interface
@@ -2549,11 +2615,26 @@ after its flit:
   it, one first acquire for each writeback start ahead of it, and the
   resends that wait or arrive meanwhile. This gives the writeback wait ``W``
   of the interface specification (Response bound).
-* A first acquire at the head of its queue waits for the resends that wait
-  or arrive meanwhile, the beats of a writeback already started, one
-  writeback start when ``wb_owed_reg`` is set or one direct writeback on a
-  tie, and its credit. The Response bound does not count this wait, because
-  ``L`` starts at the ACQUIRE_UNIQUE on ``m_hreq``.
+* A first acquire at the head of its queue waits for the resends sent
+  meanwhile, the beats of writebacks already started, at most one writeback
+  start and its credit. It leaves within ``6 + k * r`` cycles of reaching
+  the head, where ``r`` is the number of resends sent meanwhile and ``k`` is
+  2 with four or more ``m_hreq`` credits and 3 with three
+  (``a_first_wait_bounded``). This gives the first-acquire wait ``Q`` of the
+  interface specification (Response bound).
+
+The figures 6 and ``k`` come from bounded runs of the sender alone at 3, 4
+and 8 credits, which are not part of the repository (Formal proofs,
+rfa_coh). ``a_first_wait_bounded`` is armed only while the sender's
+credit count equals that of a home that returns every credit in the cycle
+after its flit, from eight cycles before the acquire reaches the head to its
+commit. ``a_first_passed_once`` holds for any credit timing.
+
+The turn costs the sender some cycles. A first acquire that a writeback
+start has passed holds every later writeback start until it leaves, also in
+cycles in which beats or a missing credit keep the acquire itself off the
+channel, so a credit can lie unused for up to two cycles after each such
+start. ``W`` counts these cycles.
 
 ``W`` keeps the property that the writeback slots rest on. A miss buffer is
 taken only with a free writeback slot, and the slot frees on WB_ACK, so a
@@ -3064,8 +3145,9 @@ sends ``co_hold_valid`` with (set, way), which only says that it waits. It
 now follows the arm by two cycles rather than one, and a checker bound to
 ``rfa_top`` asserts that a ``co_hold_valid`` with the same (set, way)
 follows every arm within 8 cycles. The tracker answers ``tr_hold_done``
-with (set, way) once the budget is spent (or the chain is empty) and
-``co_hold_valid`` has arrived, and rfa_coh then asks for the read-out.
+with (set, way) once the budget is spent and ``co_hold_valid`` has arrived,
+or in the cycle after ``co_hold_valid`` when the chain is empty or gone, and
+rfa_coh then asks for the read-out.
 Entries removed by a miss timeout come off the budget (SR6). Counting the
 budget when ``co_hold_valid`` arrived, two registers after the match, let up
 to six operations run (model-checking finding MC12).
@@ -3309,9 +3391,41 @@ They leave the head of a 4-entry immediate queue in rfa_ingress, which the
 I2 decision fills and whose room the launch rule reserves, so a full queue
 holds flits in the input buffer and never a flit in I1 or I2.
 m_rsp priority is completions, then timeout retries, then replays, then
-immediate responses, then a SYNC flit. An immediate response that has waited
-32 cycles goes ahead of all of them, so a stream of completions cannot hold
-back a RETRY for longer. rfa_resp and rfa_sync drive m_rsp and m_evt through
+immediate responses, then a SYNC flit. Timeout retries, replays and
+immediate responses go only while the completion queue is empty, with no
+captured and no uncaptured entry (``cq_empty``). A replay read takes the
+pool port from a capture, so a replay sent while a completion waits for its
+capture would make room for the next read, and copies that keep coming
+could keep the completion uncaptured. While the queue holds an entry, the
+replay output queue of rfa_dedupe cannot drain, so at most four replay
+reads hold back the captures. A completion is captured and sent in one
+cycle, and ``rs_rpl_ready`` is a decode of rfa_resp registers and the
+credit count, not of ``dd_cap_ready``.
+
+An immediate response that has waited 32 cycles goes ahead of all of them,
+so a stream of completions cannot hold back a RETRY for longer. Such a
+forced send sets ``cq_turn_reg``, and the next credited send follows the
+normal order, so a waiting completion goes next. The wait counts cycles,
+and without the turn, credits that come back more than 33 cycles apart
+would all go to aged immediate responses while rfa_ingress keeps its queue
+filled. With a credit in every cycle the turn changes no send. rfa_resp_sva
+checks the order in sends, which holds for any credit timing:
+
+- ``a_completion_turn``: while the queue holds an entry, no two credited
+  sends in a row go past it.
+- ``a_atomic_send_wait``: while a captured atomic response waits, at most
+  nine credited sends go before an atomic send, the four barrier responses
+  ahead of it and a forced immediate response before each of the five.
+- ``a_immediate_after_age``: once the immediate head has waited 32 cycles,
+  at most one other credited send goes before it.
+
+The send wait ``S`` and the output wait ``O`` of the interface
+specification (Response bound) follow from this order. Timeout retries and
+replays have no bound beside a stream of completions. The Response bound
+needs none, because it assumes that no miss timeout fires, and a replay
+answers a copy rather than an admitted request.
+
+rfa_resp and rfa_sync drive m_rsp and m_evt through
 one shared sender, rfa_link_tx, which keeps the channel's credit counter, SYNC
 timer and running count and registers the flit with its parity. Each unit
 picks its own credited flit and builds its SYNC flit from the running count.
