@@ -177,7 +177,7 @@ before three tests of the unit bench ``rfa_cache`` were added, 81 were hit.
 The vetoes of those five covers were later proved dead in the tag-stage proof
 and removed from the victim pick, and their nine covers went with them (the
 four that were hit always beside a low ``ca_set_usable``, and the five
-misses). The checkers now have 88 cover properties, with
+misses). The checkers then had 88 cover properties, with
 ``c_hold_after_issue`` restored, and ``dv/coverage/known_misses.txt`` lists
 none. The ``make coverage`` of the ``.ci/run`` of 9312687 hit all 88, with
 99.9% of lines (3,280 of 3,284) and 99.4% of branches (1,234 of 1,241).
@@ -187,6 +187,27 @@ whose head issues in the hold cycle. A run of the benches ``top_targets``,
 ``top_fadd_bank`` and ``top_progress`` alone, with
 ``dv/run_tests.py --coverage``, hit it 8, 29 and 94 times, so it is not a
 known miss. ``make coverage`` has not been run with it.
+
+The changes that bound the waits of the Response bound added eight cover
+properties, so the checkers have 96:
+
+* ``c_hold_waits_for_room`` and ``c_held_pick_after_refused_pick``
+  (rfa_cache_sva), a full claim run whose hold lacks completion-queue room,
+  and a held pick with room right after a pick without it
+* ``c_first_wait_armed`` and ``c_first_passed`` (rfa_coh_wb_sva), a first
+  acquire that waited at the head with the wait bound armed, and one passed
+  by a writeback start
+* ``c_end_wrap`` and ``c_hold_direct`` (rfa_tracker_sva), an end pick that
+  wraps past the last ended chain while another chain waits, and a hold on
+  an empty chain answered at once
+* ``c_completion_beside_aged_immediate`` and
+  ``c_other_send_beside_aged_immediate`` (rfa_resp_sva), a completion, and a
+  timeout RETRY or replay, sent while an aged immediate response waits
+
+Coverage runs of single benches hit every one of them (verification plan,
+Unit tests of the bound mends), so none is a known miss. ``make coverage``
+has not been run with them, and the figures of lines and branches above do
+not include the changed RTL.
 
 An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.

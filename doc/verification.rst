@@ -457,6 +457,15 @@ was a testbench limit, and seed 32 passes with the watchdog of 12,000 cycles.
      - default
      - snoops beside a run of victimless fills after reset, and the scrub,
        each beside FADD or integer streams that write one bank
+   * - ``top_held_room``
+     - default
+     - an integer ADD word beside six one-word FADD streams on its bank,
+       with ``m_rsp`` credits back 8 to 10 cycles after each flit, so that
+       held picks meet a short completion queue
+   * - ``top_slow_mesh``
+     - default
+     - FADD streams, integer ADDs and mixed traffic with ``m_rsp`` credits
+       back as late as 100 cycles, and home credits back as late as ``L``
    * - ``top_victim``
      - default
      - misses swept across the quarantine scan visit of a marked line, random
@@ -489,21 +498,28 @@ checkers. Benches named with a size run the same tests at each size.
    * - ``rfa_cache``
      - the tag stage, the pipeline with forwarding, scrub, yield,
        quarantine and the victim pick, with atomic results checked against
-       a line model and the hazards of the registered tag stage placed one
-       cycle at a time
+       a line model, the hazards of the registered tag stage placed one
+       cycle at a time, and the completion-queue entry kept for a held pick
    * - ``rfa_tracker``
      - chains, issue order, holds, timeouts, operand RAM errors, and the
        cases where the request pipeline meets a chain end, a miss
-       acknowledge, a yield or a snoop
+       acknowledge, a yield or a snoop, the rotating chain end pick and hold
+       requests on empty chains
    * - ``rfa_coh``
      - with two miss buffers, snoop results back to back and in a mixed
        run, a snoop answered from a yield's writeback slot, the last buffer
        shared by a yield and an acknowledge, a miss on a line whose
        writeback starts in the same cycle, a read-out asked for once,
-       writeback read-outs in request order, and a victim read-out loaded
-       ahead of waiting snoop read-outs after 64 cycles
+       writeback read-outs in request order, a victim read-out loaded
+       ahead of waiting snoop read-outs after 64 cycles, and the turns of
+       first acquires and writeback starts on ``m_hreq``
    * - ``rfa_request``
      - rfa_ingress and rfa_dedupe together (tests below)
+   * - ``rfa_resp``, ``rfa_resp_two_credits``
+     - rfa_resp at 8 and at 2 ``m_rsp`` credits, with stand-ins for the
+       cache, rfa_sync, the tracker, rfa_ingress and the replay reads of
+       rfa_dedupe, and a mesh that returns credits after a fixed, random or
+       spaced delay (Unit tests of the bound mends)
    * - ``credit_cnt_8``, ``credit_cnt_part``
      - random traffic, drain and refill, and reset in traffic
    * - ``fifo_1``, ``fifo_4``, ``fifo_5``
@@ -1247,7 +1263,7 @@ the same set gets 40 ADDs from one requester. The first test has four hot
 lines and all four ways usable. The second quarantines three ways first (as
 in test_quarantine_ways_together) and has one hot line. Each test prints the
 worst latency on the hot and the side lines and checks every request against
-the bound without RETRY, ``B`` = 6,030 cycles in the first test and 23,694
+the bound without RETRY, ``B`` = 6,043 cycles in the first test and 23,707
 cycles for the set with quarantined ways in the second. A snooped hot line frees its
 way at the read-out while the side line waits for one. The worst latency is
 630 cycles on the side line and 741 on a hot line with four usable ways, and
@@ -1315,7 +1331,7 @@ Bench top_progress
 ~~~~~~~~~~~~~~~~~~
 
 Each test drives as hard as the ports allow and checks every executed request
-against the response bound without RETRY (``B`` = 6,030 cycles at ``L`` = 120
+against the response bound without RETRY (``B`` = 6,043 cycles at ``L`` = 120
 and ``Cr`` = 1), with the home latency at 120 cycles. Each prints the worst
 latency it saw in a line starting ``PROGRESS``.
 
@@ -1362,8 +1378,8 @@ requests accepted before it and answered after its acceptance. The 19
 cycles per entry are the 4 cycles from the FADD ahead on a granule and the
 15 of the bank hold, and the rest is the hit-latency target and the response
 term. Each test logs how many ADDs went over that bound and the closest one.
-Note that the microarchitecture note now bounds the bank hold at 16 picks
-with room, and the test still takes 15 cycles, so a failure of this check
+Note that the microarchitecture note bounds the bank hold at 18 picks with
+room, and the test takes 15 cycles, so a failure of this check
 alone does not show a breach of the note.
 
 test_integer_head_on_fadd_bank passes against the issue bound, but a copy of
@@ -1389,7 +1405,7 @@ FADD on a word issues at most every four cycles, so the four streams together
 complete about one FADD per cycle and write bank 6 in almost every cycle. They
 run for 8,330 cycles. Everything else a test places falls in the first 2,000
 cycles, so every request and snoop still sees the streams for longer than the
-response bound without RETRY (``B`` = 6,030 cycles at ``L`` = 120 and ``Cr`` =
+response bound without RETRY (``B`` = 6,043 cycles at ``L`` = 120 and ``Cr`` =
 1). The integer ADDs placed beside the streams use bank 1, so only the fills
 and read-outs need bank 6. An integer head on the stream bank is the case of
 test_integer_head_beside_fadd_streams in ``top_progress``.
@@ -1454,7 +1470,7 @@ specification counts it, from the cycle the home has an ``s_hgnt`` credit,
 and each test also fails if the home took longer than the ``L`` of its bound.
 
 * test_miss_beside_fadd_granule_fast_home has the home queue each GRANT 18
-  cycles after its acquire (``L`` = 20, so ``B`` = 2,830) and places one ADD
+  cycles after its acquire (``L`` = 20, so ``B`` = 2,843) and places one ADD
   on a missing line 200 cycles into streams of 3,330 cycles.
 * test_new_lines_between_fadds keeps ``L`` = 120 and places an ADD to a line
   not used before after every 40 FADD completions during the first 2,000
@@ -1566,17 +1582,17 @@ The specification gives no separate bound for a snoop answer. Each snoop
 sent while the streams run must be answered within 487 cycles of its flit on
 ``s_snp``, the read-out wait ``V`` of a snoop slot (``9T`` = 423 cycles) and
 64 cycles for the rest of its line work. That is far inside the ``E + V``
-of the Response bound (5,711 cycles) and is the stricter check. Every
+of the Response bound (4,364 cycles) and is the stricter check. Every
 request must be answered within ``B``, every snoop
 answer and WRITEBACK must hold a prefix of its line's serial order as in
 top_fadd_bank, and the usual end checks run. The streams must keep 0.8
 completions per cycle, below the 0.9 of top_fadd_bank, because every fill
 beat 1 and read-out takes a slot of bank 6 through its claim. The
 fast-home test has the home queue each GRANT 18 cycles after its acquire
-(``L`` = 20, ``B`` = 2,830), so fills reach the unit closer together. There
+(``L`` = 20, ``B`` = 2,843), so fills reach the unit closer together. There
 the 248 misses took 1,196 cycles, against 1,964 and 2,010 cycles in the other
 two tests, which queue each GRANT after 104 cycles (``L`` = 120, ``B`` =
-6,030).
+6,043).
 
 The scrub tests fill the cache with 256 idle lines as top_scrub does, with a
 home latency of 24, and set SCRUB_INTERVAL to 8. The streams start, a single
@@ -1648,6 +1664,408 @@ In the product every snoop answer, WRITEBACK, serial replay and counter sum
 matched the model, and no WRITEBACK was sent while the misses ran. The
 figures come from ``python3 dv/run_tests.py --bench top_bank_claim``, which took
 78 s for the five tests.
+
+Unit tests of the bound mends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four RTL changes bound waits that the Response bound of the interface
+specification counts. A held pick keeps a completion-queue entry
+(rfa_cache_issue), first acquires and writeback starts take strict turns on
+``m_hreq`` (rfa_coh_wb), the chain end pick rotates and a hold on an empty
+chain is answered at once (rfa_tracker_end, rfa_tracker_chain), and rfa_resp
+gives the send after a forced immediate response to the completion queue
+and sends other responses only from an empty queue. The ports cannot place
+most of these cases, so each change has unit tests. Each test was run on a
+copy of the RTL without its change, which is a deliberate test bug outside
+the product, with the new test file and the checkers of that RTL unless a
+new checker is named. No switch or parameter in the product selects the
+old logic.
+
+.. list-table:: Unit tests of the bound mends
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus and check
+     - On the copy without the change
+   * - ``rfa_cache::held_pick_keeps_room``
+     - An integer stream on bank 5 fills the completion queue, and the
+       bench's stand-in for rfa_resp then frees one entry every third cycle
+       while the tracker claims bank 2 for a held head in every pick. Every
+       held pick must find room, and no freed entry may go unused.
+     - fails, 19 of 30 held picks without room. With the new rfa_cache_sva
+       bound as well, ``a_hold_keeps_entry`` fires first, at cycle 90.
+   * - ``rfa_coh::first_acquire_between_writeback_starts``
+     - Four acquires without victims take every ``m_hreq`` credit, and the
+       home keeps the credits. Two misses with victims then wait in the
+       first queue with both victims written into the RAM, and the home
+       returns the credits one at a time in relative cycles 0, 1, 2, 5 and
+       6. The order on ``m_hreq`` must be acquire, writeback, acquire,
+       writeback.
+     - fails with the order acquire, writeback, writeback, acquire. With
+       the new rfa_coh_wb_sva, ``a_first_passed_once`` fires.
+   * - ``rfa_coh::first_acquire_passed_once``
+     - 20 runs of 1,500 cycles of misses with victims, yields, snoops of
+       writeback lines and home RETRYs, with ``m_hreq`` credits back in the
+       cycle after the flit for most of the run and later in some spells.
+       No first acquire may be passed by two writeback starts, and the
+       checker bounds the wait at the head.
+     - passes. Two miss buffers seldom queue in this traffic, so the test
+       stresses the checkers rather than the change.
+   * - ``rfa_tracker::empty_chain_ends_beside_a_stream_of_chains``
+     - Chain X sits in slot 20 while one-entry chains, one new line per
+       cycle, each freed 10 cycles after its lookup, run on the lower
+       slots. A hold request delays one end, so that two chains are empty
+       in every cycle from then on. X must end within ``NUM_ENTRY - 1``
+       passed picks of its free.
+     - fails, "chain X freed in 120 ended in [382], limit 185". With a
+       first version of the new checker, ``a_end_wait_bounded`` of slot 20
+       stopped the simulation.
+   * - ``rfa_tracker::hold_requests_on_empty_chains``
+     - Hold requests in five cycle orders: on the only candidate in the
+       cycle it ends, on two candidates in either order, a second hold on
+       one chain, a hold in the cycle of the last free, and a request that
+       joins in the cycle of the hold. Every hold gives one done, in the
+       next cycle when the chain is empty, a chain that had a hold gives
+       none, and the joining request does not issue under the hold.
+     - fails only on the timing, "picked: line 0 hold dones in [15],
+       expected [14]", because the done came a cycle later on that RTL. It
+       shows the new path and no hazard of the old one.
+   * - ``rfa_resp::slow_credits_keep_completions``
+     - Credits come back 40 or more cycles apart, RETRYs always wait, and
+       20 completions are written after the first credits are spent. The
+       flits are checked against ``O`` and the send order against the
+       turn rule.
+     - fails in both benches. The completions written from cycle 200 to
+       2,100 were not sent by cycle 7,000, with 165 turn errors. With the
+       new rfa_resp_sva, ``a_completion_turn`` stops the simulation at
+       cycle 246.
+   * - ``rfa_resp::replay_reads_keep_captures``
+     - A copy of a completed request is committed in every cycle, so the
+       stand-in of rfa_dedupe reads the pool for a replay whenever its
+       output queue has room, and credits come back at once. 30
+       completions are written and checked against ``O``.
+     - fails in both benches. The completions written from cycle 25 to
+       1,475 were not sent by cycle 2,000, against a bound of 76 cycles. It
+       fails the same way with the completion turn alone.
+   * - ``rfa_resp::random_credit_timing``
+     - Eight phases with every source at once, credit delays from 0 to
+       ``33 * RSP_CREDITS + 40`` cycles and gaps of 36 and 40 cycles
+       between credits. Each phase checks ``O``, the immediate wait and
+       ``S`` in cycles for the largest credit delay it saw, the send order,
+       the flit contents and the capture order, and a credit in every cycle
+       while ``Cr`` is at most ``RSP_CREDITS - 2``.
+     - fails with turn errors, in phase 4 at 8 credits and in phase 5 at 2
+   * - ``rfa_resp::full_rate_beside_retries``
+     - Completions in every cycle with RETRYs always waiting and credits
+       back at once. At least 1,997 sends in 2,000 cycles, and at least one
+       RETRY per 34 sends.
+     - passes, as it should, because the changes alter no send while a
+       credit is there in every cycle
+
+The tests of rfa_resp run in both benches, at 8 and at 2 credits. The
+bench checks the exact forms of ``O``, the immediate wait and ``S``, which
+lie at or below the closed forms of the specification. One phase of
+random_credit_timing has random capture stalls, which rfa_dedupe does not
+produce, and skips the check of ``O``. The first phases run under the
+credit loop of the shipped mesh and the later ones far past it. At 8
+credits the run gave:
+
+.. list-table:: Waits in random_credit_timing at 8 credits
+   :header-rows: 1
+   :widths: 10 18 24 24 24
+
+   * - Phase
+     - Longest credit delay
+     - Completion wait (``O``)
+     - Immediate wait (bound)
+     - Atomic send wait (``S``)
+   * - 0
+     - 1
+     - 4 (76)
+     - 42 (76)
+     - 0 (5)
+   * - 1
+     - 0
+     - 66 (76)
+     - 66 (76)
+     - 1 (5)
+   * - 2
+     - 8
+     - 5 (94)
+     - 57 (80)
+     - 1 (7)
+   * - 3
+     - 10
+     - 15, not checked
+     - 70 (84)
+     - 5 (9)
+   * - 4
+     - 90
+     - 949 (1,289)
+     - 137 (244)
+     - 78 (177)
+   * - 5
+     - 294
+     - 1,926 (5,037)
+     - 148 (652)
+     - 147 (585)
+   * - 6
+     - 303
+     - 1,900 (5,190)
+     - 572 (670)
+     - 266 (603)
+   * - 7
+     - 326
+     - 133 (5,581)
+     - 164 (716)
+     - 81 (649)
+
+In the same run slow_credits_keep_completions saw credit delays up to 326
+cycles and sent all 20 completions, and replay_reads_keep_captures sent
+1,936 replays beside 30 completions, the slowest sent 3 cycles after its
+write.
+
+The checkers that came with the changes are bound in every bench that
+builds their unit:
+
+.. list-table:: Checks of the bound mends
+   :header-rows: 1
+   :widths: 32 20 48
+
+   * - Label
+     - Checker
+     - What it checks
+   * - ``a_hold_keeps_entry``, ``a_held_pick_has_room``
+     - rfa_cache_sva
+     - the kept entry is free from the cycle after a hold to its held
+       pick, and the held pick has room
+   * - ``a_blocked_head_issues``, ``a_oldest_head_issues``
+     - rfa_bank_claim_sva
+     - the oldest ready head issues within 18 picks with room
+       (``BLOCKED_BOUND``), for any credit timing
+   * - ``a_owed_head``, ``a_first_passed_once``
+     - rfa_coh_wb_sva
+     - a first acquire waits while ``acq_owed_reg`` is set, and at most
+       one writeback start passes a first acquire at the head of its queue
+   * - ``a_first_wait_bounded``
+     - rfa_coh_wb_sva
+     - the wait at the head is at most ``6 + k * r`` cycles, armed only
+       while the credits come back in the cycle after their flits
+   * - ``a_end_wait_bounded``, ``a_empty_chain_ends``
+     - rfa_tracker_sva
+     - a candidate is passed over at most ``NUM_ENTRY - 1`` times in a
+       row, and an empty chain ends within ``NUM_ENTRY - 1`` cycles of
+       becoming empty, not counting cycles in which it owes a done
+   * - ``a_no_done_owed_when_empty``, ``a_no_done_owed_after_end``,
+       ``a_done_owed_leaves``, ``a_direct_done_next``,
+       ``a_direct_done_onehot``
+     - rfa_tracker_sva
+     - an empty or ended chain never owes a done, an owed done waits only
+       behind other dones, and the done of a hold on an empty chain leaves
+       in the next cycle with its set and way
+   * - ``a_completion_turn``, ``a_atomic_send_wait``,
+       ``a_immediate_after_age``
+     - rfa_resp_sva
+     - the send order of rfa_resp counted in sends, for any credit timing
+
+The covers that came with them, and where they were hit:
+
+.. list-table:: Covers of the bound mends
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover
+     - Hits
+   * - ``c_hold_waits_for_room``, ``c_held_pick_after_refused_pick``
+       (rfa_cache_sva)
+     - 28 and 26 times in ``rfa_cache``, 19 and 11 times in
+       ``top_held_room``, in a coverage build of those two benches
+   * - ``c_first_wait_armed``, ``c_first_passed`` (rfa_coh_wb_sva)
+     - 12 and 18 times in ``rfa_coh``
+   * - ``c_end_wrap``, ``c_hold_direct`` (rfa_tracker_sva)
+     - 25 and 3 times in ``rfa_tracker``
+   * - ``c_completion_beside_aged_immediate``,
+       ``c_other_send_beside_aged_immediate`` (rfa_resp_sva)
+     - 67 and 20 times in ``rfa_resp``, 84 and 22 times in
+       ``rfa_resp_two_credits``
+
+The hits of rfa_coh_wb_sva and rfa_tracker_sva come from
+``python3 dv/run_tests.py --bench rfa_tracker,rfa_coh --coverage`` on
+8f7ee4c, in which the 30 tests of the two benches passed. We did not see
+which top-level benches hit them. ``make coverage`` has not been run with
+these covers (Coverage note).
+
+Bench top_held_room
+~~~~~~~~~~~~~~~~~~~
+
+This bench reaches at the ports the case behind the kept entry of a held
+pick. An integer ADD word shares bank 6 with six one-word FADD streams, each
+fed by six requesters with windows of three, and eight requesters with
+windows of two keep ADDs queued on the integer word. The mesh returns each
+``m_rsp`` credit 8, 9 or 10 cycles after its flit, longer than the
+``RSP_CREDITS - 2`` cycles in which the unit never runs short of credits, so
+the completion queue fills and every entry that rfa_resp frees is wanted.
+The streams run for 4,000 cycles.
+
+The test watches rfa_cache_issue. Every held pick must find room in the
+completion queue, the queue must run short at least once, at least 50 holds
+must reach their held pick, and every claimed head must issue within
+``19 + S`` cycles of its first claim. ``S`` is taken for this credit timing
+with no barrier response waiting, which gives 24 cycles. Every request is
+checked against the benches' response bound at ``Cr`` = 10 (6,111 cycles),
+and the model and end checks run as usual.
+
+On a copy of the RTL without the kept entry, a deliberate test bug outside
+the product, 8 of 132 held picks had no room and 668 picks lacked room in
+the 4,000 cycles. The bank-claim checks did not fire in that run. On
+b515c58 the test passed with 118 held picks, none without room, 676 picks
+without room, 371 claimed heads issued at most 12 cycles after their first
+claim, and 339 integer ADDs and 2,359 FADDs answered. The worst integer ADD
+was answered 204 cycles after its request.
+
+Bench top_slow_mesh
+~~~~~~~~~~~~~~~~~~~
+
+This bench runs the unit with slow credit returns at the ports. In the
+stream tests six one-word FADD streams are fed by six requesters per word
+with windows of two, and a fifth of the FADDs are sent once more after their
+answer. The streams sit on six banks (stream k on bank k) or all on bank 0.
+Integer ADDs go to bank 0, to a 64-bit word of a line of their own from six
+requesters and to the 32-bit word beside an FP32 stream word in its granule
+from four. The ADDs are placed for 2,200 cycles, and the streams run for
+``B + 300`` cycles beyond that, so an ADD that starved for as long as the
+streams last would be answered after ``B``.
+
+The mesh returns each ``m_rsp`` credit after a fixed or random delay, in two
+tests also at most one every two cycles or only in six cycles of every
+eight, and the bound is taken at the longest return that the pattern
+allows. test_mixed_mesh_credit_random_30 runs 48 requesters with FADD,
+integer and CAS128 operations, evicting misses, barrier operations and
+snoops. The two home tests return ``m_hreq`` and ``m_snprsp`` credits 120
+cycles after their flits, or 1 to 120, and snoop after every GRANT. Their
+bound adds ``2L - 4`` cycles to the line work for the snoop answer's wait
+for ``m_snprsp`` credits, and each snoop answer is held to
+``64 + 9T + 2L - 4`` = 723 cycles. The home model counts ``L`` without the
+cycles in which it waits for a snoop answer of the unit, as the
+specification counts it. Late ``m_hreq`` credits lie outside the
+assumptions of the Response bound, and the bound of these tests adds
+nothing for them.
+
+Every copy that reaches the unit must be answered, final or RETRY, within
+the benches' response bound at the test's ``Cr``, and the model checks
+every response, snoop answer, WRITEBACK and the final image.
+``python3 dv/run_tests.py --bench top_slow_mesh -j 2`` passed all 17 tests
+on b515c58 in 264 s:
+
+.. list-table:: Results of top_slow_mesh
+   :header-rows: 1
+   :widths: 36 18 16 14 16
+
+   * - Test
+     - ``m_rsp`` credit delay
+     - Worst response
+     - Worst integer ADD
+     - ``B`` of the bench
+   * - test_one_bank_mesh_credit_10
+     - 10
+     - 265
+     - 131
+     - 6,111
+   * - test_one_bank_mesh_credit_30
+     - 30
+     - 746
+     - 382
+     - 6,451
+   * - test_one_bank_mesh_credit_100
+     - 100
+     - 2,211
+     - 1,308
+     - 7,641
+   * - test_one_bank_mesh_credit_random_10
+     - 1 to 10
+     - 324
+     - 133
+     - 6,111
+   * - test_one_bank_mesh_credit_random_30
+     - 1 to 30
+     - 496
+     - 309
+     - 6,451
+   * - test_one_bank_mesh_credit_random_100
+     - 1 to 100
+     - 1,816
+     - 978
+     - 7,641
+   * - test_six_banks_mesh_credit_10
+     - 10
+     - 317
+     - 100
+     - 6,111
+   * - test_six_banks_mesh_credit_30
+     - 30
+     - 620
+     - 382
+     - 6,451
+   * - test_six_banks_mesh_credit_100
+     - 100
+     - 2,142
+     - 1,308
+     - 7,641
+   * - test_six_banks_mesh_credit_random_10
+     - 1 to 10
+     - 242
+     - 78
+     - 6,111
+   * - test_six_banks_mesh_credit_random_30
+     - 1 to 30
+     - 501
+     - 302
+     - 6,451
+   * - test_six_banks_mesh_credit_random_100
+     - 1 to 100
+     - 1,738
+     - 949
+     - 7,641
+   * - test_one_bank_mesh_credit_every_other_cycle
+     - 10, at most one every two cycles (bound at 17)
+     - 317
+     - 187
+     - 6,230
+   * - test_six_banks_mesh_credit_six_in_eight
+     - 8, in six cycles of every eight (bound at 16)
+     - 198
+     - 69
+     - 6,213
+   * - test_mixed_mesh_credit_random_30
+     - 1 to 30
+     - 741 (BAR_ARRIVE)
+     -
+     - 6,451
+   * - test_home_credits_latest
+     - 1, home credits after 120
+     - 1,222 (ADD)
+     -
+     - 13,595
+   * - test_home_credits_random_slow_mesh
+     - 1 to 10, home credits after 1 to 120
+     - 770 (ADD)
+     -
+     - 13,663
+
+Figures are in cycles. The worst integer ADD is below the worst FADD of the
+same test in every stream test. In test_home_credits_latest the snoops were
+answered within 244 cycles and the slowest WB_ACK came 371 cycles after its
+WRITEBACK, because the home withholds it until the snoop answers of the
+line, which wait for ``m_snprsp`` credits. In the random home test the
+snoops were answered within 237 cycles, the slowest WB_ACK came after 275
+cycles, and the slowest ACQUIRE_UNIQUE was granted after 121 cycles, 16 of
+them with the home holding its queue for a snoop answer of the unit.
+
+No test of this bench fails on the RTL without the four changes. All 17
+passed there with the bound of that revision, and scratch runs beyond them,
+which were not kept, did not reach a held pick without room at the ports.
+top_held_room reaches it with denser streams and more integer requesters.
 
 Bench top_fadd_race
 ~~~~~~~~~~~~~~~~~~~
@@ -2617,6 +3035,17 @@ Not covered yet
   the clean line carry the same data, so the ports cannot count the
   read-outs. The test checks one snoop answer and at most one WRITEBACK with
   the same data, and the count is left to the bound checkers.
+* The chain slot rule of 68 cycles after the last response (interface
+  specification, Sequence window and duplicates) is checked only through the
+  end wait of the unit bench ``rfa_tracker``. No top-level test reaches a
+  RETRY for a taken chain slot while tracker entries are free, and no
+  stimulus reaches the 63 passes of the end pick.
+* The cycle figures of ``S``, ``O`` and the immediate wait are checked by
+  the unit benches of rfa_resp for the credit delays their mesh model used,
+  and by no assertion. The top-level benches check ``B`` only.
+* The wait of a first acquire at the head of its queue is asserted only
+  while ``m_hreq`` credits come back in the cycle after their flits. No
+  bench measures ``Q`` at the ports.
 
 Specification trace
 -------------------
