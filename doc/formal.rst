@@ -67,9 +67,11 @@ Results
 The times are wall-clock seconds on the 8-core build machine shared with
 other jobs, so they vary between runs. The ``coh_bmc`` and ``coh_bmc4``
 rows come from the ``.ci/run`` of 367d2dc, where every task of the list
-passed beside the test run and the mutants. The two order rows come from a
-``make formal`` run on the revision with the acquire queues at a load
-average near 20, and the other rows from one earlier ``make formal`` run.
+passed beside the test run and the mutants. The two order rows and the
+``tracker_prove`` row come from ``make formal`` with ``FORMAL_TASKS`` set to
+those three tasks and the tracker cover task on b515c58, two at a time at a
+load average near 7, and the other rows from one earlier ``make formal``
+run.
 Since the acquire queues, ``coh_bmc`` stops at depth 46 and both held-snoop
 tasks have a limit of 1,800 s, because depth 50 ran past 1,800 s in an
 earlier CI run. In an earlier ``.ci/run``, made with the earlier coh wrapper, every
@@ -163,21 +165,21 @@ task passed, and the longest were coh_bmc4 (341 s), tracker_prove
      - bmc
      - 20
      - PASS
-     - 229
+     - 34
    * - coh_order_order4
      - 4 miss buffers, 2 snoop slots
      - abc bmc3
      - bmc
      - 16
      - PASS
-     - 378
+     - 111
    * - tracker_prove
      - 4 entries, 2 lines
      - smtbmc yices
      - prove
      - 1
      - PASS
-     - 56
+     - 43
    * - cache_tags_prove
      - 2 sets, 2 ways
      - smtbmc yices
@@ -463,6 +465,34 @@ class, and ``a_resend_within_bound`` (rfa_coh_sva), which asserts the
 specification's ``R`` of 16 in every top-level bench and does not count
 cycles in which the home holds back an ``m_hreq`` credit.
 
+The order wrapper also asserts ``a_first_passed_once``. A first acquire seen at
+the head of its queue stays there, behind any resends, until a first
+acquire commits, and at most one writeback start, direct or from the RAM,
+may pass it in that time. A copy of rfa_coh_wb without the strict turns of
+first acquires and writeback starts, a deliberate test bug outside the
+product, fails it at step 16 of ``coh_order_order2`` and step 15 of
+``coh_order_order4``. The trace shows an owed RAM start pass the head, a
+resend go out, and then a direct writeback start before the first acquire.
+Both tasks pass with the turns (Results). The twin is
+``a_first_passed_once`` of rfa_coh_wb_sva, which is asserted for any credit
+timing in every bench that builds rfa_coh.
+
+The wait of a first acquire at the head of its queue (microarchitecture
+note, Requests on m_hreq) comes from bounded runs (abc bmc3) of rfa_coh_wb
+alone. Their wrapper has 4 writeback slots and a home that returns every
+``m_hreq`` credit in the cycle after its flit. The acquire and resend queues
+are free counters, and allocations, yields, read-out returns, WB_ACKs and
+snoop reads of the RAM are free within the unit's handshakes. The smallest
+bound that held was ``6 + 3r`` cycles at 3 credits and ``6 + 2r`` at 4 and at
+8, with ``r`` resends sent meanwhile, at depths of 32 to 45 and up to 3 or 4
+resends. The same runs showed that the wait left from any cycle of the wait
+keeps that form, and that at most one start passes the acquire. At 4
+credits the wrapper found a second start passing a first acquire at step 13
+on the RTL without the turns. These 3-, 4- and 8-credit runs were scratch
+runs outside the repository. Their wrapper is not in the tree, and they are
+not part of ``make formal``. No ``coh_order`` task runs at 3 or 8 credits,
+and no credit count above 8 was run.
+
 The wrapper of ``coh_bmc`` and ``coh_bmc4`` got the same cache assumptions
 when the acquire queues came in. With an acknowledge that found no free
 buffer, or a writeback line for a slot that asked for none, a queue held a
@@ -567,8 +597,7 @@ chain slots, the age matrix and every entry index follow it. We prove it with
 4 entries, and the wrapper lets a lookup name only two lines. That is the
 smallest build in which requests to one line queue behind each other while
 another line runs beside them. The task ``prove`` is unbounded, by
-k-induction of depth 1, and took 96 s of process time on this revision, run
-alone.
+k-induction of depth 1, and took 43 s on b515c58.
 
 The wrapper keeps its own record of every entry: whether it still waits to
 issue, the line it was allocated for, and the allocation order of all
@@ -649,6 +678,12 @@ Properties:
 * ``a_fill_chain_kept``: a chain that waits for its fill is never released,
   also when a miss timeout has answered every entry RETRY, so a snoop on its
   acquire still finds the chain.
+* ``a_end_wait_bounded``: a chain that is a candidate for the chain end is
+  passed over at most ``N - 1`` times in a row, 3 at 4 entries.
+* ``a_end_wait_order``: a chain passed over ``p`` times in a row lies ``d``
+  slots after the last ended chain, counted upwards with wrap, and
+  ``p + d`` is at most ``N - 1``. Every pass moves the last end towards the
+  chain, so this invariant makes the pass bound inductive.
 * ``a_entry_flags``, ``a_miss_shown``, ``a_age_order``, ``a_prior_order``:
   the lemmas that make the induction close. The wrapper's record of waiting
   entries equals ``en_queued``, and the head, timeout-RETRY and issued flags
@@ -657,18 +692,26 @@ Properties:
   age matrix orders every two valid entries as they were allocated, and the
   wrapper's own order is a strict total order.
 
-Two more tasks run the same wrapper to a depth of 8 and are not part of
-``make formal``. The task ``cover`` shows that the assumptions leave the
-interesting cases reachable: a timeout that removes a waiting entry (step 3),
-an allocation that joins the chain started one cycle before (step 4), an
-issue while a younger entry of the same line waits (step 5), all four entries
-valid and an acknowledged miss (step 7). It takes a few seconds. The task
-``bmc`` was used on the earlier revision to check that the proof sees planted
-faults (a chain tail never updated, an age matrix that records no older
-entry). It was not run on this revision.
+Two more tasks run the same wrapper and are not part of ``make formal``. The
+task ``cover`` runs to a depth of 14 and shows that the assumptions leave
+the interesting cases reachable: a timeout that removes a waiting entry
+(step 3), an allocation that joins the chain started one cycle before (step
+4), an issue while a younger entry of the same line waits (step 5), all four
+entries valid and an acknowledged miss (step 7), and an end pick that wraps
+past the last ended chain while another chain waits (``c_end_wrap``, step
+12), which needs the depth of 14. It passed in 8 s on b515c58. The task
+``bmc`` runs to a depth of 8. It
+was used on an earlier revision to check that the proof sees planted faults
+(a chain tail never updated, an age matrix that records no older entry).
 
-Every property above is also written as concurrent SVA in the checker of the
-unit, ``rfa_tracker_sva``, which keeps an allocation stamp per entry instead
+A scratch copy of rfa_tracker_end with the lowest-first end pick, a
+deliberate test bug outside the product, fails the induction of ``prove``
+on ``a_end_wait_order`` (status UNKNOWN). The ``bmc`` task finds no trace on
+it, because three passes at 4 entries need more than 8 steps.
+
+Every property above other than ``a_end_wait_order``, which only serves the
+induction, is also written as concurrent SVA in the checker of the unit,
+``rfa_tracker_sva``, which keeps an allocation stamp per entry instead
 of the matrix and checks all 64 entries. The environment assertions, the room
 flags and the acknowledge rule stay in the twin ``rfa_tracker_formal_sva``.
 
@@ -839,13 +882,17 @@ Not proved
   rule that the issue and write stages of rfa_cache act only on an owned way
   is asserted in simulation only (``a_write_unique_granule0`` and
   ``a_write_unique_granule1`` in the checker of rfa_cache).
-* The acquire order and the resend bound of rfa_coh are shown by bounded
-  runs only, to depth 20 at 2 miss buffers and 16 at 4, so only resends
-  whose CREDIT_GRANT arrives early in a run are followed to the bound. The
-  writeback wait ``W`` of the interface specification is derived and not
-  checked by any proof or test.
-* Progress within a bound is shown only for a held snoop in rfa_coh, by
-  bounded runs, and only for the cycles that rfa_coh itself spends. The waits
+* The acquire order, the resend bound and the single pass of a first
+  acquire in rfa_coh are shown by bounded runs only, to depth 20 at 2 miss
+  buffers and 16 at 4, so only resends whose CREDIT_GRANT arrives early in a
+  run are followed to the bound. The wait of a first acquire at the head
+  rests on scratch bounded runs outside the repository. The writeback wait
+  ``W`` of the interface specification is derived and not checked by any
+  proof or test.
+* Progress within a bound is proved without a depth limit only for the
+  chain end pick of the tracker, at 4 entries. It is shown for a held snoop
+  in rfa_coh by bounded runs, and only for the cycles that rfa_coh itself
+  spends. The waits
   of the tracker, the cache and the home node beyond their allowances, and
   the fill of a held way on an outstanding acquire, are charged to those
   units, and no proof bounds them.
