@@ -186,7 +186,7 @@ The cover ``c_hold_after_issue`` of rfa_bank_claim_sva marks a bank hold
 whose head issues in the hold cycle. A run of the benches ``top_targets``,
 ``top_fadd_bank`` and ``top_progress`` alone, with
 ``dv/run_tests.py --coverage``, hit it 8, 29 and 94 times, so it is not a
-known miss. ``make coverage`` has not been run with it.
+known miss.
 
 The changes that bound the waits of the Response bound added eight cover
 properties, so the checkers have 96:
@@ -204,10 +204,8 @@ properties, so the checkers have 96:
   ``c_other_send_beside_aged_immediate`` (rfa_resp_sva), a completion, and a
   timeout RETRY or replay, sent while an aged immediate response waits
 
-Coverage runs of single benches hit every one of them (verification plan,
-Unit tests of the bound mends), so none is a known miss. ``make coverage``
-has not been run with them, and the figures of lines and branches above do
-not include the changed RTL.
+The ``make coverage`` of the ``.ci/run`` of 232f016 hit all 96, with 99.9%
+of lines (3,301 of 3,305) and 99.4% of branches (1,252 of 1,259).
 
 An earlier run showed ``c_quarantine_refused`` in the rfa_err checker at
 zero, after the cache's quarantine scan began to count its own open request.

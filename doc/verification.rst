@@ -982,9 +982,14 @@ The home model sends the second GRANT beat 121 cycles after the ACQUIRE_UNIQUE a
 earliest, and a GRANT or CREDIT_GRANT queued behind other flits on ``s_hgnt``
 comes later still. The tests keep ``B`` at the nominal values, which is the
 stricter check. The nominal values also leave out the read-out wait ``V``,
-the grant credit wait ``G`` and the waits inside the line work ``E`` of the
-specification, so they are about 45 times below its present bound (6,030
-against 269,742 cycles without RETRY).
+the grant credit wait ``G``, the first-acquire wait ``Q``, the snoop answer
+wait ``P`` and the waits inside the line work ``E`` of the specification,
+so they are about 40 times below its bound (6,043 against 239,771 cycles
+without RETRY).
+
+The figures below are from one run of the bench on the RTL of 232f016
+(``python3 dv/run_tests.py --bench top_bound``), the same RTL as the
+``.ci/run`` of that commit.
 
 .. list-table:: Response bound tests
    :header-rows: 1
@@ -997,50 +1002,45 @@ against 269,742 cycles without RETRY).
    * - test_response_bound_deep_chain
      - a 56-deep chain on one line, snooped one cycle after every GRANT, four
        more hot lines in its set, WB_ACK 112 cycles after the WRITEBACK
-     - 2,105 cycles (35%)
-     - 6,030
+     - 2,111 cycles (35%)
+     - 6,043
    * - test_response_bound_deep_chain_home_retry
      - the same, with every first acquire answered RETRY and its
        CREDIT_GRANT 80 cycles later
-     - 4,942 cycles (38%)
-     - 12,942
+     - 4,951 cycles (38%)
+     - 12,955
    * - test_response_bound_one_way_many_lines
      - three ways of the set quarantined by double flips, then eight full
        windows of ADDs (64 entries), each request on the next of 96 lines of
        the set
-     - 9,536 cycles (40%)
-     - 23,694
+     - 9,472 cycles (40%)
+     - 23,707
    * - test_response_bound_random_set_home_retry
      - 64 full windows on six lines of one set. Half of the operations are
        ADDs to a hot line snooped one cycle after every GRANT, the rest
        random integer operations on the other five lines, and one in ten a
        barrier operation on two staged barriers. Every first acquire is
        answered RETRY, random snoops go to lines with queued work, WB_ACK
-       comes after 112 cycles, and the tracker stays full (57,061 RETRY
+       comes after 112 cycles, and the tracker stays full (57,323 RETRY
        answers to requesters).
-     - 5,670 cycles (44%), 21 on a barrier operation, before the new
-       acquire order
-     - 12,942
+     - 5,671 cycles (44%), 18 on a barrier operation
+     - 12,955
    * - test_response_bound_one_way_many_lines_home_retry
      - the one-usable-way stimulus, with every first acquire answered RETRY
        and its CREDIT_GRANT 80 cycles later
-     - 22,528 cycles (44%)
-     - 51,342
+     - 22,464 cycles (44%)
+     - 51,355
 
-In the run before the new acquire order, the home answers seen were
-``L`` = 121 in the two tests without RETRY, and
-``L`` = 121, ``D`` = 81 and ``L`` = 122, ``D`` = 82 in the deep-chain and
-random-set tests with it. The unit resent within 4 and 5 cycles of the
-CREDIT_GRANT in those two. In the one-usable-way test with RETRY the home
-answered within ``L`` = 121 and ``D`` = 80, and the unit resent within 3
-cycles.
+In that run the home answered within ``L`` = 121 in the tests without
+RETRY, and within ``L`` = 121 and ``D`` = 80 to 82 in the tests with it,
+and the unit resent within 3 cycles of the CREDIT_GRANT.
 
 With one usable way, every ownership completes the single operation of its
 line. The late responses come 148 cycles apart, about one acquire and its fill
 each, so a request at the end of the queue waits for about 64 ownerships.
 The specification counts ``K`` = ``N`` = 64 ownerships for a set with a
 quarantined way, and the test passes against that bound. With home RETRY
-the worst request waited 22,528 cycles against 51,342. That is 352 cycles
+the worst request waited 22,464 cycles against 51,355. That is 351 cycles
 for each of 64 ownerships, close to the 148 cycles above plus ``L + D``. We
 did not run the same stimulus with four usable ways.
 
@@ -1088,11 +1088,10 @@ buffers and at least one victim was written back. Whether the eight park
 together within the 60-cycle hold depends on the seed, and with writeback
 read-outs served in the order they asked (microarchitecture note, Read-out
 order) the highest-first test reaches a batch of eight with seed 90 and the
-lowest-first test with seed 89. On that RTL,
-``python3 dv/run_tests.py --bench top_bound -j 2`` passed all seven tests of
-the bench and gave these resend figures:
+lowest-first test with seed 89. The run of 232f016 given above passed all
+seven tests of the bench and gave these resend figures:
 
-.. list-table:: Resend results with the read-out order
+.. list-table:: Resend results
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -1101,31 +1100,19 @@ the bench and gave these resend figures:
      - Resends over ``R``
      - Credit batches (largest)
    * - test_resend_under_load_highest_first
-     - 7 cycles (tag 3)
+     - 6 cycles (tag 1)
      - 0 of 3,072
-     - 20 (8)
+     - 24 (8)
    * - test_resend_under_load_lowest_first
-     - 7 cycles (tag 1)
+     - 5 cycles (tag 4)
      - 0 of 3,072
-     - 26 (8)
+     - 23 (8)
 
-The same run gave the worst responses of the bound table for the other five
-tests, except 5,671 cycles in the random-set test.
-
-The longest resend of 7 cycles and the worst responses of
-test_response_bound_deep_chain, test_response_bound_deep_chain_home_retry
-and the two one-usable-way tests were measured with
-``python3 dv/run_tests.py --bench top_bound -j 2`` on the RTL with the new
-acquire order. The other figures of this bench (the resend figures in the
-table, the random-set figure and the home answers) come from the same
-command before it, when those four bound tests gave 2,108, 4,946, 9,536 and
-22,528 cycles. The figures of ``top_reach`` and of the first three
-``top_progress`` tests were measured with
+The figures of ``top_reach`` and of the first three ``top_progress`` tests
+were measured with
 ``python3 dv/run_tests.py --bench top_bound,top_progress,top_reach -j 2``
 on the revision that counts ``K`` = ``N`` for a set with a quarantined way,
-when all 12 tests of the three benches passed. The two deep-chain tests
-gave 2,075 and 4,932 cycles on the RTL before the registered tag-stage and
-request pipelines.
+when all 12 tests of the three benches passed.
 
 Bench top_resend
 ~~~~~~~~~~~~~~~~
@@ -1893,8 +1880,8 @@ The covers that came with them, and where they were hit:
 The hits of rfa_coh_wb_sva and rfa_tracker_sva come from
 ``python3 dv/run_tests.py --bench rfa_tracker,rfa_coh --coverage`` on
 8f7ee4c, in which the 30 tests of the two benches passed. We did not see
-which top-level benches hit them. ``make coverage`` has not been run with
-these covers (Coverage note).
+which top-level benches hit them. The ``make coverage`` of the ``.ci/run`` of
+232f016 hit every one of them (Coverage note).
 
 Bench top_held_room
 ~~~~~~~~~~~~~~~~~~~
