@@ -739,18 +739,25 @@ netlist showed its constant, unread and untimed bits apart.
      - 630.4 ps
      - 430.2 ps (``dd_cap_ready``, dedupe to resp)
      - under 1 minute
-   * - present RTL (e10ba24)
+   * - e10ba24
      - 270
      - none
      - 687.0 ps (``rs_cap_value``)
      - 630.4 ps
      - 430.2 ps (``dd_cap_ready``, dedupe to resp)
      - under 1 minute
+   * - present RTL (25e0a58)
+     - 270
+     - none
+     - 684.2 ps (``rs_cap_value``)
+     - 419.9 ps, share 700 ps
+     - 431.2 ps (``dd_cap_ready``, dedupe to resp)
+     - under 1 minute
 
 The rows are ``make boundary-check NETLIST=<file>`` on the netlist of
-``make synth`` at each commit. On each, the two exceptions arrive within
-700 ps, ``rs_cap_value`` with 13 ps to spare, and no bus arrives after its
-own share. The run time of 453120f was taken beside layouts and test runs.
+``make synth`` at each commit. On each, the exceptions arrive within
+700 ps, ``rs_cap_value`` with 16 ps to spare on the present RTL, and no bus
+arrives after its own share. The run time of 453120f was taken beside layouts and test runs.
 
 On 48d8f22 and 453120f the latest path of every bus starts at a register. The latest
 paths of ``rs_cap_value``, ``rs_cap_status``, ``rs_cap_rid``,
@@ -860,14 +867,17 @@ Results
 ~~~~~~~
 
 The runs below use the unit budgets and the reference register, with ABC's
-delay target. The rows of rfa_regs, rfa_err, rfa_sync and rfa_resp ran with
+delay target. The rows of rfa_regs, rfa_err and rfa_sync ran with
 two flow cores each on a copy of commit 453120f, and the RTL of those units is
-unchanged since, so their rows hold for the present RTL. The rfa_alu and
-rfa_coh rows ran with four flow cores on a copy of 9312687, whose RTL is that
-of the present revision (15 and 51 minutes). The rfa_tracker row ran with four
-flow cores on a copy of 743ac78, whose tracker RTL is that of the present
-revision, beside the test runs and no other layout (peak memory 11.3 GB,
-63 minutes). The rfa_ingress row ran with two flow cores on a copy of
+unchanged since, so their rows hold for the present RTL. The rfa_alu row ran
+with four flow cores on a copy of 9312687 (15 minutes). The rfa_resp row ran
+with two flow cores on a copy of 8f7ee4c (49 minutes), the rfa_coh row with
+four on a copy of 232f016 (58 minutes, peak 14.7 GB) and the rfa_tracker row
+with six on a copy of b515c58 (39 minutes, peak 12.3 GB), whose RTL and
+constraints are those of the present revision. rfa_tracker keeps a hold
+margin of 20 ps in its timing repair, because its run on 232f016 without
+one ended with -1.3 ps of hold slack at BC, on the path from the input port
+``al_opnd`` into the operand RAM macro (setup +64.2 ps at WC). The rfa_ingress row ran with two flow cores on a copy of
 540df39, whose RTL is that of the present revision (61 minutes, 6.7 GB). They ran on the shared 8-core machine with 23 GB of memory.
 
 .. list-table::
@@ -917,24 +927,24 @@ revision, beside the test runs and no other layout (peak memory 11.3 GB,
      - pass
    * - ``make pnr SYN_DESIGN=rfa_coh``
      - 4 miss buffers, 2 snoop slots
-     - 42,661
-     - 6,473 um2
-     - +294.2 ps, +387.5 ps
-     - +37.3 ps, +30.3 ps
+     - 44,320
+     - 6,562 um2
+     - +286.5 ps, +380.7 ps
+     - +55.6 ps, +32.8 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_resp``
      - 16 entries
-     - 25,177
-     - 3,358 um2
-     - +40.8 ps, +294.3 ps
-     - +64.3 ps, +35.7 ps
+     - 25,575
+     - 3,376 um2
+     - +23.9 ps, +381.4 ps
+     - +64.0 ps, +35.3 ps
      - pass
    * - ``make pnr SYN_DESIGN=rfa_tracker``
      - 16 entries
-     - 31,712
-     - 4,838 um2
-     - +91.3 ps, +339.9 ps
-     - +33.0 ps, +9.4 ps
+     - 31,944
+     - 4,852 um2
+     - +75.7 ps, +311.6 ps
+     - +44.8 ps, +11.0 ps
      - pass
 
 ``make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr`` passes the reset

@@ -88,7 +88,7 @@ python3 -m pip install cocotb==2.1.0 cocotb-coverage==2.0 softfloatpy
 | `make synth` | the OpenROAD flow on ASAP7 for `rfa_top`, or for one unit with `SYN_DESIGN=<unit>`. It needs the flow and its ASAP7 platform in `FLOW_HOME` (default `/opt/orfs/flow`), and OpenSTA (`sta`) on PATH for the timing report. | no |
 | `make pnr` | layout of the ten units one after another, or of one with `SYN_DESIGN=<unit>`. The units past 40,000 cells are laid out at the reduced sizes of `syn/config.mk` (rfa_cache with 8 sets, rfa_dedupe with 32 requesters, rfa_coh with 4 miss buffers and 2 snoop slots, rfa_tracker and rfa_resp with 16 entries), with every pick, CAM and queue of the full unit kept. At these sizes the RAM wrappers build the cache data banks and the writeback RAM of rfa_coh from flops, because each is at most 4,096 bits, while the tracker operand RAM and the response pools of rfa_dedupe stay macros (implementation note, Reduced sizes). The check after routing runs `openroad` from PATH. | no |
 | `make netlist-check` | the reset check from X and the smoke test on the `rfa_top` netlist that `make synth` left (or on `NETLIST=<file>`), in Icarus Verilog. It needs `iverilog` on PATH and the ASAP7 cell models in `FLOW_HOME`. With `SYN_DESIGN=<unit>` it runs the reset check alone on that unit's netlist, and with `SYN_VARIANT=pnr` it takes the routed netlist that `make pnr` left. | no |
-| `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the two timing exceptions of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
+| `make boundary-check` | OpenSTA on the whole-block netlist that `make synth` left (or on `NETLIST=<file>`), at the slow corner. It fails when a signal between two units arrives later than 700 ps, or than its larger share in `syn/constraint.sdc` for the timing exception of rfa_resp, and prints the worst bit of each bus. It needs `sta` on PATH and the ASAP7 platform in `FLOW_HOME` for the libraries, and takes about a minute. | no |
 | `make format` | Verible formatting of the RTL and checker files in place | no |
 
 `make ci` runs the test run, the mutants, the proofs, lint and elaboration in
@@ -129,7 +129,7 @@ name and `--test` a regular expression on the test names.
 Cycle figures are from the cocotb benches on Verilator, through `.ci/run`,
 whose `make test` also runs the three tests behind the `make perf-*` targets.
 The test, coverage, proof and mutant figures are from the `.ci/run` of
-9312687 (see What was run for this release).
+232f016 (see What was run for this release).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -137,15 +137,15 @@ The test, coverage, proof and mutant figures are from the `.ci/run` of
 | contended 64-bit ADD to one word from 64 requesters, after warm-up | at least 0.9 per cycle | 1.000 per cycle | `make perf-contended-add` |
 | ADDs to distinct missing lines in a full cache, home latency 120 cycles to GRANT beat 1 and to WB_ACK | at least 0.12 per cycle | 0.122 per cycle | `make perf-distinct-miss` |
 | 1% flit drops, 1 in 1000 flits with a bit flip, SRAM single and double flips, home poison and RETRY, eight fixed seeds of 20,480 requests from 64 requesters | no lost or duplicated update, every error corrected or contained | all eight seeds pass | `make test` (benches `top_faults_seed1` to `top_faults_seed8`) |
-| tests | all pass | 372, all pass, none listed as a known failure | `make test` |
-| line coverage of the RTL units | 90% | 99.9% (3,280 of 3,284) | `make coverage` |
-| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.4% (1,234 of 1,241) | `make coverage` |
-| SystemVerilog cover properties | every one | 88 of 88, with no known miss | `make coverage` |
+| tests | all pass | 403, all pass, none listed as a known failure | `make test` |
+| line coverage of the RTL units | 90% | 99.9% (3,301 of 3,305) | `make coverage` |
+| branch coverage (if, else and case arms, counted by `dv/coverage/report.py`) | 90% | 99.4% (1,252 of 1,259) | `make coverage` |
+| SystemVerilog cover properties | every one | 96 of 96, with no known miss | `make coverage` |
 | functional cover points of the test plan | every bin | every bin (88 bins in six cover points) | `make coverage` |
 | formal proofs: FIFO, credit counter, rfa_dedupe (2 requesters, window 4), rfa_tracker (4 entries) and the rfa_cache_tags tag stage (2 sets of 2 ways) without bound, the rfa_coh held-snoop answer by bounded runs (2 miss buffers and 2 snoop slots to depth 46, 1 miss buffer and 4 snoop slots to depth 70, both with the writeback read-out turn after 4 cycles in place of 64), the rfa_coh acquire order and resend bound by bounded runs (2 miss buffers to depth 20, 4 to depth 16), one cover task | every task passes | 15 of 15 tasks pass | `make formal` |
 | mutants, 52 rows (28 control, 24 data) in all ten units | every row killed or proved, at most two waived | 48 killed, 2 proved equivalent by eqy (rows 25 and 44), 2 waived (rows 8 and 14), none survived | `make mutants` |
 | rumur models | pass | 30 runs: 6 pass, and each of the 24 counterexamples is found again with its fix off (run of 367d2dc) | `make model` |
-| CI time | about 30 minutes, within 120 on two cores | 1,197 s (20 minutes) for `.ci/run` of 9312687 on eight cores beside a whole-block synthesis and two unit layouts. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
+| CI time | about 30 minutes, within 120 on two cores | 1,134 s (19 minutes) for `.ci/run` of 232f016 on eight cores beside a whole-block synthesis and a unit layout. Two cores were timed only on an earlier revision with the earlier `make ci` (4,182 s, beside layouts) | `make ci` |
 
 Synthesis and layout are on ASAP7 at 2.35 ns (425 MHz). Synthesis figures are
 timed before placement, on data pins only, with ABC given the period as its
@@ -153,30 +153,31 @@ delay target.
 
 | design | cells | area | worst setup slack, slow corner | worst hold slack, fast corner | make target |
 |---|---|---|---|---|---|
-| rfa_top (this RTL, that of e10ba24) | 679,947 and 47 RAM macros | 96,892 um2 | +244.2 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (this RTL, that of 25e0a58) | 679,459 and 47 RAM macros | 96,876 um2 | +244.2 ps | -1.4 ps, before hold repair | `make synth` |
+| rfa_top (e10ba24, before the bound mends) | 679,947 and 47 RAM macros | 96,892 um2 | +244.2 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (3a6705e, before the late-free change of rfa_dedupe) | 677,926 and 47 RAM macros | 96,742 um2 | -124.7 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (453120f) | 676,361 and 47 RAM macros | 96,046 um2 | +5.0 ps | -1.4 ps, before hold repair | `make synth` |
 | rfa_top (48d8f22, keep flag after the victim pick) | 677,293 and 47 RAM macros | 96,268 um2 | -119.0 ps | -1.4 ps | `make synth` |
 | rfa_top before the redesign (af0a807) | 617,302 and 47 RAM macros | 90,611 um2 | -1,046.7 ps | -1.4 ps | `make synth` |
-| rfa_coh alone, full size (this RTL) | 57,488 and 6 RAM macros | not read | +337.4 ps | not read | `make synth SYN_DESIGN=rfa_coh` |
+| rfa_coh alone, full size (e10ba24, before the first-acquire turn) | 57,488 and 6 RAM macros | not read | +337.4 ps | not read | `make synth SYN_DESIGN=rfa_coh` |
 | rfa_alu alone (this RTL) | 11,748 | not read | +363.7 ps | not read | `make synth SYN_DESIGN=rfa_alu` |
 
 The worst path of the whole block runs from the ingress head register into
-the hold counts of rfa_dedupe (+244.2 ps). On the netlist of this RTL,
-`make boundary-check` passes: every signal between two units arrives by
-700 ps at the slow corner, the latest being `rs_cap_value` at 687.0 ps of its
-750 ps share and `rs_rpl_ready` at 630.4 ps of 1,000 ps. `make netlist-check`
-passes the reset check from X and the smoke test, which sees a hit answered
-in 13 cycles and a miss in 146.
+the hold counts of rfa_dedupe (+244.2 ps), and rfa_tracker keeps +365.2 ps.
+On the netlist of this RTL, `make boundary-check` passes: every signal
+between two units arrives by 700 ps at the slow corner, the latest being
+`rs_cap_value` at 684.2 ps of its 750 ps share, and `rs_rpl_ready` arrives
+at 419.9 ps of its 700 ps share. `make netlist-check` passes the reset check
+from X on this netlist, but its smoke test fails (see the known issues).
 
 The whole block is past 40,000 cells, so `make pnr` lays it out unit by unit,
 the five largest at reduced sizes. A layout passes with every net routed, no
 router DRC violation and no negative slack at either corner after routing.
-The layouts of rfa_regs, rfa_err, rfa_sync and rfa_resp below were made on a
-copy of 453120f, and their RTL is unchanged since. rfa_tracker was laid out
-on a copy of 743ac78, rfa_ingress on a copy of 540df39, and rfa_alu and
-rfa_coh on a copy of 9312687, whose RTL of those units is that of this
-revision.
+The layouts of rfa_regs, rfa_err and rfa_sync below were made on a copy of
+453120f, rfa_ingress on a copy of 540df39 and rfa_alu on a copy of 9312687,
+and the RTL of those units is unchanged since. rfa_resp was laid out on a
+copy of 8f7ee4c, rfa_coh on a copy of 232f016 and rfa_tracker on a copy of
+b515c58, whose RTL and constraints are those of this revision.
 
 | design | size | cells | area | worst setup slack, slow and fast corner | worst hold slack, slow and fast corner | make target |
 |---|---|---|---|---|---|---|
@@ -185,70 +186,46 @@ revision.
 | rfa_err | full | 3,192 | 443 um2 | +319.4 ps, +399.0 ps | +78.2 ps, +37.3 ps | `make pnr SYN_DESIGN=rfa_err` |
 | rfa_alu | full | 11,780 | 1,536 um2 | +308.0 ps, +395.7 ps | +74.4 ps, +35.1 ps | `make pnr SYN_DESIGN=rfa_alu` |
 | rfa_sync | full | 14,600 | 2,892 um2 | +71.8 ps, +316.0 ps | +60.9 ps, +15.1 ps | `make pnr SYN_DESIGN=rfa_sync` |
-| rfa_coh | 4 miss buffers, 2 snoop slots | 42,661 | 6,473 um2 | +294.2 ps, +387.5 ps | +37.3 ps, +30.3 ps | `make pnr SYN_DESIGN=rfa_coh` |
-| rfa_resp | 16 entries | 25,177 | 3,358 um2 | +40.8 ps, +294.3 ps | +64.3 ps, +35.7 ps | `make pnr SYN_DESIGN=rfa_resp` |
-| rfa_tracker | 16 entries | 31,712 | 4,838 um2 | +91.3 ps, +339.9 ps | +33.0 ps, +9.4 ps | `make pnr SYN_DESIGN=rfa_tracker` |
+| rfa_coh | 4 miss buffers, 2 snoop slots | 44,320 | 6,562 um2 | +286.5 ps, +380.7 ps | +55.6 ps, +32.8 ps | `make pnr SYN_DESIGN=rfa_coh` |
+| rfa_resp | 16 entries | 25,575 | 3,376 um2 | +23.9 ps, +381.4 ps | +64.0 ps, +35.3 ps | `make pnr SYN_DESIGN=rfa_resp` |
+| rfa_tracker | 16 entries | 31,944 | 4,852 um2 | +75.7 ps, +311.6 ps | +44.8 ps, +11.0 ps | `make pnr SYN_DESIGN=rfa_tracker` |
 
 `make netlist-check SYN_DESIGN=<unit> SYN_VARIANT=pnr` passes the reset
 check on the routed netlist of each of these eight units.
 
-The shares of `ca_cmp_ok_int` and `ca_cmp_ok_fp` were raised from 550 to
-650 ps after these layouts, because the two carry `is_valid` of the tracker
-through a decode in rfa_cache (reason in `syn/constraint.sdc`). The routed
-rfa_tracker of 743ac78 was timed again with the new shares by the check that
-`make pnr` runs after routing (`syn/pnr_check.tcl`, on its final database,
-parasitics and a copy of its constraints with the two shares changed), and
-its figures above are unchanged.
-
 ## What was run for this release
 
-- `.ci/run` on a clean clone with an empty HOME, of commit 9312687 on eight
-  cores beside the whole-block synthesis and two unit layouts, in 1,197 s:
-  `make lint`, `make elab`, `make test` (372 pass, no listed known failure),
-  `make coverage`, `make formal` (15 of 15) and `make mutants` (48 killed, 2
-  proved equivalent, 2 waived) pass. Later commits change documents only.
-- The new tests on copies of the RTL without their guard, as deliberate test
-  bugs outside the product: the FADD tests of `top_fadd_bank`, `top_snoop`
-  and `top_victim` (a copy without the FADD mark in the result slot, and a
-  copy whose free path and chain end are two cycles shorter), the direct
-  writeback test of `top_readout` (a copy whose early direct start also
-  fires on snoop read-out data), and `top_bank_claim` (copies without the
-  claim turns and without the far scrub reservation). The results are in the
-  design review. The benches `top_fadd_race`, `top_wb_turn`, `top_wb_snoop`
-  and `top_wb_stream` pass on this RTL and on the RTL before the FADD answer
-  and the slot turn cuts, and were not run on a copy without a guard.
-- The late-free change of rfa_dedupe was checked by a Yosys equivalence of
-  the unit before and after at two small sizes, and by the dedupe proof
-  (implementation note, Late frees).
-- `make synth` of the whole block on e10ba24, whose RTL and constraints are
-  those of this revision (37 minutes in Yosys), then `make boundary-check`
-  (pass) and `make netlist-check` (pass, 508 s) on its netlist. The same
-  synthesis on d263a3f, with the late-free change alone, also gave +244.2 ps.
-- `make synth SYN_DESIGN=rfa_alu` and `make synth SYN_DESIGN=rfa_coh` on the
-  RTL of those units in this revision, and `make synth SYN_DESIGN=rfa_dedupe`
-  at full size and at the layout size, before and after the late-free
-  change, read on the paths from `dq_*` only.
-- `make pnr SYN_DESIGN=rfa_cache` on a copy of 77a43be (rfa_cache before the
-  FADD answer and the victim read-out change), stopped by the kernel for
-  memory in detailed routing (see the known issues).
-- `make pnr SYN_DESIGN=rfa_dedupe` on a copy of dd36aa2, whose dedupe RTL is
-  that of this revision, with two flow cores: +37.0 ps of setup slack after
-  global routing, then killed by the kernel for memory in detailed routing
-  (see the known issues).
-- `make pnr SYN_DESIGN=rfa_alu` on a copy of 9312687: pass in 15 minutes
-  with four flow cores, and `make netlist-check SYN_DESIGN=rfa_alu
-  SYN_VARIANT=pnr` passes the reset check.
-- `make pnr` of rfa_regs, rfa_err, rfa_sync and rfa_resp was last run on
-  453120f, rfa_tracker on 743ac78 and rfa_ingress on 540df39, whose RTL of
-  those units is that of this revision.
-- `make pnr SYN_DESIGN=rfa_coh` on a copy of 9312687: pass in 51 minutes
-  with four flow cores, at a peak of about 14 GB in detailed routing, and
-  its routed netlist passes the reset check of `make netlist-check`. An
-  earlier run of it was stopped before placement to keep memory for the
-  rfa_dedupe routing.
-- Not run for this release: `make model` (last run on 367d2dc, all 30 runs as expected;
-  neither model covers the changes of this revision), and fault seeds 9 to
-  40 (last run on 453120f).
+- `.ci/run` on a clean clone with an empty HOME, of commit 232f016 on eight
+  cores beside the whole-block synthesis and the rfa_coh layout, in
+  1,134 s: `make lint`, `make elab`, `make test` (403 pass, no listed known
+  failure), `make coverage`, `make formal` (15 of 15) and `make mutants` (48
+  killed, 2 proved equivalent, 2 waived) pass. Later commits change
+  documents and the line numbers of nine mutant rows, whose text is
+  unchanged and which the runner finds by text.
+- The new tests of the held-pick room, the completion turn, the
+  first-acquire turn and the chain end pick on copies of the RTL without
+  their change, as deliberate test bugs outside the product. Each fails
+  there, and the design review gives the failures (Review of the bound
+  mends). `top_slow_mesh` passes on the RTL with and without the changes.
+- `make synth` of the whole block on 25e0a58, whose RTL and constraints are
+  those of this revision, then `make boundary-check` (pass) and
+  `make netlist-check` (reset check pass, smoke test fail) on its netlist.
+- `make pnr SYN_DESIGN=rfa_resp` on a copy of 8f7ee4c (pass, 49 minutes
+  with two flow cores), `make pnr SYN_DESIGN=rfa_coh` on a copy of 232f016
+  (pass, 58 minutes with four flow cores, peak 14.7 GB in detailed
+  routing), and `make pnr SYN_DESIGN=rfa_tracker` on a copy of 232f016
+  without the hold margin (setup +64.2 ps, hold -1.3 ps at the fast corner,
+  fail) and on a copy of b515c58 with it (pass, 39 minutes with six flow cores, peak 12.3 GB in detailed
+  routing). `make netlist-check
+  SYN_DESIGN=<unit> SYN_VARIANT=pnr` on the routed rfa_resp, rfa_coh and
+  rfa_tracker (pass).
+- `make pnr` of rfa_regs, rfa_err and rfa_sync was last run on 453120f,
+  rfa_ingress on 540df39 and rfa_alu on 9312687, whose RTL of those units
+  is that of this revision. rfa_cache and rfa_dedupe were last laid out on
+  77a43be and dd36aa2 (see the known issues).
+- Not run for this release: `make model` (last run on 367d2dc; neither
+  model covers the changes of this revision), and fault seeds 9 to 40 (last
+  run on 453120f).
 - No release tag was made, because two units have no passing layout of
   this RTL.
 
@@ -264,7 +241,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   read.
 - rfa_cache and rfa_dedupe have no passing layout of this RTL. rfa_cache at 8 sets (144,090 cells after synthesis, its data banks
   built from flops) was laid out on a copy of 77a43be, before the FADD
-  answer and the victim read-out change of this revision. After global
+  answer, the victim read-out change and the completion-queue entry kept
+  for the held pick. In the whole-block synthesis of this RTL rfa_cache
+  keeps +416.0 ps. After global
   routing it had -67.6 ps of setup slack at the slow corner, on the path
   from `is_valid` to `ca_cmp_ok_fp`. Timed again with the 650 ps share of
   `ca_cmp_ok_*` (an OpenROAD run on the database after global routing, with
@@ -280,10 +259,21 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   iteration with 9,549 violations, beside the gate-level smoke test of
   `make netlist-check` (4.2 GB). This is the second layout of rfa_dedupe
   that ended in detailed routing. Layouts run one large
-  unit at a time on this machine, and rfa_tracker alone took 63 minutes at
-  a peak of 11.3 GB.
+  unit at a time on this machine, and rfa_coh alone peaks at 14.7 GB.
 - The signals `rs_cap_*` of rfa_resp keep a share of 750 ps as a timing
-  exception (implementation note, Unit budgets). BOUNDARY_FIGURES
+  exception (implementation note, Unit budgets). `make boundary-check`
+  measured `rs_cap_value` on the whole-block netlist of this RTL at
+  684.2 ps, only 16 ps inside 700 ps. It was not measured with the units
+  laid out.
+- `make netlist-check` fails its smoke test on the whole-block netlist of
+  this RTL: `m_hreq_valid` reads X in cycle 18, before the first request
+  reaches the unit, so the test stops. The reset check from X passes on the
+  same netlist, and the same smoke test passes on the RTL in Icarus
+  Verilog, whose four-state values start every register without reset at
+  X. We take it for X pessimism of the gate models in the `m_hreq` sender,
+  whose arbitration the first-acquire turn changed, but the X was not
+  traced to its source, so this is not shown. The smoke test passed on the
+  netlist of e10ba24.
 - The response bound of the specification is derived, not proved. At the
   shipped sizes, `L` = 120 and `Cr` up to 6 it is 239,771 cycles without
   RETRY, 384,667 with it, 958,619 in a set with a quarantined way and
@@ -452,9 +442,9 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   back.
 - The benches `top_wb_snoop` and `top_wb_turn` take 620 s and 551 s on one
   core, the longest single benches of `make test`.
-- Branch coverage fell from 99.7% to 99.4% in this revision (7 arms unhit,
-  against 4). One of the new arms is the count test in rfa_dedupe for a
-  REPLAY whose owner lookup found nothing while entry 0 retires, which the
+- Branch coverage leaves 7 arms unhit. One of them is the count test in
+  rfa_dedupe for a REPLAY whose owner lookup found nothing while entry 0
+  retires, which the
   late-free change keeps so that the unit stays cycle-equivalent. No bench
   reaches it, and whether it is reachable was not shown. The other unhit
   arms were not examined.
