@@ -242,9 +242,7 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
 - rfa_cache and rfa_dedupe have no passing layout of this RTL. rfa_cache at 8 sets (144,090 cells after synthesis, its data banks
   built from flops) was laid out on a copy of 77a43be, before the FADD
   answer, the victim read-out change and the completion-queue entry kept
-  for the held pick. In the whole-block synthesis of this RTL rfa_cache
-  keeps +416.0 ps. After global
-  routing it had -67.6 ps of setup slack at the slow corner, on the path
+  for the held pick. After global routing it had -67.6 ps of setup slack at the slow corner, on the path
   from `is_valid` to `ca_cmp_ok_fp`. Timed again with the 650 ps share of
   `ca_cmp_ok_*` (an OpenROAD run on the database after global routing, with
   parasitics estimated from placement), its worst slack is +2.5 ps, at the
@@ -252,7 +250,8 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   memory at 23.6 GB, 10% into its first iteration with four threads. This
   is the second layout of rfa_cache that ended short of routing (the first
   stopped in clock tree synthesis), so this machine cannot route it at that
-  size. rfa_dedupe at 32 requesters (dedupe RTL of this revision) had +37.0 ps
+  size. In the whole-block synthesis of this RTL rfa_cache keeps +416.0 ps.
+  rfa_dedupe at 32 requesters (dedupe RTL of this revision) had +37.0 ps
   of setup slack at the slow corner after global routing, where the RTL
   before the late-free change had -6.33 ps, and its detailed routing was
   killed by the kernel for memory at 17.6 GB, halfway through its first
@@ -283,11 +282,11 @@ Each line is a miss, a weakness or a check not yet run, with its reason.
   the first-acquire wait `Q`, the snoop answer wait `P` and the waits
   inside the line work `E` (6,043, 12,955, 23,707 and 51,355 cycles at
   `Cr` = 1), which is the stricter check. The worst cases of the bench
-  `top_bound` are given beside `B` in the interface specification
-  (Response bound). The limit of 68 ways that `a_way_wait_bounded` allows
-  to pass a waiting chain is reasoned, not proved. The send wait `S` and the output wait `O` are checked in sends
-  by the checkers of rfa_resp and in cycles only by its unit benches, and
-  no test targets BH4 or BC2.
+  `top_bound` are given in the verification plan (Bench top_bound). The
+  limit of 68 ways that `a_way_wait_bounded` allows to pass a waiting chain
+  is reasoned, not proved. The send wait `S` and the output wait `O` are
+  checked in sends by the checkers of rfa_resp and in cycles only by its
+  unit benches, and no test targets BH4 or BC2.
 - The snoop answer wait `P` rests on a derivation and on scratch
   simulations of the snoop sender and of the writeback RAM port, outside
   the repository, not on a test of the product. Its RAM port wait `Wp`, for
