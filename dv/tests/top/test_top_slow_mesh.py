@@ -199,6 +199,11 @@ async def run_traffic(env, feeds, bound):
             feeds.top_up()
             overdue.look()
         await env.run(cycles=1)
+    await drain(env, overdue)
+
+
+async def drain(env, overdue):
+    """Run until every requester is idle, within EXTRA_CYCLES."""
     limit = env.cycle + EXTRA_CYCLES
     while any(r.busy() for r in env.requesters.values()):
         require(env.cycle < limit, f"requests still open {EXTRA_CYCLES} cycles after the "
@@ -476,12 +481,7 @@ async def test_mixed_mesh_credit_random_30(dut):
                     requester.push(D.OP_BAR_ARRIVE, D.SIZE_32, 0, generations.operand(bar))
     start = env.cycle
     overdue = Overdue(env, bound)
-    limit = env.cycle + EXTRA_CYCLES
-    while any(r.busy() for r in env.requesters.values()):
-        require(env.cycle < limit, f"requests still open after {EXTRA_CYCLES} cycles "
-                f"({env.summary()}){env.stuck()}")
-        overdue.look()
-        await env.run(cycles=WATCH_EVERY)
+    await drain(env, overdue)
     stop = env.cycle
 
     def figures(waits):
